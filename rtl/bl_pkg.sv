@@ -1,0 +1,301 @@
+// Shared types, field layouts and CRC functions of Bolan-IMUX
+package bl_pkg;
+
+  // Fixed geometry
+  localparam int unsigned MAX_PATHS = 8;
+  localparam int unsigned PATH_IDX_W = 3;
+  localparam int unsigned ENTITY_W = 128;
+  localparam int unsigned ENTITY_BYTES = 16;
+  localparam int unsigned BEAT_ENTITIES = 8;
+  localparam int unsigned BEAT_W = ENTITY_W * BEAT_ENTITIES;
+  localparam int unsigned BEAT_BYTES = ENTITY_BYTES * BEAT_ENTITIES;
+  localparam int unsigned KEEP_W = BEAT_BYTES;
+  localparam int unsigned OH_WORDS = 2;
+  localparam int unsigned SEQ_W = 16;
+  localparam int unsigned CM_W = 16;
+  localparam int unsigned SKEW_W = 16;
+  localparam int unsigned CNT_W = 32;
+
+  // Container NCO: one slot is 25/288 entities per cycle, so the beat
+  // accumulator adds 25 x slots against a modulus of 2,304. Slots carry
+  // SLOT_FRAC_W fraction bits so that the ramp can move in small steps.
+  localparam int unsigned SLOTS_W = 7;
+  localparam int unsigned SLOT_FRAC_W = 8;
+  localparam int unsigned SLOTS_Q_W = SLOTS_W + SLOT_FRAC_W;
+  localparam int unsigned NCO_STEP_PER_SLOT = 25;
+  localparam int unsigned NCO_MODULUS = 2304;
+  localparam int unsigned NCO_W = 12 + SLOT_FRAC_W;
+  localparam int unsigned SLOPE_W = 9;
+  localparam int unsigned SLOTS_PER_PATH_W = 8;
+
+  // Packet limits
+  localparam int unsigned PKT_MIN_BYTES = 64;
+  localparam int unsigned PKT_MAX_BYTES = 9216;
+  localparam int unsigned PKT_LEN_W = 14;
+  localparam int unsigned IDLE_MIN_FILL_BYTES = 64;
+  localparam int unsigned HDR_BYTES = 4;
+
+  // Stuff entity and frame alignment pattern
+  localparam logic [ENTITY_W-1:0] STUFF_ENTITY = '0;
+  localparam logic [31:0] FAS_PATTERN = 32'hB5E3_1C4A;
+
+  // ---------------------------------------------------------------------
+  // Encapsulation header, four bytes on the container byte stream
+  // byte 0 = length[15:8], byte 1 = length[7:0], byte 2 = hec[15:8],
+  // byte 3 = hec[7:0]. The hec covers the 16-bit length field.
+  // ---------------------------------------------------------------------
+  localparam int unsigned HDR_IDLE_BIT = 15;
+
+  typedef struct packed {
+    logic        idle;
+    logic        rsv;
+    logic [13:0] len;
+  } hdr_len_t;
+
+  // ---------------------------------------------------------------------
+  // Justification control word: 32 bits, then a 16-bit CRC on the wire
+  // ---------------------------------------------------------------------
+  typedef struct packed {
+    logic [CM_W-1:0]      cm;
+    logic [MAX_PATHS-1:0] mask;
+    logic [7:0]           rsv;
+  } jc_t;
+
+  localparam int unsigned JC_W = $bits(jc_t);
+  localparam int unsigned JC_WIRE_W = JC_W + 16;
+
+  // ---------------------------------------------------------------------
+  // Resize and membership messages: 24 bits, then a 16-bit CRC
+  // ---------------------------------------------------------------------
+  typedef enum logic [3:0] {
+    MSG_NONE   = 4'h0,
+    MSG_REQ    = 4'h1,
+    MSG_SWITCH = 4'h2,
+    MSG_ABORT  = 4'h3,
+    MSG_ACK    = 4'h4,
+    MSG_NACK   = 4'h5
+  } msg_type_e;
+
+  typedef struct packed {
+    msg_type_e   mtype;
+    logic [3:0]  txn;
+    logic [15:0] arg;
+  } msg_t;
+
+  localparam int unsigned MSG_W = $bits(msg_t);
+  localparam int unsigned MSG_WIRE_W = MSG_W + 16;
+
+  // REQ argument: target slots and target member mask
+  typedef struct packed {
+    logic [7:0]           slots;
+    logic [MAX_PATHS-1:0] mask;
+  } req_arg_t;
+
+  // NACK reasons
+  typedef enum logic [15:0] {
+    NACK_BUSY     = 16'h0001,
+    NACK_NOT_LOCK = 16'h0002,
+    NACK_WINDOW   = 16'h0003,
+    NACK_CAPACITY = 16'h0004,
+    NACK_BAD_REQ  = 16'h0005
+  } nack_reason_e;
+
+  // ---------------------------------------------------------------------
+  // Member frame overhead. Word 0 and word 1 of every member frame.
+  //   word 0: [127:96] FAS, [95:80] SEQ, [79:72] MEMBER, [71:64] reserved,
+  //           [63:48] ID CRC over [95:64], [47:0] JC(n+1) new copy
+  //   word 1: [127:80] JC(n) repeat copy, [79:40] request channel,
+  //           [39:0] response channel
+  // ---------------------------------------------------------------------
+  localparam int unsigned OH0_FAS_LSB = 96;
+  localparam int unsigned OH0_SEQ_LSB = 80;
+  localparam int unsigned OH0_MEMBER_LSB = 72;
+  localparam int unsigned OH0_RSV_LSB = 64;
+  localparam int unsigned OH0_IDCRC_LSB = 48;
+  localparam int unsigned OH0_JCNEW_LSB = 0;
+  localparam int unsigned OH1_JCREP_LSB = 80;
+  localparam int unsigned OH1_REQ_LSB = 40;
+  localparam int unsigned OH1_RSP_LSB = 0;
+
+  typedef struct packed {
+    logic [31:0]           fas;
+    logic [SEQ_W-1:0]      seq;
+    logic [7:0]            member;
+    logic [7:0]            rsv;
+    logic [15:0]           id_crc;
+    logic [JC_WIRE_W-1:0]  jc_new;
+  } oh0_t;
+
+  typedef struct packed {
+    logic [JC_WIRE_W-1:0]  jc_rep;
+    logic [MSG_WIRE_W-1:0] req;
+    logic [MSG_WIRE_W-1:0] rsp;
+  } oh1_t;
+
+  // ---------------------------------------------------------------------
+  // Active configuration from the register block
+  // ---------------------------------------------------------------------
+  typedef struct packed {
+    // transmit container and resize
+    logic [SLOTS_W-1:0]          slots;
+    logic [SLOPE_W-1:0]          slope;
+    logic [MAX_PATHS-1:0]        tx_path_enable;
+    logic [MAX_PATHS-1:0]        tx_members;
+    logic [SLOTS_PER_PATH_W-1:0] slots_per_path;
+    logic [11:0]                 cm_step_max;
+    logic [15:0]                 resize_timeout;
+    logic [3:0]                  switch_lead;
+    logic [SEQ_W-1:0]            seq_preset;
+    // receive alignment and deskew
+    logic [MAX_PATHS-1:0]        rx_path_enable;
+    logic                        deskew_fixed;
+    logic [7:0]                  lat_frames;
+    logic [11:0]                 lat_words;
+    logic [PATH_IDX_W-1:0]       ref_member;
+    logic [7:0]                  guard_words;
+    logic [7:0]                  align_timeout;
+    logic [7:0]                  slew_rows;
+    logic [9:0]                  los_cycles;
+    // rate recovery loop
+    logic [3:0]                  rr_kp_shift;
+    logic [3:0]                  rr_ki_shift;
+  } cfg_t;
+
+  // One-cycle strobes from the register block
+  typedef struct packed {
+    logic commit;
+    logic seq_preset_load;
+    logic realign;
+  } cmd_t;
+
+  // ---------------------------------------------------------------------
+  // Event pulses and status towards the register block
+  // ---------------------------------------------------------------------
+  typedef struct packed {
+    logic pkt_in;
+    logic pkt_drop;
+    logic gmp_overflow;
+    logic gmp_underflow;
+    logic [MAX_PATHS-1:0] frame_tx;
+    logic [MAX_PATHS-1:0] tx_underrun;
+    logic [MAX_PATHS-1:0] tx_stuck;
+  } tx_evt_t;
+
+  typedef struct packed {
+    logic [MAX_PATHS-1:0] frame_rx;
+    logic [MAX_PATHS-1:0] align_err;
+    logic [MAX_PATHS-1:0] id_mismatch;
+    logic [MAX_PATHS-1:0] jc_crc_err;
+    logic [MAX_PATHS-1:0] los;
+    logic [MAX_PATHS-1:0] out_of_range;
+    logic                 realign;
+    logic                 jc_lost;
+    logic                 demap_overflow;
+    logic                 demap_underflow;
+    logic                 pkt_out;
+    logic                 pkt_err;
+    logic                 hec_err;
+    logic                 egress_overflow;
+  } rx_evt_t;
+
+  typedef struct packed {
+    logic [MAX_PATHS-1:0] locked;
+    logic [MAX_PATHS-1:0] path_valid;
+    logic [MAX_PATHS-1:0] in_window;
+    logic                 aligned;
+    logic                 decap_locked;
+    logic [MAX_PATHS-1:0] rx_members;
+    logic [CM_W-1:0]      rx_cm;
+  } rx_status_t;
+
+  typedef enum logic [2:0] {
+    RSZ_IDLE    = 3'd0,
+    RSZ_BUSY    = 3'd1,
+    RSZ_DONE    = 3'd2,
+    RSZ_REFUSED = 3'd3,
+    RSZ_NACKED  = 3'd4,
+    RSZ_TIMEOUT = 3'd5
+  } rsz_result_e;
+
+  typedef struct packed {
+    rsz_result_e           result;
+    logic                  result_pulse;
+    logic                  busy;
+    logic                  far_busy;
+    logic [SLOTS_Q_W-1:0]  slots_now;
+    logic [MAX_PATHS-1:0]  tx_members;
+  } rsz_status_t;
+
+  // ---------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------
+
+  // CRC-16-CCITT, polynomial 0x1021, initial value 0xFFFF, MSB first,
+  // no reflection and no final XOR
+  function automatic logic [15:0] crc16_step(input logic [15:0] crc, input logic bit_in);
+    logic feedback;
+    feedback = crc[15] ^ bit_in;
+    crc16_step = {crc[14:0], 1'b0} ^ (feedback ? 16'h1021 : 16'h0000);
+  endfunction
+
+  function automatic logic [15:0] crc16_ccitt16(input logic [15:0] data);
+    logic [15:0] crc;
+    crc = 16'hFFFF;
+    for (int i = 15; i >= 0; i--) crc = crc16_step(crc, data[i]);
+    return crc;
+  endfunction
+
+  function automatic logic [15:0] crc16_ccitt24(input logic [23:0] data);
+    logic [15:0] crc;
+    crc = 16'hFFFF;
+    for (int i = 23; i >= 0; i--) crc = crc16_step(crc, data[i]);
+    return crc;
+  endfunction
+
+  function automatic logic [15:0] crc16_ccitt32(input logic [31:0] data);
+    logic [15:0] crc;
+    crc = 16'hFFFF;
+    for (int i = 31; i >= 0; i--) crc = crc16_step(crc, data[i]);
+    return crc;
+  endfunction
+
+  function automatic logic [JC_WIRE_W-1:0] jc_encode(input jc_t jc);
+    return {jc, crc16_ccitt32(jc)};
+  endfunction
+
+  function automatic logic jc_crc_ok(input logic [JC_WIRE_W-1:0] wire_jc);
+    return crc16_ccitt32(wire_jc[JC_WIRE_W-1:16]) == wire_jc[15:0];
+  endfunction
+
+  function automatic logic [MSG_WIRE_W-1:0] msg_encode(input msg_t msg);
+    return {msg, crc16_ccitt24(msg)};
+  endfunction
+
+  function automatic logic msg_crc_ok(input logic [MSG_WIRE_W-1:0] wire_msg);
+    return crc16_ccitt24(wire_msg[MSG_WIRE_W-1:16]) == wire_msg[15:0];
+  endfunction
+
+  function automatic logic [15:0] id_crc(input logic [SEQ_W-1:0] seq,
+                                         input logic [7:0] member);
+    return crc16_ccitt32({seq, member, 8'h00});
+  endfunction
+
+  function automatic logic [31:0] hdr_encode(input hdr_len_t len_field);
+    return {len_field, crc16_ccitt16(len_field)};
+  endfunction
+
+  // Sequence comparison modulo 2^16: a is at or after b
+  function automatic logic seq_ge(input logic [SEQ_W-1:0] a, input logic [SEQ_W-1:0] b);
+    logic [SEQ_W-1:0] diff;
+    diff = a - b;
+    return ~diff[SEQ_W-1];
+  endfunction
+
+  function automatic logic [3:0] popcount8(input logic [MAX_PATHS-1:0] mask);
+    logic [3:0] count;
+    count = '0;
+    for (int i = 0; i < MAX_PATHS; i++) count = count + 4'(mask[i]);
+    return count;
+  endfunction
+
+endpackage
