@@ -1,0 +1,654 @@
+Interface
+=========
+
+Bolan-IMUX is seen from outside through four groups of pins on one clock
+(``i_clk``): an AXI4-Stream ingress and egress client of 1,024 bits, eight
+128-bit line transmit ports pulled by ready, eight 128-bit line receive ports
+marked by valid, and an APB4 slave with one level interrupt. This page fixes
+everything visible at those pins and in the registers, so that a testbench
+can be written from it without the RTL. Frame formats and the behaviour
+behind the registers are described in the specification.
+
+Register map
+------------
+
+APB access
+~~~~~~~~~~
+
+The slave is APB4 with 32-bit data and a 12-bit byte address. Every register
+is 32 bits wide at a word address, and ``i_paddr[1:0]`` is ignored. An access
+takes no wait state, so ``o_pready`` is high in every access phase outside
+reset (the one exception is given under resets below). ``i_pprot`` is ignored. Writes
+honour ``i_pstrb`` byte by byte on read-write and write-1-to-clear registers,
+and a command bit is only issued when the strobe of its byte is set.
+
+The read data and the error response are decoded in the setup phase and
+registered, so ``o_prdata`` and ``o_pslverr`` come straight from flops in the
+access phase. A read therefore returns the value the register held in the
+setup cycle. A write takes effect at the clock edge that ends its access
+phase, and the new value or the command is seen from the next cycle on.
+``o_prdata`` is zero outside the access phase of a read, and ``o_pslverr``
+is low outside an access phase.
+
+``o_pslverr`` is raised, and the access otherwise has no effect, in two
+cases:
+
+* any access to an address that is not in the map below, including the
+  per-path blocks of paths at or above NUM_PATHS (a read returns zero);
+* a write to a read-only register (identification, status, the active
+  configuration, counters and skew). The register keeps its value.
+
+Reserved bits read as zero and ignore writes without an error. Field bits of
+paths at or above NUM_PATHS read as zero and ignore writes.
+
+Address map
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 22 10 52
+
+   * - Address
+     - Name
+     - Access
+     - Contents
+   * - 0x000
+     - ``ID``
+     - RO
+     - Block identifier, reads 0x424C_494D
+   * - 0x004
+     - ``VERSION``
+     - RO
+     - ``[15:8]`` major 1, ``[7:0]`` minor 0
+   * - 0x008
+     - ``BUILD``
+     - RO
+     - ``[3:0]`` NUM_PATHS, ``[14:8]`` MAX_SLOTS
+   * - 0x010
+     - ``CTRL``
+     - RW
+     - Soft resets
+   * - 0x014
+     - ``CMD``
+     - W, reads 0
+     - One-cycle commands
+   * - 0x020
+     - ``RX_STATUS``
+     - RO
+     - Receive status levels
+   * - 0x024
+     - ``RX_JC``
+     - RO
+     - Voted Cm and member mask of the receive direction
+   * - 0x028
+     - ``RSZ_STATUS``
+     - RO
+     - Resize state and last result
+   * - 0x02C
+     - ``RSZ_SLOTS``
+     - RO
+     - Transmit slot count in force
+   * - 0x030
+     - ``IRQ_STATUS``
+     - W1C
+     - Block sticky events
+   * - 0x034
+     - ``IRQ_ENABLE``
+     - RW
+     - Interrupt enables for ``IRQ_STATUS``
+   * - 0x038
+     - ``PATH_IRQ_STATUS0``
+     - W1C
+     - Per-path sticky events, first group
+   * - 0x03C
+     - ``PATH_IRQ_ENABLE0``
+     - RW
+     - Interrupt enables for ``PATH_IRQ_STATUS0``
+   * - 0x040
+     - ``PATH_IRQ_STATUS1``
+     - W1C
+     - Per-path sticky events, second group
+   * - 0x044
+     - ``PATH_IRQ_ENABLE1``
+     - RW
+     - Interrupt enables for ``PATH_IRQ_STATUS1``
+   * - 0x100 to 0x124
+     - shadow configuration
+     - RW
+     - Ten registers, written by software
+   * - 0x180 to 0x1A4
+     - active configuration
+     - RO
+     - The same ten registers as used by the datapath
+   * - 0x200 to 0x23C
+     - block counters
+     - RO
+     - Sixteen 32-bit counters
+   * - 0x400 + 0x40 × p
+     - path p block
+     - RO
+     - Skew and nine 32-bit counters of path p
+
+Everything else up to 0xFFF is unmapped and left free for later registers.
+
+Control and commands
+~~~~~~~~~~~~~~~~~~~~
+
+.. list-table:: ``CTRL`` (0x010), read-write, not shadowed
+   :header-rows: 1
+   :widths: 10 16 10 64
+
+   * - Bits
+     - Field
+     - Reset
+     - Meaning
+   * - 0
+     - ``TX_SRST``
+     - 0
+     - Holds the transmit datapath in reset while 1
+   * - 1
+     - ``RX_SRST``
+     - 0
+     - Holds the receive datapath in reset while 1
+
+The soft resets act directly: the datapath enters reset in the cycle after
+the write that sets the bit and leaves it in the cycle after the write that
+clears it. What each one resets is given under resets below.
+
+.. list-table:: ``CMD`` (0x014), write only, reads as zero
+   :header-rows: 1
+   :widths: 10 18 72
+
+   * - Bit
+     - Field
+     - Action when written with 1
+   * - 0
+     - ``COMMIT``
+     - Copies the whole shadow configuration to the active set in one cycle
+       and pulses ``cmd.commit`` in the cycle after the write, in which the
+       active set already holds the new values
+   * - 1
+     - ``SEQ_LOAD``
+     - Pulses ``cmd.seq_preset_load``: the next transmit frame that starts
+       carries the active ``SEQ_PRESET`` as its sequence number, and later
+       frames count on from it
+   * - 2
+     - ``REALIGN``
+     - Pulses ``cmd.realign``: the deskew recomputes the read pointer as at
+       first alignment
+   * - 3
+     - ``CNT_CLEAR``
+     - Clears every block and per-path counter to zero
+
+Writing 0 to a bit does nothing. Bits 31:4 are reserved.
+
+Status
+~~~~~~
+
+Status registers show levels from the datapath as they are in the setup cycle
+of the read. Fields of paths at or above NUM_PATHS read zero.
+
+.. list-table:: ``RX_STATUS`` (0x020)
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 7:0
+     - ``LOCKED``
+     - Path p has frame lock
+   * - 15:8
+     - ``IN_WINDOW``
+     - Path p's margin to the read pointer is inside the deskew window
+   * - 23:16
+     - ``PATH_VALID``
+     - Path p's word at the read pointer was valid in the last aligned row
+   * - 24
+     - ``ALIGNED``
+     - The read pointer is placed and aligned rows leave the deskew
+   * - 25
+     - ``DECAP_LOCKED``
+     - Packet delineation is in lock
+
+.. list-table:: ``RX_JC`` (0x024)
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 15:0
+     - ``RX_CM``
+     - Cm of the frame being demapped
+   * - 23:16
+     - ``RX_MEMBERS``
+     - Member mask of the frame being demapped
+
+.. list-table:: ``RSZ_STATUS`` (0x028)
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 2:0
+     - ``RESULT``
+     - Last result of this end's reconfiguration: 0 idle (none since
+       reset), 1 busy, 2 done, 3 refused, 4 refused by the far end (NACK),
+       5 timed out
+   * - 4
+     - ``BUSY``
+     - A reconfiguration of this end's transmit direction is open
+   * - 5
+     - ``FAR_BUSY``
+     - A request of the far end is open at this end's responder
+   * - 15:8
+     - ``TX_MEMBERS``
+     - Transmit member mask in force
+
+.. list-table:: ``RSZ_SLOTS`` (0x02C)
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 14:0
+     - ``SLOTS_NOW``
+     - Transmit slot count in force, with 8 fraction bits (0x5000 is 80
+       slots); it moves by the slope at each frame start while a ramp runs
+
+Configuration
+~~~~~~~~~~~~~
+
+Software writes the shadow registers at 0x100 to 0x124 and then writes
+``CMD.COMMIT``. The commit copies all ten registers to the active set at
+0x180 to 0x1A4 (shadow address + 0x80) at one clock edge, and the datapath
+only ever sees the active set. Reads of a shadow register return what
+software wrote, and reads of the active copy return what is in force. Both
+sets have the same reset values, so nothing needs to be committed before the
+first real configuration.
+
+.. list-table:: Shadow configuration (active copy at address + 0x80)
+   :header-rows: 1
+   :widths: 9 14 7 19 9 42
+
+   * - Address
+     - Register
+     - Bits
+     - Field (``cfg_t``)
+     - Reset
+     - Meaning and unit
+   * - 0x100
+     - ``TX_CONT``
+     - 6:0
+     - ``slots``
+     - 0
+     - Container size in 5 Gb/s slots, 0 to MAX_SLOTS
+   * -
+     -
+     - 24:16
+     - ``slope``
+     - 256
+     - Ramp slope in 1/256 slot per transmit frame (256 is one slot per
+       frame, the fastest accepted)
+   * - 0x104
+     - ``TX_PATHS``
+     - 7:0
+     - ``tx_path_enable``
+     - 0
+     - Path p sends frames (as member or standby)
+   * -
+     -
+     - 15:8
+     - ``tx_members``
+     - 0
+     - Target transmit member mask
+   * - 0x108
+     - ``TX_CAPACITY``
+     - 7:0
+     - ``slots_per_path``
+     - 168
+     - Slots one member can carry, in 1/16 slot (168 is 10.5 slots, right
+       for a line rate of r = 0.92)
+   * -
+     -
+     - 27:16
+     - ``cm_step_max``
+     - 64
+     - Largest change of Cm from one frame to the next, in entities
+   * - 0x10C
+     - ``TX_RESIZE``
+     - 15:0
+     - ``resize_timeout``
+     - 256
+     - Transmit frames to wait for the far end's answer before aborting
+   * -
+     -
+     - 19:16
+     - ``switch_lead``
+     - 4
+     - Frames between the first SWITCH message and the switch frame S;
+       values below 2 act as 2
+   * - 0x110
+     - ``TX_SEQ``
+     - 15:0
+     - ``seq_preset``
+     - 0
+     - Sequence number loaded by ``CMD.SEQ_LOAD``
+   * - 0x114
+     - ``RX_PATHS``
+     - 7:0
+     - ``rx_path_enable``
+     - 0
+     - Path p is hunted, locked and written to the deskew buffer
+   * -
+     -
+     - 8
+     - ``deskew_fixed``
+     - 0
+     - 0 minimum latency, 1 fixed latency
+   * -
+     -
+     - 18:16
+     - ``ref_member``
+     - 0
+     - Reference path of the fixed latency
+   * - 0x118
+     - ``RX_LATENCY``
+     - 11:0
+     - ``lat_words``
+     - 0
+     - Fixed latency, word part
+   * -
+     -
+     - 23:16
+     - ``lat_frames``
+     - 0
+     - Fixed latency, frame part
+   * - 0x11C
+     - ``RX_DESKEW``
+     - 7:0
+     - ``guard_words``
+     - 16
+     - Deskew guard in words, below DESKEW_WORDS / 2
+   * -
+     -
+     - 15:8
+     - ``slew_rows``
+     - 16
+     - Latency slews by at most one row in every ``slew_rows`` rows
+   * -
+     -
+     - 23:16
+     - ``align_timeout``
+     - 16
+     - Time from the first lock after which alignment starts without the
+       paths still unlocked, in units of FRAME_WORDS cycles
+   * - 0x120
+     - ``RX_LOS``
+     - 9:0
+     - ``los_cycles``
+     - 256
+     - Cycles without ``i_rx_valid`` that declare loss of signal
+   * - 0x124
+     - ``RR_LOOP``
+     - 3:0
+     - ``rr_kp_shift``
+     - 4
+     - Proportional gain of the rate recovery loop as a right shift
+   * -
+     -
+     - 11:8
+     - ``rr_ki_shift``
+     - 8
+     - Integral gain of the rate recovery loop as a right shift
+
+The fixed latency is L = ``lat_frames`` × FRAME_WORDS + ``lat_words``
+words, measured from the reference path's write position to the read
+pointer. It must lie between ``guard_words`` and DESKEW_WORDS −
+``guard_words`` for the reference path, and a path later than the reference
+by more than L − ``guard_words`` raises the out-of-range alarm.
+
+A commit changes the transmit container only through the resize handshake.
+When the committed ``slots`` or ``tx_members`` differ from the target in
+force, the commit is a reconfiguration request and is checked and answered as
+described in the specification and in the resize protocol note. The result
+appears in ``RSZ_STATUS.RESULT``, in the sticky bits and in the counters. A
+refused request leaves the old configuration running, while the active
+registers keep the refused values until the next commit. Every other field
+takes effect in the cycle of ``cmd.commit``.
+
+A path whose bit is set in the member mask in force keeps sending, whatever
+its ``tx_path_enable`` bit, until a reconfiguration removes it. Software
+removes a member before it disables the path.
+
+Sticky events and the interrupt
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each sticky bit is set by its event and cleared by writing 1 to it. When the
+event and the clearing write fall in the same cycle, the bit stays set, so no
+event is lost. Every sticky bit has an enable bit at the same position in
+the matching enable register (reset 0). ``o_irq`` is high while any sticky bit
+is set together with its enable. It comes from the sticky and enable flops
+without further logic, so it rises in the cycle after the event and falls in
+the cycle after the write that clears the last enabled pending bit or its
+enable.
+
+.. list-table:: ``IRQ_STATUS`` (0x030) and ``IRQ_ENABLE`` (0x034)
+   :header-rows: 1
+   :widths: 8 18 74
+
+   * - Bit
+     - Field
+     - Set when
+   * - 0
+     - ``PKT_DROP``
+     - An ingress packet was dropped
+   * - 1
+     - ``GMP_OVF``
+     - The GMP buffer overflowed
+   * - 2
+     - ``GMP_UNF``
+     - The GMP buffer ran dry under a row
+   * - 3
+     - ``DEMAP_OVF``
+     - The demap FIFO overflowed
+   * - 4
+     - ``DEMAP_UNF``
+     - The demap FIFO was read empty
+   * - 5
+     - ``EGR_OVF``
+     - The egress queue overflowed
+   * - 6
+     - ``PKT_ERR``
+     - A packet left with ``o_egr_tuser`` set
+   * - 7
+     - ``HEC_ERR``
+     - A header check failed in lock
+   * - 8
+     - ``JC_LOST``
+     - A frame lost every JC copy
+   * - 9
+     - ``REALIGN``
+     - The deskew realigned
+   * - 10
+     - ``ALIGN_LOST``
+     - ``RX_STATUS.ALIGNED`` fell
+   * - 11
+     - ``ALIGN_DONE``
+     - ``RX_STATUS.ALIGNED`` rose
+   * - 12
+     - ``DECAP_LOST``
+     - ``RX_STATUS.DECAP_LOCKED`` fell
+   * - 13
+     - ``RSZ_DONE``
+     - A reconfiguration completed
+   * - 14
+     - ``RSZ_REFUSED``
+     - A reconfiguration request was refused at commit
+   * - 15
+     - ``RSZ_NACKED``
+     - The far end refused a request
+   * - 16
+     - ``RSZ_TIMEOUT``
+     - A request timed out and was aborted
+
+Per-path sticky bits are grouped by cause, eight bits per cause, bit p of the
+group for path p.
+
+.. list-table:: ``PATH_IRQ_STATUS0`` (0x038), ``PATH_IRQ_ENABLE0`` (0x03C)
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - Bits
+     - Field
+     - Set when, for path p
+   * - 7:0
+     - ``LOCK_LOST``
+     - ``RX_STATUS.LOCKED[p]`` fell
+   * - 15:8
+     - ``ID_MISMATCH``
+     - A frame's sequence number or member index disagreed
+   * - 23:16
+     - ``LOS``
+     - Loss of signal was declared
+   * - 31:24
+     - ``OUT_OF_RANGE``
+     - The path was locked but outside the deskew window
+
+.. list-table:: ``PATH_IRQ_STATUS1`` (0x040), ``PATH_IRQ_ENABLE1`` (0x044)
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - Bits
+     - Field
+     - Set when, for path p
+   * - 7:0
+     - ``JC_CRC``
+     - A JC copy failed its CRC
+   * - 15:8
+     - ``TX_UNDERRUN``
+     - The transmit FIFO underran and the path stopped
+   * - 23:16
+     - ``TX_STUCK``
+     - The path was dropped from sending because its line stopped pulling
+   * - 31:24
+     - ``ALIGN_ERR``
+     - A frame in lock failed the alignment pattern or the identifier CRC
+
+Counters
+~~~~~~~~
+
+Every counter is 32 bits, read-only and counts one event per cycle at most.
+Counters saturate at 0xFFFF_FFFF and stay there until cleared. ``CMD.CNT_CLEAR``
+clears all of them at the edge that ends its access phase. An event in that
+same cycle is counted after the clear, so the counter then reads 1. A read
+returns the count as it stood in the setup cycle of the read, and an event in
+the setup cycle or later shows in the next read, so nothing is lost or counted
+twice between reads. The soft resets do not touch the counters.
+
+.. list-table:: Block counters
+   :header-rows: 1
+   :widths: 12 20 68
+
+   * - Address
+     - Name
+     - Counts
+   * - 0x200
+     - ``PKT_IN``
+     - Ingress packets accepted into the container
+   * - 0x204
+     - ``PKT_OUT``
+     - Egress packets, errored or not
+   * - 0x208
+     - ``PKT_DROP``
+     - Ingress packets dropped for size or tkeep
+   * - 0x20C
+     - ``PKT_ERR``
+     - Egress packets with ``o_egr_tuser`` set
+   * - 0x210
+     - ``HEC_ERR``
+     - Header check failures in lock
+   * - 0x214
+     - ``JC_LOST``
+     - Frames demapped with every JC copy lost
+   * - 0x218
+     - ``GMP_OVF``
+     - GMP buffer overflows
+   * - 0x21C
+     - ``GMP_UNF``
+     - Rows sent short because the GMP buffer ran dry
+   * - 0x220
+     - ``DEMAP_OVF``
+     - Demap FIFO overflows
+   * - 0x224
+     - ``DEMAP_UNF``
+     - Reads of an empty demap FIFO
+   * - 0x228
+     - ``EGR_OVF``
+     - Egress queue overflows
+   * - 0x22C
+     - ``REALIGN``
+     - Realignments of the deskew, for any cause
+   * - 0x230
+     - ``RSZ_DONE``
+     - Completed reconfigurations
+   * - 0x234
+     - ``RSZ_REFUSED``
+     - Requests refused at commit
+   * - 0x238
+     - ``RSZ_NACKED``
+     - Requests refused by the far end
+   * - 0x23C
+     - ``RSZ_TIMEOUT``
+     - Requests aborted on timeout
+
+.. list-table:: Path p block at 0x400 + 0x40 × p
+   :header-rows: 1
+   :widths: 12 20 68
+
+   * - Offset
+     - Name
+     - Contents
+   * - 0x00
+     - ``SKEW``
+     - ``[15:0]`` write position of path p behind the earliest locked path,
+       in 16-byte words, taken when path p writes word 0 of a frame. The
+       earliest path reads 0 and a path that is not locked reads 0xFFFF.
+   * - 0x04
+     - ``FRAMES_RX``
+     - Frames received in lock with a good alignment pattern and identifier
+       CRC
+   * - 0x08
+     - ``FRAMES_TX``
+     - Frames started on the line, as member or standby
+   * - 0x0C
+     - ``ALIGN_ERR``
+     - Frames in lock whose word 0 failed the alignment pattern or the
+       identifier CRC
+   * - 0x10
+     - ``ID_MISMATCH``
+     - Frames whose sequence number or member index disagreed, at the
+       receive side or at the read pointer (one frame can count at both)
+   * - 0x14
+     - ``JC_CRC_ERR``
+     - JC copies with a bad CRC, read from the path while it was valid (up to
+       two per frame)
+   * - 0x18
+     - ``LOS``
+     - Declarations of loss of signal
+   * - 0x1C
+     - ``OUT_OF_RANGE``
+     - Frames read while the path was locked and enabled but outside the
+       deskew window
+   * - 0x20
+     - ``TX_UNDERRUN``
+     - Transmit FIFO underruns, each of which stopped the path
+   * - 0x24
+     - ``TX_STUCK``
+     - Times the path was dropped from sending as stuck
+
+Offsets 0x28 to 0x3C of each path block are reserved and read as zero
+without an error.
