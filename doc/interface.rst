@@ -18,7 +18,7 @@ APB access
 The slave is APB4 with 32-bit data and a 12-bit byte address. Every register
 is 32 bits wide at a word address, and ``i_paddr[1:0]`` is ignored. An access
 takes no wait state, so ``o_pready`` is high in every access phase outside
-reset (the one exception is given under resets below). ``i_pprot`` is ignored. Writes
+reset (the one exception is given under `Resets`_). ``i_pprot`` is ignored. Writes
 honour ``i_pstrb`` byte by byte on read-write and write-1-to-clear registers,
 and a command bit is only issued when the strobe of its byte is set.
 
@@ -153,7 +153,7 @@ Control and commands
 
 The soft resets act directly: the datapath enters reset in the cycle after
 the write that sets the bit and leaves it in the cycle after the write that
-clears it. What each one resets is given under resets below.
+clears it. What each one resets is given under `Resets`_.
 
 .. list-table:: ``CMD`` (0x014), write only, reads as zero
    :header-rows: 1
@@ -652,3 +652,356 @@ twice between reads. The soft resets do not touch the counters.
 
 Offsets 0x28 to 0x3C of each path block are reserved and read as zero
 without an error.
+
+Ports
+-----
+
+Every port is synchronous to the rising edge of ``i_clk``. Inputs are
+sampled at that edge, and no input reaches an output without passing a flop.
+P stands for NUM_PATHS. Path buses are packed with path 0 in the low bits,
+and byte b of a beat or word is bits ``[8b+7:8b]``. The reset value holds in
+every cycle in which the logic behind the port is in reset, as described
+under `Resets`_.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 6 10 44 20
+
+   * - Port
+     - Dir
+     - Width
+     - Use
+     - Reset value
+   * - ``i_clk``
+     - in
+     - 1
+     - Clock, 450 MHz
+     -
+   * - ``i_rst_n``
+     - in
+     - 1
+     - Synchronous reset of the whole block, active low
+     -
+   * - ``i_ing_tvalid``
+     - in
+     - 1
+     - Ingress beat valid
+     -
+   * - ``o_ing_tready``
+     - out
+     - 1
+     - Ingress ready, paced by the container
+     - 0
+   * - ``i_ing_tdata``
+     - in
+     - 1024
+     - Ingress beat
+     -
+   * - ``i_ing_tkeep``
+     - in
+     - 128
+     - Ingress byte enables
+     -
+   * - ``i_ing_tlast``
+     - in
+     - 1
+     - Last beat of an ingress packet
+     -
+   * - ``o_egr_tvalid``
+     - out
+     - 1
+     - Egress beat valid, no backpressure
+     - 0
+   * - ``o_egr_tdata``
+     - out
+     - 1024
+     - Egress beat
+     - none, meaningful with valid
+   * - ``o_egr_tkeep``
+     - out
+     - 128
+     - Egress byte enables
+     - none, meaningful with valid
+   * - ``o_egr_tlast``
+     - out
+     - 1
+     - Last beat of an egress packet
+     - 0
+   * - ``o_egr_tuser``
+     - out
+     - 1
+     - Errored packet, on the last beat only
+     - 0
+   * - ``o_tx_valid``
+     - out
+     - P
+     - Line transmit word valid, per path
+     - 0
+   * - ``i_tx_ready``
+     - in
+     - P
+     - Line transmit ready, per path
+     -
+   * - ``o_tx_data``
+     - out
+     - P × 128
+     - Line transmit word, per path
+     - none, meaningful with valid
+   * - ``i_rx_valid``
+     - in
+     - P
+     - Line receive word valid, per path
+     -
+   * - ``i_rx_data``
+     - in
+     - P × 128
+     - Line receive word, per path
+     -
+   * - ``i_psel``
+     - in
+     - 1
+     - APB select
+     -
+   * - ``i_penable``
+     - in
+     - 1
+     - APB access phase
+     -
+   * - ``i_pwrite``
+     - in
+     - 1
+     - APB write
+     -
+   * - ``i_paddr``
+     - in
+     - 12
+     - APB byte address
+     -
+   * - ``i_pwdata``
+     - in
+     - 32
+     - APB write data
+     -
+   * - ``i_pstrb``
+     - in
+     - 4
+     - APB write byte strobes
+     -
+   * - ``i_pprot``
+     - in
+     - 3
+     - APB protection, ignored
+     -
+   * - ``o_prdata``
+     - out
+     - 32
+     - APB read data
+     - 0
+   * - ``o_pready``
+     - out
+     - 1
+     - APB ready
+     - 0
+   * - ``o_pslverr``
+     - out
+     - 1
+     - APB error response
+     - 0
+   * - ``o_irq``
+     - out
+     - 1
+     - Level interrupt, active high
+     - 0
+
+Client ingress
+~~~~~~~~~~~~~~
+
+A beat moves in a cycle in which ``i_ing_tvalid`` and ``o_ing_tready`` are
+both high. The ingress stores each packet whole before it is placed in the
+container, so ``o_ing_tready`` follows the room in the packet RAM, which is
+at least two packets of 9,216 bytes, and over time the container rate. It is
+low while the transmit datapath is in reset. The client may drop
+``i_ing_tvalid`` between beats of a packet, and the block does not rely on the
+client holding a beat until it is taken.
+
+A packet is the beats up to and including the one with ``i_ing_tlast``. Its
+length is 128 bytes for every beat before the last plus the number of set
+``i_ing_tkeep`` bits in the last. A packet is carried when:
+
+* every beat before the last has ``i_ing_tkeep`` all ones;
+* the last beat has ``i_ing_tkeep`` set from byte 0 up without a gap
+  (0x...0FFF, for example), with at least one byte;
+* its length is 64 to 9,216 bytes.
+
+Any other packet is taken from the client at the same pace, thrown away whole
+and counted in ``PKT_DROP``. Bytes outside ``i_ing_tkeep`` are ignored. The
+first beat accepted after a transmit reset starts a new packet, so a client
+that was in the middle of a packet should restart with the block, or the rest
+of that packet is judged as a packet of its own.
+
+Client egress
+~~~~~~~~~~~~~
+
+The egress has no ready: the client takes a beat in every cycle in which
+``o_egr_tvalid`` is high. Packets leave whole, in the order they entered, at
+most one beat per cycle and over time at the recovered container rate. The
+beats of one packet may have gaps between them. Every beat but the last has
+``o_egr_tkeep`` all ones. The last has ``o_egr_tlast`` high and
+``o_egr_tkeep`` set from byte 0 up to the packet's last byte, and bytes
+outside ``o_egr_tkeep`` carry no meaning.
+
+``o_egr_tuser`` is high on the last beat of an errored packet and low on
+every other beat. A packet is errored when any of its bytes came from an
+entity marked errored (an invalid member word, or a frame that lost every JC
+copy), or when loss of delineation cut it. A cut packet ends at once with a
+last beat that has ``o_egr_tuser`` set, and its length can differ from the
+packet that was sent. A client must not use an errored packet.
+
+Line transmit
+~~~~~~~~~~~~~
+
+A word moves on path p in a cycle in which ``o_tx_valid[p]`` and
+``i_tx_ready[p]`` are both high. Once ``o_tx_valid[p]`` is high it stays high
+with the same word until the word moves, unless the path stops. A path stops
+with ``o_tx_valid[p]`` falling at once, and the frame in flight is cut, when
+the transmit datapath is reset, when the path is dropped as stuck and when its
+FIFO underruns. A path sends consecutive frames of FRAME_WORDS words, word 0
+first, in the layout given in the specification. The line may hold
+``i_tx_ready[p]`` low for any time, and the paths need not share a cadence
+from cycle to cycle, only over time.
+
+A path sends frames while its ``tx_path_enable`` bit is set or it is a member
+in force. An enabled path joins at a frame start and keeps
+``o_tx_valid[p]`` low until its FIFO holds as much as the running paths,
+so that it sends the same frame as the others from word 0. A path whose
+enable is cleared while it is not a member stops after the last word of the
+frame it is sending. A path that is not sending keeps ``o_tx_valid[p]``
+low.
+
+A path whose FIFO stays full while another sending path's FIFO has fallen to
+its low-water mark is dropped from sending at once, raises ``TX_STUCK`` and
+sends nothing more until its enable bit is cleared and set again.
+
+Line receive
+~~~~~~~~~~~~
+
+A word arrives on path p in a cycle in which ``i_rx_valid[p]`` is high. There
+is no ready, and the block takes every word of an enabled path while the
+receive datapath is out of reset. Words of a disabled path and words that
+arrive while the receive datapath is in reset are dropped. ``los_cycles``
+consecutive cycles without ``i_rx_valid[p]`` declare loss of signal on path
+p, which unlocks it.
+
+Resets
+------
+
+The block has one clock and one reset pin. ``i_rst_n`` is synchronous and
+active low, and one rising edge of ``i_clk`` with it low resets every flop
+with control state in the block, registers included. RAM contents are not
+reset, and nothing depends on them after a reset.
+
+The register block makes two internal resets from ``i_rst_n`` and the
+``CTRL`` bits. The transmit reset is low in the cycle after every cycle in
+which ``i_rst_n`` is low, and from the cycle after the write that sets
+``TX_SRST`` up to the cycle of the write that clears it. The receive reset
+follows ``RX_SRST`` in the same way. The register block itself, with all
+configuration, sticky bits and counters, is reset by ``i_rst_n`` only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 43 43
+
+   * - Reset
+     - Resets
+     - Ports during the reset and just after
+   * - ``i_rst_n``
+     - Everything: registers to the values in the tables above, both
+       datapaths and both halves of the resize control
+     - ``o_pready`` is low in every cycle after a cycle with ``i_rst_n``
+       low, so an access in the first cycle after the reset gets one wait
+       state. Every other port as for the two soft resets.
+   * - Transmit
+     - Ingress buffer and pacing, GMP control, mapper, striping and the
+       requester half of the resize control. An open reconfiguration of
+       this end is dropped and ``RSZ_STATUS.RESULT`` returns to 0.
+     - ``o_ing_tready`` and ``o_tx_valid`` low. After the reset the
+       container is at zero slots with an empty member mask, sequence
+       numbers start at 0 and every enabled path sends standby frames. The
+       first commit with ``slots`` above zero applies the committed member
+       mask and starts the ramp from zero at the committed slope without a
+       handshake. A commit issued during the reset is not seen.
+   * - Receive
+     - Alignment, deskew, merge, demapper, rate recovery, delineation and
+       the responder half of the resize control
+     - Receive words dropped, ``o_egr_tvalid`` low. A packet that was
+       leaving is cut without its last beat, so software that resets the
+       receive side also flushes the egress client. The status levels
+       return to their reset values, which sets ``LOCK_LOST`` and
+       ``ALIGN_LOST`` when they were up. After the reset every path hunts
+       from the start and the deskew aligns anew.
+
+A soft reset of one direction leaves the other running. The far end sees a
+transmit reset as a loss of signal on every path followed by frames whose
+sequence numbers restart, and it realigns. A receive reset stops the answers
+to the far end's requests for its duration, so the far end can time out, and
+the answers to this end's own requests are not heard either, so an open
+request of this end can time out too.
+
+Concurrent requests
+-------------------
+
+These are the cases where two requests meet on one register, counter or
+resource, with their outcome.
+
+Commit during an open reconfiguration
+   The commit always copies the whole shadow set. If ``slots`` or
+   ``tx_members`` differ from the target in force, the request is refused
+   (``RSZ_REFUSED``) and the open reconfiguration runs on unchanged,
+   including its slope. A commit that keeps the target is not a request.
+   ``RSZ_STATUS.RESULT`` shows the refusal while ``BUSY`` stays high.
+
+This end's request while the far end's request is open
+   The two directions are independent and the order is free. Each end
+   carries its own request in its request channel and its answers to the
+   far end in its response channel, so both run to completion. A request of
+   this end while another of this end is open, such as a slot resize during
+   a path add, is refused at commit.
+
+Counter read as it increments
+   The read returns the count as it stood in the setup cycle. The increment
+   is kept and shows in the next read.
+
+Counter clear as it increments
+   The counter reads 1 after the clear.
+
+Sticky bit cleared as its event recurs
+   The bit stays set.
+
+Soft reset during an APB access
+   The register block is not in the soft reset, so every access completes
+   normally. A ``SEQ_LOAD`` or ``REALIGN`` for a datapath in reset is lost,
+   and a ``COMMIT`` updates the active set but is not seen by a transmit
+   side in reset.
+
+Shadow write and commit
+   They cannot fall in one cycle, because ``COMMIT`` has its own register
+   and APB carries one access at a time. A shadow write in an earlier access
+   is committed, and one in a later access waits for the next commit.
+
+Several commands in one write
+   All bits set in one ``CMD`` write act in the same cycle. The commit is
+   applied first, so a ``SEQ_LOAD`` or ``REALIGN`` in the same write uses the
+   newly committed values. ``CNT_CLEAR`` is independent of the others.
+
+Sequence preset during an open reconfiguration
+   The preset is applied at the next frame start. The switch then happens at
+   the first frame whose sequence number is at or after S modulo 2^16, which
+   can be at once or much later. The far end follows either way because each
+   frame's JC carries its member mask, but it realigns on the sequence jump,
+   so traffic is hit.
+
+Realign command while aligned
+   The read pointer is placed anew as at first alignment, so the next
+   aligned row is word 0 of a frame. Rows between the old and the new
+   pointer are not delivered, and the packets they cut leave marked
+   errored.
