@@ -1,0 +1,529 @@
+// Untimed reference model of Bolan-IMUX: encapsulation, GMP mapping, striping and their inverses
+package bl_tlm_pkg;
+
+  localparam int unsigned MAX_PATHS = bl_pkg::MAX_PATHS;
+  localparam int unsigned ENTITY_BYTES = bl_pkg::ENTITY_BYTES;
+  localparam int unsigned HDR_BYTES = 4;
+  localparam int unsigned IDLE_MIN_FILL = 64;
+  localparam int unsigned IDLE_MAX_FILL = 16380;
+  localparam logic [31:0] FAS = 32'hB5E3_1C4A;
+  localparam logic [127:0] STUFF = '0;
+
+  typedef logic [7:0] byte_t;
+  typedef byte_t byte_q[$];
+  typedef bit err_q[$];
+  typedef logic [127:0] entity_t;
+  typedef entity_t entity_q[$];
+  typedef logic [MAX_PATHS-1:0][127:0] row_t;
+  typedef row_t row_q[$];
+  typedef bit [MAX_PATHS-1:0] lane_err_t;
+  typedef lane_err_t lane_err_q[$];
+
+  typedef struct packed {
+    logic [15:0] cm;
+    logic [7:0]  mask;
+    logic [7:0]  rsv;
+  } jc_t;
+
+  typedef struct packed {
+    logic [3:0]  mtype;
+    logic [3:0]  txn;
+    logic [15:0] arg;
+  } msg_t;
+
+  // Overhead of one member frame after parsing
+  typedef struct packed {
+    bit          fas_ok;
+    bit          id_ok;
+    logic [15:0] seq;
+    logic [7:0]  member;
+    bit          jc_new_ok;
+    jc_t         jc_new;
+    bit          jc_rep_ok;
+    jc_t         jc_rep;
+    bit          req_ok;
+    msg_t        req;
+    bit          rsp_ok;
+    msg_t        rsp;
+  } oh_info_t;
+
+  // ---------------------------------------------------------------------
+  // CRC-16-CCITT
+  // ---------------------------------------------------------------------
+
+  // Byte-wise, independent of the bit-serial functions in bl_pkg
+  function automatic logic [15:0] crc16_byte(logic [15:0] crc, byte_t data);
+    crc = crc ^ {data, 8'h00};
+    for (int i = 0; i < 8; i++) begin
+      if (crc[15]) crc = (crc << 1) ^ 16'h1021;
+      else crc = crc << 1;
+    end
+    return crc;
+  endfunction
+
+  function automatic logic [15:0] crc16_bytes(byte_q data);
+    logic [15:0] crc = 16'hFFFF;
+    foreach (data[i]) crc = crc16_byte(crc, data[i]);
+    return crc;
+  endfunction
+
+  // CRC of the top `width` bits of value, taken most significant byte first
+  function automatic logic [15:0] crc16_field(logic [63:0] value, int unsigned width);
+    logic [15:0] crc = 16'hFFFF;
+    for (int b = int'(width / 8) - 1; b >= 0; b--) crc = crc16_byte(crc, value[8*b+:8]);
+    return crc;
+  endfunction
+
+  function automatic logic [47:0] jc_wire(jc_t jc);
+    return {jc, crc16_field(64'(jc), 32)};
+  endfunction
+
+  function automatic logic [39:0] msg_wire(msg_t msg);
+    return {msg, crc16_field(64'(msg), 24)};
+  endfunction
+
+  function automatic logic [15:0] id_crc(logic [15:0] seq, logic [7:0] member);
+    return crc16_field(64'({seq, member, 8'h00}), 32);
+  endfunction
+
+  function automatic int unsigned popcount(logic [MAX_PATHS-1:0] mask);
+    int unsigned count = 0;
+    for (int i = 0; i < MAX_PATHS; i++) count += int'(mask[i] === 1'b1);
+    return count;
+  endfunction
+
+  // Path index of rank `rank` in mask, or -1
+  function automatic int path_of_rank(logic [MAX_PATHS-1:0] mask, int unsigned rank);
+    int unsigned seen = 0;
+    for (int p = 0; p < MAX_PATHS; p++) begin
+      if (mask[p] === 1'b1) begin
+        if (seen == rank) return p;
+        seen++;
+      end
+    end
+    return -1;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Packets and the container byte stream
+  // ---------------------------------------------------------------------
+
+  class bl_tlm_pkt;
+    byte_t data[$];
+    bit    err;
+    longint unsigned id;
+
+    function string sprint();
+      return $sformatf("packet %0d: %0d bytes%s", id, data.size(), err ? " errored" : "");
+    endfunction
+
+    function bit same_data(bl_tlm_pkt other);
+      if (other.data.size() != data.size()) return 0;
+      foreach (data[i]) if (data[i] !== other.data[i]) return 0;
+      return 1;
+    endfunction
+  endclass
+
+  function automatic int unsigned round4(int unsigned len);
+    return (len + 3) & ~32'd3;
+  endfunction
+
+  function automatic logic [31:0] header(bit idle, int unsigned len);
+    logic [15:0] field = {idle, 1'b0, 14'(len)};
+    return {field, crc16_field(64'(field), 16)};
+  endfunction
+
+  // Container byte stream as the encapsulator writes it. The idle policy is
+  // the caller's: put_idle() writes one idle unit, pad_idle_to() writes idle
+  // units until the stream reaches a byte count.
+  class bl_tlm_encap;
+    byte_t stream[$];
+    longint unsigned starts[$];  // header position of each packet
+    int unsigned packets;
+    int unsigned idle_units;
+
+    function void put_word(logic [31:0] word);
+      stream.push_back(word[31:24]);
+      stream.push_back(word[23:16]);
+      stream.push_back(word[15:8]);
+      stream.push_back(word[7:0]);
+    endfunction
+
+    function void put_packet(bl_tlm_pkt pkt);
+      starts.push_back(stream.size());
+      put_word(header(1'b0, pkt.data.size()));
+      foreach (pkt.data[i]) stream.push_back(pkt.data[i]);
+      repeat (round4(pkt.data.size()) - pkt.data.size()) stream.push_back(8'h00);
+      packets++;
+    endfunction
+
+    function void put_idle(int unsigned fill);
+      if (fill < IDLE_MIN_FILL || fill > IDLE_MAX_FILL || fill % 4 != 0)
+        $error("bl_tlm_encap: idle fill %0d is not allowed", fill);
+      put_word(header(1'b1, fill));
+      repeat (fill) stream.push_back(8'h00);
+      idle_units++;
+    endfunction
+
+    // Ends exactly on target when target is at least 68 bytes away,
+    // otherwise on the first position past it that idle units can reach
+    function void pad_idle_to(longint unsigned target);
+      while (stream.size() < target) begin
+        longint unsigned gap = target - stream.size();
+        longint unsigned fill;
+        if (gap < HDR_BYTES + IDLE_MIN_FILL) begin
+          fill = IDLE_MIN_FILL;
+        end else begin
+          fill = gap - HDR_BYTES;
+          // leave room for one more whole idle unit after a full one
+          if (fill > IDLE_MAX_FILL) begin
+            fill = IDLE_MAX_FILL;
+            if (gap - HDR_BYTES - fill < HDR_BYTES + IDLE_MIN_FILL)
+              fill = gap - 2 * HDR_BYTES - IDLE_MIN_FILL;
+          end
+        end
+        put_idle(round4(int'(fill)));
+      end
+    endfunction
+  endclass
+
+  // Delineation of a container byte stream with one error flag per byte.
+  // Hunt: a header whose check is good at a hunt position is a candidate, and
+  // the header that its length points at confirms it. Delivery starts at the
+  // confirming header because hardware cannot hold the candidate's packet
+  // (up to 9,216 bytes) while it waits for confirmation. In lock, a header
+  // check failure returns to hunt at the next hunt position.
+  class bl_tlm_decap;
+    bit          any_byte;  // hunt at every byte, not every fourth
+    bit          start_locked;
+    bl_tlm_pkt   out[$];
+    int unsigned hec_errors;
+    int unsigned hunts;
+    int unsigned idle_units;
+    longint unsigned next_id;
+
+    local function bit header_ok(const ref byte_t s[$], longint unsigned pos,
+                                 output bit idle, output int unsigned len);
+      logic [15:0] field;
+      logic [15:0] hec;
+      if (pos + HDR_BYTES > s.size()) return 0;
+      field = {s[pos], s[pos+1]};
+      hec = {s[pos+2], s[pos+3]};
+      idle = field[15];
+      len = field[13:0];
+      if ($isunknown({field, hec})) return 0;
+      return field[14] == 1'b0 && crc16_field(64'(field), 16) == hec;
+    endfunction
+
+    local function longint unsigned next_header(longint unsigned pos, bit idle, int unsigned len);
+      return pos + HDR_BYTES + (idle ? len : round4(len));
+    endfunction
+
+    // Delineates s from byte `start`; a packet cut by the stream end is left out
+    function void run(const ref byte_t s[$], const ref bit err[$], input longint unsigned start);
+      longint unsigned pos = start;
+      bit locked = start_locked;
+      bit idle;
+      int unsigned len;
+      int unsigned step = any_byte ? 1 : 4;
+
+      while (pos + HDR_BYTES <= s.size()) begin
+        if (!locked) begin
+          bit idle2;
+          int unsigned len2;
+          longint unsigned nxt;
+          if (header_ok(s, pos, idle, len)) begin
+            nxt = next_header(pos, idle, len);
+            if (nxt + HDR_BYTES > s.size()) break;
+            if (header_ok(s, nxt, idle2, len2)) begin
+              locked = 1;
+              pos = nxt;
+              continue;
+            end
+          end
+          pos += step;
+        end else if (!header_ok(s, pos, idle, len)) begin
+          hec_errors++;
+          hunts++;
+          locked = 0;
+          pos += step;
+        end else if (idle) begin
+          idle_units++;
+          pos = next_header(pos, idle, len);
+        end else begin
+          bl_tlm_pkt pkt;
+          if (pos + HDR_BYTES + len > s.size()) break;
+          pkt = new();
+          pkt.id = next_id++;
+          for (longint unsigned i = pos; i < pos + HDR_BYTES + len; i++) begin
+            if (i >= pos + HDR_BYTES) pkt.data.push_back(s[i]);
+            if (i < err.size() && err[i]) pkt.err = 1;
+          end
+          out.push_back(pkt);
+          pos = next_header(pos, idle, len);
+        end
+      end
+    endfunction
+  endclass
+
+  // Byte stream to entities, byte b of an entity in bits [8b+7:8b]
+  function automatic void bytes_to_entities(const ref byte_t s[$], ref entity_t e[$]);
+    if (s.size() % ENTITY_BYTES != 0)
+      $error("bytes_to_entities: %0d bytes is not a whole number of entities", s.size());
+    for (int unsigned i = 0; i + ENTITY_BYTES <= s.size(); i += ENTITY_BYTES) begin
+      entity_t word;
+      for (int b = 0; b < ENTITY_BYTES; b++) word[8*b+:8] = s[i+b];
+      e.push_back(word);
+    end
+  endfunction
+
+  function automatic void entities_to_bytes(const ref entity_t e[$], const ref bit e_err[$],
+                                            ref byte_t s[$], ref bit s_err[$]);
+    foreach (e[i]) begin
+      for (int b = 0; b < ENTITY_BYTES; b++) begin
+        s.push_back(e[i][8*b+:8]);
+        s_err.push_back(i < e_err.size() ? e_err[i] : 1'b0);
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Sigma-delta justification
+  // ---------------------------------------------------------------------
+
+  function automatic int unsigned payload_entities(logic [MAX_PATHS-1:0] mask, int unsigned frame_words);
+    return (frame_words - 2) * popcount(mask);
+  endfunction
+
+  // Entity j (1..P) carries data
+  function automatic bit is_data(longint unsigned j, longint unsigned cm, longint unsigned p);
+    if (p == 0) return 0;
+    return (j * cm) % p < cm;
+  endfunction
+
+  // Maps one aggregate frame: FRAME_WORDS - 2 rows, lane k for the member of
+  // rank k, lanes at and above the member count stuff. Returns the number of
+  // data positions that found src empty (filled with stuff).
+  function automatic int unsigned map_frame(ref entity_t src[$], input jc_t jc,
+                                            input int unsigned frame_words, ref row_t rows[$]);
+    int unsigned na = popcount(jc.mask);
+    int unsigned p = payload_entities(jc.mask, frame_words);
+    int unsigned underflow = 0;
+    for (int unsigned r = 0; r < frame_words - 2; r++) begin
+      row_t row = '0;
+      for (int unsigned lane = 0; lane < na; lane++) begin
+        if (is_data(r * na + lane + 1, jc.cm, p)) begin
+          if (src.size() > 0) row[lane] = src.pop_front();
+          else underflow++;
+        end
+      end
+      rows.push_back(row);
+    end
+    return underflow;
+  endfunction
+
+  // Inverse of map_frame. A lane error marks its entity, and a lost JC marks
+  // every entity of the frame.
+  function automatic void demap_frame(const ref row_t rows[$], const ref lane_err_t row_err[$],
+                                      input jc_t jc, input bit jc_lost, input int unsigned frame_words,
+                                      ref entity_t dst[$], ref bit dst_err[$]);
+    int unsigned na = popcount(jc.mask);
+    int unsigned p = payload_entities(jc.mask, frame_words);
+    foreach (rows[r]) begin
+      for (int unsigned lane = 0; lane < na; lane++) begin
+        if (is_data(r * na + lane + 1, jc.cm, p)) begin
+          dst.push_back(rows[r][lane]);
+          dst_err.push_back(jc_lost || (r < row_err.size() && row_err[r][lane]));
+        end
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Member frames
+  // ---------------------------------------------------------------------
+
+  function automatic entity_t overhead0(logic [15:0] seq, int unsigned path, jc_t jc_new);
+    logic [7:0] member = 8'(path);
+    return {FAS, seq, member, 8'h00, id_crc(seq, member), jc_wire(jc_new)};
+  endfunction
+
+  function automatic entity_t overhead1(jc_t jc_rep, msg_t req, msg_t rsp);
+    return {jc_wire(jc_rep), msg_wire(req), msg_wire(rsp)};
+  endfunction
+
+  // Frame n of path `path`: overhead with JC(n+1) new and JC(n) repeat, then
+  // the lane of its rank in jc_rep.mask, or stuff on a standby path
+  function automatic void build_member_frame(input int unsigned path, input logic [15:0] seq,
+                                             input jc_t jc_new, input jc_t jc_rep,
+                                             input msg_t req, input msg_t rsp,
+                                             const ref row_t rows[$], ref entity_t words[$]);
+    int lane = -1;
+    words.delete();
+    words.push_back(overhead0(seq, path, jc_new));
+    words.push_back(overhead1(jc_rep, req, rsp));
+    if (jc_rep.mask[path] === 1'b1) lane = popcount(jc_rep.mask & ((8'd1 << path) - 8'd1));
+    foreach (rows[r]) words.push_back(lane >= 0 ? rows[r][lane] : STUFF);
+  endfunction
+
+  function automatic oh_info_t parse_overhead(entity_t word0, entity_t word1);
+    oh_info_t info;
+    logic [47:0] jc_new_w = word0[47:0];
+    logic [47:0] jc_rep_w = word1[127:80];
+    logic [39:0] req_w = word1[79:40];
+    logic [39:0] rsp_w = word1[39:0];
+    info.fas_ok = word0[127:96] === FAS;
+    info.seq = word0[95:80];
+    info.member = word0[79:72];
+    info.id_ok = !$isunknown(word0[95:48]) && crc16_field(64'(word0[95:64]), 32) == word0[63:48];
+    info.jc_new = jc_new_w[47:16];
+    info.jc_new_ok = !$isunknown(jc_new_w) && crc16_field(64'(jc_new_w[47:16]), 32) == jc_new_w[15:0];
+    info.jc_rep = jc_rep_w[47:16];
+    info.jc_rep_ok = !$isunknown(jc_rep_w) && crc16_field(64'(jc_rep_w[47:16]), 32) == jc_rep_w[15:0];
+    info.req = req_w[39:16];
+    info.req_ok = !$isunknown(req_w) && crc16_field(64'(req_w[39:16]), 24) == req_w[15:0];
+    info.rsp = rsp_w[39:16];
+    info.rsp_ok = !$isunknown(rsp_w) && crc16_field(64'(rsp_w[39:16]), 24) == rsp_w[15:0];
+    return info;
+  endfunction
+
+  // A word that starts a frame: alignment pattern and good identifier check
+  function automatic bit is_candidate(entity_t word0);
+    oh_info_t info = parse_overhead(word0, '0);
+    return info.fas_ok && info.id_ok;
+  endfunction
+
+  // Vote of JC(n): new copies read in frame n-1 and repeat copies read in
+  // frame n, from paths whose identifiers check out. Returns 0 when the frame
+  // is JC lost (no good copy, or good copies that disagree).
+  function automatic bit vote_jc(input oh_info_t prev[MAX_PATHS], input bit [MAX_PATHS-1:0] prev_ok,
+                                 input oh_info_t cur[MAX_PATHS], input bit [MAX_PATHS-1:0] cur_ok,
+                                 output jc_t jc, output int unsigned good_copies);
+    bit found = 0;
+    bit agree = 1;
+    good_copies = 0;
+    jc = '0;
+    for (int p = 0; p < MAX_PATHS; p++) begin
+      jc_t copy[2];
+      bit good[2];
+      copy[0] = prev[p].jc_new;
+      good[0] = prev_ok[p] && prev[p].jc_new_ok;
+      copy[1] = cur[p].jc_rep;
+      good[1] = cur_ok[p] && cur[p].jc_rep_ok;
+      for (int c = 0; c < 2; c++) begin
+        if (!good[c]) continue;
+        good_copies++;
+        if (!found) jc = copy[c];
+        else if (copy[c] !== jc) agree = 0;
+        found = 1;
+      end
+    end
+    return found && agree;
+  endfunction
+
+  // Merge of the member frames of one aggregate frame back into payload rows
+  function automatic void merge_rows(input entity_q words[MAX_PATHS], input jc_t jc,
+                                     input int unsigned frame_words, ref row_t rows[$]);
+    int unsigned na = popcount(jc.mask);
+    for (int unsigned r = 0; r < frame_words - 2; r++) begin
+      row_t row = '0;
+      for (int unsigned lane = 0; lane < na; lane++) begin
+        int path = path_of_rank(jc.mask, lane);
+        row[lane] = words[path][2+r];
+      end
+      rows.push_back(row);
+    end
+  endfunction
+
+  // Ideal Cm for a slot count and a frame period in cycles (5 Gb/s is 25/288
+  // entities per cycle at 450 MHz)
+  function automatic real ideal_cm(real slots, real frame_cycles);
+    return slots * 25.0 / 288.0 * frame_cycles;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Packet scoreboard
+  // ---------------------------------------------------------------------
+
+  // Every good packet must come out once, in order and unchanged. A packet
+  // marked errored matches nothing and is only counted. Packets skipped over
+  // are lost; losses are errors unless allow_loss is set (error windows).
+  class bl_tlm_scoreboard;
+    string       name;
+    bit          allow_loss;
+    bit          allow_loss_at_start;  // before the first good packet
+    bl_tlm_pkt   expected[$];
+    int unsigned sent;
+    int unsigned good;
+    int unsigned marked;
+    int unsigned lost;
+    int unsigned marked_open;
+    int unsigned errors;
+    string       first_error;
+
+    function new(string name);
+      this.name = name;
+    endfunction
+
+    function void note_error(string what);
+      errors++;
+      if (first_error == "") first_error = what;
+      $error("%s: %s", name, what);
+    endfunction
+
+    function void expect_pkt(bl_tlm_pkt pkt);
+      expected.push_back(pkt);
+      sent++;
+    endfunction
+
+    // A marked packet that no longer matches stands for one of the packets
+    // skipped before the next good one, so only the rest count as lost
+    function void got(bl_tlm_pkt pkt);
+      int match = -1;
+      int unsigned missing;
+      foreach (expected[i]) begin
+        if (expected[i].same_data(pkt)) begin
+          match = i;
+          break;
+        end
+      end
+      if (pkt.err) begin
+        marked++;
+        if (match >= 0) begin
+          lost += match;
+          repeat (match + 1) void'(expected.pop_front());
+        end else begin
+          marked_open++;
+        end
+        return;
+      end
+      if (match < 0) begin
+        note_error($sformatf("unexpected or corrupted packet of %0d bytes, %0d expected next",
+                             pkt.data.size(), expected.size() ? expected[0].data.size() : -1));
+        return;
+      end
+      missing = (match > marked_open) ? match - marked_open : 0;
+      if (missing > 0) begin
+        if (!allow_loss && !(allow_loss_at_start && good == 0 && marked == 0))
+          note_error($sformatf("%0d packet(s) missing before a packet of %0d bytes (expected id %0d)",
+                               missing, pkt.data.size(), expected[0].id));
+        lost += missing;
+      end
+      marked_open = 0;
+      repeat (match + 1) void'(expected.pop_front());
+      good++;
+    endfunction
+
+    // Drops everything expected so far, as after a window where loss is allowed
+    function void forgive_pending();
+      lost += expected.size();
+      expected.delete();
+    endfunction
+
+    function string summary();
+      return $sformatf("%s: %0d sent, %0d good, %0d marked, %0d lost, %0d pending, %0d errors",
+                       name, sent, good, marked, lost, expected.size(), errors);
+    endfunction
+  endclass
+
+endpackage

@@ -1,0 +1,346 @@
+// Self-test of the reference model: packets through encap, map and stripe and back
+module tb_tlm_selftest;
+  import bl_tlm_pkg::*;
+
+  parameter int unsigned NUM_PATHS = 8;
+  parameter int unsigned FRAME_WORDS = 512;
+  parameter int unsigned PACKETS = 60;
+
+  localparam int unsigned WATCHDOG_CYCLES = 100000;
+
+  string test_name = "tlm_selftest";
+  bit clk;
+  int unsigned cycle;
+  int unsigned failures;
+  string first_failure;
+
+  always #1 clk = ~clk;
+
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > WATCHDOG_CYCLES) begin
+      $display("TEST FAILED: %s: watchdog after %0d cycles", test_name, cycle);
+      $fatal(1);
+    end
+  end
+
+  function automatic void check(bit ok, string what);
+    if (ok) return;
+    failures++;
+    if (first_failure == "") first_failure = what;
+    $error("%s", what);
+  endfunction
+
+  // One transmitted link: packets, container, JC schedule and member frames
+  bl_tlm_pkt       packets[$];
+  byte_t           container[$];
+  longint unsigned starts[$];
+  entity_t         entities[$];
+  jc_t             jc_sched[$];
+  logic [7:0]      sending[$];
+  msg_t            req_sched[$];
+  msg_t            rsp_sched[$];
+  entity_q         frames[$][MAX_PATHS];
+  logic [15:0]     seq_base;
+
+  function automatic bl_tlm_pkt random_packet(int unsigned id);
+    bl_tlm_pkt pkt = new();
+    int unsigned len;
+    case ($urandom_range(3))
+      0: len = $urandom_range(64, 80);
+      1: len = $urandom_range(9100, 9216);
+      default: len = $urandom_range(64, 9216);
+    endcase
+    repeat (len) pkt.data.push_back(8'($urandom));
+    pkt.id = id;
+    return pkt;
+  endfunction
+
+  function automatic logic [7:0] random_mask(bit allow_empty);
+    logic [7:0] mask;
+    do mask = 8'($urandom) & 8'((1 << NUM_PATHS) - 1);
+    while (mask == 0 && !allow_empty);
+    return mask;
+  endfunction
+
+  // Packets into the container, with idle units between some of them
+  task automatic build_container();
+    bl_tlm_encap encap = new();
+    packets.delete();
+    for (int unsigned i = 0; i < PACKETS; i++) begin
+      packets.push_back(random_packet(i));
+      if ($urandom_range(2) == 0) encap.put_idle(4 * $urandom_range(16, 200));
+      encap.put_packet(packets[i]);
+    end
+    encap.pad_idle_to(((encap.stream.size() + 68 + 15) / 16) * 16);
+    check(encap.stream.size() % 16 == 0, "container is not a whole number of entities");
+    check(encap.packets == PACKETS, "encapsulator packet count");
+    container = encap.stream;
+    starts = encap.starts;
+    entities.delete();
+    bytes_to_entities(container, entities);
+  endtask
+
+  // JC schedule that uses up the container, then the frames of every sending path
+  task automatic build_frames();
+    entity_t src[$] = entities;
+    int unsigned left = entities.size();
+    jc_sched.delete();
+    sending.delete();
+    req_sched.delete();
+    rsp_sched.delete();
+    frames.delete();
+    while (left > 0) begin
+      jc_t jc;
+      int unsigned p;
+      jc.mask = random_mask(0);
+      jc.rsv = '0;
+      p = payload_entities(jc.mask, FRAME_WORDS);
+      jc.cm = 16'($urandom_range(p / 2, p));
+      if (jc.cm > left) jc.cm = 16'(left);
+      left -= jc.cm;
+      jc_sched.push_back(jc);
+    end
+    jc_sched.push_back('{cm: 16'd0, mask: jc_sched[$].mask, rsv: 8'd0});
+
+    foreach (jc_sched[n]) begin
+      row_t rows[$];
+      int unsigned count = 0;
+      int unsigned under;
+      entity_q words[MAX_PATHS];
+      msg_t req;
+      msg_t rsp;
+      if (n == jc_sched.size() - 1) break;
+
+      // exactly Cm data positions
+      for (int unsigned j = 1; j <= payload_entities(jc_sched[n].mask, FRAME_WORDS); j++)
+        count += is_data(j, jc_sched[n].cm, payload_entities(jc_sched[n].mask, FRAME_WORDS));
+      check(count == jc_sched[n].cm, $sformatf("frame %0d: %0d data positions for Cm %0d", n, count,
+                                               jc_sched[n].cm));
+      under = map_frame(src, jc_sched[n], FRAME_WORDS, rows);
+      check(under == 0, $sformatf("frame %0d: mapper underflow %0d", n, under));
+      check(rows.size() == FRAME_WORDS - 2, "row count");
+
+      sending.push_back(jc_sched[n].mask | random_mask(1));
+      req = '{mtype: 4'($urandom_range(5)), txn: 4'($urandom), arg: 16'($urandom)};
+      rsp = '{mtype: 4'($urandom_range(5)), txn: 4'($urandom), arg: 16'($urandom)};
+      req_sched.push_back(req);
+      rsp_sched.push_back(rsp);
+      for (int p = 0; p < MAX_PATHS; p++) begin
+        if (sending[n][p])
+          build_member_frame(p, 16'(seq_base + n), jc_sched[n+1], jc_sched[n], req, rsp, rows, words[p]);
+      end
+      frames.push_back(words);
+    end
+    check(src.size() == 0, $sformatf("%0d entities left after the last frame", src.size()));
+  endtask
+
+  // Member frames back to a container with error flags. Path-level faults are
+  // applied by the caller on the frames before this runs.
+  task automatic receive(input bit [MAX_PATHS-1:0] lane_bad[$], ref entity_t rx_entities[$],
+                         ref bit rx_err[$], output int unsigned lost_frames);
+    oh_info_t prev[MAX_PATHS];
+    bit [MAX_PATHS-1:0] prev_ok = '0;
+    jc_t last_jc = '0;
+    lost_frames = 0;
+    foreach (frames[n]) begin
+      oh_info_t cur[MAX_PATHS];
+      bit [MAX_PATHS-1:0] cur_ok = '0;
+      jc_t jc;
+      int unsigned copies;
+      bit jc_good;
+      row_t rows[$];
+      lane_err_t row_err[$];
+      for (int p = 0; p < MAX_PATHS; p++) begin
+        cur[p] = '0;
+        if (!sending[n][p]) continue;
+        check(frames[n][p].size() == FRAME_WORDS, $sformatf("frame %0d path %0d: %0d words", n, p,
+                                                            frames[n][p].size()));
+        cur[p] = parse_overhead(frames[n][p][0], frames[n][p][1]);
+        cur_ok[p] = cur[p].fas_ok && cur[p].id_ok && cur[p].seq == 16'(seq_base + n) && cur[p].member == p;
+        check(cur[p].req_ok && cur[p].req == req_sched[n] && cur[p].rsp_ok && cur[p].rsp == rsp_sched[n],
+              $sformatf("frame %0d path %0d: messages", n, p));
+      end
+      check(cur_ok == sending[n], $sformatf("frame %0d: identifiers %b, sending %b", n, cur_ok, sending[n]));
+
+      jc_good = vote_jc(prev, prev_ok, cur, cur_ok, jc, copies);
+      if (!jc_good) begin
+        jc = last_jc;
+        lost_frames++;
+      end else begin
+        check(jc == jc_sched[n], $sformatf("frame %0d: voted JC %h, sent %h", n, jc, jc_sched[n]));
+      end
+
+      merge_rows(frames[n], jc, FRAME_WORDS, rows);
+      foreach (rows[r]) begin
+        lane_err_t err = '0;
+        for (int lane = 0; lane < MAX_PATHS; lane++) begin
+          int path = path_of_rank(jc.mask, lane);
+          if (path >= 0 && lane_bad[n][path]) err[lane] = 1'b1;
+        end
+        row_err.push_back(err);
+      end
+      demap_frame(rows, row_err, jc, !jc_good, FRAME_WORDS, rx_entities, rx_err);
+      last_jc = jc;
+      prev = cur;
+      prev_ok = cur_ok;
+    end
+  endtask
+
+  // CRC against the check value of CRC-16/CCITT-FALSE and against bl_pkg
+  task automatic test_crc();
+    string check_string = "123456789";
+    byte_t digits[$];
+    for (int i = 0; i < check_string.len(); i++) digits.push_back(check_string[i]);
+    check(crc16_bytes(digits) == 16'h29B1, $sformatf("CRC check value %h", crc16_bytes(digits)));
+    repeat (200) begin
+      logic [31:0] value = $urandom;
+      bl_pkg::hdr_len_t field = value[15:0];
+      check(crc16_field(64'(value), 32) == bl_pkg::crc16_ccitt32(value), "CRC-32-bit field disagrees with bl_pkg");
+      check(crc16_field(64'(value[23:0]), 24) == bl_pkg::crc16_ccitt24(value[23:0]),
+            "CRC-24-bit field disagrees with bl_pkg");
+      check(jc_wire(value) == bl_pkg::jc_encode(value), "JC wire disagrees with bl_pkg");
+      check(id_crc(value[31:16], value[15:8]) == bl_pkg::id_crc(value[31:16], value[15:8]),
+            "ID CRC disagrees with bl_pkg");
+      field.rsv = 1'b0;
+      check(header(field.idle, field.len) == bl_pkg::hdr_encode(field), "header disagrees with bl_pkg");
+    end
+  endtask
+
+  // Delineation of the received container against the sent packets
+  task automatic check_decap(string name, const ref byte_t s[$], const ref bit s_err[$],
+                             input longint unsigned start, input bit start_locked, input bit any_byte,
+                             input bit allow_loss, output bl_tlm_scoreboard board);
+    bl_tlm_decap decap = new();
+    decap.start_locked = start_locked;
+    decap.any_byte = any_byte;
+    decap.run(s, s_err, start);
+    board = new(name);
+    board.allow_loss = allow_loss;
+    board.allow_loss_at_start = !start_locked;
+    foreach (packets[i]) board.expect_pkt(packets[i]);
+    foreach (decap.out[i]) board.got(decap.out[i]);
+    check(board.errors == 0, $sformatf("%s: %s", name, board.first_error));
+    $display("%s, %0d header check failures", board.summary(), decap.hec_errors);
+  endtask
+
+  initial begin
+    bit [MAX_PATHS-1:0] lane_bad[$];
+    entity_t rx_entities[$];
+    bit rx_err[$];
+    byte_t rx_bytes[$];
+    bit rx_byte_err[$];
+    int unsigned lost_frames;
+    bl_tlm_scoreboard board;
+    int unsigned hit_frame;
+    int unsigned hit_path;
+
+    void'($value$plusargs("test=%s", test_name));
+    seq_base = 16'hFFF0;
+    @(posedge clk);
+    test_crc();
+
+    // Clean round trip
+    build_container();
+    build_frames();
+    @(posedge clk);
+    repeat (frames.size()) lane_bad.push_back('0);
+    receive(lane_bad, rx_entities, rx_err, lost_frames);
+    check(lost_frames == 0, "clean link lost a JC");
+    check(rx_entities.size() == entities.size(), $sformatf("%0d entities back, %0d sent", rx_entities.size(),
+                                                           entities.size()));
+    foreach (entities[i]) begin
+      if (i >= rx_entities.size()) break;
+      if (rx_entities[i] !== entities[i] || rx_err[i]) begin
+        check(0, $sformatf("entity %0d differs", i));
+        break;
+      end
+    end
+    entities_to_bytes(rx_entities, rx_err, rx_bytes, rx_byte_err);
+    check_decap("clean from byte 0", rx_bytes, rx_byte_err, 0, 1, 0, 0, board);
+    check(board.good == PACKETS && board.marked == 0, "clean link did not deliver every packet");
+    check_decap("hunt from a word offset", rx_bytes, rx_byte_err, 4 * $urandom_range(1, 2000), 0, 0, 0, board);
+    check(board.good > PACKETS / 2, "hunt from a word offset delivered too little");
+    check_decap("hunt from a byte offset", rx_bytes, rx_byte_err, $urandom_range(1, 8000) | 1, 0, 1, 0, board);
+    check(board.good > PACKETS / 2, "hunt from a byte offset delivered too little");
+    @(posedge clk);
+
+    // Errored lane: one path garbled for one frame
+    hit_frame = $urandom_range(1, frames.size() - 2);
+    hit_path = path_of_rank(jc_sched[hit_frame].mask, 0);
+    for (int w = 2; w < FRAME_WORDS; w++) frames[hit_frame][hit_path][w] = {4{$urandom}};
+    lane_bad[hit_frame][hit_path] = 1'b1;
+    rx_entities.delete();
+    rx_err.delete();
+    rx_bytes.delete();
+    rx_byte_err.delete();
+    receive(lane_bad, rx_entities, rx_err, lost_frames);
+    entities_to_bytes(rx_entities, rx_err, rx_bytes, rx_byte_err);
+    check_decap("errored lane", rx_bytes, rx_byte_err, 0, 1, 0, 1, board);
+    begin
+      int unsigned touched;
+      touched = 0;
+      foreach (packets[i]) begin
+        for (longint unsigned b = starts[i]; b < starts[i] + 4 + packets[i].data.size(); b++) begin
+          if (rx_byte_err[b]) begin
+            touched++;
+            break;
+          end
+        end
+      end
+      check(touched == 0 || board.marked > 0, $sformatf("errored lane touched %0d packets, marked none", touched));
+      check(board.good <= PACKETS - touched, "a packet with an errored entity came out good");
+    end
+    check(board.good + board.marked + board.lost == PACKETS, "errored lane packet count");
+    @(posedge clk);
+
+    // Both JC copies of one frame corrupted on every path
+    build_frames();
+    lane_bad.delete();
+    repeat (frames.size()) lane_bad.push_back('0);
+    hit_frame = $urandom_range(1, frames.size() - 2);
+    for (int p = 0; p < MAX_PATHS; p++) begin
+      if (sending[hit_frame-1][p]) frames[hit_frame-1][p][0][3] ^= 1'b1;
+      if (sending[hit_frame][p]) frames[hit_frame][p][1][100] ^= 1'b1;
+    end
+    rx_entities.delete();
+    rx_err.delete();
+    rx_bytes.delete();
+    rx_byte_err.delete();
+    receive(lane_bad, rx_entities, rx_err, lost_frames);
+    check(lost_frames == 1, $sformatf("%0d frames JC lost, 1 expected", lost_frames));
+    entities_to_bytes(rx_entities, rx_err, rx_bytes, rx_byte_err);
+    check_decap("JC lost", rx_bytes, rx_byte_err, 0, 1, 0, 1, board);
+    check(board.marked + board.lost > 0, "JC lost frame touched no packet");
+    @(posedge clk);
+
+    // Disagreeing good copies are a loss, one good copy is enough
+    begin
+      oh_info_t prev[MAX_PATHS];
+      oh_info_t cur[MAX_PATHS];
+      jc_t jc;
+      jc_t other;
+      int unsigned copies;
+      jc = '{cm: 16'd100, mask: 8'h03, rsv: 8'h00};
+      other = '{cm: 16'd101, mask: 8'h03, rsv: 8'h00};
+      for (int p = 0; p < MAX_PATHS; p++) begin
+        prev[p] = parse_overhead(overhead0(16'd7, p, jc), overhead1(jc, '0, '0));
+        cur[p] = parse_overhead(overhead0(16'd8, p, other), overhead1(jc, '0, '0));
+      end
+      check(vote_jc(prev, 8'h03, cur, 8'h03, jc, copies) && copies == 4, "vote of four agreeing copies");
+      cur[1] = parse_overhead(overhead0(16'd8, 1, other), overhead1(other, '0, '0));
+      check(!vote_jc(prev, 8'h03, cur, 8'h03, jc, copies), "disagreeing copies must be a loss");
+      check(vote_jc(prev, 8'h00, cur, 8'h01, jc, copies) && copies == 1 && jc.cm == 100,
+            "a single good copy must be used");
+      check(!vote_jc(prev, 8'h00, cur, 8'h00, jc, copies), "no copy must be a loss");
+    end
+
+    if (failures == 0) $display("TEST PASSED: %s", test_name);
+    else begin
+      $display("TEST FAILED: %s: %0d failures, first: %s", test_name, failures, first_failure);
+      $fatal(1);
+    end
+    $finish;
+  end
+
+endmodule
