@@ -1,0 +1,557 @@
+Specification
+=============
+
+Bolan-IMUX carries one packet client over up to eight line paths. On the
+transmit side we wrap the client's packets into a constant-rate container of
+1 to 80 slots of 5 Gb/s, cut the container into 16-byte entities, spread them
+over member frames with a justification count Cm, and send one member frame
+per path. On the receive side we find the frames on each path, hold every
+path in its own buffer until the slowest one has caught up, merge the paths
+back into one stream, take the container out at its recovered rate and cut
+the packets out again. The container can grow, shrink and move to other paths
+in service without losing a packet.
+
+The design borrows three ideas from OTN: a flexible container built from
+slots, the generic mapping procedure, and hitless adjustment of the
+container. The frame, the overhead, the encapsulation and the resize
+messages are our own, and the design claims no conformance to OTN.
+
+Everything runs on one 450 MHz clock. The client, the container and the
+paths are gapped cadences inside that clock, so there is no clock crossing
+anywhere. The pins and registers are specified in the interface document,
+and what passes between the units in the microarchitecture document.
+
+Rates and sizes
+---------------
+
+An entity is 16 bytes, one 128-bit word of a member frame, and a container
+beat is eight entities (1,024 bits). One slot is exactly 25/288 entities per
+clock cycle, so 80 slots are 6.94 entities or 0.868 beats per cycle. A path
+runs at r words per cycle with r at most 1, where r = 1 is 57.6 Gb/s. The
+line decides r, and every path of one direction runs at the same rate over
+time.
+
+A member frame is FRAME_WORDS words (512 by default), of which two are
+overhead, so a member carries FRAME_WORDS − 2 entities per frame. The
+aggregate frame of Na members carries P = (FRAME_WORDS − 2) × Na entities
+(4,080 with eight members) and lasts T_f = FRAME_WORDS / r cycles. The ideal
+Cm for a container of S slots is S × 25/288 × T_f. At 80 slots and r = 0.92
+that is about 3,865 of 4,080. One member carries r × 11.475 slots, so eight
+members carry 80 slots only while r is at least 0.8715 (50.2 Gb/s).
+
+Member frame
+------------
+
+Every sending path sends frames of FRAME_WORDS words. Word 0 and word 1 are
+overhead, and words 2 to FRAME_WORDS − 1 are payload. Bit 127 is the most
+significant bit of a word.
+
+.. list-table:: Overhead word 0
+   :header-rows: 1
+   :widths: 14 20 66
+
+   * - Bits
+     - Field
+     - Contents
+   * - 127:96
+     - FAS
+     - Frame alignment pattern 0xB5E3_1C4A
+   * - 95:80
+     - SEQ
+     - Frame sequence number, counting modulo 2^16
+   * - 79:72
+     - MEMBER
+     - Physical index p of the path that sends the frame
+   * - 71:64
+     - reserved
+     - Zero
+   * - 63:48
+     - ID CRC
+     - CRC over bits 95:64 (SEQ, MEMBER and the zero byte)
+   * - 47:0
+     - JC new
+     - JC(n+1): JC word in 47:16, its CRC in 15:0
+
+.. list-table:: Overhead word 1
+   :header-rows: 1
+   :widths: 14 20 66
+
+   * - Bits
+     - Field
+     - Contents
+   * - 127:80
+     - JC repeat
+     - JC(n): JC word in 127:96, its CRC in 95:80
+   * - 79:40
+     - Request channel
+     - Message in 79:56, its CRC in 55:40
+   * - 39:0
+     - Response channel
+     - Message in 39:16, its CRC in 15:0
+
+.. list-table:: JC word (32 bits) and message (24 bits)
+   :header-rows: 1
+   :widths: 14 20 66
+
+   * - Bits
+     - Field
+     - Contents
+   * - JC 31:16
+     - Cm
+     - Data entities in the frame, 0 to P
+   * - JC 15:8
+     - mask
+     - Member mask: bit p set means path p is a member
+   * - JC 7:0
+     - reserved
+     - Zero
+   * - msg 23:20
+     - type
+     - 0 none, 1 REQ, 2 SWITCH, 3 ABORT, 4 ACK, 5 NACK
+   * - msg 19:16
+     - txn
+     - Transaction number
+   * - msg 15:0
+     - arg
+     - REQ: target slots in 15:8 and target mask in 7:0. SWITCH: the
+       sequence number S. NACK: the reason (1 busy, 2 path not locked,
+       3 path outside the deskew window, 4 over capacity, 5 bad request).
+
+Every CRC in the design, the header check included, is CRC-16-CCITT with
+polynomial 0x1021 and initial value 0xFFFF, computed most significant bit
+first without reflection or final XOR. For example, the ID CRC of sequence
+number 0 on path 3 is 0xD193.
+
+Frame n carries JC(n+1) as the new copy and JC(n) as the repeat copy, so
+the receiver gets two chances at every JC, one frame apart. Every sending
+path, member or standby, sends the frame with the same sequence number at the
+same row, so all frames leave aligned. A standby path carries the same
+overhead as a member, with the stuff entity (all zeros) in every payload
+word.
+
+Entity placement
+----------------
+
+The entities of one aggregate frame are numbered j = 1 to P. Entity j sits in
+payload row (j − 1) div Na, where payload row 0 is member word 2, and on lane
+(j − 1) mod Na. Lane k goes to the member of rank k, the path with the k-th
+lowest set bit of the frame's JC mask. Entity j carries data when
+(j × Cm) mod P < Cm and the stuff entity otherwise. This sigma-delta rule
+gives exactly Cm data entities per frame, spread as evenly as they can be.
+Data entities are taken from the container in order. With Na = 0 there is no
+payload (P = 0) and no data.
+
+As a small example, take two members and six payload rows, so P = 12, and
+Cm = 5. The products 5j mod 12 for j = 1 to 12 are 5, 10, 3, 8, 1, 6, 11, 4,
+9, 2, 7, 0, so entities 3, 5, 8, 10 and 12 carry data. Container entities
+c0 to c4 go to row 1 lane 0, row 2 lane 0, row 3 lane 1, row 4 lane 1 and
+row 5 lane 1.
+
+The mapper places one row of Na entities per cycle. At the start of a frame
+it has the multiples k × Cm mod P for k = 1 to Na ready, and each row adds a
+running base that moves by Na × Cm mod P per row, so every step is one add
+and one conditional subtraction. The demapper uses the same arithmetic.
+
+Encapsulation
+-------------
+
+Packets travel in the container behind a four-byte header. Bytes 0 and 1 of
+the header hold a 16-bit length field, most significant byte first, and bytes
+2 and 3 hold the header check, a CRC over the length field. Bit 15 of the
+length field is the idle flag, bit 14 is reserved as zero and bits 13:0 are a
+length in bytes.
+
+* A data packet is its header, its bytes, and zero padding up to a multiple
+  of four bytes. The next header follows at header + 4 + the length rounded
+  up to a multiple of 4. A 64-byte packet has the field 0x0040 and the header
+  check 0x55CB.
+* An idle unit is a header with the idle flag and a fill length, a multiple
+  of 4 of at least 64, followed by that many zero bytes. The next header
+  follows at header + 4 + fill. A minimum idle unit has the field 0x8040 and
+  the header check 0x4E53.
+
+The transmit side writes an idle unit whenever no whole packet is ready at a
+header position. The container starts with a header at byte 0 of its first
+beat after the transmit reset, and every header starts on a 4-byte boundary
+of the container byte stream. Because each header names the next one, the
+receiver can follow the chain from any beat phase, and beat boundaries on the
+transmit side mean nothing at the receiver. Headers are at least 68 bytes
+apart, so any 128-byte window of the container, and therefore any beat the
+receiver sees, holds at most two headers.
+
+The transmit side stores a packet whole before it writes its header, because
+the header holds the length. A packet outside 64 to 9,216 bytes, or with a
+gap in its byte enables, is dropped whole and counted.
+
+The receiver hunts by checking a header at all 32 four-byte positions of a
+beat. A header counts as good when its check matches, its reserved bit is
+zero, and its length is legal (64 to 9,216 bytes for a packet, a multiple of
+4 of at least 64 for an idle unit). The receiver locks when the header that
+a good header points at is good too, and delivers packets from that second
+header on, since the packet behind the first one has already gone by. In
+lock it follows the chain, at most two headers per beat. A bad header in lock
+returns it to hunt, and the packet it was in leaves marked errored. A packet
+that holds any byte of an errored entity also leaves marked errored.
+
+GMP control
+-----------
+
+The transmit side chooses Cm for every aggregate frame. Cm(n+1) is computed
+during frame n − 1, so there is a whole frame for the arithmetic. It
+predicts the container entities that the NCO will produce over frame n + 1
+from the measured frame period and the known ramp, and corrects that by the
+error in the GMP buffer fill. Two limits then apply. Cm never exceeds
+P(n+1), the payload of the members that frame n + 1 will have, and the step
+from Cm(n) to Cm(n+1) never exceeds ``cm_step_max`` in either direction. Its
+default of 64 lies above the 51 entities per frame of the fastest ramp at
+r = 0.8715. Should the two limits ever conflict, Cm ≤ P wins, but a shrink
+ramps down before it removes paths, so they do not meet in normal use. The
+control law and its gains are in the GMP control unit note
+(``doc/units/gmp_ctl.rst``).
+
+A ramp of s slots per frame changes the ideal Cm by s × 25/288 × T_f per
+frame, so a steep slope at a slow line would ask for steps the limit cannot
+give, and the GMP buffer would run dry. We therefore refuse a slope at commit
+when s × 25/288 × T_f, with the measured T_f, exceeds ``cm_step_max`` − 8.
+The 8 entities are left for the fill correction. With the default limit,
+one slot per frame is accepted for r ≥ 0.80 (55.6 entities per frame) and
+refused at r = 0.6 (74 entities per frame).
+
+Rate recovery
+-------------
+
+The receiver reads the demap FIFO at the recovered container rate. A DDA adds
+Cm(n) + δ per cycle against a modulus of 8 × T_f, with T_f the measured
+receive frame period, and pops one beat on each wrap, which gives Cm / T_f
+entities per cycle without a divider. δ comes from a proportional plus
+integral loop on the FIFO fill error, updated once per frame, with gains set
+by ``rr_kp_shift`` and ``rr_ki_shift``. Cm feeds the rate forward, so a ramp
+is followed within a frame and the loop only removes the residual. A frame
+that lost its JC leaves the integrator unchanged. The equations and the
+quantization bound are in the rate recovery unit note
+(``doc/units/rate_rec.rst``), and a NumPy double-precision model of the loop
+is the reference that the design is compared with frame by frame.
+
+Alignment
+---------
+
+Each receive path is aligned on its own. The method follows the content
+identifiers of "Modeling of Synchronous Data Streams Processing in the RPC
+Muon Trigger System" (sections III and VI): every frame carries its sequence
+number and member index under a CRC, the receiver checks them against what it
+expects, and a path is switched off and counted for as long as they
+disagree.
+
+A candidate is a word whose FAS matches and whose ID CRC is good. A path
+hunts on every word and locks after three candidates FRAME_WORDS words apart
+whose sequence numbers are consecutive and whose member index equals the
+path index. Requiring the CRC and the index keeps a path from locking on
+client payload that happens to repeat the FAS. The path writes its words to
+the deskew buffer from its first candidate, provisionally until it locks, so
+its buffer is as full as possible when alignment starts.
+
+In lock, every frame's word 0 is checked.
+
+* A frame whose word 0 fails the FAS or the ID CRC is bad. Four consecutive
+  bad frames return the path to hunt.
+* A frame with a good FAS and CRC but a sequence number other than the
+  previous plus one, or a wrong member index, disagrees. The path is disabled
+  for that frame and the frame is counted, and the next frame is checked
+  against the sequence number just received plus one. Four consecutive
+  disagreeing frames also return the path to hunt, and the new hunt starts one
+  word after the old frame position, so that a false lock is not found again
+  at once.
+* ``los_cycles`` consecutive cycles without a valid word are a loss of
+  signal, and the path unlocks.
+
+Deskew
+------
+
+Each path has a buffer of DESKEW_WORDS words (4,096 by default). A path
+writes word w of frame s at address {s, w} modulo DESKEW_WORDS, and its write
+position Wp is {s, w} of its latest word, a number of 16 + log2(FRAME_WORDS)
+bits. One read pointer R = {s, w} reads the same address from every path.
+The margin of a path is Wp − R modulo 2^(16 + log2 FRAME_WORDS), and the word
+at R is valid only while
+
+   ``guard_words`` ≤ Wp − R ≤ DESKEW_WORDS − ``guard_words``.
+
+A word that is not written yet or already overwritten is therefore never
+passed on as valid, whatever the buffer size, even with a buffer of one
+frame. The identifiers are checked again at read time: at row 0 of each frame
+the merge compares each path's FAS, ID CRC, sequence number and member index
+with R, and a path that disagrees is invalid for that frame. At r = 1,
+8 µs of skew is 3,600 words, which leaves 496 words of a 4,096-word buffer
+for the guard and for jitter.
+
+Alignment starts when every enabled path is locked, or ``align_timeout`` ×
+FRAME_WORDS cycles after the first enabled path locked, in which case the
+paths still unlocked are left out until they lock. It places R in one of two
+modes.
+
+Minimum latency
+   R is placed at the later of word 0 of the first frame that every aligned
+   path holds and the latest path's write position less the guard.
+
+Fixed latency
+   R trails the write position of the reference path ``ref_member`` by
+   L = ``lat_frames`` × FRAME_WORDS + ``lat_words`` words. We store every
+   locked path's offset to the reference at each alignment. If the reference
+   is not locked, R is placed from another locked path's write position less
+   its stored offset, so the latency is the same after every relock. If
+   neither the reference nor a path with a stored offset is locked, alignment
+   waits.
+
+Alignment is complete when R is placed and the first aligned frame leaves the
+deskew, and ``RX_STATUS.ALIGNED`` then rises. Once aligned, R advances one
+row for each word written by the pacing path, which is the reference when it
+is locked and otherwise the lowest-indexed locked path with a stored offset.
+Losing, regaining, adding or removing a path therefore neither stalls R nor
+makes it jump. A path's offset is also stored whenever it locks inside the
+window while R runs, and it is discarded when the path unlocks.
+
+Range is judged against R, never against the other paths. A locked, enabled
+path whose margin leaves the window raises the out-of-range alarm and is
+disabled, and its words reach the merge marked invalid, never stale. R never
+moves backwards. It moves only as follows:
+
+* In minimum-latency mode a locked standby path later than R plus the guard
+  makes the deskew slew the latency up, holding R for one row at most once in
+  every ``slew_rows`` rows, until that path's margin reaches the guard. This
+  only stretches the receive frame period for a while, which the rate
+  recovery follows through its measured T_f. Before it slews, the deskew
+  checks that every active member would stay inside the window at the final
+  R. If one would not, R is left alone, the standby path is alarmed and kept
+  out of the window, and the far end's request to add it is refused.
+* In minimum-latency mode, a locked member whose margin is below the guard
+  while the skew of all locked members fits the window makes the deskew hold
+  R at once, row after row, until the margin reaches the guard. That member's
+  lanes are errored meanwhile.
+* In minimum-latency mode the latency is also slewed down. In a cycle without
+  an arrival on the pacing path one extra row is read, at most once in every
+  ``slew_rows`` rows, as long as the latest active member keeps its guard.
+  Removing the most delayed path therefore gives its latency back slowly and
+  does not block a later add.
+* A realignment places R anew, as at first alignment. It happens on the
+  ``REALIGN`` command, when every enabled path has lost lock, and when no
+  member of the frame's mask is valid at R for two consecutive frames (as
+  after a far-end transmit restart, whose sequence numbers jump while its
+  paths relock one at a time).
+
+After a line outage or a far-end restart the first frame after recovery is
+the same on every path, so alignment completes within a frame of the last
+lock. A restart of this end's receive side alone is different. The paths
+then start writing at the same moment but at different points of the frame
+stream, and the latest path must first reach the first frame that the
+earliest path holds. With 8 µs of skew at r = 1 that is 7.03 frames of
+travel, which ends about 5 frames after the latest path's own lock (it locks
+two frames after its first candidate). This exceeds the four frames of the
+alignment target, cannot be avoided by any design, and is listed as a known
+limit.
+
+The skew readout of a path is its write position behind the earliest locked
+path, in words.
+
+Merge, JC vote and demapping
+----------------------------
+
+The merge takes aligned rows. From rows 0 and 1 it reads every path's
+overhead and votes JC(n) from every CRC-good copy among the paths valid at
+R: the new copies read in frame n − 1 and the repeat copies read in frame n.
+Good copies that disagree count as a loss. If there is no good copy, the
+frame is JC lost, and it is demapped with the previous frame's JC while every
+entity of it is marked errored. The payload rows go out in rank order, and a
+lane carries an error flag when its member's word is invalid.
+
+The demapper applies the placement rule with the voted Cm and mask, packs the
+data entities into 1,024-bit beats with an error flag per entity and writes
+them to the demap FIFO. The far end's messages are taken from the
+lowest-indexed valid path whose copy passed its CRC.
+
+Resize and membership
+---------------------
+
+After the transmit reset the container is at zero slots with an empty member
+mask, and every enabled path sends standby frames. The first commit with
+slots above zero applies the committed member mask and starts the slot ramp
+from zero at the committed slope without a handshake, because there is no
+traffic yet to protect.
+
+Every later change of the slots or the members goes through a three-phase
+handshake with the far end, carried in the request and response channels of
+the overhead. This end commits the target and checks it. It sends REQ, the
+far end answers ACK or NACK, and on ACK this end names a switch frame S at
+least ``switch_lead`` frames ahead and sends SWITCH(S). At frame S the
+transmitter changes its member mask and starts the ramp, and the far-end
+receiver follows because JC(S) carries the new mask. The ramp then runs at
+the committed slope until the target is reached. A growth adds paths before
+it ramps up, and a shrink ramps down before it removes paths. A path to be
+added must first be enabled as a standby so that the far end can lock and
+deskew it, and the far end acknowledges an add only when the new path is
+locked and inside its deskew window. A removed path keeps sending standby
+frames until software disables it. The message rules, retries, timeout,
+abort and the model-checking results are in the resize protocol note
+(``doc/resize_protocol.rst``).
+
+A commit is refused at once, without a message, when:
+
+* a reconfiguration of this end is already open;
+* ``slots`` exceeds MAX_SLOTS, or 16 × ``slots`` exceeds the member count
+  times ``slots_per_path``;
+* ``slots`` is above zero and the member mask is empty;
+* the target mask holds a path that is not enabled or not built;
+* a ramp is needed and the slope is zero, above 256, or fails the slope check
+  of `GMP control`_.
+
+The two directions are independent, and each allows one reconfiguration at a
+time. Sequence numbers are compared modulo 2^16, and ``SEQ_LOAD`` presets the
+transmit sequence so that wrap can be tested.
+
+Transmit pacing
+---------------
+
+The striping writes a whole row into the transmit FIFOs of every sending path
+at once, when all of them have room, and the line pulls each path with its
+own ready. The paths share the line's rate over time and differ only in
+short-term phase, which the FIFOs absorb. A member FIFO must never underrun,
+because a missing word would shift the rest of that path's frame and the far
+end could not tell. Two rules keep it so. A path that is enabled joins at a
+frame start and holds valid low until its FIFO has reached the fill of the
+running paths. A path whose FIFO stays full while another sending path's
+FIFO falls to its low-water mark is dropped from sending at once and alarmed,
+so one dead line cannot starve the others. An underrun is an assertion
+failure in simulation. In silicon it stops that path's frames at once, so
+the far end unlocks it, and it is counted and alarmed.
+
+Errors
+------
+
+Every error has a fixed action and a counter or sticky bit, named as in the
+interface document.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 40 26
+
+   * - Error
+     - Action
+     - Counted in
+   * - Ingress packet of bad size or with a tkeep gap
+     - Dropped whole
+     - ``PKT_DROP``
+   * - FAS or ID CRC fails in lock
+     - Frame bad, four in a row return the path to hunt
+     - ``ALIGN_ERR``, ``LOCK_LOST``
+   * - Loss of signal
+     - Path unlocks
+     - ``LOS``
+   * - Sequence number or member index disagrees
+     - Path disabled for the frame, four in a row return it to hunt
+     - ``ID_MISMATCH``
+   * - Margin outside the deskew window
+     - Alarm, path disabled, its words invalid
+     - ``OUT_OF_RANGE``
+   * - JC copy with a bad CRC
+     - Copy ignored in the vote
+     - ``JC_CRC_ERR``
+   * - No good JC copy, or good copies disagree
+     - Frame demapped with the previous JC, all entities errored
+     - ``JC_LOST``
+   * - Member word invalid at R
+     - Its entities errored, packets marked
+     - ``PKT_ERR``
+   * - Header check failure in lock
+     - Return to hunt, packet marked
+     - ``HEC_ERR``, ``PKT_ERR``
+   * - GMP buffer, demap FIFO or egress queue overflow or underflow
+     - Counted and alarmed
+     - ``GMP_OVF``, ``GMP_UNF``, ``DEMAP_OVF``, ``DEMAP_UNF``, ``EGR_OVF``
+   * - Transmit FIFO underrun
+     - Path stops sending
+     - ``TX_UNDERRUN``
+   * - Line stops pulling a path
+     - Path dropped from sending
+     - ``TX_STUCK``
+   * - No member valid at R for two frames
+     - Realignment
+     - ``REALIGN``
+   * - Resize request refused, NACKed or timed out
+     - Old configuration kept or restored
+     - ``RSZ_REFUSED``, ``RSZ_NACKED``, ``RSZ_TIMEOUT``
+
+Resets
+------
+
+There is one clock and one reset pin, ``i_rst_n``, synchronous and active
+low, which resets the whole block. Two soft reset bits restart one direction
+without touching the registers, the counters or the other direction. The
+transmit reset clears the ingress buffer, the pacing, the GMP control, the
+mapper, the striping and the requesting half of the resize control, so the
+container comes back at zero slots and waits for a commit. The receive reset
+clears alignment, deskew, merge, demapper, rate recovery, delineation and the
+answering half of the resize control, so every path hunts again and the
+deskew aligns anew. No port accepts a transfer while the logic behind it is
+in reset. The timing of each reset at the pins is given in the interface
+document.
+
+Parameters and builds
+---------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 30 16 16 16
+
+   * - Parameter
+     - Range
+     - Default build
+     - Formal build
+     - Layout build
+   * - NUM_PATHS
+     - 1, 2, 4 or 8
+     - 8
+     - 2
+     - 2
+   * - MAX_SLOTS
+     - 1 to 80
+     - 80
+     - default
+     - default
+   * - FRAME_WORDS
+     - power of two, at least 16
+     - 512
+     - 16
+     - 512
+   * - DESKEW_WORDS
+     - power of two, at least FRAME_WORDS
+     - 4,096
+     - 32
+     - 512
+
+The default build is the product. The formal build is the smallest size at
+which the proofs still see paths collide, and the layout build keeps the
+layout run short while still holding a deskew buffer of a single frame. No
+unit assumes the default sizes.
+
+Targets
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Target
+   * - Eight paths, 80 slots, packets of 64 to 9,216 bytes, skew up to 8 µs,
+       two million cycles
+     - Nothing lost, duplicated or reordered, and Cm averaged over 1,000
+       frames within one entity of the ideal
+   * - Resize 80 to 8 to 80 slots at the fastest slope, one path removed and
+       one added under traffic
+     - Nothing lost, duplicated or reordered, no FIFO overflow or underflow
+   * - Relock after a line outage or far-end restart
+     - Alignment within four frames of the last path's lock
+   * - Fixed latency over 20 relocks
+     - Latency identical to one word
+   * - Rate recovery
+     - Within the loop's quantization bound of the NumPy model every frame,
+       steady-state demap FIFO wander within ±32 entities
