@@ -1,0 +1,215 @@
+Design review
+=============
+
+The plan was reviewed before any design work by reviewers who had no part in
+it and saw only the requirements and the plan. They worked concrete cases
+through it and reported the faults they could show. The first review gave
+DR-1 to DR-10. A second review of the fixed plan gave R2-1 to R2-6, whose
+fixes are written into the specification. Every finding is covered by the
+test or run named in its row. A result reads "not yet run" until that test
+or run has been done on the current design.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 16 10
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Result
+   * - DR-1
+     - At 80 slots the packet RAM, the GMP buffer and the demap FIFO each
+       need a write and a read per beat, 1.74 accesses per cycle (2.0 at the
+       ingress), but a one-port RAM gives one. The demap FIFO overflows
+       within about 45 cycles and the mapper starves.
+     - high
+     - All four large buffers use rows of two beats with fixed alternate
+       write and read slots and pair registers, which gives one beat per
+       cycle each way. The mapper's realignment buffer takes a returned pair
+       plus a row.
+     - ``encap_dr1_80slots``: 80 slots with 64-byte and 9,216-byte packets
+       back to back, no overflow or underflow
+     - not yet run
+   * - DR-2
+     - Idle fill that only ran to the end of a transmit beat cannot be
+       followed by a receiver whose beat phase differs (it changes at every
+       lost-Cm frame), and a shifted 128-byte window could hold three
+       headers. Every packet after an idle gap was cut.
+     - high
+     - Idle is a self-describing unit, a header with the idle flag and a
+       fill length of at least 64 bytes. Headers are at least 68 bytes apart,
+       so a window holds at most two.
+     - ``encap_dr2_idle`` (sparse traffic with idle gaps) and
+       ``decap_dr2_phase`` (delineation started at every entity phase and
+       after a lost-Cm frame)
+     - not yet run
+   * - DR-3
+     - With per-frame sequence tags in the deskew, a one-frame buffer (the
+       layout build) flags the end of every frame or nearly all of it, the
+       full size with 8 µs of skew flags 16 words plus the guard per frame,
+       and tags updated at frame start let stale words through as valid.
+     - high
+     - A word at R is valid only while the path's margin Wp − R lies in the
+       window set by the guard, and the identifiers are checked on each
+       path's row 0 against R.
+     - ``deskew_dr3_window_4096``, ``deskew_dr3_window_512``,
+       ``deskew_dr3_window_32`` (skew swept to the limit) and the formal
+       deskew property at the small size
+     - not yet run
+   * - DR-4
+     - Range judged from the earliest path. In minimum-latency mode a standby
+       path 1,000 words behind the members is acknowledged but sits behind R,
+       so its lane is invalid in every frame after the add. In fixed mode
+       adding an earlier path pushes a good member's skew past the latency
+       and disables it.
+     - high
+     - Range, alarm, disable and the far end's acknowledge all use the margin
+       to R. In minimum-latency mode a later standby path makes the deskew
+       slew the latency up before the acknowledge.
+     - ``deskew_dr4_late_standby`` (add a path later than every member under
+       traffic) and ``deskew_dr4_early_fixed`` (add an earlier path in fixed
+       mode)
+     - not yet run
+   * - DR-5
+     - A newly enabled transmit path starts with an empty FIFO while the
+       running FIFOs are nearly full, so it underruns about half the time,
+       and a stuck line lets the other FIFOs drain and underrun. Every
+       underrun shifts the rest of the frame by a word, and the far end
+       merges the shifted words as valid.
+     - high
+     - A joining path holds valid low until its FIFO reaches the running
+       fill. A path whose FIFO stays full while another reaches low water is
+       dropped at once. An underrun stops the path's frames and fails an
+       assertion in simulation.
+     - ``stripe_dr5_join`` (add with random ready phase) and
+       ``stripe_dr5_stuck`` (one line stops pulling under traffic)
+     - not yet run
+   * - DR-6
+     - The far end's transmitter is reset, or its sequence preset, in
+       service. Its sequence numbers restart while its paths relock one by
+       one, so every path is never lost at once, no realignment happens and
+       every lane stays invalid for good.
+     - high
+     - Realign when no member is valid at R for two consecutive frames.
+     - ``deskew_dr6_far_restart``: far-end transmit reset and sequence
+       preset in mid-traffic, traffic resumes
+     - not yet run
+   * - DR-7
+     - Fixed latency anchored to whichever path is earliest at alignment. If
+       the earliest path locks after the alignment timeout in one relock, the
+       latency grows by the skew (400 words in the case worked), which breaks
+       the one-word repeatability over 20 relocks.
+     - high
+     - Latency is measured from a programmed reference path, and each path's
+       offset to it is stored and used when the reference is not locked.
+     - ``deskew_dr7_relock20``: 20 relocks with the reference late or
+       missing in some of them
+     - not yet run
+   * - DR-8
+     - The fastest slope at a slow line. One slot per frame moves Cm by
+       44.4 / r entities, 74 at r = 0.6, against a step limit of 64, so the
+       GMP buffer drains by about 400 entities over a ramp from 48 to 8
+       slots and underflows.
+     - medium
+     - A slope whose Cm step at the measured frame period exceeds the step
+       limit less the fill margin is refused at commit. One slot per frame
+       is accepted for r ≥ 0.80.
+     - ``resize_dr8_slope``: fastest ramp refused at r = 0.6 and clean at
+       r = 0.8715
+     - not yet run
+   * - DR-9
+     - The delineation loop in lock (select the length at the first header,
+       add, compare, select at the second header, add again) takes about
+       2.6 ns against 2.22 ns, and the paced read cannot stall.
+     - medium
+     - A feed-forward stage computes the next header position for all 32
+       positions of a beat, so the loop is two selects and a compare.
+     - ``make synth``: the delineation loop path reported with positive
+       slack
+     - not yet run
+   * - DR-10
+     - After a receive-only restart with 8 µs of skew at r = 1, the latest
+       path must travel 7.03 frames to reach the first frame the earliest
+       path holds, about five frames after its own lock, whatever the
+       design. The four-frame alignment target cannot be met in this case.
+     - note
+     - Paths write from their first alignment pattern, and alignment is
+       complete when R is placed and the first aligned frame leaves. The
+       target is measured after line outages and far-end restarts, and the
+       receive-only bound is stated in the specification and listed as a
+       known limit.
+     - ``deskew_dr7_relock20`` measures alignment time after outages, and
+       ``deskew_dr10_restart_bound`` reports the receive-only figure
+     - not yet run
+   * - R2-1
+     - The far end's clock runs slightly faster than ours and its client
+       sends short packets at the full container rate. Its packet RAM is
+       read at one stored beat per cycle of its clock, each stored beat
+       becomes one egress beat here, and our egress, which cannot stall,
+       would need slightly more than one beat per cycle of our clock. The
+       egress queue overflows steadily.
+     - high
+     - The packet RAM read is held below one stored beat per cycle by more
+       than the clock tolerance between the ends, so the egress never needs
+       more than one beat per cycle over time.
+     - ``encap_r2_1_readlimit``: packet RAM read limit under a faster far
+       end
+     - not yet run
+   * - R2-2
+     - In minimum-latency mode a standby path arrives so late that slewing R
+       back to give it its guard would push the earliest member past the far
+       edge of the window. The slew knocks a working member out of range to
+       make room for a path that carries no traffic.
+     - high
+     - Before slewing, the deskew checks that every active member stays in
+       the window at the final R. If one would not, R is left alone, the
+       standby path is alarmed and kept out of the window, and the far end's
+       add is refused.
+     - ``deskew_r2_2_late_standby_refused``
+     - not yet run
+   * - R2-3
+     - Client payload that repeats the FAS at frame spacing (for example a
+       captured frame stream carried as packets) lets a hunting path lock on
+       the payload. The plan unlocks only on a bad FAS, so the path stays
+       on the false position, disabled by its sequence check for good.
+     - medium
+     - A candidate needs a good ID CRC as well as the FAS, lock needs three
+       candidates with consecutive sequence numbers and the path's own
+       index, and four disagreeing frames return to hunt one word past the
+       old frame position.
+     - ``rx_align_r2_3_payload_fas``
+     - not yet run
+   * - R2-4
+     - In minimum-latency mode a member comes back from an outage over a
+       longer route and is now later than R. R never moves back and only
+       slews for standby paths, so the member's lanes are invalid in every
+       frame from then on.
+     - high
+     - When the skew of all locked members fits the window, the deskew holds
+       R at once until the late member's margin reaches the guard. Its lanes
+       are errored meanwhile, and R never jumps backwards.
+     - ``deskew_r2_4_late_member``
+     - not yet run
+   * - R2-5
+     - In fixed-latency mode a path is added after alignment, the reference
+       then fails and a realignment runs. Only the added path is locked and
+       it has no stored offset, so R cannot be placed at the programmed
+       latency.
+     - high
+     - A path's offset to the reference is also stored whenever it locks
+       inside the window while R runs, and discarded when it unlocks.
+     - ``deskew_r2_5_offset_on_lock``
+     - not yet run
+   * - R2-6
+     - In minimum-latency mode the latency was slewed up for a late path that
+       is later removed. The latency is never given back, so a path that
+       arrives much earlier than the members is beyond the far edge of the
+       window and its add is refused until a realignment hits traffic.
+     - medium
+     - In minimum-latency mode the latency is also slewed down, one extra
+       row at most once every ``slew_rows`` rows, while the latest active
+       member keeps its guard.
+     - ``deskew_r2_6_slew_down``
+     - not yet run
