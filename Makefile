@@ -1,0 +1,73 @@
+# Bolan-IMUX build and test targets, run from the repository root
+
+PYTHON ?= python3
+BUILD ?= build
+
+include tools/tools.mk
+
+# Shipped builds: file list, top and defines of each
+BUILDS ?= default pnr formal
+
+FILES_default := rtl/bl_imux.f
+FILES_pnr := rtl/bl_imux_pnr.f
+FILES_formal := rtl/bl_imux_formal.f
+
+TOP := bl_imux_top
+top_of = $(or $(TOP_$(1)),$(TOP))
+
+# The layout maps every large RAM to the fakeram macros, so that build is
+# linted with them and with our own models standing in for the macros.
+DEFINES_pnr := BL_RAM_MACROS
+MODELS_pnr := dv/models/models.f
+
+# Lint
+VERILATOR ?= verilator
+SLANG ?= slang
+LINT_WAIVERS := $(wildcard lint/*.vlt)
+
+# Tests
+TESTS ?= *
+TEST_JOBS ?= 0
+TEST_TIMEOUT ?= 600
+
+.PHONY: help lint test elab model clean
+
+help:
+	@echo "make lint     Verilator -Wall and slang on the builds: $(BUILDS)"
+	@echo "make test     every test of dv/**/tests.list in the simulator"
+	@echo "              TESTS=<globs> picks tests, TEST_JOBS=<n> runs n at once,"
+	@echo "              TEST_TIMEOUT=<s> stops a test after s seconds, WAVES=1 dumps waves"
+	@echo "make elab     synthesis design rules on the builds: $(BUILDS)"
+	@echo "make model    the protocol models (not part of CI)"
+	@echo "make clean    remove $(BUILD)/"
+
+lint: $(addprefix lint-,$(BUILDS))
+
+lint-%:
+	@mkdir -p $(BUILD)/lint/$*
+	$(VERILATOR) --lint-only -Wall --top-module $(call top_of,$*) --Mdir $(BUILD)/lint/$* \
+		$(foreach d,$(DEFINES_$*),-D$(d)) $(LINT_WAIVERS) \
+		-f $(FILES_$*) $(addprefix -f ,$(MODELS_$*))
+	$(SLANG) -Wextra -Werror --top $(call top_of,$*) \
+		$(foreach d,$(DEFINES_$*),-D$(d)) \
+		-f $(FILES_$*) $(addprefix -f ,$(MODELS_$*))
+
+test:
+	$(PYTHON) tools/run_tests.py --command '$(SIM_TEST_CMD)' \
+		--random-init '$(SIM_RANDOM_INIT)' --tests '$(TESTS)' --jobs $(TEST_JOBS) \
+		--timeout $(TEST_TIMEOUT) --out $(BUILD)/test
+
+elab: $(addprefix elab-,$(BUILDS))
+
+elab-%:
+	@mkdir -p $(BUILD)/elab
+	@rm -f $(BUILD)/elab/$*.json
+	status=0; $(call elab_cmd,$(BUILD)/elab/$*.json,$(call top_of,$*),$(DEFINES_$*), \
+		$(if $(MODELS_$*),$(shell cat $(MODELS_$*))),$(FILES_$*)) || status=$$?; \
+	$(call elab_check,$(BUILD)/elab/$*.json,$$status)
+
+model:
+	bash model/run_models.sh
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,3 @@
+-f rtl/bl_imux.f
+-GNUM_PATHS=2
+-GDESKEW_WORDS=512
