@@ -30,9 +30,10 @@ TESTS ?= *
 TEST_JOBS ?= 0
 TEST_TIMEOUT ?= 600
 
-.PHONY: help lint test elab model clean
+.PHONY: help check-tools lint test elab model clean
 
 help:
+	@echo "make check-tools  every tool of lint, test and elab is on PATH"
 	@echo "make lint     Verilator -Wall and slang on the builds: $(BUILDS)"
 	@echo "make test     every test of dv/**/tests.list in the simulator"
 	@echo "              TESTS=<globs> picks tests, TEST_JOBS=<n> runs n at once,"
@@ -40,6 +41,11 @@ help:
 	@echo "make elab     synthesis design rules on the builds: $(BUILDS)"
 	@echo "make model    the protocol models (not part of CI)"
 	@echo "make clean    remove $(BUILD)/"
+
+check-tools:
+	@status=0; for tool in $(PYTHON) $(VERILATOR) $(SLANG) $(TEAM_TOOLS); do \
+		command -v $$tool >/dev/null || { echo "$$tool is not on PATH"; status=1; }; \
+	done; exit $$status
 
 lint: $(addprefix lint-,$(BUILDS))
 
