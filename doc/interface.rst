@@ -2,9 +2,9 @@ Interface
 =========
 
 Bolan-IMUX is seen from outside through four groups of pins on one clock
-(``i_clk``): an AXI4-Stream ingress and egress client of 1,024 bits, eight
-128-bit line transmit ports pulled by ready, eight 128-bit line receive ports
-marked by valid, and an APB4 slave with one level interrupt. This page fixes
+(``i_clk``): an AXI4-Stream ingress and egress client of 1,024 bits, up to
+eight 128-bit line transmit ports pulled by ready, as many 128-bit line
+receive ports marked by valid, and an APB4 slave with one level interrupt. This page fixes
 everything visible at those pins and in the registers, so that a testbench
 can be written from it without the RTL. Frame formats and the behaviour
 behind the registers are described in the specification.
@@ -18,9 +18,10 @@ APB access
 The slave is APB4 with 32-bit data and a 12-bit byte address. Every register
 is 32 bits wide at a word address, and ``i_paddr[1:0]`` is ignored. An access
 takes no wait state, so ``o_pready`` is high in every access phase outside
-reset (the one exception is given under `Resets`_). ``i_pprot`` is ignored. Writes
-honour ``i_pstrb`` byte by byte on read-write and write-1-to-clear registers,
-and a command bit is only issued when the strobe of its byte is set.
+reset (the one exception is given under `Resets`_). ``i_pprot`` is ignored.
+Writes honour ``i_pstrb`` byte by byte on read-write and write-1-to-clear
+registers, and a command bit is only issued when the strobe of its byte is
+set.
 
 The read data and the error response are decoded in the setup phase and
 registered, so ``o_prdata`` and ``o_pslverr`` come straight from flops in the
@@ -34,7 +35,7 @@ is low outside an access phase.
 cases:
 
 * any access to an address that is not in the map below, including the
-  per-path blocks of paths at or above NUM_PATHS (a read returns zero);
+  per-path blocks of paths at or above NUM_PATHS (a read returns zero)
 * a write to a read-only register (identification, status, the active
   configuration, counters and skew). The register keeps its value.
 
@@ -257,7 +258,7 @@ of the read. Fields of paths at or above NUM_PATHS read zero.
    * - 14:0
      - ``SLOTS_NOW``
      - Transmit slot count in force, with 8 fraction bits (0x5000 is 80
-       slots); it moves by the slope at each frame start while a ramp runs
+       slots). It moves by the slope at each frame start while a ramp runs.
 
 Configuration
 ~~~~~~~~~~~~~
@@ -329,8 +330,8 @@ first real configuration.
      - 19:16
      - ``switch_lead``
      - 4
-     - Frames between the first SWITCH message and the switch frame S;
-       values below 2 act as 2
+     - Least number of frames between the first SWITCH message and the
+       switch frame S. Values below 2 act as 2.
    * - 0x110
      - ``TX_SEQ``
      - 15:0
@@ -408,11 +409,13 @@ first real configuration.
 The fixed latency is L = ``lat_frames`` × FRAME_WORDS + ``lat_words``
 words, measured from the reference path's write position to the read
 pointer. It must lie between ``guard_words`` and DESKEW_WORDS −
-``guard_words`` for the reference path, and a path later than the reference
-by more than L − ``guard_words`` raises the out-of-range alarm.
+``guard_words``. A path later than the reference by more than L −
+``guard_words``, or earlier by more than DESKEW_WORDS − ``guard_words`` − L,
+raises the out-of-range alarm.
 
-A commit changes the transmit container only through the resize handshake.
-When the committed ``slots`` or ``tx_members`` differ from the target in
+Apart from the first commit after a transmit reset, which starts the
+container without a handshake, a commit changes the transmit container only
+through the resize handshake. When the committed ``slots`` or ``tx_members`` differ from the target in
 force, the commit is a reconfiguration request and is checked and answered as
 described in the specification and in the resize protocol note. The result
 appears in ``RSZ_STATUS.RESULT``, in the sticky bits and in the counters. A
@@ -431,8 +434,8 @@ Each sticky bit is set by its event and cleared by writing 1 to it. When the
 event and the clearing write fall in the same cycle, the bit stays set, so no
 event is lost. Every sticky bit has an enable bit at the same position in
 the matching enable register (reset 0). ``o_irq`` is high while any sticky bit
-is set together with its enable. It comes from the sticky and enable flops
-without further logic, so it rises in the cycle after the event and falls in
+is set together with its enable. It is formed from the sticky and enable
+flops by gates alone, so it rises in the cycle after the event and falls in
 the cycle after the write that clears the last enabled pending bit or its
 enable.
 
@@ -828,9 +831,9 @@ A packet is the beats up to and including the one with ``i_ing_tlast``. Its
 length is 128 bytes for every beat before the last plus the number of set
 ``i_ing_tkeep`` bits in the last. A packet is carried when:
 
-* every beat before the last has ``i_ing_tkeep`` all ones;
+* every beat before the last has ``i_ing_tkeep`` all ones
 * the last beat has ``i_ing_tkeep`` set from byte 0 up without a gap
-  (0x...0FFF, for example), with at least one byte;
+  (0x...0FFF, for example), with at least one byte
 * its length is 64 to 9,216 bytes.
 
 Any other packet is taken from the client at the same pace, thrown away whole

@@ -395,11 +395,11 @@ abort and the model-checking results are in the resize protocol note
 
 A commit is refused at once, without a message, when:
 
-* a reconfiguration of this end is already open;
+* a reconfiguration of this end is already open
 * ``slots`` exceeds MAX_SLOTS, or 16 × ``slots`` exceeds the member count
-  times ``slots_per_path``;
-* ``slots`` is above zero and the member mask is empty;
-* the target mask holds a path that is not enabled or not built;
+  times ``slots_per_path``
+* ``slots`` is above zero and the member mask is empty
+* the target mask holds a path that is not enabled or not built
 * a ramp is needed and the slope is zero, above 256, or fails the slope check
   of `GMP control`_.
 
