@@ -855,10 +855,13 @@ outside ``o_egr_tkeep`` carry no meaning.
 
 ``o_egr_tuser`` is high on the last beat of an errored packet and low on
 every other beat. A packet is errored when any of its bytes came from an
-entity marked errored (an invalid member word, or a frame that lost every JC
-copy), or when loss of delineation cut it. A cut packet ends at once with a
-last beat that has ``o_egr_tuser`` set, and its length can differ from the
-packet that was sent. A client must not use an errored packet.
+entity marked errored (an invalid member word, a frame that lost every JC
+copy, a frame cut by a realignment or a demap FIFO overflow), or when some
+of its beats were lost to an egress queue overflow. Such a packet still ends
+with ``o_egr_tlast``, but its length can differ from the packet that was
+sent. A client must not use an errored packet. Loss of delineation happens
+only at a header position, so it cuts no packet: the units up to the next
+lock are lost and counted in ``HEC_ERR``.
 
 Line transmit
 ~~~~~~~~~~~~~
@@ -1006,5 +1009,5 @@ Sequence preset during an open reconfiguration
 Realign command while aligned
    The read pointer is placed anew as at first alignment, so the next
    aligned row is word 0 of a frame. Rows between the old and the new
-   pointer are not delivered, and the packets they cut leave marked
-   errored.
+   pointer are not delivered, and the packet that spans the jump leaves
+   marked errored.

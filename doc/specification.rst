@@ -116,6 +116,8 @@ significant bit of a word.
      - REQ: target slots in 15:8 and target mask in 7:0. SWITCH: the
        sequence number S. NACK: the reason (1 busy, 2 path not locked,
        3 path outside the deskew window, 4 over capacity, 5 bad request).
+       The other types and the transaction numbers are used as the resize
+       protocol note describes.
 
 Every CRC in the design, the header check included, is CRC-16-CCITT with
 polynomial 0x1021 and initial value 0xFFFF, computed most significant bit
@@ -176,8 +178,10 @@ beat after the transmit reset, and every header starts on a 4-byte boundary
 of the container byte stream. Because each header names the next one, the
 receiver can follow the chain from any beat phase, and beat boundaries on the
 transmit side mean nothing at the receiver. Headers are at least 68 bytes
-apart, so any 128-byte window of the container, and therefore any beat the
-receiver sees, holds at most two headers.
+apart, because the shortest unit is a 64-byte packet or fill behind its
+header. Three headers would span at least 2 × 68 + 4 = 140 bytes, so any
+128-byte window of the container, and therefore any beat the receiver sees,
+holds at most two headers.
 
 The transmit side stores a packet whole before it writes its header, because
 the header holds the length. A packet outside 64 to 9,216 bytes, or with a
@@ -190,8 +194,10 @@ zero, and its length is legal (64 to 9,216 bytes for a packet, a multiple of
 a good header points at is good too, and delivers packets from that second
 header on, since the packet behind the first one has already gone by. In
 lock it follows the chain, at most two headers per beat. A bad header in lock
-returns it to hunt, and the packet it was in leaves marked errored. A packet
-that holds any byte of an errored entity also leaves marked errored.
+returns it to hunt, and the units up to the next lock are lost. The packet
+before the bad header has already left whole, since a header is only
+expected where a unit ends. A packet that holds any byte of an errored entity
+leaves marked errored.
 
 GMP control
 -----------
@@ -336,7 +342,8 @@ moves backwards. It moves only as follows:
   ``REALIGN`` command, when every enabled path has lost lock, and when no
   member of the frame's mask is valid at R for two consecutive frames (as
   after a far-end transmit restart, whose sequence numbers jump while its
-  paths relock one at a time).
+  paths relock one at a time). Every entity of the first frame after the
+  jump is marked errored, so the packet that spans it leaves marked.
 
 After a line outage or a far-end restart the first frame after recovery is
 the same on every path, so alignment completes within a frame of the last
@@ -348,9 +355,6 @@ travel, which ends about 5 frames after the latest path's own lock (it locks
 two frames after its first candidate). This exceeds the four frames of the
 alignment target, cannot be avoided by any design, and is listed as a known
 limit.
-
-The skew readout of a path is its write position behind the earliest locked
-path, in words.
 
 Merge, JC vote and demapping
 ----------------------------
@@ -375,7 +379,8 @@ After the transmit reset the container is at zero slots with an empty member
 mask, and every enabled path sends standby frames. The first commit with
 slots above zero applies the committed member mask and starts the slot ramp
 from zero at the committed slope without a handshake, because there is no
-traffic yet to protect.
+traffic yet to protect. The checks at commit listed below apply to it as
+well.
 
 Every later change of the slots or the members goes through a three-phase
 handshake with the far end, carried in the request and response channels of
@@ -461,11 +466,22 @@ interface document.
      - Its entities errored, packets marked
      - ``PKT_ERR``
    * - Header check failure in lock
-     - Return to hunt, packet marked
-     - ``HEC_ERR``, ``PKT_ERR``
-   * - GMP buffer, demap FIFO or egress queue overflow or underflow
-     - Counted and alarmed
-     - ``GMP_OVF``, ``GMP_UNF``, ``DEMAP_OVF``, ``DEMAP_UNF``, ``EGR_OVF``
+     - Return to hunt, units up to the next lock lost
+     - ``HEC_ERR``
+   * - GMP buffer overflow or underflow
+     - Counted and alarmed. It never happens in normal operation, and the
+       far end can deliver the packet in flight with wrong bytes.
+     - ``GMP_OVF``, ``GMP_UNF``
+   * - Demap FIFO overflow
+     - The next entity written is marked errored, so the packet that lost
+       bytes leaves marked
+     - ``DEMAP_OVF``, ``PKT_ERR``
+   * - Demap FIFO read while empty
+     - No beat that cycle, nothing lost
+     - ``DEMAP_UNF``
+   * - Egress queue overflow
+     - Beats of the packet lost, the packet ends marked errored
+     - ``EGR_OVF``, ``PKT_ERR``
    * - Transmit FIFO underrun
      - Path stops sending
      - ``TX_UNDERRUN``
