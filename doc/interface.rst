@@ -472,7 +472,7 @@ enable.
      - A header check failed in lock
    * - 8
      - ``JC_LOST``
-     - A frame lost every JC copy
+     - A frame was demapped as JC lost
    * - 9
      - ``REALIGN``
      - The deskew realigned
@@ -576,7 +576,8 @@ twice between reads. The soft resets do not touch the counters.
      - Header check failures in lock
    * - 0x214
      - ``JC_LOST``
-     - Frames demapped with every JC copy lost
+     - Frames demapped as JC lost (no good copy, or good copies that
+       disagree)
    * - 0x218
      - ``GMP_OVF``
      - GMP buffer overflows
@@ -855,8 +856,7 @@ outside ``o_egr_tkeep`` carry no meaning.
 
 ``o_egr_tuser`` is high on the last beat of an errored packet and low on
 every other beat. A packet is errored when any of its bytes came from an
-entity marked errored (an invalid member word, a frame that lost every JC
-copy, a frame cut by a realignment or a demap FIFO overflow), or when some
+entity marked errored (an invalid member word, a JC-lost frame, a frame cut by a realignment or a demap FIFO overflow), or when some
 of its beats were lost to an egress queue overflow. Such a packet still ends
 with ``o_egr_tlast``, but its length can differ from the packet that was
 sent. A client must not use an errored packet. Loss of delineation happens
