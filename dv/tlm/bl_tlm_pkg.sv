@@ -109,9 +109,11 @@ package bl_tlm_pkg;
   // ---------------------------------------------------------------------
 
   class bl_tlm_pkt;
-    byte_t data[$];
-    bit    err;
+    byte_t           data[$];
+    bit              err;   // marked errored (tuser)
+    bit              hit;   // damaged on purpose by a testbench, may come out changed
     longint unsigned id;
+    longint unsigned start; // container offset of its header, where known
 
     function string sprint();
       return $sformatf("packet %0d: %0d bytes%s", id, data.size(), err ? " errored" : "");
@@ -187,64 +189,91 @@ package bl_tlm_pkg;
     endfunction
   endclass
 
-  // Delineation of a container byte stream with one error flag per byte.
+  // Delineation of a container byte stream with an error flag per byte.
   // Hunt: a header whose check is good at a hunt position is a candidate, and
   // the header that its length points at confirms it. Delivery starts at the
   // confirming header because hardware cannot hold the candidate's packet
   // (up to 9,216 bytes) while it waits for confirmation. In lock, a header
-  // check failure returns to hunt at the next hunt position.
+  // check failure returns to hunt at the next hunt position. Only the header
+  // check is used to judge a header, whatever the error flags say.
+  // Bytes are pushed as they arrive and process() delivers what it can; a
+  // second flag per byte (hit) marks bytes that a testbench knows it damaged.
   class bl_tlm_decap;
-    bit          any_byte;  // hunt at every byte, not every fourth
-    bit          start_locked;
-    bl_tlm_pkt   out[$];
-    int unsigned hec_errors;
-    int unsigned hunts;
-    int unsigned idle_units;
+    bit              any_byte;  // hunt at every byte, not every fourth
+    bit              locked;
+    bl_tlm_pkt       out[$];
+    int unsigned     hec_errors;
+    int unsigned     idle_units;
     longint unsigned next_id;
+    longint unsigned pos;       // container offset of the next header or hunt position
+    local longint unsigned base;  // container offset of held[0]
+    local byte_t     held[$];
+    local bit        held_err[$];
+    local bit        held_hit[$];
 
-    local function bit header_ok(const ref byte_t s[$], longint unsigned pos,
-                                 output bit idle, output int unsigned len);
+    function void restart(bit start_locked, longint unsigned start = 0);
+      held.delete();
+      held_err.delete();
+      held_hit.delete();
+      base = start;
+      pos = start;
+      locked = start_locked;
+    endfunction
+
+    function void push_byte(byte_t data, bit err, bit hit = 0);
+      held.push_back(data);
+      held_err.push_back(err);
+      held_hit.push_back(hit);
+    endfunction
+
+    function void push_entity(entity_t word, bit err, bit hit = 0);
+      for (int b = 0; b < ENTITY_BYTES; b++) push_byte(word[8*b+:8], err, hit);
+    endfunction
+
+    function longint unsigned held_end();
+      return base + held.size();
+    endfunction
+
+    local function bit header_ok(longint unsigned at, output bit idle, output int unsigned len);
       logic [15:0] field;
       logic [15:0] hec;
-      if (pos + HDR_BYTES > s.size()) return 0;
-      field = {s[pos], s[pos+1]};
-      hec = {s[pos+2], s[pos+3]};
+      longint unsigned i = at - base;
+      if (at < base || at + HDR_BYTES > held_end()) return 0;
+      field = {held[i], held[i+1]};
+      hec = {held[i+2], held[i+3]};
       idle = field[15];
       len = field[13:0];
       if ($isunknown({field, hec})) return 0;
       return field[14] == 1'b0 && crc16_field(64'(field), 16) == hec;
     endfunction
 
-    local function longint unsigned next_header(longint unsigned pos, bit idle, int unsigned len);
-      return pos + HDR_BYTES + (idle ? len : round4(len));
+    local function longint unsigned next_header(longint unsigned at, bit idle, int unsigned len);
+      return at + HDR_BYTES + (idle ? longint'(len) : longint'(round4(len)));
     endfunction
 
-    // Delineates s from byte `start`; a packet cut by the stream end is left out
-    function void run(const ref byte_t s[$], const ref bit err[$], input longint unsigned start);
-      longint unsigned pos = start;
-      bit locked = start_locked;
+    // Delivers every packet that the held bytes complete
+    function void process();
       bit idle;
       int unsigned len;
-      int unsigned step = any_byte ? 1 : 4;
+      longint unsigned step = any_byte ? 1 : 4;
 
-      while (pos + HDR_BYTES <= s.size()) begin
+      while (pos + HDR_BYTES <= held_end()) begin
         if (!locked) begin
           bit idle2;
           int unsigned len2;
           longint unsigned nxt;
-          if (header_ok(s, pos, idle, len)) begin
+          if (header_ok(pos, idle, len)) begin
             nxt = next_header(pos, idle, len);
-            if (nxt + HDR_BYTES > s.size()) break;
-            if (header_ok(s, nxt, idle2, len2)) begin
+            if (nxt + HDR_BYTES > held_end()) break;
+            if (header_ok(nxt, idle2, len2)) begin
               locked = 1;
               pos = nxt;
               continue;
             end
           end
           pos += step;
-        end else if (!header_ok(s, pos, idle, len)) begin
+        end else if (!header_ok(pos, idle, len)) begin
           hec_errors++;
-          hunts++;
           locked = 0;
           pos += step;
         end else if (idle) begin
@@ -252,17 +281,37 @@ package bl_tlm_pkg;
           pos = next_header(pos, idle, len);
         end else begin
           bl_tlm_pkt pkt;
-          if (pos + HDR_BYTES + len > s.size()) break;
+          if (pos + HDR_BYTES + len > held_end()) break;
           pkt = new();
           pkt.id = next_id++;
-          for (longint unsigned i = pos; i < pos + HDR_BYTES + len; i++) begin
-            if (i >= pos + HDR_BYTES) pkt.data.push_back(s[i]);
-            if (i < err.size() && err[i]) pkt.err = 1;
+          pkt.start = pos;
+          for (longint unsigned i = pos - base; i < pos - base + HDR_BYTES + len; i++) begin
+            if (i >= pos - base + HDR_BYTES) pkt.data.push_back(held[i]);
+            if (held_err[i]) pkt.err = 1;
+            if (held_hit[i]) pkt.hit = 1;
           end
           out.push_back(pkt);
           pos = next_header(pos, idle, len);
         end
       end
+
+      // drop what lies behind the next position
+      while (base < pos && held.size() > 0) begin
+        void'(held.pop_front());
+        void'(held_err.pop_front());
+        void'(held_hit.pop_front());
+        base++;
+      end
+    endfunction
+
+    // Whole-stream form: delineates s from byte `start`, leaving out a packet
+    // that the stream end cuts
+    function void run(const ref byte_t s[$], const ref bit err[$], input longint unsigned start,
+                      input bit start_locked);
+      restart(start_locked, 0);
+      foreach (s[i]) push_byte(s[i], i < err.size() ? err[i] : 1'b0);
+      pos = start;
+      process();
     endfunction
   endclass
 
@@ -447,19 +496,26 @@ package bl_tlm_pkg;
 
   // Every good packet must come out once, in order and unchanged. A packet
   // marked errored matches nothing and is only counted. Packets skipped over
-  // are lost; losses are errors unless allow_loss is set (error windows).
+  // are lost, and a loss is an error for a packet whose id is at or above
+  // protect_from, unless allow_loss is set. A packet that a testbench damaged
+  // on purpose (hit) may come out unmarked with the same length and other data.
   class bl_tlm_scoreboard;
-    string       name;
-    bit          allow_loss;
-    bit          allow_loss_at_start;  // before the first good packet
-    bl_tlm_pkt   expected[$];
-    int unsigned sent;
-    int unsigned good;
-    int unsigned marked;
-    int unsigned lost;
-    int unsigned marked_open;
-    int unsigned errors;
-    string       first_error;
+    localparam int unsigned HIT_WINDOW = 8;
+
+    string           name;
+    bit              allow_loss;
+    bit              allow_loss_at_start;  // before the first good packet
+    longint unsigned protect_from;
+    bl_tlm_pkt       expected[$];
+    int unsigned     sent;
+    int unsigned     good;
+    int unsigned     marked;
+    int unsigned     damaged;
+    int unsigned     lost;
+    int unsigned     marked_open;
+    int unsigned     errors;
+    string           first_error;
+    longint unsigned id_after_last;
 
     function new(string name);
       this.name = name;
@@ -473,56 +529,79 @@ package bl_tlm_pkg;
 
     function void expect_pkt(bl_tlm_pkt pkt);
       expected.push_back(pkt);
+      id_after_last = pkt.id + 1;
       sent++;
     endfunction
 
-    // A marked packet that no longer matches stands for one of the packets
-    // skipped before the next good one, so only the rest count as lost
-    function void got(bl_tlm_pkt pkt);
-      int match = -1;
-      int unsigned missing;
-      foreach (expected[i]) begin
-        if (expected[i].same_data(pkt)) begin
-          match = i;
-          break;
-        end
-      end
-      if (pkt.err) begin
-        marked++;
-        if (match >= 0) begin
-          lost += match;
-          repeat (match + 1) void'(expected.pop_front());
-        end else begin
-          marked_open++;
-        end
-        return;
-      end
-      if (match < 0) begin
-        note_error($sformatf("unexpected or corrupted packet of %0d bytes, %0d expected next",
-                             pkt.data.size(), expected.size() ? expected[0].data.size() : -1));
-        return;
-      end
-      missing = (match > marked_open) ? match - marked_open : 0;
-      if (missing > 0) begin
-        if (!allow_loss && !(allow_loss_at_start && good == 0 && marked == 0))
-          note_error($sformatf("%0d packet(s) missing before a packet of %0d bytes (expected id %0d)",
-                               missing, pkt.data.size(), expected[0].id));
-        lost += missing;
-      end
-      marked_open = 0;
-      repeat (match + 1) void'(expected.pop_front());
-      good++;
+    local function int find(bl_tlm_pkt pkt);
+      foreach (expected[i]) if (expected[i].same_data(pkt)) return i;
+      return -1;
     endfunction
 
-    // Drops everything expected so far, as after a window where loss is allowed
-    function void forgive_pending();
-      lost += expected.size();
-      expected.delete();
+    // Takes expected[0..match]; a marked packet that no longer matches
+    // stands for one of the packets skipped before the next match
+    local function bl_tlm_pkt take(int unsigned match);
+      int unsigned guarded = 0;
+      int unsigned missing = (match > marked_open) ? match - marked_open : 0;
+      bl_tlm_pkt found;
+      for (int unsigned i = 0; i < match; i++) guarded += int'(expected[i].id >= protect_from);
+      if (missing > 0 && guarded > marked_open && !allow_loss &&
+          !(allow_loss_at_start && good == 0 && marked == 0 && damaged == 0))
+        note_error($sformatf("%0d packet(s) missing from id %0d on (%0d bytes)", missing, expected[0].id,
+                             expected[0].data.size()));
+      lost += missing;
+      marked_open = 0;
+      repeat (match) void'(expected.pop_front());
+      found = expected.pop_front();
+      return found;
+    endfunction
+
+    // Scores one packet out; returns the expected packet it stands for, or null
+    function bl_tlm_pkt got(bl_tlm_pkt pkt);
+      int match = find(pkt);
+      if (pkt.err) begin
+        if (match >= 0) begin
+          bl_tlm_pkt found = take(match);
+          marked++;
+          return found;
+        end
+        marked++;
+        marked_open++;
+        return null;
+      end
+      if (match < 0) begin
+        for (int i = 0; i < expected.size() && i < HIT_WINDOW; i++) begin
+          if (expected[i].hit && expected[i].data.size() == pkt.data.size()) begin
+            bl_tlm_pkt found = take(i);
+            damaged++;
+            return found;
+          end
+        end
+        note_error($sformatf("unexpected or corrupted packet of %0d bytes, id %0d of %0d bytes expected next",
+                             pkt.data.size(), expected.size() ? expected[0].id : -1,
+                             expected.size() ? expected[0].data.size() : -1));
+        return null;
+      end
+      begin
+        bl_tlm_pkt found = take(match);
+        good++;
+        return found;
+      end
+    endfunction
+
+    // Protects every packet expected from now on
+    function void protect_new();
+      protect_from = id_after_last;
+    endfunction
+
+    // Lets every packet from now on be lost, until protect_new()
+    function void unprotect();
+      protect_from = '1;
     endfunction
 
     function string summary();
-      return $sformatf("%s: %0d sent, %0d good, %0d marked, %0d lost, %0d pending, %0d errors",
-                       name, sent, good, marked, lost, expected.size(), errors);
+      return $sformatf("%s: %0d sent, %0d good, %0d marked, %0d damaged, %0d lost, %0d pending, %0d errors",
+                       name, sent, good, marked, damaged, lost, expected.size(), errors);
     endfunction
   endclass
 

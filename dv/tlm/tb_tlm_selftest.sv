@@ -212,9 +212,8 @@ module tb_tlm_selftest;
                              input longint unsigned start, input bit start_locked, input bit any_byte,
                              input bit allow_loss, output bl_tlm_scoreboard board);
     bl_tlm_decap decap = new();
-    decap.start_locked = start_locked;
     decap.any_byte = any_byte;
-    decap.run(s, s_err, start);
+    decap.run(s, s_err, start, start_locked);
     board = new(name);
     board.allow_loss = allow_loss;
     board.allow_loss_at_start = !start_locked;
@@ -259,6 +258,20 @@ module tb_tlm_selftest;
     entities_to_bytes(rx_entities, rx_err, rx_bytes, rx_byte_err);
     check_decap("clean from byte 0", rx_bytes, rx_byte_err, 0, 1, 0, 0, board);
     check(board.good == PACKETS && board.marked == 0, "clean link did not deliver every packet");
+    begin
+      bl_tlm_decap stream = new();
+      bl_tlm_scoreboard chunked = new("clean in chunks");
+      stream.restart(1);
+      foreach (packets[i]) chunked.expect_pkt(packets[i]);
+      foreach (rx_entities[i]) begin
+        stream.push_entity(rx_entities[i], rx_err[i]);
+        if ($urandom_range(3) == 0) stream.process();
+        while (stream.out.size() > 0) void'(chunked.got(stream.out.pop_front()));
+      end
+      stream.process();
+      while (stream.out.size() > 0) void'(chunked.got(stream.out.pop_front()));
+      check(chunked.good == PACKETS && chunked.errors == 0, chunked.summary());
+    end
     check_decap("hunt from a word offset", rx_bytes, rx_byte_err, 4 * $urandom_range(1, 2000), 0, 0, 0, board);
     check(board.good > PACKETS / 2, "hunt from a word offset delivered too little");
     check_decap("hunt from a byte offset", rx_bytes, rx_byte_err, $urandom_range(1, 8000) | 1, 0, 1, 0, board);
