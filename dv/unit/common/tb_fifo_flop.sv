@@ -1,7 +1,7 @@
 // Random push and pop on bl_fifo_flop against a queue model
 module tb_fifo_flop #(
-    parameter int unsigned WIDTH = 16,
-    parameter int unsigned DEPTH = 4,
+    parameter int unsigned WIDTH  = 16,
+    parameter int unsigned DEPTH  = 4,
     parameter int unsigned CYCLES = 20000
 );
 
@@ -12,9 +12,9 @@ module tb_fifo_flop #(
   logic               clk;
   logic               rst_n;
   logic               push;
-  logic [WIDTH-1:0]   push_data;
+  logic [  WIDTH-1:0] push_data;
   logic               pop;
-  logic [WIDTH-1:0]   head_data;
+  logic [  WIDTH-1:0] head_data;
   logic               empty;
   logic               full;
   logic [COUNT_W-1:0] count;
@@ -34,14 +34,14 @@ module tb_fifo_flop #(
       .o_count(count)
   );
 
-  string            test_name;
-  logic [WIDTH-1:0] model[$];
-  bit               checking;
-  int               cycle;
-  int               pops_checked;
-  int               full_seen;
-  int               push_pop_full;
-  int               empty_seen;
+  string             test_name;
+  logic  [WIDTH-1:0] model         [$];
+  bit                checking;
+  int                cycle;
+  int                pops_checked;
+  int                full_seen;
+  int                push_pop_full;
+  int                empty_seen;
 
   initial clk = 1'b0;
   always #1111 clk = ~clk;
@@ -61,8 +61,14 @@ module tb_fifo_flop #(
     if (checking) begin
       if ({empty, full, count} !== {model.size() == 0, model.size() == DEPTH, COUNT_W'(model.size())})
       begin
-        fail($sformatf("cycle %0d: count %0d empty %b full %b, model holds %0d", cycle, count, empty,
-                       full, model.size()));
+        fail($sformatf(
+             "cycle %0d: count %0d empty %b full %b, model holds %0d",
+             cycle,
+             count,
+             empty,
+             full,
+             model.size()
+             ));
       end
       if (model.size() != 0 && head_data !== model[0]) begin
         fail($sformatf("cycle %0d: head %h, expected %h", cycle, head_data, model[0]));
@@ -88,7 +94,7 @@ module tb_fifo_flop #(
     repeat (count) begin
       bit do_pop;
       bit do_push;
-      do_pop = model.size() != 0 && $urandom_range(99) < pop_percent;
+      do_pop  = model.size() != 0 && $urandom_range(99) < pop_percent;
       do_push = (model.size() < DEPTH || do_pop) && $urandom_range(99) < push_percent;
       push <= do_push;
       pop <= do_pop;
@@ -130,8 +136,12 @@ module tb_fifo_flop #(
 
     // Results
     if (full_seen == 0 || push_pop_full == 0 || empty_seen == 0) begin
-      fail($sformatf("corners missed: full %0d, push and pop when full %0d, empty %0d", full_seen,
-                     push_pop_full, empty_seen));
+      fail($sformatf(
+           "corners missed: full %0d, push and pop when full %0d, empty %0d",
+           full_seen,
+           push_pop_full,
+           empty_seen
+           ));
     end
     $display("%0d pops checked, full %0d cycles, push and pop when full %0d times", pops_checked,
              full_seen, push_pop_full);

@@ -59,9 +59,9 @@ module tb_ram_2slot #(
 `endif
 
   string   test_name;
-  row_t    model[ROWS];
-  bit      known[ROWS];
-  expect_t pending[$];
+  row_t    model           [ROWS];
+  bit      known           [ROWS];
+  expect_t pending         [   $];
   int      cycle;
   int      reads_checked;
   int      raw_fresh;
@@ -104,8 +104,13 @@ module tb_ram_2slot #(
       if (latency > max_latency) max_latency = latency;
       if (head.check) begin
         if (rd_out_data !== head.data && !(head.has_alt && rd_out_data === head.alt)) begin
-          fail($sformatf("row %0d asked in cycle %0d: got %h, expected %h", head.row, head.asked,
-                         rd_out_data, head.data));
+          fail($sformatf(
+               "row %0d asked in cycle %0d: got %h, expected %h",
+               head.row,
+               head.asked,
+               rd_out_data,
+               head.data
+               ));
         end
         reads_checked++;
       end
@@ -247,8 +252,9 @@ module tb_ram_2slot #(
     // Results
     if (pending.size() != 0) fail($sformatf("%0d reads never returned", pending.size()));
     if (raw_fresh == 0 || raw_same_cycle == 0) begin
-      fail($sformatf("read-after-write not exercised (%0d later, %0d same cycle)", raw_fresh,
-                     raw_same_cycle));
+      fail($sformatf(
+           "read-after-write not exercised (%0d later, %0d same cycle)", raw_fresh, raw_same_cycle
+           ));
     end
     if (reads_checked < int'(CYCLES) / 4) fail($sformatf("only %0d reads checked", reads_checked));
     $display("%0d reads checked, %0d within three cycles of a write to the row, %0d in its cycle",
