@@ -20,6 +20,11 @@ module bl_ram_sp #(
   localparam bit USE_MACRO_64 = (WIDTH * DEPTH > 4096) && (WIDTH % MACRO_W == 0) &&
                                 (DEPTH == 64 || DEPTH == 128);
 
+  // A large array of a shape that no macro tiles would quietly become flops
+  if (WIDTH * DEPTH > 4096 && !USE_MACRO_256 && !USE_MACRO_64) begin : g_no_macro
+    $error("bl_ram_sp: %0d words of %0d bits fit no fakeram macro", DEPTH, WIDTH);
+  end
+
   if (USE_MACRO_256) begin : g_macro_256
     localparam int unsigned COLS = WIDTH / MACRO_W;
     localparam int unsigned BANKS = DEPTH / 256;
