@@ -11,138 +11,138 @@ module bl_imux_top
     parameter int unsigned FRAME_WORDS  = 512,
     parameter int unsigned DESKEW_WORDS = 4096
 ) (
-    input  logic                                i_clk,
-    input  logic                                i_rst_n,
+    input  logic                               i_clk,
+    input  logic                               i_rst_n,
     // ingress client
-    input  logic                                i_ing_tvalid,
-    output logic                                o_ing_tready,
-    input  logic [BEAT_W-1:0]                   i_ing_tdata,
-    input  logic [KEEP_W-1:0]                   i_ing_tkeep,
-    input  logic                                i_ing_tlast,
+    input  logic                               i_ing_tvalid,
+    output logic                               o_ing_tready,
+    input  logic [   BEAT_W-1:0]               i_ing_tdata,
+    input  logic [   KEEP_W-1:0]               i_ing_tkeep,
+    input  logic                               i_ing_tlast,
     // egress client
-    output logic                                o_egr_tvalid,
-    output logic [BEAT_W-1:0]                   o_egr_tdata,
-    output logic [KEEP_W-1:0]                   o_egr_tkeep,
-    output logic                                o_egr_tlast,
-    output logic                                o_egr_tuser,
+    output logic                               o_egr_tvalid,
+    output logic [   BEAT_W-1:0]               o_egr_tdata,
+    output logic [   KEEP_W-1:0]               o_egr_tkeep,
+    output logic                               o_egr_tlast,
+    output logic                               o_egr_tuser,
     // line transmit
-    output logic [NUM_PATHS-1:0]                o_tx_valid,
-    input  logic [NUM_PATHS-1:0]                i_tx_ready,
-    output logic [NUM_PATHS-1:0][ENTITY_W-1:0]  o_tx_data,
+    output logic [NUM_PATHS-1:0]               o_tx_valid,
+    input  logic [NUM_PATHS-1:0]               i_tx_ready,
+    output logic [NUM_PATHS-1:0][ENTITY_W-1:0] o_tx_data,
     // line receive
-    input  logic [NUM_PATHS-1:0]                i_rx_valid,
-    input  logic [NUM_PATHS-1:0][ENTITY_W-1:0]  i_rx_data,
+    input  logic [NUM_PATHS-1:0]               i_rx_valid,
+    input  logic [NUM_PATHS-1:0][ENTITY_W-1:0] i_rx_data,
     // APB4
-    input  logic                                i_psel,
-    input  logic                                i_penable,
-    input  logic                                i_pwrite,
-    input  logic [11:0]                         i_paddr,
-    input  logic [31:0]                         i_pwdata,
-    input  logic [3:0]                          i_pstrb,
-    input  logic [2:0]                          i_pprot,
-    output logic [31:0]                         o_prdata,
-    output logic                                o_pready,
-    output logic                                o_pslverr,
-    output logic                                o_irq
+    input  logic                               i_psel,
+    input  logic                               i_penable,
+    input  logic                               i_pwrite,
+    input  logic [         11:0]               i_paddr,
+    input  logic [         31:0]               i_pwdata,
+    input  logic [          3:0]               i_pstrb,
+    input  logic [          2:0]               i_pprot,
+    output logic [         31:0]               o_prdata,
+    output logic                               o_pready,
+    output logic                               o_pslverr,
+    output logic                               o_irq
 );
 
   localparam int unsigned WORD_W = $clog2(FRAME_WORDS);
 
   // Control plane
-  cfg_t        cfg;
-  cmd_t        cmd;
-  logic        tx_rst_n;
-  logic        rx_rst_n;
-  tx_evt_t     tx_evt;
-  rx_evt_t     rx_evt;
-  rx_status_t  rx_status;
-  rsz_status_t rsz_status;
-  logic [MAX_PATHS-1:0][SKEW_W-1:0] skew_words;
+  cfg_t                                          cfg;
+  cmd_t                                          cmd;
+  logic                                          tx_rst_n;
+  logic                                          rx_rst_n;
+  tx_evt_t                                       tx_evt;
+  rx_evt_t                                       rx_evt;
+  rx_status_t                                    rx_status;
+  rsz_status_t                                   rsz_status;
+  logic        [    MAX_PATHS-1:0][  SKEW_W-1:0] skew_words;
 
   // Transmit datapath
-  logic                               cont_valid;
-  logic [BEAT_W-1:0]                  cont_data;
-  logic [NCO_W-1:0]                   nco_phase;
-  logic [SLOTS_Q_W-1:0]               slots_q;
-  logic signed [SLOTS_Q_W:0]          slot_step_q;
-  logic [MAX_PATHS-1:0]               mask_old;
-  logic [MAX_PATHS-1:0]               mask_new;
-  logic [SEQ_W-1:0]                   switch_seq;
-  logic                               switch_armed;
-  jc_t                                jc_next;
-  logic                               map_jc_load;
-  jc_t                                map_jc;
-  logic                               row_valid;
-  logic                               row_ready;
-  logic                               row_first;
-  logic [NUM_PATHS-1:0][ENTITY_W-1:0] row_data;
-  logic [15:0]                        gmp_fill;
-  logic                               tx_frame_start;
-  logic [SEQ_W-1:0]                   tx_frame_seq;
-  msg_t                               req_msg;
-  msg_t                               rsp_msg;
-  logic                               evt_pkt_in;
-  logic                               evt_pkt_drop;
-  logic                               evt_gmp_overflow;
-  logic                               evt_gmp_underflow;
-  logic [NUM_PATHS-1:0]               evt_frame_tx;
-  logic [NUM_PATHS-1:0]               evt_tx_underrun;
-  logic [NUM_PATHS-1:0]               evt_tx_stuck;
+  logic                                          cont_valid;
+  logic        [       BEAT_W-1:0]               cont_data;
+  logic        [        NCO_W-1:0]               nco_phase;
+  logic        [    SLOTS_Q_W-1:0]               slots_q;
+  logic signed [      SLOTS_Q_W:0]               slot_step_q;
+  logic        [    MAX_PATHS-1:0]               mask_old;
+  logic        [    MAX_PATHS-1:0]               mask_new;
+  logic        [        SEQ_W-1:0]               switch_seq;
+  logic                                          switch_armed;
+  jc_t                                           jc_next;
+  logic                                          map_jc_load;
+  jc_t                                           map_jc;
+  logic                                          row_valid;
+  logic                                          row_ready;
+  logic                                          row_first;
+  logic        [    NUM_PATHS-1:0][ENTITY_W-1:0] row_data;
+  logic        [             15:0]               gmp_fill;
+  logic                                          tx_frame_start;
+  logic        [        SEQ_W-1:0]               tx_frame_seq;
+  msg_t                                          req_msg;
+  msg_t                                          rsp_msg;
+  logic                                          evt_pkt_in;
+  logic                                          evt_pkt_drop;
+  logic                                          evt_gmp_overflow;
+  logic                                          evt_gmp_underflow;
+  logic        [    NUM_PATHS-1:0]               evt_frame_tx;
+  logic        [    NUM_PATHS-1:0]               evt_tx_underrun;
+  logic        [    NUM_PATHS-1:0]               evt_tx_stuck;
 
   // Receive datapath
-  logic [NUM_PATHS-1:0]               wr_valid;
-  logic [NUM_PATHS-1:0][ENTITY_W-1:0] wr_data;
-  logic [NUM_PATHS-1:0][SEQ_W-1:0]    wr_seq;
-  logic [NUM_PATHS-1:0][WORD_W-1:0]   wr_word;
-  logic [NUM_PATHS-1:0]               path_locked;
-  logic [NUM_PATHS-1:0]               path_id_ok;
-  logic [NUM_PATHS-1:0]               path_los;
-  logic [NUM_PATHS-1:0]               evt_frame_rx;
-  logic [NUM_PATHS-1:0]               evt_align_err;
-  logic [NUM_PATHS-1:0]               evt_id_mismatch;
-  logic [NUM_PATHS-1:0]               evt_los;
-  logic                               aligned_valid;
-  logic [SEQ_W-1:0]                   aligned_seq;
-  logic [WORD_W-1:0]                  aligned_word;
-  logic [NUM_PATHS-1:0][ENTITY_W-1:0] aligned_data;
-  logic [NUM_PATHS-1:0]               aligned_path_valid;
-  logic                               deskew_aligned;
-  logic [NUM_PATHS-1:0][SKEW_W-1:0]   path_skew;
-  logic [NUM_PATHS-1:0]               path_in_window;
-  logic [NUM_PATHS-1:0]               evt_out_of_range;
-  logic                               evt_realign;
-  logic [NUM_PATHS-1:0]               rx_members;
-  logic                               realign_req;
-  logic                               pay_valid;
-  logic                               pay_first;
-  logic [SEQ_W-1:0]                   pay_seq;
-  logic [NUM_PATHS-1:0][ENTITY_W-1:0] pay_data;
-  logic [NUM_PATHS-1:0]               pay_err;
-  jc_t                                pay_jc;
-  logic                               pay_jc_lost;
-  logic                               far_frame;
-  msg_t                               far_req_msg;
-  logic                               far_req_ok;
-  msg_t                               far_rsp_msg;
-  logic                               far_rsp_ok;
-  logic [NUM_PATHS-1:0]               evt_jc_crc_err;
-  logic [NUM_PATHS-1:0]               evt_id_bad;
-  logic                               evt_jc_lost;
-  logic                               demap_rd_en;
-  logic                               beat_valid;
-  logic [BEAT_W-1:0]                  beat_data;
-  logic [BEAT_ENTITIES-1:0]           beat_err;
-  logic [15:0]                        demap_fill;
-  logic                               demap_frame;
-  logic [CM_W-1:0]                    demap_frame_cm;
-  logic                               demap_frame_lost;
-  logic                               evt_demap_overflow;
-  logic                               evt_demap_underflow;
-  logic                               decap_locked;
-  logic                               evt_pkt_out;
-  logic                               evt_pkt_err;
-  logic                               evt_hec_err;
-  logic                               evt_egress_overflow;
+  logic        [    NUM_PATHS-1:0]               wr_valid;
+  logic        [    NUM_PATHS-1:0][ENTITY_W-1:0] wr_data;
+  logic        [    NUM_PATHS-1:0][   SEQ_W-1:0] wr_seq;
+  logic        [    NUM_PATHS-1:0][  WORD_W-1:0] wr_word;
+  logic        [    NUM_PATHS-1:0]               path_locked;
+  logic        [    NUM_PATHS-1:0]               path_id_ok;
+  logic        [    NUM_PATHS-1:0]               path_los;
+  logic        [    NUM_PATHS-1:0]               evt_frame_rx;
+  logic        [    NUM_PATHS-1:0]               evt_align_err;
+  logic        [    NUM_PATHS-1:0]               evt_id_mismatch;
+  logic        [    NUM_PATHS-1:0]               evt_los;
+  logic                                          aligned_valid;
+  logic        [        SEQ_W-1:0]               aligned_seq;
+  logic        [       WORD_W-1:0]               aligned_word;
+  logic        [    NUM_PATHS-1:0][ENTITY_W-1:0] aligned_data;
+  logic        [    NUM_PATHS-1:0]               aligned_path_valid;
+  logic                                          deskew_aligned;
+  logic        [    NUM_PATHS-1:0][  SKEW_W-1:0] path_skew;
+  logic        [    NUM_PATHS-1:0]               path_in_window;
+  logic        [    NUM_PATHS-1:0]               evt_out_of_range;
+  logic                                          evt_realign;
+  logic        [    NUM_PATHS-1:0]               rx_members;
+  logic                                          realign_req;
+  logic                                          pay_valid;
+  logic                                          pay_first;
+  logic        [        SEQ_W-1:0]               pay_seq;
+  logic        [    NUM_PATHS-1:0][ENTITY_W-1:0] pay_data;
+  logic        [    NUM_PATHS-1:0]               pay_err;
+  jc_t                                           pay_jc;
+  logic                                          pay_jc_lost;
+  logic                                          far_frame;
+  msg_t                                          far_req_msg;
+  logic                                          far_req_ok;
+  msg_t                                          far_rsp_msg;
+  logic                                          far_rsp_ok;
+  logic        [    NUM_PATHS-1:0]               evt_jc_crc_err;
+  logic        [    NUM_PATHS-1:0]               evt_id_bad;
+  logic                                          evt_jc_lost;
+  logic                                          demap_rd_en;
+  logic                                          beat_valid;
+  logic        [       BEAT_W-1:0]               beat_data;
+  logic        [BEAT_ENTITIES-1:0]               beat_err;
+  logic        [             15:0]               demap_fill;
+  logic                                          demap_frame;
+  logic        [         CM_W-1:0]               demap_frame_cm;
+  logic                                          demap_frame_lost;
+  logic                                          evt_demap_overflow;
+  logic                                          evt_demap_underflow;
+  logic                                          decap_locked;
+  logic                                          evt_pkt_out;
+  logic                                          evt_pkt_err;
+  logic                                          evt_hec_err;
+  logic                                          evt_egress_overflow;
 
   // Registers, counters and resets
   bl_csr_pm #(
@@ -219,19 +219,19 @@ module bl_imux_top
       .NUM_PATHS  (NUM_PATHS),
       .FRAME_WORDS(FRAME_WORDS)
   ) u_gmp_map (
-      .i_clk            (i_clk),
-      .i_rst_n          (tx_rst_n),
-      .i_cont_valid     (cont_valid),
-      .i_cont_data      (cont_data),
-      .i_jc_load        (map_jc_load),
-      .i_jc             (map_jc),
-      .o_row_valid      (row_valid),
-      .i_row_ready      (row_ready),
-      .o_row_first      (row_first),
-      .o_row_data       (row_data),
-      .o_gmp_fill       (gmp_fill),
-      .o_evt_overflow   (evt_gmp_overflow),
-      .o_evt_underflow  (evt_gmp_underflow)
+      .i_clk          (i_clk),
+      .i_rst_n        (tx_rst_n),
+      .i_cont_valid   (cont_valid),
+      .i_cont_data    (cont_data),
+      .i_jc_load      (map_jc_load),
+      .i_jc           (map_jc),
+      .o_row_valid    (row_valid),
+      .i_row_ready    (row_ready),
+      .o_row_first    (row_first),
+      .o_row_data     (row_data),
+      .o_gmp_fill     (gmp_fill),
+      .o_evt_overflow (evt_gmp_overflow),
+      .o_evt_underflow(evt_gmp_underflow)
   );
 
   // Transmit: member frames and line ports
@@ -239,27 +239,27 @@ module bl_imux_top
       .NUM_PATHS  (NUM_PATHS),
       .FRAME_WORDS(FRAME_WORDS)
   ) u_stripe (
-      .i_clk          (i_clk),
-      .i_rst_n        (tx_rst_n),
-      .i_cfg          (cfg),
-      .i_cmd          (cmd),
-      .i_jc_next      (jc_next),
-      .o_map_jc_load  (map_jc_load),
-      .o_map_jc       (map_jc),
-      .i_row_valid    (row_valid),
-      .o_row_ready    (row_ready),
-      .i_row_first    (row_first),
-      .i_row_data     (row_data),
-      .i_req_msg      (req_msg),
-      .i_rsp_msg      (rsp_msg),
-      .o_frame_start  (tx_frame_start),
-      .o_frame_seq    (tx_frame_seq),
-      .o_tx_valid     (o_tx_valid),
-      .i_tx_ready     (i_tx_ready),
-      .o_tx_data      (o_tx_data),
-      .o_evt_frame_tx (evt_frame_tx),
-      .o_evt_underrun (evt_tx_underrun),
-      .o_evt_stuck    (evt_tx_stuck)
+      .i_clk         (i_clk),
+      .i_rst_n       (tx_rst_n),
+      .i_cfg         (cfg),
+      .i_cmd         (cmd),
+      .i_jc_next     (jc_next),
+      .o_map_jc_load (map_jc_load),
+      .o_map_jc      (map_jc),
+      .i_row_valid   (row_valid),
+      .o_row_ready   (row_ready),
+      .i_row_first   (row_first),
+      .i_row_data    (row_data),
+      .i_req_msg     (req_msg),
+      .i_rsp_msg     (rsp_msg),
+      .o_frame_start (tx_frame_start),
+      .o_frame_seq   (tx_frame_seq),
+      .o_tx_valid    (o_tx_valid),
+      .i_tx_ready    (i_tx_ready),
+      .o_tx_data     (o_tx_data),
+      .o_evt_frame_tx(evt_frame_tx),
+      .o_evt_underrun(evt_tx_underrun),
+      .o_evt_stuck   (evt_tx_stuck)
   );
 
   // Resize and membership handshake, both directions
@@ -420,60 +420,60 @@ module bl_imux_top
 
   // Receive: packet delineation and egress
   bl_decap u_decap (
-      .i_clk              (i_clk),
-      .i_rst_n            (rx_rst_n),
-      .i_beat_valid       (beat_valid),
-      .i_beat_data        (beat_data),
-      .i_beat_err         (beat_err),
-      .o_egr_tvalid       (o_egr_tvalid),
-      .o_egr_tdata        (o_egr_tdata),
-      .o_egr_tkeep        (o_egr_tkeep),
-      .o_egr_tlast        (o_egr_tlast),
-      .o_egr_tuser        (o_egr_tuser),
-      .o_locked           (decap_locked),
-      .o_evt_pkt_out      (evt_pkt_out),
-      .o_evt_pkt_err      (evt_pkt_err),
-      .o_evt_hec_err      (evt_hec_err),
-      .o_evt_overflow     (evt_egress_overflow)
+      .i_clk         (i_clk),
+      .i_rst_n       (rx_rst_n),
+      .i_beat_valid  (beat_valid),
+      .i_beat_data   (beat_data),
+      .i_beat_err    (beat_err),
+      .o_egr_tvalid  (o_egr_tvalid),
+      .o_egr_tdata   (o_egr_tdata),
+      .o_egr_tkeep   (o_egr_tkeep),
+      .o_egr_tlast   (o_egr_tlast),
+      .o_egr_tuser   (o_egr_tuser),
+      .o_locked      (decap_locked),
+      .o_evt_pkt_out (evt_pkt_out),
+      .o_evt_pkt_err (evt_pkt_err),
+      .o_evt_hec_err (evt_hec_err),
+      .o_evt_overflow(evt_egress_overflow)
   );
 
   // Event and status collection, padded to MAX_PATHS
   always_comb begin
-    tx_evt               = '0;
-    tx_evt.pkt_in        = evt_pkt_in;
-    tx_evt.pkt_drop      = evt_pkt_drop;
-    tx_evt.gmp_overflow  = evt_gmp_overflow;
-    tx_evt.gmp_underflow = evt_gmp_underflow;
-    tx_evt.frame_tx[NUM_PATHS-1:0]    = evt_frame_tx;
-    tx_evt.tx_underrun[NUM_PATHS-1:0] = evt_tx_underrun;
-    tx_evt.tx_stuck[NUM_PATHS-1:0]    = evt_tx_stuck;
+    tx_evt                              = '0;
+    tx_evt.pkt_in                       = evt_pkt_in;
+    tx_evt.pkt_drop                     = evt_pkt_drop;
+    tx_evt.gmp_overflow                 = evt_gmp_overflow;
+    tx_evt.gmp_underflow                = evt_gmp_underflow;
+    tx_evt.frame_tx[NUM_PATHS-1:0]      = evt_frame_tx;
+    tx_evt.tx_underrun[NUM_PATHS-1:0]   = evt_tx_underrun;
+    tx_evt.tx_stuck[NUM_PATHS-1:0]      = evt_tx_stuck;
 
-    rx_evt                 = '0;
-    rx_evt.frame_rx[NUM_PATHS-1:0]     = evt_frame_rx;
-    rx_evt.align_err[NUM_PATHS-1:0]    = evt_align_err;
-    rx_evt.id_mismatch[NUM_PATHS-1:0]  = evt_id_mismatch | evt_id_bad;
-    rx_evt.jc_crc_err[NUM_PATHS-1:0]   = evt_jc_crc_err;
-    rx_evt.los[NUM_PATHS-1:0]          = evt_los;
-    rx_evt.out_of_range[NUM_PATHS-1:0] = evt_out_of_range;
-    rx_evt.realign         = evt_realign;
-    rx_evt.jc_lost         = evt_jc_lost;
-    rx_evt.demap_overflow  = evt_demap_overflow;
-    rx_evt.demap_underflow = evt_demap_underflow;
-    rx_evt.pkt_out         = evt_pkt_out;
-    rx_evt.pkt_err         = evt_pkt_err;
-    rx_evt.hec_err         = evt_hec_err;
-    rx_evt.egress_overflow = evt_egress_overflow;
+    rx_evt                              = '0;
+    rx_evt.frame_rx[NUM_PATHS-1:0]      = evt_frame_rx;
+    rx_evt.align_err[NUM_PATHS-1:0]     = evt_align_err;
+    rx_evt.id_mismatch[NUM_PATHS-1:0]   = evt_id_mismatch | evt_id_bad;
+    rx_evt.jc_crc_err[NUM_PATHS-1:0]    = evt_jc_crc_err;
+    rx_evt.los[NUM_PATHS-1:0]           = evt_los;
+    rx_evt.out_of_range[NUM_PATHS-1:0]  = evt_out_of_range;
+    rx_evt.realign                      = evt_realign;
+    rx_evt.jc_lost                      = evt_jc_lost;
+    rx_evt.demap_overflow               = evt_demap_overflow;
+    rx_evt.demap_underflow              = evt_demap_underflow;
+    rx_evt.pkt_out                      = evt_pkt_out;
+    rx_evt.pkt_err                      = evt_pkt_err;
+    rx_evt.hec_err                      = evt_hec_err;
+    rx_evt.egress_overflow              = evt_egress_overflow;
 
-    rx_status              = '0;
+    rx_status                           = '0;
     rx_status.locked[NUM_PATHS-1:0]     = path_locked;
     rx_status.path_valid[NUM_PATHS-1:0] = aligned_path_valid;
     rx_status.in_window[NUM_PATHS-1:0]  = path_in_window;
-    rx_status.aligned      = deskew_aligned;
-    rx_status.decap_locked = decap_locked;
+    rx_status.aligned                   = deskew_aligned;
+    rx_status.decap_locked              = decap_locked;
     rx_status.rx_members[NUM_PATHS-1:0] = rx_members;
-    rx_status.rx_cm        = pay_jc.cm;
+    rx_status.rx_cm                     = pay_jc.cm;
 
-    skew_words = '0;
+    skew_words                          = '0;
     for (int p = 0; p < NUM_PATHS; p++) skew_words[p] = path_skew[p];
   end
 

@@ -118,12 +118,12 @@ package bl_pkg;
   localparam int unsigned OH1_RSP_LSB = 0;
 
   typedef struct packed {
-    logic [31:0]           fas;
-    logic [SEQ_W-1:0]      seq;
-    logic [7:0]            member;
-    logic [7:0]            rsv;
-    logic [15:0]           id_crc;
-    logic [JC_WIRE_W-1:0]  jc_new;
+    logic [31:0]          fas;
+    logic [SEQ_W-1:0]     seq;
+    logic [7:0]           member;
+    logic [7:0]           rsv;
+    logic [15:0]          id_crc;
+    logic [JC_WIRE_W-1:0] jc_new;
   } oh0_t;
 
   typedef struct packed {
@@ -218,12 +218,12 @@ package bl_pkg;
   } rsz_result_e;
 
   typedef struct packed {
-    rsz_result_e           result;
-    logic                  result_pulse;
-    logic                  busy;
-    logic                  far_busy;
-    logic [SLOTS_Q_W-1:0]  slots_now;
-    logic [MAX_PATHS-1:0]  tx_members;
+    rsz_result_e          result;
+    logic                 result_pulse;
+    logic                 busy;
+    logic                 far_busy;
+    logic [SLOTS_Q_W-1:0] slots_now;
+    logic [MAX_PATHS-1:0] tx_members;
   } rsz_status_t;
 
   // ---------------------------------------------------------------------
@@ -234,7 +234,7 @@ package bl_pkg;
   // no reflection and no final XOR
   function automatic logic [15:0] crc16_step(input logic [15:0] crc, input logic bit_in);
     logic feedback;
-    feedback = crc[15] ^ bit_in;
+    feedback   = crc[15] ^ bit_in;
     crc16_step = {crc[14:0], 1'b0} ^ (feedback ? 16'h1021 : 16'h0000);
   endfunction
 
@@ -275,8 +275,7 @@ package bl_pkg;
     return crc16_ccitt24(wire_msg[MSG_WIRE_W-1:16]) == wire_msg[15:0];
   endfunction
 
-  function automatic logic [15:0] id_crc(input logic [SEQ_W-1:0] seq,
-                                         input logic [7:0] member);
+  function automatic logic [15:0] id_crc(input logic [SEQ_W-1:0] seq, input logic [7:0] member);
     return crc16_ccitt32({seq, member, 8'h00});
   endfunction
 

@@ -1,24 +1,24 @@
 // Flop FIFO with registered output flags and a fill count
 module bl_fifo_flop #(
-    parameter int unsigned WIDTH = 32,
-    parameter int unsigned DEPTH = 4,
-    localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1,
+    parameter  int unsigned WIDTH   = 32,
+    parameter  int unsigned DEPTH   = 4,
+    localparam int unsigned ADDR_W  = (DEPTH > 1) ? $clog2(DEPTH) : 1,
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
     input  logic               i_clk,
     input  logic               i_rst_n,
     input  logic               i_push,
-    input  logic [WIDTH-1:0]   i_data,
+    input  logic [  WIDTH-1:0] i_data,
     input  logic               i_pop,
-    output logic [WIDTH-1:0]   o_data,
+    output logic [  WIDTH-1:0] o_data,
     output logic               o_empty,
     output logic               o_full,
     output logic [COUNT_W-1:0] o_count
 );
 
-  logic [WIDTH-1:0]   mem[DEPTH];
-  logic [ADDR_W-1:0]  wr_ptr_r;
-  logic [ADDR_W-1:0]  rd_ptr_r;
+  logic [  WIDTH-1:0] mem      [DEPTH];
+  logic [ ADDR_W-1:0] wr_ptr_r;
+  logic [ ADDR_W-1:0] rd_ptr_r;
   logic [COUNT_W-1:0] count_r;
   logic               do_push;
   logic               do_pop;
@@ -40,7 +40,9 @@ module bl_fifo_flop #(
     end else begin
       if (do_push) wr_ptr_r <= next_ptr(wr_ptr_r);
       if (do_pop) rd_ptr_r <= next_ptr(rd_ptr_r);
-      case ({do_push, do_pop})
+      case ({
+        do_push, do_pop
+      })
         2'b10:   count_r <= count_r + 1'b1;
         2'b01:   count_r <= count_r - 1'b1;
         default: count_r <= count_r;

@@ -5,10 +5,10 @@
 // that moves beat pairs gets one beat per cycle in each direction. A read asked
 // for in a later cycle than a write to the same row returns the new data.
 module bl_ram_2slot #(
-    parameter int unsigned WIDTH = 1024,
-    parameter int unsigned DEPTH = 512,
-    localparam int unsigned ROW_W = 2 * WIDTH,
-    localparam int unsigned ROWS = DEPTH / 2,
+    parameter  int unsigned WIDTH  = 1024,
+    parameter  int unsigned DEPTH  = 512,
+    localparam int unsigned ROW_W  = 2 * WIDTH,
+    localparam int unsigned ROWS   = DEPTH / 2,
     localparam int unsigned ROW_AW = (ROWS > 1) ? $clog2(ROWS) : 1
 ) (
     input  logic              i_clk,
@@ -16,18 +16,18 @@ module bl_ram_2slot #(
     // write port
     input  logic              i_wr_valid,
     input  logic [ROW_AW-1:0] i_wr_row,
-    input  logic [ROW_W-1:0]  i_wr_data,
+    input  logic [ ROW_W-1:0] i_wr_data,
     // read port
     input  logic              i_rd_valid,
     input  logic [ROW_AW-1:0] i_rd_row,
     output logic              o_rd_valid,
-    output logic [ROW_W-1:0]  o_rd_data
+    output logic [ ROW_W-1:0] o_rd_data
 );
 
   logic              slot_write_r;
   logic              wr_pend_r;
   logic [ROW_AW-1:0] wr_row_r;
-  logic [ROW_W-1:0]  wr_data_r;
+  logic [ ROW_W-1:0] wr_data_r;
   logic              rd_pend_r;
   logic [ROW_AW-1:0] rd_row_r;
   logic              rd_issue_r;

@@ -1,15 +1,15 @@
 // One-port RAM wrapper: read latency of one cycle, no write mask
 module bl_ram_sp #(
-    parameter int unsigned WIDTH = 256,
-    parameter int unsigned DEPTH = 256,
+    parameter  int unsigned WIDTH  = 256,
+    parameter  int unsigned DEPTH  = 256,
     localparam int unsigned ADDR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
     input  logic              i_clk,
     input  logic              i_en,
     input  logic              i_we,
     input  logic [ADDR_W-1:0] i_addr,
-    input  logic [WIDTH-1:0]  i_wdata,
-    output logic [WIDTH-1:0]  o_rdata
+    input  logic [ WIDTH-1:0] i_wdata,
+    output logic [ WIDTH-1:0] o_rdata
 );
 
 `ifdef BL_RAM_MACROS
@@ -20,18 +20,13 @@ module bl_ram_sp #(
   localparam bit USE_MACRO_64 = (WIDTH * DEPTH > 4096) && (WIDTH % MACRO_W == 0) &&
                                 (DEPTH == 64 || DEPTH == 128);
 
-  // A large array of a shape that no macro tiles would quietly become flops
-  if (WIDTH * DEPTH > 4096 && !USE_MACRO_256 && !USE_MACRO_64) begin : g_no_macro
-    $error("bl_ram_sp: %0d words of %0d bits fit no fakeram macro", DEPTH, WIDTH);
-  end
-
   if (USE_MACRO_256) begin : g_macro_256
     localparam int unsigned COLS = WIDTH / MACRO_W;
     localparam int unsigned BANKS = DEPTH / 256;
     localparam int unsigned BANK_W = (BANKS > 1) ? $clog2(BANKS) : 1;
 
-    logic [BANKS-1:0][WIDTH-1:0] bank_rdata;
-    logic [BANK_W-1:0]           bank_sel_r;
+    logic [ BANKS-1:0][WIDTH-1:0] bank_rdata;
+    logic [BANK_W-1:0]            bank_sel_r;
 
     for (genvar b = 0; b < BANKS; b++) begin : g_bank
       logic bank_hit;
@@ -97,22 +92,35 @@ module bl_ram_sp #(
       assign o_rdata = bank_rdata[0];
     end
   end else begin : g_flops
-`else
-  if (1) begin : g_flops
-`endif
-    // Small arrays stay in flops; the array itself carries no reset.
-    logic [WIDTH-1:0] mem[DEPTH];
-    logic [WIDTH-1:0] rdata_r;
-
-    always_ff @(posedge i_clk) begin
-      if (i_en) begin
-        if (i_we) mem[i_addr] <= i_wdata;
-        else rdata_r <= mem[i_addr];
-      end
+    if (WIDTH * DEPTH > 4096) begin : g_no_macro
+      $error("bl_ram_sp: %0d words of %0d bits fit no fakeram macro", DEPTH, WIDTH);
     end
 
-    assign o_rdata = rdata_r;
+    bl_ram_flops #(
+        .WIDTH(WIDTH),
+        .DEPTH(DEPTH)
+    ) u_flops (
+        .i_clk  (i_clk),
+        .i_en   (i_en),
+        .i_we   (i_we),
+        .i_addr (i_addr),
+        .i_wdata(i_wdata),
+        .o_rdata(o_rdata)
+    );
   end
+`else
+  bl_ram_flops #(
+      .WIDTH(WIDTH),
+      .DEPTH(DEPTH)
+  ) u_flops (
+      .i_clk  (i_clk),
+      .i_en   (i_en),
+      .i_we   (i_we),
+      .i_addr (i_addr),
+      .i_wdata(i_wdata),
+      .o_rdata(o_rdata)
+  );
+`endif
 
   // Assertions
 `ifndef SYNTHESIS
