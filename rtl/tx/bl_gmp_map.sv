@@ -44,6 +44,13 @@ module bl_gmp_map
 
   typedef logic signed [VAL_W-1:0] val_t;
 
+  function automatic logic [LANES_W-1:0] member_count(input logic [MAX_PATHS-1:0] mask);
+    logic [LANES_W-1:0] count;
+    count = '0;
+    for (int p = 0; p < NUM_PATHS; p++) if (mask[p]) count = count + 1'b1;
+    return count;
+  endfunction
+
   // ---------------------------------------------------------------------
   // Write side: pair up beats, write pair rows
   // ---------------------------------------------------------------------
@@ -175,7 +182,7 @@ module bl_gmp_map
 
   assign head_cm   = queue_r[0].cm;
   assign head_mask = queue_r[0].mask;
-  assign head_na   = LANES_W'(popcount8(head_mask & PATH_MASK));
+  assign head_na   = member_count(head_mask);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
