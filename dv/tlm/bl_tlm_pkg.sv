@@ -6,6 +6,8 @@ package bl_tlm_pkg;
   localparam int unsigned HDR_BYTES = 4;
   localparam int unsigned IDLE_MIN_FILL = 64;
   localparam int unsigned IDLE_MAX_FILL = 16380;
+  localparam int unsigned PKT_MIN_BYTES = 64;
+  localparam int unsigned PKT_MAX_BYTES = 9216;
   localparam logic [31:0] FAS = 32'hB5E3_1C4A;
   localparam logic [127:0] STUFF = '0;
 
@@ -190,7 +192,8 @@ package bl_tlm_pkg;
   endclass
 
   // Delineation of a container byte stream with an error flag per byte.
-  // Hunt: a header whose check is good at a hunt position is a candidate, and
+  // A header is good when its check matches, its reserved bit is zero and its
+  // length is legal. Hunt: a good header at a hunt position is a candidate, and
   // the header that its length points at confirms it. Delivery starts at the
   // confirming header because hardware cannot hold the candidate's packet
   // (up to 9,216 bytes) while it waits for confirmation. In lock, a header
@@ -244,7 +247,9 @@ package bl_tlm_pkg;
       idle = field[15];
       len = field[13:0];
       if ($isunknown({field, hec})) return 0;
-      return field[14] == 1'b0 && crc16_field(64'(field), 16) == hec;
+      if (field[14] != 1'b0 || crc16_field(64'(field), 16) != hec) return 0;
+      if (idle) return len >= IDLE_MIN_FILL && len % 4 == 0;
+      return len >= PKT_MIN_BYTES && len <= PKT_MAX_BYTES;
     endfunction
 
     local function longint unsigned next_header(longint unsigned at, bit idle, int unsigned len);
@@ -597,6 +602,19 @@ package bl_tlm_pkg;
     // Lets every packet from now on be lost, until protect_new()
     function void unprotect();
       protect_from = '1;
+    endfunction
+
+    // Counts what is still expected as lost; an error for protected packets
+    function void write_off_pending();
+      foreach (expected[i]) begin
+        if (expected[i].id >= protect_from && !allow_loss) begin
+          note_error($sformatf("%0d packet(s) never came out, from id %0d on", expected.size() - i,
+                               expected[i].id));
+          break;
+        end
+      end
+      lost += expected.size();
+      expected.delete();
     endfunction
 
     function string summary();

@@ -193,6 +193,26 @@ module tb_tlm_selftest;
     byte_t digits[$];
     for (int i = 0; i < check_string.len(); i++) digits.push_back(check_string[i]);
     check(crc16_bytes(digits) == 16'h29B1, $sformatf("CRC check value %h", crc16_bytes(digits)));
+    // worked examples of the specification
+    check(id_crc(16'd0, 8'd3) == 16'hD193, "ID CRC of sequence 0 on path 3");
+    check(header(1'b0, 64) == 32'h0040_55CB, "header of a 64-byte packet");
+    check(header(1'b1, 64) == 32'h8040_4E53, "header of a minimum idle unit");
+    begin
+      int unsigned data_positions[$];
+      for (int j = 1; j <= 12; j++) if (is_data(j, 5, 12)) data_positions.push_back(j);
+      check(data_positions.size() == 5 && data_positions[0] == 3 && data_positions[1] == 5 &&
+            data_positions[2] == 8 && data_positions[3] == 10 && data_positions[4] == 12,
+            "data positions of Cm 5 in P 12");
+    end
+    begin
+      entity_t src[$];
+      row_t rows[$];
+      jc_t jc = '{cm: 16'd5, mask: 8'h05, rsv: 8'h00};
+      for (int c = 0; c < 5; c++) src.push_back(entity_t'(c + 1));
+      void'(map_frame(src, jc, 8, rows));
+      check(rows.size() == 6 && rows[1][0] == 1 && rows[2][0] == 2 && rows[3][1] == 3 && rows[4][1] == 4 &&
+            rows[5][1] == 5 && rows[0] == '0, "placement of the two-member example");
+    end
     repeat (200) begin
       logic [31:0] value = $urandom;
       bl_pkg::hdr_len_t field = value[15:0];
