@@ -1,0 +1,639 @@
+// Merge against a model of aligned member frames: identifiers, JC vote, lanes and realignment
+module tb_reasm;
+  import bl_pkg::*;
+  import bl_tlm_pkg::row_t;
+  import bl_tlm_pkg::entity_t;
+  import bl_tlm_pkg::entity_q;
+  import bl_tlm_pkg::oh_info_t;
+
+  parameter int unsigned NUM_PATHS = 8;
+  parameter int unsigned FRAME_WORDS = 64;
+
+  localparam int unsigned WORD_W = $clog2(FRAME_WORDS);
+  localparam int unsigned PAY_ROWS = FRAME_WORDS - 2;
+  localparam int unsigned MP = bl_tlm_pkg::MAX_PATHS;
+
+  logic                               clk;
+  logic                               rst_n;
+  logic                               row_valid;
+  logic [    SEQ_W-1:0]               row_seq;
+  logic [   WORD_W-1:0]               row_word;
+  logic [NUM_PATHS-1:0][ENTITY_W-1:0] row_data;
+  logic [NUM_PATHS-1:0]               row_path_valid;
+  logic                               pay_valid;
+  logic                               pay_first;
+  logic [    SEQ_W-1:0]               pay_seq;
+  logic [NUM_PATHS-1:0][ENTITY_W-1:0] pay_data;
+  logic [NUM_PATHS-1:0]               pay_err;
+  jc_t                                pay_jc;
+  logic                               pay_jc_lost;
+  logic [NUM_PATHS-1:0]               members;
+  logic                               realign_req;
+  logic                               far_frame;
+  msg_t                               far_req_msg;
+  logic                               far_req_ok;
+  msg_t                               far_rsp_msg;
+  logic                               far_rsp_ok;
+  logic [NUM_PATHS-1:0]               evt_jc_crc_err;
+  logic [NUM_PATHS-1:0]               evt_id_bad;
+  logic                               evt_jc_lost;
+
+  bl_reasm #(
+      .NUM_PATHS  (NUM_PATHS),
+      .FRAME_WORDS(FRAME_WORDS)
+  ) dut (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_row_valid     (row_valid),
+      .i_row_seq       (row_seq),
+      .i_row_word      (row_word),
+      .i_row_data      (row_data),
+      .i_row_path_valid(row_path_valid),
+      .o_pay_valid     (pay_valid),
+      .o_pay_first     (pay_first),
+      .o_pay_seq       (pay_seq),
+      .o_pay_data      (pay_data),
+      .o_pay_err       (pay_err),
+      .o_pay_jc        (pay_jc),
+      .o_pay_jc_lost   (pay_jc_lost),
+      .o_members       (members),
+      .o_realign_req   (realign_req),
+      .o_far_frame     (far_frame),
+      .o_far_req_msg   (far_req_msg),
+      .o_far_req_ok    (far_req_ok),
+      .o_far_rsp_msg   (far_rsp_msg),
+      .o_far_rsp_ok    (far_rsp_ok),
+      .o_evt_jc_crc_err(evt_jc_crc_err),
+      .o_evt_id_bad    (evt_id_bad),
+      .o_evt_jc_lost   (evt_jc_lost)
+  );
+
+  typedef struct {
+    logic [SEQ_W-1:0]                   seq;
+    bit                                 first;
+    logic [NUM_PATHS-1:0][ENTITY_W-1:0] data;
+    logic [NUM_PATHS-1:0]               err;
+    jc_t                                jc;
+    bit                                 lost;
+  } pay_exp_t;
+
+  typedef struct {
+    bit   req_ok;
+    msg_t req;
+    bit   rsp_ok;
+    msg_t rsp;
+  } far_exp_t;
+
+  // Per-frame faults
+  typedef struct {
+    bit [NUM_PATHS-1:0] row0_invalid;
+    bit [NUM_PATHS-1:0] row1_invalid;
+    bit [NUM_PATHS-1:0] fas_bad;
+    bit [NUM_PATHS-1:0] idcrc_bad;
+    bit [NUM_PATHS-1:0] seq_bad;
+    bit [NUM_PATHS-1:0] member_bad;
+    bit [NUM_PATHS-1:0] new_bad;
+    bit [NUM_PATHS-1:0] rep_bad;
+    bit [NUM_PATHS-1:0] rep_other;
+    bit [NUM_PATHS-1:0] msg_bad;
+    bit [NUM_PATHS-1:0] msg_other;
+    int unsigned        word_invalid_pct;
+    int unsigned        cut_after;         // rows sent, FRAME_WORDS for the whole frame
+  } fault_t;
+
+  string                       test_name;
+  int unsigned                 frames;
+  int unsigned                 fault_pct;
+  int unsigned                 gap_pct;
+  int unsigned                 errors;
+  string                       first_error;
+  longint unsigned             cycle;
+
+  pay_exp_t                    exp_pay                                             [        $];
+  far_exp_t                    exp_far                                             [        $];
+  int unsigned                 exp_id_bad                                          [NUM_PATHS];
+  int unsigned                 exp_crc_err                                         [NUM_PATHS];
+  int unsigned                 got_id_bad                                          [NUM_PATHS];
+  int unsigned                 got_crc_err                                         [NUM_PATHS];
+  int unsigned                 exp_lost;
+  int unsigned                 got_lost;
+  int unsigned                 exp_realign;
+  int unsigned                 got_realign;
+  int unsigned                 rows_checked;
+  int unsigned                 frames_lost_seen;
+
+  // Receiver model state
+  jc_t                         jc_used;  // JC in force, previous frame's on a loss
+  oh_info_t                    prev_info                                           [       MP];
+  bit              [   MP-1:0] prev_ok;
+  bit                          prev_held;
+  logic            [SEQ_W-1:0] prev_seq;
+  bit                          dead_once;
+
+  // Transmitter model state
+  logic            [SEQ_W-1:0] tx_seq;
+  bit                          hold_empty;
+  bl_tlm_pkg::jc_t             jc_now;
+  bl_tlm_pkg::jc_t             jc_next;
+
+  task automatic fail(input string what);
+    errors++;
+    if (first_error == "") first_error = what;
+    $error("%s", what);
+  endtask
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = ~clk;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  initial begin
+    wait (cycle > 64'd3_000_000);
+    $display("TEST FAILED: %s: watchdog after %0d cycles", test_name, cycle);
+    $fatal(1, "watchdog");
+  end
+
+  // Output checker
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (pay_valid) begin
+        if (exp_pay.size() == 0) fail("payload row with none expected");
+        else begin
+          pay_exp_t e;
+          e = exp_pay.pop_front();
+          rows_checked++;
+          if (pay_first !== e.first || pay_seq !== e.seq)
+            fail($sformatf(
+                 "row %0d: first %b seq %0d, expected %b %0d",
+                 rows_checked,
+                 pay_first,
+                 pay_seq,
+                 e.first,
+                 e.seq
+                 ));
+          for (int k = 0; k < NUM_PATHS; k++) begin
+            if (pay_data[k] !== e.data[k] || pay_err[k] !== e.err[k])
+              fail($sformatf(
+                   "frame %0d row %0d lane %0d: %h err %b, expected %h err %b",
+                   e.seq,
+                   rows_checked,
+                   k,
+                   pay_data[k],
+                   pay_err[k],
+                   e.data[k],
+                   e.err[k]
+                   ));
+          end
+          if (pay_first) begin
+            if (pay_jc !== e.jc || pay_jc_lost !== e.lost)
+              fail($sformatf(
+                   "frame %0d: JC %h lost %b, expected %h %b",
+                   e.seq,
+                   pay_jc,
+                   pay_jc_lost,
+                   e.jc,
+                   e.lost
+                   ));
+            if (members !== e.jc.mask[NUM_PATHS-1:0])
+              fail($sformatf(
+                   "frame %0d: members %b, expected %b", e.seq, members, e.jc.mask[NUM_PATHS-1:0]));
+            if (pay_jc_lost) frames_lost_seen++;
+          end
+        end
+      end else if (pay_first) fail("first without valid");
+      if (far_frame) begin
+        if (exp_far.size() == 0) fail("far-end frame with none expected");
+        else begin
+          far_exp_t f;
+          f = exp_far.pop_front();
+          if (far_req_ok !== f.req_ok || (f.req_ok && far_req_msg !== f.req))
+            fail($sformatf(
+                 "request channel %b %h, expected %b %h", far_req_ok, far_req_msg, f.req_ok, f.req
+                 ));
+          if (far_rsp_ok !== f.rsp_ok || (f.rsp_ok && far_rsp_msg !== f.rsp))
+            fail($sformatf(
+                 "response channel %b %h, expected %b %h", far_rsp_ok, far_rsp_msg, f.rsp_ok, f.rsp
+                 ));
+        end
+      end
+      for (int p = 0; p < NUM_PATHS; p++) begin
+        got_id_bad[p] += evt_id_bad[p];
+        got_crc_err[p] += evt_jc_crc_err[p];
+      end
+      got_lost += evt_jc_lost;
+      got_realign += realign_req;
+    end
+  end
+
+  function automatic bl_tlm_pkg::jc_t random_jc(input bl_tlm_pkg::jc_t from);
+    bl_tlm_pkg::jc_t jc;
+    int unsigned p;
+    jc = from;
+    if (hold_empty) return '0;
+    if ($urandom % 8 == 0) begin
+      do
+      jc.mask = 8'($urandom) & 8'((1 << NUM_PATHS) - 1);
+      while (jc.mask == '0 && $urandom % 4 != 0);
+    end
+    p = bl_tlm_pkg::payload_entities(jc.mask, FRAME_WORDS);
+    jc.cm = (p == 0) ? '0 : 16'($urandom % (p + 1));
+    if ($urandom % 50 == 0) jc.cm = 16'(p + 1);  // a good copy that cannot be demapped
+    return jc;
+  endfunction
+
+  function automatic msg_t random_msg();
+    msg_t m;
+    m.mtype = msg_type_e'($urandom % 6);
+    m.txn   = 4'($urandom);
+    m.arg   = 16'($urandom);
+    return m;
+  endfunction
+
+  function automatic entity_t flip(input entity_t word, input int unsigned lsb,
+                                   input int unsigned width);
+    return word ^ (entity_t'(1) << (lsb + $urandom % width));
+  endfunction
+
+  function automatic fault_t no_faults();
+    fault_t f;
+    f = '{default: '0};
+    f.cut_after = FRAME_WORDS;
+    return f;
+  endfunction
+
+  function automatic bit [NUM_PATHS-1:0] pick(input int unsigned pct);
+    bit [NUM_PATHS-1:0] b;
+    for (int p = 0; p < NUM_PATHS; p++) b[p] = ($urandom % 1000) < pct * 10;
+    return b;
+  endfunction
+
+  function automatic fault_t random_faults(input int unsigned pct);
+    fault_t f;
+    f = no_faults();
+    f.row0_invalid = pick(pct / 2);
+    f.row1_invalid = pick(pct / 2);
+    f.fas_bad = pick(pct / 3);
+    f.idcrc_bad = pick(pct / 3);
+    f.seq_bad = pick(pct / 3);
+    f.member_bad = pick(pct / 3);
+    f.new_bad = pick(pct);
+    f.rep_bad = pick(pct);
+    f.rep_other = pick(pct / 4);
+    f.msg_bad = pick(pct);
+    f.msg_other = pick(pct / 2);
+    f.word_invalid_pct = pct / 4;
+    return f;
+  endfunction
+
+  // Builds, drives and predicts one frame of every path
+  task automatic send_frame(input fault_t f);
+    entity_t                         src         [          $];
+    row_t                            rows        [          $];
+    entity_q                         words       [         MP];
+    msg_t                            req;
+    msg_t                            rsp;
+    oh_info_t                        info        [         MP];
+    bit              [       MP-1:0] id_ok;
+    bit              [       MP-1:0] cur_ok;
+    bit              [NUM_PATHS-1:0] word_ok     [FRAME_WORDS];
+    bl_tlm_pkg::jc_t                 voted;
+    int unsigned                     good_copies;
+    bit                              lost;
+    bit              [NUM_PATHS-1:0] scope;
+    bl_tlm_pkg::jc_t                 jc_other;
+    far_exp_t                        far;
+
+    // Transmit side
+    jc_next = random_jc(jc_now);
+    for (int unsigned i = 0; i < jc_now.cm; i++)
+      src.push_back({$urandom, $urandom, $urandom, $urandom});
+    void'(bl_tlm_pkg::map_frame(src, jc_now, FRAME_WORDS, rows));
+    req = random_msg();
+    rsp = random_msg();
+    for (int p = 0; p < NUM_PATHS; p++)
+      bl_tlm_pkg::build_member_frame(p, tx_seq, jc_next, jc_now, req, rsp, rows, words[p]);
+
+    // Faults on the line
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      if (f.fas_bad[p]) words[p][0] = flip(words[p][0], 96, 32);
+      if (f.idcrc_bad[p]) words[p][0] = flip(words[p][0], 48, 16);
+      if (f.seq_bad[p])
+        words[p][0] = bl_tlm_pkg::overhead0(
+            tx_seq + 16'd7, p, jc_next
+        ) & ~entity_t'(48'hFFFF_FFFF_FFFF) | (words[p][0] & entity_t'(48'hFFFF_FFFF_FFFF));
+      if (f.member_bad[p])
+        words[p][0] = bl_tlm_pkg::overhead0(
+            tx_seq, (p + 1) % MP, jc_next
+        ) & ~entity_t'(48'hFFFF_FFFF_FFFF) | (words[p][0] & entity_t'(48'hFFFF_FFFF_FFFF));
+      if (f.new_bad[p]) words[p][0] = flip(words[p][0], 0, 48);
+      if (f.rep_bad[p]) words[p][1] = flip(words[p][1], 80, 48);
+      if (f.rep_other[p]) begin
+        jc_other = jc_now;
+        jc_other.cm = jc_other.cm ^ 16'h0001;
+        words[p][1][127:80] = bl_tlm_pkg::jc_wire(jc_other);
+      end
+      if (f.msg_other[p]) begin
+        words[p][1][79:40] = bl_tlm_pkg::msg_wire(random_msg());
+        words[p][1][39:0]  = bl_tlm_pkg::msg_wire(random_msg());
+      end
+      if (f.msg_bad[p]) begin
+        words[p][1] = flip(words[p][1], 40, 40);
+        words[p][1] = flip(words[p][1], 0, 40);
+      end
+    end
+    for (int w = 0; w < FRAME_WORDS; w++) begin
+      for (int p = 0; p < NUM_PATHS; p++) begin
+        word_ok[w][p] = ($urandom % 100) >= f.word_invalid_pct;
+        if (w == 0 && f.row0_invalid[p]) word_ok[w][p] = 1'b0;
+        if (w == 1 && f.row1_invalid[p]) word_ok[w][p] = 1'b0;
+      end
+    end
+
+    // Receiver prediction
+    for (int p = 0; p < MP; p++) begin
+      info[p]   = '0;
+      id_ok[p]  = 1'b0;
+      cur_ok[p] = 1'b0;
+    end
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      info[p] = bl_tlm_pkg::parse_overhead(words[p][0], words[p][1]);
+      id_ok[p] = word_ok[0][p] && info[p].fas_ok && info[p].id_ok && info[p].seq == tx_seq &&
+                 info[p].member == 8'(p);
+      cur_ok[p] = id_ok[p] && word_ok[1][p];
+      if (word_ok[0][p] && !id_ok[p]) exp_id_bad[p]++;
+      if (id_ok[p] && !info[p].jc_new_ok) exp_crc_err[p]++;
+      if (f.cut_after > 1 && cur_ok[p] && !info[p].jc_rep_ok) exp_crc_err[p]++;
+    end
+    if (!(prev_held && prev_seq + 16'd1 == tx_seq)) prev_ok = '0;
+
+    if (f.cut_after > 1) begin
+      lost = !bl_tlm_pkg::vote_jc(prev_info, prev_ok, info, cur_ok, voted, good_copies);
+      if (!lost && ((voted.mask >> NUM_PATHS) != 0 || voted.cm > bl_tlm_pkg::payload_entities(
+              voted.mask, FRAME_WORDS
+          )))
+        lost = 1'b1;
+      if (!lost) jc_used = jc_t'(voted);
+      if (lost) exp_lost++;
+
+      // Far-end messages
+      far = '{default: '0};
+      for (int p = NUM_PATHS - 1; p >= 0; p--) begin
+        if (cur_ok[p] && info[p].req_ok) begin
+          far.req_ok = 1'b1;
+          far.req = msg_t'(info[p].req);
+        end
+        if (cur_ok[p] && info[p].rsp_ok) begin
+          far.rsp_ok = 1'b1;
+          far.rsp = msg_t'(info[p].rsp);
+        end
+      end
+      exp_far.push_back(far);
+
+      // Realignment watch
+      scope = jc_used.mask[NUM_PATHS-1:0];
+      if (scope == '0) scope = '1;
+      if ((id_ok[NUM_PATHS-1:0] & scope) == '0) begin
+        if (dead_once) begin
+          exp_realign++;
+          dead_once = 1'b0;
+        end else dead_once = 1'b1;
+      end else dead_once = 1'b0;
+
+      // Payload rows
+      for (int unsigned r = 0; r < PAY_ROWS && r + 2 < f.cut_after; r++) begin
+        pay_exp_t e;
+        int unsigned na;
+        e.seq = tx_seq;
+        e.first = (r == 0);
+        e.jc = jc_used;
+        e.lost = lost;
+        na = bl_tlm_pkg::popcount(jc_used.mask);
+        for (int k = 0; k < NUM_PATHS; k++) begin
+          if (k < na) begin
+            int p;
+            p = bl_tlm_pkg::path_of_rank(jc_used.mask, k);
+            e.data[k] = words[p][r+2];
+            e.err[k] = !(word_ok[r+2][p] && id_ok[p]);
+          end else begin
+            e.data[k] = '0;
+            e.err[k]  = 1'b0;
+          end
+        end
+        exp_pay.push_back(e);
+      end
+    end
+    prev_info = info;
+    prev_ok   = '0;
+    for (int p = 0; p < NUM_PATHS; p++) prev_ok[p] = id_ok[p] && info[p].jc_new_ok;
+    prev_held = 1'b1;
+    prev_seq  = tx_seq;
+
+    // Drive
+    for (int w = 0; w < FRAME_WORDS && w < f.cut_after; w++) begin
+      while (($urandom % 100) < gap_pct) begin
+        @(posedge clk);
+        row_valid <= 1'b0;
+      end
+      @(posedge clk);
+      row_valid <= 1'b1;
+      row_seq   <= tx_seq;
+      row_word  <= WORD_W'(w);
+      for (int p = 0; p < NUM_PATHS; p++) begin
+        row_data[p] <= words[p][w];
+        row_path_valid[p] <= word_ok[w][p];
+      end
+    end
+    @(posedge clk);
+    row_valid <= 1'b0;
+
+    tx_seq = tx_seq + 1'b1;
+    jc_now = jc_next;
+  endtask
+
+  task automatic idle(input int unsigned cycles);
+    repeat (cycles) begin
+      @(posedge clk);
+      row_valid <= 1'b0;
+    end
+  endtask
+
+  task automatic reset_model();
+    jc_used   = '0;
+    prev_held = 1'b0;
+    prev_ok   = '0;
+    dead_once = 1'b0;
+    exp_pay.delete();
+    exp_far.delete();
+  endtask
+
+  task automatic check_counts(input string when);
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      if (got_id_bad[p] != exp_id_bad[p])
+        fail($sformatf(
+             "%s: path %0d identifier failures %0d, expected %0d",
+             when,
+             p,
+             got_id_bad[p],
+             exp_id_bad[p]
+             ));
+      if (got_crc_err[p] != exp_crc_err[p])
+        fail($sformatf(
+             "%s: path %0d JC CRC errors %0d, expected %0d", when, p, got_crc_err[p], exp_crc_err[p]
+             ));
+    end
+    if (got_lost != exp_lost)
+      fail($sformatf("%s: %0d JC lost, expected %0d", when, got_lost, exp_lost));
+    if (got_realign != exp_realign)
+      fail($sformatf("%s: %0d realign requests, expected %0d", when, got_realign, exp_realign));
+    if (exp_pay.size() != 0) fail($sformatf("%s: %0d payload rows missing", when, exp_pay.size()));
+    if (exp_far.size() != 0)
+      fail($sformatf("%s: %0d far-end frames missing", when, exp_far.size()));
+  endtask
+
+  initial begin
+    fault_t f;
+    bl_tlm_pkg::jc_t jc_keep;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "reasm";
+    if (!$value$plusargs("frames=%d", frames)) frames = 40;
+    if (!$value$plusargs("fault_pct=%d", fault_pct)) fault_pct = 6;
+    if (!$value$plusargs("gap_pct=%d", gap_pct)) gap_pct = 10;
+
+    cycle = 0;
+    errors = 0;
+    hold_empty = 1'b0;
+    rst_n = 1'b0;
+    row_valid = 1'b0;
+    row_seq = '0;
+    row_word = '0;
+    row_data = '0;
+    row_path_valid = '0;
+    tx_seq = 16'($urandom);
+    jc_now = '0;
+    jc_now.mask = 8'((1 << NUM_PATHS) - 1);
+    jc_now = random_jc(jc_now);
+    reset_model();
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+
+    // Clean frames, the first row in the first cycle after reset
+    begin
+      int unsigned saved_gap;
+      saved_gap = gap_pct;
+      gap_pct   = 0;
+      repeat (4) send_frame(no_faults());
+      gap_pct = saved_gap;
+    end
+
+    // Random faults
+    repeat (frames) send_frame(random_faults(fault_pct));
+
+    // Both copies corrupted on every path
+    f = no_faults();
+    f.rep_bad = '1;
+    send_frame(f);  // repeat copies of this frame lost, new copies of the last frame still good
+    f = no_faults();
+    f.new_bad = '1;
+    send_frame(f);
+    f = no_faults();
+    f.rep_bad = '1;
+    send_frame(f);  // both copies of this frame lost
+    send_frame(no_faults());
+
+    // A far end with no container yet: an empty mask with healthy paths is no reason to
+    // realign, and with every path failing it is
+    hold_empty = 1'b1;
+    repeat (6) send_frame(no_faults());
+    f = no_faults();
+    f.new_bad = '1;
+    f.rep_bad = '1;
+    repeat (3) send_frame(f);
+    f = no_faults();
+    f.row0_invalid = '1;
+    repeat (2) send_frame(f);
+    hold_empty = 1'b0;
+    repeat (2) send_frame(no_faults());
+
+    // Good copies that disagree
+    f = no_faults();
+    f.rep_other[0] = 1'b1;
+    send_frame(f);
+    send_frame(no_faults());
+
+    // A member word invalid throughout a frame
+    f = no_faults();
+    f.word_invalid_pct = 30;
+    send_frame(f);
+
+    // No member valid for two, three and four frames
+    for (int dead = 2; dead <= 4; dead++) begin
+      repeat (dead) begin
+        f = no_faults();
+        f.row0_invalid = '1;
+        send_frame(f);
+      end
+      send_frame(no_faults());
+    end
+    f = no_faults();
+    f.seq_bad = '1;
+    send_frame(f);
+    send_frame(f);
+    send_frame(no_faults());
+
+    // The pointer jumps: a frame cut after row 1 and one cut inside its payload
+    f = no_faults();
+    f.cut_after = 2;
+    send_frame(f);
+    send_frame(no_faults());
+    f.cut_after = 2 + PAY_ROWS / 2;
+    send_frame(f);
+    // frames that never arrive, so the held new copies announce a JC the next frame lacks
+    repeat (5) begin
+      tx_seq = tx_seq + 1'b1;
+      jc_now = random_jc(jc_now);
+    end
+    jc_now.cm = jc_now.cm ^ 16'h0001;
+    repeat (2) send_frame(no_faults());
+
+    idle(10);
+    check_counts("after traffic");
+
+    // Reset in mid-frame, then clean traffic again
+    fork
+      send_frame(no_faults());
+      begin
+        repeat (FRAME_WORDS / 2) @(posedge clk);
+        rst_n <= 1'b0;
+      end
+    join
+    idle(4);
+    if (pay_valid !== 1'b0 || far_frame !== 1'b0 || members !== '0)
+      fail("outputs not cleared by reset");
+    reset_model();
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      got_id_bad[p]  = 0;
+      got_crc_err[p] = 0;
+      exp_id_bad[p]  = 0;
+      exp_crc_err[p] = 0;
+    end
+    got_lost = 0;
+    exp_lost = 0;
+    got_realign = 0;
+    exp_realign = 0;
+    rst_n <= 1'b1;
+    repeat (6) send_frame(random_faults(fault_pct));
+    idle(10);
+    check_counts("after reset");
+
+    if (frames_lost_seen == 0) fail("no JC-lost frame was seen");
+    $display("%s: %0d payload rows, %0d lost frames", test_name, rows_checked, frames_lost_seen);
+    if (errors == 0) $display("TEST PASSED: %s", test_name);
+    else begin
+      $display("TEST FAILED: %s: %s", test_name, first_error);
+      $fatal(1, "test failed");
+    end
+    $finish;
+  end
+
+endmodule
