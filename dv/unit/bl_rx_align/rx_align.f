@@ -1,0 +1,3 @@
+rtl/bl_pkg.sv
+-f rtl/rx/bl_rx_align.f
+dv/unit/bl_rx_align/tb_rx_align.sv

@@ -1,0 +1,1 @@
+rtl/rx/bl_rx_align.sv
