@@ -1,0 +1,204 @@
+// Line model of one direction: ready cadence, delay, bit errors and loss of signal per path
+module bl_tb_line
+  import bl_tlm_pkg::*;
+  import bl_tb_pkg::*;
+#(
+    parameter string NAME = "line",
+    parameter int unsigned NUM_PATHS = 8,
+    parameter int unsigned FRAME_WORDS = 512
+) (
+    input  logic                               i_clk_tx,
+    input  logic                               i_clk_rx,
+    input  logic                               i_tx_rst,  // transmit datapath in reset
+    input  logic [NUM_PATHS-1:0]               i_tx_valid,
+    output logic [NUM_PATHS-1:0]               o_tx_ready,
+    input  logic [NUM_PATHS-1:0][127:0]        i_tx_data,
+    output logic [NUM_PATHS-1:0]               o_rx_valid,
+    output logic [NUM_PATHS-1:0][127:0]        o_rx_data
+);
+
+  typedef struct {
+    logic [127:0] data;
+    realtime      due;
+  } flight_t;
+
+  // Settings, written by the test
+  int unsigned   rate_num = 23;   // ready cadence r = rate_num / rate_den
+  int unsigned   rate_den = 25;
+  int unsigned   rx_rate_num = 1; // valid cadence ceiling at the receiver
+  int unsigned   rx_rate_den = 1;
+  realtime       tx_period = 2222.0;
+  int unsigned   delay_cycles[NUM_PATHS];
+  bit            los[NUM_PATHS];        // words pulled now are lost
+  bit            hold_ready[NUM_PATHS]; // line stops pulling
+  bit            allow_stop;            // a path may drop valid without its word moving
+  int unsigned   oh_hit_percent;        // chance per frame and path of one overhead bit error
+  int unsigned   pay_hit_percent;       // chance per frame and path of one payload bit error
+  int unsigned   oh_hit_spacing = 4;    // frames between overhead hits on one path
+  bl_tb_hit_log  hits;
+
+  // Results
+  longint unsigned words_moved[NUM_PATHS];
+  longint unsigned words_lost[NUM_PATHS];
+  int unsigned     errors;
+  string           first_error;
+
+  flight_t       flight[NUM_PATHS][$];
+  int unsigned   tx_acc[NUM_PATHS];
+  int unsigned   rx_acc[NUM_PATHS];
+
+  // Transmit-side frame position, to aim the bit errors
+  bit            tracked[NUM_PATHS];
+  int unsigned   word_index[NUM_PATHS];
+  logic [15:0]   frame_seq[NUM_PATHS];
+  int unsigned   frames_since_oh_hit[NUM_PATHS];
+  int            oh_hit_word[NUM_PATHS];   // word of this frame to hit in the overhead, or -1
+  int            oh_hit_bit[NUM_PATHS];
+  hit_field_e    oh_hit_field[NUM_PATHS];
+  int            pay_hit_word[NUM_PATHS];
+  int            pay_hit_bit[NUM_PATHS];
+
+  logic [NUM_PATHS-1:0] last_valid;
+  logic [NUM_PATHS-1:0] last_ready;
+  logic [NUM_PATHS-1:0][127:0] last_data;
+
+  function automatic void note_error(string what);
+    errors++;
+    if (first_error == "") first_error = what;
+    $error("%s: %s", NAME, what);
+  endfunction
+
+  initial begin
+    o_tx_ready = '0;
+    o_rx_valid = '0;
+    o_rx_data = '0;
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      tx_acc[p] = $urandom_range(0, rate_den - 1);
+      oh_hit_word[p] = -1;
+      pay_hit_word[p] = -1;
+      frames_since_oh_hit[p] = oh_hit_spacing;
+    end
+  end
+
+  // Plans the bit errors of the frame that starts with this word
+  function automatic void plan_hits(int p);
+    oh_hit_word[p] = -1;
+    pay_hit_word[p] = -1;
+    frames_since_oh_hit[p]++;
+    if (oh_hit_percent > 0 && frames_since_oh_hit[p] >= oh_hit_spacing && $urandom_range(99) < oh_hit_percent) begin
+      frames_since_oh_hit[p] = 0;
+      oh_hit_field[p] = hit_field_e'($urandom_range(int'(HIT_ID), int'(HIT_MSG)));
+      case (oh_hit_field[p])
+        HIT_ID: begin
+          oh_hit_word[p] = 0;
+          oh_hit_bit[p] = $urandom_range(48, 127);
+        end
+        HIT_JC_NEW: begin
+          oh_hit_word[p] = 0;
+          oh_hit_bit[p] = $urandom_range(0, 47);
+        end
+        HIT_JC_REP: begin
+          oh_hit_word[p] = 1;
+          oh_hit_bit[p] = $urandom_range(80, 127);
+        end
+        default: begin
+          oh_hit_word[p] = 1;
+          oh_hit_bit[p] = $urandom_range(0, 79);
+        end
+      endcase
+    end
+    if (pay_hit_percent > 0 && $urandom_range(99) < pay_hit_percent) begin
+      pay_hit_word[p] = $urandom_range(2, FRAME_WORDS - 1);
+      pay_hit_bit[p] = $urandom_range(0, 127);
+    end
+  endfunction
+
+  // Transmit side: ready cadence, word capture, bit errors
+  always @(posedge i_clk_tx) begin
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      logic [127:0] word;
+      if (i_tx_rst !== 1'b1 && $isunknown(i_tx_valid[p])) note_error($sformatf("path %0d: tx valid is X", p));
+
+      // held word must stay until it moves
+      if (last_valid[p] && !last_ready[p] && !allow_stop && i_tx_rst !== 1'b1) begin
+        if (i_tx_valid[p] !== 1'b1) note_error($sformatf("path %0d: valid fell before the word moved", p));
+        else if (i_tx_data[p] !== last_data[p]) note_error($sformatf("path %0d: held word changed", p));
+      end
+      last_valid[p] <= (i_tx_valid[p] === 1'b1);
+      last_ready[p] <= o_tx_ready[p];
+      last_data[p] <= i_tx_data[p];
+
+      if (i_tx_valid[p] === 1'b1 && o_tx_ready[p]) begin
+        word = i_tx_data[p];
+        words_moved[p]++;
+
+        // frame position before any damage
+        if ((!tracked[p] || word_index[p] + 1 >= FRAME_WORDS) && is_candidate(word)) begin
+          tracked[p] = 1'b1;
+          word_index[p] = 0;
+          frame_seq[p] = word[95:80];
+          plan_hits(p);
+        end else if (tracked[p]) begin
+          word_index[p]++;
+          if (word_index[p] >= FRAME_WORDS) tracked[p] = 1'b0;
+        end
+
+        if (tracked[p] && int'(word_index[p]) == oh_hit_word[p]) begin
+          word[oh_hit_bit[p]] = ~word[oh_hit_bit[p]];
+          if (hits != null) hits.add(oh_hit_field[p], frame_seq[p], p, word_index[p]);
+        end
+        if (tracked[p] && int'(word_index[p]) == pay_hit_word[p]) begin
+          word[pay_hit_bit[p]] = ~word[pay_hit_bit[p]];
+          if (hits != null) hits.add(HIT_PAYLOAD, frame_seq[p], p, word_index[p]);
+        end
+
+        if (los[p]) words_lost[p]++;
+        else flight[p].push_back('{data: word, due: $realtime + delay_cycles[p] * tx_period});
+      end
+
+      // next cycle's ready
+      tx_acc[p] += rate_num;
+      if (tx_acc[p] >= rate_den && !hold_ready[p]) begin
+        tx_acc[p] -= rate_den;
+        o_tx_ready[p] <= 1'b1;
+      end else begin
+        if (tx_acc[p] >= 2 * rate_den) tx_acc[p] = 2 * rate_den - 1;
+        o_tx_ready[p] <= 1'b0;
+      end
+    end
+  end
+
+  // Receive side: words come out once their delay has passed
+  always @(posedge i_clk_rx) begin
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      bit slot;
+      flight_t head;
+      rx_acc[p] += rx_rate_num;
+      slot = rx_acc[p] >= rx_rate_den;
+      if (slot) rx_acc[p] -= rx_rate_den;
+      if (slot && flight[p].size() > 0 && flight[p][0].due <= $realtime) begin
+        head = flight[p].pop_front();
+        o_rx_valid[p] <= 1'b1;
+        o_rx_data[p] <= head.data;
+      end else begin
+        o_rx_valid[p] <= 1'b0;
+        o_rx_data[p] <= {4{$urandom}};
+      end
+    end
+  end
+
+  // Empties the line, as after a restart of both ends
+  function automatic void flush();
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      flight[p].delete();
+      tracked[p] = 1'b0;
+    end
+  endfunction
+
+  function automatic int unsigned max_delay();
+    int unsigned worst = 0;
+    for (int p = 0; p < NUM_PATHS; p++) if (delay_cycles[p] > worst) worst = delay_cycles[p];
+    return worst;
+  endfunction
+
+endmodule

@@ -1,0 +1,358 @@
+// Link monitor of one direction. The transmit side rebuilds the container from
+// the member frames on the line with the reference model and checks every
+// frame and every packet against the ingress. The receive side votes JC(n)
+// from the words after the line model, with the vote rule of the
+// specification, and compares it with the JC(n) that was sent.
+module bl_tb_link_mon
+  import bl_tlm_pkg::*;
+  import bl_tb_pkg::*;
+#(
+    parameter string NAME = "link",
+    parameter int unsigned NUM_PATHS = 8,
+    parameter int unsigned FRAME_WORDS = 512,
+    parameter int unsigned DESKEW_WORDS = 4096
+) (
+    input logic                        i_clk_tx,
+    input logic [NUM_PATHS-1:0]        i_tx_valid,
+    input logic [NUM_PATHS-1:0]        i_tx_ready,
+    input logic [NUM_PATHS-1:0][127:0] i_tx_data,
+    input logic                        i_clk_rx,
+    input logic [NUM_PATHS-1:0]        i_rx_valid,
+    input logic [NUM_PATHS-1:0][127:0] i_rx_data
+);
+
+  localparam int unsigned VOTE_LAG = DESKEW_WORDS / FRAME_WORDS + 2;
+  localparam int unsigned JC_HISTORY = 64;
+
+  // Settings, written by the test
+  int unsigned      cm_step_max = 64;
+  bit               allow_cut;        // a path may stop in mid-frame
+  int unsigned      rx_hold_cycles;   // receive words ignored this long after a restart
+  bl_tlm_scoreboard board;            // the ingress packets, for the rebuilt container
+  bl_tb_hit_log     hits;
+
+  // Results
+  longint unsigned  frames_checked;
+  longint unsigned  data_entities;
+  longint unsigned  cm_sum;
+  longint unsigned  frames_voted;
+  longint unsigned  frames_jc_lost;
+  longint unsigned  frames_cut;
+  int unsigned      errors;
+  string            first_error;
+
+  // Transmit side
+  bit               tx_tracked[NUM_PATHS];
+  int unsigned      tx_word[NUM_PATHS];
+  logic [15:0]      tx_seq[NUM_PATHS];
+  bl_tb_frame       tx_frames[int];
+  bit               have_next;
+  int               next_seq;
+  bit               have_prev;
+  jc_t              prev_jc;
+  jc_t              prev_jc_new;
+  bl_tlm_decap      decap;
+  jc_t              sent_jc[int];
+  jc_t              recent_jc[$];
+
+  // Receive side
+  bit               rx_tracked[NUM_PATHS];
+  int unsigned      rx_word[NUM_PATHS];
+  logic [127:0]     rx_word0[NUM_PATHS];
+  bl_tb_rx_overhead rx_overhead[int];
+  bit               rx_have_next;
+  int               rx_next_seq;
+  int unsigned      rx_hold;
+
+  function automatic void note_error(string what);
+    errors++;
+    if (first_error == "") first_error = what;
+    $error("%s: %s", NAME, what);
+  endfunction
+
+  // Forgets everything of the sender, as at its transmit reset
+  function automatic void restart();
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      tx_tracked[p] = 1'b0;
+      rx_tracked[p] = 1'b0;
+    end
+    tx_frames.delete();
+    sent_jc.delete();
+    rx_overhead.delete();
+    have_next = 1'b0;
+    have_prev = 1'b0;
+    rx_have_next = 1'b0;
+    rx_hold = rx_hold_cycles;
+    decap = new();
+    decap.restart(1'b1);
+  endfunction
+
+  initial restart();
+
+  // -----------------------------------------------------------------------
+  // Transmit side
+  // -----------------------------------------------------------------------
+
+  function automatic bl_tb_frame frame_of(int seq);
+    if (!tx_frames.exists(seq)) tx_frames[seq] = new();
+    return tx_frames[seq];
+  endfunction
+
+  always @(posedge i_clk_tx) begin
+    bit any_complete;
+    any_complete = 1'b0;
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      logic [127:0] word;
+      word = i_tx_data[p];
+      if (i_tx_valid[p] !== 1'b1 || i_tx_ready[p] !== 1'b1) continue;
+      if (tx_tracked[p] && tx_word[p] < FRAME_WORDS) begin
+        if (is_candidate(word) && !allow_cut && tx_word[p] > 1)
+          note_error($sformatf("path %0d: frame %0d cut at word %0d by a new frame", p, tx_seq[p], tx_word[p]));
+      end
+      if (!tx_tracked[p] || tx_word[p] >= FRAME_WORDS || is_candidate(word) && tx_word[p] > 1) begin
+        if (!is_candidate(word)) begin
+          note_error($sformatf("path %0d: word %h is not the start of a frame", p, word));
+          tx_tracked[p] = 1'b0;
+          continue;
+        end
+        if (tx_tracked[p] && tx_word[p] < FRAME_WORDS) frames_cut++;
+        tx_tracked[p] = 1'b1;
+        tx_word[p] = 0;
+        tx_seq[p] = word[95:80];
+        frame_of(tx_seq[p]).started[p] = 1'b1;
+        frame_of(tx_seq[p]).words[p].delete();
+        if (!have_next) begin
+          have_next = 1'b1;
+          next_seq = tx_seq[p];
+        end
+      end
+      frame_of(tx_seq[p]).words[p].push_back(word);
+      tx_word[p]++;
+      if (tx_word[p] == FRAME_WORDS) begin
+        frame_of(tx_seq[p]).complete[p] = 1'b1;
+        any_complete = 1'b1;
+      end
+    end
+    if (any_complete) process_frames();
+  end
+
+  function automatic void process_frames();
+    while (have_next && tx_frames.exists(next_seq)) begin
+      bl_tb_frame frame = tx_frames[next_seq];
+      int first = -1;
+      oh_info_t info;
+      jc_t jc;
+      int later = (next_seq + 2) % 65536;
+      bit late = tx_frames.exists(later) && tx_frames[later].complete != 0;
+      for (int p = 0; p < NUM_PATHS; p++) begin
+        if (frame.complete[p]) begin
+          first = p;
+          break;
+        end
+      end
+      if (first < 0) begin
+        if (!late) return;
+        if (!allow_cut) note_error($sformatf("frame %0d never completed on any path", next_seq));
+        tx_frames.delete(next_seq);
+        next_seq = (next_seq + 1) % 65536;
+        have_prev = 1'b0;
+        continue;
+      end
+      info = parse_overhead(frame.words[first][0], frame.words[first][1]);
+      jc = info.jc_rep;
+      if ((jc.mask & ~frame.complete) != 0 || frame.started != frame.complete) begin
+        if (!late) return;
+        if (!allow_cut)
+          note_error($sformatf("frame %0d: members %b, started %b, complete %b", next_seq, jc.mask, frame.started,
+                               frame.complete));
+        tx_frames.delete(next_seq);
+        next_seq = (next_seq + 1) % 65536;
+        have_prev = 1'b0;
+        decap.locked = 1'b0;
+        continue;
+      end
+      check_frame(16'(next_seq), frame);
+      tx_frames.delete(next_seq);
+      next_seq = (next_seq + 1) % 65536;
+    end
+  endfunction
+
+  // Overhead of every sending path, the JC rules, the mask and the stuff,
+  // then the data entities into the rebuilt container
+  function automatic void check_frame(logic [15:0] seq, bl_tb_frame frame);
+    oh_info_t info[NUM_PATHS];
+    jc_t jc;
+    jc_t jc_new;
+    msg_t req;
+    msg_t rsp;
+    int unsigned na;
+    int unsigned p_ent;
+    int unsigned data_count = 0;
+    bit found = 0;
+
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      if (!frame.complete[p]) continue;
+      info[p] = parse_overhead(frame.words[p][0], frame.words[p][1]);
+      if (!info[p].fas_ok || !info[p].id_ok || info[p].seq !== seq || info[p].member !== 8'(p) ||
+          frame.words[p][0][71:64] !== 8'h00)
+        note_error($sformatf("frame %0d path %0d: bad identifiers in word 0 %h", seq, p, frame.words[p][0]));
+      if (!info[p].jc_new_ok || !info[p].jc_rep_ok || !info[p].req_ok || !info[p].rsp_ok)
+        note_error($sformatf("frame %0d path %0d: CRC of a JC copy or message is bad", seq, p));
+      if (!found) begin
+        jc = info[p].jc_rep;
+        jc_new = info[p].jc_new;
+        found = 1;
+        req = info[p].req;
+        rsp = info[p].rsp;
+      end else if (info[p].jc_rep !== jc || info[p].jc_new !== jc_new || info[p].req !== req ||
+                   info[p].rsp !== rsp) begin
+        note_error($sformatf("frame %0d path %0d: JC copies or messages differ between paths", seq, p));
+      end
+    end
+
+    if (have_prev && jc !== prev_jc_new)
+      note_error($sformatf("frame %0d: repeat copy %h differs from the new copy %h of the frame before", seq, jc,
+                           prev_jc_new));
+    if (jc.rsv !== 8'h00) note_error($sformatf("frame %0d: JC reserved bits %h", seq, jc.rsv));
+    if (NUM_PATHS < MAX_PATHS && (jc.mask >> NUM_PATHS) != 0)
+      note_error($sformatf("frame %0d: member mask %b names a path that does not exist", seq, jc.mask));
+    na = popcount(jc.mask);
+    p_ent = payload_entities(jc.mask, FRAME_WORDS);
+    if (jc.cm > p_ent) note_error($sformatf("frame %0d: Cm %0d above P %0d", seq, jc.cm, p_ent));
+    if (have_prev) begin
+      int step = int'(jc.cm) - int'(prev_jc.cm);
+      if (step > int'(cm_step_max) || -step > int'(cm_step_max))
+        note_error($sformatf("frame %0d: Cm moved from %0d to %0d, more than %0d", seq, prev_jc.cm, jc.cm,
+                             cm_step_max));
+    end
+
+    // payload in entity order
+    for (int unsigned j = 1; j <= p_ent; j++) begin
+      int unsigned row = (j - 1) / na;
+      int unsigned lane = (j - 1) % na;
+      int path = path_of_rank(jc.mask, lane);
+      logic [127:0] word = frame.words[path][2+row];
+      longint unsigned key = bl_tb_hit_log::key(seq, path, 2 + row);
+      bit hit = 0;
+      if (hits != null && hits.payload.exists(key)) begin
+        hit = 1;
+        hits.payload.delete(key);
+      end
+      if (is_data(j, jc.cm, p_ent)) begin
+        decap.push_entity(word, 1'b0, hit);
+        data_count++;
+      end else if (word !== STUFF && !hit) begin
+        note_error($sformatf("frame %0d: stuff entity %0d on path %0d carries %h", seq, j, path, word));
+      end
+    end
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      if (!frame.complete[p] || jc.mask[p]) continue;
+      for (int w = 2; w < FRAME_WORDS; w++) begin
+        if (frame.words[p][w] !== STUFF) begin
+          note_error($sformatf("frame %0d: standby path %0d word %0d carries %h", seq, p, w, frame.words[p][w]));
+          break;
+        end
+      end
+    end
+    if (data_count != jc.cm) note_error($sformatf("frame %0d: %0d data entities for Cm %0d", seq, data_count, jc.cm));
+
+    frames_checked++;
+    data_entities += data_count;
+    cm_sum += jc.cm;
+    sent_jc[int'(seq)] = jc;
+    recent_jc.push_back(jc);
+    if (recent_jc.size() > JC_HISTORY) void'(recent_jc.pop_front());
+    prev_jc = jc;
+    prev_jc_new = jc_new;
+    have_prev = 1'b1;
+
+    decap.process();
+    while (decap.out.size() > 0) begin
+      bl_tlm_pkt pkt = decap.out.pop_front();
+      bl_tlm_pkt sent;
+      if (board == null) continue;
+      sent = board.got(pkt);
+      if (sent != null && pkt.hit) sent.hit = 1'b1;
+    end
+  endfunction
+
+  // A JC that the receiver may show: one of the last frames sent
+  function automatic bit recently_sent(jc_t jc);
+    foreach (recent_jc[i]) if (recent_jc[i] === jc) return 1;
+    return 0;
+  endfunction
+
+  // -----------------------------------------------------------------------
+  // Receive side
+  // -----------------------------------------------------------------------
+
+  always @(posedge i_clk_rx) begin
+    if (rx_hold > 0) rx_hold--;
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      logic [127:0] word;
+      word = i_rx_data[p];
+      if (rx_hold > 0) begin
+        rx_tracked[p] = 1'b0;
+        continue;
+      end
+      if (i_rx_valid[p] !== 1'b1) continue;
+      if ((!rx_tracked[p] || rx_word[p] + 1 >= FRAME_WORDS) && is_candidate(word)) begin
+        rx_tracked[p] = 1'b1;
+        rx_word[p] = 0;
+        rx_word0[p] = word;
+      end else if (rx_tracked[p]) begin
+        rx_word[p]++;
+        if (rx_word[p] == 1) note_overhead(p, rx_word0[p], word);
+        if (rx_word[p] >= FRAME_WORDS) rx_tracked[p] = 1'b0;
+      end
+    end
+  end
+
+  function automatic void note_overhead(int path, logic [127:0] word0, logic [127:0] word1);
+    oh_info_t info = parse_overhead(word0, word1);
+    int seq = int'(info.seq);
+    if (!rx_overhead.exists(seq)) rx_overhead[seq] = new();
+    rx_overhead[seq].info[path] = info;
+    rx_overhead[seq].ok[path] = info.fas_ok && info.id_ok && info.member == 8'(path);
+    if (!rx_have_next) begin
+      rx_have_next = 1'b1;
+      rx_next_seq = seq;
+    end
+    // vote every frame far enough behind the newest one
+    while (rx_have_next && 16'(seq - rx_next_seq) >= 16'(VOTE_LAG) && 16'(seq - rx_next_seq) < 16'h8000) begin
+      vote(rx_next_seq);
+      rx_next_seq = (rx_next_seq + 1) % 65536;
+    end
+  endfunction
+
+  function automatic void vote(int seq);
+    int prev_seq = (seq + 65535) % 65536;
+    oh_info_t prev[MAX_PATHS];
+    oh_info_t cur[MAX_PATHS];
+    bit [MAX_PATHS-1:0] prev_ok = '0;
+    bit [MAX_PATHS-1:0] cur_ok = '0;
+    jc_t jc;
+    int unsigned copies;
+    for (int p = 0; p < MAX_PATHS; p++) begin
+      prev[p] = '0;
+      cur[p] = '0;
+    end
+    if (rx_overhead.exists(prev_seq)) begin
+      prev = rx_overhead[prev_seq].info;
+      prev_ok = rx_overhead[prev_seq].ok;
+      rx_overhead.delete(prev_seq);
+    end
+    if (!rx_overhead.exists(seq)) return;
+    cur = rx_overhead[seq].info;
+    cur_ok = rx_overhead[seq].ok;
+    frames_voted++;
+    if (!vote_jc(prev, prev_ok, cur, cur_ok, jc, copies)) begin
+      frames_jc_lost++;
+    end else if (sent_jc.exists(seq)) begin
+      if (sent_jc[seq] !== jc)
+        note_error($sformatf("frame %0d: receiver votes JC %h, transmitter sent %h", seq, jc, sent_jc[seq]));
+      sent_jc.delete(seq);
+    end
+  endfunction
+
+endmodule

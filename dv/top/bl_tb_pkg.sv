@@ -1,0 +1,154 @@
+// Register map and shared records of the top-level testbench
+package bl_tb_pkg;
+
+  // Registers
+  localparam logic [11:0] REG_ID = 12'h000;
+  localparam logic [11:0] REG_VERSION = 12'h004;
+  localparam logic [11:0] REG_BUILD = 12'h008;
+  localparam logic [11:0] REG_CTRL = 12'h010;
+  localparam logic [11:0] REG_CMD = 12'h014;
+  localparam logic [11:0] REG_RX_STATUS = 12'h020;
+  localparam logic [11:0] REG_RX_JC = 12'h024;
+  localparam logic [11:0] REG_RSZ_STATUS = 12'h028;
+  localparam logic [11:0] REG_RSZ_SLOTS = 12'h02C;
+  localparam logic [11:0] REG_IRQ_STATUS = 12'h030;
+  localparam logic [11:0] REG_IRQ_ENABLE = 12'h034;
+  localparam logic [11:0] REG_PATH_IRQ_STATUS0 = 12'h038;
+  localparam logic [11:0] REG_PATH_IRQ_ENABLE0 = 12'h03C;
+  localparam logic [11:0] REG_PATH_IRQ_STATUS1 = 12'h040;
+  localparam logic [11:0] REG_PATH_IRQ_ENABLE1 = 12'h044;
+
+  localparam logic [11:0] REG_TX_CONT = 12'h100;
+  localparam logic [11:0] REG_TX_PATHS = 12'h104;
+  localparam logic [11:0] REG_TX_CAPACITY = 12'h108;
+  localparam logic [11:0] REG_TX_RESIZE = 12'h10C;
+  localparam logic [11:0] REG_TX_SEQ = 12'h110;
+  localparam logic [11:0] REG_RX_PATHS = 12'h114;
+  localparam logic [11:0] REG_RX_LATENCY = 12'h118;
+  localparam logic [11:0] REG_RX_DESKEW = 12'h11C;
+  localparam logic [11:0] REG_RX_LOS = 12'h120;
+  localparam logic [11:0] REG_RR_LOOP = 12'h124;
+  localparam logic [11:0] ACTIVE_OFFSET = 12'h080;
+
+  localparam logic [11:0] CNT_PKT_IN = 12'h200;
+  localparam logic [11:0] CNT_PKT_OUT = 12'h204;
+  localparam logic [11:0] CNT_PKT_DROP = 12'h208;
+  localparam logic [11:0] CNT_PKT_ERR = 12'h20C;
+  localparam logic [11:0] CNT_HEC_ERR = 12'h210;
+  localparam logic [11:0] CNT_JC_LOST = 12'h214;
+  localparam logic [11:0] CNT_GMP_OVF = 12'h218;
+  localparam logic [11:0] CNT_GMP_UNF = 12'h21C;
+  localparam logic [11:0] CNT_DEMAP_OVF = 12'h220;
+  localparam logic [11:0] CNT_DEMAP_UNF = 12'h224;
+  localparam logic [11:0] CNT_EGR_OVF = 12'h228;
+  localparam logic [11:0] CNT_REALIGN = 12'h22C;
+  localparam logic [11:0] CNT_RSZ_DONE = 12'h230;
+  localparam logic [11:0] CNT_RSZ_REFUSED = 12'h234;
+  localparam logic [11:0] CNT_RSZ_NACKED = 12'h238;
+  localparam logic [11:0] CNT_RSZ_TIMEOUT = 12'h23C;
+
+  localparam logic [11:0] PATH_BASE = 12'h400;
+  localparam logic [11:0] PATH_STRIDE = 12'h040;
+  localparam logic [11:0] PATH_SKEW = 12'h00;
+  localparam logic [11:0] PATH_FRAMES_RX = 12'h04;
+  localparam logic [11:0] PATH_FRAMES_TX = 12'h08;
+  localparam logic [11:0] PATH_ALIGN_ERR = 12'h0C;
+  localparam logic [11:0] PATH_ID_MISMATCH = 12'h10;
+  localparam logic [11:0] PATH_JC_CRC_ERR = 12'h14;
+  localparam logic [11:0] PATH_LOS = 12'h18;
+  localparam logic [11:0] PATH_OUT_OF_RANGE = 12'h1C;
+  localparam logic [11:0] PATH_TX_UNDERRUN = 12'h20;
+  localparam logic [11:0] PATH_TX_STUCK = 12'h24;
+
+  localparam logic [31:0] ID_VALUE = 32'h424C_494D;
+
+  // Fields
+  localparam int unsigned CTRL_TX_SRST = 0;
+  localparam int unsigned CTRL_RX_SRST = 1;
+  localparam int unsigned CMD_COMMIT = 0;
+  localparam int unsigned CMD_SEQ_LOAD = 1;
+  localparam int unsigned CMD_REALIGN = 2;
+  localparam int unsigned CMD_CNT_CLEAR = 3;
+  localparam int unsigned RX_STATUS_ALIGNED = 24;
+  localparam int unsigned RX_STATUS_DECAP_LOCKED = 25;
+
+  localparam int unsigned IRQ_PKT_ERR = 6;
+  localparam int unsigned IRQ_HEC_ERR = 7;
+  localparam int unsigned IRQ_JC_LOST = 8;
+  localparam int unsigned IRQ_ALIGN_LOST = 10;
+  localparam int unsigned PATH_IRQ_LOCK_LOST = 0;
+  localparam int unsigned PATH_IRQ_LOS = 16;
+
+  function automatic logic [11:0] path_reg(int unsigned path, logic [11:0] offset);
+    return PATH_BASE + PATH_STRIDE * 12'(path) + offset;
+  endfunction
+
+  // Block counters checked at the end of every test, with the events that must
+  // not happen in a clean run
+  localparam int unsigned CLEAN_COUNTERS = 7;
+  localparam logic [11:0] CLEAN_COUNTER_ADDR[CLEAN_COUNTERS] = '{
+      CNT_HEC_ERR, CNT_JC_LOST, CNT_GMP_OVF, CNT_GMP_UNF, CNT_DEMAP_OVF, CNT_DEMAP_UNF, CNT_EGR_OVF
+  };
+  localparam string CLEAN_COUNTER_NAME[CLEAN_COUNTERS] = '{
+      "HEC_ERR", "JC_LOST", "GMP_OVF", "GMP_UNF", "DEMAP_OVF", "DEMAP_UNF", "EGR_OVF"
+  };
+  localparam int unsigned CLEAN_PATH_COUNTERS = 7;
+  localparam logic [11:0] CLEAN_PATH_COUNTER_OFFSET[CLEAN_PATH_COUNTERS] = '{
+      PATH_ALIGN_ERR, PATH_ID_MISMATCH, PATH_JC_CRC_ERR, PATH_LOS, PATH_OUT_OF_RANGE, PATH_TX_UNDERRUN,
+      PATH_TX_STUCK
+  };
+  localparam string CLEAN_PATH_COUNTER_NAME[CLEAN_PATH_COUNTERS] = '{
+      "ALIGN_ERR", "ID_MISMATCH", "JC_CRC_ERR", "LOS", "OUT_OF_RANGE", "TX_UNDERRUN", "TX_STUCK"
+  };
+
+  // Bit errors that a line model put on purpose, by overhead field
+  typedef enum int unsigned {
+    HIT_PAYLOAD,
+    HIT_ID,      // alignment pattern, sequence, member or identifier CRC of word 0
+    HIT_JC_NEW,
+    HIT_JC_REP,
+    HIT_MSG
+  } hit_field_e;
+
+  // Record of the bit errors of one direction, shared by its line model and
+  // its link monitor
+  class bl_tb_hit_log;
+    // payload words hit, keyed by {seq, path, word}
+    bit          payload[longint unsigned];
+    int unsigned count[bl_pkg::MAX_PATHS][5];
+
+    static function longint unsigned key(logic [15:0] seq, int unsigned path, int unsigned word);
+      return {longint'(seq), 8'(path), 24'(word)};
+    endfunction
+
+    function void add(hit_field_e field, logic [15:0] seq, int unsigned path, int unsigned word);
+      count[path][field]++;
+      if (field == HIT_PAYLOAD) payload[key(seq, path, word)] = 1'b1;
+    endfunction
+
+    function int unsigned total(hit_field_e field);
+      int unsigned sum = 0;
+      for (int p = 0; p < bl_pkg::MAX_PATHS; p++) sum += count[p][field];
+      return sum;
+    endfunction
+
+    function void clear();
+      payload.delete();
+      foreach (count[p, f]) count[p][f] = 0;
+    endfunction
+  endclass
+
+  // Words of one frame sequence number as the paths deliver them
+  class bl_tb_frame;
+    bl_tlm_pkg::entity_q          words[bl_pkg::MAX_PATHS];
+    logic [bl_pkg::MAX_PATHS-1:0] started;
+    logic [bl_pkg::MAX_PATHS-1:0] complete;
+  endclass
+
+  // Overhead of one frame sequence number as received on each path
+  class bl_tb_rx_overhead;
+    bl_tlm_pkg::oh_info_t         info[bl_pkg::MAX_PATHS];
+    bit [bl_pkg::MAX_PATHS-1:0]   ok;
+  endclass
+
+endpackage

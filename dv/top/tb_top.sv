@@ -1,0 +1,914 @@
+// Two Bolan-IMUX instances back to back through line models, traffic both ways
+module tb_top;
+  import bl_pkg::BEAT_W;
+  import bl_pkg::KEEP_W;
+  import bl_pkg::ENTITY_W;
+  import bl_tlm_pkg::*;
+  import bl_tb_pkg::*;
+
+  parameter int unsigned NUM_PATHS = 8;
+  parameter int unsigned MAX_SLOTS = 80;
+  parameter int unsigned FRAME_WORDS = 512;
+  parameter int unsigned DESKEW_WORDS = 4096;
+
+  localparam int unsigned SIDES = 2;
+  localparam int unsigned SIDE_A = 0;
+  localparam int unsigned SIDE_B = 1;
+  localparam logic [7:0] ALL_PATHS = 8'((1 << NUM_PATHS) - 1);
+
+  // -----------------------------------------------------------------------
+  // Clocks and resets
+  // -----------------------------------------------------------------------
+
+  // 450 MHz in units of 1/1000 ps, so that a clock offset of a few ppm is
+  // exact enough
+  localparam realtime PERIOD = 2222222.0;
+
+  realtime period_a = PERIOD;
+  realtime period_b = PERIOD;
+  logic clk_a = 1'b0;
+  logic clk_b = 1'b0;
+  logic rst_n_a = 1'b0;
+  logic rst_n_b = 1'b0;
+
+  always #(period_a / 2) clk_a = ~clk_a;
+  always #(period_b / 2) clk_b = ~clk_b;
+
+  // -----------------------------------------------------------------------
+  // The two instances
+  // -----------------------------------------------------------------------
+
+  logic                               ing_tvalid[SIDES];
+  logic                               ing_tready[SIDES];
+  logic [BEAT_W-1:0]                  ing_tdata[SIDES];
+  logic [KEEP_W-1:0]                  ing_tkeep[SIDES];
+  logic                               ing_tlast[SIDES];
+  logic                               egr_tvalid[SIDES];
+  logic [BEAT_W-1:0]                  egr_tdata[SIDES];
+  logic [KEEP_W-1:0]                  egr_tkeep[SIDES];
+  logic                               egr_tlast[SIDES];
+  logic                               egr_tuser[SIDES];
+  logic [NUM_PATHS-1:0]               tx_valid[SIDES];
+  logic [NUM_PATHS-1:0]               tx_ready[SIDES];
+  logic [NUM_PATHS-1:0][ENTITY_W-1:0] tx_data[SIDES];
+  logic [NUM_PATHS-1:0]               rx_valid[SIDES];
+  logic [NUM_PATHS-1:0][ENTITY_W-1:0] rx_data[SIDES];
+  logic                               psel[SIDES];
+  logic                               penable[SIDES];
+  logic                               pwrite[SIDES];
+  logic [11:0]                        paddr[SIDES];
+  logic [31:0]                        pwdata[SIDES];
+  logic [3:0]                         pstrb[SIDES];
+  logic [2:0]                         pprot[SIDES];
+  logic [31:0]                        prdata[SIDES];
+  logic                               pready[SIDES];
+  logic                               pslverr[SIDES];
+  logic                               irq[SIDES];
+
+  bl_imux_top #(
+      .NUM_PATHS   (NUM_PATHS),
+      .MAX_SLOTS   (MAX_SLOTS),
+      .FRAME_WORDS (FRAME_WORDS),
+      .DESKEW_WORDS(DESKEW_WORDS)
+  ) u_dut_a (
+      .i_clk       (clk_a),
+      .i_rst_n     (rst_n_a),
+      .i_ing_tvalid(ing_tvalid[SIDE_A]),
+      .o_ing_tready(ing_tready[SIDE_A]),
+      .i_ing_tdata (ing_tdata[SIDE_A]),
+      .i_ing_tkeep (ing_tkeep[SIDE_A]),
+      .i_ing_tlast (ing_tlast[SIDE_A]),
+      .o_egr_tvalid(egr_tvalid[SIDE_A]),
+      .o_egr_tdata (egr_tdata[SIDE_A]),
+      .o_egr_tkeep (egr_tkeep[SIDE_A]),
+      .o_egr_tlast (egr_tlast[SIDE_A]),
+      .o_egr_tuser (egr_tuser[SIDE_A]),
+      .o_tx_valid  (tx_valid[SIDE_A]),
+      .i_tx_ready  (tx_ready[SIDE_A]),
+      .o_tx_data   (tx_data[SIDE_A]),
+      .i_rx_valid  (rx_valid[SIDE_A]),
+      .i_rx_data   (rx_data[SIDE_A]),
+      .i_psel      (psel[SIDE_A]),
+      .i_penable   (penable[SIDE_A]),
+      .i_pwrite    (pwrite[SIDE_A]),
+      .i_paddr     (paddr[SIDE_A]),
+      .i_pwdata    (pwdata[SIDE_A]),
+      .i_pstrb     (pstrb[SIDE_A]),
+      .i_pprot     (pprot[SIDE_A]),
+      .o_prdata    (prdata[SIDE_A]),
+      .o_pready    (pready[SIDE_A]),
+      .o_pslverr   (pslverr[SIDE_A]),
+      .o_irq       (irq[SIDE_A])
+  );
+
+  bl_imux_top #(
+      .NUM_PATHS   (NUM_PATHS),
+      .MAX_SLOTS   (MAX_SLOTS),
+      .FRAME_WORDS (FRAME_WORDS),
+      .DESKEW_WORDS(DESKEW_WORDS)
+  ) u_dut_b (
+      .i_clk       (clk_b),
+      .i_rst_n     (rst_n_b),
+      .i_ing_tvalid(ing_tvalid[SIDE_B]),
+      .o_ing_tready(ing_tready[SIDE_B]),
+      .i_ing_tdata (ing_tdata[SIDE_B]),
+      .i_ing_tkeep (ing_tkeep[SIDE_B]),
+      .i_ing_tlast (ing_tlast[SIDE_B]),
+      .o_egr_tvalid(egr_tvalid[SIDE_B]),
+      .o_egr_tdata (egr_tdata[SIDE_B]),
+      .o_egr_tkeep (egr_tkeep[SIDE_B]),
+      .o_egr_tlast (egr_tlast[SIDE_B]),
+      .o_egr_tuser (egr_tuser[SIDE_B]),
+      .o_tx_valid  (tx_valid[SIDE_B]),
+      .i_tx_ready  (tx_ready[SIDE_B]),
+      .o_tx_data   (tx_data[SIDE_B]),
+      .i_rx_valid  (rx_valid[SIDE_B]),
+      .i_rx_data   (rx_data[SIDE_B]),
+      .i_psel      (psel[SIDE_B]),
+      .i_penable   (penable[SIDE_B]),
+      .i_pwrite    (pwrite[SIDE_B]),
+      .i_paddr     (paddr[SIDE_B]),
+      .i_pwdata    (pwdata[SIDE_B]),
+      .i_pstrb     (pstrb[SIDE_B]),
+      .i_pprot     (pprot[SIDE_B]),
+      .o_prdata    (prdata[SIDE_B]),
+      .o_pready    (pready[SIDE_B]),
+      .o_pslverr   (pslverr[SIDE_B]),
+      .o_irq       (irq[SIDE_B])
+  );
+
+  // -----------------------------------------------------------------------
+  // Register drivers, clients, egress monitors, lines and link monitors
+  // -----------------------------------------------------------------------
+
+  bl_tb_apb #(
+      .NAME("apb A")
+  ) u_apb_a (
+      .i_clk    (clk_a),
+      .o_psel   (psel[SIDE_A]),
+      .o_penable(penable[SIDE_A]),
+      .o_pwrite (pwrite[SIDE_A]),
+      .o_paddr  (paddr[SIDE_A]),
+      .o_pwdata (pwdata[SIDE_A]),
+      .o_pstrb  (pstrb[SIDE_A]),
+      .o_pprot  (pprot[SIDE_A]),
+      .i_prdata (prdata[SIDE_A]),
+      .i_pready (pready[SIDE_A]),
+      .i_pslverr(pslverr[SIDE_A])
+  );
+
+  bl_tb_apb #(
+      .NAME("apb B")
+  ) u_apb_b (
+      .i_clk    (clk_b),
+      .o_psel   (psel[SIDE_B]),
+      .o_penable(penable[SIDE_B]),
+      .o_pwrite (pwrite[SIDE_B]),
+      .o_paddr  (paddr[SIDE_B]),
+      .o_pwdata (pwdata[SIDE_B]),
+      .o_pstrb  (pstrb[SIDE_B]),
+      .o_pprot  (pprot[SIDE_B]),
+      .i_prdata (prdata[SIDE_B]),
+      .i_pready (pready[SIDE_B]),
+      .i_pslverr(pslverr[SIDE_B])
+  );
+
+  bl_tb_client #(
+      .NAME("client A")
+  ) u_client_a (
+      .i_clk   (clk_a),
+      .o_tvalid(ing_tvalid[SIDE_A]),
+      .i_tready(ing_tready[SIDE_A]),
+      .o_tdata (ing_tdata[SIDE_A]),
+      .o_tkeep (ing_tkeep[SIDE_A]),
+      .o_tlast (ing_tlast[SIDE_A])
+  );
+
+  bl_tb_client #(
+      .NAME("client B")
+  ) u_client_b (
+      .i_clk   (clk_b),
+      .o_tvalid(ing_tvalid[SIDE_B]),
+      .i_tready(ing_tready[SIDE_B]),
+      .o_tdata (ing_tdata[SIDE_B]),
+      .o_tkeep (ing_tkeep[SIDE_B]),
+      .o_tlast (ing_tlast[SIDE_B])
+  );
+
+  // Expected datapath resets, from i_rst_n and the CTRL bits the test wrote
+  logic [1:0] ctrl_a = '0;
+  logic [1:0] ctrl_b = '0;
+  logic       rst_seen_a = 1'b1;
+  logic       rst_seen_b = 1'b1;
+  logic       tx_rst_a;
+  logic       rx_rst_a;
+  logic       tx_rst_b;
+  logic       rx_rst_b;
+
+  always @(posedge clk_a) rst_seen_a <= !rst_n_a;
+  always @(posedge clk_b) rst_seen_b <= !rst_n_b;
+  assign tx_rst_a = rst_seen_a || ctrl_a[CTRL_TX_SRST];
+  assign rx_rst_a = rst_seen_a || ctrl_a[CTRL_RX_SRST];
+  assign tx_rst_b = rst_seen_b || ctrl_b[CTRL_TX_SRST];
+  assign rx_rst_b = rst_seen_b || ctrl_b[CTRL_RX_SRST];
+
+  bl_tb_egress #(
+      .NAME("egress A")
+  ) u_egress_a (
+      .i_clk   (clk_a),
+      .i_flush (rx_rst_a),
+      .i_tvalid(egr_tvalid[SIDE_A]),
+      .i_tdata (egr_tdata[SIDE_A]),
+      .i_tkeep (egr_tkeep[SIDE_A]),
+      .i_tlast (egr_tlast[SIDE_A]),
+      .i_tuser (egr_tuser[SIDE_A])
+  );
+
+  bl_tb_egress #(
+      .NAME("egress B")
+  ) u_egress_b (
+      .i_clk   (clk_b),
+      .i_flush (rx_rst_b),
+      .i_tvalid(egr_tvalid[SIDE_B]),
+      .i_tdata (egr_tdata[SIDE_B]),
+      .i_tkeep (egr_tkeep[SIDE_B]),
+      .i_tlast (egr_tlast[SIDE_B]),
+      .i_tuser (egr_tuser[SIDE_B])
+  );
+
+  bl_tb_line #(
+      .NAME       ("line A to B"),
+      .NUM_PATHS  (NUM_PATHS),
+      .FRAME_WORDS(FRAME_WORDS)
+  ) u_line_ab (
+      .i_clk_tx  (clk_a),
+      .i_clk_rx  (clk_b),
+      .i_tx_rst  (tx_rst_a),
+      .i_tx_valid(tx_valid[SIDE_A]),
+      .o_tx_ready(tx_ready[SIDE_A]),
+      .i_tx_data (tx_data[SIDE_A]),
+      .o_rx_valid(rx_valid[SIDE_B]),
+      .o_rx_data (rx_data[SIDE_B])
+  );
+
+  bl_tb_line #(
+      .NAME       ("line B to A"),
+      .NUM_PATHS  (NUM_PATHS),
+      .FRAME_WORDS(FRAME_WORDS)
+  ) u_line_ba (
+      .i_clk_tx  (clk_b),
+      .i_clk_rx  (clk_a),
+      .i_tx_rst  (tx_rst_b),
+      .i_tx_valid(tx_valid[SIDE_B]),
+      .o_tx_ready(tx_ready[SIDE_B]),
+      .i_tx_data (tx_data[SIDE_B]),
+      .o_rx_valid(rx_valid[SIDE_A]),
+      .o_rx_data (rx_data[SIDE_A])
+  );
+
+  bl_tb_link_mon #(
+      .NAME        ("link A to B"),
+      .NUM_PATHS   (NUM_PATHS),
+      .FRAME_WORDS (FRAME_WORDS),
+      .DESKEW_WORDS(DESKEW_WORDS)
+  ) u_mon_ab (
+      .i_clk_tx  (clk_a),
+      .i_tx_valid(tx_valid[SIDE_A]),
+      .i_tx_ready(tx_ready[SIDE_A]),
+      .i_tx_data (tx_data[SIDE_A]),
+      .i_clk_rx  (clk_b),
+      .i_rx_valid(rx_valid[SIDE_B]),
+      .i_rx_data (rx_data[SIDE_B])
+  );
+
+  bl_tb_link_mon #(
+      .NAME        ("link B to A"),
+      .NUM_PATHS   (NUM_PATHS),
+      .FRAME_WORDS (FRAME_WORDS),
+      .DESKEW_WORDS(DESKEW_WORDS)
+  ) u_mon_ba (
+      .i_clk_tx  (clk_b),
+      .i_tx_valid(tx_valid[SIDE_B]),
+      .i_tx_ready(tx_ready[SIDE_B]),
+      .i_tx_data (tx_data[SIDE_B]),
+      .i_clk_rx  (clk_a),
+      .i_rx_valid(rx_valid[SIDE_A]),
+      .i_rx_data (rx_data[SIDE_A])
+  );
+
+  // Packets of A's client end at B's egress (ab) and in A's own transmit
+  // container (tx_ab); likewise the other way
+  bl_tlm_scoreboard sb_ab = new("packets A to B");
+  bl_tlm_scoreboard sb_ba = new("packets B to A");
+  bl_tlm_scoreboard sb_tx_ab = new("container of A");
+  bl_tlm_scoreboard sb_tx_ba = new("container of B");
+  bl_tb_hit_log hits_ab = new();
+  bl_tb_hit_log hits_ba = new();
+
+  initial begin
+    u_client_a.boards.push_back(sb_ab);
+    u_client_a.boards.push_back(sb_tx_ab);
+    u_client_b.boards.push_back(sb_ba);
+    u_client_b.boards.push_back(sb_tx_ba);
+    u_egress_b.board = sb_ab;
+    u_egress_a.board = sb_ba;
+    u_mon_ab.board = sb_tx_ab;
+    u_mon_ba.board = sb_tx_ba;
+    u_mon_ab.hits = hits_ab;
+    u_mon_ba.hits = hits_ba;
+    u_line_ab.hits = hits_ab;
+    u_line_ba.hits = hits_ba;
+  end
+
+  // -----------------------------------------------------------------------
+  // Failures and the watchdog
+  // -----------------------------------------------------------------------
+
+  string test_name = "top";
+  int unsigned failures;
+  string first_failure;
+  longint unsigned cycle;
+  longint unsigned max_cycles = 400000;
+
+  function automatic void fail(string what);
+    failures++;
+    if (first_failure == "") first_failure = what;
+    $error("%0d: %s", cycle, what);
+  endfunction
+
+  always @(posedge clk_a) begin
+    cycle++;
+    if (cycle > max_cycles) begin
+      $display("TEST FAILED: %s: watchdog after %0d cycles", test_name, cycle);
+      $fatal(1);
+    end
+  end
+
+  // Ports in front of a datapath in reset accept nothing
+  always @(posedge clk_a) begin
+    if (tx_rst_a && ing_tready[SIDE_A] !== 1'b0) fail("A: ingress ready while the transmit side is in reset");
+    if (tx_rst_a && tx_valid[SIDE_A] !== '0) fail("A: line valid while the transmit side is in reset");
+    if (rx_rst_a && egr_tvalid[SIDE_A] !== 1'b0) fail("A: egress valid while the receive side is in reset");
+    if (rst_seen_a && pready[SIDE_A] !== 1'b0) fail("A: pready in the cycle after a reset cycle");
+    if (!rst_seen_a && $isunknown({ing_tready[SIDE_A], tx_valid[SIDE_A], egr_tvalid[SIDE_A], irq[SIDE_A]}))
+      fail("A: a control output is unknown");
+  end
+
+  always @(posedge clk_b) begin
+    if (tx_rst_b && ing_tready[SIDE_B] !== 1'b0) fail("B: ingress ready while the transmit side is in reset");
+    if (tx_rst_b && tx_valid[SIDE_B] !== '0) fail("B: line valid while the transmit side is in reset");
+    if (rx_rst_b && egr_tvalid[SIDE_B] !== 1'b0) fail("B: egress valid while the receive side is in reset");
+    if (rst_seen_b && pready[SIDE_B] !== 1'b0) fail("B: pready in the cycle after a reset cycle");
+    if (!rst_seen_b && $isunknown({ing_tready[SIDE_B], tx_valid[SIDE_B], egr_tvalid[SIDE_B], irq[SIDE_B]}))
+      fail("B: a control output is unknown");
+  end
+
+  // -----------------------------------------------------------------------
+  // Register access by side
+  // -----------------------------------------------------------------------
+
+  task automatic reg_write(int side, logic [11:0] addr, logic [31:0] data);
+    if (side == SIDE_A) u_apb_a.write(addr, data);
+    else u_apb_b.write(addr, data);
+  endtask
+
+  task automatic reg_read(int side, logic [11:0] addr, output logic [31:0] data);
+    if (side == SIDE_A) u_apb_a.read(addr, data);
+    else u_apb_b.read(addr, data);
+  endtask
+
+  task automatic wait_cycles(int side, int unsigned cycles);
+    if (side == SIDE_A) repeat (cycles) @(posedge clk_a);
+    else repeat (cycles) @(posedge clk_b);
+  endtask
+
+  function automatic string side_name(int side);
+    return side == SIDE_A ? "A" : "B";
+  endfunction
+
+  // CTRL write that keeps the expected reset state in step; the model
+  // changes after the edge that ends the access, as the register does
+  task automatic write_ctrl(int side, logic [1:0] value);
+    reg_write(side, REG_CTRL, 32'(value));
+    if (side == SIDE_A) ctrl_a <= value;
+    else ctrl_b <= value;
+  endtask
+
+  // -----------------------------------------------------------------------
+  // Bring-up
+  // -----------------------------------------------------------------------
+
+  int unsigned slots;
+  logic [7:0]  paths;
+  int unsigned packets_per_phase = 150;
+  int unsigned skew_cycles = 1600;
+  int unsigned up_timeout;
+
+  task automatic check_identity(int side);
+    logic [31:0] data;
+    reg_read(side, REG_ID, data);
+    if (data !== ID_VALUE) fail($sformatf("%s: ID reads %h", side_name(side), data));
+    reg_read(side, REG_BUILD, data);
+    if (data[3:0] !== 4'(NUM_PATHS) || data[14:8] !== 7'(MAX_SLOTS))
+      fail($sformatf("%s: BUILD reads %h", side_name(side), data));
+  endtask
+
+  // Paths on, container at `slots`, minimum latency, committed at once
+  task automatic configure(int side);
+    reg_write(side, REG_TX_CONT, 32'(slots) | (32'd256 << 16));
+    reg_write(side, REG_TX_PATHS, 32'(paths) | (32'(paths) << 8));
+    reg_write(side, REG_RX_PATHS, 32'(paths));
+    reg_write(side, REG_CMD, 32'd1 << CMD_COMMIT);
+  endtask
+
+  // Waits until the receive side of `side` is locked on every path, aligned
+  // and in packet delineation
+  task automatic wait_link_up(int side, int unsigned timeout_cycles, string what);
+    logic [31:0] status;
+    int unsigned waited = 0;
+    forever begin
+      reg_read(side, REG_RX_STATUS, status);
+      if (status[7:0] == paths && status[RX_STATUS_ALIGNED] && status[RX_STATUS_DECAP_LOCKED]) break;
+      if (waited > timeout_cycles) begin
+        fail($sformatf("%s: %s: receive side not up after %0d cycles, RX_STATUS %h", side_name(side), what,
+                       waited, status));
+        break;
+      end
+      wait_cycles(side, 256);
+      waited += 258;
+    end
+  endtask
+
+  task automatic wait_slots(int side, int unsigned timeout_cycles);
+    logic [31:0] data;
+    int unsigned waited = 0;
+    forever begin
+      reg_read(side, REG_RSZ_SLOTS, data);
+      if (data[14:0] == 15'(slots << 8)) break;
+      if (waited > timeout_cycles) begin
+        fail($sformatf("%s: slots at %h after %0d cycles, %0d expected", side_name(side), data, waited, slots));
+        break;
+      end
+      wait_cycles(side, 512);
+      waited += 514;
+    end
+  endtask
+
+  // -----------------------------------------------------------------------
+  // Traffic and counters
+  // -----------------------------------------------------------------------
+
+  // Client and egress counts at the last counter clear
+  int unsigned     good_at_clear[SIDES];
+  int unsigned     bad_at_clear[SIDES];
+  longint unsigned out_at_clear[SIDES];
+  longint unsigned marked_at_clear[SIDES];
+
+  task automatic traffic(bit on);
+    u_client_a.enable = on;
+    u_client_b.enable = on;
+  endtask
+
+  function automatic bit protected_pending(bl_tlm_scoreboard board);
+    foreach (board.expected[i]) if (board.expected[i].id >= board.protect_from) return 1;
+    return 0;
+  endfunction
+
+  // Stops the clients and waits until every protected packet has come out
+  // and the egress has been quiet for a while; packets that were allowed to
+  // be lost and are still missing then are written off
+  task automatic quiesce(int unsigned timeout_cycles);
+    int unsigned waited = 0;
+    int unsigned quiet = 0;
+    traffic(1'b0);
+    while (u_client_a.busy || u_client_b.busy) @(posedge clk_a);
+    while (quiet < 2 * (DESKEW_WORDS + 4 * FRAME_WORDS) + skew_cycles) begin
+      @(posedge clk_a);
+      if (protected_pending(sb_ab) || protected_pending(sb_ba) || protected_pending(sb_tx_ab) ||
+          protected_pending(sb_tx_ba) || u_egress_a.in_flight() || u_egress_b.in_flight())
+        quiet = 0;
+      else if (sb_ab.expected.size() == 0 && sb_ba.expected.size() == 0) break;
+      else quiet++;
+      if (++waited > timeout_cycles) begin
+        fail($sformatf("%0d packets A to B and %0d B to A never came out", sb_ab.expected.size(),
+                       sb_ba.expected.size()));
+        break;
+      end
+    end
+    sb_ab.write_off_pending();
+    sb_ba.write_off_pending();
+    sb_tx_ab.write_off_pending();
+    sb_tx_ba.write_off_pending();
+  endtask
+
+  task automatic clear_counters();
+    reg_write(SIDE_A, REG_CMD, 32'd1 << CMD_CNT_CLEAR);
+    reg_write(SIDE_B, REG_CMD, 32'd1 << CMD_CNT_CLEAR);
+    good_at_clear[SIDE_A] = u_client_a.good_accepted;
+    bad_at_clear[SIDE_A] = u_client_a.bad_accepted;
+    good_at_clear[SIDE_B] = u_client_b.good_accepted;
+    bad_at_clear[SIDE_B] = u_client_b.bad_accepted;
+    out_at_clear[SIDE_A] = u_egress_a.packets;
+    marked_at_clear[SIDE_A] = u_egress_a.marked;
+    out_at_clear[SIDE_B] = u_egress_b.packets;
+    marked_at_clear[SIDE_B] = u_egress_b.marked;
+  endtask
+
+  task automatic expect_counter(int side, logic [11:0] addr, longint unsigned expected, string what);
+    logic [31:0] data;
+    reg_read(side, addr, data);
+    if (longint'(data) != expected) fail($sformatf("%s: %s reads %0d, %0d expected", side_name(side), what, data,
+                                                   expected));
+  endtask
+
+  task automatic read_counter(int side, logic [11:0] addr, output longint unsigned value);
+    logic [31:0] data;
+    reg_read(side, addr, data);
+    value = data;
+  endtask
+
+  // Samples RX_JC on both sides while traffic runs: it must hold a JC that
+  // the far transmitter sent in one of its last frames
+  bit jc_watch;
+  longint unsigned jc_samples;
+
+  task automatic watch_rx_jc(int side);
+    logic [31:0] data;
+    logic [31:0] status;
+    jc_t jc;
+    reg_read(side, REG_RX_STATUS, status);
+    reg_read(side, REG_RX_JC, data);
+    if (!status[RX_STATUS_ALIGNED]) return;
+    jc = '{cm: data[15:0], mask: data[23:16], rsv: 8'h00};
+    jc_samples++;
+    if (side == SIDE_B ? !u_mon_ab.recently_sent(jc) : !u_mon_ba.recently_sent(jc))
+      fail($sformatf("%s: RX_JC reads Cm %0d members %b, not among the far end's last frames", side_name(side),
+                     jc.cm, jc.mask));
+  endtask
+
+  initial begin
+    forever begin
+      @(posedge clk_a);
+      if (!jc_watch) continue;
+      wait_cycles(SIDE_A, 1500 + $urandom_range(0, 500));
+      if (jc_watch) watch_rx_jc(SIDE_A);
+    end
+  end
+
+  initial begin
+    forever begin
+      @(posedge clk_b);
+      if (!jc_watch) continue;
+      wait_cycles(SIDE_B, 1500 + $urandom_range(0, 500));
+      if (jc_watch) watch_rx_jc(SIDE_B);
+    end
+  end
+
+  // Runs traffic until each client has sent `packets` more good packets
+  task automatic run_packets(int unsigned packets, int unsigned timeout_cycles);
+    int unsigned target_a = u_client_a.good_accepted + packets;
+    int unsigned target_b = u_client_b.good_accepted + packets;
+    int unsigned waited = 0;
+    traffic(1'b1);
+    jc_watch = 1'b1;
+    while (u_client_a.good_accepted < target_a || u_client_b.good_accepted < target_b) begin
+      @(posedge clk_a);
+      if (++waited > timeout_cycles) begin
+        fail($sformatf("traffic stalled: A sent %0d of %0d, B sent %0d of %0d", u_client_a.good_accepted, target_a,
+                       u_client_b.good_accepted, target_b));
+        break;
+      end
+    end
+    jc_watch = 1'b0;
+  endtask
+
+  // Counters of one side against the clients, the egress monitors and, in a
+  // clean run, zero for every error
+  task automatic check_counters(int side, bit clean);
+    int unsigned good = side == SIDE_A ? u_client_a.good_accepted : u_client_b.good_accepted;
+    int unsigned bad = side == SIDE_A ? u_client_a.bad_accepted : u_client_b.bad_accepted;
+    longint unsigned out = side == SIDE_A ? u_egress_a.packets : u_egress_b.packets;
+    longint unsigned marked = side == SIDE_A ? u_egress_a.marked : u_egress_b.marked;
+    longint unsigned value;
+    expect_counter(side, CNT_PKT_IN, good - good_at_clear[side], "PKT_IN");
+    expect_counter(side, CNT_PKT_DROP, bad - bad_at_clear[side], "PKT_DROP");
+    expect_counter(side, CNT_PKT_OUT, out - out_at_clear[side], "PKT_OUT");
+    expect_counter(side, CNT_PKT_ERR, marked - marked_at_clear[side], "PKT_ERR");
+    for (int i = 0; i < CLEAN_COUNTERS; i++) begin
+      if (!clean && CLEAN_COUNTER_ADDR[i] inside {CNT_HEC_ERR, CNT_JC_LOST}) continue;
+      expect_counter(side, CLEAN_COUNTER_ADDR[i], 0, CLEAN_COUNTER_NAME[i]);
+    end
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      read_counter(side, path_reg(p, PATH_FRAMES_TX), value);
+      if (value == 0) fail($sformatf("%s: path %0d sent no frame", side_name(side), p));
+      read_counter(side, path_reg(p, PATH_FRAMES_RX), value);
+      if (value == 0) fail($sformatf("%s: path %0d received no frame", side_name(side), p));
+      if (!clean) continue;
+      for (int i = 0; i < CLEAN_PATH_COUNTERS; i++)
+        expect_counter(side, path_reg(p, CLEAN_PATH_COUNTER_OFFSET[i]), 0,
+                       $sformatf("path %0d %s", p, CLEAN_PATH_COUNTER_NAME[i]));
+    end
+  endtask
+
+  // -----------------------------------------------------------------------
+  // Resets in mid-traffic
+  // -----------------------------------------------------------------------
+
+  // The first cycle after the reset: an APB access starts, the client offers
+  // a new packet. Both calls run from the edge that ends the last reset cycle.
+  task automatic first_cycle_access(int side, int unsigned max_wait);
+    fork
+      begin
+        logic [31:0] data;
+        reg_read(side, REG_ID, data);
+        if (data !== ID_VALUE) fail($sformatf("%s: first access after the reset read ID %h", side_name(side), data));
+        if ((side == SIDE_A ? u_apb_a.last_wait_states : u_apb_b.last_wait_states) > max_wait)
+          fail($sformatf("%s: first access after the reset took %0d wait states", side_name(side),
+                         side == SIDE_A ? u_apb_a.last_wait_states : u_apb_b.last_wait_states));
+      end
+      begin
+        if (side == SIDE_A) u_client_a.send_one($urandom_range(64, 1500));
+        else u_client_b.send_one($urandom_range(64, 1500));
+      end
+    join
+  endtask
+
+  task automatic hw_reset_a();
+    traffic(1'b0);
+    u_client_a.restart();
+    sb_ab.unprotect();
+    sb_tx_ab.unprotect();
+    sb_ba.unprotect();
+    rst_n_a <= 1'b0;
+    ctrl_a <= '0;
+    u_mon_ab.restart();
+    repeat (5) @(posedge clk_a);
+    rst_n_a <= 1'b1;
+    sb_tx_ab.protect_new();
+    first_cycle_access(SIDE_A, 1);
+  endtask
+
+  task automatic tx_soft_reset_a();
+    traffic(1'b0);
+    sb_ab.unprotect();
+    sb_tx_ab.unprotect();
+    write_ctrl(SIDE_A, 2'b01);
+    u_client_a.restart();
+    u_mon_ab.restart();
+    wait_cycles(SIDE_A, 200);
+    write_ctrl(SIDE_A, 2'b00);
+    sb_tx_ab.protect_new();
+    first_cycle_access(SIDE_A, 0);
+  endtask
+
+  task automatic rx_soft_reset_a();
+    sb_ba.unprotect();
+    traffic(1'b1);
+    write_ctrl(SIDE_A, 2'b10);
+    wait_cycles(SIDE_A, 200);
+    traffic(1'b0);
+    while (u_client_a.busy) @(posedge clk_a);
+    write_ctrl(SIDE_A, 2'b00);
+    first_cycle_access(SIDE_A, 0);
+  endtask
+
+  // -----------------------------------------------------------------------
+  // Test sequences
+  // -----------------------------------------------------------------------
+
+
+  // Fixed skew spread over the paths in a random order
+  task automatic set_skew();
+    int unsigned order[$];
+    for (int p = 0; p < NUM_PATHS; p++) order.push_back(p);
+    order.shuffle();
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      int unsigned spread = NUM_PATHS > 1 ? skew_cycles * order[p] / (NUM_PATHS - 1) : 0;
+      u_line_ab.delay_cycles[p] = 40 + spread;
+      u_line_ba.delay_cycles[NUM_PATHS-1-p] = 60 + spread;
+    end
+    u_line_ab.tx_period = period_a;
+    u_line_ba.tx_period = period_b;
+    u_mon_ab.rx_hold_cycles = 40 + skew_cycles + 4 * FRAME_WORDS;
+    u_mon_ba.rx_hold_cycles = 40 + skew_cycles + 4 * FRAME_WORDS;
+  endtask
+
+  task automatic bring_up();
+    fork
+      begin
+        repeat (8) @(posedge clk_a);
+        rst_n_a <= 1'b1;
+      end
+      begin
+        repeat (8) @(posedge clk_b);
+        rst_n_b <= 1'b1;
+      end
+    join
+    fork
+      begin
+        @(posedge clk_a);
+        check_identity(SIDE_A);
+        configure(SIDE_A);
+      end
+      begin
+        @(posedge clk_b);
+        check_identity(SIDE_B);
+        configure(SIDE_B);
+      end
+    join
+    fork
+      wait_link_up(SIDE_A, up_timeout, "bring-up");
+      wait_link_up(SIDE_B, up_timeout, "bring-up");
+    join
+    clear_counters();
+  endtask
+
+  // Waits for both directions after a disturbance, then protects every
+  // packet sent from here on
+  task automatic recover(string what);
+    fork
+      wait_link_up(SIDE_A, up_timeout, what);
+      wait_link_up(SIDE_B, up_timeout, what);
+    join
+    sb_ab.protect_new();
+    sb_ba.protect_new();
+    sb_tx_ab.protect_new();
+    sb_tx_ba.protect_new();
+  endtask
+
+  task automatic final_checks(bit clean);
+    quiesce(4 * (DESKEW_WORDS + 8 * FRAME_WORDS) + 20000);
+    u_egress_a.drain();
+    u_egress_b.drain();
+    check_counters(SIDE_A, clean);
+    check_counters(SIDE_B, clean);
+    if (sb_ab.good == 0 || sb_ba.good == 0) fail("no packet came through in one direction");
+    if (u_mon_ab.frames_checked == 0 || u_mon_ba.frames_checked == 0) fail("no transmit frame was checked");
+    if (u_mon_ab.frames_voted == 0 || u_mon_ba.frames_voted == 0) fail("no receive frame was voted");
+    if (jc_samples == 0) fail("RX_JC was never sampled while aligned");
+    if (clean && (u_mon_ab.frames_jc_lost != 0 || u_mon_ba.frames_jc_lost != 0))
+      fail("the receive vote lost a JC on a clean line");
+
+    $display("%s", sb_ab.summary());
+    $display("%s", sb_ba.summary());
+    $display("%s", sb_tx_ab.summary());
+    $display("%s", sb_tx_ba.summary());
+    $display("frames checked %0d and %0d, voted %0d and %0d, mean Cm %0d and %0d, RX_JC samples %0d",
+             u_mon_ab.frames_checked, u_mon_ba.frames_checked, u_mon_ab.frames_voted, u_mon_ba.frames_voted,
+             u_mon_ab.frames_checked ? u_mon_ab.cm_sum / u_mon_ab.frames_checked : 0,
+             u_mon_ba.frames_checked ? u_mon_ba.cm_sum / u_mon_ba.frames_checked : 0, jc_samples);
+  endtask
+
+  // Errors of every checker, folded into the test result
+  function automatic void collect(string who, int unsigned errors, string first);
+    if (errors == 0) return;
+    failures += errors;
+    if (first_failure == "") first_failure = $sformatf("%s: %s", who, first);
+  endfunction
+
+  task automatic finish();
+    collect(sb_ab.name, sb_ab.errors, sb_ab.first_error);
+    collect(sb_ba.name, sb_ba.errors, sb_ba.first_error);
+    collect(sb_tx_ab.name, sb_tx_ab.errors, sb_tx_ab.first_error);
+    collect(sb_tx_ba.name, sb_tx_ba.errors, sb_tx_ba.first_error);
+    collect("apb A", u_apb_a.errors, u_apb_a.first_error);
+    collect("apb B", u_apb_b.errors, u_apb_b.first_error);
+    collect("client A", u_client_a.errors, u_client_a.first_error);
+    collect("client B", u_client_b.errors, u_client_b.first_error);
+    collect("egress A", u_egress_a.errors, u_egress_a.first_error);
+    collect("egress B", u_egress_b.errors, u_egress_b.first_error);
+    collect("line A to B", u_line_ab.errors, u_line_ab.first_error);
+    collect("line B to A", u_line_ba.errors, u_line_ba.first_error);
+    collect("link A to B", u_mon_ab.errors, u_mon_ab.first_error);
+    collect("link B to A", u_mon_ba.errors, u_mon_ba.first_error);
+    if (failures == 0) begin
+      $display("TEST PASSED: %s", test_name);
+    end else begin
+      $display("TEST FAILED: %s: %0d failures, first at cycle of the log: %s", test_name, failures, first_failure);
+      $fatal(1);
+    end
+    $finish;
+  endtask
+
+  task automatic test_traffic(bit clean);
+    run_packets(packets_per_phase, 200 * packets_per_phase + 100000);
+    final_checks(clean);
+  endtask
+
+  task automatic test_hw_reset();
+    run_packets(packets_per_phase / 2, 200 * packets_per_phase + 100000);
+    hw_reset_a();
+    configure(SIDE_A);
+    recover("after the reset of A");
+    quiesce(4 * (DESKEW_WORDS + 8 * FRAME_WORDS) + 20000);
+    clear_counters();
+    run_packets(packets_per_phase / 2, 200 * packets_per_phase + 100000);
+    final_checks(1'b1);
+  endtask
+
+  task automatic test_tx_soft_reset();
+    run_packets(packets_per_phase / 2, 200 * packets_per_phase + 100000);
+    tx_soft_reset_a();
+    reg_write(SIDE_A, REG_CMD, 32'd1 << CMD_COMMIT);
+    recover("after the transmit reset of A");
+    quiesce(4 * (DESKEW_WORDS + 8 * FRAME_WORDS) + 20000);
+    clear_counters();
+    run_packets(packets_per_phase / 2, 200 * packets_per_phase + 100000);
+    final_checks(1'b1);
+  endtask
+
+  task automatic test_rx_soft_reset();
+    run_packets(packets_per_phase / 2, 200 * packets_per_phase + 100000);
+    rx_soft_reset_a();
+    recover("after the receive reset of A");
+    quiesce(4 * (DESKEW_WORDS + 8 * FRAME_WORDS) + 20000);
+    clear_counters();
+    run_packets(packets_per_phase / 2, 200 * packets_per_phase + 100000);
+    final_checks(1'b1);
+  endtask
+
+  // Overhead and payload bit errors on A to B, then a clean phase
+  task automatic test_bit_errors();
+    longint unsigned value;
+    longint unsigned align_err = 0;
+    longint unsigned jc_crc_err = 0;
+    hits_ab.clear();
+    sb_ab.unprotect();
+    u_line_ab.oh_hit_percent = 20;
+    u_line_ab.pay_hit_percent = 20;
+    run_packets(packets_per_phase, 200 * packets_per_phase + 100000);
+    u_line_ab.oh_hit_percent = 0;
+    u_line_ab.pay_hit_percent = 0;
+    quiesce(4 * (DESKEW_WORDS + 8 * FRAME_WORDS) + 20000);
+    u_egress_b.drain();
+
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      read_counter(SIDE_B, path_reg(p, PATH_ALIGN_ERR), value);
+      align_err += value;
+      read_counter(SIDE_B, path_reg(p, PATH_JC_CRC_ERR), value);
+      jc_crc_err += value;
+    end
+    if (align_err != hits_ab.total(HIT_ID))
+      fail($sformatf("B: ALIGN_ERR sums to %0d, %0d identifier hits were sent", align_err, hits_ab.total(HIT_ID)));
+    if (jc_crc_err != hits_ab.total(HIT_JC_NEW) + hits_ab.total(HIT_JC_REP))
+      fail($sformatf("B: JC_CRC_ERR sums to %0d, %0d JC hits were sent", jc_crc_err,
+                     hits_ab.total(HIT_JC_NEW) + hits_ab.total(HIT_JC_REP)));
+    if (hits_ab.total(HIT_PAYLOAD) == 0 || hits_ab.total(HIT_ID) == 0) fail("the line put no payload or identifier hit");
+    $display("hits: %0d payload, %0d identifier, %0d JC new, %0d JC repeat, %0d message",
+             hits_ab.total(HIT_PAYLOAD), hits_ab.total(HIT_ID), hits_ab.total(HIT_JC_NEW),
+             hits_ab.total(HIT_JC_REP), hits_ab.total(HIT_MSG));
+    $display("%s", sb_ab.summary());
+
+    recover("after the bit errors");
+    clear_counters();
+    run_packets(packets_per_phase / 2, 200 * packets_per_phase + 100000);
+    final_checks(1'b1);
+  endtask
+
+  // One member path of A to B lost for a while, then back
+  task automatic test_path_loss();
+    int unsigned lost_path = NUM_PATHS / 2;
+    logic [31:0] sticky;
+    run_packets(packets_per_phase / 3, 200 * packets_per_phase + 100000);
+    sb_ab.unprotect();
+    u_line_ab.los[lost_path] = 1'b1;
+    traffic(1'b1);
+    wait_cycles(SIDE_A, 4 * FRAME_WORDS);
+    u_line_ab.los[lost_path] = 1'b0;
+    recover("after the path loss");
+    reg_read(SIDE_B, REG_PATH_IRQ_STATUS0, sticky);
+    if (!sticky[PATH_IRQ_LOCK_LOST+lost_path] || !sticky[PATH_IRQ_LOS+lost_path])
+      fail($sformatf("B: PATH_IRQ_STATUS0 %h lacks lock lost and LOS of path %0d", sticky, lost_path));
+    expect_counter(SIDE_B, path_reg(lost_path, PATH_LOS), 1, $sformatf("path %0d LOS", lost_path));
+    quiesce(4 * (DESKEW_WORDS + 8 * FRAME_WORDS) + 20000);
+    clear_counters();
+    run_packets(packets_per_phase / 2, 200 * packets_per_phase + 100000);
+    final_checks(1'b1);
+  endtask
+
+  initial begin
+    int unsigned ppm;
+    void'($value$plusargs("test=%s", test_name));
+    void'($value$plusargs("packets=%d", packets_per_phase));
+    void'($value$plusargs("skew=%d", skew_cycles));
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    if ($value$plusargs("ppm_b=%d", ppm)) period_b = PERIOD * (1.0 + ppm * 1.0e-6);
+    slots = NUM_PATHS * 10 > MAX_SLOTS ? MAX_SLOTS : NUM_PATHS * 10;
+    void'($value$plusargs("slots=%d", slots));
+    paths = ALL_PATHS;
+    up_timeout = 40 * FRAME_WORDS + 4 * DESKEW_WORDS + 2 * skew_cycles;
+    set_skew();
+
+    bring_up();
+    case (test_name)
+      "top_hw_reset_mid_traffic": test_hw_reset();
+      "top_tx_soft_reset": test_tx_soft_reset();
+      "top_rx_soft_reset": test_rx_soft_reset();
+      "top_bit_errors": test_bit_errors();
+      "top_path_loss_regain": test_path_loss();
+      default: test_traffic(1'b1);
+    endcase
+    finish();
+  end
+
+endmodule

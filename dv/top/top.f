@@ -1,0 +1,9 @@
+-f rtl/bl_imux.f
+dv/tlm/bl_tlm_pkg.sv
+dv/top/bl_tb_pkg.sv
+dv/top/bl_tb_apb.sv
+dv/top/bl_tb_client.sv
+dv/top/bl_tb_egress.sv
+dv/top/bl_tb_line.sv
+dv/top/bl_tb_link_mon.sv
+dv/top/tb_top.sv
