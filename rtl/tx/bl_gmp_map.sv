@@ -470,7 +470,7 @@ module bl_gmp_map
     end
   end
 
-  assign o_row_valid = out_valid_r;
+  assign o_row_valid = i_rst_n & out_valid_r;
   assign o_row_first = out_first_r;
   assign o_row_data  = out_data_r;
 

@@ -1,0 +1,481 @@
+// bl_stripe: member frames on every line against the reference model
+module tb_stripe #(
+    parameter int unsigned NUM_PATHS   = 8,
+    parameter int unsigned FRAME_WORDS = 512
+);
+  import bl_pkg::*;
+
+  localparam int unsigned ROWS = FRAME_WORDS - OH_WORDS;
+  localparam logic [MAX_PATHS-1:0] PATH_MASK = MAX_PATHS'((1 << NUM_PATHS) - 1);
+  localparam int unsigned RATE_DEN = 1000;
+  localparam int unsigned TX_DEPTH_MAX = 64;
+
+  logic                               clk;
+  logic                               rst_n;
+  cfg_t                               cfg;
+  cmd_t                               cmd;
+  jc_t                                jc_next;
+  logic                               map_jc_load;
+  jc_t                                map_jc;
+  logic                               row_valid;
+  logic                               row_ready;
+  logic                               row_first;
+  logic [NUM_PATHS-1:0][ENTITY_W-1:0] row_data;
+  msg_t                               req_msg;
+  msg_t                               rsp_msg;
+  logic                               frame_start;
+  logic [    SEQ_W-1:0]               frame_seq;
+  logic [NUM_PATHS-1:0]               tx_valid;
+  logic [NUM_PATHS-1:0]               tx_ready;
+  logic [NUM_PATHS-1:0][ENTITY_W-1:0] tx_data;
+  logic [NUM_PATHS-1:0]               evt_frame_tx;
+  logic [NUM_PATHS-1:0]               evt_underrun;
+  logic [NUM_PATHS-1:0]               evt_stuck;
+
+  bl_stripe #(
+      .NUM_PATHS  (NUM_PATHS),
+      .FRAME_WORDS(FRAME_WORDS)
+  ) dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_cfg         (cfg),
+      .i_cmd         (cmd),
+      .i_jc_next     (jc_next),
+      .o_map_jc_load (map_jc_load),
+      .o_map_jc      (map_jc),
+      .i_row_valid   (row_valid),
+      .o_row_ready   (row_ready),
+      .i_row_first   (row_first),
+      .i_row_data    (row_data),
+      .i_req_msg     (req_msg),
+      .i_rsp_msg     (rsp_msg),
+      .o_frame_start (frame_start),
+      .o_frame_seq   (frame_seq),
+      .o_tx_valid    (tx_valid),
+      .i_tx_ready    (tx_ready),
+      .o_tx_data     (tx_data),
+      .o_evt_frame_tx(evt_frame_tx),
+      .o_evt_underrun(evt_underrun),
+      .o_evt_stuck   (evt_stuck)
+  );
+
+  // Test knobs
+  string                       test_name;
+  string                       mode;
+  int unsigned                 frames;
+  int unsigned                 rate;
+  int unsigned                 hold_percent;
+  int unsigned                 event_frame;
+  int unsigned                 event_path;
+  logic        [    SEQ_W-1:0] switch_seq;
+  logic        [    SEQ_W-1:0] preset_value;
+  logic        [MAX_PATHS-1:0] enable_start;
+  logic        [MAX_PATHS-1:0] mask_old;
+  logic        [MAX_PATHS-1:0] mask_new;
+  int unsigned                 watchdog_cycles;
+
+  // Frame records, indexed by frame number since reset
+  jc_t                         jc_of               [        $];
+  logic        [    SEQ_W-1:0] seq_of              [        $];
+  msg_t                        req_of              [        $];
+  msg_t                        rsp_of              [        $];
+  int                          frame_of_seq        [int];
+
+  // Model state
+  int unsigned                 cycle;
+  int unsigned                 cycles_out_of_reset;
+  int unsigned                 reset_cycles;
+  bit                          reset_done;
+  int unsigned                 frames_started;
+  int unsigned                 jc_update_at;
+  int unsigned                 revive_at;
+  int unsigned                 map_loads;
+  int unsigned                 map_frame;
+  int unsigned                 map_row;
+  logic        [    SEQ_W-1:0] seq_expected;
+  bit                          hold_rows;
+  int unsigned                 line_phase          [NUM_PATHS];
+  bit                          line_dead           [NUM_PATHS];
+  int                          rx_frame            [NUM_PATHS];
+  int unsigned                 rx_word             [NUM_PATHS];
+  bit                          rx_open             [NUM_PATHS];
+  int unsigned                 rx_frames           [NUM_PATHS];
+  int unsigned                 rx_words            [NUM_PATHS];
+  int unsigned                 frame_events        [NUM_PATHS];
+  int unsigned                 underruns           [NUM_PATHS];
+  int unsigned                 stucks              [NUM_PATHS];
+  int unsigned                 joins               [NUM_PATHS];
+  int unsigned                 stuff_words;
+  int unsigned                 lane_words;
+
+  initial clk = 1'b0;
+  always #1111 clk = ~clk;
+
+  task automatic fail(input string reason);
+    $display("TEST FAILED: %s: %s", test_name, reason);
+    $fatal(1, reason);
+  endtask
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > int'(watchdog_cycles)) fail($sformatf("watchdog after %0d cycles", cycle));
+  end
+
+  // Payload entity of lane k, row r of frame f, as the mapper model sends it
+  function automatic logic [ENTITY_W-1:0] lane_entity(int unsigned f, int unsigned r,
+                                                      int unsigned k);
+    if (k >= bl_tlm_pkg::popcount(jc_of[f].mask)) return {16'hDEAD, 112'(k)};
+    return {16'h5A5A, 32'(f), 16'(r), 16'(k), 48'h0123_4567_89AB};
+  endfunction
+
+  // Sequence number of frame f, before any preset
+  function automatic logic [SEQ_W-1:0] plain_seq(int unsigned f);
+    return SEQ_W'(f);
+  endfunction
+
+  function automatic jc_t make_jc(int unsigned f);
+    jc_t value;
+    int unsigned p;
+    value = '0;
+    case (mode)
+      "switch": value.mask = bl_pkg::seq_ge(plain_seq(f), switch_seq) ? mask_new : mask_old;
+      default:  value.mask = mask_old;
+    endcase
+    p = bl_tlm_pkg::payload_entities(value.mask, FRAME_WORDS);
+    value.cm = (f < 2) ? '0 : CM_W'($urandom_range(p));
+    return value;
+  endfunction
+
+  function automatic msg_t make_msg();
+    msg_t value;
+    value.mtype = msg_type_e'($urandom_range(5));
+    value.txn   = 4'($urandom());
+    value.arg   = 16'($urandom());
+    return value;
+  endfunction
+
+  task automatic restart_model();
+    jc_of.delete();
+    seq_of.delete();
+    req_of.delete();
+    rsp_of.delete();
+    frame_of_seq.delete();
+    for (int unsigned f = 0; f < frames + 8; f++) jc_of.push_back(make_jc(f));
+    jc_of[1]       = jc_of[0];
+    frames_started = 0;
+    jc_update_at   = 0;
+    revive_at      = 0;
+    map_loads      = 0;
+    map_frame      = 0;
+    map_row        = 0;
+    seq_expected   = '0;
+    hold_rows      = 0;
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      rx_open[p] = 0;
+      rx_frames[p] = 0;
+      rx_words[p] = 0;
+      frame_events[p] = 0;
+      line_dead[p] = 0;
+      line_phase[p] = $urandom_range(RATE_DEN - 1);
+    end
+    jc_next = jc_of[0];
+    req_msg = make_msg();
+    rsp_msg = make_msg();
+  endtask
+
+  // Word w of frame f on path p, from the reference model
+  function automatic logic [ENTITY_W-1:0] expected_word(int p, int f, int unsigned w);
+    bl_tlm_pkg::row_t    rows [$];
+    bl_tlm_pkg::entity_t words[$];
+    bl_tlm_pkg::row_t    row;
+    // The frame is built with just the one row that word w needs
+    if (w >= OH_WORDS) begin
+      row = '0;
+      for (int unsigned k = 0; k < NUM_PATHS; k++) row[k] = lane_entity(f, w - OH_WORDS, k);
+      rows.push_back(row);
+    end
+    bl_tlm_pkg::build_member_frame(p, seq_of[f], jc_of[f+1], jc_of[f], req_of[f], rsp_of[f], rows,
+                                   words);
+    return words[(w<OH_WORDS)?w : OH_WORDS];
+  endfunction
+
+  // One word taken by line p
+  task automatic check_word(int p);
+    logic [ENTITY_W-1:0] want;
+    bl_tlm_pkg::oh_info_t info;
+    rx_words[p]++;
+    if (!rx_open[p]) begin
+      info = bl_tlm_pkg::parse_overhead(tx_data[p], '0);
+      if (!info.fas_ok || !info.id_ok)
+        fail($sformatf("path %0d starts with %h, not a frame start", p, tx_data[p]));
+      if (!frame_of_seq.exists(int'(info.seq)))
+        fail($sformatf("path %0d starts on unknown sequence %0d", p, info.seq));
+      rx_frame[p] = frame_of_seq[int'(info.seq)];
+      rx_word[p]  = 0;
+      rx_open[p]  = 1;
+      joins[p]++;
+    end
+    want = expected_word(p, rx_frame[p], rx_word[p]);
+    if (tx_data[p] !== want) begin
+      fail($sformatf(
+           "path %0d frame %0d word %0d: got %h, expected %h",
+           p,
+           rx_frame[p],
+           rx_word[p],
+           tx_data[p],
+           want
+           ));
+    end
+    if (rx_word[p] >= OH_WORDS) begin
+      if (want == STUFF_ENTITY) stuff_words++;
+      else lane_words++;
+    end
+    rx_word[p]++;
+    if (rx_word[p] == FRAME_WORDS) begin
+      rx_word[p] = 0;
+      rx_frame[p]++;
+      rx_frames[p]++;
+    end
+  endtask
+
+  // JC hand-off to the mapper: the first frame's JC in the first cycle after
+  // reset, then JC(s+1) with each frame start
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cycles_out_of_reset <= 0;
+      if (map_jc_load) fail("mapper load during reset");
+      if (row_ready) fail("row ready during reset");
+    end else begin
+      cycles_out_of_reset <= cycles_out_of_reset + 1;
+      if (cycles_out_of_reset == 0 && !map_jc_load)
+        fail("no mapper load in the first cycle after reset");
+      if (map_jc_load) begin
+        if (map_jc !== jc_of[map_loads])
+          fail($sformatf("mapper load %0d: %h, expected %h", map_loads, map_jc, jc_of[map_loads]));
+        if ((map_loads != 0) != frame_start)
+          fail($sformatf("mapper load %0d out of step with the frame starts", map_loads));
+        map_loads++;
+      end else if (frame_start) begin
+        fail("frame start without a mapper load");
+      end
+    end
+  end
+
+  // Falling edge: look at the outputs, account for the transfers of the
+  // coming rising edge, then drive the next inputs
+  always @(negedge clk) begin
+    cmd = '0;
+
+    if (reset_cycles > 0) begin
+      rst_n = 1'b0;
+      reset_cycles--;
+      if (reset_cycles == 0) begin
+        rst_n = 1'b1;
+        restart_model();
+      end
+    end
+
+    if (!rst_n) begin
+      row_valid = 1'b0;
+      tx_ready  = '0;
+    end else begin
+      // Frame start: record the frame, then move the gmp_ctl model on
+      if (frame_start) begin
+        if (frame_seq !== seq_expected)
+          fail($sformatf(
+               "frame %0d: sequence %0d, expected %0d", frames_started, frame_seq, seq_expected));
+        if (jc_next !== jc_of[frames_started+1]) fail("JC schedule of the testbench out of step");
+        req_msg = make_msg();
+        rsp_msg = make_msg();
+        seq_of.push_back(frame_seq);
+        req_of.push_back(req_msg);
+        rsp_of.push_back(rsp_msg);
+        frame_of_seq[int'(frame_seq)] = frames_started;
+        frames_started++;
+        seq_expected = seq_expected + 1'b1;
+        jc_update_at = cycle + $urandom_range(FRAME_WORDS / 2 - 1, 1);
+      end
+      if (cycle == jc_update_at) jc_next = jc_of[frames_started+1];
+
+      // Mapper model: a row every cycle unless held
+      row_valid = !hold_rows;
+      row_first = (map_row == 0);
+      for (int unsigned k = 0; k < NUM_PATHS; k++) row_data[k] = lane_entity(map_frame, map_row, k);
+      if (row_valid && row_ready) begin
+        map_row++;
+        if (map_row == ROWS) begin
+          map_row = 0;
+          map_frame++;
+        end
+      end
+
+      // Line cadences at one long-term rate: a held cycle only delays the
+      // word, which the line makes up in its spare cycles
+      for (int p = 0; p < NUM_PATHS; p++) begin
+        tx_ready[p] = 1'b0;
+        if (!line_dead[p]) begin
+          line_phase[p] += rate;
+          if (line_phase[p] >= RATE_DEN && $urandom_range(99) >= hold_percent) begin
+            tx_ready[p] = 1'b1;
+            line_phase[p] -= RATE_DEN;
+          end
+        end
+      end
+
+      // Lines: transfers, events
+      for (int p = 0; p < NUM_PATHS; p++) begin
+        if (tx_valid[p] && tx_ready[p]) check_word(p);
+        if (evt_frame_tx[p]) frame_events[p]++;
+        if (evt_underrun[p]) begin
+          underruns[p]++;
+          rx_open[p] = 0;
+        end
+        if (evt_stuck[p]) begin
+          stucks[p]++;
+          rx_open[p] = 0;
+          revive_at  = cycle + 50;
+        end
+        if (!cfg.tx_path_enable[p]) rx_open[p] = 0;
+      end
+
+      // Software takes the stuck path out, the line comes back, and the path
+      // is enabled again
+      if (mode == "stuck" && revive_at != 0) begin
+        if (cycle == revive_at) cfg.tx_path_enable[event_path] = 1'b0;
+        if (cycle == revive_at + 20) begin
+          line_dead[event_path] = 0;
+          cfg.tx_path_enable[event_path] = 1'b1;
+        end
+      end
+
+      scenario();
+    end
+  end
+
+  // Sequence preset, path add, stuck line and starved rows at a frame start
+  task automatic scenario();
+    if (!frame_start || frames_started != event_frame) return;
+    case (mode)
+      "preset": begin
+        cfg.seq_preset = preset_value;
+        cmd.seq_preset_load = 1'b1;
+        seq_expected = preset_value;
+      end
+      "join":     cfg.tx_path_enable[event_path] = 1'b1;
+      "stuck":    line_dead[event_path] = 1;
+      "underrun": hold_rows = 1;
+      "reset":
+      if (!reset_done) begin
+        reset_done   = 1;
+        reset_cycles = 3;
+        rst_n        = 1'b0;
+      end
+      default:    ;
+    endcase
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test_name=%s", test_name)) test_name = "stripe";
+    if (!$value$plusargs("mode=%s", mode)) mode = "plain";
+    if (!$value$plusargs("frames=%d", frames)) frames = 12;
+    if (!$value$plusargs("rate=%d", rate)) rate = 920;
+    if (!$value$plusargs("hold=%d", hold_percent)) hold_percent = 4;
+    if (!$value$plusargs("event_frame=%d", event_frame)) event_frame = 4;
+    if (!$value$plusargs("event_path=%d", event_path)) event_path = NUM_PATHS - 1;
+    if (!$value$plusargs("switch_seq=%d", switch_seq)) switch_seq = 6;
+    if (!$value$plusargs("preset=%d", preset_value)) preset_value = 16'hFFFD;
+    if (!$value$plusargs("enable=%h", enable_start)) enable_start = PATH_MASK;
+    if (!$value$plusargs("mask_old=%h", mask_old)) mask_old = PATH_MASK;
+    if (!$value$plusargs("mask_new=%h", mask_new)) mask_new = PATH_MASK;
+    enable_start &= PATH_MASK;
+    mask_old &= PATH_MASK;
+    mask_new &= PATH_MASK;
+    if (mode == "join") enable_start[event_path] = 1'b0;
+    watchdog_cycles = (frames + 6) * FRAME_WORDS * RATE_DEN / rate * 2 + 5000;
+
+    cfg = '0;
+    cfg.tx_path_enable = enable_start;
+    cmd = '0;
+    rst_n = 1'b0;
+    row_valid = 1'b0;
+    row_first = 1'b0;
+    row_data = '0;
+    tx_ready = '0;
+    reset_done = 0;
+    reset_cycles = 4;
+    restart_model();
+    wait (rst_n === 1'b1);
+    if (mode == "reset") wait (reset_done && rst_n === 1'b1);
+
+    if (mode == "underrun") begin
+      wait (hold_rows);
+      repeat (4 * TX_DEPTH_MAX) @(posedge clk);
+    end else begin
+      wait (frames_started >= frames + 2);
+    end
+    @(negedge clk);
+    finish_checks();
+  end
+
+  task automatic finish_checks();
+    int unsigned sending;
+    sending = 0;
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      bit dropped;
+      dropped = (mode == "stuck") && p == int'(event_path);
+      if (mode == "underrun") dropped = 1;
+      if (cfg.tx_path_enable[p] && !dropped) begin
+        sending++;
+        if (rx_frames[p] < frames - event_frame - 2 && mode != "underrun")
+          fail($sformatf("path %0d sent only %0d frames", p, rx_frames[p]));
+        if (frame_events[p] + 1 < rx_frames[p] || frame_events[p] > rx_frames[p])
+          fail($sformatf(
+               "path %0d: %0d frame events for %0d frames", p, frame_events[p], rx_frames[p]));
+      end
+      if (mode != "underrun" && underruns[p] != 0) fail($sformatf("path %0d underran", p));
+      if (mode != "stuck" && stucks[p] != 0) fail($sformatf("path %0d was dropped as stuck", p));
+    end
+
+    case (mode)
+      "join":
+      if (joins[event_path] != 1)
+        fail($sformatf("added path %0d joined %0d times", event_path, joins[event_path]));
+      "stuck": begin
+        if (stucks[event_path] != 1)
+          fail($sformatf("stuck path %0d alarmed %0d times", event_path, stucks[event_path]));
+        if (joins[event_path] != 2)
+          fail($sformatf("stuck path %0d joined %0d times", event_path, joins[event_path]));
+        if (rx_frames[event_path] < 2) fail("stuck path sent no frame after it was enabled again");
+      end
+      "underrun": begin
+        int unsigned total;
+        total = 0;
+        for (int p = 0; p < NUM_PATHS; p++) total += underruns[p];
+        if (total == 0) fail("no underrun with the rows held back");
+        if (tx_valid != '0) fail("a path still sends after its underrun");
+      end
+      "switch":
+      if (stuff_words == 0 && mask_old != mask_new && (mask_old | mask_new) != enable_start)
+        fail("no standby words seen");
+      default: ;
+    endcase
+    if (mode != "underrun" && lane_words == 0) fail("no payload word checked");
+
+    $display("%0d frames started, %0d payload words and %0d stuff words checked", frames_started,
+             lane_words, stuff_words);
+    for (int p = 0; p < NUM_PATHS; p++)
+      $display(
+          "path %0d: %0d frames, %0d words, %0d frame events, %0d joins, %0d underruns, %0d stuck",
+          p,
+          rx_frames[p],
+          rx_words[p],
+          frame_events[p],
+          joins[p],
+          underruns[p],
+          stucks[p]
+      );
+    $display("TEST PASSED: %s", test_name);
+    $finish;
+  endtask
+
+endmodule

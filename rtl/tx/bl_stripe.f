@@ -1,0 +1,2 @@
+rtl/tx/bl_stripe_pkg.sv
+rtl/tx/bl_stripe.sv

@@ -1,0 +1,332 @@
+// Member-frame striper. It counts words and frames, builds the two overhead
+// words of every path, and writes each payload row into the transmit FIFOs of
+// all sending paths at once, lane k to the member of rank k. A path that is
+// enabled joins at a frame start and only raises valid once its FIFO holds as
+// much as the running paths. A path that stalls the others or underruns is
+// dropped until software disables it.
+module bl_stripe
+  import bl_pkg::*;
+  import bl_stripe_pkg::*;
+#(
+    parameter int unsigned NUM_PATHS   = 8,
+    parameter int unsigned FRAME_WORDS = 512
+) (
+    input  logic                               i_clk,
+    input  logic                               i_rst_n,
+    // The unit reads a few fields of the shared configuration and commands
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cfg_t                               i_cfg,
+    input  cmd_t                               i_cmd,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  jc_t                                i_jc_next,
+    output logic                               o_map_jc_load,
+    output jc_t                                o_map_jc,
+    input  logic                               i_row_valid,
+    output logic                               o_row_ready,
+    input  logic                               i_row_first,
+    input  logic [NUM_PATHS-1:0][ENTITY_W-1:0] i_row_data,
+    input  msg_t                               i_req_msg,
+    input  msg_t                               i_rsp_msg,
+    output logic                               o_frame_start,
+    output logic [    SEQ_W-1:0]               o_frame_seq,
+    output logic [NUM_PATHS-1:0]               o_tx_valid,
+    input  logic [NUM_PATHS-1:0]               i_tx_ready,
+    output logic [NUM_PATHS-1:0][ENTITY_W-1:0] o_tx_data,
+    output logic [NUM_PATHS-1:0]               o_evt_frame_tx,
+    output logic [NUM_PATHS-1:0]               o_evt_underrun,
+    output logic [NUM_PATHS-1:0]               o_evt_stuck
+);
+
+  localparam int unsigned WORD_W = $clog2(FRAME_WORDS);
+  localparam int unsigned RANK_W = (NUM_PATHS > 1) ? $clog2(NUM_PATHS) : 1;
+
+  // The FIFOs are as deep as a flop array may be. The line ready patterns may
+  // drift apart by up to TX_DEPTH - TX_LOW_WATER words before a path counts as
+  // stuck, and four words cover the cycles needed to drop it.
+  localparam int unsigned TX_DEPTH = 32;
+  localparam int unsigned TX_LOW_WATER = 4;
+  localparam int unsigned COUNT_W = $clog2(TX_DEPTH + 1);
+
+  // ---------------------------------------------------------------------
+  // Word, frame and sequence counters
+  // ---------------------------------------------------------------------
+  logic              loaded_r;
+  logic [WORD_W-1:0] word_r;
+  logic [ SEQ_W-1:0] seq_r;
+  logic              preset_pending_r;
+  logic [ SEQ_W-1:0] preset_seq_r;
+  jc_t               jc_cur_r;
+  jc_t               jc_next_r;
+  logic              word_go;
+  logic              frame_start;
+  logic              frame_end;
+  logic              room_all;
+  logic              is_oh0;
+  logic              is_oh1;
+  logic              is_payload;
+
+  assign is_oh0      = (word_r == '0);
+  assign is_oh1      = (word_r == WORD_W'(1));
+  assign is_payload  = ~is_oh0 & ~is_oh1;
+  assign word_go     = loaded_r & room_all & (~is_payload | i_row_valid);
+  assign frame_start = word_go & is_oh0;
+  assign frame_end   = word_go & (word_r == WORD_W'(FRAME_WORDS - 1));
+  assign o_row_ready = i_rst_n & loaded_r & room_all & is_payload;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      loaded_r         <= 1'b0;
+      word_r           <= '0;
+      seq_r            <= '0;
+      preset_pending_r <= 1'b0;
+      preset_seq_r     <= '0;
+      jc_cur_r         <= '0;
+      jc_next_r        <= '0;
+    end else begin
+      if (!loaded_r) begin
+        loaded_r  <= 1'b1;
+        jc_next_r <= i_jc_next;
+      end
+
+      if (frame_start) begin
+        jc_cur_r  <= jc_next_r;
+        jc_next_r <= i_jc_next;
+      end
+
+      if (word_go) word_r <= frame_end ? '0 : word_r + 1'b1;
+
+      // Preset lands on the next frame start
+      if (i_cmd.seq_preset_load) begin
+        preset_pending_r <= ~frame_end;
+        preset_seq_r     <= i_cfg.seq_preset;
+      end else if (frame_end) begin
+        preset_pending_r <= 1'b0;
+      end
+
+      if (frame_end) begin
+        if (i_cmd.seq_preset_load) seq_r <= i_cfg.seq_preset;
+        else if (preset_pending_r) seq_r <= preset_seq_r;
+        else seq_r <= seq_r + 1'b1;
+      end
+    end
+  end
+
+  assign o_map_jc_load = i_rst_n & (~loaded_r | frame_start);
+  assign o_map_jc      = i_jc_next;
+  assign o_frame_start = i_rst_n & frame_start;
+  assign o_frame_seq   = seq_r;
+
+  // ---------------------------------------------------------------------
+  // Lane of each path in the current frame
+  // ---------------------------------------------------------------------
+  logic [NUM_PATHS-1:0]             member_r;
+  logic [NUM_PATHS-1:0][RANK_W-1:0] rank_r;
+
+  // The payload of a frame starts two writes after its JC is taken, so the
+  // lane map can follow one cycle behind.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      member_r <= '0;
+      rank_r   <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PATHS; p++) begin
+        logic [RANK_W-1:0] rank;
+        rank = '0;
+        for (int q = 0; q < p; q++) if (jc_cur_r.mask[q]) rank = rank + 1'b1;
+        member_r[p] <= jc_cur_r.mask[p];
+        rank_r[p]   <= rank;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Words of each path
+  // ---------------------------------------------------------------------
+  oh1_t                               oh1;
+  logic [NUM_PATHS-1:0][ENTITY_W-1:0] word_data;
+
+  always_comb begin
+    oh1.jc_rep = jc_encode(jc_cur_r);
+    oh1.req    = msg_encode(i_req_msg);
+    oh1.rsp    = msg_encode(i_rsp_msg);
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      oh0_t oh0;
+      oh0.fas    = FAS_PATTERN;
+      oh0.seq    = seq_r;
+      oh0.member = 8'(p);
+      oh0.rsv    = '0;
+      oh0.id_crc = id_crc(seq_r, 8'(p));
+      oh0.jc_new = jc_encode(i_jc_next);
+      if (is_oh0) word_data[p] = oh0;
+      else if (is_oh1) word_data[p] = oh1;
+      else if (member_r[p]) word_data[p] = i_row_data[rank_r[p]];
+      else word_data[p] = STUFF_ENTITY;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Path states and transmit FIFOs
+  // ---------------------------------------------------------------------
+  path_state_e                              state_r     [NUM_PATHS];
+  logic        [NUM_PATHS-1:0]              fifo_rst_n;
+  logic        [NUM_PATHS-1:0]              fifo_push;
+  logic        [NUM_PATHS-1:0]              fifo_pop;
+  logic        [NUM_PATHS-1:0]              fifo_empty;
+  logic        [NUM_PATHS-1:0]              fifo_full;
+  logic        [NUM_PATHS-1:0][COUNT_W-1:0] fifo_count;
+  logic        [NUM_PATHS-1:0]              writing;
+  logic        [NUM_PATHS-1:0]              running;
+  logic        [NUM_PATHS-1:0]              low_water;
+  logic        [NUM_PATHS-1:0]              underrun;
+  logic        [NUM_PATHS-1:0]              stuck;
+  logic        [NUM_PATHS-1:0][ WORD_W-1:0] sent_word_r;
+  logic        [  COUNT_W-1:0]              ref_fill_r;
+  logic        [NUM_PATHS-1:0]              frame_sent;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      writing[p] = (state_r[p] == PATH_FILL) | (state_r[p] == PATH_RUN);
+      running[p] = (state_r[p] == PATH_RUN);
+      low_water[p] = running[p] & (fifo_count[p] <= COUNT_W'(TX_LOW_WATER));
+      fifo_rst_n[p] = i_rst_n & (writing[p] | (state_r[p] == PATH_WAIT));
+    end
+  end
+
+  // Writes wait until every path that takes them has room
+  assign room_all = &(~writing | ~fifo_full);
+
+  always_comb begin
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      fifo_push[p]  = word_go & (writing[p] | ((state_r[p] == PATH_WAIT) & is_oh0));
+      o_tx_valid[p] = i_rst_n & running[p] & ~fifo_empty[p];
+      fifo_pop[p]   = o_tx_valid[p] & i_tx_ready[p];
+      underrun[p]   = running[p] & fifo_empty[p] & i_tx_ready[p];
+      stuck[p]      = running[p] & fifo_full[p] & |(low_water & ~(NUM_PATHS'(1) << p));
+      frame_sent[p] = fifo_pop[p] & (sent_word_r[p] == WORD_W'(FRAME_WORDS - 1));
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PATHS; p++) begin : g_path
+    bl_fifo_flop #(
+        .WIDTH(ENTITY_W),
+        .DEPTH(TX_DEPTH)
+    ) u_fifo (
+        .i_clk  (i_clk),
+        .i_rst_n(fifo_rst_n[p]),
+        .i_push (fifo_push[p]),
+        .i_data (word_data[p]),
+        .i_pop  (fifo_pop[p]),
+        .o_data (o_tx_data[p]),
+        .o_empty(fifo_empty[p]),
+        .o_full (fifo_full[p]),
+        .o_count(fifo_count[p])
+    );
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        state_r[p] <= PATH_OFF;
+      end else if (!i_cfg.tx_path_enable[p]) begin
+        state_r[p] <= PATH_OFF;
+      end else begin
+        case (state_r[p])
+          PATH_OFF:  state_r[p] <= PATH_WAIT;
+          PATH_WAIT: if (frame_start) state_r[p] <= PATH_FILL;
+          PATH_FILL: if (fifo_count[p] >= ref_fill_r) state_r[p] <= PATH_RUN;
+          PATH_RUN:  if (underrun[p] || stuck[p]) state_r[p] <= PATH_DROP;
+          default:   state_r[p] <= PATH_DROP;
+        endcase
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || !writing[p]) sent_word_r[p] <= '0;
+      else if (fifo_pop[p]) sent_word_r[p] <= (frame_sent[p]) ? '0 : sent_word_r[p] + 1'b1;
+    end
+  end
+
+  // A joining path is released at the fill of the fullest running path, or
+  // when full if none runs
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ref_fill_r <= COUNT_W'(TX_DEPTH);
+    end else begin
+      logic [COUNT_W-1:0] fill;
+      fill = '0;
+      for (int p = 0; p < NUM_PATHS; p++) begin
+        if (running[p] && fifo_count[p] > fill) fill = fifo_count[p];
+      end
+      if (running == '0) ref_fill_r <= COUNT_W'(TX_DEPTH);
+      else if (fill == '0) ref_fill_r <= COUNT_W'(1);
+      else ref_fill_r <= fill;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Events
+  // ---------------------------------------------------------------------
+  logic [NUM_PATHS-1:0] evt_frame_r;
+  logic [NUM_PATHS-1:0] evt_underrun_r;
+  logic [NUM_PATHS-1:0] evt_stuck_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      evt_frame_r    <= '0;
+      evt_underrun_r <= '0;
+      evt_stuck_r    <= '0;
+    end else begin
+      evt_frame_r    <= frame_sent;
+      evt_underrun_r <= underrun & i_cfg.tx_path_enable[NUM_PATHS-1:0];
+      evt_stuck_r    <= stuck & ~underrun & i_cfg.tx_path_enable[NUM_PATHS-1:0];
+    end
+  end
+
+  assign o_evt_frame_tx = evt_frame_r;
+  assign o_evt_underrun = evt_underrun_r;
+  assign o_evt_stuck    = evt_stuck_r;
+
+  // ---------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------
+`ifndef SYNTHESIS
+  initial begin
+    assert (NUM_PATHS == 1 || NUM_PATHS == 2 || NUM_PATHS == 4 || NUM_PATHS == 8)
+    else $fatal(1, "bl_stripe: NUM_PATHS must be 1, 2, 4 or 8");
+    assert (FRAME_WORDS >= 16 && (FRAME_WORDS & (FRAME_WORDS - 1)) == 0)
+    else $fatal(1, "bl_stripe: FRAME_WORDS must be a power of two of at least 16");
+  end
+
+  // Rows and frames stay in step with the mapper
+  property p_row_first_in_step;
+    @(posedge i_clk) disable iff (!i_rst_n)
+      (i_row_valid && o_row_ready) |-> (i_row_first == (word_r == WORD_W'(OH_WORDS)));
+  endproperty
+  a_row_first_in_step :
+  assert property (p_row_first_in_step);
+
+  // A member FIFO never runs dry in service. The underrun test builds with
+  // BL_STRIPE_UNDERRUN_TEST to check the drop instead.
+`ifndef BL_STRIPE_UNDERRUN_TEST
+  property p_no_underrun;
+    @(posedge i_clk) disable iff (!i_rst_n) underrun == '0;
+  endproperty
+  a_no_underrun :
+  assert property (p_no_underrun);
+`endif
+
+  for (genvar p = 0; p < NUM_PATHS; p++) begin : g_assert
+    // A word offered to the line stays until taken, unless the path stops
+    a_tx_held :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_tx_valid[p] && !i_tx_ready[p] && i_cfg.tx_path_enable[p] && !stuck[p]) |=>
+        (o_tx_valid[p] && $stable(
+        o_tx_data[p]
+    )));
+
+    // A joining path starts with word 0
+    a_join_at_frame_start :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (state_r[p] == PATH_WAIT && fifo_push[p]) |-> is_oh0);
+  end
+`endif
+
+endmodule
