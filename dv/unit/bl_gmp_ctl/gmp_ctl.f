@@ -1,0 +1,5 @@
+rtl/bl_pkg.sv
+-f rtl/common/common.f
+-f rtl/tx/bl_gmp_ctl.f
+dv/tlm/bl_tlm_pkg.sv
+dv/unit/bl_gmp_ctl/tb_gmp_ctl.sv

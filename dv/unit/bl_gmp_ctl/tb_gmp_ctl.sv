@@ -1,0 +1,332 @@
+// bl_gmp_ctl in a closed loop with models of the container NCO, the slot
+// ramp, the line cadence and the GMP buffer
+module tb_gmp_ctl #(
+    parameter int unsigned NUM_PATHS   = 8,
+    parameter int unsigned FRAME_WORDS = 512
+);
+  import bl_pkg::*;
+
+  localparam int unsigned ROWS = FRAME_WORDS - OH_WORDS;
+  localparam logic [MAX_PATHS-1:0] PATH_MASK = MAX_PATHS'((1 << NUM_PATHS) - 1);
+  localparam int unsigned RATE_DEN = 10000;
+  localparam longint unsigned NCO_WRAP = longint'(NCO_MODULUS) << SLOT_FRAC_W;
+  localparam int BUFFER_ENTITIES = 2048;
+  localparam int FILL_MARGIN = 64;
+
+  logic                        clk;
+  logic                        rst_n;
+  cfg_t                        cfg;
+  logic                        frame_start;
+  logic        [    SEQ_W-1:0] frame_seq;
+  logic                        cont_valid;
+  logic        [    NCO_W-1:0] nco_phase;
+  logic        [SLOTS_Q_W-1:0] slots_q;
+  logic signed [  SLOTS_Q_W:0] slot_step_q;
+  logic        [         15:0] gmp_fill;
+  logic        [MAX_PATHS-1:0] mask_old;
+  logic        [MAX_PATHS-1:0] mask_new;
+  logic        [    SEQ_W-1:0] switch_seq;
+  logic                        switch_armed;
+  jc_t                         jc_next;
+
+  bl_gmp_ctl #(
+      .NUM_PATHS  (NUM_PATHS),
+      .FRAME_WORDS(FRAME_WORDS)
+  ) dut (
+      .i_clk         (clk),
+      .i_rst_n       (rst_n),
+      .i_cfg         (cfg),
+      .i_frame_start (frame_start),
+      .i_frame_seq   (frame_seq),
+      .i_cont_valid  (cont_valid),
+      .i_nco_phase   (nco_phase),
+      .i_slots_q     (slots_q),
+      .i_slot_step_q (slot_step_q),
+      .i_gmp_fill    (gmp_fill),
+      .i_mask_old    (mask_old),
+      .i_mask_new    (mask_new),
+      .i_switch_seq  (switch_seq),
+      .i_switch_armed(switch_armed),
+      .o_jc_next     (jc_next)
+  );
+
+  // Test knobs
+  string                           test_name;
+  string                           mode;
+  int unsigned                     frames;
+  int unsigned                     rate;
+  int unsigned                     hold_percent;
+  int unsigned                     slope;
+  int unsigned                     steady_slots;
+  bit                              ramp_now;
+  int unsigned                     average_from;
+  int unsigned                     average_frames;
+  int unsigned                     switch_frame;
+  logic            [MAX_PATHS-1:0] switch_mask;
+  int unsigned                     watchdog_cycles;
+
+  // Models
+  int unsigned                     cycle;
+  longint unsigned                 nco_acc;
+  int unsigned                     line_phase;
+  int unsigned                     word;
+  int unsigned                     frame;
+  int                              fill;
+  int                              fill_min;
+  int                              fill_max;
+  bit                              fill_checked;
+  int unsigned                     slots_target;
+  bit                              ramp_pending;
+  jc_t                             jc_of               [$];
+  logic            [MAX_PATHS-1:0] mask_of             [$];
+  int unsigned                     consumed;
+  int unsigned                     start_cycle         [$];
+  jc_t                             jc_mid;
+  int unsigned                     frames_after_switch;
+  real                             cm_sum;
+  int unsigned                     cm_count;
+  int unsigned                     max_step;
+
+  initial clk = 1'b0;
+  always #1111 clk = ~clk;
+
+  task automatic fail(input string reason);
+    $display("TEST FAILED: %s: %s", test_name, reason);
+    $fatal(1, reason);
+  endtask
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > watchdog_cycles) fail($sformatf("watchdog after %0d cycles", cycle));
+  end
+
+  function automatic int unsigned payload(logic [MAX_PATHS-1:0] mask);
+    return bl_tlm_pkg::payload_entities(mask, FRAME_WORDS);
+  endfunction
+
+  // Member mask of frame n by the schedule
+  function automatic logic [MAX_PATHS-1:0] scheduled_mask(int unsigned n);
+    if (mode == "member" && n >= switch_frame) return switch_mask;
+    return PATH_MASK;
+  endfunction
+
+  // Checks when a frame starts: JC(frame + 1) is taken as the stripe does
+  task automatic take_jc();
+    jc_t taken;
+    int unsigned p;
+    int step;
+    taken = jc_next;
+    if (frame > 0 && taken !== jc_mid)
+      fail($sformatf("JC changed after half a frame: %h, then %h at the frame start", jc_mid, taken
+           ));
+    jc_of.push_back(taken);
+    p = payload(taken.mask);
+    if (frame >= 2 && taken.mask !== scheduled_mask(frame + 1))
+      fail($sformatf(
+           "JC(%0d) mask %h, schedule %h", frame + 1, taken.mask, scheduled_mask(frame + 1)));
+    if (taken.cm > p) fail($sformatf("JC(%0d): cm %0d above P %0d", frame + 1, taken.cm, p));
+    step = int'(taken.cm) - int'(jc_of[frame].cm);
+    if (step < 0) step = -step;
+    if (step > int'(cfg.cm_step_max) && taken.cm != p)
+      fail($sformatf(
+           "JC(%0d): cm moves from %0d to %0d, bound %0d",
+           frame + 1,
+           jc_of[frame].cm,
+           taken.cm,
+           cfg.cm_step_max
+           ));
+    if (step > int'(max_step)) max_step = step;
+  endtask
+
+  // Ramp model: the step shows in the cycle after a frame start and is
+  // applied at the following frame starts, or at once with ramp_now
+  task automatic ramp_to(int unsigned target);
+    slots_target = target;
+    cfg.slots = SLOTS_W'(target);
+    ramp_pending = 1;
+  endtask
+
+  task automatic apply_step();
+    int next;
+    int target;
+    next   = int'(slots_q) + int'(slot_step_q);
+    target = int'(slots_target << SLOT_FRAC_W);
+    if ((slot_step_q > 0 && next >= target) || (slot_step_q < 0 && next <= target)) begin
+      slots_q = SLOTS_Q_W'(target);
+      slot_step_q = '0;
+    end else begin
+      slots_q = SLOTS_Q_W'(next);
+    end
+  endtask
+
+  task automatic after_frame_start();
+    if (slot_step_q != 0) apply_step();
+    if (ramp_pending) begin
+      ramp_pending = 0;
+      if ((slots_target << SLOT_FRAC_W) > slots_q) slot_step_q = (SLOTS_Q_W + 1)'(slope);
+      else slot_step_q = -(SLOTS_Q_W + 1)'(slope);
+      if (ramp_now) apply_step();
+    end
+  endtask
+
+  // Scenario at frame starts
+  task automatic scenario();
+    case (mode)
+      "ramp": begin
+        if (frame == 2) ramp_to(80);
+        if (frame == 200) ramp_to(8);
+        if (frame == 320) ramp_to(80);
+        if (frame == 500) ramp_to(1);
+      end
+      "member": begin
+        if (frame == 2) ramp_to(40);
+        if (frame == switch_frame - 6) begin
+          mask_new = switch_mask;
+          switch_seq = SEQ_W'(switch_frame);
+          switch_armed = 1'b1;
+        end
+        if (frame == switch_frame) fill_checked = 0;
+        if (frame == switch_frame + 1) begin
+          mask_old = mask_new;
+          switch_armed = 1'b0;
+        end
+      end
+      default: if (frame == 2) ramp_to(steady_slots);
+    endcase
+  endtask
+
+  // One cycle of every model at the falling edge
+  always @(negedge clk) begin
+    bit word_now;
+    int unsigned cm;
+    int unsigned due;
+    if (rst_n) begin
+      frame_start = 1'b0;
+      cont_valid  = 1'b0;
+
+      // Slot ramp takes effect in the cycle after a frame start
+      if (start_cycle.size() != 0 && cycle == start_cycle[$] + 1) after_frame_start();
+
+      // Container NCO
+      nco_acc += longint'(NCO_STEP_PER_SLOT) * slots_q;
+      if (nco_acc >= NCO_WRAP) begin
+        nco_acc -= NCO_WRAP;
+        cont_valid = 1'b1;
+        fill += BEAT_ENTITIES;
+      end
+      nco_phase = NCO_W'(nco_acc);
+
+      // Line cadence: one word per ready; a held cycle is made up later
+      line_phase += rate;
+      word_now = 1'b0;
+      if (line_phase >= RATE_DEN && $urandom_range(99) >= hold_percent) begin
+        line_phase -= RATE_DEN;
+        word_now = 1'b1;
+      end
+      if (word_now) begin
+        if (word == 0) begin
+          frame_start = 1'b1;
+          frame_seq   = SEQ_W'(frame);
+          start_cycle.push_back(cycle);
+          take_jc();
+        end else if (word >= OH_WORDS) begin
+          // Cm(frame) leaves evenly over the payload rows
+          cm  = jc_of[frame].cm;
+          due = (cm * (word - OH_WORDS + 1)) / ROWS;
+          fill -= int'(due - consumed);
+          consumed = due;
+        end
+        word++;
+        if (word == FRAME_WORDS) begin
+          word = 0;
+          consumed = 0;
+          frame++;
+          if (frame >= average_from && frame < average_from + average_frames) begin
+            cm_sum += real'(jc_of[frame].cm);
+            cm_count++;
+          end
+          scenario();
+        end
+      end
+      if (start_cycle.size() != 0 && cycle == start_cycle[$] + FRAME_WORDS / 2) jc_mid = jc_next;
+
+      if (fill_checked) begin
+        if (fill < fill_min) fill_min = fill;
+        if (fill > fill_max) fill_max = fill;
+        if (fill < FILL_MARGIN || fill > BUFFER_ENTITIES - FILL_MARGIN)
+          fail($sformatf("frame %0d: GMP fill %0d out of the buffer's range", frame, fill));
+      end else if (mode != "member" && fill >= 1024) begin
+        fill_checked = 1;
+      end
+      gmp_fill = (fill < 0) ? '0 : 16'(fill);
+    end
+  end
+
+  initial begin
+    real ideal;
+    real mean;
+    real period;
+    if (!$value$plusargs("test_name=%s", test_name)) test_name = "gmp_ctl";
+    if (!$value$plusargs("mode=%s", mode)) mode = "steady";
+    if (!$value$plusargs("frames=%d", frames)) frames = 1400;
+    if (!$value$plusargs("rate=%d", rate)) rate = 9200;
+    if (!$value$plusargs("hold=%d", hold_percent)) hold_percent = 2;
+    if (!$value$plusargs("slope=%d", slope)) slope = 256;
+    if (!$value$plusargs("slots=%d", steady_slots)) steady_slots = 80;
+    if (!$value$plusargs("ramp_now=%d", ramp_now)) ramp_now = 0;
+    if (!$value$plusargs("average_from=%d", average_from)) average_from = 300;
+    if (!$value$plusargs("average_frames=%d", average_frames)) average_frames = 1000;
+    if (!$value$plusargs("switch_frame=%d", switch_frame)) switch_frame = 150;
+    if (!$value$plusargs("switch_mask=%h", switch_mask)) switch_mask = MAX_PATHS'(3);
+    watchdog_cycles = int'(longint'(frames + 4) * FRAME_WORDS * RATE_DEN / rate * 11 / 10 + 5000);
+
+    cfg = '0;
+    cfg.cm_step_max = 12'd64;
+    rst_n = 1'b0;
+    frame_start = 1'b0;
+    frame_seq = '0;
+    cont_valid = 1'b0;
+    nco_phase = '0;
+    slots_q = '0;
+    slot_step_q = '0;
+    gmp_fill = '0;
+    mask_old = PATH_MASK;
+    mask_new = PATH_MASK;
+    switch_seq = '0;
+    switch_armed = 1'b0;
+    nco_acc = 0;
+    line_phase = $urandom_range(RATE_DEN - 1);
+    fill = 0;
+    fill_min = BUFFER_ENTITIES;
+    fill_max = 0;
+    max_step = 0;
+    repeat (4) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    if (jc_next.cm !== '0 || jc_next.mask !== PATH_MASK)
+      fail($sformatf("JC out of reset %h", jc_next));
+    jc_of.push_back(jc_next);
+
+    wait (frame >= frames);
+    @(negedge clk);
+
+    // Results
+    period = real'(start_cycle[average_from + average_frames] - start_cycle[average_from]) / average_frames;
+    if (mode == "steady") begin
+      mean  = cm_sum / cm_count;
+      ideal = bl_tlm_pkg::ideal_cm(real'(steady_slots), period);
+      $display("Cm over %0d frames: mean %.3f, ideal %.3f at a frame period of %.3f cycles",
+               cm_count, mean, ideal, period);
+      if (mean > ideal + 1.0 || mean < ideal - 1.0)
+        fail($sformatf("mean Cm %.3f, ideal %.3f", mean, ideal));
+    end
+    if (mode == "member" && jc_of[switch_frame].mask !== switch_mask)
+      fail("no member change at the named frame");
+    if (mode != "member" && !fill_checked) fail("the GMP fill never reached its target");
+    if (fill_checked) $display("GMP fill between %0d and %0d entities", fill_min, fill_max);
+    $display("largest Cm step %0d", max_step);
+    $display("TEST PASSED: %s", test_name);
+    $finish;
+  end
+
+endmodule

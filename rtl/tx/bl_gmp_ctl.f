@@ -1,0 +1,1 @@
+rtl/tx/bl_gmp_ctl.sv
