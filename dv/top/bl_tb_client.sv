@@ -89,7 +89,7 @@ module bl_tb_client
       if (bad == BAD_HOLE_LAST && b == beats - 1) keep[$urandom_range(0, (len - 1) % 128)] = 1'b0;
       if (bad == BAD_HOLE_MIDDLE && b == 0) keep[$urandom_range(0, 127)] = 1'b0;
 
-      while (beat_gap_percent > 0 && $urandom_range(99) < beat_gap_percent) begin
+      while (b > 0 && beat_gap_percent > 0 && $urandom_range(99) < beat_gap_percent) begin
         o_tvalid <= 1'b0;
         o_tdata <= {32{$urandom}};
         @(posedge i_clk);
@@ -150,7 +150,7 @@ module bl_tb_client
         restart_req = 1'b0;
         continue;
       end
-      if (!enable) continue;
+      if (!enable || busy) continue;
       busy = 1'b1;
       if (bad_percent > 0 && $urandom_range(99) < bad_percent) begin
         bad = bad_kind_e'($urandom_range(int'(BAD_SHORT), int'(BAD_HOLE_MIDDLE)));

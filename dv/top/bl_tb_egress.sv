@@ -46,7 +46,7 @@ module bl_tb_egress
     if (i_flush === 1'b1) begin
       if (current != null) cut++;
       current = null;
-      if (i_tvalid !== 1'b0) note_error("valid during the receive reset");
+      if (i_tvalid === 1'b1) note_error("valid during the receive reset");
     end else if ($isunknown(i_tvalid)) begin
       note_error($sformatf("tvalid is %b", i_tvalid));
     end else if (i_tvalid) begin

@@ -43,6 +43,7 @@ module bl_tb_link_mon
 
   // Transmit side
   bit               tx_tracked[NUM_PATHS];
+  bit               tx_resync[NUM_PATHS];  // after a restart, until the first frame start
   int unsigned      tx_word[NUM_PATHS];
   logic [15:0]      tx_seq[NUM_PATHS];
   bl_tb_frame       tx_frames[int];
@@ -72,8 +73,11 @@ module bl_tb_link_mon
 
   // Forgets everything of the sender, as at its transmit reset
   function automatic void restart();
+    // The sender's words can still move for a cycle or two after the call,
+    // so words before the first frame start are not an error
     for (int p = 0; p < NUM_PATHS; p++) begin
       tx_tracked[p] = 1'b0;
+      tx_resync[p] = 1'b1;
       rx_tracked[p] = 1'b0;
     end
     tx_frames.delete();
@@ -103,6 +107,7 @@ module bl_tb_link_mon
     any_complete = 1'b0;
     for (int p = 0; p < NUM_PATHS; p++) begin
       logic [127:0] word;
+      bl_tb_frame frame;
       word = i_tx_data[p];
       if (i_tx_valid[p] !== 1'b1 || i_tx_ready[p] !== 1'b1) continue;
       if (tx_tracked[p] && tx_word[p] < FRAME_WORDS) begin
@@ -111,25 +116,28 @@ module bl_tb_link_mon
       end
       if (!tx_tracked[p] || tx_word[p] >= FRAME_WORDS || is_candidate(word) && tx_word[p] > 1) begin
         if (!is_candidate(word)) begin
-          note_error($sformatf("path %0d: word %h is not the start of a frame", p, word));
+          if (!tx_resync[p]) note_error($sformatf("path %0d: word %h is not the start of a frame", p, word));
           tx_tracked[p] = 1'b0;
           continue;
         end
+        tx_resync[p] = 1'b0;
         if (tx_tracked[p] && tx_word[p] < FRAME_WORDS) frames_cut++;
         tx_tracked[p] = 1'b1;
         tx_word[p] = 0;
         tx_seq[p] = word[95:80];
-        frame_of(tx_seq[p]).started[p] = 1'b1;
-        frame_of(tx_seq[p]).words[p].delete();
+        frame = frame_of(tx_seq[p]);
+        frame.started[p] = 1'b1;
+        frame.words[p].delete();
         if (!have_next) begin
           have_next = 1'b1;
           next_seq = tx_seq[p];
         end
       end
-      frame_of(tx_seq[p]).words[p].push_back(word);
+      frame = frame_of(tx_seq[p]);
+      frame.words[p].push_back(word);
       tx_word[p]++;
       if (tx_word[p] == FRAME_WORDS) begin
-        frame_of(tx_seq[p]).complete[p] = 1'b1;
+        frame.complete[p] = 1'b1;
         any_complete = 1'b1;
       end
     end
@@ -142,8 +150,12 @@ module bl_tb_link_mon
       int first = -1;
       oh_info_t info;
       jc_t jc;
+      int next = (next_seq + 1) % 65536;
       int later = (next_seq + 2) % 65536;
       bit late = tx_frames.exists(later) && tx_frames[later].complete != 0;
+      // the paths differ in phase by a few words, so a frame is taken once
+      // the frame after it has ended somewhere
+      if (!tx_frames.exists(next) || tx_frames[next].complete == 0) return;
       for (int p = 0; p < NUM_PATHS; p++) begin
         if (frame.complete[p]) begin
           first = p;

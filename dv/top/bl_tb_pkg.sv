@@ -118,7 +118,7 @@ package bl_tb_pkg;
     int unsigned count[bl_pkg::MAX_PATHS][5];
 
     static function longint unsigned key(logic [15:0] seq, int unsigned path, int unsigned word);
-      return {longint'(seq), 8'(path), 24'(word)};
+      return {32'(seq), 8'(path), 24'(word)};
     endfunction
 
     function void add(hit_field_e field, logic [15:0] seq, int unsigned path, int unsigned word);

@@ -344,23 +344,34 @@ module tb_top;
     end
   end
 
-  // Ports in front of a datapath in reset accept nothing
+  // Ports in front of a datapath in reset accept nothing. Nothing is defined
+  // before the first clock edge with i_rst_n low, so the checks start after it.
+  bit checks_a;
+  bit checks_b;
+
+  always @(posedge clk_a) checks_a <= checks_a || !rst_n_a;
+  always @(posedge clk_b) checks_b <= checks_b || !rst_n_b;
+
+  function automatic void check_reset_ports(string side, logic tx_rst, logic rx_rst, logic rst_seen,
+                                            logic tready, logic [NUM_PATHS-1:0] tx_valid, logic egr_valid,
+                                            logic pready, logic irq);
+    if (tx_rst && tready !== 1'b0) fail({side, ": ingress ready while the transmit side is in reset"});
+    if (tx_rst && tx_valid !== '0) fail({side, ": line valid while the transmit side is in reset"});
+    if (rx_rst && egr_valid !== 1'b0) fail({side, ": egress valid while the receive side is in reset"});
+    if (rst_seen && pready !== 1'b0) fail({side, ": pready in the cycle after a reset cycle"});
+    if (!rst_seen && $isunknown({tready, tx_valid, egr_valid, irq})) fail({side, ": a control output is unknown"});
+  endfunction
+
   always @(posedge clk_a) begin
-    if (tx_rst_a && ing_tready[SIDE_A] !== 1'b0) fail("A: ingress ready while the transmit side is in reset");
-    if (tx_rst_a && tx_valid[SIDE_A] !== '0) fail("A: line valid while the transmit side is in reset");
-    if (rx_rst_a && egr_tvalid[SIDE_A] !== 1'b0) fail("A: egress valid while the receive side is in reset");
-    if (rst_seen_a && pready[SIDE_A] !== 1'b0) fail("A: pready in the cycle after a reset cycle");
-    if (!rst_seen_a && $isunknown({ing_tready[SIDE_A], tx_valid[SIDE_A], egr_tvalid[SIDE_A], irq[SIDE_A]}))
-      fail("A: a control output is unknown");
+    if (checks_a)
+      check_reset_ports("A", tx_rst_a, rx_rst_a, rst_seen_a, ing_tready[SIDE_A], tx_valid[SIDE_A],
+                        egr_tvalid[SIDE_A], pready[SIDE_A], irq[SIDE_A]);
   end
 
   always @(posedge clk_b) begin
-    if (tx_rst_b && ing_tready[SIDE_B] !== 1'b0) fail("B: ingress ready while the transmit side is in reset");
-    if (tx_rst_b && tx_valid[SIDE_B] !== '0) fail("B: line valid while the transmit side is in reset");
-    if (rx_rst_b && egr_tvalid[SIDE_B] !== 1'b0) fail("B: egress valid while the receive side is in reset");
-    if (rst_seen_b && pready[SIDE_B] !== 1'b0) fail("B: pready in the cycle after a reset cycle");
-    if (!rst_seen_b && $isunknown({ing_tready[SIDE_B], tx_valid[SIDE_B], egr_tvalid[SIDE_B], irq[SIDE_B]}))
-      fail("B: a control output is unknown");
+    if (checks_b)
+      check_reset_ports("B", tx_rst_b, rx_rst_b, rst_seen_b, ing_tready[SIDE_B], tx_valid[SIDE_B],
+                        egr_tvalid[SIDE_B], pready[SIDE_B], irq[SIDE_B]);
   end
 
   // -----------------------------------------------------------------------
@@ -614,23 +625,23 @@ module tb_top;
   // Resets in mid-traffic
   // -----------------------------------------------------------------------
 
-  // The first cycle after the reset: an APB access starts, the client offers
-  // a new packet. Both calls run from the edge that ends the last reset cycle.
+  // The first cycle after the reset: an APB access starts and the client
+  // offers a new packet, both from the edge that ends the last reset cycle.
+  // The packet moves whenever the block takes it, and the traffic loop waits
+  // for it.
   task automatic first_cycle_access(int side, int unsigned max_wait);
+    logic [31:0] data;
     fork
-      begin
-        logic [31:0] data;
-        reg_read(side, REG_ID, data);
-        if (data !== ID_VALUE) fail($sformatf("%s: first access after the reset read ID %h", side_name(side), data));
-        if ((side == SIDE_A ? u_apb_a.last_wait_states : u_apb_b.last_wait_states) > max_wait)
-          fail($sformatf("%s: first access after the reset took %0d wait states", side_name(side),
-                         side == SIDE_A ? u_apb_a.last_wait_states : u_apb_b.last_wait_states));
-      end
       begin
         if (side == SIDE_A) u_client_a.send_one($urandom_range(64, 1500));
         else u_client_b.send_one($urandom_range(64, 1500));
       end
-    join
+    join_none
+    reg_read(side, REG_ID, data);
+    if (data !== ID_VALUE) fail($sformatf("%s: first access after the reset read ID %h", side_name(side), data));
+    if ((side == SIDE_A ? u_apb_a.last_wait_states : u_apb_b.last_wait_states) > max_wait)
+      fail($sformatf("%s: first access after the reset took %0d wait states", side_name(side),
+                     side == SIDE_A ? u_apb_a.last_wait_states : u_apb_b.last_wait_states));
   endtask
 
   task automatic hw_reset_a();
@@ -723,13 +734,14 @@ module tb_top;
     clear_counters();
   endtask
 
-  // Waits for both directions after a disturbance, then protects every
-  // packet sent from here on
+  // Waits for both directions after a disturbance and two more frames, then
+  // protects every packet sent from here on
   task automatic recover(string what);
     fork
       wait_link_up(SIDE_A, up_timeout, what);
       wait_link_up(SIDE_B, up_timeout, what);
     join
+    wait_cycles(SIDE_A, 3 * FRAME_WORDS);
     sb_ab.protect_new();
     sb_ba.protect_new();
     sb_tx_ab.protect_new();
@@ -892,6 +904,7 @@ module tb_top;
     void'($value$plusargs("packets=%d", packets_per_phase));
     void'($value$plusargs("skew=%d", skew_cycles));
     void'($value$plusargs("max_cycles=%d", max_cycles));
+    if ($value$plusargs("bad_percent=%d", u_client_a.bad_percent)) u_client_b.bad_percent = u_client_a.bad_percent;
     if ($value$plusargs("ppm_b=%d", ppm)) period_b = PERIOD * (1.0 + ppm * 1.0e-6);
     slots = NUM_PATHS * 10 > MAX_SLOTS ? MAX_SLOTS : NUM_PATHS * 10;
     void'($value$plusargs("slots=%d", slots));
