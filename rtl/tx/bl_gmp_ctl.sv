@@ -70,10 +70,7 @@ module bl_gmp_ctl
   logic                   started_r;
   logic                   meas_ok_r;
   logic                   kt_init_r;
-  logic        [  KT_W:0] kt_acc_sum;
   logic        [     5:0] step_r;
-
-  assign kt_acc_sum = {1'b0, kt_acc_r} + {1'b0, KT_STEP};
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -88,9 +85,11 @@ module bl_gmp_ctl
     end else begin
       step_r <= {step_r[4:0], i_frame_start};
 
-      // Saturates when frames stop, so a restart gives a long period, not a short one
+      // Stops at half range when frames stop, so a restart gives a long
+      // period, not a short one. The top bit, not the carry, decides, which
+      // keeps the adder alone in its stage.
       if (i_frame_start) kt_acc_r <= KT_STEP;
-      else if (!kt_acc_sum[KT_W]) kt_acc_r <= kt_acc_sum[KT_W-1:0];
+      else if (!kt_acc_r[KT_W-1]) kt_acc_r <= kt_acc_r + KT_STEP;
 
       if (i_frame_start) begin
         kt_meas_r <= kt_acc_r;

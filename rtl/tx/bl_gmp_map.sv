@@ -273,6 +273,8 @@ module bl_gmp_map
   logic [     CM_W-1:0]           cur_cm_r;
   logic [  LANES_W-1:0]           cur_na_r;
   logic                           gen_first;
+  logic                           gen_first_r;
+  logic                           gen_last;
   logic                           gen_ok;
   logic                           gen_fire;
   val_t                           use_base;
@@ -291,7 +293,8 @@ module bl_gmp_map
   logic [NUM_PATHS-1:0]           s1_active_r;
   logic [NUM_PATHS-1:0][CM_W-1:0] s1_value_r;
 
-  assign gen_first     = (gen_row_r == '0);
+  assign gen_first     = gen_first_r;
+  assign gen_last      = (gen_row_r == ROW_W'(ROWS_PER_FRAME - 1));
   assign gen_ok        = ~gen_first | table_ready_r;
   assign gen_fire      = advance & gen_ok;
   assign queue_pop     = gen_fire & gen_first;
@@ -315,13 +318,15 @@ module bl_gmp_map
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      gen_row_r  <= '0;
-      gen_base_r <= '0;
-      cur_cm_r   <= '0;
-      cur_na_r   <= '0;
+      gen_row_r   <= '0;
+      gen_first_r <= 1'b1;
+      gen_base_r  <= '0;
+      cur_cm_r    <= '0;
+      cur_na_r    <= '0;
     end else if (gen_fire) begin
-      gen_row_r  <= (gen_row_r == ROW_W'(ROWS_PER_FRAME - 1)) ? '0 : gen_row_r + 1'b1;
-      gen_base_r <= base_less[VAL_W-1] ? base_plain : base_less;
+      gen_row_r   <= gen_last ? '0 : gen_row_r + 1'b1;
+      gen_first_r <= gen_last;
+      gen_base_r  <= base_less[VAL_W-1] ? base_plain : base_less;
       if (gen_first) begin
         cur_cm_r <= table_cm_r;
         cur_na_r <= table_na_r;
