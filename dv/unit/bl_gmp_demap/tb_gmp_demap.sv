@@ -331,7 +331,8 @@ module tb_gmp_demap;
   endtask
 
   initial begin
-    if (!$value$plusargs("test=%s", test_name)) test_name = "gmp_demap";
+    if (!$value$plusargs("test_name=%s", test_name))
+      if (!$value$plusargs("test=%s", test_name)) test_name = "gmp_demap";
     if (!$value$plusargs("frames=%d", frames)) frames = 40;
     if (!$value$plusargs("pop_pct=%d", pop_pct)) pop_pct = 100;
     if (!$value$plusargs("gap_max=%d", gap_max)) gap_max = 2;

@@ -495,7 +495,8 @@ module tb_reasm;
   initial begin
     fault_t f;
     bl_tlm_pkg::jc_t jc_keep;
-    if (!$value$plusargs("test=%s", test_name)) test_name = "reasm";
+    if (!$value$plusargs("test_name=%s", test_name))
+      if (!$value$plusargs("test=%s", test_name)) test_name = "reasm";
     if (!$value$plusargs("frames=%d", frames)) frames = 40;
     if (!$value$plusargs("fault_pct=%d", fault_pct)) fault_pct = 6;
     if (!$value$plusargs("gap_pct=%d", gap_pct)) gap_pct = 10;

@@ -1,0 +1,1 @@
+rtl/rx/bl_rate_rec.sv
