@@ -176,19 +176,26 @@ module bl_stripe
   logic        [NUM_PATHS-1:0][COUNT_W-1:0] fifo_count;
   logic        [NUM_PATHS-1:0]              writing;
   logic        [NUM_PATHS-1:0]              running;
+  logic        [NUM_PATHS-1:0]              sending;
+  logic        [NUM_PATHS-1:0]              live;
   logic        [NUM_PATHS-1:0]              low_water;
   logic        [NUM_PATHS-1:0]              underrun;
   logic        [NUM_PATHS-1:0]              stuck;
   logic        [NUM_PATHS-1:0][ WORD_W-1:0] sent_word_r;
   logic        [  COUNT_W-1:0]              ref_fill_r;
+  logic        [NUM_PATHS-1:0]              enable;
   logic        [NUM_PATHS-1:0]              frame_sent;
+
+  assign enable = i_cfg.tx_path_enable[NUM_PATHS-1:0];
 
   always_comb begin
     for (int p = 0; p < NUM_PATHS; p++) begin
-      writing[p] = (state_r[p] == PATH_FILL) | (state_r[p] == PATH_RUN);
-      running[p] = (state_r[p] == PATH_RUN);
+      running[p] = (state_r[p] == PATH_RUN) | (state_r[p] == PATH_STOP);
+      writing[p] = running[p] | (state_r[p] == PATH_FILL);
+      sending[p] = running[p] | (state_r[p] == PATH_DRAIN);
+      live[p] = writing[p] | sending[p] | (state_r[p] == PATH_WAIT);
       low_water[p] = running[p] & (fifo_count[p] <= COUNT_W'(TX_LOW_WATER));
-      fifo_rst_n[p] = i_rst_n & (writing[p] | (state_r[p] == PATH_WAIT));
+      fifo_rst_n[p] = i_rst_n & live[p];
     end
   end
 
@@ -198,7 +205,7 @@ module bl_stripe
   always_comb begin
     for (int p = 0; p < NUM_PATHS; p++) begin
       fifo_push[p]  = word_go & (writing[p] | ((state_r[p] == PATH_WAIT) & is_oh0));
-      o_tx_valid[p] = i_rst_n & running[p] & ~fifo_empty[p];
+      o_tx_valid[p] = i_rst_n & sending[p] & ~fifo_empty[p];
       fifo_pop[p]   = o_tx_valid[p] & i_tx_ready[p];
       underrun[p]   = running[p] & fifo_empty[p] & i_tx_ready[p];
       stuck[p]      = running[p] & fifo_full[p] & |(low_water & ~(NUM_PATHS'(1) << p));
@@ -222,24 +229,32 @@ module bl_stripe
         .o_count(fifo_count[p])
     );
 
+    // A disabled path that is sending finishes the frame being written and
+    // empties its FIFO. Underrun and stuck stop it at once.
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         state_r[p] <= PATH_OFF;
-      end else if (!i_cfg.tx_path_enable[p]) begin
-        state_r[p] <= PATH_OFF;
       end else begin
         case (state_r[p])
-          PATH_OFF:  state_r[p] <= PATH_WAIT;
-          PATH_WAIT: if (frame_start) state_r[p] <= PATH_FILL;
-          PATH_FILL: if (fifo_count[p] >= ref_fill_r) state_r[p] <= PATH_RUN;
-          PATH_RUN:  if (underrun[p] || stuck[p]) state_r[p] <= PATH_DROP;
-          default:   state_r[p] <= PATH_DROP;
+          PATH_OFF: if (enable[p]) state_r[p] <= PATH_WAIT;
+          PATH_WAIT:
+          if (!enable[p]) state_r[p] <= PATH_OFF;
+          else if (frame_start) state_r[p] <= PATH_FILL;
+          PATH_FILL:
+          if (!enable[p]) state_r[p] <= PATH_OFF;
+          else if (fifo_count[p] >= ref_fill_r) state_r[p] <= PATH_RUN;
+          PATH_RUN, PATH_STOP:
+          if (underrun[p] || stuck[p]) state_r[p] <= PATH_DROP;
+          else if (!enable[p] || state_r[p] == PATH_STOP)
+            state_r[p] <= frame_end ? PATH_DRAIN : PATH_STOP;
+          PATH_DRAIN: if (fifo_empty[p]) state_r[p] <= PATH_OFF;
+          default: if (!enable[p]) state_r[p] <= PATH_OFF;
         endcase
       end
     end
 
     always_ff @(posedge i_clk) begin
-      if (!i_rst_n || !writing[p]) sent_word_r[p] <= '0;
+      if (!i_rst_n || !(writing[p] || sending[p])) sent_word_r[p] <= '0;
       else if (fifo_pop[p]) sent_word_r[p] <= (frame_sent[p]) ? '0 : sent_word_r[p] + 1'b1;
     end
   end
@@ -275,8 +290,8 @@ module bl_stripe
       evt_stuck_r    <= '0;
     end else begin
       evt_frame_r    <= frame_sent;
-      evt_underrun_r <= underrun & i_cfg.tx_path_enable[NUM_PATHS-1:0];
-      evt_stuck_r    <= stuck & ~underrun & i_cfg.tx_path_enable[NUM_PATHS-1:0];
+      evt_underrun_r <= underrun;
+      evt_stuck_r    <= stuck & ~underrun;
     end
   end
 
@@ -317,7 +332,7 @@ module bl_stripe
     // A word offered to the line stays until taken, unless the path stops
     a_tx_held :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (o_tx_valid[p] && !i_tx_ready[p] && i_cfg.tx_path_enable[p] && !stuck[p]) |=>
+      (o_tx_valid[p] && !i_tx_ready[p] && !stuck[p]) |=>
         (o_tx_valid[p] && $stable(
         o_tx_data[p]
     )));

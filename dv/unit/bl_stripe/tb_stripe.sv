@@ -335,7 +335,6 @@ module tb_stripe #(
           rx_open[p] = 0;
           revive_at  = cycle + 50;
         end
-        if (!cfg.tx_path_enable[p]) rx_open[p] = 0;
       end
 
       // Software takes the stuck path out, the line comes back, and the path
@@ -362,6 +361,7 @@ module tb_stripe #(
         seq_expected = preset_value;
       end
       "join":     cfg.tx_path_enable[event_path] = 1'b1;
+      "disable":  cfg.tx_path_enable[event_path] = 1'b0;
       "stuck":    line_dead[event_path] = 1;
       "underrun": hold_rows = 1;
       "reset":
@@ -422,7 +422,7 @@ module tb_stripe #(
     sending = 0;
     for (int p = 0; p < NUM_PATHS; p++) begin
       bit dropped;
-      dropped = (mode == "stuck") && p == int'(event_path);
+      dropped = (mode == "stuck" || mode == "disable") && p == int'(event_path);
       if (mode == "underrun") dropped = 1;
       if (cfg.tx_path_enable[p] && !dropped) begin
         sending++;
@@ -446,6 +446,12 @@ module tb_stripe #(
         if (joins[event_path] != 2)
           fail($sformatf("stuck path %0d joined %0d times", event_path, joins[event_path]));
         if (rx_frames[event_path] < 2) fail("stuck path sent no frame after it was enabled again");
+      end
+      "disable": begin
+        if (tx_valid[event_path]) fail("disabled path still sends");
+        if (rx_word[event_path] != 0)
+          fail($sformatf("disabled path stopped at word %0d", rx_word[event_path]));
+        if (rx_frames[event_path] < event_frame) fail("disabled path stopped early");
       end
       "underrun": begin
         int unsigned total;
