@@ -1,0 +1,213 @@
+Rate recovery (bl_rate_rec)
+===========================
+
+The rate recovery reads the demap FIFO at the container rate of the far end. The far end
+never sends that rate, but every frame tells us how many container entities it carried
+(Cm) and we can count how many cycles the frame took to arrive (T_f). A DDA adds
+Cm + δ every cycle against a modulus of 8 × T_f and pops one beat on each wrap, which gives
+(Cm + δ) / T_f entities per cycle without a divider. Cm feeds the rate forward, so a slot
+ramp is followed in the frame it starts. The correction δ comes from a proportional plus
+integral loop on the FIFO fill, updated once per frame. It only removes what the feed
+forward leaves over, such as the phase of the frame reports and the rows held by a deskew
+slew.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 70
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``i_cfg.rr_kp_shift``, ``i_cfg.rr_ki_shift``
+     - in
+     - Loop gains as right shifts, kp = 2^−rr_kp_shift and ki = 2^−rr_ki_shift
+   * - ``i_frame``
+     - in
+     - One pulse per demapped frame, from the demapper at the frame's first payload row
+   * - ``i_frame_cm``, ``i_frame_lost``
+     - in
+     - Cm the demapper used for that frame, and whether the frame lost its JC
+   * - ``i_fill``
+     - in
+     - Demap FIFO fill in entities
+   * - ``o_rd_en``
+     - out
+     - Pops one beat of the demap FIFO
+
+Loop
+----
+
+T_f is the number of cycles between the last two frame reports. It is clamped to at least
+FRAME_WORDS, because no frame can arrive faster than one row per cycle, and a frame cut
+short by a realignment would otherwise set a wildly high rate for one frame. At every frame
+report n the loop takes the report's Cm(n), the fill F(n) seen in that cycle and T_f(n),
+and computes in turn, one step per cycle:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 60 30
+
+   * - Step
+     - Equation
+     - Format
+   * - error
+     - e(n) = clamp(F(n) − F_t, −4096, 4095)
+     - integer entities, 13 bits signed
+   * - terms
+     - p(n) = e(n) × 2^−kp_shift, i(n) = e(n) × 2^−ki_shift
+     - Q13.16 entities per frame
+   * - integrator
+     - I(n) = clamp(I(n−1) + i(n), −2048, 2048 − 2^−16), unchanged when the frame lost
+       its JC
+     - Q12.16, 28 bits signed
+   * - correction
+     - δ(n) = clamp(I(n) + p(n), −4096, 4096 − 2^−16)
+     - Q13.16, 29 bits signed
+   * - rate
+     - ρ(n) = clamp(Cm(n) + δ(n), 0, 8 × T_f(n) − 2^−8), truncated to 8 fraction bits
+     - Q21.8 entities per frame
+   * - DDA
+     - add ρ(n) every cycle, pop and subtract 8 × T_f(n) on reaching it
+     - 30-bit accumulator
+
+The fill target F_t is half the demap FIFO, 4 × DEMAP_BEATS entities (1,024 at
+FRAME_WORDS = 512, and 512 for frames below 256 words). The depth is set in
+``bl_gmp_demap`` and repeated here, so the two must change together. A frame whose JC was
+lost still moves the proportional term, because its fill is real, and it still feeds its Cm
+forward, because the demapper filled the FIFO with exactly that many entities.
+
+Over one frame the pops exceed the data by δ(n), so the fill error moves by about −δ(n)
+from one report to the next. The closed loop then has the characteristic equation
+z² − (2 − kp − ki) z + (1 − kp) = 0, which is critically damped near ki = kp² / 4. With the
+reset gains (kp = 2^−4, ki = 2^−8) the poles lie at |z| = 0.968, slightly underdamped, with
+a time constant of about 30 frames. Shifts of 4 and 10 are critically damped and a little
+quieter against jitter.
+
+Quantization bound
+------------------
+
+Every loop quantity above the DDA is exact. The error is a whole number of entities, and
+no gain shift exceeds 15, so e × 2^−shift always fits the 16 fraction bits. The only
+rounding is the truncation of ρ to 8 fraction bits for the DDA, so for the same inputs the
+RTL's per-frame rate lies below a double-precision model of the same equations by less than
+2^−8 = 0.0039 entities per frame, and never above it:
+
+   0 ≤ ρ_model(n) − ρ_RTL(n) < 2^−8 entities per frame.
+
+With shifts of at most 8 the terms have no more than 8 fraction bits, and the two rates are
+equal. The DDA then realizes ρ_RTL exactly over time, to within one beat of phase.
+
+Starting, holding and stopping
+------------------------------
+
+After reset we do not read. Once a frame report has been seen and the fill has reached
+F_t, the DDA starts at the last report's Cm with δ = 0 and the integrator cleared, and the
+loop runs from the next report on. Until a second report has measured a period, T_f is
+taken as FRAME_WORDS, the fastest line.
+
+A wrap that finds fewer than 72 entities in the FIFO is held, and the accumulator keeps its
+value until the pop can be made. The 72 entities cover a partial beat, an unpaired beat,
+five beats still on their way to the read side of the FIFO and the pop already issued, so a
+pop always finds a whole beat and the FIFO never underflows through us.
+
+When no frame report comes for 2^18 − 1 cycles (a lost line or a realignment that never
+completed), we stop reading, clear the integrator and wait for the FIFO to reach its target
+again, as after reset.
+
+Fill wander
+-----------
+
+We judge the wander on the fill sampled at each frame report, the sample the loop itself
+uses. Within a frame the fill also ripples, because the two overhead rows bring no data,
+rows arrive up to eight entities at a time and beats leave eight at a time. A row that
+arrives j cycles late leaves the fill about j × Cm / T_f entities low, about 7 entities per
+cycle at 80 slots, and no rate loop can remove that. The ±32 target therefore holds for a
+row cadence that stays within a few cycles of its average, which the tests model as rows
+due at the line rate and each delayed by up to 3 cycles (5 in the slow-line case).
+
+Results
+-------
+
+Each test runs the unit on a testbench model of the demap FIFO, fed by rows at the line
+rate whose data entities follow the placement rule, and writes one trace line per frame
+report. At the end the testbench runs ``dv/unit/bl_rate_rec/rate_loop_model.py`` on the
+trace. The model recomputes the loop in double precision from the traced Cm, lost flag,
+fill and period and fails the test when any updated frame's rate falls outside the bound,
+when the sampled fill leaves ±32 entities in the steady window, or when the pops differ
+from the traced rate by more than 4 beats. The table shows the runs of ``make test`` at 8
+paths and 512-word frames unless noted, with the reset gains unless noted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 14 13 13
+
+   * - Test
+     - Case
+     - Rate difference (largest)
+     - Sampled fill error (largest)
+     - Fill within frames
+   * - rate_rec_steady
+     - 80 slots, r = 0.92
+     - 0
+     - 10
+     - −15 to 28
+   * - rate_rec_steady_r80
+     - 60 slots, r = 0.80, jitter 5
+     - 0
+     - 13
+     - −18 to 38
+   * - rate_rec_ramp
+     - 80 to 8 to 80 slots at one slot per frame, then steady
+     - 0
+     - 15
+     - −14 to 29 (32 during the ramp)
+   * - rate_rec_lost_cm
+     - every 7th frame JC lost
+     - 0
+     - 11
+     - −13 to 30
+   * - rate_rec_slew
+     - one row held every 16 rows for 75 frames
+     - 0
+     - 12
+     - −16 to 33
+   * - rate_rec_slew8
+     - one row held every 8 rows for 75 frames
+     - 0
+     - 11
+     - −16 to 30
+   * - rate_rec_outage
+     - no rows for 270,000 cycles, then restart
+     - 0
+     - 15
+     - −13 to 31
+   * - rate_rec_fine_gains
+     - shifts 4 and 10
+     - 0.0029
+     - 8
+     - −12 to 29
+   * - rate_rec_fast_gains
+     - shifts 2 and 6, every 5th frame lost
+     - 0
+     - 14
+     - −17 to 33
+   * - rate_rec_4p_f64
+     - 4 paths, 64-word frames, ramp
+     - 0
+     - 6
+     - −8 to 13
+   * - rate_rec_2p_f16
+     - 2 paths, 16-word frames, every 9th frame lost
+     - 0
+     - 6
+     - −6 to 9
+
+The slew is the hardest case for the loop. The period grows while rows are held, and the
+DDA only learns it one frame later, so the fill dips by about one frame's worth of held
+rows before the loop and the new T_f catch up, and it overshoots by as much when the slew
+ends. The sampled fill moved by −235 to +228 entities at one row in 16 and by −475 to +428
+at one row in 8, which the 1,024-entity target absorbs. A ``slew_rows`` below 4 would take
+the FIFO to its limits.
