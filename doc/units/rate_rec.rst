@@ -209,5 +209,5 @@ The slew is the hardest case for the loop. The period grows while rows are held,
 DDA only learns it one frame later, so the fill dips by about one frame's worth of held
 rows before the loop and the new T_f catch up, and it overshoots by as much when the slew
 ends. The sampled fill moved by −235 to +228 entities at one row in 16 and by −475 to +428
-at one row in 8, which the 1,024-entity target absorbs. A ``slew_rows`` below 4 would take
-the FIFO to its limits.
+at one row in 8, which the 1,024-entity target absorbs. Slews steeper than one row in 8
+have not been run.
