@@ -82,7 +82,7 @@ forward, because the demapper filled the FIFO with exactly that many entities.
 Over one frame the pops exceed the data by δ(n), so the fill error moves by about −δ(n)
 from one report to the next. The closed loop then has the characteristic equation
 z² − (2 − kp − ki) z + (1 − kp) = 0, which is critically damped near ki = kp² / 4. With the
-reset gains (kp = 2^−4, ki = 2^−8) the poles lie at |z| = 0.968, slightly underdamped, with
+reset gains (kp = 2^−4, ki = 2^−8) the poles have a magnitude of 0.968, slightly underdamped, with
 a time constant of about 30 frames. Shifts of 4 and 10 are critically damped and a little
 quieter against jitter.
 
