@@ -62,8 +62,8 @@ cycle. A frame with Cm = P at eight members therefore fills the FIFO at one beat
 Demap FIFO
 ----------
 
-The FIFO holds DEMAP_BEATS beats, FRAME_WORDS / 2 and at least 128, so 256 beats (2,048
-entities) at the default size. Its data sits in a ``bl_ram_2slot`` of 1,024-bit beats, rows
+The FIFO holds DEMAP_BEATS beats, FRAME_WORDS / 2 kept within 128 to 512, so 256 beats
+(2,048 entities) at the default size. Its data sits in a ``bl_ram_2slot`` of 1,024-bit beats, rows
 of two, which maps onto the fakeram macros, and its eight error flags per beat sit in a
 twin of the same depth that is small enough for flops. The write side holds the first beat
 of a pair and writes both with the second. The read side prefetches rows into two pair

@@ -74,8 +74,8 @@ and computes in turn, one step per cycle:
      - 30-bit accumulator
 
 The fill target F_t is half the demap FIFO, 4 × DEMAP_BEATS entities (1,024 at
-FRAME_WORDS = 512, and 512 for frames below 256 words). The depth is set in
-``bl_gmp_demap`` and repeated here, so the two must change together. A frame whose JC was
+FRAME_WORDS = 512, 512 for frames below 256 words and 2,048 from 1,024 words on). The
+depth is set in ``bl_gmp_demap`` and repeated here, so the two must change together. A frame whose JC was
 lost still moves the proportional term, because its fill is real, and it still feeds its Cm
 forward, because the demapper filled the FIFO with exactly that many entities.
 

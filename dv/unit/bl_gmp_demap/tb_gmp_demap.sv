@@ -12,7 +12,8 @@ module tb_gmp_demap;
   parameter int unsigned FRAME_WORDS = 512;
 
   localparam int unsigned PAY_ROWS = FRAME_WORDS - 2;
-  localparam int unsigned DEMAP_BEATS = (FRAME_WORDS >= 256) ? FRAME_WORDS / 2 : 128;
+  localparam int unsigned DEMAP_BEATS =
+      (FRAME_WORDS >= 1024) ? 512 : (FRAME_WORDS >= 256) ? FRAME_WORDS / 2 : 128;
   localparam int unsigned POP_MIN_FILL = 72;
 
   logic                                   clk;

@@ -7,7 +7,8 @@ module tb_rate_rec;
 
   localparam int unsigned PAY_ROWS = FRAME_WORDS - 2;
   localparam int unsigned P = PAY_ROWS * NUM_PATHS;
-  localparam int unsigned DEMAP_BEATS = (FRAME_WORDS >= 256) ? FRAME_WORDS / 2 : 128;
+  localparam int unsigned DEMAP_BEATS =
+      (FRAME_WORDS >= 1024) ? 512 : (FRAME_WORDS >= 256) ? FRAME_WORDS / 2 : 128;
   localparam int unsigned TARGET = 4 * DEMAP_BEATS;
   localparam int unsigned CAPACITY = 8 * DEMAP_BEATS + 64;
   // Cycles from a row leaving the deskew to its entities in the FIFO and its frame report
