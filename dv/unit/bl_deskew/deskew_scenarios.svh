@@ -1,0 +1,416 @@
+// Scenarios of tb_deskew, one per test name
+
+// Every enabled path valid in every row since the last clear
+function automatic bit all_valid(input logic [NUM_PATHS-1:0] set);
+  for (int p = 0; p < NUM_PATHS; p++) begin
+    if (set[p] && invalid_rows[p] != 0) return 1'b0;
+  end
+  return 1'b1;
+endfunction
+
+function automatic logic [NUM_PATHS-1:0] all_paths();
+  return '1;
+endfunction
+
+// Random skews inside the window on every path, checked word by word
+task automatic run_random();
+  int span;
+  int latest;
+  int fixed_words;
+  span = skew_limit() - 8;
+  rate_num = 15;
+  rate_den = 16;
+  members = all_paths();
+  for (int p = 0; p < NUM_PATHS; p++) delay[p] = 10 + ($urandom % (span * 16 / 15));
+  start(all_paths());
+  wait_aligned(40);
+  frames(1);
+  clear_counts();
+  frames(6);
+  expect_true(all_valid(all_paths()), "a path was invalid with every skew inside the window");
+  expect_true(rows > 5 * FRAME_WORDS, "too few rows");
+  // Fixed latency on the same lines after a realignment, with the latency
+  // that puts the latest path just inside the window
+  latest = 0;
+  for (int p = 0; p < NUM_PATHS; p++) if (delay[p] > latest) latest = delay[p];
+  fixed_words = (latest - delay[NUM_PATHS-1]) * 15 / 16 + guard_used() + 8;
+  cfg.deskew_fixed = 1'b1;
+  cfg.ref_member = 3'(NUM_PATHS - 1);
+  cfg.lat_frames = 8'(fixed_words / FRAME_WORDS);
+  cfg.lat_words = 12'(fixed_words % FRAME_WORDS);
+  realign_command();
+  wait_aligned(40);
+  frames(1);
+  clear_counts();
+  frames(4);
+  expect_true(all_valid(all_paths()), "a path was invalid in fixed latency");
+  $display("random skews: rows %0d, realignments %0d", rows, realigns);
+endtask
+
+// Skew sweep of the last path against the others, to the limit and one past
+task automatic run_window();
+  int limit;
+  int skews [6];
+  int late;
+  limit   = skew_limit();
+  skews   = '{0, limit / 3, limit - 1, limit, limit + 1, limit + 40};
+  members = all_paths();
+  start(all_paths());
+  foreach (skews[i]) begin
+    tx_on = 1'b0;
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      line_down(p);
+      line_restore(p, 20);
+      line_up[p] = 1'b1;
+    end
+    delay[NUM_PATHS-1] = 20 + skews[i];
+    reset_receive();
+    tx_on = 1'b1;
+    wait_aligned(40);
+    frames(1);
+    clear_counts();
+    frames(3);
+    late = NUM_PATHS - 1;
+    if (skews[i] <= limit) begin
+      expect_true(all_valid(all_paths()), $sformatf("skew %0d inside the limit lost words", skews[i]
+                  ));
+      for (int p = 0; p < NUM_PATHS; p++)
+      expect_true(oor_events[p] == 0, $sformatf("alarm at skew %0d", skews[i]));
+    end else begin
+      int alarms;
+      alarms = 0;
+      for (int p = 0; p < NUM_PATHS; p++) alarms += (oor_events[p] != 0);
+      expect_true(alarms != 0, $sformatf("no alarm at skew %0d past the limit", skews[i]));
+      for (int p = 0; p < NUM_PATHS; p++) begin
+        if (oor_events[p] != 0)
+          expect_true(valid_words[p] == 0, $sformatf("alarmed path %0d still valid", p));
+      end
+    end
+    $display("skew %0d (limit %0d): valid words %0d/%0d, alarms %0d/%0d", skews[i], limit,
+             valid_words[0], valid_words[late], oor_events[0], oor_events[late]);
+  end
+endtask
+
+// A standby path later than every member is slewed in without a loss
+task automatic run_late_standby();
+  int standby;
+  int extra;
+  int lat_before;
+  standby = NUM_PATHS - 1;
+  extra = skew_limit() / 2;
+  members = all_paths();
+  members[standby] = 1'b0;
+  for (int p = 0; p < NUM_PATHS; p++) delay[p] = 10 + 3 * p;
+  delay[standby] = 10;
+  line_down(standby);
+  start(all_paths());
+  wait_aligned(40);
+  frames(1);
+  lat_before = latency;
+  clear_counts();
+  track_latency = 1'b1;
+  line_restore(standby, 10 + 3 * (NUM_PATHS - 2) + extra);
+  frames(2 + (extra * (cfg.slew_rows + 2) + FRAME_WORDS - 1) / FRAME_WORDS);
+  expect_true(all_valid(members), "a member lost words while the latency slewed");
+  expect_true(in_window[standby], "the standby path never came into the window");
+  expect_true(oor_events[standby] == 0, "the standby path was alarmed");
+  expect_true(latency >= lat_before + extra - 4, "the latency did not grow by the standby's lag");
+  clear_counts();
+  frames(2);
+  expect_true(all_valid(all_paths()), "the standby path is not valid after the slew");
+  $display("late standby: latency %0d -> %0d cycles for %0d words", lat_before, latency, extra);
+endtask
+
+// Fixed latency: an earlier path comes in without disabling any member
+task automatic run_early_fixed();
+  int latency_words;
+  int early;
+  int room;
+  int base;
+  early = NUM_PATHS - 1;
+  latency_words = DESKEW_WORDS / 2;
+  room = DESKEW_WORDS - guard_used() - latency_words;
+  base = room + 50;
+  cfg.deskew_fixed = 1'b1;
+  cfg.ref_member = 3'd0;
+  cfg.lat_frames = 8'(latency_words / FRAME_WORDS);
+  cfg.lat_words = 12'(latency_words % FRAME_WORDS);
+  members = all_paths();
+  members[early] = 1'b0;
+  for (int p = 0; p < NUM_PATHS; p++) delay[p] = base;
+  line_down(early);
+  start(all_paths());
+  wait_aligned(40);
+  // Earlier than the reference by half the room on that side
+  line_restore(early, base - room / 2);
+  // R reaches the first word the early path holds after its lead.
+  frames(4 + DESKEW_WORDS / FRAME_WORDS);
+  clear_counts();
+  frames(3);
+  expect_true(all_valid(all_paths()), "the early path or a member lost words");
+  expect_true(in_window[early], "the early path is outside the window");
+  // Earlier by more than the room on that side: only that path is alarmed
+  line_down(early);
+  line_restore(early, base - room - 8);
+  frames(4);
+  clear_counts();
+  frames(3);
+  expect_true(all_valid(members), "a member lost words beside an early path");
+  expect_true(oor_events[early] != 0 && valid_words[early] == 0 && !in_window[early],
+              "the path past the window was not alarmed and disabled");
+endtask
+
+// Far-end transmit restart: the sequence jumps while the paths relock one by one
+task automatic run_far_restart();
+  int skew_words;
+  skew_words = skew_limit() / 2;
+  members = all_paths();
+  for (int p = 0; p < NUM_PATHS; p++) delay[p] = 10 + skew_words * p / NUM_PATHS;
+  start(all_paths());
+  wait_aligned(40);
+  frames(2);
+  realigns = 0;
+  restart_seq = tx_seq + 16'd20000;
+  restart_pending = 1'b1;
+  frames(6 + 2 * DESKEW_WORDS / FRAME_WORDS);
+  expect_true(realigns != 0, "no realignment after the sequence jump");
+  expect_true(aligned, "not aligned again after the far-end restart");
+  clear_counts();
+  frames(3);
+  expect_true(all_valid(all_paths()), "paths not valid after the far-end restart");
+endtask
+
+// Twenty line outages; the reference comes back late in some and stays away
+// in others, where a realign command places R from another path's offset
+task automatic run_relock20();
+  int ref_path;
+  int keeper;
+  int lat_first;
+  int align_frames;
+  int worst_align;
+  logic [NUM_PATHS-1:0] keeper_only;
+  logic [NUM_PATHS-1:0] ref_only;
+  ref_path = (NUM_PATHS > 1) ? 1 : 0;
+  keeper = (NUM_PATHS > 2) ? 2 : 0;
+  keeper_only = '0;
+  keeper_only[keeper] = 1'b1;
+  ref_only = '0;
+  ref_only[ref_path] = 1'b1;
+  cfg.deskew_fixed = 1'b1;
+  cfg.ref_member = 3'(ref_path);
+  cfg.lat_frames = 8'((DESKEW_WORDS / 2) / FRAME_WORDS);
+  cfg.lat_words = 12'((DESKEW_WORDS / 2) % FRAME_WORDS + 5);
+  members = all_paths();
+  for (int p = 0; p < NUM_PATHS; p++) delay[p] = 30 + (skew_limit() / 4) * p / NUM_PATHS;
+  start(all_paths());
+  wait_aligned(40);
+  frames(1);
+  track_latency = 1'b0;
+  frames(0.5);
+  lat_first   = latency;
+  worst_align = 0;
+  for (int i = 0; i < 20; i++) begin
+    bit ref_missing;
+    bit ref_late;
+    ref_missing = (i % 5 == 3) && (keeper != ref_path);
+    ref_late = (i % 5 == 1);
+    if (ref_missing) begin
+      // Every path but the keeper goes down; R runs on the keeper's offset.
+      outage(~keeper_only, '0);
+      realign_command();
+      wait_aligned(20);
+      for (int p = 0; p < NUM_PATHS; p++) line_up[p] = 1'b1;
+      frames(4);
+    end else begin
+      outage(all_paths(), ref_late ? ~ref_only : all_paths());
+      if (ref_late) begin
+        frames(4);
+        line_up[ref_path] = 1'b1;
+      end
+      wait_aligned(60);
+      align_frames = (aligned_cycle - last_lock_cycle) * rate_num / rate_den / FRAME_WORDS;
+      if (align_frames > worst_align) worst_align = align_frames;
+      expect_true(
+          aligned_cycle - last_lock_cycle <= 4 * FRAME_WORDS * rate_den / rate_num, $sformatf(
+          "relock %0d aligned %0d cycles after the last lock", i, aligned_cycle - last_lock_cycle));
+      frames(2);
+    end
+    expect_true(latency >= lat_first - 1 && latency <= lat_first + 1, $sformatf(
+                "relock %0d: latency %0d cycles, first %0d", i, latency, lat_first));
+    $display("relock %0d%s: latency %0d cycles", i,
+             ref_missing ? " (reference away)" : ref_late ? " (reference late)" : "", latency);
+  end
+  $display("worst alignment after the last lock: %0d frames", worst_align);
+endtask
+
+// Restart of the receive side alone with 8 us of skew at one word per cycle
+task automatic run_restart_bound();
+  int skew_words;
+  int figure;
+  skew_words = 3600;
+  if (skew_words > skew_limit()) skew_words = skew_limit();
+  members = all_paths();
+  for (int p = 0; p < NUM_PATHS; p++) delay[p] = 10 + skew_words * p / (NUM_PATHS - 1);
+  start(all_paths());
+  wait_aligned(40);
+  frames(2);
+  reset_receive();
+  wait_aligned(40);
+  figure = (aligned_cycle - last_lock_cycle) * 100 / FRAME_WORDS;
+  $display("receive restart at %0d words of skew: aligned %0d.%02d frames after the last lock",
+           skew_words, figure / 100, figure % 100);
+  expect_true(figure <= 600, "alignment after a receive restart beyond the stated bound");
+  frames(1);
+  clear_counts();
+  frames(3);
+  expect_true(all_valid(all_paths()), "paths not valid after the receive restart");
+endtask
+
+// A standby path so late that a member would leave the window is refused
+task automatic run_late_standby_refused();
+  int standby;
+  int lat_before;
+  standby = NUM_PATHS - 1;
+  members = all_paths();
+  members[standby] = 1'b0;
+  for (int p = 0; p < NUM_PATHS; p++) delay[p] = 10 + (skew_limit() / 2) * p / (NUM_PATHS - 1);
+  delay[standby] = 10;
+  line_down(standby);
+  start(all_paths());
+  wait_aligned(40);
+  frames(1);
+  lat_before = latency;
+  clear_counts();
+  line_restore(standby, 10 + skew_limit() + 40);
+  frames(6 + (skew_limit() + 60) / FRAME_WORDS);
+  expect_true(all_valid(members), "a member lost words");
+  expect_true(oor_events[standby] != 0, "the late standby path was not alarmed");
+  expect_true(!in_window[standby] && valid_words[standby] == 0, "the late standby path is in use");
+  expect_true(latency == lat_before, $sformatf("latency moved from %0d to %0d", lat_before, latency
+              ));
+endtask
+
+// A member relocks later than R plus the guard: R holds at once
+task automatic run_late_member();
+  int late;
+  int extra;
+  int lat_before;
+  late = NUM_PATHS - 1;
+  extra = skew_limit() / 3;
+  members = all_paths();
+  for (int p = 0; p < NUM_PATHS; p++) delay[p] = 10 + 2 * p;
+  start(all_paths());
+  wait_aligned(40);
+  frames(1);
+  lat_before = latency;
+  line_down(late);
+  frames(1);
+  clear_counts();
+  line_restore(late, delay[late] + extra);
+  frames(6 + 3 * (extra + FRAME_WORDS - 1) / FRAME_WORDS);
+  for (int p = 0; p < NUM_PATHS; p++) begin
+    if (p != late) expect_true(invalid_rows[p] == 0, $sformatf("member %0d lost words", p));
+  end
+  expect_true(latency >= lat_before + extra - 2 * guard_used(),
+              "R did not hold for the late member");
+  clear_counts();
+  frames(2);
+  expect_true(all_valid(all_paths()), "the late member is not valid after the hold");
+  expect_true(oor_events[late] == 0, "the late member was alarmed");
+  $display("late member: latency %0d -> %0d cycles for %0d words", lat_before, latency, extra);
+endtask
+
+// Fixed latency: the offset of a path that locks while R runs is stored
+task automatic run_offset_on_lock();
+  int newcomer;
+  int lat_first;
+  newcomer = NUM_PATHS - 1;
+  cfg.deskew_fixed = 1'b1;
+  cfg.ref_member = 3'd0;
+  cfg.lat_frames = 8'((DESKEW_WORDS / 2) / FRAME_WORDS);
+  cfg.lat_words = 12'((DESKEW_WORDS / 2) % FRAME_WORDS);
+  members = all_paths();
+  for (int p = 0; p < NUM_PATHS; p++) delay[p] = 40 + 5 * p;
+  line_down(newcomer);
+  start(all_paths());
+  wait_aligned(40);
+  frames(1);
+  lat_first = latency;
+  // The newcomer locks while R runs, then every other path goes away.
+  line_restore(newcomer, delay[newcomer]);
+  frames(5);
+  for (int p = 0; p < NUM_PATHS; p++) if (p != newcomer) line_down(p);
+  realigns = 0;
+  frames(4);
+  expect_true(realigns == 0, "R was realigned although the newcomer had an offset");
+  expect_true(latency >= lat_first - 1 && latency <= lat_first + 1, $sformatf(
+              "latency %0d paced by the newcomer, %0d before", latency, lat_first));
+  realign_command();
+  wait_aligned(20);
+  frames(2);
+  expect_true(latency >= lat_first - 1 && latency <= lat_first + 1, $sformatf(
+              "latency %0d after a realignment from the offset, %0d before", latency, lat_first));
+  clear_counts();
+  frames(2);
+  expect_true(invalid_rows[newcomer] == 0, "the newcomer lost words");
+endtask
+
+// The most delayed path leaves: the latency slews down without a loss
+task automatic run_slew_down();
+  int latest;
+  int extra;
+  int lat_before;
+  int lat_mid;
+  int slew_cycles;
+  latest = NUM_PATHS - 1;
+  extra = skew_limit() / 4;
+  rate_num = 15;
+  rate_den = 16;
+  members = all_paths();
+  for (int p = 0; p < NUM_PATHS; p++) delay[p] = 10 + p;
+  delay[latest] = 10 + extra;
+  start(all_paths());
+  wait_aligned(40);
+  frames(1);
+  lat_before = latency;
+  members[latest] = 1'b0;
+  cfg.rx_path_enable[latest] = 1'b0;
+  clear_counts();
+  // One row in slew_rows rows: about extra x slew_rows rows to come down
+  slew_cycles = extra * int'(cfg.slew_rows) * rate_den / rate_num;
+  cycles(slew_cycles / 2);
+  lat_mid = latency;
+  expect_true((lat_before - lat_mid) * rate_num / rate_den <= extra / 2 + 4, $sformatf(
+              "latency fell from %0d to %0d cycles, faster than one row in %0d",
+              lat_before,
+              lat_mid,
+              cfg.slew_rows
+              ));
+  expect_true(lat_mid < lat_before - extra / 16, "the latency is not coming down");
+  // The extra row needs a free read slot as well, so the slew can be slower
+  // than the bound; wait until it settles.
+  for (int i = 0; i < 12 && (latency * rate_num / rate_den > 40 + 2 * guard_used()); i++)
+    cycles(slew_cycles / 2);
+  expect_true(all_valid(members), "a member lost words while the latency fell");
+  expect_true(latency * rate_num / rate_den <= 40 + 2 * guard_used(), $sformatf(
+              "latency %0d did not come down from %0d", latency, lat_before));
+  $display("slew down: latency %0d -> %0d -> %0d cycles for %0d words", lat_before, lat_mid,
+           latency, extra);
+endtask
+
+task automatic run_scenario(input string name);
+  case (name)
+    "deskew_random": run_random();
+    "deskew_dr3_window_4096", "deskew_dr3_window_512", "deskew_dr3_window_32": run_window();
+    "deskew_dr4_late_standby": run_late_standby();
+    "deskew_dr4_early_fixed": run_early_fixed();
+    "deskew_dr6_far_restart": run_far_restart();
+    "deskew_dr7_relock20": run_relock20();
+    "deskew_dr10_restart_bound": run_restart_bound();
+    "deskew_r2_2_late_standby_refused": run_late_standby_refused();
+    "deskew_r2_4_late_member": run_late_member();
+    "deskew_r2_5_offset_on_lock": run_offset_on_lock();
+    "deskew_r2_6_slew_down": run_slew_down();
+    default: fail("unknown test");
+  endcase
+endtask

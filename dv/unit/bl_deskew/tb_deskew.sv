@@ -1,0 +1,436 @@
+// Unit test of the deskew behind the per-path alignment
+module tb_deskew;
+  import bl_pkg::*;
+
+  parameter int unsigned NUM_PATHS = 4;
+  parameter int unsigned FRAME_WORDS = 512;
+  parameter int unsigned DESKEW_WORDS = 4096;
+  localparam int unsigned WORD_W = $clog2(FRAME_WORDS);
+  localparam int unsigned POS_W = SEQ_W + WORD_W;
+  localparam int unsigned RING = 16384;
+  localparam int unsigned EPOCH_W = 4;
+
+  typedef logic [POS_W-1:0] pos_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  cfg_t cfg;
+  cmd_t cmd;
+  logic [NUM_PATHS-1:0] rx_valid;
+  logic [NUM_PATHS-1:0][ENTITY_W-1:0] rx_data;
+  logic [NUM_PATHS-1:0] wr_valid;
+  logic [NUM_PATHS-1:0][ENTITY_W-1:0] wr_data;
+  logic [NUM_PATHS-1:0][SEQ_W-1:0] wr_seq;
+  logic [NUM_PATHS-1:0][WORD_W-1:0] wr_word;
+  logic [NUM_PATHS-1:0] locked;
+  logic [NUM_PATHS-1:0] id_ok;
+  logic [NUM_PATHS-1:0] los;
+  logic [NUM_PATHS-1:0] evt_frame;
+  logic [NUM_PATHS-1:0] evt_align_err;
+  logic [NUM_PATHS-1:0] evt_id_mismatch;
+  logic [NUM_PATHS-1:0] evt_los;
+  logic [NUM_PATHS-1:0] members;
+  logic realign_req;
+  logic row_valid;
+  logic [SEQ_W-1:0] row_seq;
+  logic [WORD_W-1:0] row_word;
+  logic [NUM_PATHS-1:0][ENTITY_W-1:0] row_data;
+  logic [NUM_PATHS-1:0] row_path_valid;
+  logic aligned;
+  logic [NUM_PATHS-1:0][SKEW_W-1:0] skew;
+  logic [NUM_PATHS-1:0] in_window;
+  logic [NUM_PATHS-1:0] evt_oor;
+  logic evt_realign;
+
+  always #1 clk = ~clk;
+
+  // Receive front end and the unit under test
+  for (genvar p = 0; p < NUM_PATHS; p++) begin : g_align
+    bl_rx_align #(
+        .FRAME_WORDS(FRAME_WORDS)
+    ) u_align (
+        .i_clk            (clk),
+        .i_rst_n          (rst_n),
+        .i_enable         (cfg.rx_path_enable[p]),
+        .i_los_cycles     (cfg.los_cycles),
+        .i_path_index     (PATH_IDX_W'(p)),
+        .i_rx_valid       (rx_valid[p]),
+        .i_rx_data        (rx_data[p]),
+        .o_wr_valid       (wr_valid[p]),
+        .o_wr_data        (wr_data[p]),
+        .o_wr_seq         (wr_seq[p]),
+        .o_wr_word        (wr_word[p]),
+        .o_locked         (locked[p]),
+        .o_id_ok          (id_ok[p]),
+        .o_los            (los[p]),
+        .o_evt_frame      (evt_frame[p]),
+        .o_evt_align_err  (evt_align_err[p]),
+        .o_evt_id_mismatch(evt_id_mismatch[p]),
+        .o_evt_los        (evt_los[p])
+    );
+  end
+
+  bl_deskew #(
+      .NUM_PATHS   (NUM_PATHS),
+      .FRAME_WORDS (FRAME_WORDS),
+      .DESKEW_WORDS(DESKEW_WORDS)
+  ) dut (
+      .i_clk           (clk),
+      .i_rst_n         (rst_n),
+      .i_cfg           (cfg),
+      .i_cmd           (cmd),
+      .i_wr_valid      (wr_valid),
+      .i_wr_data       (wr_data),
+      .i_wr_seq        (wr_seq),
+      .i_wr_word       (wr_word),
+      .i_locked        (locked),
+      .i_id_ok         (id_ok),
+      .i_members       (members),
+      .i_realign_req   (realign_req),
+      .o_row_valid     (row_valid),
+      .o_row_seq       (row_seq),
+      .o_row_word      (row_word),
+      .o_row_data      (row_data),
+      .o_row_path_valid(row_path_valid),
+      .o_aligned       (aligned),
+      .o_skew          (skew),
+      .o_in_window     (in_window),
+      .o_evt_oor       (evt_oor),
+      .o_evt_realign   (evt_realign)
+  );
+
+  // ---------------------------------------------------------------------
+  // Transmit model and lines
+  // ---------------------------------------------------------------------
+  string test_name;
+  int now = 0;
+  int watchdog = 3000000;
+  int errors = 0;
+  bit tx_on = 1'b0;
+  int rate_num = 1;
+  int rate_den = 1;
+  int rate_acc = 0;
+  logic [SEQ_W-1:0] tx_seq = 16'd1000;
+  int tx_word = 0;
+  logic [EPOCH_W-1:0] tx_epoch = '0;
+  logic [SEQ_W-1:0] restart_seq = '0;
+  bit restart_pending = 1'b0;
+  logic [EPOCH_W-1:0] seq_epoch[1<<SEQ_W];
+  bit seq_sent[1<<SEQ_W];
+  int tx_time[pos_t];
+  int delay[NUM_PATHS];
+  bit line_up[NUM_PATHS];
+  longint ring[NUM_PATHS][RING];
+  int ring_head[NUM_PATHS];
+  int ring_tail[NUM_PATHS];
+
+  function automatic logic [ENTITY_W-1:0] tx_data(input int path, input logic [SEQ_W-1:0] seq,
+                                                  input int word, input logic [EPOCH_W-1:0] epoch);
+    logic [ENTITY_W-1:0] data;
+    if (word == 0) begin
+      data = '0;
+      data[OH0_FAS_LSB+:32] = FAS_PATTERN;
+      data[OH0_SEQ_LSB+:SEQ_W] = seq;
+      data[OH0_MEMBER_LSB+:8] = 8'(path);
+      data[OH0_IDCRC_LSB+:16] = crc16_ccitt32({seq, 8'(path), 8'h00});
+      data[31:0] = {28'h0, epoch};
+    end else begin
+      data = {
+        8'(path),
+        4'(epoch),
+        4'h0,
+        seq,
+        16'(word),
+        32'(seq) * 32'd2654435761 ^ 32'(word),
+        32'(path) * 32'h9E3779B9 ^ {16'(word), seq}
+      };
+    end
+    return data;
+  endfunction
+
+  function automatic int ring_count(input int path);
+    return ring_tail[path] - ring_head[path];
+  endfunction
+
+  // One transmit word per cadence tick, copied onto every line that is up
+  always @(posedge clk) begin
+    now <= now + 1;
+    if (now > watchdog) begin
+      $display("TEST FAILED: %s: watchdog at cycle %0d", test_name, now);
+      $fatal(1, "watchdog");
+    end
+    if (tx_on) begin
+      rate_acc = rate_acc + rate_num;
+      if (rate_acc >= rate_den) begin
+        rate_acc = rate_acc - rate_den;
+        if (tx_word == 0 && restart_pending) begin
+          tx_seq = restart_seq;
+          tx_epoch = tx_epoch + 1'b1;
+          restart_pending = 1'b0;
+        end
+        seq_epoch[tx_seq] = tx_epoch;
+        seq_sent[tx_seq] = 1'b1;
+        tx_time[{tx_seq, WORD_W'(tx_word)}] = now;
+        for (int p = 0; p < NUM_PATHS; p++) begin
+          if (line_up[p]) begin
+            ring[p][ring_tail[p]%RING] = {32'(now + delay[p]), tx_seq, 12'(tx_word), 4'(tx_epoch)};
+            ring_tail[p]++;
+          end
+        end
+        tx_word = tx_word + 1;
+        if (tx_word == FRAME_WORDS) begin
+          tx_word = 0;
+          tx_seq  = tx_seq + 1'b1;
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      rx_valid[p] <= 1'b0;
+      if (ring_count(p) > 0 && int'(ring[p][ring_head[p]%RING][63:32]) <= now) begin
+        longint entry;
+        entry = ring[p][ring_head[p]%RING];
+        ring_head[p]++;
+        rx_valid[p] <= 1'b1;
+        rx_data[p]  <= tx_data(p, entry[31:16], int'(entry[15:4]), entry[3:0]);
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Stand-in for the merge: realign after two frames with no member valid
+  // ---------------------------------------------------------------------
+  bit frame_had_member = 1'b0;
+  int empty_frames = 0;
+  bit merge_active = 1'b1;
+
+  always @(posedge clk) begin
+    realign_req <= 1'b0;
+    if (evt_realign || !rst_n) begin
+      empty_frames = 0;
+      frame_had_member = 1'b1;
+    end else if (row_valid && merge_active) begin
+      if (row_word == '0) begin
+        if (!frame_had_member) empty_frames++;
+        else empty_frames = 0;
+        frame_had_member = 1'b0;
+        if (empty_frames >= 2) begin
+          realign_req <= 1'b1;
+          empty_frames = 0;
+        end
+      end
+      if ((row_path_valid & members) != '0) frame_had_member = 1'b1;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Row checks and measurements
+  // ---------------------------------------------------------------------
+  bit have_prev = 1'b0;
+  pos_t prev_pos;
+  bit after_realign = 1'b0;
+  int rows = 0;
+  int row_errors = 0;
+  int valid_words[NUM_PATHS];
+  int invalid_rows[NUM_PATHS];
+  int oor_events[NUM_PATHS];
+  int realigns = 0;
+  int latency = 0;
+  int latency_min = 1 << 30;
+  int latency_max = 0;
+  bit track_latency = 1'b0;
+  int last_lock_cycle = 0;
+  int aligned_cycle = 0;
+  int aligned_rises = 0;
+  logic [NUM_PATHS-1:0] locked_q = '0;
+  logic aligned_q = 1'b0;
+
+  task automatic error(input string text);
+    errors++;
+    if (errors < 20) $display("ERROR at cycle %0d: %s", now, text);
+  endtask
+
+  always @(posedge clk) begin
+    locked_q  <= locked;
+    aligned_q <= aligned;
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      if (locked[p] && !locked_q[p]) last_lock_cycle = now;
+      if (evt_oor[p]) oor_events[p]++;
+    end
+    if (aligned && !aligned_q) begin
+      aligned_cycle = now;
+      aligned_rises++;
+    end
+    if (evt_realign) begin
+      realigns++;
+      after_realign = 1'b1;
+    end
+    if (rst_n && row_valid) begin
+      pos_t pos;
+      pos = {row_seq, row_word};
+      rows++;
+      if (have_prev && !after_realign && pos != prev_pos + 1'b1)
+        error($sformatf("row {%0d,%0d} does not follow the last row", row_seq, row_word));
+      if (after_realign && row_word != '0) error("first row after a realignment is not word 0");
+      after_realign = 1'b0;
+      have_prev = 1'b1;
+      prev_pos = pos;
+      for (int p = 0; p < NUM_PATHS; p++) begin
+        if (row_path_valid[p]) begin
+          valid_words[p]++;
+          if (!seq_sent[row_seq]) begin
+            error($sformatf("path %0d valid at {%0d,%0d}, never sent", p, row_seq, row_word));
+            row_errors++;
+          end else if (row_data[p] !== tx_data(
+                  p, row_seq, int'(row_word), seq_epoch[row_seq]
+              )) begin
+            error($sformatf(
+                  "path %0d word at {%0d,%0d} differs from what was sent", p, row_seq, row_word));
+            row_errors++;
+          end
+        end else begin
+          invalid_rows[p]++;
+        end
+      end
+      if (tx_time.exists(pos)) begin
+        latency = now - tx_time[pos];
+        if (track_latency) begin
+          if (latency < latency_min) latency_min = latency;
+          if (latency > latency_max) latency_max = latency;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------
+  task automatic fail(input string reason);
+    $display("TEST FAILED: %s: %s", test_name, reason);
+    $fatal(1, "%s", reason);
+  endtask
+
+  task automatic expect_true(input bit condition, input string reason);
+    if (!condition) error(reason);
+  endtask
+
+  task automatic cycles(input int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic frames(input real count);
+    cycles(int'(count * FRAME_WORDS * rate_den / rate_num));
+  endtask
+
+  task automatic clear_counts();
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      valid_words[p]  = 0;
+      invalid_rows[p] = 0;
+      oor_events[p]   = 0;
+    end
+    rows = 0;
+  endtask
+
+  task automatic wait_aligned(input int limit_frames);
+    int start;
+    start = now;
+    while (!aligned) begin
+      @(posedge clk);
+      if (now - start > limit_frames * FRAME_WORDS * rate_den / rate_num)
+        fail($sformatf("not aligned within %0d frames", limit_frames));
+    end
+    @(posedge clk);
+  endtask
+
+  // Every line down at once, long enough for loss of signal, then back
+  task automatic outage(input logic [NUM_PATHS-1:0] paths, input logic [NUM_PATHS-1:0] restore);
+    bit busy;
+    for (int p = 0; p < NUM_PATHS; p++) if (paths[p]) line_up[p] = 1'b0;
+    do begin
+      busy = 1'b0;
+      for (int p = 0; p < NUM_PATHS; p++) if (paths[p] && ring_count(p) > 0) busy = 1'b1;
+      @(posedge clk);
+    end while (busy);
+    cycles(int'(cfg.los_cycles) + 16);
+    for (int p = 0; p < NUM_PATHS; p++) if (paths[p] && restore[p]) line_up[p] = 1'b1;
+  endtask
+
+  task automatic line_down(input int path);
+    line_up[path] = 1'b0;
+  endtask
+
+  // An outage always lasts past the loss-of-signal time, because the line
+  // never drops words without losing the signal.
+  task automatic line_restore(input int path, input int new_delay);
+    while (ring_count(path) > 0) @(posedge clk);
+    cycles(int'(cfg.los_cycles) + 16);
+    delay[path]   = new_delay;
+    line_up[path] = 1'b1;
+  endtask
+
+  task automatic realign_command();
+    @(posedge clk);
+    cmd.realign <= 1'b1;
+    @(posedge clk);
+    cmd.realign <= 1'b0;
+  endtask
+
+  task automatic reset_receive();
+    rst_n <= 1'b0;
+    cycles(2);
+    rst_n <= 1'b1;
+    have_prev = 1'b0;
+  endtask
+
+  function automatic int guard_used();
+    return (cfg.guard_words < 2) ? 2 : int'(cfg.guard_words);
+  endfunction
+
+  // Largest skew between paths at one word per cycle that keeps every path in
+  // the window: the guard on each side, and the six words above the guard with
+  // which minimum latency reads the latest path.
+  function automatic int skew_limit();
+    return DESKEW_WORDS - 2 * guard_used() - 6;
+  endfunction
+
+  task automatic start(input logic [NUM_PATHS-1:0] enables);
+    cfg.rx_path_enable = '0;
+    cfg.rx_path_enable[NUM_PATHS-1:0] = enables;
+    cycles(4);
+    rst_n <= 1'b1;
+    tx_on = 1'b1;
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Scenarios
+  // ---------------------------------------------------------------------
+  `include "deskew_scenarios.svh"
+
+  initial begin
+    cfg = '0;
+    cmd = '0;
+    cfg.guard_words = 8'd16;
+    cfg.slew_rows = 8'd16;
+    cfg.align_timeout = 8'd16;
+    cfg.los_cycles = 10'd64;
+    if (DESKEW_WORDS <= 64) cfg.guard_words = 8'd4;
+    members = '0;
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      delay[p] = 10;
+      line_up[p] = 1'b1;
+      ring_head[p] = 0;
+      ring_tail[p] = 0;
+      valid_words[p] = 0;
+      invalid_rows[p] = 0;
+      oor_events[p] = 0;
+    end
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "deskew_random";
+    run_scenario(test_name);
+    if (errors != 0) fail($sformatf("%0d errors", errors));
+    $display("TEST PASSED: %s", test_name);
+    $finish;
+  end
+
+endmodule
