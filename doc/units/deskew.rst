@@ -1,0 +1,261 @@
+Deskew
+======
+
+The deskew removes the differential delay between the receive paths. Each
+path writes its aligned words into its own buffer of DESKEW_WORDS words at
+address ``{seq, word}`` modulo DESKEW_WORDS, and one read pointer R reads the
+same address from every path, so a row that leaves holds the words that were
+sent together. The buffers sit on ``bl_ram_2slot``: rows of two words with
+alternate write and read slots, 2,048 rows of 256 bits (eight
+fakeram7_256x256) per path at the default size. A word is passed on as valid
+only while its path's write position is inside a window around R, and that
+holds at any buffer size, down to the one-frame buffer of the layout build
+and the 32-word formal build.
+
+The unit is split in three. ``bl_deskew_path`` (one per path) pairs the
+words, writes the buffer and compares its write position with R.
+``bl_deskew_ctl`` places R, paces it, slews the latency and realigns.
+``bl_deskew_skew`` measures the paths against each other.
+
+Positions and the window
+------------------------
+
+A position is ``{seq, word}``, 16 + log2(FRAME_WORDS) bits (25 at the
+default), and all arithmetic on it is modulo that size. A path's write
+position Wp is the position after its last complete pair. The margin of a
+path is Wp − R, and the pair at R (R is always even) is valid for path p
+when
+
+* R + ``guard`` + 1 ≤ Wp, so both words were written with the guard behind
+  them,
+* the path's latest word is at most R + DESKEW_WORDS − ``guard``, so neither
+  word can have been overwritten,
+* R is at or after the start of the path's current run of writes, and the run
+  was confirmed by a lock.
+
+For example, with 512-word frames, word 37 of frame 1000 is position
+1000 × 512 + 37 = 512,037 and sits at address 512,037 mod 4,096 = 37, the
+high word of row 18. If path 2 has written up to 513,000 when R is 512,036,
+its margin is 964, inside the window of 16 to 4,080 for a guard of 16.
+
+Guards below 2 act as 2. That is the floor the pipeline needs: the run state
+of a path moves two cycles before its pair is requested from the buffer, so a
+read judged on the old state is issued before the write and one judged on the
+new state after it, and the newest pair is never inside the guard.
+
+A run is the stretch of pairs written one after another. A pair that does not
+follow the previous one starts a new run at itself, and a pair of a frame
+whose identifiers disagree (``i_locked`` high, ``i_id_ok`` low) ends the run
+after itself, so none of its words and none before them is valid again. A
+half pair (a relock between the two words) is never written. Provisional
+writes from the aligner's presync count in the run, but the run is only
+confirmed by a write made in lock, so a chain that never locks leaves nothing
+valid.
+
+Alignment
+---------
+
+Alignment starts when every enabled path is locked, or ``align_timeout`` ×
+FRAME_WORDS cycles after the first lock, with the late paths left out. The
+control takes one snapshot of every path's word position and run start and
+then works one step per cycle:
+
+#. It finds the latest locked path, counting only members when the member
+   mask from the merge is known.
+#. In minimum-latency mode the target is that path's position less the guard,
+   and the latency D is the distance from the anchor (the latest path) to
+   it. In fixed-latency mode the anchor is the reference, or the
+   lowest-indexed locked path with a stored offset, and the target is the
+   anchor's position plus its offset less L = ``lat_frames`` × FRAME_WORDS
+   + ``lat_words``. With neither, alignment waits.
+#. R is placed at the next frame start at or after the target plus 32 words.
+   The target is some twenty cycles old by then, and a pointer behind its
+   target never catches up at one word per cycle, so R is placed ahead and
+   waits. The latency is set by D, not by where R starts.
+#. Minimum latency also starts no earlier than the first frame that every
+   path holds, among the paths whose skew to the latest fits the window.
+   Fixed latency waits until the anchor holds the frame at R.
+#. R never moves back over rows already delivered: a new start less than
+   twice the buffer behind the old R is moved up to the old R's next frame.
+
+Alignment is complete when the first row (word 0 of the frame at R) leaves,
+and ``o_aligned`` then rises. After a line outage the first frame after
+recovery is the same on every path, and in our tests this took at most two
+frames after the last lock.
+
+Read cadence
+------------
+
+Every path with a stored offset gives an estimate of the anchor's word
+position (its own word position plus its offset), and the most advanced
+estimate is used. R reads a pair whenever that estimate is at least two words
+past R + D. Reads happen in the buffer's read slots, one pair every other
+cycle at most, so the rows leave at up to one per cycle. Because any locked
+path with an offset keeps the estimate moving, losing, regaining, adding or
+removing a path neither stalls nor jumps R, even while a dead line's loss of
+signal is still being timed. Word positions are used here rather than pair
+positions, because pairs give offsets that are a word off on odd skews.
+
+At one word per cycle the latest path is read with a margin of guard + 6
+words, so the largest skew that keeps every path inside the window is
+DESKEW_WORDS − 2 × ``guard`` − 6 words: 4,058 at 4,096 words and a guard of
+16, 474 at 512 words, 18 at 32 words with a guard of 4. At slower line rates
+the margin is a little smaller. At r = 1, 8 µs is 3,600 words.
+
+Offsets
+-------
+
+A path's offset is the anchor's word position less its own, measured from
+two word positions taken in the same cycle. Offsets are measured for every
+locked path at each alignment, and also for any path that locks inside the
+window while R runs. An offset is dropped when its path unlocks or leaves the
+window. In fixed-latency mode the reference's offset is zero by definition.
+
+Range, alarms and slews
+-----------------------
+
+Every locked, enabled path is judged at each read slot once it has been
+locked for 16 cycles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Case
+     - Action
+   * - Earlier than the window
+     - Out of range: alarm, words invalid, offset dropped
+   * - Later, fixed latency
+     - Out of range
+   * - Later member, minimum latency, members' skew fits
+     - R holds at once, each held slot adding two words to D, until the
+       member's margin reaches the guard. Its lanes are invalid meanwhile.
+   * - Later member, skew does not fit
+     - Out of range
+   * - Later standby, minimum latency, every active member stays inside at
+       the final R
+     - R holds for one row at most once in every ``slew_rows`` rows
+   * - Later standby, check fails
+     - Out of range, so ``o_in_window`` stays low and the far end's add is
+       refused. R is left alone.
+
+Lateness only counts once rows leave, because R waits ahead of every path
+after it is placed. An out-of-range path is judged again at every slot and
+comes back when its margin does. ``o_evt_oor[p]`` pulses once for every frame
+read while path p is locked and out of range.
+
+In minimum-latency mode the latency is also slewed down. In a read slot with
+fewer than two words owed, D drops by one, at most once in every
+``slew_rows`` rows, while every judged path keeps at least guard + 8 words of
+margin. Because the extra row needs a free slot as well, the slew runs at
+about one row in thirty at r = 15/16 with ``slew_rows`` = 16, below its
+bound. At r = 1 there is no free slot and the latency stays.
+
+Realignment
+-----------
+
+R is placed anew on ``cmd.realign``, on ``i_realign_req`` from the merge (no
+member valid at R for two frames), and when no path is left that can pace R
+(every enabled path unlocked, out of range or without an offset), which
+covers the loss of every path. Rows still in the read pipeline are dropped,
+so the next row out is word 0. ``o_evt_realign`` pulses once.
+
+Restart of the receive side alone
+---------------------------------
+
+After a receive reset the paths start writing at the same moment but at
+different points of the frame stream. The latest path must first reach the
+first frame that the earliest path holds. In our test with 3,600 words of
+skew at r = 1 this took 5.05 frames after the latest path's lock, which
+exceeds the four-frame alignment target. No design can avoid it, and it is a
+known limit.
+
+Skew readout
+------------
+
+``o_skew[p]`` is path p's word position behind the earliest locked path,
+taken when path p writes word 0 of a frame, and 0xFFFF while path p is not
+locked.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 8 66
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``i_cfg``, ``i_cmd``
+     - in
+     - ``rx_path_enable``, ``deskew_fixed``, ``ref_member``, ``lat_frames``,
+       ``lat_words``, ``guard_words``, ``slew_rows``, ``align_timeout``;
+       ``realign``. They act at the next alignment, except the enables.
+   * - ``i_wr_*``, ``i_locked``, ``i_id_ok``
+     - in
+     - Write streams and states from the aligners
+   * - ``i_members``
+     - in
+     - Member mask from the merge
+   * - ``i_realign_req``
+     - in
+     - Merge request to realign
+   * - ``o_row_valid``, ``o_row_seq``, ``o_row_word``
+     - out
+     - One aligned row at R, in pointer order without gaps while aligned
+   * - ``o_row_data``, ``o_row_path_valid``
+     - out
+     - Each path's word at R and whether it is valid
+   * - ``o_aligned``
+     - out
+     - Alignment complete
+   * - ``o_skew``, ``o_in_window``
+     - out
+     - Skew readout; locked, identifiers agree and margin inside the window
+   * - ``o_evt_oor``, ``o_evt_realign``
+     - out
+     - Out of range, once per frame read; realignment
+
+Tests
+-----
+
+``dv/unit/bl_deskew/tb_deskew.sv`` runs the aligners and the deskew behind a
+transmit model and per-path delay lines with outages, and stands in for the
+merge's realign rule. Every valid word is compared with what was sent at its
+``{seq, word}``, and rows must follow one another without a gap. All tests
+below pass in the simulator. They have not yet been run in Verilator.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - Result
+   * - ``deskew_random`` (4 and 8 paths, 512 and 32 words)
+     - Random skews inside the window, then fixed latency: every path valid
+       on every row
+   * - ``deskew_dr3_window_4096``, ``_512``, ``_32``
+     - At the limit (4,058, 474, 18 words) every word valid, no alarm. One
+       word past and 40 past: alarm, path invalid, no wrong word
+   * - ``deskew_dr4_late_standby``
+     - A standby 2,031 words later is slewed in, no member word lost
+   * - ``deskew_dr4_early_fixed``
+     - An earlier path comes in; one past the room is alarmed alone
+   * - ``deskew_dr6_far_restart``
+     - Sequence jump: realigned, every path valid again
+   * - ``deskew_dr7_relock20``
+     - 20 outages, reference late or away in some: latency identical
+       (2,350 cycles each time), aligned at most 2 frames after the last lock
+   * - ``deskew_dr10_restart_bound``
+     - Receive restart at 3,600 words: 5.05 frames after the last lock
+   * - ``deskew_r2_2_late_standby_refused``
+     - Standby alarmed, kept out, latency unchanged
+   * - ``deskew_r2_4_late_member``
+     - R holds for a member 1,354 words late, no other member word lost
+   * - ``deskew_r2_5_offset_on_lock``
+     - A path that locked while R ran paces R alone and places it on
+       realign, latency within one word
+   * - ``deskew_r2_6_slew_down``
+     - The latest path leaves: latency falls from 1,056 to 45 cycles, never
+       faster than the bound, no member word lost

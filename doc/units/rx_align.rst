@@ -1,0 +1,158 @@
+Receive alignment
+=================
+
+``bl_rx_align`` finds the member frame on one receive path and tags every
+word with its place in the frame stream, ``{seq, word}``, so that the deskew
+can write it at the right address. There is one instance per path. It
+follows the content-identifier method of "Modeling of Synchronous Data
+Streams Processing in the RPC Muon Trigger System" (sections III and VI):
+every frame carries its own identifier, the receiver checks it against what
+it expects, and a path whose identifiers disagree is switched off and counted
+for as long as they disagree.
+
+Pipeline
+--------
+
+A word goes through three registers. The first takes the line word. The
+second classifies it: the FAS matches (bits 127:96), the ID CRC over bits
+95:64 matches bits 63:48, and the member field equals the path index. A word
+with a good FAS and a good CRC is a *candidate*. The third stage runs the
+state machine and drives the write stream, so ``o_wr_*``, ``o_locked`` and
+``o_id_ok`` always belong to the same word, three cycles after it arrived.
+
+States
+------
+
+Hunt
+   Every word is looked at. The first candidate whose member index is ours
+   becomes word 0 of a provisional frame, and we go to presync. Its words are
+   written from that word on.
+
+Presync
+   We count words. At every frame start the word must be a candidate with our
+   index and the sequence number of the last one plus one. The third such
+   word in a row locks the path. Any miss sends us back to hunt from the next
+   word, and writing stops.
+
+Lock
+   Every frame's word 0 is checked and the frame gets one verdict.
+
+   .. list-table::
+      :header-rows: 1
+      :widths: 22 78
+
+      * - Word 0
+        - Action
+      * - Good and in order
+        - Written at the received sequence number, ``o_id_ok`` high.
+      * - Bad (FAS or CRC)
+        - ``o_evt_align_err``. The flywheel keeps the expected sequence
+          number and the frame is written there. ``o_id_ok`` keeps its last
+          value, because nothing could be read. The fourth bad frame in a row
+          returns to hunt.
+      * - Disagrees (good CRC, wrong sequence number or member index)
+        - ``o_evt_id_mismatch``, ``o_id_ok`` low for the frame. The frame is
+          written at the flywheel position and the next frame is checked
+          against the received number plus one. The fourth in a row returns
+          to hunt.
+
+A return to hunt happens at a frame start, and the hunt starts with the word
+after it, so a false lock on a payload copy of word 0 is not found again at
+once: the real word 0 comes before the copy's next appearance.
+
+Loss of signal is declared when ``i_los_cycles`` cycles in a row pass without
+``i_rx_valid`` (0 turns the watchdog off). It pulses ``o_evt_los``, raises
+``o_los`` until the next valid word and unlocks the path. A path with
+``i_enable`` low is held in hunt and writes nothing.
+
+Why disagreeing frames are written at the flywheel position
+-----------------------------------------------------------
+
+The deskew judges a path by its write position. If a disagreeing frame were
+skipped, the position would stand still for a frame and the path would look
+late. So the frame is written where the flywheel puts it, with ``o_id_ok``
+low, and the deskew ends the path's valid run there: none of those words, and
+none written before them, is passed on as valid. After a far-end restart the
+first frame with the new numbers disagrees, the second is accepted, and the
+write position jumps, which the deskew sees as a new run.
+
+Words lost without a loss of signal (a slip inside a frame) are not
+detected until the next word 0. The line never drops words that way, and the
+merge checks every frame's word 0 again at read time.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``i_enable``
+     - in
+     - ``rx_path_enable[p]``
+   * - ``i_los_cycles``
+     - in
+     - Loss-of-signal time in cycles, 0 off
+   * - ``i_path_index``
+     - in
+     - Physical index p, compared with the MEMBER field
+   * - ``i_rx_valid``, ``i_rx_data``
+     - in
+     - Line word
+   * - ``o_wr_valid``, ``o_wr_data``, ``o_wr_seq``, ``o_wr_word``
+     - out
+     - Word and its position, from the first candidate on
+   * - ``o_locked``
+     - out
+     - Path in lock
+   * - ``o_id_ok``
+     - out
+     - Locked and the current frame's identifiers agree
+   * - ``o_los``
+     - out
+     - Loss of signal declared, until the next valid word
+   * - ``o_evt_frame``
+     - out
+     - Frame in lock with a good FAS and CRC
+   * - ``o_evt_align_err``, ``o_evt_id_mismatch``, ``o_evt_los``
+     - out
+     - One pulse per bad frame, disagreeing frame, loss of signal
+
+Tests
+-----
+
+``dv/unit/bl_rx_align/tb_rx_align.sv`` drives one path with frames built from
+the specification's overhead layout and checks every word written in lock
+against what was sent at that ``{seq, word}``. Each test was run in the
+simulator and in Verilator (``--binary --timing --assert``), and all pass.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 32 68
+
+   * - Test
+     - What it checks
+   * - ``rx_align_lock``
+     - Start in mid-frame with 30 % idle cycles, sequence wrap: two
+       provisional frames written, lock at the third word 0, nothing missing,
+       seven frame events for seven frames (also at 16 and 512 words)
+   * - ``rx_align_unlock``
+     - Three bad frames ridden through and counted, the fourth unlocks,
+       relock after three good frames
+   * - ``rx_align_r2_3_payload_fas``
+     - Payload copies of word 0 at a fixed row: with a bad CRC, with a
+       frozen sequence number, and with counting numbers that then freeze.
+       The last case false-locks as expected and ends locked on the real
+       frame start with every locked word correct
+   * - ``rx_align_seq_jump``
+     - A far-end restart: exactly one disagreeing frame, then the new
+       numbers are accepted without an unlock
+   * - ``rx_align_member``
+     - Frames of another path never lock. A changed member index disables
+       and counts each frame and the fourth unlocks
+   * - ``rx_align_los``
+     - A gap one cycle short of ``los_cycles`` does nothing, the full gap
+       unlocks in the cycle it ends, a disabled path writes nothing
