@@ -143,6 +143,13 @@ transient, not the loop, sets the fill swing, which the unit test measures
 at 496 to 1,526 entities in the worst case (table below). The GMP buffer
 holds 2,048 entities, with the target in the middle.
 
+A ramp that turns round half-way costs more, because Cm must change its
+slope by two steps. ``bl_resize`` runs one reconfiguration at a time, and a
+new one needs a whole handshake, so ramps are always separated by frames at
+a constant slot count. In a run of the closed-loop testbench that turned a
+ramp round with one constant frame between, the fill came down to 61
+entities but did not run dry.
+
 Verification
 ------------
 
@@ -193,5 +200,28 @@ with the frame period measured by the testbench.
      - random initial state
      - as gmp_ctl_average_80
 
-The tests run with ``make test TESTS='gmp_ctl*'``. The closed loop with the
-real mapper and striper is not part of these tests.
+A second testbench, ``dv/unit/bl_gmp_ctl/tb_tx_loop.sv``, closes the loop
+through the real ``bl_gmp_map`` and ``bl_stripe``. Its container is numbered
+entities from an NCO model, and the lines run at one rate with random phases
+and holds. Every frame is rebuilt from the words on the lines with the
+reference model's ``merge_rows`` and ``demap_frame`` and compared with the
+container, entity by entity. Any GMP overflow or underflow, transmit underrun
+or stuck alarm fails the test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Case
+     - Result of the run
+   * - gmp_loop_8p_ramps
+     - 8 paths, 0 to 80 to 8 to 80 slots at one slot a frame, r = 0.8715
+     - 270 frames, 600,740 entities in order, fill 879 to 1,154
+   * - gmp_loop_4p_64
+     - 4 paths, 64-word frames, 36 and 4 slots
+     - 1,000 frames in order
+   * - gmp_loop_2p_16
+     - 2 paths, 16-word frames, 16 and 4 slots
+     - 3,000 frames in order
+
+All 13 tests pass with ``make test TESTS='gmp_ctl* gmp_loop*'``.
