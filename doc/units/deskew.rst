@@ -224,7 +224,10 @@ Tests
 transmit model and per-path delay lines with outages, and stands in for the
 merge's realign rule. Every valid word is compared with what was sent at its
 ``{seq, word}``, and rows must follow one another without a gap. All tests
-below pass in the simulator. They have not yet been run in Verilator.
+below pass in the simulator. In Verilator every scenario was run at the
+default size and all pass except ``deskew_dr4_late_standby``, where the
+standby path is never slewed in. The two runs agree up to the standby's
+restore, and the cause is not found yet.
 
 .. list-table::
    :header-rows: 1
