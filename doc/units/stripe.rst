@@ -108,7 +108,8 @@ is dropped at once and ``o_evt_underrun`` pulses. The assertion
 ``a_no_underrun`` makes this a failure in simulation. The underrun test
 builds with ``BL_STRIPE_UNDERRUN_TEST`` to check the drop instead.
 
-``o_evt_frame_tx[p]`` pulses when the line takes the last word of a frame.
+``o_evt_frame_tx[p]`` pulses when the line takes word 0 of a frame, so a
+frame that is cut later still counts as started.
 
 Verification
 ------------

@@ -184,7 +184,7 @@ module bl_stripe
   logic        [NUM_PATHS-1:0][ WORD_W-1:0] sent_word_r;
   logic        [  COUNT_W-1:0]              ref_fill_r;
   logic        [NUM_PATHS-1:0]              enable;
-  logic        [NUM_PATHS-1:0]              frame_sent;
+  logic        [NUM_PATHS-1:0]              frame_begun;
 
   assign enable = i_cfg.tx_path_enable[NUM_PATHS-1:0];
 
@@ -204,12 +204,12 @@ module bl_stripe
 
   always_comb begin
     for (int p = 0; p < NUM_PATHS; p++) begin
-      fifo_push[p]  = word_go & (writing[p] | ((state_r[p] == PATH_WAIT) & is_oh0));
-      o_tx_valid[p] = i_rst_n & sending[p] & ~fifo_empty[p];
-      fifo_pop[p]   = o_tx_valid[p] & i_tx_ready[p];
-      underrun[p]   = running[p] & fifo_empty[p] & i_tx_ready[p];
-      stuck[p]      = running[p] & fifo_full[p] & |(low_water & ~(NUM_PATHS'(1) << p));
-      frame_sent[p] = fifo_pop[p] & (sent_word_r[p] == WORD_W'(FRAME_WORDS - 1));
+      fifo_push[p]   = word_go & (writing[p] | ((state_r[p] == PATH_WAIT) & is_oh0));
+      o_tx_valid[p]  = i_rst_n & sending[p] & ~fifo_empty[p];
+      fifo_pop[p]    = o_tx_valid[p] & i_tx_ready[p];
+      underrun[p]    = running[p] & fifo_empty[p] & i_tx_ready[p];
+      stuck[p]       = running[p] & fifo_full[p] & |(low_water & ~(NUM_PATHS'(1) << p));
+      frame_begun[p] = fifo_pop[p] & (sent_word_r[p] == '0);
     end
   end
 
@@ -255,7 +255,8 @@ module bl_stripe
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n || !(writing[p] || sending[p])) sent_word_r[p] <= '0;
-      else if (fifo_pop[p]) sent_word_r[p] <= (frame_sent[p]) ? '0 : sent_word_r[p] + 1'b1;
+      else if (fifo_pop[p])
+        sent_word_r[p] <= (sent_word_r[p] == WORD_W'(FRAME_WORDS - 1)) ? '0 : sent_word_r[p] + 1'b1;
     end
   end
 
@@ -289,7 +290,7 @@ module bl_stripe
       evt_underrun_r <= '0;
       evt_stuck_r    <= '0;
     end else begin
-      evt_frame_r    <= frame_sent;
+      evt_frame_r    <= frame_begun;
       evt_underrun_r <= underrun;
       evt_stuck_r    <= stuck & ~underrun;
     end

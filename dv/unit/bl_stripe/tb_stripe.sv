@@ -428,7 +428,7 @@ module tb_stripe #(
         sending++;
         if (rx_frames[p] < frames - event_frame - 2 && mode != "underrun")
           fail($sformatf("path %0d sent only %0d frames", p, rx_frames[p]));
-        if (frame_events[p] + 1 < rx_frames[p] || frame_events[p] > rx_frames[p])
+        if (frame_events[p] < rx_frames[p] || frame_events[p] > rx_frames[p] + 1)
           fail($sformatf(
                "path %0d: %0d frame events for %0d frames", p, frame_events[p], rx_frames[p]));
       end
