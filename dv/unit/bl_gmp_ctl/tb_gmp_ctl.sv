@@ -278,6 +278,10 @@ module tb_gmp_ctl #(
     if (!$value$plusargs("average_frames=%d", average_frames)) average_frames = 1000;
     if (!$value$plusargs("switch_frame=%d", switch_frame)) switch_frame = 150;
     if (!$value$plusargs("switch_mask=%h", switch_mask)) switch_mask = MAX_PATHS'(3);
+    // A line that holds its ready must still be able to make up the words
+    if (hold_percent > 0 && longint'(rate) * 100 >= longint'(100 - hold_percent) * RATE_DEN)
+      fail($sformatf(
+           "rate %0d with %0d %% holds leaves the line no room to catch up", rate, hold_percent));
     watchdog_cycles = int'(longint'(frames + 4) * FRAME_WORDS * RATE_DEN / rate * 11 / 10 + 5000);
 
     cfg = '0;

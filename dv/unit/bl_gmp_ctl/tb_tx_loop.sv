@@ -288,6 +288,10 @@ module tb_tx_loop #(
     if (!$value$plusargs("hold=%d", hold_percent)) hold_percent = 4;
     if (!$value$plusargs("high=%d", slots_high)) slots_high = 80;
     if (!$value$plusargs("low=%d", slots_low)) slots_low = 8;
+    // A line that holds its ready must still be able to make up the words
+    if (hold_percent > 0 && longint'(rate) * 100 >= longint'(100 - hold_percent) * RATE_DEN)
+      fail($sformatf(
+           "rate %0d with %0d %% holds leaves the line no room to catch up", rate, hold_percent));
     watchdog_cycles = int'(longint'(frames + 20) * FRAME_WORDS * RATE_DEN / rate * 12 / 10 + 5000);
 
     cfg = '0;

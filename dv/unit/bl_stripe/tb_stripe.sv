@@ -391,6 +391,10 @@ module tb_stripe #(
     mask_old &= PATH_MASK;
     mask_new &= PATH_MASK;
     if (mode == "join") enable_start[event_path] = 1'b0;
+    // A line that holds its ready must still be able to make up the words
+    if (hold_percent > 0 && longint'(rate) * 100 >= longint'(100 - hold_percent) * RATE_DEN)
+      fail($sformatf(
+           "rate %0d with %0d %% holds leaves the line no room to catch up", rate, hold_percent));
     watchdog_cycles = (frames + 6) * FRAME_WORDS * RATE_DEN / rate * 2 + 5000;
 
     cfg = '0;
