@@ -86,7 +86,8 @@ module bl_tb_client
           data[8*i+:8] = 8'($urandom);
         end
       end
-      if (bad == BAD_HOLE_LAST && b == beats - 1) keep[$urandom_range(0, (len - 1) % 128)] = 1'b0;
+      // the hole sits below the last byte, or the beat would only be shorter
+      if (bad == BAD_HOLE_LAST && b == beats - 1) keep[$urandom_range(0, (len - 1) % 128 - 1)] = 1'b0;
       if (bad == BAD_HOLE_MIDDLE && b == 0) keep[$urandom_range(0, 127)] = 1'b0;
 
       while (b > 0 && beat_gap_percent > 0 && $urandom_range(99) < beat_gap_percent) begin
@@ -131,7 +132,10 @@ module bl_tb_client
       BAD_SHORT: len = $urandom_range(1, 63);
       BAD_LONG: len = $urandom_range(9217, 9600);
       BAD_HOLE_MIDDLE: len = $urandom_range(129, 9216);
-      default: len = $urandom_range(64, 9216);
+      default: begin
+        do len = $urandom_range(64, 9216);
+        while ((len - 1) % 128 == 0);
+      end
     endcase
     repeat (len) pkt.data.push_back(8'($urandom));
     return pkt;

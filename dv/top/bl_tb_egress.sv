@@ -32,7 +32,7 @@ module bl_tb_egress
   function automatic void note_error(string what);
     errors++;
     if (first_error == "") first_error = what;
-    $error("%s: %s", NAME, what);
+    $error("%s: cycle %0d: %s", NAME, cycle, what);
   endfunction
 
   function automatic bit keep_ok(logic [127:0] keep);
@@ -46,7 +46,8 @@ module bl_tb_egress
     if (i_flush === 1'b1) begin
       if (current != null) cut++;
       current = null;
-      if (i_tvalid === 1'b1) note_error("valid during the receive reset");
+      // nothing is defined before the first clock edge of the reset
+      if (i_tvalid === 1'b1 && cycle > 1) note_error("valid during the receive reset");
     end else if ($isunknown(i_tvalid)) begin
       note_error($sformatf("tvalid is %b", i_tvalid));
     end else if (i_tvalid) begin

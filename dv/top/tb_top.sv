@@ -802,8 +802,25 @@ module tb_top;
     $finish;
   endtask
 
+  // Traffic through the slot ramp, then at the full container size
   task automatic test_traffic(bit clean);
+    longint unsigned frames_before;
+    longint unsigned cm_before;
+    real ideal = real'(slots) * 25.0 / 288.0 * real'(FRAME_WORDS) * real'(u_line_ab.rate_den) /
+        real'(u_line_ab.rate_num);
+    traffic(1'b1);
+    jc_watch = 1'b1;
+    fork
+      wait_slots(SIDE_A, 4 * FRAME_WORDS * slots + up_timeout);
+      wait_slots(SIDE_B, 4 * FRAME_WORDS * slots + up_timeout);
+    join
+    frames_before = u_mon_ab.frames_checked;
+    cm_before = u_mon_ab.cm_sum;
     run_packets(packets_per_phase, 200 * packets_per_phase + 100000);
+    if (u_mon_ab.frames_checked > frames_before)
+      $display("A to B at %0d slots: mean Cm %.2f over %0d frames, ideal %.2f", slots,
+               real'(u_mon_ab.cm_sum - cm_before) / real'(u_mon_ab.frames_checked - frames_before),
+               u_mon_ab.frames_checked - frames_before, ideal);
     final_checks(clean);
   endtask
 
