@@ -1,0 +1,1475 @@
+// Register block testbench: directed scenarios and a cycle model of the register map
+module tb_csr_pm
+  import bl_pkg::*;
+#(
+    parameter int unsigned NUM_PATHS     = 8,
+    parameter int unsigned MAX_SLOTS     = 80,
+    parameter int unsigned RANDOM_CYCLES = 60000
+);
+
+  localparam int unsigned WATCHDOG_CYCLES = RANDOM_CYCLES + 200000;
+  localparam int unsigned CFG_REGS = 10;
+  localparam int unsigned BLOCK_CNTS = 16;
+  localparam int unsigned PATH_CNTS = 9;
+  localparam int unsigned GROUPS = 3;
+  localparam int unsigned CNT_RSZ_DONE = 12;
+  localparam logic [7:0] PATHS = 8'((1 << NUM_PATHS) - 1);
+  localparam logic [31:0] PATHS4 = {4{PATHS}};
+  localparam logic [31:0] BLOCK_IRQ_MASK = 32'h0001_FFFF;
+
+  // Register classes of the map
+  typedef enum int {
+    K_UNMAPPED,
+    K_ID,
+    K_VERSION,
+    K_BUILD,
+    K_CTRL,
+    K_CMD,
+    K_RX_STATUS,
+    K_RX_JC,
+    K_RSZ_STATUS,
+    K_RSZ_SLOTS,
+    K_STICKY,
+    K_ENABLE,
+    K_SHADOW,
+    K_ACTIVE,
+    K_BLOCK_CNT,
+    K_SKEW,
+    K_PATH_CNT,
+    K_RESERVED
+  } kind_e;
+
+  typedef enum int {
+    ACC_RO,
+    ACC_RW,
+    ACC_W1C,
+    ACC_WO
+  } access_e;
+
+  typedef struct {
+    logic [11:0]     addr;
+    string           name;
+    access_e access;
+    logic [31:0]     reset;
+    logic [31:0]     mask;
+  } reg_entry_t;
+
+  // DUT connections
+  logic                                    clk;
+  logic                                    rst_n;
+  logic                                    psel;
+  logic                                    penable;
+  logic                                    pwrite;
+  logic        [         11:0]             paddr;
+  logic        [         31:0]             pwdata;
+  logic        [          3:0]             pstrb;
+  logic        [          2:0]             pprot;
+  logic        [         31:0]             prdata;
+  logic                                    pready;
+  logic                                    pslverr;
+  logic                                    irq;
+  cfg_t                                    cfg;
+  cmd_t                                    cmd;
+  logic                                    tx_rst_n;
+  logic                                    rx_rst_n;
+  tx_evt_t                                 tx_evt;
+  rx_evt_t                                 rx_evt;
+  rx_status_t                              rx_status;
+  rsz_status_t                             rsz_status;
+  logic        [MAX_PATHS-1:0][SKEW_W-1:0] skew;
+  tx_evt_t                                 directed_tx_evt;
+  rx_evt_t                                 directed_rx_evt;
+  rx_status_t                              directed_rx_status;
+  rsz_status_t                             directed_rsz_status;
+  logic        [MAX_PATHS-1:0][SKEW_W-1:0] directed_skew;
+  tx_evt_t                                 random_tx_evt;
+  rx_evt_t                                 random_rx_evt;
+  rx_status_t                              random_rx_status;
+  rsz_status_t                             random_rsz_status;
+  logic        [MAX_PATHS-1:0][SKEW_W-1:0] random_skew;
+
+  bl_csr_pm #(
+      .NUM_PATHS(NUM_PATHS),
+      .MAX_SLOTS(MAX_SLOTS)
+  ) dut (
+      .i_clk       (clk),
+      .i_rst_n     (rst_n),
+      .i_psel      (psel),
+      .i_penable   (penable),
+      .i_pwrite    (pwrite),
+      .i_paddr     (paddr),
+      .i_pwdata    (pwdata),
+      .i_pstrb     (pstrb),
+      .i_pprot     (pprot),
+      .o_prdata    (prdata),
+      .o_pready    (pready),
+      .o_pslverr   (pslverr),
+      .o_irq       (irq),
+      .o_cfg       (cfg),
+      .o_cmd       (cmd),
+      .o_tx_rst_n  (tx_rst_n),
+      .o_rx_rst_n  (rx_rst_n),
+      .i_tx_evt    (tx_evt),
+      .i_rx_evt    (rx_evt),
+      .i_rx_status (rx_status),
+      .i_rsz_status(rsz_status),
+      .i_skew      (skew)
+  );
+
+  logic              s_pready;
+  logic       [31:0] s_prdata;
+  logic              s_pslverr;
+  logic              s_irq;
+  cmd_t              s_cmd;
+  cfg_t              s_cfg;
+  logic              s_tx_rst_n;
+  logic              s_rx_rst_n;
+
+  string             test_name;
+  string             scenario;
+  int                cycle;
+  reg_entry_t        reg_table  [$];
+
+  initial clk = 1'b0;
+  always #1111 clk = ~clk;
+
+  task automatic fail(input string reason);
+    $display("TEST FAILED: %s: %s", test_name, reason);
+    $fatal(1, reason);
+  endtask
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > int'(WATCHDOG_CYCLES)) fail($sformatf("watchdog after %0d cycles", cycle));
+  end
+
+  // ---------------------------------------------------------------------------
+  // Register map as the interface document gives it
+  // ---------------------------------------------------------------------------
+
+  function automatic kind_e decode(input logic [11:0] addr, output int index);
+    int word;
+    int offset;
+    word  = int'(addr[11:2]) * 4;
+    index = 0;
+    case (word)
+      'h000:   return K_ID;
+      'h004:   return K_VERSION;
+      'h008:   return K_BUILD;
+      'h010:   return K_CTRL;
+      'h014:   return K_CMD;
+      'h020:   return K_RX_STATUS;
+      'h024:   return K_RX_JC;
+      'h028:   return K_RSZ_STATUS;
+      'h02C:   return K_RSZ_SLOTS;
+      'h030:   return K_STICKY;
+      'h034:   return K_ENABLE;
+      'h038: begin
+        index = 1;
+        return K_STICKY;
+      end
+      'h03C: begin
+        index = 1;
+        return K_ENABLE;
+      end
+      'h040: begin
+        index = 2;
+        return K_STICKY;
+      end
+      'h044: begin
+        index = 2;
+        return K_ENABLE;
+      end
+      default: ;
+    endcase
+    if (word >= 'h100 && word <= 'h124) begin
+      index = (word - 'h100) / 4;
+      return K_SHADOW;
+    end
+    if (word >= 'h180 && word <= 'h1A4) begin
+      index = (word - 'h180) / 4;
+      return K_ACTIVE;
+    end
+    if (word >= 'h200 && word <= 'h23C) begin
+      index = (word - 'h200) / 4;
+      return K_BLOCK_CNT;
+    end
+    if (word >= 'h400 && word < 'h400 + 'h40 * int'(NUM_PATHS)) begin
+      offset = (word - 'h400) % 'h40;
+      index  = (word - 'h400) / 'h40;
+      if (offset == 0) return K_SKEW;
+      if (offset <= 'h24) begin
+        index = index * PATH_CNTS + offset / 4 - 1;
+        return K_PATH_CNT;
+      end
+      return K_RESERVED;
+    end
+    return K_UNMAPPED;
+  endfunction
+
+  function automatic bit is_writable(input kind_e kind);
+    return kind inside {K_CTRL, K_CMD, K_STICKY, K_ENABLE, K_SHADOW};
+  endfunction
+
+  // Field bits of the ten configuration registers
+  function automatic logic [31:0] cfg_mask(input int index);
+    case (index)
+      0: return 32'h01FF_007F;
+      1: return {16'h0, PATHS, PATHS};
+      2: return 32'h0FFF_00FF;
+      3: return 32'h000F_FFFF;
+      4: return 32'h0000_FFFF;
+      5: return 32'h0007_0100 | {24'h0, PATHS};
+      6: return 32'h00FF_0FFF;
+      7: return 32'h00FF_FFFF;
+      8: return 32'h0000_03FF;
+      9: return 32'h0000_0F0F;
+      default: return '0;
+    endcase
+  endfunction
+
+  function automatic logic [31:0] cfg_reset(input int index);
+    case (index)
+      0: return 32'(256) << 16;
+      2: return 32'(168) | (32'(64) << 16);
+      3: return 32'(256) | (32'(4) << 16);
+      7: return 32'(16) | (32'(16) << 8) | (32'(16) << 16);
+      8: return 32'(256);
+      9: return 32'(4) | (32'(8) << 8);
+      default: return '0;
+    endcase
+  endfunction
+
+  function automatic cfg_t regs_to_cfg(input logic [31:0] regs[CFG_REGS]);
+    cfg_t value;
+    value.slots          = regs[0][6:0];
+    value.slope          = regs[0][24:16];
+    value.tx_path_enable = regs[1][7:0];
+    value.tx_members     = regs[1][15:8];
+    value.slots_per_path = regs[2][7:0];
+    value.cm_step_max    = regs[2][27:16];
+    value.resize_timeout = regs[3][15:0];
+    value.switch_lead    = regs[3][19:16];
+    value.seq_preset     = regs[4][15:0];
+    value.rx_path_enable = regs[5][7:0];
+    value.deskew_fixed   = regs[5][8];
+    value.ref_member     = regs[5][18:16];
+    value.lat_words      = regs[6][11:0];
+    value.lat_frames     = regs[6][23:16];
+    value.guard_words    = regs[7][7:0];
+    value.slew_rows      = regs[7][15:8];
+    value.align_timeout  = regs[7][23:16];
+    value.los_cycles     = regs[8][9:0];
+    value.rr_kp_shift    = regs[9][3:0];
+    value.rr_ki_shift    = regs[9][11:8];
+    return value;
+  endfunction
+
+  function automatic void add_reg(input logic [11:0] addr, input string name, input access_e access,
+                                  input logic [31:0] reset, input logic [31:0] mask);
+    reg_entry_t entry;
+    entry.addr   = addr;
+    entry.name   = name;
+    entry.access = access;
+    entry.reset  = reset;
+    entry.mask   = mask;
+    reg_table.push_back(entry);
+  endfunction
+
+  // Reset values assume every status input at zero, so no path is locked
+  function automatic void build_table();
+    string cfg_names[CFG_REGS] = '{
+        "TX_CONT",
+        "TX_PATHS",
+        "TX_CAPACITY",
+        "TX_RESIZE",
+        "TX_SEQ",
+        "RX_PATHS",
+        "RX_LATENCY",
+        "RX_DESKEW",
+        "RX_LOS",
+        "RR_LOOP"
+    };
+    string path_names[PATH_CNTS] = '{
+        "FRAMES_RX",
+        "FRAMES_TX",
+        "ALIGN_ERR",
+        "ID_MISMATCH",
+        "JC_CRC_ERR",
+        "LOS",
+        "OUT_OF_RANGE",
+        "TX_UNDERRUN",
+        "TX_STUCK"
+    };
+    add_reg('h000, "ID", ACC_RO, 32'h424C_494D, '0);
+    add_reg('h004, "VERSION", ACC_RO, 32'h0000_0100, '0);
+    add_reg('h008, "BUILD", ACC_RO, 32'(NUM_PATHS) | (32'(MAX_SLOTS) << 8), '0);
+    add_reg('h010, "CTRL", ACC_RW, '0, 32'h3);
+    add_reg('h014, "CMD", ACC_WO, '0, 32'hF);
+    add_reg('h020, "RX_STATUS", ACC_RO, '0, '0);
+    add_reg('h024, "RX_JC", ACC_RO, '0, '0);
+    add_reg('h028, "RSZ_STATUS", ACC_RO, '0, '0);
+    add_reg('h02C, "RSZ_SLOTS", ACC_RO, '0, '0);
+    add_reg('h030, "IRQ_STATUS", ACC_W1C, '0, BLOCK_IRQ_MASK);
+    add_reg('h034, "IRQ_ENABLE", ACC_RW, '0, BLOCK_IRQ_MASK);
+    add_reg('h038, "PATH_IRQ_STATUS0", ACC_W1C, '0, PATHS4);
+    add_reg('h03C, "PATH_IRQ_ENABLE0", ACC_RW, '0, PATHS4);
+    add_reg('h040, "PATH_IRQ_STATUS1", ACC_W1C, '0, PATHS4);
+    add_reg('h044, "PATH_IRQ_ENABLE1", ACC_RW, '0, PATHS4);
+    for (int i = 0; i < int'(CFG_REGS); i++) begin
+      add_reg(12'('h100 + 4 * i), {"shadow ", cfg_names[i]}, ACC_RW, cfg_reset(i), cfg_mask(i));
+      add_reg(12'('h180 + 4 * i), {"active ", cfg_names[i]}, ACC_RO, cfg_reset(i), '0);
+    end
+    for (int i = 0; i < int'(BLOCK_CNTS); i++) begin
+      add_reg(12'('h200 + 4 * i), $sformatf("block counter %0d", i), ACC_RO, '0, '0);
+    end
+    for (int p = 0; p < int'(NUM_PATHS); p++) begin
+      add_reg(12'('h400 + 'h40 * p), $sformatf("SKEW %0d", p), ACC_RO, 32'h0000_FFFF, '0);
+      for (int k = 0; k < int'(PATH_CNTS); k++) begin
+        add_reg(12'('h404 + 'h40 * p + 4 * k), $sformatf("%s %0d", path_names[k], p), ACC_RO, '0,
+                '0);
+      end
+      for (int offset = 'h28; offset <= 'h3C; offset += 4) begin
+        add_reg(12'('h400 + 'h40 * p + offset), $sformatf("reserved %0d+%0h", p, offset), ACC_RO,
+                '0, '0);
+      end
+    end
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Cycle model: state after each edge and the outputs expected in the next cycle
+  // ---------------------------------------------------------------------------
+
+  bit          model_valid;
+  logic [ 1:0] m_ctrl;
+  logic [31:0] m_shadow           [           CFG_REGS];
+  logic [31:0] m_active           [           CFG_REGS];
+  logic [31:0] m_sticky           [             GROUPS];
+  logic [31:0] m_enable           [             GROUPS];
+  logic [31:0] m_block_cnt        [         BLOCK_CNTS];
+  logic [31:0] m_path_cnt         [MAX_PATHS*PATH_CNTS];
+  logic [ 7:0] m_locked_prev;
+  logic        m_aligned_prev;
+  logic        m_decap_prev;
+
+  logic        e_pready;
+  logic        e_pslverr;
+  logic [31:0] e_prdata;
+  logic        e_irq;
+  cmd_t        e_cmd;
+  cfg_t        e_cfg;
+  logic        e_tx_rst_n;
+  logic        e_rx_rst_n;
+
+  int          n_compares;
+  int          n_commits;
+  int          n_clears;
+  int          n_reads;
+  int          n_writes;
+  int          n_errors;
+  int          n_waits;
+  int          n_read_with_event;
+  int          n_clear_with_event;
+  int          n_w1c_with_event;
+
+  function automatic void model_reset();
+    m_ctrl = '0;
+    for (int i = 0; i < int'(CFG_REGS); i++) begin
+      m_shadow[i] = cfg_reset(i);
+      m_active[i] = cfg_reset(i);
+    end
+    for (int g = 0; g < int'(GROUPS); g++) begin
+      m_sticky[g] = '0;
+      m_enable[g] = '0;
+    end
+    foreach (m_block_cnt[i]) m_block_cnt[i] = '0;
+    foreach (m_path_cnt[i]) m_path_cnt[i] = '0;
+    m_locked_prev  = '0;
+    m_aligned_prev = 1'b0;
+    m_decap_prev   = 1'b0;
+  endfunction
+
+  function automatic logic [31:0] group_mask(input int group);
+    return (group == 0) ? BLOCK_IRQ_MASK : PATHS4;
+  endfunction
+
+  function automatic logic [31:0] model_value(input kind_e kind, input int index);
+    logic [31:0] value;
+    value = '0;
+    case (kind)
+      K_ID: value = 32'h424C_494D;
+      K_VERSION: value = 32'h0000_0100;
+      K_BUILD: value = 32'(NUM_PATHS) | (32'(MAX_SLOTS) << 8);
+      K_CTRL: value = 32'(m_ctrl);
+      K_RX_STATUS: begin
+        value[7:0]   = rx_status.locked & PATHS;
+        value[15:8]  = rx_status.in_window & PATHS;
+        value[23:16] = rx_status.path_valid & PATHS;
+        value[24]    = rx_status.aligned;
+        value[25]    = rx_status.decap_locked;
+      end
+      K_RX_JC: begin
+        value[15:0]  = rx_status.rx_cm;
+        value[23:16] = rx_status.rx_members & PATHS;
+      end
+      K_RSZ_STATUS: begin
+        value[2:0]  = rsz_status.result;
+        value[4]    = rsz_status.busy;
+        value[5]    = rsz_status.far_busy;
+        value[15:8] = rsz_status.tx_members & PATHS;
+      end
+      K_RSZ_SLOTS: value[14:0] = rsz_status.slots_now;
+      K_STICKY: value = m_sticky[index];
+      K_ENABLE: value = m_enable[index];
+      K_SHADOW: value = m_shadow[index];
+      K_ACTIVE: value = m_active[index];
+      K_BLOCK_CNT: value = m_block_cnt[index];
+      K_PATH_CNT: value = m_path_cnt[index];
+      K_SKEW: value[15:0] = rx_status.locked[index] ? skew[index] : 16'hFFFF;
+      default: value = '0;
+    endcase
+    return value;
+  endfunction
+
+  function automatic logic [31:0] strobe_mask(input logic [3:0] strb);
+    return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+  endfunction
+
+  // Events of the cycle in counter order: block counters, then per path
+  function automatic logic [BLOCK_CNTS-1:0] block_events();
+    logic done;
+    logic refused;
+    logic nacked;
+    logic timeout;
+    done    = rsz_status.result_pulse && rsz_status.result == RSZ_DONE;
+    refused = rsz_status.result_pulse && rsz_status.result == RSZ_REFUSED;
+    nacked  = rsz_status.result_pulse && rsz_status.result == RSZ_NACKED;
+    timeout = rsz_status.result_pulse && rsz_status.result == RSZ_TIMEOUT;
+    return {
+      timeout,
+      nacked,
+      refused,
+      done,
+      rx_evt.realign,
+      rx_evt.egress_overflow,
+      rx_evt.demap_underflow,
+      rx_evt.demap_overflow,
+      tx_evt.gmp_underflow,
+      tx_evt.gmp_overflow,
+      rx_evt.jc_lost,
+      rx_evt.hec_err,
+      rx_evt.pkt_err,
+      tx_evt.pkt_drop,
+      rx_evt.pkt_out,
+      tx_evt.pkt_in
+    };
+  endfunction
+
+  function automatic logic [PATH_CNTS-1:0] path_events(input int p);
+    return {
+      tx_evt.tx_stuck[p],
+      tx_evt.tx_underrun[p],
+      rx_evt.out_of_range[p],
+      rx_evt.los[p],
+      rx_evt.jc_crc_err[p],
+      rx_evt.id_mismatch[p],
+      rx_evt.align_err[p],
+      tx_evt.frame_tx[p],
+      rx_evt.frame_rx[p]
+    };
+  endfunction
+
+  function automatic void sticky_events(output logic [31:0] set[GROUPS]);
+    logic [BLOCK_CNTS-1:0] blocks;
+    logic [7:0] lock_lost;
+    blocks = block_events();
+    set[0] = '0;
+    set[0][0] = tx_evt.pkt_drop;
+    set[0][1] = tx_evt.gmp_overflow;
+    set[0][2] = tx_evt.gmp_underflow;
+    set[0][3] = rx_evt.demap_overflow;
+    set[0][4] = rx_evt.demap_underflow;
+    set[0][5] = rx_evt.egress_overflow;
+    set[0][6] = rx_evt.pkt_err;
+    set[0][7] = rx_evt.hec_err;
+    set[0][8] = rx_evt.jc_lost;
+    set[0][9] = rx_evt.realign;
+    set[0][10] = m_aligned_prev && !rx_status.aligned;
+    set[0][11] = !m_aligned_prev && rx_status.aligned;
+    set[0][12] = m_decap_prev && !rx_status.decap_locked;
+    set[0][16:13] = blocks[15:12];
+    lock_lost = m_locked_prev & ~rx_status.locked;
+    set[1] = {rx_evt.out_of_range, rx_evt.los, rx_evt.id_mismatch, lock_lost} & PATHS4;
+    set[2] = {rx_evt.align_err, tx_evt.tx_stuck, tx_evt.tx_underrun, rx_evt.jc_crc_err} & PATHS4;
+  endfunction
+
+  function automatic void model_step();
+    kind_e                  kind;
+    int                     index;
+    logic  [          31:0] value;
+    logic  [          31:0] bytes;
+    logic  [          31:0] set       [GROUPS];
+    logic  [          31:0] clear     [GROUPS];
+    logic  [BLOCK_CNTS-1:0] blocks;
+    logic  [ PATH_CNTS-1:0] paths;
+    bit                     capture;
+    bit                     transfer;
+    bit                     cnt_clear;
+    bit                     mapped;
+    bit                     any_event;
+
+    if (!rst_n) begin
+      model_reset();
+      model_valid = 1'b1;
+      e_pready    = 1'b0;
+      e_pslverr   = 1'b0;
+      e_prdata    = '0;
+      e_irq       = 1'b0;
+      e_cmd       = '0;
+      e_cfg       = regs_to_cfg(m_active);
+      e_tx_rst_n  = 1'b0;
+      e_rx_rst_n  = 1'b0;
+      return;
+    end
+
+    // APB: setup phases are decoded from the state before this edge
+    kind      = decode(paddr, index);
+    mapped    = kind != K_UNMAPPED;
+    value     = model_value(kind, index);
+    capture   = psel && (!penable || !e_pready);
+    transfer  = psel && penable && e_pready;
+    bytes     = strobe_mask(pstrb);
+    blocks    = block_events();
+    any_event = |blocks;
+    for (int p = 0; p < int'(NUM_PATHS); p++) any_event |= |path_events(p);
+
+    e_prdata  = (capture && !pwrite) ? value : '0;
+    e_pslverr = capture && (!mapped || (pwrite && !is_writable(kind)));
+    e_cmd     = '0;
+    cnt_clear = 1'b0;
+    for (int g = 0; g < int'(GROUPS); g++) clear[g] = '0;
+    if (capture && !pwrite && (kind == K_BLOCK_CNT || kind == K_PATH_CNT) && any_event) begin
+      n_read_with_event++;
+    end
+
+    if (transfer && pwrite && is_writable(kind)) begin
+      case (kind)
+        K_CTRL: if (pstrb[0]) m_ctrl = pwdata[1:0];
+        K_CMD:
+        if (pstrb[0]) begin
+          e_cmd.commit          = pwdata[0];
+          e_cmd.seq_preset_load = pwdata[1];
+          e_cmd.realign         = pwdata[2];
+          cnt_clear             = pwdata[3];
+        end
+        K_STICKY: clear[index] = pwdata & bytes;
+        K_ENABLE:
+        m_enable[index] = ((m_enable[index] & ~bytes) | (pwdata & bytes)) & group_mask(index);
+        K_SHADOW:
+        m_shadow[index] = ((m_shadow[index] & ~bytes) | (pwdata & bytes)) & cfg_mask(index);
+        default: ;
+      endcase
+    end
+
+    // Sticky bits: an event wins over the clear of the same cycle
+    sticky_events(set);
+    for (int g = 0; g < int'(GROUPS); g++) begin
+      if ((clear[g] & set[g]) != '0) n_w1c_with_event++;
+      m_sticky[g] = (m_sticky[g] & ~clear[g]) | set[g];
+    end
+    m_locked_prev  = rx_status.locked;
+    m_aligned_prev = rx_status.aligned;
+    m_decap_prev   = rx_status.decap_locked;
+
+    // Counters: a clear keeps the event of its own cycle
+    if (cnt_clear) begin
+      n_clears++;
+      if (any_event) n_clear_with_event++;
+    end
+    for (int i = 0; i < int'(BLOCK_CNTS); i++) begin
+      if (cnt_clear) m_block_cnt[i] = 32'(blocks[i]);
+      else if (blocks[i] && m_block_cnt[i] != '1) m_block_cnt[i]++;
+    end
+    for (int p = 0; p < int'(NUM_PATHS); p++) begin
+      paths = path_events(p);
+      for (int k = 0; k < int'(PATH_CNTS); k++) begin
+        if (cnt_clear) m_path_cnt[p*PATH_CNTS+k] = 32'(paths[k]);
+        else if (paths[k] && m_path_cnt[p*PATH_CNTS+k] != '1) m_path_cnt[p*PATH_CNTS+k]++;
+      end
+    end
+
+    if (e_cmd.commit) begin
+      n_commits++;
+      m_active = m_shadow;
+    end
+
+    e_pready = 1'b1;
+    e_irq    = 1'b0;
+    for (int g = 0; g < int'(GROUPS); g++) e_irq |= |(m_sticky[g] & m_enable[g]);
+    e_cfg      = regs_to_cfg(m_active);
+    e_tx_rst_n = !m_ctrl[0];
+    e_rx_rst_n = !m_ctrl[1];
+  endfunction
+
+  // Compare every output in every cycle, then move the model over the edge
+  always @(posedge clk) begin
+    s_pready   = pready;
+    s_prdata   = prdata;
+    s_pslverr  = pslverr;
+    s_irq      = irq;
+    s_cmd      = cmd;
+    s_cfg      = cfg;
+    s_tx_rst_n = tx_rst_n;
+    s_rx_rst_n = rx_rst_n;
+    if (model_valid) begin
+      if (pready !== e_pready)
+        fail($sformatf("cycle %0d: o_pready %b, expected %b", cycle, pready, e_pready));
+      if (pslverr !== e_pslverr) begin
+        fail($sformatf(
+             "cycle %0d: o_pslverr %b, expected %b (address %h)", cycle, pslverr, e_pslverr, paddr
+             ));
+      end
+      if (prdata !== e_prdata) begin
+        fail($sformatf(
+             "cycle %0d: o_prdata %h, expected %h (address %h)", cycle, prdata, e_prdata, paddr));
+      end
+      if (irq !== e_irq) fail($sformatf("cycle %0d: o_irq %b, expected %b", cycle, irq, e_irq));
+      if (cmd !== e_cmd) fail($sformatf("cycle %0d: o_cmd %b, expected %b", cycle, cmd, e_cmd));
+      if (cfg !== e_cfg) fail($sformatf("cycle %0d: o_cfg %h, expected %h", cycle, cfg, e_cfg));
+      if (tx_rst_n !== e_tx_rst_n || rx_rst_n !== e_rx_rst_n) begin
+        fail($sformatf(
+             "cycle %0d: resets tx %b rx %b, expected tx %b rx %b",
+             cycle,
+             tx_rst_n,
+             rx_rst_n,
+             e_tx_rst_n,
+             e_rx_rst_n
+             ));
+      end
+      n_compares++;
+    end
+    model_step();
+  end
+
+  // ---------------------------------------------------------------------------
+  // APB driver
+  // ---------------------------------------------------------------------------
+
+  // Inputs change just after the edge, and outputs are taken as sampled at the edge
+  task automatic tick();
+    @(posedge clk);
+    #1;
+  endtask
+
+  task automatic apb_setup(input bit write, input logic [11:0] addr, input logic [31:0] data,
+                           input logic [3:0] strb);
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = addr;
+    pwdata = write ? data : 32'($urandom);
+    pstrb = write ? strb : 4'h0;
+    pprot = 3'($urandom);
+  endtask
+
+  // Called just after a clock edge; returns just after the edge that ends the transfer
+  task automatic apb_finish(output logic [31:0] rdata, output bit err, output int waits);
+    penable = 1'b1;
+    waits   = 0;
+    forever begin
+      tick();
+      if (s_pready === 1'b1) break;
+      waits++;
+      if (waits > 4) fail($sformatf("access to %h waits more than 4 cycles", paddr));
+    end
+    rdata = s_prdata;
+    err   = s_pslverr;
+    if (pwrite) n_writes++;
+    else n_reads++;
+    if (err) n_errors++;
+    n_waits += waits;
+    psel = 1'b0;
+    penable = 1'b0;
+    pwdata = 32'($urandom);
+    paddr = 12'($urandom);
+  endtask
+
+  task automatic apb_transfer(input bit write, input logic [11:0] addr, input logic [31:0] data,
+                              input logic [3:0] strb, output logic [31:0] rdata, output bit err,
+                              output int waits);
+    apb_setup(write, addr, data, strb);
+    tick();
+    apb_finish(rdata, err, waits);
+  endtask
+
+  task automatic write_reg(input logic [11:0] addr, input logic [31:0] data,
+                           input logic [3:0] strb = 4'hF, input bit expect_err = 1'b0);
+    logic [31:0] rdata;
+    bit          err;
+    int          waits;
+    apb_transfer(1'b1, addr, data, strb, rdata, err, waits);
+    if (err !== expect_err) begin
+      fail($sformatf("write of %h to %h: pslverr %b, expected %b", data, addr, err, expect_err));
+    end
+    if (waits != 0) fail($sformatf("write to %h took %0d wait states", addr, waits));
+  endtask
+
+  task automatic read_reg(input logic [11:0] addr, output logic [31:0] data,
+                          input bit expect_err = 1'b0);
+    bit err;
+    int waits;
+    apb_transfer(1'b0, addr, '0, '0, data, err, waits);
+    if (err !== expect_err) begin
+      fail($sformatf("read of %h: pslverr %b, expected %b", addr, err, expect_err));
+    end
+    if (waits != 0) fail($sformatf("read of %h took %0d wait states", addr, waits));
+  endtask
+
+  task automatic check_reg(input logic [11:0] addr, input logic [31:0] expected, input string what,
+                           input bit expect_err = 1'b0);
+    logic [31:0] data;
+    read_reg(addr, data, expect_err);
+    if (data !== expected)
+      fail($sformatf("%s at %h reads %h, expected %h", what, addr, data, expected));
+  endtask
+
+  task automatic idle(input int cycles);
+    repeat (cycles) tick();
+  endtask
+
+  task automatic hw_reset(input int cycles);
+    psel = 1'b0;
+    penable = 1'b0;
+    rst_n = 1'b0;
+    idle(cycles);
+    rst_n = 1'b1;
+    idle(1);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Event and status drivers
+  // ---------------------------------------------------------------------------
+
+  bit background;
+
+  task automatic clear_events();
+    directed_tx_evt = '0;
+    directed_rx_evt = '0;
+    directed_rsz_status.result_pulse = 1'b0;
+  endtask
+
+  // Raise the event of block counter index for the coming cycle
+  task automatic block_event(input int index);
+    case (index)
+      0: directed_tx_evt.pkt_in = 1'b1;
+      1: directed_rx_evt.pkt_out = 1'b1;
+      2: directed_tx_evt.pkt_drop = 1'b1;
+      3: directed_rx_evt.pkt_err = 1'b1;
+      4: directed_rx_evt.hec_err = 1'b1;
+      5: directed_rx_evt.jc_lost = 1'b1;
+      6: directed_tx_evt.gmp_overflow = 1'b1;
+      7: directed_tx_evt.gmp_underflow = 1'b1;
+      8: directed_rx_evt.demap_overflow = 1'b1;
+      9: directed_rx_evt.demap_underflow = 1'b1;
+      10: directed_rx_evt.egress_overflow = 1'b1;
+      11: directed_rx_evt.realign = 1'b1;
+      12, 13, 14, 15: begin
+        directed_rsz_status.result_pulse = 1'b1;
+        directed_rsz_status.result = rsz_result_e'(index - 12 + int'(RSZ_DONE));
+      end
+      default: fail($sformatf("no block event %0d", index));
+    endcase
+  endtask
+
+  task automatic path_event(input int p, input int index);
+    case (index)
+      0: directed_rx_evt.frame_rx[p] = 1'b1;
+      1: directed_tx_evt.frame_tx[p] = 1'b1;
+      2: directed_rx_evt.align_err[p] = 1'b1;
+      3: directed_rx_evt.id_mismatch[p] = 1'b1;
+      4: directed_rx_evt.jc_crc_err[p] = 1'b1;
+      5: directed_rx_evt.los[p] = 1'b1;
+      6: directed_rx_evt.out_of_range[p] = 1'b1;
+      7: directed_tx_evt.tx_underrun[p] = 1'b1;
+      8: directed_tx_evt.tx_stuck[p] = 1'b1;
+      default: fail($sformatf("no path event %0d", index));
+    endcase
+  endtask
+
+  // Random events and status levels in every cycle while background is set
+  always @(posedge clk) begin
+    if (background) begin
+      logic        [63:0] bits;
+      rx_status_t         status;
+      rsz_status_t        rsz;
+      bits = {$urandom, $urandom} & {$urandom, $urandom} & {$urandom, $urandom};
+      random_tx_evt <= tx_evt_t'(bits[$bits(tx_evt_t)-1:0]);
+      bits = {$urandom, $urandom} & {$urandom, $urandom} & {$urandom, $urandom};
+      random_rx_evt <= rx_evt_t'(bits[$bits(rx_evt_t)-1:0]);
+      status = random_rx_status;
+      if ($urandom_range(15) == 0) status.locked = status.locked ^ (8'(1) << $urandom_range(7));
+      if ($urandom_range(31) == 0) status.aligned = !status.aligned;
+      if ($urandom_range(31) == 0) status.decap_locked = !status.decap_locked;
+      if ($urandom_range(15) == 0) begin
+        status.in_window  = 8'($urandom);
+        status.path_valid = 8'($urandom);
+        status.rx_members = 8'($urandom);
+        status.rx_cm      = 16'($urandom);
+      end
+      random_rx_status <= status;
+      rsz = random_rsz_status;
+      rsz.result_pulse = $urandom_range(7) == 0;
+      if (rsz.result_pulse) rsz.result = rsz_result_e'($urandom_range(5));
+      if ($urandom_range(15) == 0) begin
+        rsz.busy       = 1'($urandom);
+        rsz.far_busy   = 1'($urandom);
+        rsz.slots_now  = 15'($urandom);
+        rsz.tx_members = 8'($urandom);
+      end
+      random_rsz_status <= rsz;
+      if ($urandom_range(7) == 0) random_skew[$urandom_range(MAX_PATHS-1)] <= 16'($urandom);
+    end
+  end
+
+  // Inputs of the DUT: the directed values, or the random ones while background is set
+  always_comb begin
+    tx_evt     = background ? random_tx_evt : directed_tx_evt;
+    rx_evt     = background ? random_rx_evt : directed_rx_evt;
+    rx_status  = background ? random_rx_status : directed_rx_status;
+    rsz_status = background ? random_rsz_status : directed_rsz_status;
+    skew       = background ? random_skew : directed_skew;
+  end
+
+  // ---------------------------------------------------------------------------
+  // Scenarios
+  // ---------------------------------------------------------------------------
+
+  function automatic logic [11:0] random_unmapped();
+    logic [11:0] addr;
+    int          index;
+    do addr = 12'($urandom); while (decode(addr, index) != K_UNMAPPED);
+    return addr;
+  endfunction
+
+  task automatic scenario_reset_values();
+    logic [11:0] unmapped[$] = '{
+        'h00C,
+        'h018,
+        'h01C,
+        'h048,
+        'h0FC,
+        'h128,
+        'h17C,
+        'h1A8,
+        'h1FC,
+        'h240,
+        'h3FC,
+        'h600,
+        'hFFC
+    };
+    int index;
+    hw_reset(3);
+    foreach (reg_table[i]) check_reg(reg_table[i].addr, reg_table[i].reset, reg_table[i].name);
+    check_reg('h001, 32'h424C_494D, "ID with address bits 1:0 set");
+    check_reg('h003, 32'h424C_494D, "ID with address bits 1:0 set");
+    for (int p = int'(NUM_PATHS); p < int'(MAX_PATHS); p++)
+      unmapped.push_back(12'('h400 + 'h40 * p));
+    repeat (40) unmapped.push_back(random_unmapped());
+    foreach (unmapped[i]) begin
+      if (decode(unmapped[i], index) != K_UNMAPPED) fail($sformatf("%h is mapped", unmapped[i]));
+      check_reg(unmapped[i], '0, "unmapped address", 1'b1);
+      write_reg(unmapped[i], 32'($urandom), 4'hF, 1'b1);
+    end
+    foreach (reg_table[i]) check_reg(reg_table[i].addr, reg_table[i].reset, reg_table[i].name);
+  endtask
+
+  task automatic scenario_access();
+    logic [31:0] data;
+    logic [31:0] old_value;
+    logic [ 3:0] strb;
+    hw_reset(2);
+    foreach (reg_table[i]) begin
+      case (reg_table[i].access)
+        ACC_RW: begin
+          write_reg(reg_table[i].addr, '1);
+          check_reg(reg_table[i].addr, reg_table[i].mask, {reg_table[i].name, " after writing ones"
+                    });
+          write_reg(reg_table[i].addr, '0);
+          check_reg(reg_table[i].addr, '0, {reg_table[i].name, " after writing zeros"});
+          repeat (4) begin
+            data = 32'($urandom);
+            strb = 4'($urandom);
+            read_reg(reg_table[i].addr, old_value);
+            write_reg(reg_table[i].addr, data, strb);
+            check_reg(reg_table[i].addr, ((old_value & ~strobe_mask(strb)) | (data & strobe_mask(
+                      strb))) & reg_table[i].mask, {reg_table[i].name, " after a strobed write"});
+          end
+          write_reg(reg_table[i].addr, reg_table[i].reset);
+        end
+        ACC_RO: begin
+          read_reg(reg_table[i].addr, old_value);
+          write_reg(reg_table[i].addr, 32'($urandom), 4'hF, 1'b1);
+          write_reg(reg_table[i].addr, '1, 4'hF, 1'b1);
+          check_reg(reg_table[i].addr, old_value, {reg_table[i].name, " after a refused write"});
+        end
+        ACC_W1C: begin
+          write_reg(reg_table[i].addr, '1);
+          check_reg(reg_table[i].addr, '0, {reg_table[i].name, " with no events"});
+        end
+        ACC_WO: begin
+          write_reg(reg_table[i].addr, 32'hF, 4'h0);
+          check_reg(reg_table[i].addr, '0, reg_table[i].name);
+          write_reg(reg_table[i].addr, 32'hFFFF_FFF0);
+          check_reg(reg_table[i].addr, '0, reg_table[i].name);
+        end
+        default: fail("unknown access type");
+      endcase
+    end
+    if (n_commits != 0) fail("a CMD write without bits 3:0 issued a commit");
+  endtask
+
+  task automatic scenario_commit();
+    logic [31:0] values  [CFG_REGS];
+    logic [31:0] data;
+    cfg_t        old_cfg;
+    cfg_t        new_cfg;
+    bit          err;
+    int          waits;
+    hw_reset(2);
+    for (int i = 0; i < int'(CFG_REGS); i++) values[i] = cfg_reset(i);
+    if (s_cfg !== regs_to_cfg(values)) fail("o_cfg out of reset differs from the register map");
+
+    repeat (6) begin
+      old_cfg = s_cfg;
+      for (int i = 0; i < int'(CFG_REGS); i++) begin
+        data = 32'($urandom);
+        write_reg(12'('h100 + 4 * i), data);
+        values[i] = data & cfg_mask(i);
+        if (s_cfg !== old_cfg) fail("o_cfg moved on a shadow write");
+        check_reg(12'('h100 + 4 * i), values[i], "shadow after its write");
+        read_reg(12'('h180 + 4 * i), data);
+        if (data !== regs_to_cfg_reg(old_cfg, i)) fail("active register moved before the commit");
+      end
+      new_cfg = regs_to_cfg(values);
+
+      // Commit: the active set and the pulse appear together, one cycle after the access
+      apb_setup(1'b1, 'h014, 32'h1, 4'h1);
+      tick();
+      penable = 1'b1;
+      tick();
+      if (s_pready !== 1'b1) fail("commit write waited");
+      if (s_cmd.commit !== 1'b0 || s_cfg !== old_cfg) fail("commit acted before its access ended");
+      psel = 1'b0;
+      penable = 1'b0;
+      tick();
+      if (s_cmd.commit !== 1'b1) fail("no commit pulse in the cycle after the write");
+      if (s_cfg !== new_cfg) fail("o_cfg is not the whole shadow set in the commit cycle");
+      tick();
+      if (s_cmd.commit !== 1'b0) fail("commit pulse longer than one cycle");
+      if (s_cfg !== new_cfg) fail("o_cfg moved after the commit");
+      for (int i = 0; i < int'(CFG_REGS); i++) begin
+        check_reg(12'('h180 + 4 * i), values[i], "active after the commit");
+      end
+    end
+
+    // Commands together, alone and without their strobe
+    values[0] = 32'($urandom) & cfg_mask(0);
+    write_reg('h100, values[0]);
+    apb_transfer(1'b1, 'h014, 32'h7, 4'h1, data, err, waits);
+    tick();
+    if (s_cmd !== cmd_t'(3'b111)) fail($sformatf("CMD 0x7 gave o_cmd %b", s_cmd));
+    if (s_cfg !== regs_to_cfg(values)) fail("SEQ_LOAD and REALIGN came without the new values");
+    write_reg('h014, 32'h2);
+    write_reg('h014, 32'h4);
+    write_reg('h014, 32'h8);
+    write_reg('h014, 32'hF, 4'hE);
+    write_reg('h014, 32'h1);
+    write_reg('h014, 32'h0);
+    if (n_commits != 8) fail($sformatf("%0d commits seen, 8 written", n_commits));
+  endtask
+
+  function automatic logic [31:0] regs_to_cfg_reg(input cfg_t value, input int index);
+    case (index)
+      0: return 32'(value.slots) | (32'(value.slope) << 16);
+      1: return 32'(value.tx_path_enable) | (32'(value.tx_members) << 8);
+      2: return 32'(value.slots_per_path) | (32'(value.cm_step_max) << 16);
+      3: return 32'(value.resize_timeout) | (32'(value.switch_lead) << 16);
+      4: return 32'(value.seq_preset);
+      5:
+      return 32'(value.rx_path_enable) | (32'(value.deskew_fixed) << 8) |
+          (32'(value.ref_member) << 16);
+      6: return 32'(value.lat_words) | (32'(value.lat_frames) << 16);
+      7:
+      return 32'(value.guard_words) | (32'(value.slew_rows) << 8) |
+          (32'(value.align_timeout) << 16);
+      8: return 32'(value.los_cycles);
+      9: return 32'(value.rr_kp_shift) | (32'(value.rr_ki_shift) << 8);
+      default: return '0;
+    endcase
+  endfunction
+
+  task automatic pulse_events(input int count, input bit is_path, input int p, input int index);
+    repeat (count) begin
+      if (is_path) path_event(p, index);
+      else block_event(index);
+      tick();
+      clear_events();
+      idle($urandom_range(0, 2));
+    end
+  endtask
+
+  task automatic scenario_counters();
+    int          expected_block[         BLOCK_CNTS];
+    int          expected_path [MAX_PATHS*PATH_CNTS];
+    int          count;
+    logic [31:0] data;
+    bit          err;
+    int          waits;
+    hw_reset(2);
+
+    // Each counter counts its own event
+    for (int i = 0; i < int'(BLOCK_CNTS); i++) begin
+      expected_block[i] = $urandom_range(1, 12);
+      pulse_events(expected_block[i], 1'b0, 0, i);
+    end
+    for (int p = 0; p < int'(NUM_PATHS); p++) begin
+      for (int k = 0; k < int'(PATH_CNTS); k++) begin
+        expected_path[p*PATH_CNTS+k] = $urandom_range(1, 6);
+        pulse_events(expected_path[p*PATH_CNTS+k], 1'b1, p, k);
+      end
+    end
+    idle(2);
+    for (int i = 0; i < int'(BLOCK_CNTS); i++) begin
+      check_reg(12'('h200 + 4 * i), expected_block[i], $sformatf("block counter %0d", i));
+    end
+    for (int p = 0; p < int'(NUM_PATHS); p++) begin
+      for (int k = 0; k < int'(PATH_CNTS); k++) begin
+        check_reg(12'('h404 + 'h40 * p + 4 * k), expected_path[p*PATH_CNTS+k], $sformatf(
+                  "path %0d counter %0d", p, k));
+      end
+    end
+
+    // Event in the cycle before the setup is in the read
+    count = expected_block[0];
+    block_event(0);
+    tick();
+    clear_events();
+    apb_transfer(1'b0, 'h200, '0, '0, data, err, waits);
+    count++;
+    if (data !== count) fail("an event just before the setup cycle is missing from the read");
+
+    // Event in the setup cycle shows in the next read
+    apb_setup(1'b0, 'h200, '0, '0);
+    block_event(0);
+    tick();
+    clear_events();
+    apb_finish(data, err, waits);
+    if (data !== count) fail("an event in the setup cycle changed the read");
+    count++;
+    check_reg('h200, count, "counter after an event in the setup cycle");
+
+    // Event in the access phase shows in the next read
+    apb_setup(1'b0, 'h200, '0, '0);
+    tick();
+    block_event(0);
+    apb_finish(data, err, waits);
+    clear_events();
+    if (data !== count) fail("an event in the access phase changed the read");
+    count++;
+    check_reg('h200, count, "counter after an event in the access phase");
+
+    // Soft resets leave the counters alone
+    write_reg('h010, 32'h3);
+    idle(3);
+    write_reg('h010, 32'h0);
+    check_reg('h200, count, "counter after the soft resets");
+
+    // Clear with an event in its access phase reads 1
+    apb_setup(1'b1, 'h014, 32'h8, 4'h1);
+    tick();
+    block_event(0);
+    path_event(NUM_PATHS - 1, 8);
+    apb_finish(data, err, waits);
+    clear_events();
+    check_reg('h200, 1, "counter cleared in the cycle of its event");
+    check_reg('h204, 0, "counter cleared without an event");
+    check_reg(12'('h424 + 'h40 * (NUM_PATHS - 1)), 1, "path counter cleared in its event cycle");
+
+    // Clear with an event in its setup cycle reads 0
+    apb_setup(1'b1, 'h014, 32'h8, 4'h1);
+    block_event(1);
+    tick();
+    clear_events();
+    apb_finish(data, err, waits);
+    check_reg('h204, 0, "counter cleared the cycle after its event");
+
+    // Clear with an event in the next cycle reads 1
+    apb_transfer(1'b1, 'h014, 32'h8, 4'h1, data, err, waits);
+    block_event(2);
+    tick();
+    clear_events();
+    check_reg('h208, 1, "event in the cycle after the clear");
+    if (n_clears != 3) fail($sformatf("%0d clears seen, 3 written", n_clears));
+  endtask
+
+  // Expect o_irq over the next cycle, sampled at its end
+  task automatic expect_irq(input logic level, input string what);
+    if (s_irq !== level) fail($sformatf("o_irq %b, expected %b %s", s_irq, level, what));
+  endtask
+
+  task automatic scenario_sticky_irq();
+    // Block counter that shares the event of each of the sticky bits 0 to 9
+    int          STICKY_COUNTER[10] = '{2, 6, 7, 8, 9, 10, 3, 4, 5, 11};
+    logic [31:0] data;
+    bit          err;
+    int          waits;
+    hw_reset(2);
+    write_reg('h034, '1);
+
+    // Each block event sets its bit and raises o_irq in the next cycle
+    for (int b = 0; b < 17; b++) begin
+      case (b)
+        10: begin
+          directed_rx_status.aligned = 1'b1;
+          tick();
+          tick();
+          write_reg('h030, 32'(1) << 11);
+          directed_rx_status.aligned = 1'b0;
+        end
+        11: directed_rx_status.aligned = 1'b1;
+        12: begin
+          directed_rx_status.decap_locked = 1'b1;
+          tick();
+          directed_rx_status.decap_locked = 1'b0;
+        end
+        13, 14, 15, 16: block_event(CNT_RSZ_DONE + b - 13);
+        default: block_event(STICKY_COUNTER[b]);
+      endcase
+      tick();
+      expect_irq(1'b0, $sformatf("in the cycle of block event %0d", b));
+      clear_events();
+      tick();
+      expect_irq(1'b1, $sformatf("after block event %0d", b));
+      check_reg('h030, 32'(1) << b, $sformatf("IRQ_STATUS after event %0d", b));
+      apb_setup(1'b1, 'h030, 32'(1) << b, 4'hF);
+      tick();
+      apb_finish(data, err, waits);
+      expect_irq(1'b1, "in the cycle of the clearing write");
+      tick();
+      expect_irq(1'b0, "after the clearing write");
+    end
+    directed_rx_status.aligned = 1'b0;
+    idle(2);
+    write_reg('h030, '1);
+
+    // Resize results that are not final set nothing
+    for (int r = 0; r <= 1; r++) begin
+      directed_rsz_status.result_pulse = 1'b1;
+      directed_rsz_status.result = rsz_result_e'(r);
+      tick();
+      clear_events();
+    end
+    idle(1);
+    check_reg('h030, '0, "IRQ_STATUS after idle and busy results");
+
+    // The event of a clearing cycle keeps its bit, and strobes limit the clear
+    block_event(STICKY_COUNTER[0]);
+    block_event(STICKY_COUNTER[1]);
+    tick();
+    clear_events();
+    apb_setup(1'b1, 'h030, '1, 4'hF);
+    tick();
+    block_event(STICKY_COUNTER[0]);
+    apb_finish(data, err, waits);
+    clear_events();
+    check_reg('h030, 32'h1, "IRQ_STATUS cleared in the cycle of an event");
+    expect_irq(1'b1, "with a bit that survived its clear");
+    block_event(CNT_RSZ_DONE);
+    tick();
+    clear_events();
+    idle(1);
+    write_reg('h030, '1, 4'h1);
+    check_reg('h030, 32'h0000_2000, "IRQ_STATUS after a clear of byte 0 only");
+    write_reg('h030, '1, 4'hD);
+    check_reg('h030, 32'h0000_2000, "IRQ_STATUS after a clear with byte 1 masked");
+
+    // Enables gate the interrupt
+    write_reg('h034, '0);
+    tick();
+    expect_irq(1'b0, "with every enable off");
+    write_reg('h034, 32'h0000_2000);
+    expect_irq(1'b0, "in the cycle of the enabling write");
+    tick();
+    expect_irq(1'b1, "after the enabling write");
+    write_reg('h030, '1);
+    tick();
+    expect_irq(1'b0, "after the last pending bit was cleared");
+
+    // Per-path causes, including paths that are absent
+    write_reg('h03C, '1);
+    write_reg('h044, '1);
+    check_reg('h03C, PATHS4, "PATH_IRQ_ENABLE0");
+    for (int p = 0; p < int'(MAX_PATHS); p++) begin
+      directed_rx_status.locked[p] = 1'b1;
+      tick();
+      directed_rx_status.locked[p] = 1'b0;
+      directed_rx_evt.id_mismatch[p] = 1'b1;
+      directed_rx_evt.los[p] = 1'b1;
+      directed_rx_evt.out_of_range[p] = 1'b1;
+      directed_rx_evt.jc_crc_err[p] = 1'b1;
+      directed_tx_evt.tx_underrun[p] = 1'b1;
+      directed_tx_evt.tx_stuck[p] = 1'b1;
+      directed_rx_evt.align_err[p] = 1'b1;
+      tick();
+      clear_events();
+      tick();
+      expect_irq(p < int'(NUM_PATHS), $sformatf("after the events of path %0d", p));
+      data = (p < int'(NUM_PATHS)) ? {4{8'(1) << p}} : '0;
+      check_reg('h038, data, $sformatf("PATH_IRQ_STATUS0 for path %0d", p));
+      check_reg('h040, data, $sformatf("PATH_IRQ_STATUS1 for path %0d", p));
+      write_reg('h038, '1);
+      write_reg('h040, '1);
+      idle(1);
+      expect_irq(1'b0, $sformatf("after clearing path %0d", p));
+    end
+    if (n_w1c_with_event == 0) fail("no clear met its event");
+  endtask
+
+  task automatic scenario_soft_reset();
+    logic [31:0] data;
+    bit          err;
+    int          waits;
+    hw_reset(2);
+    write_reg('h100, 32'h0100_0020);
+    write_reg('h034, '1);
+    pulse_events(3, 1'b0, 0, 0);
+    pulse_events(1, 1'b0, 0, 2);
+
+    for (int bit_index = 0; bit_index < 3; bit_index++) begin
+      logic [1:0] bits;
+      bits = (bit_index == 2) ? 2'b11 : 2'(1 << bit_index);
+
+      // Enter the soft reset in the cycle after the write
+      apb_setup(1'b1, 'h010, 32'(bits), 4'h1);
+      tick();
+      apb_finish(data, err, waits);
+      if (s_tx_rst_n !== 1'b1 || s_rx_rst_n !== 1'b1) fail("soft reset before its write ended");
+      tick();
+      if (s_tx_rst_n !== !bits[0] || s_rx_rst_n !== !bits[1])
+        fail("soft reset missing after its write");
+
+      // The register block keeps working, with no wait state
+      check_reg('h010, 32'(bits), "CTRL in soft reset");
+      check_reg('h200, 32'(3 + bit_index), "counter in soft reset");
+      check_reg('h030, 32'h1, "IRQ_STATUS in soft reset");
+      write_reg('h014, 32'h7);
+      tick();
+      if (s_cmd !== cmd_t'(3'b111)) fail("commands not issued during a soft reset");
+      pulse_events(1, 1'b0, 0, 0);
+      idle($urandom_range(0, 5));
+      write_reg('h010, 32'h3, 4'h0);
+      check_reg('h010, 32'(bits), "CTRL after a write without strobes");
+
+      // Leave it and access in the first cycle after
+      apb_setup(1'b1, 'h010, 32'h0, 4'h1);
+      tick();
+      apb_finish(data, err, waits);
+      if (s_tx_rst_n !== !bits[0] || s_rx_rst_n !== !bits[1]) fail("soft reset ended early");
+      apb_setup(1'b0, 'h200, '0, '0);
+      tick();
+      if (s_tx_rst_n !== 1'b1 || s_rx_rst_n !== 1'b1)
+        fail("soft reset did not end after its write");
+      apb_finish(data, err, waits);
+      if (waits != 0 || err || data !== 32'(4 + bit_index)) begin
+        fail("access in the first cycle after the soft reset");
+      end
+      check_reg('h180, 32'h0100_0020, "active set after a soft reset");
+    end
+    idle(2);
+    if (n_waits != 0) fail("soft resets caused wait states");
+  endtask
+
+  task automatic scenario_hw_reset();
+    logic [31:0] data;
+    bit          err;
+    int          waits;
+    for (int length = 1; length <= 4; length += 3) begin
+      hw_reset(2);
+      write_reg('h100, 32'h0100_0030);
+      write_reg('h014, 32'h1);
+      write_reg('h034, '1);
+      write_reg('h010, 32'h3);
+      pulse_events(2, 1'b0, 0, 3);
+      pulse_events(2, 1'b1, 0, 0);
+      if (s_irq !== 1'b1 || s_tx_rst_n !== 1'b0) fail("set-up before the reset failed");
+
+      // Reset in an idle cycle
+      rst_n = 1'b0;
+      tick();
+      repeat (length - 1) tick();
+      rst_n = 1'b1;
+      tick();
+      if (s_pready !== 1'b0 || s_tx_rst_n !== 1'b0 || s_rx_rst_n !== 1'b0 || s_irq !== 1'b0) begin
+        fail("outputs in the cycle after the reset");
+      end
+      if (s_cfg !== regs_to_cfg_reset()) fail("o_cfg after the reset");
+      tick();
+      if (s_pready !== 1'b1 || s_tx_rst_n !== 1'b1 || s_rx_rst_n !== 1'b1)
+        fail("reset did not end");
+      foreach (reg_table[i]) check_reg(reg_table[i].addr, reg_table[i].reset, reg_table[i].name);
+    end
+
+    // Reset in the setup cycle: one wait state, then the read completes
+    write_reg('h108, 32'h0000_0101);
+    apb_setup(1'b0, 'h108, '0, '0);
+    rst_n = 1'b0;
+    tick();
+    rst_n = 1'b1;
+    apb_finish(data, err, waits);
+    if (waits != 1 || err || data !== cfg_reset(2)) fail("read across a reset in its setup cycle");
+
+    // The same for a write
+    apb_setup(1'b1, 'h108, 32'h0055_0011, 4'hF);
+    rst_n = 1'b0;
+    tick();
+    rst_n = 1'b1;
+    apb_finish(data, err, waits);
+    if (waits != 1 || err) fail("write across a reset in its setup cycle");
+    check_reg('h108, 32'h0055_0011, "write completed after a wait state");
+
+    // Reset in the access phase: the transfer ends and the write is lost
+    apb_setup(1'b1, 'h108, 32'h0000_0022, 4'hF);
+    tick();
+    rst_n = 1'b0;
+    apb_finish(data, err, waits);
+    rst_n = 1'b1;
+    if (waits != 0) fail("a reset in the access phase added a wait state");
+    apb_setup(1'b0, 'h108, '0, '0);
+    tick();
+    apb_finish(data, err, waits);
+    if (waits != 0 || data !== cfg_reset(2)) fail("read in the first cycle after the reset");
+
+    // Access phase in the first cycle after the reset
+    write_reg('h034, 32'h5);
+    apb_setup(1'b0, 'h000, '0, '0);
+    rst_n = 1'b0;
+    tick();
+    rst_n   = 1'b1;
+    penable = 1'b1;
+    tick();
+    if (s_pready !== 1'b0) fail("o_pready high in the first cycle after the reset");
+    apb_finish(data, err, waits);
+    if (waits != 0 || data !== 32'h424C_494D)
+      fail("access phase in the first cycle after the reset");
+    check_reg('h034, '0, "IRQ_ENABLE after the reset");
+  endtask
+
+  function automatic cfg_t regs_to_cfg_reset();
+    logic [31:0] values[CFG_REGS];
+    for (int i = 0; i < int'(CFG_REGS); i++) values[i] = cfg_reset(i);
+    return regs_to_cfg(values);
+  endfunction
+
+  task automatic scenario_random();
+    logic [31:0] data;
+    bit          err;
+    int          waits;
+    int          pick;
+    logic [11:0] addr;
+    logic [31:0] wdata;
+    hw_reset(2);
+    background = 1'b1;
+    write_reg('h034, '1);
+    write_reg('h03C, '1);
+    write_reg('h044, '1);
+    while (cycle < int'(RANDOM_CYCLES)) begin
+      pick = $urandom_range(99);
+      if (pick < 55) addr = reg_table[$urandom_range(reg_table.size()-1)].addr;
+      else if (pick < 65) addr = random_unmapped();
+      else if (pick < 80) addr = 'h014;
+      else if (pick < 85) addr = 'h010;
+      else if (pick < 95) addr = 12'($urandom_range('h030, 'h047));
+      else addr = 12'($urandom);
+      addr[1:0] = 2'($urandom);
+      wdata = 32'($urandom);
+      if (addr[11:2] == 10'h005) wdata[3] = $urandom_range(3) == 0;
+      if (addr[11:2] == 10'h004 && $urandom_range(1) == 0) wdata[1:0] = 2'b00;
+      if ($urandom_range(49) == 0) begin
+        // Hardware reset, sometimes on the setup cycle of an access
+        if ($urandom_range(1) == 0) begin
+          apb_setup(1'($urandom), addr, wdata, 4'($urandom));
+          rst_n = 1'b0;
+          tick();
+          rst_n = 1'b1;
+          apb_finish(data, err, waits);
+        end else begin
+          hw_reset($urandom_range(1, 3));
+        end
+        write_reg('h034, '1);
+      end else begin
+        apb_transfer(1'($urandom), addr, wdata, 4'($urandom), data, err, waits);
+        if ($urandom_range(1) == 0) idle($urandom_range(0, 3));
+      end
+    end
+    background = 1'b0;
+    clear_events();
+    idle(2);
+    $display("reads %0d, writes %0d, errors %0d, commits %0d, clears %0d, wait states %0d",
+             n_reads, n_writes, n_errors, n_commits, n_clears, n_waits);
+    $display("reads that met an event %0d, clears that met one %0d, W1C that met one %0d",
+             n_read_with_event, n_clear_with_event, n_w1c_with_event);
+    if (n_errors == 0 || n_commits == 0 || n_clears == 0 || n_waits == 0
+        || n_read_with_event == 0 || n_clear_with_event == 0 || n_w1c_with_event == 0) begin
+      fail("the random run missed a case");
+    end
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test_name=%s", test_name)) test_name = "csr_pm";
+    if (!$value$plusargs("scenario=%s", scenario)) scenario = "random";
+    build_table();
+    cycle               = 0;
+    model_valid         = 1'b0;
+    background          = 1'b0;
+    rst_n               = 1'b0;
+    psel                = 1'b0;
+    penable             = 1'b0;
+    pwrite              = 1'b0;
+    paddr               = '0;
+    pwdata              = '0;
+    pstrb               = '0;
+    pprot               = '0;
+    directed_tx_evt     = '0;
+    directed_rx_evt     = '0;
+    directed_rx_status  = '0;
+    directed_rsz_status = '0;
+    directed_skew       = '0;
+    for (int p = 0; p < int'(MAX_PATHS); p++) directed_skew[p] = 16'(p * 37 + 5);
+    random_tx_evt = '0;
+    random_rx_evt = '0;
+    random_rx_status = '0;
+    random_rsz_status = '0;
+    random_skew = '0;
+    tick();
+
+    case (scenario)
+      "reset_values": scenario_reset_values();
+      "access": scenario_access();
+      "commit": scenario_commit();
+      "counters": scenario_counters();
+      "sticky_irq": scenario_sticky_irq();
+      "soft_reset": scenario_soft_reset();
+      "hw_reset": scenario_hw_reset();
+      "random": scenario_random();
+      default: fail($sformatf("no scenario '%s'", scenario));
+    endcase
+    idle(4);
+
+    // Results
+    if (n_compares < 40) fail($sformatf("only %0d cycles compared", n_compares));
+    $display("%0d cycles compared against the model", n_compares);
+    $display("TEST PASSED: %s", test_name);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,2 @@
+rtl/ctrl/bl_csr_pm_counter.sv
+rtl/ctrl/bl_csr_pm.sv

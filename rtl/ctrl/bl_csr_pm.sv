@@ -1,0 +1,807 @@
+// Register block of Bolan-IMUX. The APB4 slave decodes the address in the setup phase and
+// registers the read data and the error, so the access phase is served from flops with no
+// wait state. Software writes a shadow configuration that a commit copies to the active set
+// at one edge, and the block also keeps the event counters, the sticky bits behind the level
+// interrupt and the two datapath resets, made from the reset pin and the soft reset bits.
+module bl_csr_pm
+  import bl_pkg::*;
+#(
+    parameter int unsigned NUM_PATHS = 8,
+    parameter int unsigned MAX_SLOTS = 80
+) (
+    input  logic                                    i_clk,
+    input  logic                                    i_rst_n,
+    // APB4
+    input  logic                                    i_psel,
+    input  logic                                    i_penable,
+    input  logic                                    i_pwrite,
+    input  logic        [         11:0]             i_paddr,
+    input  logic        [         31:0]             i_pwdata,
+    input  logic        [          3:0]             i_pstrb,
+    input  logic        [          2:0]             i_pprot,
+    output logic        [         31:0]             o_prdata,
+    output logic                                    o_pready,
+    output logic                                    o_pslverr,
+    output logic                                    o_irq,
+    // configuration, commands and resets
+    output cfg_t                                    o_cfg,
+    output cmd_t                                    o_cmd,
+    output logic                                    o_tx_rst_n,
+    output logic                                    o_rx_rst_n,
+    // events and status
+    input  tx_evt_t                                 i_tx_evt,
+    input  rx_evt_t                                 i_rx_evt,
+    input  rx_status_t                              i_rx_status,
+    input  rsz_status_t                             i_rsz_status,
+    input  logic        [MAX_PATHS-1:0][SKEW_W-1:0] i_skew
+);
+
+  localparam int unsigned APB_ADDR_W = 12;
+  localparam int unsigned DATA_W = 32;
+  localparam logic [MAX_PATHS-1:0] PATH_MASK = MAX_PATHS'((1 << NUM_PATHS) - 1);
+
+  // Register addresses
+  localparam logic [APB_ADDR_W-1:0] ADDR_ID = 12'h000;
+  localparam logic [APB_ADDR_W-1:0] ADDR_VERSION = 12'h004;
+  localparam logic [APB_ADDR_W-1:0] ADDR_BUILD = 12'h008;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CTRL = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] ADDR_CMD = 12'h014;
+  localparam logic [APB_ADDR_W-1:0] ADDR_RX_STATUS = 12'h020;
+  localparam logic [APB_ADDR_W-1:0] ADDR_RX_JC = 12'h024;
+  localparam logic [APB_ADDR_W-1:0] ADDR_RSZ_STATUS = 12'h028;
+  localparam logic [APB_ADDR_W-1:0] ADDR_RSZ_SLOTS = 12'h02C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_STATUS = 12'h030;
+  localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_ENABLE = 12'h034;
+  localparam logic [APB_ADDR_W-1:0] ADDR_PATH_IRQ_STATUS0 = 12'h038;
+  localparam logic [APB_ADDR_W-1:0] ADDR_PATH_IRQ_ENABLE0 = 12'h03C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_PATH_IRQ_STATUS1 = 12'h040;
+  localparam logic [APB_ADDR_W-1:0] ADDR_PATH_IRQ_ENABLE1 = 12'h044;
+  localparam logic [APB_ADDR_W-1:0] ADDR_SHADOW = 12'h100;
+  localparam logic [APB_ADDR_W-1:0] ADDR_ACTIVE = 12'h180;
+  localparam logic [APB_ADDR_W-1:0] ADDR_BLOCK_CNT = 12'h200;
+  localparam logic [APB_ADDR_W-1:0] ADDR_PATH = 12'h400;
+
+  // Identification
+  localparam logic [DATA_W-1:0] BLOCK_ID = 32'h424C_494D;
+  localparam logic [7:0] VERSION_MAJOR = 8'd1;
+  localparam logic [7:0] VERSION_MINOR = 8'd0;
+
+  // CTRL and CMD bits
+  localparam int unsigned CTRL_TX_SRST = 0;
+  localparam int unsigned CTRL_RX_SRST = 1;
+  localparam int unsigned CTRL_W = 2;
+  localparam int unsigned CMD_COMMIT = 0;
+  localparam int unsigned CMD_SEQ_LOAD = 1;
+  localparam int unsigned CMD_REALIGN = 2;
+  localparam int unsigned CMD_CNT_CLEAR = 3;
+  localparam int unsigned CMD_W = 4;
+
+  // Configuration registers, in address order
+  localparam int unsigned CFG_REGS = 10;
+  localparam int unsigned CFG_INDEX_W = 5;
+  localparam logic [CFG_INDEX_W-1:0] CFG_TX_CONT = 5'd0;
+  localparam logic [CFG_INDEX_W-1:0] CFG_TX_PATHS = 5'd1;
+  localparam logic [CFG_INDEX_W-1:0] CFG_TX_CAPACITY = 5'd2;
+  localparam logic [CFG_INDEX_W-1:0] CFG_TX_RESIZE = 5'd3;
+  localparam logic [CFG_INDEX_W-1:0] CFG_TX_SEQ = 5'd4;
+  localparam logic [CFG_INDEX_W-1:0] CFG_RX_PATHS = 5'd5;
+  localparam logic [CFG_INDEX_W-1:0] CFG_RX_LATENCY = 5'd6;
+  localparam logic [CFG_INDEX_W-1:0] CFG_RX_DESKEW = 5'd7;
+  localparam logic [CFG_INDEX_W-1:0] CFG_RX_LOS = 5'd8;
+  localparam logic [CFG_INDEX_W-1:0] CFG_RR_LOOP = 5'd9;
+
+  // Configuration field positions (fields not listed start at bit 0)
+  localparam int unsigned SLOPE_LSB = 16;
+  localparam int unsigned TX_MEMBERS_LSB = 8;
+  localparam int unsigned CM_STEP_MAX_LSB = 16;
+  localparam int unsigned SWITCH_LEAD_LSB = 16;
+  localparam int unsigned DESKEW_FIXED_BIT = 8;
+  localparam int unsigned REF_MEMBER_LSB = 16;
+  localparam int unsigned LAT_FRAMES_LSB = 16;
+  localparam int unsigned SLEW_ROWS_LSB = 8;
+  localparam int unsigned ALIGN_TIMEOUT_LSB = 16;
+  localparam int unsigned RR_KI_SHIFT_LSB = 8;
+
+  localparam cfg_t CFG_RESET = '{
+      slots: '0,
+      slope: SLOPE_W'(256),
+      tx_path_enable: '0,
+      tx_members: '0,
+      slots_per_path: SLOTS_PER_PATH_W'(168),
+      cm_step_max: 12'd64,
+      resize_timeout: 16'd256,
+      switch_lead: 4'd4,
+      seq_preset: '0,
+      rx_path_enable: '0,
+      deskew_fixed: 1'b0,
+      lat_frames: '0,
+      lat_words: '0,
+      ref_member: '0,
+      guard_words: 8'd16,
+      align_timeout: 8'd16,
+      slew_rows: 8'd16,
+      los_cycles: 10'd256,
+      rr_kp_shift: 4'd4,
+      rr_ki_shift: 4'd8
+  };
+
+  // Status register fields
+  localparam int unsigned IN_WINDOW_LSB = 8;
+  localparam int unsigned PATH_VALID_LSB = 16;
+  localparam int unsigned ALIGNED_BIT = 24;
+  localparam int unsigned DECAP_LOCKED_BIT = 25;
+  localparam int unsigned RX_MEMBERS_LSB = 16;
+  localparam int unsigned RSZ_BUSY_BIT = 4;
+  localparam int unsigned RSZ_FAR_BUSY_BIT = 5;
+  localparam int unsigned RSZ_MEMBERS_LSB = 8;
+  localparam int unsigned BUILD_SLOTS_LSB = 8;
+
+  // Block sticky bits
+  localparam int unsigned IRQ_PKT_DROP = 0;
+  localparam int unsigned IRQ_GMP_OVF = 1;
+  localparam int unsigned IRQ_GMP_UNF = 2;
+  localparam int unsigned IRQ_DEMAP_OVF = 3;
+  localparam int unsigned IRQ_DEMAP_UNF = 4;
+  localparam int unsigned IRQ_EGR_OVF = 5;
+  localparam int unsigned IRQ_PKT_ERR = 6;
+  localparam int unsigned IRQ_HEC_ERR = 7;
+  localparam int unsigned IRQ_JC_LOST = 8;
+  localparam int unsigned IRQ_REALIGN = 9;
+  localparam int unsigned IRQ_ALIGN_LOST = 10;
+  localparam int unsigned IRQ_ALIGN_DONE = 11;
+  localparam int unsigned IRQ_DECAP_LOST = 12;
+  localparam int unsigned IRQ_RSZ_DONE = 13;
+  localparam int unsigned IRQ_RSZ_REFUSED = 14;
+  localparam int unsigned IRQ_RSZ_NACKED = 15;
+  localparam int unsigned IRQ_RSZ_TIMEOUT = 16;
+  localparam int unsigned IRQ_BITS = 17;
+
+  // Per-path sticky groups, four causes of eight paths each
+  localparam int unsigned PATH_GROUPS = 2;
+  localparam logic [DATA_W-1:0] PATH_IRQ_MASK = {4{PATH_MASK}};
+
+  // Block counters, in address order
+  localparam int unsigned CNT_PKT_IN = 0;
+  localparam int unsigned CNT_PKT_OUT = 1;
+  localparam int unsigned CNT_PKT_DROP = 2;
+  localparam int unsigned CNT_PKT_ERR = 3;
+  localparam int unsigned CNT_HEC_ERR = 4;
+  localparam int unsigned CNT_JC_LOST = 5;
+  localparam int unsigned CNT_GMP_OVF = 6;
+  localparam int unsigned CNT_GMP_UNF = 7;
+  localparam int unsigned CNT_DEMAP_OVF = 8;
+  localparam int unsigned CNT_DEMAP_UNF = 9;
+  localparam int unsigned CNT_EGR_OVF = 10;
+  localparam int unsigned CNT_REALIGN = 11;
+  localparam int unsigned CNT_RSZ_DONE = 12;
+  localparam int unsigned CNT_RSZ_REFUSED = 13;
+  localparam int unsigned CNT_RSZ_NACKED = 14;
+  localparam int unsigned CNT_RSZ_TIMEOUT = 15;
+  localparam int unsigned BLOCK_CNTS = 16;
+  localparam int unsigned BLOCK_CNT_INDEX_W = 4;
+
+  // Path block: skew at word 0, then the counters in address order
+  localparam int unsigned PCNT_FRAMES_RX = 0;
+  localparam int unsigned PCNT_FRAMES_TX = 1;
+  localparam int unsigned PCNT_ALIGN_ERR = 2;
+  localparam int unsigned PCNT_ID_MISMATCH = 3;
+  localparam int unsigned PCNT_JC_CRC_ERR = 4;
+  localparam int unsigned PCNT_LOS = 5;
+  localparam int unsigned PCNT_OUT_OF_RANGE = 6;
+  localparam int unsigned PCNT_TX_UNDERRUN = 7;
+  localparam int unsigned PCNT_TX_STUCK = 8;
+  localparam int unsigned PATH_CNTS = 9;
+  localparam int unsigned PATH_WORD_W = 4;
+  localparam logic [SKEW_W-1:0] SKEW_UNLOCKED = '1;
+
+  // Configuration register view of cfg_t
+  function automatic logic [DATA_W-1:0] cfg_read(input cfg_t cfg,
+                                                 input logic [CFG_INDEX_W-1:0] index);
+    logic [DATA_W-1:0] value;
+    value = '0;
+    case (index)
+      CFG_TX_CONT: begin
+        value[SLOTS_W-1:0] = cfg.slots;
+        value[SLOPE_LSB+:SLOPE_W] = cfg.slope;
+      end
+      CFG_TX_PATHS: begin
+        value[MAX_PATHS-1:0] = cfg.tx_path_enable;
+        value[TX_MEMBERS_LSB+:MAX_PATHS] = cfg.tx_members;
+      end
+      CFG_TX_CAPACITY: begin
+        value[SLOTS_PER_PATH_W-1:0] = cfg.slots_per_path;
+        value[CM_STEP_MAX_LSB+:12]  = cfg.cm_step_max;
+      end
+      CFG_TX_RESIZE: begin
+        value[15:0] = cfg.resize_timeout;
+        value[SWITCH_LEAD_LSB+:4] = cfg.switch_lead;
+      end
+      CFG_TX_SEQ: value[SEQ_W-1:0] = cfg.seq_preset;
+      CFG_RX_PATHS: begin
+        value[MAX_PATHS-1:0] = cfg.rx_path_enable;
+        value[DESKEW_FIXED_BIT] = cfg.deskew_fixed;
+        value[REF_MEMBER_LSB+:PATH_IDX_W] = cfg.ref_member;
+      end
+      CFG_RX_LATENCY: begin
+        value[11:0] = cfg.lat_words;
+        value[LAT_FRAMES_LSB+:8] = cfg.lat_frames;
+      end
+      CFG_RX_DESKEW: begin
+        value[7:0] = cfg.guard_words;
+        value[SLEW_ROWS_LSB+:8] = cfg.slew_rows;
+        value[ALIGN_TIMEOUT_LSB+:8] = cfg.align_timeout;
+      end
+      CFG_RX_LOS: value[9:0] = cfg.los_cycles;
+      CFG_RR_LOOP: begin
+        value[3:0] = cfg.rr_kp_shift;
+        value[RR_KI_SHIFT_LSB+:4] = cfg.rr_ki_shift;
+      end
+      default: value = '0;
+    endcase
+    return value;
+  endfunction
+
+  function automatic cfg_t cfg_write(input cfg_t cfg, input logic [CFG_INDEX_W-1:0] index,
+                                     input logic [DATA_W-1:0] value);
+    cfg_t result;
+    result = cfg;
+    case (index)
+      CFG_TX_CONT: begin
+        result.slots = value[SLOTS_W-1:0];
+        result.slope = value[SLOPE_LSB+:SLOPE_W];
+      end
+      CFG_TX_PATHS: begin
+        result.tx_path_enable = value[MAX_PATHS-1:0] & PATH_MASK;
+        result.tx_members = value[TX_MEMBERS_LSB+:MAX_PATHS] & PATH_MASK;
+      end
+      CFG_TX_CAPACITY: begin
+        result.slots_per_path = value[SLOTS_PER_PATH_W-1:0];
+        result.cm_step_max = value[CM_STEP_MAX_LSB+:12];
+      end
+      CFG_TX_RESIZE: begin
+        result.resize_timeout = value[15:0];
+        result.switch_lead = value[SWITCH_LEAD_LSB+:4];
+      end
+      CFG_TX_SEQ: result.seq_preset = value[SEQ_W-1:0];
+      CFG_RX_PATHS: begin
+        result.rx_path_enable = value[MAX_PATHS-1:0] & PATH_MASK;
+        result.deskew_fixed = value[DESKEW_FIXED_BIT];
+        result.ref_member = value[REF_MEMBER_LSB+:PATH_IDX_W];
+      end
+      CFG_RX_LATENCY: begin
+        result.lat_words  = value[11:0];
+        result.lat_frames = value[LAT_FRAMES_LSB+:8];
+      end
+      CFG_RX_DESKEW: begin
+        result.guard_words = value[7:0];
+        result.slew_rows = value[SLEW_ROWS_LSB+:8];
+        result.align_timeout = value[ALIGN_TIMEOUT_LSB+:8];
+      end
+      CFG_RX_LOS: result.los_cycles = value[9:0];
+      CFG_RR_LOOP: begin
+        result.rr_kp_shift = value[3:0];
+        result.rr_ki_shift = value[RR_KI_SHIFT_LSB+:4];
+      end
+      default: result = cfg;
+    endcase
+    return result;
+  endfunction
+
+  // APB state
+  logic                                                   pready_r;
+  logic [           DATA_W-1:0]                           prdata_r;
+  logic                                                   pslverr_r;
+  logic                                                   capture;
+  logic                                                   transfer;
+  logic [           DATA_W-1:0]                           byte_mask;
+
+  // Address decode
+  logic                                                   mapped;
+  logic                                                   writable;
+  logic [           DATA_W-1:0]                           rd_value;
+  logic                                                   sel_ctrl;
+  logic                                                   sel_cmd;
+  logic                                                   sel_irq_status;
+  logic                                                   sel_irq_enable;
+  logic [      PATH_GROUPS-1:0]                           sel_path_status;
+  logic [      PATH_GROUPS-1:0]                           sel_path_enable;
+  logic                                                   sel_shadow;
+  logic [      CFG_INDEX_W-1:0]                           cfg_index;
+  logic [BLOCK_CNT_INDEX_W-1:0]                           block_cnt_index;
+  logic [       PATH_IDX_W-1:0]                           path_index;
+  logic [      PATH_WORD_W-1:0]                           path_word;
+
+  // Registers
+  logic [           CTRL_W-1:0]                           ctrl_r;
+  logic [           CTRL_W-1:0]                           ctrl_nxt;
+  logic [            CMD_W-1:0]                           cmd_bits;
+  cmd_t                                                   cmd_r;
+  logic                                                   cnt_clear;
+  cfg_t                                                   shadow_r;
+  cfg_t                                                   active_r;
+  logic                                                   tx_rst_n_r;
+  logic                                                   rx_rst_n_r;
+
+  // Sticky bits and interrupt
+  logic [         IRQ_BITS-1:0]                           irq_status_r;
+  logic [         IRQ_BITS-1:0]                           irq_enable_r;
+  logic [         IRQ_BITS-1:0]                           irq_set;
+  logic [         IRQ_BITS-1:0]                           irq_clear;
+  logic [         IRQ_BITS-1:0]                           irq_status_nxt;
+  logic [      PATH_GROUPS-1:0][   DATA_W-1:0]            path_status_r;
+  logic [      PATH_GROUPS-1:0][   DATA_W-1:0]            path_enable_r;
+  logic [      PATH_GROUPS-1:0][   DATA_W-1:0]            path_set;
+  logic [      PATH_GROUPS-1:0][   DATA_W-1:0]            path_clear;
+  logic [      PATH_GROUPS-1:0][   DATA_W-1:0]            path_status_nxt;
+  logic [        MAX_PATHS-1:0]                           locked_r;
+  logic                                                   aligned_r;
+  logic                                                   decap_locked_r;
+  logic [        MAX_PATHS-1:0]                           lock_lost;
+  logic                                                   rsz_done;
+  logic                                                   rsz_refused;
+  logic                                                   rsz_nacked;
+  logic                                                   rsz_timeout;
+
+  // Counters
+  logic [       BLOCK_CNTS-1:0]                           block_evt;
+  logic [       BLOCK_CNTS-1:0][    CNT_W-1:0]            block_count;
+  logic [        NUM_PATHS-1:0][PATH_CNTS-1:0]            path_evt;
+  logic [        NUM_PATHS-1:0][PATH_CNTS-1:0][CNT_W-1:0] path_count;
+  logic [        NUM_PATHS-1:0][   SKEW_W-1:0]            skew_value;
+
+  // Inputs without use
+  logic                                                   unused_inputs;
+  assign unused_inputs = ^{i_pprot, i_paddr[1:0], i_skew};
+
+  // APB phases
+  // An access phase that meets o_pready low, which only happens in the first cycle after the
+  // reset, is decoded again so that its read data is ready when o_pready rises.
+  assign capture = i_psel && (!i_penable || !pready_r);
+  assign transfer = i_psel && i_penable && pready_r;
+
+  for (genvar b = 0; b < DATA_W / 8; b++) begin : g_byte_mask
+    assign byte_mask[8*b+:8] = {8{i_pstrb[b]}};
+  end
+
+  // Status and skew views
+  for (genvar p = 0; p < NUM_PATHS; p++) begin : g_skew
+    assign skew_value[p] = i_rx_status.locked[p] ? i_skew[p] : SKEW_UNLOCKED;
+  end
+
+  // Address decode and read mux
+  always_comb begin
+    mapped          = 1'b0;
+    writable        = 1'b0;
+    rd_value        = '0;
+    sel_ctrl        = 1'b0;
+    sel_cmd         = 1'b0;
+    sel_irq_status  = 1'b0;
+    sel_irq_enable  = 1'b0;
+    sel_path_status = '0;
+    sel_path_enable = '0;
+    sel_shadow      = 1'b0;
+    cfg_index       = i_paddr[CFG_INDEX_W+1:2];
+    block_cnt_index = i_paddr[BLOCK_CNT_INDEX_W+1:2];
+    path_index      = i_paddr[PATH_IDX_W+5:6];
+    path_word       = i_paddr[PATH_WORD_W+1:2];
+
+    if (i_paddr[APB_ADDR_W-1:8] == '0) begin
+      mapped = 1'b1;
+      case (i_paddr[7:2])
+        ADDR_ID[7:2]: rd_value = BLOCK_ID;
+        ADDR_VERSION[7:2]: rd_value[15:0] = {VERSION_MAJOR, VERSION_MINOR};
+        ADDR_BUILD[7:2]: begin
+          rd_value[3:0] = 4'(NUM_PATHS);
+          rd_value[BUILD_SLOTS_LSB+:SLOTS_W] = SLOTS_W'(MAX_SLOTS);
+        end
+        ADDR_CTRL[7:2]: begin
+          writable = 1'b1;
+          sel_ctrl = 1'b1;
+          rd_value[CTRL_W-1:0] = ctrl_r;
+        end
+        ADDR_CMD[7:2]: begin
+          writable = 1'b1;
+          sel_cmd  = 1'b1;
+        end
+        ADDR_RX_STATUS[7:2]: begin
+          rd_value[MAX_PATHS-1:0] = i_rx_status.locked & PATH_MASK;
+          rd_value[IN_WINDOW_LSB+:MAX_PATHS] = i_rx_status.in_window & PATH_MASK;
+          rd_value[PATH_VALID_LSB+:MAX_PATHS] = i_rx_status.path_valid & PATH_MASK;
+          rd_value[ALIGNED_BIT] = i_rx_status.aligned;
+          rd_value[DECAP_LOCKED_BIT] = i_rx_status.decap_locked;
+        end
+        ADDR_RX_JC[7:2]: begin
+          rd_value[CM_W-1:0] = i_rx_status.rx_cm;
+          rd_value[RX_MEMBERS_LSB+:MAX_PATHS] = i_rx_status.rx_members & PATH_MASK;
+        end
+        ADDR_RSZ_STATUS[7:2]: begin
+          rd_value[$bits(rsz_result_e)-1:0] = i_rsz_status.result;
+          rd_value[RSZ_BUSY_BIT] = i_rsz_status.busy;
+          rd_value[RSZ_FAR_BUSY_BIT] = i_rsz_status.far_busy;
+          rd_value[RSZ_MEMBERS_LSB+:MAX_PATHS] = i_rsz_status.tx_members & PATH_MASK;
+        end
+        ADDR_RSZ_SLOTS[7:2]: rd_value[SLOTS_Q_W-1:0] = i_rsz_status.slots_now;
+        ADDR_IRQ_STATUS[7:2]: begin
+          writable = 1'b1;
+          sel_irq_status = 1'b1;
+          rd_value[IRQ_BITS-1:0] = irq_status_r;
+        end
+        ADDR_IRQ_ENABLE[7:2]: begin
+          writable = 1'b1;
+          sel_irq_enable = 1'b1;
+          rd_value[IRQ_BITS-1:0] = irq_enable_r;
+        end
+        ADDR_PATH_IRQ_STATUS0[7:2]: begin
+          writable = 1'b1;
+          sel_path_status[0] = 1'b1;
+          rd_value = path_status_r[0];
+        end
+        ADDR_PATH_IRQ_ENABLE0[7:2]: begin
+          writable = 1'b1;
+          sel_path_enable[0] = 1'b1;
+          rd_value = path_enable_r[0];
+        end
+        ADDR_PATH_IRQ_STATUS1[7:2]: begin
+          writable = 1'b1;
+          sel_path_status[1] = 1'b1;
+          rd_value = path_status_r[1];
+        end
+        ADDR_PATH_IRQ_ENABLE1[7:2]: begin
+          writable = 1'b1;
+          sel_path_enable[1] = 1'b1;
+          rd_value = path_enable_r[1];
+        end
+        default: mapped = 1'b0;
+      endcase
+    end else if (i_paddr[APB_ADDR_W-1:7] == ADDR_SHADOW[APB_ADDR_W-1:7]) begin
+      if (32'(cfg_index) < CFG_REGS) begin
+        mapped     = 1'b1;
+        writable   = 1'b1;
+        sel_shadow = 1'b1;
+        rd_value   = cfg_read(shadow_r, cfg_index);
+      end
+    end else if (i_paddr[APB_ADDR_W-1:7] == ADDR_ACTIVE[APB_ADDR_W-1:7]) begin
+      if (32'(cfg_index) < CFG_REGS) begin
+        mapped   = 1'b1;
+        rd_value = cfg_read(active_r, cfg_index);
+      end
+    end else if (i_paddr[APB_ADDR_W-1:6] == ADDR_BLOCK_CNT[APB_ADDR_W-1:6]) begin
+      mapped   = 1'b1;
+      rd_value = block_count[block_cnt_index];
+    end else if (i_paddr[APB_ADDR_W-1:9] == ADDR_PATH[APB_ADDR_W-1:9]) begin
+      // Reserved words of a present path block read zero without an error
+      for (int p = 0; p < NUM_PATHS; p++) begin
+        if (32'(path_index) == p) begin
+          mapped = 1'b1;
+          if (path_word == '0) rd_value[SKEW_W-1:0] = skew_value[p];
+          for (int k = 0; k < PATH_CNTS; k++) begin
+            if (32'(path_word) == k + 1) rd_value = path_count[p][k];
+          end
+        end
+      end
+    end
+  end
+
+  // Read data and error, registered in the setup phase
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      pready_r  <= 1'b0;
+      prdata_r  <= '0;
+      pslverr_r <= 1'b0;
+    end else begin
+      pready_r  <= 1'b1;
+      prdata_r  <= (capture && !i_pwrite) ? rd_value : '0;
+      pslverr_r <= capture && (!mapped || (i_pwrite && !writable));
+    end
+  end
+
+  assign o_pready  = pready_r;
+  assign o_prdata  = prdata_r;
+  assign o_pslverr = pslverr_r;
+
+  // Control and commands
+  assign cmd_bits  = (transfer && i_pwrite && sel_cmd && i_pstrb[0]) ? i_pwdata[CMD_W-1:0] : '0;
+  assign cnt_clear = cmd_bits[CMD_CNT_CLEAR];
+
+  always_comb begin
+    ctrl_nxt = ctrl_r;
+    if (transfer && i_pwrite && sel_ctrl && i_pstrb[0]) ctrl_nxt = i_pwdata[CTRL_W-1:0];
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ctrl_r <= '0;
+      cmd_r  <= '0;
+    end else begin
+      ctrl_r                <= ctrl_nxt;
+      cmd_r.commit          <= cmd_bits[CMD_COMMIT];
+      cmd_r.seq_preset_load <= cmd_bits[CMD_SEQ_LOAD];
+      cmd_r.realign         <= cmd_bits[CMD_REALIGN];
+    end
+  end
+
+  // Datapath resets
+  // Each follows the reset pin or its CTRL bit one cycle later, and a soft reset bit is
+  // taken from its next value so the datapath enters reset in the cycle after the write.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tx_rst_n_r <= 1'b0;
+      rx_rst_n_r <= 1'b0;
+    end else begin
+      tx_rst_n_r <= !ctrl_nxt[CTRL_TX_SRST];
+      rx_rst_n_r <= !ctrl_nxt[CTRL_RX_SRST];
+    end
+  end
+
+  assign o_tx_rst_n = tx_rst_n_r;
+  assign o_rx_rst_n = rx_rst_n_r;
+
+  // Shadow and active configuration
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      shadow_r <= CFG_RESET;
+      active_r <= CFG_RESET;
+    end else begin
+      if (transfer && i_pwrite && sel_shadow) begin
+        shadow_r <= cfg_write(
+            shadow_r,
+            cfg_index,
+            (cfg_read(
+                shadow_r, cfg_index) & ~byte_mask) | (i_pwdata & byte_mask)
+        );
+      end
+      if (cmd_bits[CMD_COMMIT]) active_r <= shadow_r;
+    end
+  end
+
+  assign o_cfg = active_r;
+  assign o_cmd = cmd_r;
+
+  // Sticky events
+  assign lock_lost   = locked_r & ~i_rx_status.locked;
+  assign rsz_done    = i_rsz_status.result_pulse && i_rsz_status.result == RSZ_DONE;
+  assign rsz_refused = i_rsz_status.result_pulse && i_rsz_status.result == RSZ_REFUSED;
+  assign rsz_nacked  = i_rsz_status.result_pulse && i_rsz_status.result == RSZ_NACKED;
+  assign rsz_timeout = i_rsz_status.result_pulse && i_rsz_status.result == RSZ_TIMEOUT;
+
+  always_comb begin
+    irq_set = '0;
+    irq_set[IRQ_PKT_DROP] = i_tx_evt.pkt_drop;
+    irq_set[IRQ_GMP_OVF] = i_tx_evt.gmp_overflow;
+    irq_set[IRQ_GMP_UNF] = i_tx_evt.gmp_underflow;
+    irq_set[IRQ_DEMAP_OVF] = i_rx_evt.demap_overflow;
+    irq_set[IRQ_DEMAP_UNF] = i_rx_evt.demap_underflow;
+    irq_set[IRQ_EGR_OVF] = i_rx_evt.egress_overflow;
+    irq_set[IRQ_PKT_ERR] = i_rx_evt.pkt_err;
+    irq_set[IRQ_HEC_ERR] = i_rx_evt.hec_err;
+    irq_set[IRQ_JC_LOST] = i_rx_evt.jc_lost;
+    irq_set[IRQ_REALIGN] = i_rx_evt.realign;
+    irq_set[IRQ_ALIGN_LOST] = aligned_r && !i_rx_status.aligned;
+    irq_set[IRQ_ALIGN_DONE] = !aligned_r && i_rx_status.aligned;
+    irq_set[IRQ_DECAP_LOST] = decap_locked_r && !i_rx_status.decap_locked;
+    irq_set[IRQ_RSZ_DONE] = rsz_done;
+    irq_set[IRQ_RSZ_REFUSED] = rsz_refused;
+    irq_set[IRQ_RSZ_NACKED] = rsz_nacked;
+    irq_set[IRQ_RSZ_TIMEOUT] = rsz_timeout;
+
+    path_set[0] = {i_rx_evt.out_of_range, i_rx_evt.los, i_rx_evt.id_mismatch, lock_lost};
+    path_set[1] = {
+      i_rx_evt.align_err, i_tx_evt.tx_stuck, i_tx_evt.tx_underrun, i_rx_evt.jc_crc_err
+    };
+    for (int g = 0; g < PATH_GROUPS; g++) path_set[g] = path_set[g] & PATH_IRQ_MASK;
+  end
+
+  // Write-1-to-clear
+  // A bit cleared by software in the cycle of its event stays set, so no event is lost.
+  always_comb begin
+    irq_clear = '0;
+    if (transfer && i_pwrite && sel_irq_status) irq_clear = IRQ_BITS'(i_pwdata & byte_mask);
+    irq_status_nxt = (irq_status_r & ~irq_clear) | irq_set;
+
+    for (int g = 0; g < PATH_GROUPS; g++) begin
+      path_clear[g] = '0;
+      if (transfer && i_pwrite && sel_path_status[g]) path_clear[g] = i_pwdata & byte_mask;
+      path_status_nxt[g] = (path_status_r[g] & ~path_clear[g]) | path_set[g];
+    end
+  end
+
+  // Sticky bits and enables
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      locked_r       <= '0;
+      aligned_r      <= 1'b0;
+      decap_locked_r <= 1'b0;
+      irq_status_r   <= '0;
+      irq_enable_r   <= '0;
+      path_status_r  <= '0;
+      path_enable_r  <= '0;
+    end else begin
+      locked_r       <= i_rx_status.locked;
+      aligned_r      <= i_rx_status.aligned;
+      decap_locked_r <= i_rx_status.decap_locked;
+
+      irq_status_r   <= irq_status_nxt;
+      path_status_r  <= path_status_nxt;
+      if (transfer && i_pwrite && sel_irq_enable) begin
+        irq_enable_r <= (irq_enable_r & ~IRQ_BITS'(byte_mask)) | IRQ_BITS'(i_pwdata & byte_mask);
+      end
+
+      for (int g = 0; g < PATH_GROUPS; g++) begin
+        if (transfer && i_pwrite && sel_path_enable[g]) begin
+          path_enable_r[g] <= ((path_enable_r[g] & ~byte_mask) | (i_pwdata & byte_mask))
+              & PATH_IRQ_MASK;
+        end
+      end
+    end
+  end
+
+  // Level interrupt, gates only
+  assign o_irq = |(irq_status_r & irq_enable_r) || |(path_status_r[0] & path_enable_r[0])
+      || |(path_status_r[1] & path_enable_r[1]);
+
+  // Block counters
+  always_comb begin
+    block_evt                  = '0;
+    block_evt[CNT_PKT_IN]      = i_tx_evt.pkt_in;
+    block_evt[CNT_PKT_OUT]     = i_rx_evt.pkt_out;
+    block_evt[CNT_PKT_DROP]    = i_tx_evt.pkt_drop;
+    block_evt[CNT_PKT_ERR]     = i_rx_evt.pkt_err;
+    block_evt[CNT_HEC_ERR]     = i_rx_evt.hec_err;
+    block_evt[CNT_JC_LOST]     = i_rx_evt.jc_lost;
+    block_evt[CNT_GMP_OVF]     = i_tx_evt.gmp_overflow;
+    block_evt[CNT_GMP_UNF]     = i_tx_evt.gmp_underflow;
+    block_evt[CNT_DEMAP_OVF]   = i_rx_evt.demap_overflow;
+    block_evt[CNT_DEMAP_UNF]   = i_rx_evt.demap_underflow;
+    block_evt[CNT_EGR_OVF]     = i_rx_evt.egress_overflow;
+    block_evt[CNT_REALIGN]     = i_rx_evt.realign;
+    block_evt[CNT_RSZ_DONE]    = rsz_done;
+    block_evt[CNT_RSZ_REFUSED] = rsz_refused;
+    block_evt[CNT_RSZ_NACKED]  = rsz_nacked;
+    block_evt[CNT_RSZ_TIMEOUT] = rsz_timeout;
+  end
+
+  for (genvar i = 0; i < BLOCK_CNTS; i++) begin : g_block_cnt
+    bl_csr_pm_counter u_counter (
+        .i_clk  (i_clk),
+        .i_rst_n(i_rst_n),
+        .i_event(block_evt[i]),
+        .i_clear(cnt_clear),
+        .o_count(block_count[i])
+    );
+  end
+
+  // Path counters
+  always_comb begin
+    path_evt = '0;
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      path_evt[p][PCNT_FRAMES_RX]    = i_rx_evt.frame_rx[p];
+      path_evt[p][PCNT_FRAMES_TX]    = i_tx_evt.frame_tx[p];
+      path_evt[p][PCNT_ALIGN_ERR]    = i_rx_evt.align_err[p];
+      path_evt[p][PCNT_ID_MISMATCH]  = i_rx_evt.id_mismatch[p];
+      path_evt[p][PCNT_JC_CRC_ERR]   = i_rx_evt.jc_crc_err[p];
+      path_evt[p][PCNT_LOS]          = i_rx_evt.los[p];
+      path_evt[p][PCNT_OUT_OF_RANGE] = i_rx_evt.out_of_range[p];
+      path_evt[p][PCNT_TX_UNDERRUN]  = i_tx_evt.tx_underrun[p];
+      path_evt[p][PCNT_TX_STUCK]     = i_tx_evt.tx_stuck[p];
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PATHS; p++) begin : g_path
+    for (genvar k = 0; k < PATH_CNTS; k++) begin : g_cnt
+      bl_csr_pm_counter u_counter (
+          .i_clk  (i_clk),
+          .i_rst_n(i_rst_n),
+          .i_event(path_evt[p][k]),
+          .i_clear(cnt_clear),
+          .o_count(path_count[p][k])
+      );
+    end
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+  localparam int unsigned APB_REQUEST_W = APB_ADDR_W + 1 + DATA_W + 4;
+
+  logic [APB_REQUEST_W-1:0] apb_request;
+  logic [APB_REQUEST_W-1:0] apb_request_prev;
+  cfg_t                     shadow_prev;
+  cfg_t                     cfg_prev;
+
+  // Values of the cycle before, for the properties below
+  assign apb_request = {i_paddr, i_pwrite, i_pwdata, i_pstrb};
+
+  always_ff @(posedge i_clk) begin
+    apb_request_prev <= apb_request;
+    shadow_prev      <= shadow_r;
+    cfg_prev         <= o_cfg;
+  end
+
+  property p_penable_in_select;
+    @(posedge i_clk) disable iff (!i_rst_n) i_penable |-> i_psel;
+  endproperty
+  a_penable_in_select :
+  assert property (p_penable_in_select);
+
+  // After a setup phase or a wait state the access phase follows with the same request
+  property p_access_follows;
+    @(posedge i_clk) disable iff (!i_rst_n) (i_psel && !(i_penable && o_pready))
+        |=> i_psel && i_penable && apb_request == apb_request_prev;
+  endproperty
+  a_access_follows :
+  assert property (p_access_follows);
+
+  property p_pready_after_reset;
+    @(posedge i_clk) !i_rst_n |=> !o_pready;
+  endproperty
+  a_pready_after_reset :
+  assert property (p_pready_after_reset);
+
+  property p_pready_otherwise;
+    @(posedge i_clk) i_rst_n |=> o_pready;
+  endproperty
+  a_pready_otherwise :
+  assert property (p_pready_otherwise);
+
+  property p_quiet_outside_access;
+    @(posedge i_clk) disable iff (!i_rst_n) !(i_psel && i_penable) |-> o_prdata == '0 && !o_pslverr;
+  endproperty
+  a_quiet_outside_access :
+  assert property (p_quiet_outside_access);
+
+  property p_commit_copies;
+    @(posedge i_clk) disable iff (!i_rst_n) o_cmd.commit |-> o_cfg == shadow_prev;
+  endproperty
+  a_commit_copies :
+  assert property (p_commit_copies);
+
+  property p_active_only_on_commit;
+    @(posedge i_clk) (i_rst_n && !cmd_bits[CMD_COMMIT]) |=> o_cfg == cfg_prev;
+  endproperty
+  a_active_only_on_commit :
+  assert property (p_active_only_on_commit);
+
+  property p_commands_one_cycle;
+    @(posedge i_clk) disable iff (!i_rst_n) o_cmd != '0 |=> o_cmd == '0;
+  endproperty
+  a_commands_one_cycle :
+  assert property (p_commands_one_cycle);
+
+  property p_tx_reset_from_pin;
+    @(posedge i_clk) !i_rst_n |=> !o_tx_rst_n && !o_rx_rst_n;
+  endproperty
+  a_tx_reset_from_pin :
+  assert property (p_tx_reset_from_pin);
+
+  property p_resets_follow_ctrl;
+    @(posedge i_clk) i_rst_n |=> o_tx_rst_n == !ctrl_r[CTRL_TX_SRST]
+        && o_rx_rst_n == !ctrl_r[CTRL_RX_SRST];
+  endproperty
+  a_resets_follow_ctrl :
+  assert property (p_resets_follow_ctrl);
+
+  property p_event_sets_sticky;
+    @(posedge i_clk) disable iff (!i_rst_n) (irq_status_nxt & irq_set) == irq_set
+        && (path_status_nxt & path_set) == path_set;
+  endproperty
+  a_event_sets_sticky :
+  assert property (p_event_sets_sticky);
+
+  property p_absent_paths_quiet;
+    @(posedge i_clk) disable iff (!i_rst_n) (path_status_r[0] & ~PATH_IRQ_MASK) == '0
+        && (path_status_r[1] & ~PATH_IRQ_MASK) == '0
+        && (o_cfg.tx_path_enable & ~PATH_MASK) == '0
+        && (o_cfg.tx_members & ~PATH_MASK) == '0
+        && (o_cfg.rx_path_enable & ~PATH_MASK) == '0;
+  endproperty
+  a_absent_paths_quiet :
+  assert property (p_absent_paths_quiet);
+
+  initial begin
+    assert (NUM_PATHS == 1 || NUM_PATHS == 2 || NUM_PATHS == 4 || NUM_PATHS == 8)
+    else $fatal(1, "NUM_PATHS must be 1, 2, 4 or 8");
+    assert (MAX_SLOTS >= 1 && MAX_SLOTS <= 80)
+    else $fatal(1, "MAX_SLOTS must be 1 to 80");
+  end
+`endif
+
+endmodule
