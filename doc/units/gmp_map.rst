@@ -149,6 +149,8 @@ fill output is checked against the model to within 16 + 2 × NUM_PATHS.
      - reset in mid-traffic, then the whole check again
    * - gmp_map_rand_init
      - random initial state
+   * - gmp_map_macro
+     - the buffer on the models of the ``fakeram7_64x256`` macros
 
-All 15 pass with ``make test TESTS='gmp_map*'``, with no overflow, no
+All 16 pass with ``make test TESTS='gmp_map*'``, with no overflow, no
 underflow and no row held back in the data tests.
