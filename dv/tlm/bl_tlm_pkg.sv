@@ -116,6 +116,7 @@ package bl_tlm_pkg;
     bit              hit;   // damaged on purpose by a testbench, may come out changed
     longint unsigned id;
     longint unsigned start; // container offset of its header, where known
+    longint unsigned cycle; // cycle in which a testbench saw it end, where known
 
     function string sprint();
       return $sformatf("packet %0d: %0d bytes%s", id, data.size(), err ? " errored" : "");
@@ -521,6 +522,7 @@ package bl_tlm_pkg;
     int unsigned     errors;
     string           first_error;
     longint unsigned id_after_last;
+    longint unsigned noticed_cycle;
 
     function new(string name);
       this.name = name;
@@ -552,8 +554,8 @@ package bl_tlm_pkg;
       for (int unsigned i = 0; i < match; i++) guarded += int'(expected[i].id >= protect_from);
       if (missing > 0 && guarded > marked_open && !allow_loss &&
           !(allow_loss_at_start && good == 0 && marked == 0 && damaged == 0))
-        note_error($sformatf("%0d packet(s) missing from id %0d on (%0d bytes)", missing, expected[0].id,
-                             expected[0].data.size()));
+        note_error($sformatf("%0d packet(s) missing from id %0d on (%0d bytes), noticed at cycle %0d", missing,
+                             expected[0].id, expected[0].data.size(), noticed_cycle));
       lost += missing;
       marked_open = 0;
       repeat (match) void'(expected.pop_front());
@@ -564,6 +566,7 @@ package bl_tlm_pkg;
     // Scores one packet out; returns the expected packet it stands for, or null
     function bl_tlm_pkt got(bl_tlm_pkt pkt);
       int match = find(pkt);
+      noticed_cycle = pkt.cycle;
       if (pkt.err) begin
         if (match >= 0) begin
           bl_tlm_pkt found = take(match);
@@ -582,8 +585,8 @@ package bl_tlm_pkg;
             return found;
           end
         end
-        note_error($sformatf("unexpected or corrupted packet of %0d bytes, id %0d of %0d bytes expected next",
-                             pkt.data.size(), expected.size() ? expected[0].id : -1,
+        note_error($sformatf("unexpected or corrupted packet of %0d bytes at cycle %0d, id %0d of %0d bytes expected next",
+                             pkt.data.size(), pkt.cycle, expected.size() ? expected[0].id : -1,
                              expected.size() ? expected[0].data.size() : -1));
         return null;
       end

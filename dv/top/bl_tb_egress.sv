@@ -60,6 +60,7 @@ module bl_tb_egress
       if (i_tlast) begin
         current.err = i_tuser;
         current.id = packets++;
+        current.cycle = cycle;
         if (i_tuser) marked++;
         waiting.push_back(current);
         waiting_since.push_back(cycle);

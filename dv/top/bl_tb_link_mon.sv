@@ -22,7 +22,7 @@ module bl_tb_link_mon
 );
 
   localparam int unsigned VOTE_LAG = DESKEW_WORDS / FRAME_WORDS + 2;
-  localparam int unsigned JC_HISTORY = 64;
+  localparam int unsigned JC_HISTORY = 128;
 
   // Settings, written by the test
   int unsigned      cm_step_max = 64;
@@ -136,6 +136,16 @@ module bl_tb_link_mon
       frame = frame_of(tx_seq[p]);
       frame.words[p].push_back(word);
       tx_word[p]++;
+
+      // the receiver can demap a frame before this side has seen all of it,
+      // so its JC copies count as sent as soon as word 1 leaves
+      if (tx_word[p] == 2 && !frame.noted) begin
+        oh_info_t info;
+        info = parse_overhead(frame.words[p][0], word);
+        frame.noted = 1'b1;
+        note_sent(info.jc_rep);
+        note_sent(info.jc_new);
+      end
       if (tx_word[p] == FRAME_WORDS) begin
         frame.complete[p] = 1'b1;
         any_complete = 1'b1;
@@ -272,8 +282,6 @@ module bl_tb_link_mon
     data_entities += data_count;
     cm_sum += jc.cm;
     sent_jc[int'(seq)] = jc;
-    recent_jc.push_back(jc);
-    if (recent_jc.size() > JC_HISTORY) void'(recent_jc.pop_front());
     prev_jc = jc;
     prev_jc_new = jc_new;
     have_prev = 1'b1;
@@ -286,6 +294,18 @@ module bl_tb_link_mon
       sent = board.got(pkt);
       if (sent != null && pkt.hit) sent.hit = 1'b1;
     end
+  endfunction
+
+  function automatic void note_sent(jc_t jc);
+    recent_jc.push_back(jc);
+    if (recent_jc.size() > JC_HISTORY) void'(recent_jc.pop_front());
+  endfunction
+
+  function automatic string recent_list();
+    string text = "";
+    for (int i = recent_jc.size() > 8 ? recent_jc.size() - 8 : 0; i < recent_jc.size(); i++)
+      text = {text, $sformatf(" %0d/%h", recent_jc[i].cm, recent_jc[i].mask)};
+    return {"last Cm sent:", text};
   endfunction
 
   // A JC that the receiver may show: one of the last frames sent

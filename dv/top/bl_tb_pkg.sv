@@ -143,6 +143,7 @@ package bl_tb_pkg;
     bl_tlm_pkg::entity_q          words[bl_pkg::MAX_PATHS];
     logic [bl_pkg::MAX_PATHS-1:0] started;
     logic [bl_pkg::MAX_PATHS-1:0] complete;
+    bit                           noted;
   endclass
 
   // Overhead of one frame sequence number as received on each path

@@ -553,8 +553,8 @@ module tb_top;
     jc = '{cm: data[15:0], mask: data[23:16], rsv: 8'h00};
     jc_samples++;
     if (side == SIDE_B ? !u_mon_ab.recently_sent(jc) : !u_mon_ba.recently_sent(jc))
-      fail($sformatf("%s: RX_JC reads Cm %0d members %b, not among the far end's last frames", side_name(side),
-                     jc.cm, jc.mask));
+      fail($sformatf("%s: RX_JC reads Cm %0d members %b, not among the far end's last frames (%s)", side_name(side),
+                     jc.cm, jc.mask, side == SIDE_B ? u_mon_ab.recent_list() : u_mon_ba.recent_list()));
   endtask
 
   initial begin
@@ -650,6 +650,7 @@ module tb_top;
     sb_ab.unprotect();
     sb_tx_ab.unprotect();
     sb_ba.unprotect();
+    $display("cycle %0d: i_rst_n of A low", cycle);
     rst_n_a <= 1'b0;
     ctrl_a <= '0;
     u_mon_ab.restart();
@@ -664,10 +665,12 @@ module tb_top;
     sb_ab.unprotect();
     sb_tx_ab.unprotect();
     write_ctrl(SIDE_A, 2'b01);
+    $display("cycle %0d: transmit reset of A set", cycle);
     u_client_a.restart();
     u_mon_ab.restart();
     wait_cycles(SIDE_A, 200);
     write_ctrl(SIDE_A, 2'b00);
+    $display("cycle %0d: transmit reset of A cleared", cycle);
     sb_tx_ab.protect_new();
     first_cycle_access(SIDE_A, 0);
   endtask
@@ -676,10 +679,12 @@ module tb_top;
     sb_ba.unprotect();
     traffic(1'b1);
     write_ctrl(SIDE_A, 2'b10);
+    $display("cycle %0d: receive reset of A set", cycle);
     wait_cycles(SIDE_A, 200);
     traffic(1'b0);
     while (u_client_a.busy) @(posedge clk_a);
     write_ctrl(SIDE_A, 2'b00);
+    $display("cycle %0d: receive reset of A cleared", cycle);
     first_cycle_access(SIDE_A, 0);
   endtask
 
@@ -746,6 +751,7 @@ module tb_top;
     sb_ba.protect_new();
     sb_tx_ab.protect_new();
     sb_tx_ba.protect_new();
+    $display("cycle %0d: %s: both directions up, losses are errors again", cycle, what);
   endtask
 
   task automatic final_checks(bit clean);
@@ -863,9 +869,11 @@ module tb_top;
     longint unsigned jc_crc_err = 0;
     hits_ab.clear();
     sb_ab.unprotect();
+    $display("cycle %0d: bit errors on A to B", cycle);
     u_line_ab.oh_hit_percent = 20;
     u_line_ab.pay_hit_percent = 20;
     run_packets(packets_per_phase, 200 * packets_per_phase + 100000);
+    $display("cycle %0d: bit errors stop", cycle);
     u_line_ab.oh_hit_percent = 0;
     u_line_ab.pay_hit_percent = 0;
     quiesce(4 * (DESKEW_WORDS + 8 * FRAME_WORDS) + 20000);
@@ -901,9 +909,11 @@ module tb_top;
     run_packets(packets_per_phase / 3, 200 * packets_per_phase + 100000);
     sb_ab.unprotect();
     u_line_ab.los[lost_path] = 1'b1;
+    $display("cycle %0d: path %0d of A to B lost", cycle, lost_path);
     traffic(1'b1);
     wait_cycles(SIDE_A, 4 * FRAME_WORDS);
     u_line_ab.los[lost_path] = 1'b0;
+    $display("cycle %0d: path %0d of A to B back", cycle, lost_path);
     recover("after the path loss");
     reg_read(SIDE_B, REG_PATH_IRQ_STATUS0, sticky);
     if (!sticky[PATH_IRQ_LOCK_LOST+lost_path] || !sticky[PATH_IRQ_LOS+lost_path])
