@@ -644,9 +644,9 @@ module tb_top;
                      side == SIDE_A ? u_apb_a.last_wait_states : u_apb_b.last_wait_states));
   endtask
 
+  // Clients keep sending up to the reset, and A's client then restarts
   task automatic hw_reset_a();
-    traffic(1'b0);
-    u_client_a.restart();
+    traffic(1'b1);
     sb_ab.unprotect();
     sb_tx_ab.unprotect();
     sb_ba.unprotect();
@@ -654,18 +654,21 @@ module tb_top;
     rst_n_a <= 1'b0;
     ctrl_a <= '0;
     u_mon_ab.restart();
-    repeat (5) @(posedge clk_a);
+    traffic(1'b0);
+    u_client_a.restart();
+    repeat (4) @(posedge clk_a);
     rst_n_a <= 1'b1;
     sb_tx_ab.protect_new();
     first_cycle_access(SIDE_A, 1);
   endtask
 
   task automatic tx_soft_reset_a();
-    traffic(1'b0);
+    traffic(1'b1);
     sb_ab.unprotect();
     sb_tx_ab.unprotect();
     write_ctrl(SIDE_A, 2'b01);
     $display("cycle %0d: transmit reset of A set", cycle);
+    traffic(1'b0);
     u_client_a.restart();
     u_mon_ab.restart();
     wait_cycles(SIDE_A, 200);
