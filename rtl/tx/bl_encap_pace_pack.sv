@@ -62,6 +62,10 @@ module bl_encap_pace_pack
   logic        [       LIMIT_W-1:0]                  room_limit;
   logic                                              room;
   logic                                              room_kept;
+  logic        [       LIMIT_W-1:0]                  pad_limit;
+  logic                                              pad_kept;
+  logic                                              pad_freed;
+  logic                                              pad;
   logic                                              room_freed;
   logic                                              low;
   logic                                              is_last;
@@ -154,30 +158,37 @@ module bl_encap_pace_pack
 
   always_comb begin
     if (!in_pkt_r && !next_at_hdr) room_limit = LIMIT_W'(ASSEMBLY_WORDS - IDLE_UNIT_WORDS);
-    else if (!in_pkt_r && low) room_limit = LIMIT_W'(ASSEMBLY_WORDS - IDLE_UNIT_WORDS - 1);
     else if (!in_pkt_r) room_limit = LIMIT_W'(ASSEMBLY_WORDS - 1);
     else if (!is_last) room_limit = LIMIT_W'(ASSEMBLY_WORDS - BEAT_WORDS);
     else if (!next_after_last) room_limit = limit_idle_r;
-    else if (low) room_limit = limit_both_r;
     else room_limit = limit_hdr_r;
   end
 
+  assign pad_limit   = in_pkt_r ? limit_both_r : LIMIT_W'(ASSEMBLY_WORDS - IDLE_UNIT_WORDS - 1);
+
   // A beat that leaves the buffer in this cycle has been read by the time this
-  // step is written, so its words count as free. Both comparisons are made
+  // step is written, so its words count as free. The comparisons are made
   // ahead of the late move decision.
-  assign room_kept = ({1'b0, assembly_used} <= {1'b0, room_limit});
-  assign room_freed = ({1'b0, assembly_used} <= {1'b0, room_limit} + (LIMIT_W + 1)'(BEAT_WORDS));
-  assign room = (move || direct_pop) ? room_freed : room_kept;
+  assign room_kept   = ({1'b0, assembly_used} <= {1'b0, room_limit});
+  assign room_freed  = ({1'b0, assembly_used} <= {1'b0, room_limit} + (LIMIT_W + 1)'(BEAT_WORDS));
+  assign room        = (move || direct_pop) ? room_freed : room_kept;
+  assign pad_kept    = ({1'b0, assembly_used} <= {1'b0, pad_limit});
+  assign pad_freed   = ({1'b0, assembly_used} <= {1'b0, pad_limit} + (LIMIT_W + 1)'(BEAT_WORDS));
 
-  assign step_mid = in_pkt_r & i_beat_ready & ~is_last & room;
-  assign step_last = in_pkt_r & i_beat_ready & is_last & room;
-  assign step_hdr = ~in_pkt_r & next_at_hdr & room;
-  assign step_idle = ~in_pkt_r & ~next_at_hdr & room;
-  assign step = step_mid | step_last | step_hdr | step_idle;
+  // While the buffer runs low, an idle unit goes in ahead of the next packet
+  // header if it fits, so that short packets read at the RAM limit keep the
+  // NCO fed. It is left out rather than stall the step.
+  assign pad         = low & ((move || direct_pop) ? pad_freed : pad_kept);
 
-  assign load_next = (step_last & next_after_last) | step_hdr;
-  assign hdr1_is_pkt = load_next & ~low;
-  assign hdr2_valid = load_next & low;
+  assign step_mid    = in_pkt_r & i_beat_ready & ~is_last & room;
+  assign step_last   = in_pkt_r & i_beat_ready & is_last & room;
+  assign step_hdr    = ~in_pkt_r & next_at_hdr & room;
+  assign step_idle   = ~in_pkt_r & ~next_at_hdr & room;
+  assign step        = step_mid | step_last | step_hdr | step_idle;
+
+  assign load_next   = (step_last & next_after_last) | step_hdr;
+  assign hdr1_is_pkt = load_next & ~pad;
+  assign hdr2_valid  = load_next & pad;
 
   always_comb begin
     data_words = '0;
@@ -188,10 +199,10 @@ module bl_encap_pace_pack
     end else if (step_last) begin
       data_words = last_words_r;
       if (!next_after_last) step_words = last_idle_words_r;
-      else if (low) step_words = last_both_words_r;
+      else if (pad) step_words = last_both_words_r;
       else step_words = last_hdr_words_r;
     end else if (step_hdr) begin
-      step_words = low ? NWORDS_W'(IDLE_UNIT_WORDS + 1) : NWORDS_W'(1);
+      step_words = pad ? NWORDS_W'(IDLE_UNIT_WORDS + 1) : NWORDS_W'(1);
     end else if (step_idle) begin
       step_words = NWORDS_W'(IDLE_UNIT_WORDS);
     end

@@ -28,7 +28,8 @@ module tb_bl_encap_pace;
     LEN_JUMBO,
     LEN_SWEEP,
     LEN_BIMODAL,
-    LEN_MIN
+    LEN_MIN,
+    LEN_FIXED
   } len_mode_e;
 
   class packet;
@@ -94,6 +95,8 @@ module tb_bl_encap_pace;
   longint    cycle;
   packet     expected             [$];
   int        sweep_len;
+  int        fixed_len;
+  bit        check_rates;
   int        fails;
   string     first_fail;
   bit        sending_done;
@@ -142,6 +145,7 @@ module tb_bl_encap_pace;
       LEN_SMALL:   return MIN_LEN + int'($urandom_range(400));
       LEN_JUMBO:   return MAX_LEN;
       LEN_MIN:     return MIN_LEN;
+      LEN_FIXED:   return fixed_len;
       LEN_BIMODAL: return ($urandom_range(1) == 0) ? MIN_LEN : MAX_LEN;
       LEN_SWEEP: begin
         sweep_len = (sweep_len >= 900) ? MIN_LEN : sweep_len + 1;
@@ -611,6 +615,15 @@ module tb_bl_encap_pace;
         check_readlimit = 1'b1;
         run_cycles = 100000;
       end
+      "encap_rate_sizes": begin
+        num_pkts = 1 << 30;
+        slots_int = 80;
+        len_mode = LEN_FIXED;
+        fixed_len = MIN_LEN;
+        beat_gap_pct = 0;
+        pkt_gap_max = 0;
+        check_rates = 1'b1;
+      end
       "encap_smoke": ;
       default: begin
         $display("TEST FAILED: %s: unknown test", test_name);
@@ -644,13 +657,73 @@ module tb_bl_encap_pace;
              label, span, pkts_out - phase_pkts0, pkts_per_cycle, 100.0 * fill);
   endtask
 
+  // Packet rate for back-to-back packets of one length at 80 slots. The
+  // expected rate is the lowest of the packet RAM read limit of 1,022 stored
+  // beats per 1,024 cycles, the client's one beat per cycle and the
+  // container's 111.1 bytes per cycle.
+  int rate_lengths[] = '{
+      64,
+      100,
+      104,
+      108,
+      124,
+      128,
+      129,
+      200,
+      216,
+      220,
+      256,
+      300,
+      330,
+      440,
+      444,
+      552,
+      556,
+      660,
+      700,
+      772,
+      776,
+      900,
+      1500,
+      4000,
+      9216
+  };
+
+  task automatic measure_rates();
+    real rate;
+    real fill;
+    real expected;
+    real container_rate;
+    int  beats;
+    int  padded;
+    foreach (rate_lengths[i]) begin
+      fixed_len = rate_lengths[i];
+      wait (prev_len == fixed_len);
+      repeat (300) @(posedge clk);
+      measure_start();
+      repeat (4000) @(posedge clk);
+      beats          = (fixed_len + 127) / 128;
+      padded         = 4 + 4 * ((fixed_len + 3) / 4);
+      container_rate = 80.0 * 25.0 / 288.0 * 16.0 / real'(padded);
+      expected       = 1022.0 / 1024.0 / real'(beats);
+      if (container_rate < expected) expected = container_rate;
+      measure_report($sformatf("%0d bytes (expected %.4f)", fixed_len, expected), rate, fill);
+      if (rate < 0.99 * expected || rate > 1.01 * expected)
+        fail($sformatf(
+             "%0d-byte packets at %.4f per cycle, expected %.4f", fixed_len, rate, expected));
+    end
+  endtask
+
   // Main sequence
   initial begin : main
     real rate;
     real fill;
     fails = 0;
     wait (rst_n === 1'b1);
-    if (check_dr1) begin
+    if (check_rates) begin
+      measure_rates();
+      num_pkts = 0;
+    end else if (check_dr1) begin
       // Phase A: 9,216-byte packets back to back
       wait (pkts_out >= 8);
       measure_start();
