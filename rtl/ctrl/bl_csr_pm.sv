@@ -293,6 +293,7 @@ module bl_csr_pm
   logic                                                   pslverr_r;
   logic                                                   capture;
   logic                                                   transfer;
+  logic                                                   write_access;
   logic [           DATA_W-1:0]                           byte_mask;
 
   // Address decode
@@ -318,6 +319,7 @@ module bl_csr_pm
   cmd_t                                                   cmd_r;
   logic                                                   cnt_clear;
   cfg_t                                                   shadow_r;
+  logic [           DATA_W-1:0]                           shadow_value;
   cfg_t                                                   active_r;
   logic                                                   tx_rst_n_r;
   logic                                                   rx_rst_n_r;
@@ -358,6 +360,7 @@ module bl_csr_pm
   // reset, is decoded again so that its read data is ready when o_pready rises.
   assign capture = i_psel && (!i_penable || !pready_r);
   assign transfer = i_psel && i_penable && pready_r;
+  assign write_access = transfer && i_pwrite;
 
   for (genvar b = 0; b < DATA_W / 8; b++) begin : g_byte_mask
     assign byte_mask[8*b+:8] = {8{i_pstrb[b]}};
@@ -500,12 +503,12 @@ module bl_csr_pm
   assign o_pslverr = pslverr_r;
 
   // Control and commands
-  assign cmd_bits  = (transfer && i_pwrite && sel_cmd && i_pstrb[0]) ? i_pwdata[CMD_W-1:0] : '0;
+  assign cmd_bits  = (write_access && sel_cmd && i_pstrb[0]) ? i_pwdata[CMD_W-1:0] : '0;
   assign cnt_clear = cmd_bits[CMD_CNT_CLEAR];
 
   always_comb begin
     ctrl_nxt = ctrl_r;
-    if (transfer && i_pwrite && sel_ctrl && i_pstrb[0]) ctrl_nxt = i_pwdata[CTRL_W-1:0];
+    if (write_access && sel_ctrl && i_pstrb[0]) ctrl_nxt = i_pwdata[CTRL_W-1:0];
   end
 
   always_ff @(posedge i_clk) begin
@@ -533,23 +536,18 @@ module bl_csr_pm
     end
   end
 
-  assign o_tx_rst_n = tx_rst_n_r;
-  assign o_rx_rst_n = rx_rst_n_r;
+  assign o_tx_rst_n   = tx_rst_n_r;
+  assign o_rx_rst_n   = rx_rst_n_r;
 
   // Shadow and active configuration
+  assign shadow_value = (cfg_read(shadow_r, cfg_index) & ~byte_mask) | (i_pwdata & byte_mask);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       shadow_r <= CFG_RESET;
       active_r <= CFG_RESET;
     end else begin
-      if (transfer && i_pwrite && sel_shadow) begin
-        shadow_r <= cfg_write(
-            shadow_r,
-            cfg_index,
-            (cfg_read(
-                shadow_r, cfg_index) & ~byte_mask) | (i_pwdata & byte_mask)
-        );
-      end
+      if (write_access && sel_shadow) shadow_r <= cfg_write(shadow_r, cfg_index, shadow_value);
       if (cmd_bits[CMD_COMMIT]) active_r <= shadow_r;
     end
   end
@@ -595,12 +593,12 @@ module bl_csr_pm
   // A bit cleared by software in the cycle of its event stays set, so no event is lost.
   always_comb begin
     irq_clear = '0;
-    if (transfer && i_pwrite && sel_irq_status) irq_clear = IRQ_BITS'(i_pwdata & byte_mask);
+    if (write_access && sel_irq_status) irq_clear = IRQ_BITS'(i_pwdata & byte_mask);
     irq_status_nxt = (irq_status_r & ~irq_clear) | irq_set;
 
     for (int g = 0; g < PATH_GROUPS; g++) begin
       path_clear[g] = '0;
-      if (transfer && i_pwrite && sel_path_status[g]) path_clear[g] = i_pwdata & byte_mask;
+      if (write_access && sel_path_status[g]) path_clear[g] = i_pwdata & byte_mask;
       path_status_nxt[g] = (path_status_r[g] & ~path_clear[g]) | path_set[g];
     end
   end
@@ -622,12 +620,12 @@ module bl_csr_pm
 
       irq_status_r   <= irq_status_nxt;
       path_status_r  <= path_status_nxt;
-      if (transfer && i_pwrite && sel_irq_enable) begin
+      if (write_access && sel_irq_enable) begin
         irq_enable_r <= (irq_enable_r & ~IRQ_BITS'(byte_mask)) | IRQ_BITS'(i_pwdata & byte_mask);
       end
 
       for (int g = 0; g < PATH_GROUPS; g++) begin
-        if (transfer && i_pwrite && sel_path_enable[g]) begin
+        if (write_access && sel_path_enable[g]) begin
           path_enable_r[g] <= ((path_enable_r[g] & ~byte_mask) | (i_pwdata & byte_mask))
               & PATH_IRQ_MASK;
         end

@@ -1,4 +1,4 @@
-// Register block testbench: directed scenarios and a cycle model of the register map
+// Register block testbench with directed scenarios and a cycle model of the register map
 module tb_csr_pm
   import bl_pkg::*;
 #(
@@ -337,7 +337,7 @@ module tb_csr_pm
   endfunction
 
   // ---------------------------------------------------------------------------
-  // Cycle model: state after each edge and the outputs expected in the next cycle
+  // Cycle model of the state after each edge and the outputs expected in the next cycle
   // ---------------------------------------------------------------------------
 
   bit          model_valid;
@@ -435,7 +435,7 @@ module tb_csr_pm
     return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
   endfunction
 
-  // Events of the cycle in counter order: block counters, then per path
+  // Events of the cycle in counter order
   function automatic logic [BLOCK_CNTS-1:0] block_events();
     logic done;
     logic refused;
@@ -532,7 +532,7 @@ module tb_csr_pm
       return;
     end
 
-    // APB: setup phases are decoded from the state before this edge
+    // Setup phases are decoded from the state before this edge
     kind      = decode(paddr, index);
     mapped    = kind != K_UNMAPPED;
     value     = model_value(kind, index);
@@ -571,7 +571,7 @@ module tb_csr_pm
       endcase
     end
 
-    // Sticky bits: an event wins over the clear of the same cycle
+    // An event wins over the clear of the same cycle
     sticky_events(set);
     for (int g = 0; g < int'(GROUPS); g++) begin
       if ((clear[g] & set[g]) != '0) n_w1c_with_event++;
@@ -581,7 +581,7 @@ module tb_csr_pm
     m_aligned_prev = rx_status.aligned;
     m_decap_prev   = rx_status.decap_locked;
 
-    // Counters: a clear keeps the event of its own cycle
+    // A counter clear keeps the event of its own cycle
     if (cnt_clear) begin
       n_clears++;
       if (any_event) n_clear_with_event++;
@@ -672,7 +672,7 @@ module tb_csr_pm
     pprot = 3'($urandom);
   endtask
 
-  // Called just after a clock edge; returns just after the edge that ends the transfer
+  // Called just after a clock edge, returns just after the edge that ends the transfer
   task automatic apb_finish(output logic [31:0] rdata, output bit err, output int waits);
     penable = 1'b1;
     waits   = 0;
@@ -952,7 +952,7 @@ module tb_csr_pm
       end
       new_cfg = regs_to_cfg(values);
 
-      // Commit: the active set and the pulse appear together, one cycle after the access
+      // The active set and the pulse appear together, one cycle after the access
       apb_setup(1'b1, 'h014, 32'h1, 4'h1);
       tick();
       penable = 1'b1;
@@ -1112,7 +1112,7 @@ module tb_csr_pm
     if (n_clears != 3) fail($sformatf("%0d clears seen, 3 written", n_clears));
   endtask
 
-  // Expect o_irq over the next cycle, sampled at its end
+  // o_irq as sampled at the last edge
   task automatic expect_irq(input logic level, input string what);
     if (s_irq !== level) fail($sformatf("o_irq %b, expected %b %s", s_irq, level, what));
   endtask
@@ -1319,7 +1319,7 @@ module tb_csr_pm
       foreach (reg_table[i]) check_reg(reg_table[i].addr, reg_table[i].reset, reg_table[i].name);
     end
 
-    // Reset in the setup cycle: one wait state, then the read completes
+    // A reset in the setup cycle gives one wait state, then the read completes
     write_reg('h108, 32'h0000_0101);
     apb_setup(1'b0, 'h108, '0, '0);
     rst_n = 1'b0;
@@ -1337,7 +1337,7 @@ module tb_csr_pm
     if (waits != 1 || err) fail("write across a reset in its setup cycle");
     check_reg('h108, 32'h0055_0011, "write completed after a wait state");
 
-    // Reset in the access phase: the transfer ends and the write is lost
+    // A reset in the access phase ends the transfer and loses the write
     apb_setup(1'b1, 'h108, 32'h0000_0022, 4'hF);
     tick();
     rst_n = 1'b0;

@@ -1,0 +1,222 @@
+Register block
+==============
+
+``bl_csr_pm`` is the only unit that software sees. It is an APB4 slave with
+the register map of the interface document, and it drives the active
+configuration (``o_cfg``), the one-cycle commands (``o_cmd``) and the two
+datapath resets. In the other direction it takes the event pulses and status
+levels of every unit and turns them into counters, sticky bits and the level
+interrupt. Everything runs on ``i_clk`` and is reset by ``i_rst_n`` alone, so
+the soft resets never touch a register.
+
+The unit is two files. ``bl_csr_pm.sv`` holds the APB decode, the registers,
+the sticky bits and the resets, and ``bl_csr_pm_counter.sv`` is one
+saturating counter, instantiated 16 times for the block counters and nine
+times per path.
+
+APB access
+----------
+
+We decode the address in the setup phase and register both the read data and
+the error flag, so ``o_prdata`` and ``o_pslverr`` come straight from flops in
+the access phase and no input reaches an APB output in the same cycle. A read
+therefore returns the register as it was in the setup cycle. Writes are
+decoded again from the held address in the access phase and take effect at
+the edge that ends it. Outside an access phase both flops are zero.
+
+``o_pready`` is a flop that is low in the first cycle after every cycle with
+``i_rst_n`` low and high otherwise. The only wait state of the block is an
+access phase that falls in that cycle, typically because the reset hit the
+setup phase. We decode such an access phase a second time, so the read data
+is in place when ``o_pready`` rises one cycle later.
+
+The error cases are the two of the register map: an address that is not in
+the map (including the path blocks at and above NUM_PATHS) and a write to a
+read-only register. The whole path block counts as read-only, so a write to
+one of its reserved words also gets the error, while a read of a reserved
+word returns zero without one.
+
+Configuration and commands
+--------------------------
+
+The shadow and active sets are both stored as ``cfg_t``, and two small
+functions convert between that struct and the ten 32-bit register views.
+A shadow write merges the strobed bytes into the current register view, so
+reserved bits and the bits of absent paths drop out when the view is turned
+back into fields. ``CMD.COMMIT`` copies the whole shadow struct into the
+active one at the edge that ends the write, and ``o_cmd.commit`` is a flop set
+at the same edge. In the cycle of the pulse the active set therefore already
+holds the new values, and a ``SEQ_LOAD`` or ``REALIGN`` written together with
+the commit pulses in that same cycle.
+
+Resets
+------
+
+Both datapath resets are flops. Each one is loaded with ``i_rst_n`` and the
+next value of its ``CTRL`` bit, so the write that sets the bit and the reset
+pin act on the same edge. The table gives the cycles as the units see them.
+A unit with synchronous reset takes its reset values at the end of its first
+reset cycle, so a port that must stay idle during that first cycle has to
+gate its handshake with its reset input.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Cause
+     - Datapath reset low
+     - Datapath reset high again
+   * - ``i_rst_n`` low in cycles c to c + n − 1
+     - Cycles c + 1 to c + n
+     - Cycle c + n + 1
+   * - Write setting ``TX_SRST`` or ``RX_SRST``, access phase in cycle a
+     - From cycle a + 1
+     - Until the clearing write
+   * - Write clearing the bit, access phase in cycle b
+     - Up to and including cycle b
+     - Cycle b + 1
+
+So a reset reaches the units one cycle after its cause, and it lasts exactly
+as long as the reset pin was low or the bit was set. The register block keeps
+serving APB accesses with no wait state during a soft reset, and commands are
+still pulsed on ``o_cmd``, where a datapath in reset ignores them.
+
+Counters
+--------
+
+Every event input first goes through a flop in its counter, because the
+pulses come from all over the block. The increment stage is then a 32-bit
+incrementer with a saturation test and the clear, which is one add per stage.
+A read must still return every event up to the cycle before its setup cycle,
+so the read mux takes the counter's next value rather than its register.
+For the clear this gives the behaviour of the register map without extra
+logic. ``CMD.CNT_CLEAR`` zeroes the counter at the end of its access phase and
+drops the registered event, which belongs to the cycle before, while the event
+of the access phase itself arrives one cycle later and leaves the counter at 1.
+
+.. list-table:: Event inputs of the counters
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Counter
+     - Counts cycles with
+   * - ``PKT_IN``, ``PKT_DROP``
+     - ``tx_evt.pkt_in``, ``tx_evt.pkt_drop``
+   * - ``GMP_OVF``, ``GMP_UNF``
+     - ``tx_evt.gmp_overflow``, ``tx_evt.gmp_underflow``
+   * - ``PKT_OUT``, ``PKT_ERR``, ``HEC_ERR``
+     - ``rx_evt.pkt_out``, ``rx_evt.pkt_err``, ``rx_evt.hec_err``
+   * - ``JC_LOST``, ``REALIGN``
+     - ``rx_evt.jc_lost``, ``rx_evt.realign``
+   * - ``DEMAP_OVF``, ``DEMAP_UNF``, ``EGR_OVF``
+     - ``rx_evt.demap_overflow``, ``rx_evt.demap_underflow``,
+       ``rx_evt.egress_overflow``
+   * - ``RSZ_DONE``, ``RSZ_REFUSED``, ``RSZ_NACKED``, ``RSZ_TIMEOUT``
+     - ``rsz_status.result_pulse`` with ``rsz_status.result`` at the matching
+       value (2, 3, 4 or 5)
+   * - Path p ``FRAMES_RX``, ``ALIGN_ERR``, ``ID_MISMATCH``, ``JC_CRC_ERR``,
+       ``LOS``, ``OUT_OF_RANGE``
+     - Bit p of ``rx_evt.frame_rx``, ``align_err``, ``id_mismatch``,
+       ``jc_crc_err``, ``los``, ``out_of_range``
+   * - Path p ``FRAMES_TX``, ``TX_UNDERRUN``, ``TX_STUCK``
+     - Bit p of ``tx_evt.frame_tx``, ``tx_underrun``, ``tx_stuck``
+
+Note that ``rx_evt.id_mismatch`` is the OR of the receive-side and read-side
+disagreements in the top level, so a frame that disagrees at both in the same
+cycle counts once.
+
+Sticky bits and the interrupt
+-----------------------------
+
+Sticky bits take the raw event, not the registered one, so ``o_irq`` rises in
+the cycle after the event. The four bits that follow a level (``ALIGN_LOST``,
+``ALIGN_DONE``, ``DECAP_LOST`` and the per-path ``LOCK_LOST``) compare the
+level with a flop of its value in the cycle before. These flops reset to zero,
+so a hardware reset sets none of those bits, while a receive soft reset that
+drops a lock or the alignment sets them, as the register map asks. The resize
+bits use the same decode of ``result_pulse`` as the counters, so an idle or
+busy result sets nothing.
+
+A write-1-to-clear removes the strobed bits before the cycle's events are
+ORed in, so an event in the cycle of its clear keeps its bit. ``o_irq`` is the
+OR of every sticky bit ANDed with its enable, built from flops by gates only.
+
+Per-path events of paths at or above NUM_PATHS are masked before the sticky
+bits, and the enables of those paths are masked on write, so their bits read
+zero.
+
+Skew readout
+------------
+
+The ``SKEW`` word of path p is ``i_skew[p]`` while ``rx_status.locked[p]`` is
+high and 0xFFFF otherwise. We force the unlocked value here so that the
+register reads as specified whatever the deskew leaves on its output for an
+unlocked path.
+
+Implementation results
+----------------------
+
+The unit alone was synthesized at the default size with the ASAP7 RVT
+slow-corner libraries and ``syn/bl_imux.sdc``. The netlist was not placed or
+routed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Figure
+     - Result
+   * - Cells
+     - 18,585, of which 3,441 are flops
+   * - Timing at 2,222 ps
+     - Met by the synthesis estimate with 1 ps to spare. Synthesis reports
+       about 1,140 ps to spare before it trades slack for area.
+   * - Latest path
+     - ``i_paddr`` through the read mux to the read data flop, with a quarter
+       of the period taken by the input delay
+
+Verification
+------------
+
+The testbench ``dv/unit/bl_csr_pm/tb_csr_pm.sv`` drives APB transfers and the
+event and status inputs, and a cycle model written from the register map
+checks every output of the unit in every cycle: the APB outputs, ``o_irq``,
+``o_cmd``, ``o_cfg`` and both resets. The directed scenarios also compare
+against literal values taken from the tables of the interface document. A
+second testbench runs the counter alone at 4 and 7 bits, where saturation
+is reached in a few cycles. All tests below pass in the simulator. Both
+testbenches also build in Verilator, where every scenario passes at the
+default size and at two paths.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - What it covers
+   * - ``csr_pm_reset_values``, ``_p2``
+     - Reset value of every register, unmapped addresses and absent path
+       blocks with ``PSLVERR``, reserved path words, ignored address bits 1:0
+   * - ``csr_pm_access``, ``_p1``
+     - Access type of every register, strobed writes, refused writes to
+       read-only registers, ``CMD`` reading zero, absent path bits
+   * - ``csr_pm_commit``
+     - Active set unchanged by shadow writes, whole set and pulse in the cycle
+       after the commit, commands together and without their strobe
+   * - ``csr_pm_counters``
+     - Each counter on its own event, events before, in and after the setup
+       cycle of a read, clears meeting events, soft resets
+   * - ``csr_pm_sticky_irq``, ``_p4``
+     - Every sticky bit and the interrupt timing, clear in the cycle of the
+       event, strobed clears, enables, per-path causes and absent paths
+   * - ``csr_pm_soft_reset``
+     - Both soft resets with their cycle timing, accesses during them and in
+       the first cycle after each one ends
+   * - ``csr_pm_hw_reset``
+     - Reset in an idle cycle, in the setup phase of a read and a write (one
+       wait state) and in the access phase, access right after the reset
+   * - ``csr_pm_random`` and ``_p4``, ``_p2``, ``_p1``
+     - 60,000 cycles of random transfers, events, levels and hardware resets
+       against the model, two of them from a random initial state
+   * - ``csr_pm_counter_w4``, ``_w7``
+     - Counter saturation and clear against a count of the events
