@@ -186,7 +186,8 @@ module bl_stripe
   logic        [NUM_PATHS-1:0]              enable;
   logic        [NUM_PATHS-1:0]              frame_begun;
 
-  assign enable = i_cfg.tx_path_enable[NUM_PATHS-1:0];
+  // A member in force keeps sending whatever its enable bit
+  assign enable = i_cfg.tx_path_enable[NUM_PATHS-1:0] | member_r;
 
   always_comb begin
     for (int p = 0; p < NUM_PATHS; p++) begin

@@ -447,11 +447,23 @@ module tb_stripe #(
       "stuck": begin
         if (stucks[event_path] != 1)
           fail($sformatf("stuck path %0d alarmed %0d times", event_path, stucks[event_path]));
-        if (joins[event_path] != 2)
-          fail($sformatf("stuck path %0d joined %0d times", event_path, joins[event_path]));
-        if (rx_frames[event_path] < 2) fail("stuck path sent no frame after it was enabled again");
+        // A dropped member stays out until a reconfiguration removes it
+        if (mask_old[event_path]) begin
+          if (joins[event_path] != 1)
+            fail($sformatf("stuck member %0d joined %0d times", event_path, joins[event_path]));
+        end else begin
+          if (joins[event_path] != 2)
+            fail($sformatf("stuck path %0d joined %0d times", event_path, joins[event_path]));
+          if (rx_frames[event_path] < 2)
+            fail("stuck path sent no frame after it was enabled again");
+        end
       end
-      "disable": begin
+      "disable":
+      if (mask_old[event_path]) begin
+        // A member in force keeps sending whatever its enable bit
+        if (rx_frames[event_path] < frames - 2)
+          fail($sformatf("member %0d stopped after its enable was cleared", event_path));
+      end else begin
         if (tx_valid[event_path]) fail("disabled path still sends");
         if (rx_word[event_path] != 0)
           fail($sformatf("disabled path stopped at word %0d", rx_word[event_path]));
