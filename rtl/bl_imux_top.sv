@@ -96,7 +96,6 @@ module bl_imux_top
   logic        [    NUM_PATHS-1:0][  WORD_W-1:0] wr_word;
   logic        [    NUM_PATHS-1:0]               path_locked;
   logic        [    NUM_PATHS-1:0]               path_id_ok;
-  logic        [    NUM_PATHS-1:0]               path_los;
   logic        [    NUM_PATHS-1:0]               evt_frame_rx;
   logic        [    NUM_PATHS-1:0]               evt_align_err;
   logic        [    NUM_PATHS-1:0]               evt_id_mismatch;
@@ -115,7 +114,6 @@ module bl_imux_top
   logic                                          realign_req;
   logic                                          pay_valid;
   logic                                          pay_first;
-  logic        [        SEQ_W-1:0]               pay_seq;
   logic        [    NUM_PATHS-1:0][ENTITY_W-1:0] pay_data;
   logic        [    NUM_PATHS-1:0]               pay_err;
   jc_t                                           pay_jc;
@@ -310,7 +308,7 @@ module bl_imux_top
         .o_wr_word        (wr_word[p]),
         .o_locked         (path_locked[p]),
         .o_id_ok          (path_id_ok[p]),
-        .o_los            (path_los[p]),
+        .o_los            (),
         .o_evt_frame      (evt_frame_rx[p]),
         .o_evt_align_err  (evt_align_err[p]),
         .o_evt_id_mismatch(evt_id_mismatch[p]),
@@ -362,7 +360,7 @@ module bl_imux_top
       .i_row_path_valid(aligned_path_valid),
       .o_pay_valid     (pay_valid),
       .o_pay_first     (pay_first),
-      .o_pay_seq       (pay_seq),
+      .o_pay_seq       (),
       .o_pay_data      (pay_data),
       .o_pay_err       (pay_err),
       .o_pay_jc        (pay_jc),
