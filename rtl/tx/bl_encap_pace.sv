@@ -217,7 +217,7 @@ module bl_encap_pace
 
   property p_client_holds_beat;
     @(posedge i_clk) disable iff (!i_rst_n)
-      i_ing_tvalid && !o_ing_tready |=>
+      i_rst_n && i_ing_tvalid && !o_ing_tready |=>
         i_ing_tvalid && $stable(
         i_ing_tdata
     ) && $stable(
@@ -241,16 +241,19 @@ module bl_encap_pace
   a_one_wrap_per_cycle :
   assert property (p_one_wrap_per_cycle);
 
+  logic           nco_check_r;
+  logic [NCO_W:0] sum_d_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) nco_check_r <= 1'b0;
+    else nco_check_r <= run_r;
+    sum_d_r <= sum;
+  end
+
   property p_nco_wraps;
-    @(posedge i_clk) disable iff (!i_rst_n) run_r |=> (wrap_r == ($past(
-        sum
-    ) >= NCO_MOD)) && ({1'b0, acc_r} == ($past(
-        sum
-    ) >= NCO_MOD ? $past(
-        sum
-    ) - NCO_MOD : $past(
-        sum
-    )));
+    @(posedge i_clk) disable iff (!i_rst_n)
+      nco_check_r |-> (wrap_r == (sum_d_r >= NCO_MOD)) &&
+                      ({1'b0, acc_r} == ((sum_d_r >= NCO_MOD) ? sum_d_r - NCO_MOD : sum_d_r));
   endproperty
   a_nco_wraps :
   assert property (p_nco_wraps);

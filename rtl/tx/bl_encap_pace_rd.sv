@@ -216,7 +216,7 @@ module bl_encap_pace_rd
   assert property (p_read_visible_only);
 
   property p_request_spacing;
-    @(posedge i_clk) disable iff (!i_rst_n) request |=> !request;
+    @(posedge i_clk) disable iff (!i_rst_n) i_rst_n && request |=> !request;
   endproperty
   a_request_spacing :
   assert property (p_request_spacing);

@@ -245,7 +245,7 @@ module bl_encap_pace_wr
   assert property (p_row_free_at_write);
 
   property p_write_spacing;
-    @(posedge i_clk) disable iff (!i_rst_n) o_ram_wr_valid |=> !o_ram_wr_valid;
+    @(posedge i_clk) disable iff (!i_rst_n) i_rst_n && o_ram_wr_valid |=> !o_ram_wr_valid;
   endproperty
   a_write_spacing :
   assert property (p_write_spacing);
