@@ -42,12 +42,14 @@ module bl_decap_delin
   typedef logic [POSITIONS-1:0] flags_t;
 
   // What a header at one word position says about the next one. The next header
-  // lies `ahead` beats after this one at word `word`, or in this beat when `in_beat`.
+  // lies `ahead` beats after the next one at word `word`, or in this beat when
+  // `in_beat`; `soon` marks the next beat.
   // `ends_here` marks a unit that ends in this beat, at byte `end_byte`.
   typedef struct packed {
     logic       good;
     logic       idle;
     logic       in_beat;
+    logic       soon;
     logic       ends_here;
     pos_t       word;
     ahead_t     ahead;
@@ -95,6 +97,7 @@ module bl_decap_delin
     info.good = !field.rsv && legal && (crc16_ccitt16(field) == hec);
     info.idle = field.idle;
     info.in_beat = reach[REACH_W-1];
+    info.soon = !reach[REACH_W-1] && (reach[REACH_W-2:POS_W] == '0);
     info.ends_here = reach[REACH_W-1] || (reach == '0);
     info.word = reach[POS_W-1:0];
     info.ahead = reach[POS_W+:AHEAD_W];
@@ -176,16 +179,16 @@ module bl_decap_delin
   logic   [ SLOTS-1:0] slot_hit;
   logic   [ SLOTS-1:0] slot_confirm;
   logic   [ SLOTS-1:0] slot_kill;
-  logic   [ SLOTS-1:0] slot_live;
-  logic                confirm_any;
-  logic   [SLOT_W-1:0] confirm_slot;
   logic   [ SLOTS-1:0] slot_free;
   logic                free_any;
   logic                free_two;
   logic   [SLOT_W-1:0] free_first;
   logic   [SLOT_W-1:0] free_second;
   logic                walk_fail;
-  pos_t                walk_fail_pos;
+  logic                fail0;
+  logic                fail1;
+  pos_t                hdr0_pos;
+  pos_t                hdr1_pos;
 
   always_comb begin
     for (int p = 0; p < POSITIONS; p++) begin
@@ -206,18 +209,15 @@ module bl_decap_delin
 
   always_comb begin
     for (int k = 0; k < SLOTS; k++) begin
-      slot_hit[k]     = slot_valid_r[k] && (slot_ahead_r[k] == '0);
+      slot_hit[k] = slot_valid_r[k] && (slot_ahead_r[k] == '0);
       slot_confirm[k] = slot_hit[k] && s1_good[slot_target_r[k]];
-      slot_free[k]    = !slot_valid_r[k];
+      slot_free[k] = !slot_valid_r[k];
       // Only candidates of the failing beat that lie behind the failed header
       // stay, since the hunt resumes right after it.
-      slot_kill[k]    = walk_fail && !(slot_young_r[k] && (slot_pos_r[k] > walk_fail_pos));
+      slot_kill[k]    = (fail0 && !(slot_young_r[k] && (slot_pos_r[k] > hdr0_pos))) ||
+                        (fail1 && !(slot_young_r[k] && (slot_pos_r[k] > hdr1_pos)));
     end
 
-    slot_live    = slot_confirm & ~slot_kill;
-    confirm_any  = |slot_live;
-    confirm_slot = '0;
-    for (int k = SLOTS - 1; k >= 0; k--) if (slot_live[k]) confirm_slot = SLOT_W'(k);
 
     free_any    = |slot_free;
     free_first  = '0;
@@ -274,86 +274,98 @@ module bl_decap_delin
   hdr_row_t                     s2_row;
   logic     [       BEAT_W-1:0] s2_data;
   logic     [BEAT_ENTITIES-1:0] s2_err;
-  logic                         s2_confirm;
-  pos_t                         s2_confirm_target;
+  logic     [        SLOTS-1:0] s2_slot_confirm;
+  logic     [        SLOTS-1:0] s2_slot_kill;
+  pos_t     [        SLOTS-1:0] s2_slot_target;
   logic                         s2_near;
   pos_t                         s2_near_pos;
   pos_t                         s2_near_target;
-  logic                         s2_near_idle;
-  logic                         s2_near_ends;
-  pos_t                         s2_near_word;
-  ahead_t                       s2_near_ahead;
-  logic     [              1:0] s2_near_pad;
-  logic     [              7:0] s2_near_end_byte;
+
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       s2_valid   <= 1'b0;
-      s2_confirm <= 1'b0;
+      s2_slot_confirm <= '0;
       s2_near    <= 1'b0;
     end else begin
       s2_valid   <= s1_valid;
-      s2_confirm <= s1_valid && confirm_any;
+      s2_slot_confirm <= s1_valid ? slot_confirm : '0;
       s2_near    <= s1_valid && near_any;
     end
   end
 
+  // The kill of a failure in the beat ahead is applied one stage later, in
+  // the walk, to keep it off the tracker's own path.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) s2_slot_kill <= '0;
+    else s2_slot_kill <= slot_kill;
+  end
+
   always_ff @(posedge i_clk) begin
     if (s1_valid) begin
-      s2_row            <= s1_row;
-      s2_data           <= s1_data;
-      s2_err            <= s1_err;
-      s2_confirm_target <= slot_target_r[confirm_slot];
-      s2_near_pos       <= near_pos;
-      s2_near_target    <= near_target;
-      s2_near_idle      <= s1_row[near_target].idle;
-      s2_near_ends      <= s1_row[near_target].ends_here;
-      s2_near_word      <= s1_row[near_target].word;
-      s2_near_ahead     <= s1_row[near_target].ahead;
-      s2_near_pad       <= s1_row[near_target].pad;
-      s2_near_end_byte  <= s1_row[near_target].end_byte;
+      s2_row         <= s1_row;
+      s2_data        <= s1_data;
+      s2_err         <= s1_err;
+      s2_slot_target <= slot_target_r;
+      s2_near_pos    <= near_pos;
+      s2_near_target <= near_target;
     end
   end
 
   // ---------------------------------------------------------------------
   // Chain walk
   // ---------------------------------------------------------------------
-  // The next header lies `ahead_r` beats on at word `word_r`; its unit follows
-  // a data packet (open_data_r) that ends pad_r bytes before it.
-  logic            locked_r;
-  ahead_t          ahead_r;
-  pos_t            word_r;
-  logic            open_data_r;
-  logic      [1:0] pad_r;
+  // The next header lies in the next beat when here_r is set, else ahead_r
+  // beats after it, at word word_r. The unit before it is a data packet
+  // (open_data_r) that ends pad_r bytes short of it. Both headers of a beat are
+  // found by two selects, and the flags that the next beat needs are ready in
+  // the header table, so the loop holds no compare of the position.
+  logic                  locked_r;
+  logic                  here_r;
+  ahead_t                ahead_r;
+  pos_t                  word_r;
+  logic                  open_data_r;
+  logic      [      1:0] pad_r;
 
-  logic            here;
-  pos_t            hdr0_pos;
-  logic            hdr0;
-  hdr_info_t       hdr0_info;
-  logic            hdr1;
-  pos_t            hdr1_pos;
-  logic            hdr1_good;
-  logic            hdr1_in_beat;
-  logic            hdr1_idle;
-  ahead_t          hdr1_ahead;
-  pos_t            hdr1_word;
-  logic      [1:0] hdr1_pad;
-  logic            fail0;
-  logic            fail1;
-  logic            hunt_near;
-  logic            relock;
-  logic            enter_near;
+  logic      [SLOTS-1:0] slot_live;
+  logic                  confirm;
+  pos_t                  confirm_target;
+  logic                  hdr0;
+  hdr_info_t             hdr0_info;
+  logic                  hdr1;
+  logic                  hdr1_good;
+  logic                  hdr1_in_beat;
+  logic                  hdr1_soon;
+  logic                  hdr1_idle;
+  ahead_t                hdr1_ahead;
+  pos_t                  hdr1_word;
+  logic      [      1:0] hdr1_pad;
+  logic                  near_soon;
+  logic                  near_idle;
+  logic                  near_ends;
+  ahead_t                near_ahead;
+  pos_t                  near_word;
+  logic      [      1:0] near_pad;
+  logic      [      7:0] near_end_byte;
+  logic                  hunt_near;
+  logic                  relock;
+  logic                  enter_near;
 
   always_comb begin
-    here          = (ahead_r == '0);
-    hdr0_pos      = locked_r ? word_r : s2_confirm_target;
-    hdr0          = s2_valid && (locked_r ? here : s2_confirm);
+    slot_live = s2_slot_confirm & ~s2_slot_kill;
+    confirm = |slot_live;
+    confirm_target = '0;
+    for (int k = SLOTS - 1; k >= 0; k--) if (slot_live[k]) confirm_target = s2_slot_target[k];
+
+    hdr0_pos      = locked_r ? word_r : confirm_target;
+    hdr0          = s2_valid && (locked_r ? here_r : confirm);
     hdr0_info     = s2_row[hdr0_pos];
 
     hdr1_pos      = hdr0_info.word;
     hdr1          = hdr0 && hdr0_info.good && hdr0_info.in_beat;
     hdr1_good     = s2_row[hdr1_pos].good;
     hdr1_in_beat  = s2_row[hdr1_pos].in_beat;
+    hdr1_soon     = s2_row[hdr1_pos].soon;
     hdr1_idle     = s2_row[hdr1_pos].idle;
     hdr1_ahead    = s2_row[hdr1_pos].ahead;
     hdr1_word     = s2_row[hdr1_pos].word;
@@ -362,17 +374,26 @@ module bl_decap_delin
     fail0         = hdr0 && !hdr0_info.good;
     fail1         = hdr1 && !hdr1_good;
     walk_fail     = fail0 || fail1;
-    walk_fail_pos = fail0 ? hdr0_pos : hdr1_pos;
 
-    // Hunt: a slot confirmation is the older candidate and goes first
-    hunt_near     = s2_valid && !locked_r && !s2_confirm && s2_near;
-    relock        = walk_fail && s2_near && (s2_near_pos > walk_fail_pos);
+    // Hunt: a slot confirmation is the older candidate and goes first. A relock
+    // in the failing beat needs a confirmed pair behind the failed header, which
+    // the 17-word minimum unit only leaves room for behind the first header.
+    near_soon     = s2_row[s2_near_target].soon;
+    near_idle     = s2_row[s2_near_target].idle;
+    near_ends     = s2_row[s2_near_target].ends_here;
+    near_ahead    = s2_row[s2_near_target].ahead;
+    near_word     = s2_row[s2_near_target].word;
+    near_pad      = s2_row[s2_near_target].pad;
+    near_end_byte = s2_row[s2_near_target].end_byte;
+    hunt_near     = s2_valid && !locked_r && !confirm && s2_near;
+    relock        = fail0 && s2_near && (s2_near_pos > hdr0_pos);
     enter_near    = hunt_near || relock;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       locked_r    <= 1'b0;
+      here_r      <= 1'b0;
       ahead_r     <= '0;
       word_r      <= '0;
       open_data_r <= 1'b0;
@@ -380,26 +401,30 @@ module bl_decap_delin
     end else if (s2_valid) begin
       if (enter_near) begin
         locked_r    <= 1'b1;
-        ahead_r     <= s2_near_ahead;
-        word_r      <= s2_near_word;
-        open_data_r <= !s2_near_idle;
-        pad_r       <= s2_near_pad;
+        here_r      <= near_soon;
+        ahead_r     <= near_ahead;
+        word_r      <= near_word;
+        open_data_r <= !near_idle;
+        pad_r       <= near_pad;
       end else if (walk_fail) begin
         locked_r    <= 1'b0;
         open_data_r <= 1'b0;
       end else if (hdr1) begin
         locked_r    <= 1'b1;
+        here_r      <= hdr1_soon;
         ahead_r     <= hdr1_ahead;
         word_r      <= hdr1_word;
         open_data_r <= !hdr1_idle;
         pad_r       <= hdr1_pad;
       end else if (hdr0) begin
         locked_r    <= 1'b1;
+        here_r      <= hdr0_info.soon;
         ahead_r     <= hdr0_info.ahead;
         word_r      <= hdr0_info.word;
         open_data_r <= !hdr0_info.idle;
         pad_r       <= hdr0_info.pad;
       end else if (locked_r) begin
+        here_r  <= (ahead_r == AHEAD_W'(1));
         ahead_r <= ahead_r - 1'b1;
       end
     end
@@ -418,17 +443,17 @@ module bl_decap_delin
   logic [7:0] first_end;
 
   always_comb begin
-    open_valid = locked_r && open_data_r && !(here && word_r == '0);
-    open_last  = here || (ahead_r == AHEAD_W'(1) && word_r == '0);
-    if (here) open_end = {1'b0, word_r, 2'b00} - {6'b0, pad_r};
+    open_valid = locked_r && open_data_r && !(here_r && word_r == '0);
+    open_last  = here_r || (ahead_r == AHEAD_W'(1) && word_r == '0);
+    if (here_r) open_end = {1'b0, word_r, 2'b00} - {6'b0, pad_r};
     else if (open_last) open_end = 8'd128 - {6'b0, pad_r};
     else open_end = 8'd128;
 
     first_any  = enter_near || (hdr0 && !fail0);
     first_pos  = enter_near ? s2_near_target : hdr0_pos;
-    first_idle = enter_near ? s2_near_idle : hdr0_info.idle;
-    first_last = enter_near ? s2_near_ends : hdr0_info.ends_here;
-    first_end  = enter_near ? s2_near_end_byte : hdr0_info.end_byte;
+    first_idle = enter_near ? near_idle : hdr0_info.idle;
+    first_last = enter_near ? near_ends : hdr0_info.ends_here;
+    first_end  = enter_near ? near_end_byte : hdr0_info.end_byte;
   end
 
   always_ff @(posedge i_clk) begin
@@ -475,17 +500,17 @@ module bl_decap_delin
 
   // A header confirmed inside the beat has its own next header in a later beat
   property p_near_entry;
-    @(posedge i_clk) disable iff (!i_rst_n) enter_near |-> !s2_near_ends;
+    @(posedge i_clk) disable iff (!i_rst_n) enter_near |-> !near_ends;
   endproperty
   a_near_entry :
   assert property (p_near_entry);
 
-  // A relock inside a beat can only follow a failed first header
-  property p_relock_first;
-    @(posedge i_clk) disable iff (!i_rst_n) relock |-> fail0;
+  // No confirmed pair fits behind a failed second header
+  property p_no_pair_behind_second;
+    @(posedge i_clk) disable iff (!i_rst_n) fail1 |-> !(s2_near && (s2_near_pos > hdr1_pos));
   endproperty
-  a_relock_first :
-  assert property (p_relock_first);
+  a_no_pair_behind_second :
+  assert property (p_no_pair_behind_second);
 
   property p_locked_known;
     @(posedge i_clk) disable iff (!i_rst_n) !$isunknown(

@@ -87,12 +87,14 @@ module bl_decap_extract
   logic [         7:0] first_start;
   logic [         7:0] first_stop;
   logic [         7:0] second_start;
+  rot_t                open_fill;
   logic                open_err_seg;
   logic                first_err_seg;
   logic                second_err_seg;
 
   always_comb begin
     rot[ROT_OPEN]   = open_rot_r;
+    open_fill       = rot_t'(0) - open_rot_r;
     rot[ROT_FIRST]  = i_first_pos + 1'b1;
     rot[ROT_SECOND] = i_second_pos + 1'b1;
 
@@ -114,10 +116,10 @@ module bl_decap_extract
   logic                       a_valid;
   words_t [ROTATORS-1:0]      a_beat;
   logic   [ROTATORS-1:0][2:0] a_rot_high;
-  rot_t                       a_fill;
+  logic   [   WORDS-1:0]      a_carry_words;
+  logic   [         8:0]      a_open_bytes;
   logic                       a_open_valid;
   logic                       a_open_last;
-  logic   [         7:0]      a_open_end;
   logic                       a_first_valid;
   logic                       a_first_last;
   logic   [         7:0]      a_first_keep;
@@ -146,10 +148,10 @@ module bl_decap_extract
         a_beat[r]     <= rotate_low(words_t'(i_data), rot[r][1:0]);
         a_rot_high[r] <= rot[r][ROT_W-1:2];
       end
-      // The carried part of the open packet fills the words below this
-      a_fill       <= rot_t'(0) - open_rot_r;
+      // The carried part of the open packet fills the words below open_fill
+      for (int j = 0; j < WORDS; j++) a_carry_words[j] <= rot_t'(j) < open_fill;
+      a_open_bytes <= {2'b00, open_fill, 2'b00} + {1'b0, i_open_end};
       a_open_last  <= i_open_last;
-      a_open_end   <= i_open_end;
       a_first_last <= i_first_last;
       a_first_keep <= i_first_end - {rot[ROT_FIRST], 2'b00};
       a_open_err   <= open_err_seg;
@@ -175,10 +177,10 @@ module bl_decap_extract
     for (int r = 0; r < ROTATORS; r++) rotated[r] = rotate_high(a_beat[r], a_rot_high[r]);
 
     for (int j = 0; j < WORDS; j++) begin
-      merged[j] = (rot_t'(j) < a_fill) ? carry_r[j] : rotated[ROT_OPEN][j];
+      merged[j] = a_carry_words[j] ? carry_r[j] : rotated[ROT_OPEN][j];
     end
 
-    open_bytes = {2'b00, a_fill, 2'b00} + {1'b0, a_open_end};
+    open_bytes = a_open_bytes;
     open_full = open_bytes >= 9'd128;
     open_rest = a_open_last && (open_bytes > 9'd128);
     open_user = carry_err_r || a_open_err;

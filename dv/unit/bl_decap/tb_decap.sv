@@ -405,7 +405,7 @@ module tb_decap;
       cover_relock += int'(dut.u_delin.relock);
       cover_hunt_near += int'(dut.u_delin.hunt_near);
       cover_hunt_slot +=
-          int'(dut.u_delin.s2_valid && !dut.u_delin.locked_r && dut.u_delin.s2_confirm);
+          int'(dut.u_delin.s2_valid && !dut.u_delin.locked_r && dut.u_delin.confirm);
       cover_fail_first += int'(dut.u_delin.fail0);
       cover_fail_second += int'(dut.u_delin.fail1);
       cover_survivor    += int'(dut.u_delin.walk_fail &&
