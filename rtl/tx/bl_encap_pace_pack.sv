@@ -146,14 +146,15 @@ module bl_encap_pace_pack
   assign low             = (32'(ahead) < LOW_WORDS);
 
   // Step choice. At the end of a packet the next header follows at once if the
-  // next packet's first two beats (or its only beat) are held or on their way,
-  // as they are when the reader streams. After idle, a header is placed only
-  // once those beats are held, so that the packet does not stall the packer.
+  // next packet's first beat is held or on its way, as it is when the reader
+  // streams, or its first two beats (or its only beat) while the buffer runs
+  // low. After idle, a header is placed only once those beats are held, so
+  // that the packet does not stall the packer.
   // A step goes ahead only if all of its words fit in the assembly buffer;
   // the limits for a packet's last beat are set when the packet starts.
   assign is_last         = (beats_left_r == PKT_BEATS_W'(1));
   assign next_need       = (i_desc.beats == PKT_BEATS_W'(1)) ? BEATS_HELD_W'(1) : BEATS_HELD_W'(2);
-  assign next_after_last = i_desc_valid & (i_beats_coming > next_need);
+  assign next_after_last = i_desc_valid & (i_beats_coming > (low ? next_need : BEATS_HELD_W'(1)));
   assign next_at_hdr     = i_desc_valid & (i_beats_held >= next_need);
 
   always_comb begin
