@@ -1,4 +1,4 @@
-# Command lines of the team's simulator and synthesis tool
+# Command lines of the team's simulator, synthesis, layout and equivalence tools
 
 SIM ?= poppy
 SYN ?= gatesyn
@@ -20,3 +20,35 @@ SIM_RANDOM_INIT := --two-state=random:{seed} --two-state-module {module}
 elab_cmd = $(SYN) --run-record $(1) lint --top $(2) --rules chip --no-latches \
 	$(foreach d,$(3),-D$(d)) $(foreach f,$(4),--ours $(f)) -f $(5)
 elab_check = $(PYTHON) tools/check_run_record.py $(1) $(2)
+
+# Synthesis of one top with tools/syn.tcl
+#   $(call syn_cmd,OUT,TOP,SOURCE_WORDS,SETTINGS_LIST,KEEP_PARAMS,EXTRA_WORDS)
+# KEEP_PARAMS is * for a whole build. The log stays in OUT/syn.log, and the
+# note with the timing estimate of the layout joins OUT/summary.txt.
+SYN_THREADS ?= 2
+syn_cmd = mkdir -p $(1) && TMPDIR=/tmp $(SYN) tools/syn.tcl top=$(2) files="$(3)" \
+	settings=$(4) keep_params="$(5)" sdc=$(SYN_SDC) out=$(1) libs="$(SYN_LIBS)" \
+	defines="$(SYN_DEFINES)" threads=$(SYN_THREADS) $(6) > $(1)/syn.log 2>&1 \
+	|| { tail -n 30 $(1)/syn.log; exit 1; }; \
+	grep -h 'FLOW-040\]' $(1)/syn.log >> $(1)/summary.txt; cat $(1)/summary.txt
+
+# Layout: the stock OpenROAD flow with the router in place of openroad
+#   $(call pnr_cmd,WORK,TOP,NETLIST,TARGET)
+# WORK gets the flow's logs, reports and results. The flow's synthesis step
+# only copies NETLIST.
+PNR ?= laypnr
+PNR_CORES ?= 2
+pnr_cmd = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile $(4) \
+	DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(abspath $(1)) \
+	PNR_TOP=$(2) PNR_NETLIST=$(abspath $(3)) PNR_ROOT=$(CURDIR) \
+	OPENROAD_EXE=$$(command -v $(PNR)) NUM_CORES=$(PNR_CORES)
+
+# Equivalence of a routed netlist with its RTL
+#   $(call eq_cmd,WORK,TOP,NETLIST,SYNTH_OUT,SOURCE_WORDS)
+# SYNTH_OUT is the folder of syn_cmd with stages=1, whose stages guide the proof.
+eq_cmd = SYN_LIBS="$(SYN_LIBS)" SYN_DEFINES="$(SYN_DEFINES)" \
+	tools/eq_run.sh $(1) $(2) $(3) $(4)/stages $(4)/summary.txt $(5)
+
+# Simulation models of the standard cells, without delays
+#   $(call gate_models_cmd,FILE)
+gate_models_cmd = mkdir -p $(dir $(1)) && $(SYN) models $(foreach l,$(ASAP7_WC_LIBS),--lib $(l)) -o $(1)
