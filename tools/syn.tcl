@@ -129,19 +129,19 @@ report_checks -path_count $opt(paths) -format end -as_given > $opt(out)/setup_en
 report_checks -path_count 5 -as_given > $opt(out)/setup_paths.rpt
 report_checks -path_delay min -path_count $opt(paths) -format end -as_given > $opt(out)/hold_end.rpt
 
-# Paths that a review asked for, by register name pattern
-set watch_index 0
-foreach pattern $opt(watch) {
-  set cells [get_cells -quiet $pattern]
-  set file $opt(out)/watch_$watch_index.rpt
+# Paths that a review asked for: the registers of all patterns as one set
+if {[llength $opt(watch)] > 0} {
+  set cells {}
+  foreach pattern $opt(watch) {
+    lappend cells {*}[get_cells -quiet $pattern]
+  }
   if {[llength $cells] == 0} {
-    set handle [open $file w]
-    puts $handle "no register fits $pattern"
+    set handle [open $opt(out)/watch.rpt w]
+    puts $handle "no register fits $opt(watch)"
     close $handle
   } else {
-    report_checks -from $cells -to $cells -path_count 3 -as_given > $file
+    report_checks -from $cells -to $cells -path_count 5 -as_given > $opt(out)/watch.rpt
   }
-  incr watch_index
 }
 
 # One-line summary for the documents
