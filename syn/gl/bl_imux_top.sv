@@ -1,0 +1,98 @@
+// Gate-level stand-in for bl_imux_top: the synthesized pnr build behind the RTL
+// ports, so that the top-level testbench runs on the netlist unchanged. It stops
+// at once if the testbench asks for another size than the netlist was built at,
+// and checks that every control output is known from the first edge after reset.
+module bl_imux_top
+  import bl_pkg::*;
+#(
+    parameter int unsigned NUM_PATHS    = 2,
+    parameter int unsigned MAX_SLOTS    = 80,
+    parameter int unsigned FRAME_WORDS  = 512,
+    parameter int unsigned DESKEW_WORDS = 512
+) (
+    input  logic                               i_clk,
+    input  logic                               i_rst_n,
+    input  logic                               i_ing_tvalid,
+    output logic                               o_ing_tready,
+    input  logic [   BEAT_W-1:0]               i_ing_tdata,
+    input  logic [   KEEP_W-1:0]               i_ing_tkeep,
+    input  logic                               i_ing_tlast,
+    output logic                               o_egr_tvalid,
+    output logic [   BEAT_W-1:0]               o_egr_tdata,
+    output logic [   KEEP_W-1:0]               o_egr_tkeep,
+    output logic                               o_egr_tlast,
+    output logic                               o_egr_tuser,
+    output logic [NUM_PATHS-1:0]               o_tx_valid,
+    input  logic [NUM_PATHS-1:0]               i_tx_ready,
+    output logic [NUM_PATHS-1:0][ENTITY_W-1:0] o_tx_data,
+    input  logic [NUM_PATHS-1:0]               i_rx_valid,
+    input  logic [NUM_PATHS-1:0][ENTITY_W-1:0] i_rx_data,
+    input  logic                               i_psel,
+    input  logic                               i_penable,
+    input  logic                               i_pwrite,
+    input  logic [         11:0]               i_paddr,
+    input  logic [         31:0]               i_pwdata,
+    input  logic [          3:0]               i_pstrb,
+    input  logic [          2:0]               i_pprot,
+    output logic [         31:0]               o_prdata,
+    output logic                               o_pready,
+    output logic                               o_pslverr,
+    output logic                               o_irq
+);
+
+  // Size of the netlist
+  localparam int unsigned BUILT_PATHS = 2;
+  localparam int unsigned BUILT_SLOTS = 80;
+  localparam int unsigned BUILT_FRAME_WORDS = 512;
+  localparam int unsigned BUILT_DESKEW_WORDS = 512;
+
+  initial begin
+    if (NUM_PATHS != BUILT_PATHS || MAX_SLOTS != BUILT_SLOTS ||
+        FRAME_WORDS != BUILT_FRAME_WORDS || DESKEW_WORDS != BUILT_DESKEW_WORDS)
+      $fatal(1, "bl_imux_top netlist is built for %0d paths, %0d slots, %0d and %0d words",
+             BUILT_PATHS, BUILT_SLOTS, BUILT_FRAME_WORDS, BUILT_DESKEW_WORDS);
+  end
+
+  bl_imux_top_gates u_gates (
+      .i_clk       (i_clk),
+      .i_rst_n     (i_rst_n),
+      .i_ing_tvalid(i_ing_tvalid),
+      .o_ing_tready(o_ing_tready),
+      .i_ing_tdata (i_ing_tdata),
+      .i_ing_tkeep (i_ing_tkeep),
+      .i_ing_tlast (i_ing_tlast),
+      .o_egr_tvalid(o_egr_tvalid),
+      .o_egr_tdata (o_egr_tdata),
+      .o_egr_tkeep (o_egr_tkeep),
+      .o_egr_tlast (o_egr_tlast),
+      .o_egr_tuser (o_egr_tuser),
+      .o_tx_valid  (o_tx_valid),
+      .i_tx_ready  (i_tx_ready),
+      .o_tx_data   (o_tx_data),
+      .i_rx_valid  (i_rx_valid),
+      .i_rx_data   (i_rx_data),
+      .i_psel      (i_psel),
+      .i_penable   (i_penable),
+      .i_pwrite    (i_pwrite),
+      .i_paddr     (i_paddr),
+      .i_pwdata    (i_pwdata),
+      .i_pstrb     (i_pstrb),
+      .i_pprot     (i_pprot),
+      .o_prdata    (o_prdata),
+      .o_pready    (o_pready),
+      .o_pslverr   (o_pslverr),
+      .o_irq       (o_irq)
+  );
+
+  // Assertions
+  logic out_of_reset_r;
+
+  always_ff @(posedge i_clk) begin
+    out_of_reset_r <= (i_rst_n === 1'b1);
+  end
+
+  a_control_known :
+  assert property (@(posedge i_clk) out_of_reset_r |->
+                   !$isunknown({o_ing_tready, o_egr_tvalid, o_tx_valid, o_pready, o_pslverr, o_irq}));
+
+endmodule
