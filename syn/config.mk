@@ -29,6 +29,6 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY ?= 0.55
 
-# Hold is repaired with a small margin at BC, where the fakeram pins are
-# timed with the same tables as at WC.
+# Hold is repaired with 10 ps to spare, because the fakeram views are the
+# same file at both corners and so are not a true fast corner.
 export HOLD_SLACK_MARGIN ?= 10

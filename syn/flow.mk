@@ -34,7 +34,7 @@ pnr: $(addprefix pnr-,$(PNR_UNITS))
 	@cat $(foreach u,$(PNR_UNITS),$(PNR_DIR)/$(u)/result.txt)
 
 pnr-%:
-	@rm -f $(PNR_DIR)/$*/result.txt
+	@rm -rf $(PNR_DIR)/$*/result.txt $(PNR_DIR)/$*/flow
 	$(call syn_cmd,$(PNR_DIR)/$*/synth,$*,$(call unit_files,$*),$(FILES_pnr),$(UNIT_PARAMS_$*),stages=1)
 	$(call pnr_cmd,$(PNR_DIR)/$*/flow,$*,$(PNR_DIR)/$*/synth/netlist.v,finish) > $(PNR_DIR)/$*/flow.log 2>&1
 	$(call pnr_cmd,$(PNR_DIR)/$*/flow,$*,$(PNR_DIR)/$*/synth/netlist.v,run \

@@ -49,8 +49,14 @@ module bl_imux_top
   initial begin
     if (NUM_PATHS != BUILT_PATHS || MAX_SLOTS != BUILT_SLOTS ||
         FRAME_WORDS != BUILT_FRAME_WORDS || DESKEW_WORDS != BUILT_DESKEW_WORDS)
-      $fatal(1, "bl_imux_top netlist is built for %0d paths, %0d slots, %0d and %0d words",
-             BUILT_PATHS, BUILT_SLOTS, BUILT_FRAME_WORDS, BUILT_DESKEW_WORDS);
+      $fatal(
+          1,
+          "bl_imux_top netlist is built for %0d paths, %0d slots, %0d and %0d words",
+          BUILT_PATHS,
+          BUILT_SLOTS,
+          BUILT_FRAME_WORDS,
+          BUILT_DESKEW_WORDS
+      );
   end
 
   bl_imux_top_gates u_gates (
@@ -92,7 +98,8 @@ module bl_imux_top
   end
 
   a_control_known :
-  assert property (@(posedge i_clk) out_of_reset_r |->
-                   !$isunknown({o_ing_tready, o_egr_tvalid, o_tx_valid, o_pready, o_pslverr, o_irq}));
+  assert property (@(posedge i_clk) out_of_reset_r |-> !$isunknown(
+      {o_ing_tready, o_egr_tvalid, o_tx_valid, o_pready, o_pslverr, o_irq}
+  ));
 
 endmodule
