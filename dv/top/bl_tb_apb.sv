@@ -20,7 +20,23 @@ module bl_tb_apb #(
   string first_error;
   int unsigned accesses;
   int unsigned last_wait_states;
-  bit busy;  // one transfer at a time, whichever process asks
+
+  typedef struct {
+    bit          write;
+    logic [11:0] addr;
+    logic [31:0] wdata;
+    logic [3:0]  strb;
+  } request_t;
+
+  // One process drives the bus, on the falling edge, so that a request made
+  // at a rising edge starts its setup phase in the cycle that edge begins
+  request_t        pending[$];
+  longint unsigned issued;
+  longint unsigned completed;
+  logic [31:0]     done_rdata;
+  bit              done_slverr;
+  bit              access_done;
+  int unsigned     wait_states;
 
   initial begin
     o_psel = 1'b0;
@@ -38,41 +54,60 @@ module bl_tb_apb #(
     $error("%s: %s", NAME, what);
   endfunction
 
-  // One transfer, starting with its setup phase in the cycle after the call's
-  // clock edge. Signals change just after the edge so that the slave sees them
-  // settled at the next one.
-  task automatic transfer(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
-                          input logic [3:0] strb, output logic [31:0] rdata, output bit slverr);
-    while (busy) @(posedge i_clk);
-    busy = 1'b1;
-    o_psel <= 1'b1;
-    o_penable <= 1'b0;
-    o_pwrite <= write;
-    o_paddr <= addr;
-    o_pwdata <= write ? wdata : 32'h0;
-    o_pstrb <= write ? strb : 4'h0;
-    o_pprot <= 3'($urandom);
-    @(posedge i_clk);
-    o_penable <= 1'b1;
-    last_wait_states = 0;
-    forever begin
-      @(posedge i_clk);
-      if (i_pready === 1'b1) break;
-      if (i_pready !== 1'b0) note_error($sformatf("pready is %b at 0x%03h", i_pready, addr));
-      last_wait_states++;
-      if (last_wait_states > MAX_WAIT) begin
-        note_error($sformatf("no pready after %0d wait states at 0x%03h", last_wait_states, addr));
-        break;
+  always @(posedge i_clk) begin
+    if (o_psel && o_penable && !access_done) begin
+      if (i_pready === 1'b1) begin
+        done_rdata = i_prdata;
+        done_slverr = i_pslverr;
+        last_wait_states = wait_states;
+        access_done = 1'b1;
+        accesses++;
+        completed++;
+      end else begin
+        if (i_pready !== 1'b0) note_error($sformatf("pready is %b at 0x%03h", i_pready, o_paddr));
+        wait_states++;
+        if (wait_states > MAX_WAIT) note_error($sformatf("no pready after %0d wait states at 0x%03h", wait_states,
+                                                        o_paddr));
       end
     end
-    rdata = i_prdata;
-    slverr = i_pslverr;
+  end
+
+  always @(negedge i_clk) begin
+    request_t request;
+    if (o_psel && !o_penable) begin
+      o_penable <= 1'b1;
+      wait_states = 0;
+    end else if (!(o_psel && o_penable && !access_done)) begin
+      access_done = 1'b0;
+      if (pending.size() > 0) begin
+        request = pending.pop_front();
+        o_psel <= 1'b1;
+        o_penable <= 1'b0;
+        o_pwrite <= request.write;
+        o_paddr <= request.addr;
+        o_pwdata <= request.write ? request.wdata : 32'h0;
+        o_pstrb <= request.write ? request.strb : 4'h0;
+        o_pprot <= 3'($urandom);
+      end else begin
+        o_psel <= 1'b0;
+        o_penable <= 1'b0;
+      end
+    end
+  end
+
+  // One transfer; its setup phase is in the cycle after the call's clock edge
+  // when the bus is free, and the call returns at the edge that ends its
+  // access phase
+  task automatic transfer(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+                          input logic [3:0] strb, output logic [31:0] rdata, output bit slverr);
+    longint unsigned ticket;
+    pending.push_back('{write: write, addr: addr, wdata: wdata, strb: strb});
+    ticket = ++issued;
+    wait (completed >= ticket);
+    rdata = done_rdata;
+    slverr = done_slverr;
     if ($isunknown(slverr)) note_error($sformatf("pslverr is %b at 0x%03h", slverr, addr));
     if (!write && $isunknown(rdata)) note_error($sformatf("read data %h at 0x%03h", rdata, addr));
-    o_psel <= 1'b0;
-    o_penable <= 1'b0;
-    accesses++;
-    busy = 1'b0;
   endtask
 
   task automatic write(input logic [11:0] addr, input logic [31:0] data, input logic [3:0] strb = 4'hF);

@@ -104,13 +104,14 @@ module bl_tb_client
       o_tkeep <= keep;
       o_tlast <= (b == beats - 1);
       in_packet = 1'b1;
+      // a beat counts as taken only if valid was really high
       do begin
         @(posedge i_clk);
         if (restart_req) begin
           busy = 1'b0;
           return;
         end
-      end while (i_tready !== 1'b1);
+      end while (i_tready !== 1'b1 || o_tvalid !== 1'b1);
       beats_accepted++;
     end
     in_packet = 1'b0;
