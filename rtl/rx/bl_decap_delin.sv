@@ -1,9 +1,7 @@
-// Packet delineation of the container beats. We check a header at all 32 word
-// positions of every beat and work out where each one points, before the chain
-// loop needs it. A tracker keeps the candidates whose next header lies in a later
-// beat, and the walk follows the chain in lock, at most two headers per beat, with
-// two selects and a compare. Each beat leaves with the byte ranges of the packets
-// it carries.
+// Packet delineation of the container beats. We check a header at all 32 words of
+// a beat and work out where each one points before the chain loop needs it. A
+// tracker follows the candidates of the hunt, and in lock the walk follows the
+// chain with two selects per beat. Each beat leaves with the byte ranges of its packets.
 module bl_decap_delin
   import bl_pkg::*;
 (
@@ -218,7 +216,6 @@ module bl_decap_delin
                         (fail1 && !(slot_young_r[k] && (slot_pos_r[k] > hdr1_pos)));
     end
 
-
     free_any    = |slot_free;
     free_first  = '0;
     free_second = '0;
@@ -281,16 +278,15 @@ module bl_decap_delin
   pos_t                         s2_near_pos;
   pos_t                         s2_near_target;
 
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      s2_valid   <= 1'b0;
+      s2_valid        <= 1'b0;
       s2_slot_confirm <= '0;
-      s2_near    <= 1'b0;
+      s2_near         <= 1'b0;
     end else begin
-      s2_valid   <= s1_valid;
+      s2_valid        <= s1_valid;
       s2_slot_confirm <= s1_valid ? slot_confirm : '0;
-      s2_near    <= s1_valid && near_any;
+      s2_near         <= s1_valid && near_any;
     end
   end
 
@@ -315,11 +311,11 @@ module bl_decap_delin
   // ---------------------------------------------------------------------
   // Chain walk
   // ---------------------------------------------------------------------
-  // The next header lies in the next beat when here_r is set, else ahead_r
-  // beats after it, at word word_r. The unit before it is a data packet
-  // (open_data_r) that ends pad_r bytes short of it. Both headers of a beat are
-  // found by two selects, and the flags that the next beat needs are ready in
-  // the header table, so the loop holds no compare of the position.
+  // The next header is at word word_r of the coming beat when here_r is set,
+  // else ahead_r beats after it. The unit before it is a data packet when
+  // open_data_r is set, and ends pad_r bytes short of it. The header table
+  // already holds every flag that the next beat needs, so the loop is the two
+  // selects and no compare of the position.
   logic                  locked_r;
   logic                  here_r;
   ahead_t                ahead_r;
@@ -352,11 +348,13 @@ module bl_decap_delin
   logic                  enter_near;
 
   always_comb begin
-    slot_live = s2_slot_confirm & ~s2_slot_kill;
-    confirm = |slot_live;
+    // Lowest live slot that confirms in this beat
+    slot_live      = s2_slot_confirm & ~s2_slot_kill;
+    confirm        = |slot_live;
     confirm_target = '0;
     for (int k = SLOTS - 1; k >= 0; k--) if (slot_live[k]) confirm_target = s2_slot_target[k];
 
+    // First header, then the one it points at in the same beat
     hdr0_pos      = locked_r ? word_r : confirm_target;
     hdr0          = s2_valid && (locked_r ? here_r : confirm);
     hdr0_info     = s2_row[hdr0_pos];

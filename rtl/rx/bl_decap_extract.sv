@@ -1,10 +1,7 @@
-// Packet extraction and realignment to byte 0 of the egress beats. A packet's
-// body starts on a word boundary, so each of its beats is rotated by the same
-// word count, and an egress beat is the carried part of the previous beat
-// merged with the rotated current one. A beat can close the packet that runs
-// into it, hold one whole short packet and open the next, so three rotators
-// work side by side, each in two stages, and up to three egress beats leave per
-// input beat.
+// Packet extraction and realignment to byte 0 of the egress beats. Every beat of a
+// packet is turned by the same word count, and an egress beat is the carried part
+// of the previous beat merged with the current one. A beat can close one packet,
+// hold a whole one and open a third, so three two-stage rotators work side by side.
 module bl_decap_extract
   import bl_pkg::*;
 #(

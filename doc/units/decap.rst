@@ -1,0 +1,274 @@
+Delineation (bl_decap)
+======================
+
+The delineation takes the container beats that the rate recovery pops from the demap FIFO,
+finds the packet headers in them, and sends the packets to the egress client realigned to
+byte 0 of the beat. Beats come at most one per cycle with any gaps, and neither side can be
+held back. The unit has three parts, each in its own file: the delineation proper
+(``bl_decap_delin``), the extraction and realignment (``bl_decap_extract``) and the egress
+queue (``bl_decap_queue``).
+
+Every header starts on a 4-byte boundary of the container, and a beat is eight whole
+entities, so the receive beat boundaries lie on that grid too, whatever the beat phase. A
+header is therefore always one of the 32 words of a beat and never straddles two beats. We
+number the words of a beat 0 to 31, word w being bytes 4w to 4w + 3.
+
+Pipeline
+--------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Stage
+     - Work
+   * - input
+     - The beat and its eight entity error flags are registered
+   * - header table
+     - For each of the 32 words, the header check, the length rules and the position of the
+       next header
+   * - tracker
+     - Candidates confirmed inside the beat, slots for candidates whose next header lies
+       in a later beat
+   * - walk
+     - The chain in lock, the hunt's entry into lock, and the byte ranges of the packets in
+       the beat
+   * - rotate low
+     - Three rotators turn the beat by the low two bits of their word counts; the carry mask
+       and the open packet's byte count are formed
+   * - rotate high
+     - The rotators finish, the egress beats are merged and written to the queue
+   * - queue
+     - Four beats, one out per cycle into the egress register
+
+A beat taken in cycle 0 has its first egress beat on the egress port in cycle 7 when the
+queue is empty.
+
+Header table
+------------
+
+For word p of a beat the table holds whether the header there is good, and where the next
+one would be. A header is good when its CRC matches, the reserved bit is clear and the
+length is legal (64 to 9,216 for a packet, a multiple of 4 of at least 64 for an idle unit).
+The next header lies 1 + ceil(len / 4) words on for a packet and 1 + fill / 4 words on for an
+idle unit. We keep that position less one beat, reach = p + 1 + words − 32, as a signed 14-bit
+value. Its sign says that the next header is in this beat, its low five bits give the word,
+and the bits above give the number of beats to skip after the next one. The table also keeps
+the pad (0 to 3 bytes), the idle flag, and for a unit that ends in this beat its last byte.
+
+As an example, a 100-byte packet with its header at word 20 has words = 25 and reach = 14:
+its next header is at word 14 of the next beat, its body ends at byte 4 × 46 − 0 = 184 from
+the start of this beat, so 56 bytes in the next one.
+
+This is the feed-forward stage of the design review (DR-9). All of the adds sit here, in
+parallel for the 32 words, and the chain loop further on only selects from the table.
+
+Hunt and lock
+-------------
+
+A good header is a candidate, and the header it points at confirms it. The receiver then
+locks at the confirming header and delivers packets from there on, because the candidate's
+own packet has already gone by.
+
+* A candidate whose next header lies in the same beat is confirmed at once. The tracker
+  marks every such pair and passes on the one with the lowest candidate word.
+* A candidate whose next header lies in a later beat takes one of four slots, which counts
+  down the beats and checks the header when its beat arrives. Up to two new candidates a
+  beat are taken, the lowest and the highest; a candidate that finds no free slot is
+  dropped. On clean traffic a beat holds at most one true header that points past it, so
+  the slots only fill up with false candidates from packet data.
+
+While hunting, the walk locks at the first confirmation that comes along. A slot's
+confirmation goes before a pair inside the beat, because its candidate is older. The
+reference model tries candidates strictly in stream order and so waits for an older
+candidate whose next header is far off; we cannot hold the data for that long, so we take
+the younger one that confirms first. Both follow the specification. On clean traffic they
+lock at the same header, and on damaged traffic the design can deliver a packet earlier
+than the model. The model locks elsewhere only when the older false candidate also
+confirms, which our tests never produced.
+
+In lock the walk follows the chain. The register state is the word of the next header,
+the number of beats until it arrives, a flag that it is in the coming beat, and the kind and
+pad of the unit before it. For a beat that holds the next header at word q0 the walk selects
+the table entry of q0. If that entry points into the same beat, it selects the entry of that
+second header q1. A unit is at least 17 words long, so there is never a third. The state for
+the next beat comes straight from the last entry selected, including the flag that its
+header is in the coming beat, so the loop is two 32-way selects and the choice between
+them. A beat with no header only counts down.
+
+A header that fails in lock returns the unit to hunt, counted in ``o_evt_hec_err``, and the
+hunt resumes at the word after the failed header, as it does in the model:
+
+* a confirmed pair behind the failed header in the same beat locks again at once; that can
+  only happen behind the first header of a beat, since two units do not fit behind the
+  second;
+* slots of earlier beats are cleared, and slots taken from the failing beat stay only when
+  their candidate lies behind the failed header. The tracker is one stage ahead of the walk,
+  so it clears the slots in the cycle of the failure and the walk ignores their
+  confirmations of the following beat.
+
+A header failure happens where a unit ends, so it cuts no packet. The packet before the
+failed header has already been delivered whole.
+
+Extraction
+----------
+
+A packet's body starts on a word boundary, one word after its header. If its header is at
+word h, every beat of the packet is turned by r = (h + 1) mod 32 words, word j of the result
+being word (j + r) mod 32 of the beat. The turned beat holds the packet's bytes of this beat
+from word 32 − r on, and the bytes that belong to its next egress beat from word 0. An
+egress beat is therefore the previous turned beat (the carry) in words below 32 − r and the
+current turned beat above. At r = 0 the beats line up and the carry is empty.
+
+One input beat can close the packet that runs into it, hold a whole packet behind a second
+header and open a third, each with its own r. Three rotators work side by side, one for
+each, in two stages of four and eight ways. From one input beat come up to three egress
+beats:
+
+#. the beat that the carry completes, or the open packet's last beat when it ends before
+   the carry is full;
+#. the rest of the open packet when its end lies beyond that, with its own ``tkeep``;
+#. the whole packet behind the first header.
+
+For example, take 64-byte packets back to back, with a header at word 19 of one beat. In
+the next beat that packet ends in word 3, the next header is at word 4, its packet fills
+words 5 to 20, and another header is at word 21. That beat gives the last beat of the first
+packet (12 carried words and 4 new ones), the whole second one, and leaves the third in the
+carry, turned by 22 words.
+
+Idle fill and pad bytes are never copied. A packet is marked errored on its last beat
+(``o_egr_tuser``) when an entity with its error flag set holds any byte of the packet's
+header or body. The walk gives each packet's byte range in the beat, and an 8-bit entity
+mask of that range picks the flags.
+
+Egress queue
+------------
+
+The queue holds four beats. That keeps its data array at 4,096 bits, the largest that may
+sit in flops, and the egress register behind it holds a fifth. The queue takes the beats
+of one input beat in order and sends one per cycle whenever it holds any.
+
+The egress carries at most one beat per cycle, so the input may carry no more than that on
+average. For 64-byte packets one beat holds 128 / 68 packet units, which limits the input to
+17 / 32 beat per cycle. That limit holds at the far end, whose packet RAM gives at most one
+stored beat, and so one egress beat, per cycle over time. What remains for the queue is the
+burst above one beat per cycle: two packet ends in one beat, and the far end's read buffer,
+which can pass 1,028 beats in a window of 1,024 cycles. The tests pace their input with a
+credit of 1,023 / 1,024 egress beat per cycle and let bursts of four beats through. Bursts
+of up to eight beats saw no overflow over six seeds, and bursts of ten overflowed.
+
+An overflow is never expected in normal operation. The beats that find no room are dropped
+and ``o_evt_overflow`` pulses:
+
+* a dropped beat that is not a packet's last one marks its packet, which ends errored later;
+* a dropped last beat takes the place of the packet's latest beat in the queue, marked
+  errored, so that the packet still ends with ``o_egr_tlast``;
+* when none of the packet's beats is in the queue, the packet is lost whole. It is then
+  missing from ``o_evt_pkt_out``.
+
+Resets
+------
+
+``i_rst_n`` clears the pipeline valid flags, the walk, the slots, the open packet and the
+queue. The unit hunts again from the first beat after the reset, which it takes in the
+first cycle. A packet that was leaving stops without its last beat.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 8 62
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``i_beat_valid``, ``i_beat_data``, ``i_beat_err``
+     - in
+     - A container beat, byte b in bits 8b + 7 : 8b, and its entity error flags
+   * - ``o_egr_tvalid``, ``o_egr_tdata``, ``o_egr_tkeep``, ``o_egr_tlast``, ``o_egr_tuser``
+     - out
+     - Egress beat, with no backpressure
+   * - ``o_locked``
+     - out
+     - The walk is in lock
+   * - ``o_evt_pkt_out``, ``o_evt_pkt_err``
+     - out
+     - A packet ended on the egress, and one that ended marked
+   * - ``o_evt_hec_err``
+     - out
+     - A header failed in lock
+   * - ``o_evt_overflow``
+     - out
+     - The queue dropped beats in this cycle
+
+Assertions
+----------
+
+The delineation checks that no third header follows a good second one in a beat, that a
+lock inside a beat is never on a unit that ends in the same beat, that no confirmed pair lies
+behind a failed second header, and that a packet that starts in a beat follows the end of
+the one before. The extraction checks that the walk and the carry agree on the open packet,
+that a whole packet inside a beat is 64 to 124 bytes long, and that every ``tkeep`` count is
+1 to 128. The queue checks its count, the order of the beats it is given, ``tkeep`` from byte
+0 up, full beats before the last, and that the egress control is never unknown.
+
+Tests
+-----
+
+The testbench ``tb_decap`` builds container byte streams with the reference model's
+encapsulator (``bl_tlm_encap``), feeds them as beats, and runs the model's delineation
+(``bl_tlm_decap``) on exactly the beats that the unit takes. Packets out are paired in order
+with the model's, bytes and mark, and every packet that the model delivers must come out.
+The event counts, the header failures and the lock state at the end are compared as well,
+and no test but the overflow test may overflow. Behind each stream come idle units, so
+that candidates still open at its end are settled. The tests that check against packets
+sent rather than against the model say so below. Every test passed in the simulator as
+registered in ``tests.list``; 40 further seeds of the first seven rows passed too, and the
+same testbench built with Verilator passed three seeds of every scenario.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 58 20
+
+   * - Test
+     - Case
+     - Result
+   * - decap_random
+     - 400 packets of 64 to 9,216 bytes with idle units, random gaps
+     - 399 whole, the first one lost to the hunt
+   * - decap_random_init
+     - the same from a random initial state of the unit
+     - 400 whole
+   * - decap_errors
+     - one entity in 400 errored; each packet out is also checked against the entities
+       of the stream that it covers
+     - 299 out, 72 marked
+   * - decap_hec
+     - a header CRC broken every 12 to 30 packets, in lock; the packet before each one must
+       come out whole
+     - 28 failures, 547 of 600 out
+   * - decap_slips
+     - short packets, one entity dropped or a garbage entity inserted about every 150
+       entities; every branch of the walk must be reached
+     - 704 slips, 417 failures, 18 relocks in the failing beat
+   * - decap_reset
+     - six resets of two cycles in mid-traffic, a beat in the first cycle after each
+     - 281 out, 5 cut
+   * - decap_dr2_phase
+     - sparse traffic entered at each of the 32 word offsets of a beat, then four lost-Cm
+       frames (64-word frames on eight members, demapped with the previous JC); after the
+       entry, and from one longest unit past each lost frame, every packet but the first
+       complete one must come out whole
+     - all 36 runs as required
+   * - decap_back_to_back
+     - 60,000 packets of 64 bytes at 17 / 32 × 1,023 / 1,024 beat per cycle, unpaced
+     - no overflow, egress busy in 99.8 % of the cycles
+   * - decap_overflow
+     - packets of 64 to 400 bytes back to back at one beat per cycle; checked against the
+       packets sent: each one out whole or marked, and the mark counted
+     - 1,283 overflows, 2,864 of 3,000 out, 1,159 marked
+
+Synthesis of the unit alone at the ASAP7 slow corner (RVT, SS) meets the 2,222 ps clock
+with the estimate of the layout, and also meets 1,500 ps. The latest paths are the walk and
+the tracker's confirmation inside a beat. No layout of the unit was run.
