@@ -290,6 +290,15 @@ package bl_pkg;
     return ~diff[SEQ_W-1];
   endfunction
 
+  // Demap FIFO depth in beats: half a frame of eight members, from 64 to 256
+  // rows, so that both the beat RAM and its flag twin tile onto macro shapes
+  // or stay in flops. The demapper and the rate recovery both size from it.
+  function automatic int unsigned demap_fifo_beats(input int unsigned frame_words);
+    if (frame_words >= 1024) return 512;
+    if (frame_words >= 256) return frame_words / 2;
+    return 128;
+  endfunction
+
   function automatic logic [3:0] popcount8(input logic [MAX_PATHS-1:0] mask);
     logic [3:0] count;
     count = '0;

@@ -35,10 +35,7 @@ module bl_gmp_demap
   localparam int unsigned SUM_W = CM_W + 2;
   localparam int unsigned NA_W = 4;
   localparam int unsigned ACC_W = 3;
-  // Demap FIFO depth in beats: half a frame of eight members, from 64 to 256 rows so that
-  // both the beat RAM and its flag twin tile onto macro shapes or stay in flops
-  localparam int unsigned DEMAP_BEATS =
-      (FRAME_WORDS >= 1024) ? 512 : (FRAME_WORDS >= 256) ? FRAME_WORDS / 2 : 128;
+  localparam int unsigned DEMAP_BEATS = demap_fifo_beats(FRAME_WORDS);
 
   typedef logic [CM_W-1:0] val_t;
   typedef logic signed [SUM_W-1:0] sval_t;

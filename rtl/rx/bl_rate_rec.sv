@@ -23,9 +23,7 @@ module bl_rate_rec
   localparam int unsigned TF_W = 18;
   localparam logic [TF_W-1:0] TF_MAX = '1;
   localparam logic [TF_W-1:0] TF_MIN = TF_W'(FRAME_WORDS);
-  // Must match the demap FIFO depth of bl_gmp_demap
-  localparam int unsigned DEMAP_BEATS =
-      (FRAME_WORDS >= 1024) ? 512 : (FRAME_WORDS >= 256) ? FRAME_WORDS / 2 : 128;
+  localparam int unsigned DEMAP_BEATS = demap_fifo_beats(FRAME_WORDS);
   localparam int unsigned FILL_TARGET = 4 * DEMAP_BEATS;
   // Lowest fill at which a pop always finds a whole beat: a partial beat, an unpaired beat,
   // five beats still on their way to the read side and the pop already issued
