@@ -48,9 +48,11 @@ module bl_decap_queue
   count_t [IN_BEATS-1:0]             order;
   logic   [IN_BEATS-1:0]             accept;
   logic   [IN_BEATS-1:0]             drop;
+  count_t                            offered;
   count_t                            accepted;
   logic                              end_dropped;
-  logic   [   PTR_W-1:0]             end_beat;
+  logic   [  BEAT_W-1:0]             end_data;
+  logic   [         7:0]             end_keep;
   logic                              tail_open;
   ptr_t                              tail;
   logic                              rewrite;
@@ -62,23 +64,26 @@ module bl_decap_queue
     pop = (count_r != '0);
     room = count_t'(DEPTH) - count_r + count_t'(pop);
 
+    // Beats are offered in order and the first `room` of them are taken
+    offered = '0;
     accepted = '0;
     for (int i = 0; i < IN_BEATS; i++) begin
-      order[i]  = accepted;
+      order[i]  = offered;
       accept[i] = i_push_valid[i] && (order[i] < room);
       drop[i]   = i_push_valid[i] && !accept[i];
-      accepted  = accepted + count_t'(i_push_valid[i]);
+      offered   = offered + count_t'(i_push_valid[i]);
+      accepted  = accepted + count_t'(accept[i]);
     end
-    accepted = '0;
-    for (int i = 0; i < IN_BEATS; i++) accepted = accepted + count_t'(accept[i]);
 
     // The first last beat that was dropped
     end_dropped = 1'b0;
-    end_beat    = '0;
+    end_data    = i_push_data[0];
+    end_keep    = i_push_keep[0];
     for (int i = IN_BEATS - 1; i >= 0; i--) begin
       if (drop[i] && i_push_last[i]) begin
         end_dropped = 1'b1;
-        end_beat    = PTR_W'(i);
+        end_data    = i_push_data[i];
+        end_keep    = i_push_keep[i];
       end
     end
 
@@ -111,8 +116,8 @@ module bl_decap_queue
       end
     end
     if (rewrite) begin
-      data_r[tail] <= i_push_data[end_beat];
-      keep_r[tail] <= i_push_keep[end_beat];
+      data_r[tail] <= end_data;
+      keep_r[tail] <= end_keep;
       last_r[tail] <= 1'b1;
       user_r[tail] <= 1'b1;
     end
