@@ -52,3 +52,7 @@ eq_cmd = SYN_LIBS="$(SYN_LIBS)" SYN_DEFINES="$(SYN_DEFINES)" \
 # Simulation models of the standard cells, without delays
 #   $(call gate_models_cmd,FILE)
 gate_models_cmd = mkdir -p $(dir $(1)) && $(SYN) models $(foreach l,$(ASAP7_WC_LIBS),--lib $(l)) -o $(1)
+
+# Coverage: every test built and run in Verilator with line, branch and user
+# coverage. The runner takes the rest of its command line from the Makefile.
+COV_CMD := $(PYTHON) tools/coverage.py
