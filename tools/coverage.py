@@ -274,6 +274,12 @@ def main():
         print("0 passed, 0 failed")
         return 1
 
+    # Results of an earlier run must not stand in for this one
+    out.mkdir(parents=True, exist_ok=True)
+    for stale in ("merged.dat", "coverage.info", "cover_points.txt", "results.txt",
+                  "sources.txt"):
+        (out / stale).unlink(missing_ok=True)
+
     # One build per file list, top, parameters and defines
     builds = {}
     for test in tests:
@@ -340,6 +346,15 @@ def main():
         write_lcov(points, root, options.prefix, out / "coverage.info")
         write_user_points(points, root, out / "cover_points.txt")
         print(f"coverage of {len(data)} tests in {out / 'coverage.info'}")
+
+    # Sources that a passing test compiled: the report tells a file that holds
+    # no statement from a file that no test reached
+    compiled = set()
+    for test, passed, _ in results:
+        if passed:
+            compiled.update(files_of(test.filelist, root))
+    with open(out / "sources.txt", "w") as listing:
+        listing.write("".join(f"{name}\n" for name in sorted(compiled)))
 
     with open(out / "results.txt", "w") as listing:
         for test, passed, reason in sorted(results, key=lambda r: r[0].name):
