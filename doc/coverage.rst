@@ -1,0 +1,105 @@
+Coverage
+========
+
+We measure line and branch coverage of the RTL by building every test of every
+``dv/**/tests.list`` in Verilator with coverage on and merging the data of the
+runs. The target is 90% of the lines and 90% of the branches of the files
+under ``rtl/``, after the exclusions listed below, and every cover point of
+the test plan reached. Testbench code does not count.
+
+Running it
+----------
+
+``make coverage`` runs the flow and fails if a test fails or does not build,
+if a figure is below 90%, if an RTL file was built by no test, or if a cover
+point was not reached. ``make coverage TESTS='deskew_*'`` takes a subset, as
+``make test`` does, but the figures then only describe that subset. The runner
+makes one build for each file list, top, parameter set and define set, and
+runs the tests of a build as soon as it is done, with as many jobs as there
+are cores. The results are in ``build/coverage/``:
+
+=====================  =====================================================
+File                   Content
+=====================  =====================================================
+``results.txt``        every test with ``passed`` or ``failed`` and why
+``coverage.info``      LCOV trace of the RTL, readable by ``genhtml``
+``cover_points.txt``   count of every cover property, with its file and line
+``run/<test>/``        the log and coverage data of one run
+``obj/<build>/``       one build, with its ``build.log``
+=====================  =====================================================
+
+A test passes on the same rule as in ``make test``: exactly one ``TEST
+PASSED`` line, no ``TEST FAILED`` line and a zero exit code. A test that fails
+or does not build is a failure of the coverage run and is listed by name,
+never skipped. Its data is left out of the merge.
+
+What is counted
+---------------
+
+A line is counted when it holds a statement, and it is covered when the block
+around that statement ran at least once. A branch is one arm of an ``if``
+(including the implied ``else``), one ``case`` item or one side of a ``?:``,
+and it is covered when that arm was taken. The figures are summed over every
+instance and every parameter set a module was built with, so a line reached
+only at two paths counts as covered.
+
+Random initial state is run for the test lines that ask for it
+(``--random-init``), but Verilator starts the whole model from random values,
+the testbench included, where the simulator starts only the named module.
+
+Exclusions
+----------
+
+``dv/coverage/exclusions`` lists what is left out, one entry per line: the
+file, the place and the reason. The place is ``*`` for the whole file, a quoted
+piece of text that must appear on exactly one line of the file, or two such
+pieces joined by ``..`` for the lines between them. An entry whose text no
+longer matches exactly one line fails the report, so an exclusion cannot
+drift onto other code when the RTL changes.
+
+Cover points
+------------
+
+The test plan's events are in ``dv/coverage/cover_points.list``. Each names
+how it is measured:
+
+==========  ==================================================================
+Measure     Reached when
+==========  ==================================================================
+``test``    every named test passes in the coverage run
+``cover``   every named cover property has counted at least once
+``line``    the RTL line holding the given text ran
+``branch``  every arm on the RTL line holding the given text was taken
+==========  ==================================================================
+
+The cover properties sit in ``dv/coverage/bind/``, one file per unit, bound
+to the unit's ports so that they do not depend on its internal names. The
+runner adds the file of a unit to every build whose file list holds that
+unit, so the unit tests and the top-level tests count alike. They only count
+events and check nothing, and they are not part of the simulator's builds.
+
+The events fall into these groups:
+
+=====================  ======================================================
+Group                  Events
+=====================  ======================================================
+Design review          each DR and R2 case of the review table, by its test
+Ingress                backpressure on the client, a bad packet dropped
+Transmit               sequence wrap, every path moving in one cycle, a stuck
+                       line, an underrun, a membership switch
+Receive front end      lock and unlock, alignment pattern lost, identifiers
+                       that disagree, loss of signal, sequence wrap in lock
+Deskew                 alignment in minimum-latency and in fixed-latency
+                       mode, out of range, realignment, a member invalid at R
+Merge and demapping    JC copy CRC error, JC lost (at the merge and at the
+                       demapper), identifier bad at read time, sequence wrap,
+                       far-end messages, demap FIFO overflow and underflow
+Delineation            lock, return to hunt, header check error, marked
+                       packet, egress queue overflow
+Resize                 ACK, NACK, timeout and abort, a retried lost message,
+                       a request refused while busy, the slope check
+End to end             the corner cases of the requirements: resize 80 to 8
+                       to 80, removing the most delayed path, skew one word
+                       past the limit, sequence wrap in a ramp, both JC
+                       copies lost, a resize requested during a path add
+=====================  ======================================================

@@ -1,0 +1,29 @@
+// Cover points of the deskew
+module bl_deskew_cov #(
+    parameter int unsigned NUM_PATHS = 8
+) (
+    input logic                      i_clk,
+    input logic                      i_rst_n,
+    input bl_pkg::cfg_t              i_cfg,
+    input logic      [NUM_PATHS-1:0] i_locked,
+    input logic      [NUM_PATHS-1:0] i_members,
+    input logic                      o_row_valid,
+    input logic      [NUM_PATHS-1:0] o_row_path_valid,
+    input logic                      o_aligned,
+    input logic      [NUM_PATHS-1:0] o_evt_oor,
+    input logic                      o_evt_realign
+);
+  logic [NUM_PATHS-1:0] members;
+  assign members = i_members & i_locked;
+
+  deskew_aligned_min: cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      $rose(o_aligned) && !i_cfg.deskew_fixed);
+  deskew_aligned_fixed: cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      $rose(o_aligned) && i_cfg.deskew_fixed);
+  deskew_out_of_range: cover property (@(posedge i_clk) disable iff (!i_rst_n) |o_evt_oor);
+  deskew_realign: cover property (@(posedge i_clk) disable iff (!i_rst_n) o_evt_realign);
+  deskew_member_invalid: cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_aligned && o_row_valid && ((members & ~o_row_path_valid) != '0));
+endmodule
+
+bind bl_deskew bl_deskew_cov #(.NUM_PATHS(NUM_PATHS)) u_deskew_cov (.*);

@@ -1,0 +1,31 @@
+// Cover points of the striper
+module bl_stripe_cov #(
+    parameter int unsigned NUM_PATHS = 8
+) (
+    input logic                     i_clk,
+    input logic                     i_rst_n,
+    input logic                     o_frame_start,
+    input logic [bl_pkg::SEQ_W-1:0] o_frame_seq,
+    input logic [    NUM_PATHS-1:0] o_tx_valid,
+    input logic [    NUM_PATHS-1:0] i_tx_ready,
+    input logic [    NUM_PATHS-1:0] o_evt_underrun,
+    input logic [    NUM_PATHS-1:0] o_evt_stuck
+);
+  import bl_pkg::SEQ_W;
+
+  stripe_underrun: cover property (@(posedge i_clk) disable iff (!i_rst_n) |o_evt_underrun);
+  stripe_stuck: cover property (@(posedge i_clk) disable iff (!i_rst_n) |o_evt_stuck);
+  stripe_all_paths_move: cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_tx_valid & i_tx_ready) == '1);
+
+  // Sequence wrap
+  logic top_half_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) top_half_r <= 1'b0;
+    else if (o_frame_start) top_half_r <= o_frame_seq[SEQ_W-1];
+  end
+  stripe_seq_wrap: cover property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_frame_start && top_half_r && !o_frame_seq[SEQ_W-1]);
+endmodule
+
+bind bl_stripe bl_stripe_cov #(.NUM_PATHS(NUM_PATHS)) u_stripe_cov (.*);
