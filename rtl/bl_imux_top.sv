@@ -105,6 +105,8 @@ module bl_imux_top
   logic        [       WORD_W-1:0]               aligned_word;
   logic        [    NUM_PATHS-1:0][ENTITY_W-1:0] aligned_data;
   logic        [    NUM_PATHS-1:0]               aligned_path_valid;
+  logic        [    NUM_PATHS-1:0]               last_path_valid_r;
+  logic                                          egr_tvalid;
   logic                                          deskew_aligned;
   logic        [    NUM_PATHS-1:0][  SKEW_W-1:0] path_skew;
   logic        [    NUM_PATHS-1:0]               path_in_window;
@@ -423,7 +425,7 @@ module bl_imux_top
       .i_beat_valid  (beat_valid),
       .i_beat_data   (beat_data),
       .i_beat_err    (beat_err),
-      .o_egr_tvalid  (o_egr_tvalid),
+      .o_egr_tvalid  (egr_tvalid),
       .o_egr_tdata   (o_egr_tdata),
       .o_egr_tkeep   (o_egr_tkeep),
       .o_egr_tlast   (o_egr_tlast),
@@ -434,6 +436,16 @@ module bl_imux_top
       .o_evt_hec_err (evt_hec_err),
       .o_evt_overflow(evt_egress_overflow)
   );
+
+  // The egress valid drops in the first cycle of a receive reset, before the
+  // delineation's own output register has been cleared.
+  assign o_egr_tvalid = egr_tvalid & rx_rst_n;
+
+  // Path validity of the last aligned row, for the status register
+  always_ff @(posedge i_clk) begin
+    if (!rx_rst_n) last_path_valid_r <= '0;
+    else if (aligned_valid) last_path_valid_r <= aligned_path_valid;
+  end
 
   // Event and status collection, padded to MAX_PATHS
   always_comb begin
@@ -464,7 +476,7 @@ module bl_imux_top
 
     rx_status                           = '0;
     rx_status.locked[NUM_PATHS-1:0]     = path_locked;
-    rx_status.path_valid[NUM_PATHS-1:0] = aligned_path_valid;
+    rx_status.path_valid[NUM_PATHS-1:0] = last_path_valid_r;
     rx_status.in_window[NUM_PATHS-1:0]  = path_in_window;
     rx_status.aligned                   = deskew_aligned;
     rx_status.decap_locked              = decap_locked;
