@@ -10,7 +10,7 @@ module bl_encap_pace
     parameter int unsigned MAX_SLOTS = 80,
     parameter int unsigned RAM_BEATS = 512,
     parameter int unsigned DESC_DEPTH = 32,
-    parameter int unsigned READ_SKIP_PERIOD = 512
+    parameter int unsigned READ_WINDOW_OFFERS = 512
 ) (
     input  logic                 i_clk,
     input  logic                 i_rst_n,
@@ -61,8 +61,8 @@ module bl_encap_pace
 
   logic                         beat_ready;
   logic  [          BEAT_W-1:0] beat_data;
-  logic  [    BEATS_HELD_W-1:0] beats_held;
   logic  [    BEATS_HELD_W-1:0] beats_coming;
+  logic                         streaming;
   logic                         beat_pop;
 
   logic                         cont_ready;
@@ -132,8 +132,8 @@ module bl_encap_pace
   );
 
   bl_encap_pace_rd #(
-      .RAM_BEATS       (RAM_BEATS),
-      .READ_SKIP_PERIOD(READ_SKIP_PERIOD)
+      .RAM_BEATS         (RAM_BEATS),
+      .READ_WINDOW_OFFERS(READ_WINDOW_OFFERS)
   ) u_rd (
       .i_clk         (i_clk),
       .i_rst_n       (i_rst_n),
@@ -146,8 +146,8 @@ module bl_encap_pace
       .o_beat_ready  (beat_ready),
       .o_beat_data   (beat_data),
       .i_beat_pop    (beat_pop),
-      .o_beats_held  (beats_held),
-      .o_beats_coming(beats_coming)
+      .o_beats_coming(beats_coming),
+      .o_streaming   (streaming)
   );
 
   // Packing
@@ -156,8 +156,8 @@ module bl_encap_pace
       .i_rst_n       (i_rst_n),
       .i_beat_ready  (beat_ready),
       .i_beat_data   (beat_data),
-      .i_beats_held  (beats_held),
       .i_beats_coming(beats_coming),
+      .i_streaming   (streaming),
       .o_beat_pop    (beat_pop),
       .i_desc_valid  (~desc_empty),
       .i_desc        (desc_head),

@@ -9,6 +9,7 @@ module bl_encap_pace_pack
   import bl_encap_pace_pkg::*;
 #(
     parameter int unsigned LOW_WORDS = 128,
+    parameter int unsigned WAIT_WORDS = 160,
     localparam int unsigned BEATS_HELD_W = 4,
     localparam int unsigned PREFETCH_BEATS = 4,
     localparam int unsigned PREFETCH_COUNT_W = $clog2(PREFETCH_BEATS + 1)
@@ -18,8 +19,8 @@ module bl_encap_pace_pack
     // stored beats
     input  logic                         i_beat_ready,
     input  logic  [          BEAT_W-1:0] i_beat_data,
-    input  logic  [    BEATS_HELD_W-1:0] i_beats_held,
     input  logic  [    BEATS_HELD_W-1:0] i_beats_coming,
+    input  logic                         i_streaming,
     output logic                         o_beat_pop,
     // descriptors
     input  logic                         i_desc_valid,
@@ -39,6 +40,7 @@ module bl_encap_pace_pack
   localparam int unsigned NWORDS_W = 7;
   localparam int unsigned STEP_MAX_WORDS = 64;
   localparam int unsigned LIMIT_W = POS_W + 1;
+  localparam int unsigned SHORT_BEATS = 4;
   localparam logic [31:0] IDLE_HDR = hdr_word(IDLE_LEN_FIELD);
 
   // Decision stage
@@ -49,6 +51,7 @@ module bl_encap_pace_pack
   logic        [      NWORDS_W-1:0]                  last_hdr_words_r;
   logic        [      NWORDS_W-1:0]                  last_idle_words_r;
   logic        [      NWORDS_W-1:0]                  last_both_words_r;
+  logic        [       LIMIT_W-1:0]                  limit_data_r;
   logic        [       LIMIT_W-1:0]                  limit_hdr_r;
   logic        [       LIMIT_W-1:0]                  limit_idle_r;
   logic        [       LIMIT_W-1:0]                  limit_both_r;
@@ -72,6 +75,10 @@ module bl_encap_pace_pack
   logic                                              next_after_last;
   logic                                              next_at_hdr;
   logic        [  BEATS_HELD_W-1:0]                  next_need;
+  logic                                              next_short;
+  logic                                              may_wait;
+  logic                                              last_bare;
+  logic                                              hdr1_valid;
   logic                                              step_mid;
   logic                                              step_last;
   logic                                              step_hdr;
@@ -141,28 +148,35 @@ module bl_encap_pace_pack
   endfunction
 
   // Occupancy of the assembly buffer and the prefetch
-  assign ahead           = written_ptr_r - sent_ptr_r;
-  assign assembly_used   = LIMIT_W'(place_ptr_r - taken_ptr_r);
-  assign low             = (32'(ahead) < LOW_WORDS);
+  assign ahead = written_ptr_r - sent_ptr_r;
+  assign assembly_used = LIMIT_W'(place_ptr_r - taken_ptr_r);
+  assign low = (32'(ahead) < LOW_WORDS);
 
-  // Step choice. At the end of a packet the next header follows at once if the
-  // next packet's first beat is held or on its way, as it is when the reader
-  // streams, or its first two beats (or its only beat) while the buffer runs
-  // low. After idle, a header is placed only once those beats are held, so
-  // that the packet does not stall the packer.
-  // A step goes ahead only if all of its words fit in the assembly buffer;
-  // the limits for a packet's last beat are set when the packet starts.
-  assign is_last         = (beats_left_r == PKT_BEATS_W'(1));
-  assign next_need       = (i_desc.beats == PKT_BEATS_W'(1)) ? BEATS_HELD_W'(1) : BEATS_HELD_W'(2);
-  assign next_after_last = i_desc_valid & (i_beats_coming > (low ? next_need : BEATS_HELD_W'(1)));
-  assign next_at_hdr     = i_desc_valid & (i_beats_held >= next_need);
+  // Step choice. A packet header is placed once the beats that the packet
+  // will need first have been asked for from the RAM. That is all of them for
+  // a packet of up to four beats while the reader is close behind the writer,
+  // since its rows may then come one beat at a time, and otherwise the first
+  // two, as the reader then streams whole rows. Asked-for beats arrive within
+  // two cycles, so a packet stalls the packer only briefly at its start. A
+  // stored packet that is not ready yet is waited for while the buffer is
+  // well filled, and an idle unit goes in its place otherwise.
+  assign is_last = (beats_left_r == PKT_BEATS_W'(1));
+  assign next_short = (i_desc.beats <= PKT_BEATS_W'(SHORT_BEATS));
+  assign next_need       = (next_short && !i_streaming) ? BEATS_HELD_W'(i_desc.beats) :
+                           (i_desc.beats == PKT_BEATS_W'(1)) ? BEATS_HELD_W'(1) : BEATS_HELD_W'(2);
+  assign next_after_last = i_desc_valid & (i_beats_coming > next_need);
+  assign next_at_hdr = i_desc_valid & (i_beats_coming >= next_need);
+  assign may_wait = i_desc_valid & (32'(ahead) >= WAIT_WORDS);
 
+  // A step goes ahead only if all of its words fit in the assembly buffer.
+  // The limits for a packet's last beat are set when the packet starts.
   always_comb begin
     if (!in_pkt_r && !next_at_hdr) room_limit = LIMIT_W'(ASSEMBLY_WORDS - IDLE_UNIT_WORDS);
     else if (!in_pkt_r) room_limit = LIMIT_W'(ASSEMBLY_WORDS - 1);
     else if (!is_last) room_limit = LIMIT_W'(ASSEMBLY_WORDS - BEAT_WORDS);
-    else if (!next_after_last) room_limit = limit_idle_r;
-    else room_limit = limit_hdr_r;
+    else if (next_after_last) room_limit = limit_hdr_r;
+    else if (may_wait) room_limit = limit_data_r;
+    else room_limit = limit_idle_r;
   end
 
   assign pad_limit   = in_pkt_r ? limit_both_r : LIMIT_W'(ASSEMBLY_WORDS - IDLE_UNIT_WORDS - 1);
@@ -184,10 +198,12 @@ module bl_encap_pace_pack
   assign step_mid    = in_pkt_r & i_beat_ready & ~is_last & room;
   assign step_last   = in_pkt_r & i_beat_ready & is_last & room;
   assign step_hdr    = ~in_pkt_r & next_at_hdr & room;
-  assign step_idle   = ~in_pkt_r & ~next_at_hdr & room;
+  assign step_idle   = ~in_pkt_r & ~next_at_hdr & ~may_wait & room;
   assign step        = step_mid | step_last | step_hdr | step_idle;
 
   assign load_next   = (step_last & next_after_last) | step_hdr;
+  assign last_bare   = step_last & ~next_after_last & may_wait;
+  assign hdr1_valid  = ~step_mid & ~last_bare;
   assign hdr1_is_pkt = load_next & ~pad;
   assign hdr2_valid  = load_next & pad;
 
@@ -199,9 +215,10 @@ module bl_encap_pace_pack
       step_words = NWORDS_W'(BEAT_WORDS);
     end else if (step_last) begin
       data_words = last_words_r;
-      if (!next_after_last) step_words = last_idle_words_r;
-      else if (pad) step_words = last_both_words_r;
-      else step_words = last_hdr_words_r;
+      if (next_after_last && pad) step_words = last_both_words_r;
+      else if (next_after_last) step_words = last_hdr_words_r;
+      else if (may_wait) step_words = last_words_r;
+      else step_words = last_idle_words_r;
     end else if (step_hdr) begin
       step_words = pad ? NWORDS_W'(IDLE_UNIT_WORDS + 1) : NWORDS_W'(1);
     end else if (step_idle) begin
@@ -245,6 +262,7 @@ module bl_encap_pace_pack
       last_hdr_words_r <= NWORDS_W'(i_desc.last_m1[BYTE_IDX_W-1:2]) + NWORDS_W'(2);
       last_idle_words_r <= NWORDS_W'(i_desc.last_m1[BYTE_IDX_W-1:2]) + NWORDS_W'(1 + IDLE_UNIT_WORDS);
       last_both_words_r <= NWORDS_W'(i_desc.last_m1[BYTE_IDX_W-1:2]) + NWORDS_W'(2 + IDLE_UNIT_WORDS);
+      limit_data_r <= LIMIT_W'(ASSEMBLY_WORDS - 1) - LIMIT_W'(i_desc.last_m1[BYTE_IDX_W-1:2]);
       limit_hdr_r <= LIMIT_W'(ASSEMBLY_WORDS - 2) - LIMIT_W'(i_desc.last_m1[BYTE_IDX_W-1:2]);
       limit_idle_r      <= LIMIT_W'(ASSEMBLY_WORDS - 1 - IDLE_UNIT_WORDS) -
                            LIMIT_W'(i_desc.last_m1[BYTE_IDX_W-1:2]);
@@ -277,7 +295,7 @@ module bl_encap_pace_pack
     s1_end_r        <= place_ptr_nxt[POS_W-1:0];
     s1_data_end_r   <= hdr1_pos;
     s1_end_ptr_r    <= place_ptr_nxt;
-    s1_hdr1_valid_r <= ~step_mid;
+    s1_hdr1_valid_r <= hdr1_valid;
     s1_hdr1_word_r  <= hdr1_is_pkt ? i_desc.hdr : IDLE_HDR;
     s1_hdr1_pos_r   <= hdr1_pos;
     s1_hdr2_valid_r <= hdr2_valid;
@@ -381,7 +399,7 @@ module bl_encap_pace_pack
       hdr_seen_r     <= 1'b0;
     end else if (step) begin
       words_placed_r <= words_placed_r + 32'(step_words);
-      if (!step_mid) begin
+      if (hdr1_valid) begin
         last_hdr_r <= hdr2_valid ? hdr1_abs + IDLE_UNIT_WORDS : hdr1_abs;
         hdr_seen_r <= 1'b1;
       end
@@ -390,7 +408,7 @@ module bl_encap_pace_pack
 
   property p_header_spacing;
     @(posedge i_clk) disable iff (!i_rst_n)
-      step && !step_mid && hdr_seen_r |-> hdr1_abs - last_hdr_r >= MIN_UNIT_WORDS;
+      step && hdr1_valid && hdr_seen_r |-> hdr1_abs - last_hdr_r >= MIN_UNIT_WORDS;
   endproperty
   a_header_spacing :
   assert property (p_header_spacing);

@@ -1,13 +1,13 @@
 // Read side of the packet RAM. Committed beats are fetched a row at a time into
 // a two-row queue behind the current row and handed to the packer one beat per
-// cycle. Row reads are offered every other cycle, and one offer in
-// READ_SKIP_PERIOD is held back, so the packer never sees more than 1,022
-// stored beats in any 1,024 cycles.
+// cycle. Row reads are offered every other cycle, and a read is refused when
+// the last READ_WINDOW_OFFERS - 1 offers were all taken, so that no window of
+// 1,024 cycles holds more than 511 row reads (1,022 stored beats).
 module bl_encap_pace_rd
   import bl_pkg::*;
 #(
     parameter int unsigned RAM_BEATS = 512,
-    parameter int unsigned READ_SKIP_PERIOD = 512,
+    parameter int unsigned READ_WINDOW_OFFERS = 512,
     localparam int unsigned BEAT_AW = $clog2(RAM_BEATS),
     localparam int unsigned PTR_W = BEAT_AW + 1,
     localparam int unsigned ROW_AW = BEAT_AW - 1,
@@ -27,15 +27,18 @@ module bl_encap_pace_rd
     output logic                     o_beat_ready,
     output logic [       BEAT_W-1:0] o_beat_data,
     input  logic                     i_beat_pop,
-    output logic [BEATS_TOTAL_W-1:0] o_beats_held,
-    output logic [BEATS_TOTAL_W-1:0] o_beats_coming
+    output logic [BEATS_TOTAL_W-1:0] o_beats_coming,
+    output logic                     o_streaming
 );
 
   localparam int unsigned ROW_QUEUE_DEPTH = 2;
-  localparam int unsigned SKIP_W = $clog2(READ_SKIP_PERIOD);
+  localparam int unsigned HIST_LEN = READ_WINDOW_OFFERS - 1;
+  localparam int unsigned WINDOW_W = $clog2(READ_WINDOW_OFFERS);
+  localparam int unsigned STREAM_BEATS = 8;
 
   logic                     offer_r;
-  logic [       SKIP_W-1:0] skip_cnt_r;
+  logic [     HIST_LEN-1:0] read_hist_r;
+  logic [     WINDOW_W-1:0] window_reads_r;
   logic                     offer_open;
   logic [        PTR_W-1:0] rd_ptr_r;
   logic [        PTR_W-1:0] avail;
@@ -43,10 +46,9 @@ module bl_encap_pace_rd
   logic                     take_hi;
   logic                     request;
   logic [              1:0] inflight_r;
-  logic [BEATS_TOTAL_W-1:0] beats_held_r;
   logic [BEATS_TOTAL_W-1:0] beats_coming_r;
+  logic                     streaming_r;
   logic [              1:0] req_beats;
-  logic [              1:0] resp_beats;
 
   logic [              1:0] tag_head;
   logic                     tag_empty;
@@ -66,20 +68,27 @@ module bl_encap_pace_rd
   logic                     load;
   logic                     direct;
 
-  // Read offers and the rate limit. Offers start in the first cycle after reset
-  // so that they fall just before the read slots of the RAM wrapper, which
-  // gives a read latency of two cycles.
+  // Read offers start in the first cycle after reset so that they fall just
+  // before the read slots of the RAM wrapper, which gives a read latency of
+  // two cycles.
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      offer_r    <= 1'b1;
-      skip_cnt_r <= '0;
-    end else begin
-      offer_r <= ~offer_r;
-      if (offer_r) skip_cnt_r <= skip_cnt_r + 1'b1;
-    end
+    if (!i_rst_n) offer_r <= 1'b1;
+    else offer_r <= ~offer_r;
   end
 
-  assign offer_open = offer_r & ~(&skip_cnt_r);
+  // Read limit over a sliding window of offers. The limit only bites while
+  // the reader wants every offer, that is when the RAM reads set the rate.
+  assign offer_open = offer_r & (32'(window_reads_r) < HIST_LEN);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      read_hist_r    <= '0;
+      window_reads_r <= '0;
+    end else if (offer_r) begin
+      read_hist_r    <= {read_hist_r[HIST_LEN-2:0], request};
+      window_reads_r <= window_reads_r + WINDOW_W'(request) - WINDOW_W'(read_hist_r[HIST_LEN-1]);
+    end
+  end
 
   // Row request
   assign avail = i_vis_ptr - rd_ptr_r;
@@ -187,25 +196,27 @@ module bl_encap_pace_rd
   assign o_beat_ready = cur_lo_r | cur_hi_r;
   assign o_beat_data = cur_lo_r ? cur_data_r[BEAT_W-1:0] : cur_data_r[2*BEAT_W-1:BEAT_W];
 
-  // Beats held, and beats held or on their way, for the packer's look-ahead.
-  // A read returns two cycles after its request.
+  // Beats held or on their way, for the packer's look-ahead. A read returns
+  // two cycles after its request.
   assign req_beats = 2'(take_lo) + 2'(take_hi);
-  assign resp_beats = 2'(tag_head[0]) + 2'(tag_head[1]);
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      beats_held_r   <= '0;
-      beats_coming_r <= '0;
-    end else begin
-      beats_held_r <= beats_held_r + (i_ram_rd_valid ? BEATS_TOTAL_W'(resp_beats) : '0) -
-                      BEATS_TOTAL_W'(i_beat_pop);
+    if (!i_rst_n) beats_coming_r <= '0;
+    else
       beats_coming_r <= beats_coming_r + (request ? BEATS_TOTAL_W'(req_beats) : '0) -
                         BEATS_TOTAL_W'(i_beat_pop);
-    end
   end
 
-  assign o_beats_held   = beats_held_r;
   assign o_beats_coming = beats_coming_r;
+
+  // With a backlog of whole rows ahead of the read pointer every read returns
+  // two beats. Close behind the writer the rows come one beat at a time.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) streaming_r <= 1'b0;
+    else streaming_r <= (32'(avail) >= STREAM_BEATS);
+  end
+
+  assign o_streaming = streaming_r;
 
   // Assertions
 `ifndef SYNTHESIS
@@ -241,8 +252,7 @@ module bl_encap_pace_rd
 
   property p_beat_count;
     @(posedge i_clk) disable iff (!i_rst_n)
-      (32'(beats_coming_r) <= 2 * (ROW_QUEUE_DEPTH + 1)) && (beats_held_r <= beats_coming_r) &&
-      ((beats_held_r == '0) == (!o_beat_ready && row_empty)) &&
+      (32'(beats_coming_r) <= 2 * (ROW_QUEUE_DEPTH + 1)) &&
       ((beats_coming_r == '0) == (!o_beat_ready && row_empty && inflight_r == '0));
   endproperty
   a_beat_count :
