@@ -545,6 +545,19 @@ package bl_tlm_pkg;
       return -1;
     endfunction
 
+    local function string first_difference(bl_tlm_pkt want, bl_tlm_pkt seen);
+      int unsigned differing = 0;
+      int first = -1;
+      for (int i = 0; i < want.data.size() && i < seen.data.size(); i++) begin
+        if (want.data[i] !== seen.data[i]) begin
+          if (first < 0) first = i;
+          differing++;
+        end
+      end
+      if (first < 0) return "";
+      return $sformatf(", %0d bytes differ from byte %0d on", differing, first);
+    endfunction
+
     // Takes expected[0..match]; a marked packet that no longer matches
     // stands for one of the packets skipped before the next match
     local function bl_tlm_pkt take(int unsigned match);
@@ -585,9 +598,10 @@ package bl_tlm_pkg;
             return found;
           end
         end
-        note_error($sformatf("unexpected or corrupted packet of %0d bytes at cycle %0d, id %0d of %0d bytes expected next",
+        note_error($sformatf("unexpected or corrupted packet of %0d bytes at cycle %0d, id %0d of %0d bytes expected next%s",
                              pkt.data.size(), pkt.cycle, expected.size() ? expected[0].id : -1,
-                             expected.size() ? expected[0].data.size() : -1));
+                             expected.size() ? expected[0].data.size() : -1,
+                             expected.size() ? first_difference(expected[0], pkt) : ""));
         return null;
       end
       begin
