@@ -35,7 +35,7 @@ module bl_encap_pace
   localparam int unsigned PTR_W = BEAT_AW + 1;
   localparam int unsigned ROW_AW = BEAT_AW - 1;
   localparam int unsigned DESC_COUNT_W = $clog2(DESC_DEPTH + 1);
-  localparam int unsigned BEATS_HELD_W = 4;
+  localparam int unsigned BEAT_COUNT_W = 4;
   localparam int unsigned PREFETCH_BEATS = 4;
   localparam int unsigned PREFETCH_COUNT_W = $clog2(PREFETCH_BEATS + 1);
   localparam logic [NCO_W:0] NCO_MOD = (NCO_W + 1)'(NCO_MODULUS) << SLOT_FRAC_W;
@@ -61,7 +61,7 @@ module bl_encap_pace
 
   logic                         beat_ready;
   logic  [          BEAT_W-1:0] beat_data;
-  logic  [    BEATS_HELD_W-1:0] beats_coming;
+  logic  [    BEAT_COUNT_W-1:0] beats_coming;
   logic                         streaming;
   logic                         beat_pop;
 

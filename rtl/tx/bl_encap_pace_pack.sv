@@ -1,16 +1,18 @@
-// Encapsulation packer. Each step takes at most one stored beat and places it,
-// and at a packet end the next header, into a 128-word assembly buffer at the
-// running word pointer. An idle unit goes in when no packet is held, or when
-// the buffer runs low while the packet RAM reads are the bottleneck. The first
-// stage decides, advances the pointer and starts the rotation, the second ends
-// it and writes. Full beats move to a four-beat prefetch for the NCO.
+// Encapsulation packer. Each step places at most one stored beat and, at a
+// packet end, the next header into a 128-word assembly buffer at the running
+// word pointer. A header waits until its packet's first beats are on their way
+// from the RAM, and an idle unit goes in when nothing is stored, when the
+// buffer runs short while a packet is awaited, or ahead of a header while the
+// RAM reads set the pace. The first stage decides, advances the pointer and
+// starts the rotation, the second ends it and writes the buffer, from which
+// full beats move to a four-beat prefetch for the NCO.
 module bl_encap_pace_pack
   import bl_pkg::*;
   import bl_encap_pace_pkg::*;
 #(
     parameter int unsigned LOW_WORDS = 128,
     parameter int unsigned WAIT_WORDS = 160,
-    localparam int unsigned BEATS_HELD_W = 4,
+    localparam int unsigned BEAT_COUNT_W = 4,
     localparam int unsigned PREFETCH_BEATS = 4,
     localparam int unsigned PREFETCH_COUNT_W = $clog2(PREFETCH_BEATS + 1)
 ) (
@@ -19,7 +21,7 @@ module bl_encap_pace_pack
     // stored beats
     input  logic                         i_beat_ready,
     input  logic  [          BEAT_W-1:0] i_beat_data,
-    input  logic  [    BEATS_HELD_W-1:0] i_beats_coming,
+    input  logic  [    BEAT_COUNT_W-1:0] i_beats_coming,
     input  logic                         i_streaming,
     output logic                         o_beat_pop,
     // descriptors
@@ -74,7 +76,7 @@ module bl_encap_pace_pack
   logic                                              is_last;
   logic                                              next_after_last;
   logic                                              next_at_hdr;
-  logic        [  BEATS_HELD_W-1:0]                  next_need;
+  logic        [  BEAT_COUNT_W-1:0]                  next_need;
   logic                                              next_short;
   logic                                              may_wait;
   logic                                              last_bare;
@@ -162,8 +164,8 @@ module bl_encap_pace_pack
   // well filled, and an idle unit goes in its place otherwise.
   assign is_last = (beats_left_r == PKT_BEATS_W'(1));
   assign next_short = (i_desc.beats <= PKT_BEATS_W'(SHORT_BEATS));
-  assign next_need       = (next_short && !i_streaming) ? BEATS_HELD_W'(i_desc.beats) :
-                           (i_desc.beats == PKT_BEATS_W'(1)) ? BEATS_HELD_W'(1) : BEATS_HELD_W'(2);
+  assign next_need       = (next_short && !i_streaming) ? BEAT_COUNT_W'(i_desc.beats) :
+                           (i_desc.beats == PKT_BEATS_W'(1)) ? BEAT_COUNT_W'(1) : BEAT_COUNT_W'(2);
   assign next_after_last = i_desc_valid & (i_beats_coming > next_need);
   assign next_at_hdr = i_desc_valid & (i_beats_coming >= next_need);
   assign may_wait = i_desc_valid & (32'(ahead) >= WAIT_WORDS);

@@ -11,24 +11,24 @@ module bl_encap_pace_rd
     localparam int unsigned BEAT_AW = $clog2(RAM_BEATS),
     localparam int unsigned PTR_W = BEAT_AW + 1,
     localparam int unsigned ROW_AW = BEAT_AW - 1,
-    localparam int unsigned BEATS_TOTAL_W = 4
+    localparam int unsigned BEAT_COUNT_W = 4
 ) (
-    input  logic                     i_clk,
-    input  logic                     i_rst_n,
+    input  logic                    i_clk,
+    input  logic                    i_rst_n,
     // writer
-    input  logic [        PTR_W-1:0] i_vis_ptr,
-    output logic [        PTR_W-1:0] o_free_ptr,
+    input  logic [       PTR_W-1:0] i_vis_ptr,
+    output logic [       PTR_W-1:0] o_free_ptr,
     // packet RAM read side
-    output logic                     o_ram_rd_valid,
-    output logic [       ROW_AW-1:0] o_ram_rd_row,
-    input  logic                     i_ram_rd_valid,
-    input  logic [     2*BEAT_W-1:0] i_ram_rd_data,
+    output logic                    o_ram_rd_valid,
+    output logic [      ROW_AW-1:0] o_ram_rd_row,
+    input  logic                    i_ram_rd_valid,
+    input  logic [    2*BEAT_W-1:0] i_ram_rd_data,
     // packer
-    output logic                     o_beat_ready,
-    output logic [       BEAT_W-1:0] o_beat_data,
-    input  logic                     i_beat_pop,
-    output logic [BEATS_TOTAL_W-1:0] o_beats_coming,
-    output logic                     o_streaming
+    output logic                    o_beat_ready,
+    output logic [      BEAT_W-1:0] o_beat_data,
+    input  logic                    i_beat_pop,
+    output logic [BEAT_COUNT_W-1:0] o_beats_coming,
+    output logic                    o_streaming
 );
 
   localparam int unsigned ROW_QUEUE_DEPTH = 2;
@@ -36,37 +36,37 @@ module bl_encap_pace_rd
   localparam int unsigned WINDOW_W = $clog2(READ_WINDOW_OFFERS);
   localparam int unsigned STREAM_BEATS = 8;
 
-  logic                     offer_r;
-  logic [     HIST_LEN-1:0] read_hist_r;
-  logic [     WINDOW_W-1:0] window_reads_r;
-  logic                     offer_open;
-  logic [        PTR_W-1:0] rd_ptr_r;
-  logic [        PTR_W-1:0] avail;
-  logic                     take_lo;
-  logic                     take_hi;
-  logic                     request;
-  logic [              1:0] inflight_r;
-  logic [BEATS_TOTAL_W-1:0] beats_coming_r;
-  logic                     streaming_r;
-  logic [              1:0] req_beats;
+  logic                    offer_r;
+  logic [    HIST_LEN-1:0] read_hist_r;
+  logic [    WINDOW_W-1:0] window_reads_r;
+  logic                    offer_open;
+  logic [       PTR_W-1:0] rd_ptr_r;
+  logic [       PTR_W-1:0] avail;
+  logic                    take_lo;
+  logic                    take_hi;
+  logic                    request;
+  logic [             1:0] inflight_r;
+  logic [BEAT_COUNT_W-1:0] beats_coming_r;
+  logic                    streaming_r;
+  logic [             1:0] req_beats;
 
-  logic [              1:0] tag_head;
-  logic                     tag_empty;
+  logic [             1:0] tag_head;
+  logic                    tag_empty;
 
-  logic [     2*BEAT_W-1:0] row_head;
-  logic [              1:0] half_head;
-  logic                     row_empty;
-  logic                     row_full;
-  logic [              1:0] row_count;
-  logic [              1:0] half_count;
+  logic [    2*BEAT_W-1:0] row_head;
+  logic [             1:0] half_head;
+  logic                    row_empty;
+  logic                    row_full;
+  logic [             1:0] row_count;
+  logic [             1:0] half_count;
 
-  logic [     2*BEAT_W-1:0] cur_data_r;
-  logic                     cur_lo_r;
-  logic                     cur_hi_r;
-  logic                     cur_last;
-  logic                     cur_free;
-  logic                     load;
-  logic                     direct;
+  logic [    2*BEAT_W-1:0] cur_data_r;
+  logic                    cur_lo_r;
+  logic                    cur_hi_r;
+  logic                    cur_last;
+  logic                    cur_free;
+  logic                    load;
+  logic                    direct;
 
   // Read offers start in the first cycle after reset so that they fall just
   // before the read slots of the RAM wrapper, which gives a read latency of
@@ -203,8 +203,8 @@ module bl_encap_pace_rd
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) beats_coming_r <= '0;
     else
-      beats_coming_r <= beats_coming_r + (request ? BEATS_TOTAL_W'(req_beats) : '0) -
-                        BEATS_TOTAL_W'(i_beat_pop);
+      beats_coming_r <= beats_coming_r + (request ? BEAT_COUNT_W'(req_beats) : '0) -
+                        BEAT_COUNT_W'(i_beat_pop);
   end
 
   assign o_beats_coming = beats_coming_r;
