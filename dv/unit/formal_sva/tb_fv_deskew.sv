@@ -1,0 +1,112 @@
+// Deskew proof harness run as concurrent SVA, with random skews and cadences
+module tb_fv_deskew #(
+    parameter int unsigned NUM_PATHS    = 2,
+    parameter int unsigned FRAME_WORDS  = 16,
+    parameter int unsigned DESKEW_WORDS = 32
+);
+  import bl_pkg::*;
+
+  localparam int unsigned WORD_W = $clog2(FRAME_WORDS);
+  localparam int unsigned POS_W = SEQ_W + WORD_W;
+  localparam int unsigned GUARD = 2;
+  localparam int signed SKEW_MAX = DESKEW_WORDS - 2 * GUARD - 6;
+
+  logic                             clk;
+  logic                             rst_n;
+  logic [NUM_PATHS-1:0][POS_W-1:0]  start_pos;
+  logic                             fixed;
+  logic [          3:0]             lat_words;
+  logic [NUM_PATHS-1:0]             wr_valid;
+  logic [NUM_PATHS-1:0]             locked;
+
+  bl_fv_deskew #(
+      .NUM_PATHS   (NUM_PATHS),
+      .FRAME_WORDS (FRAME_WORDS),
+      .DESKEW_WORDS(DESKEW_WORDS),
+      .GUARD       (GUARD)
+  ) u_harness (
+      .i_clk      (clk),
+      .i_rst_n    (rst_n),
+      .i_start_pos(start_pos),
+      .i_fixed    (fixed),
+      .i_lat_words(lat_words),
+      .i_wr_valid (wr_valid),
+      .i_locked   (locked)
+  );
+
+  string       test_name;
+  int unsigned run_cycles;
+  int unsigned cycle;
+  int unsigned rows_all_valid;
+  int unsigned watchdog_cycles;
+  int unsigned valid_percent;
+  int          skew;
+  int unsigned lock_cycle     [NUM_PATHS];
+
+  task automatic fail(input string reason);
+    $display("TEST FAILED: %s: %s", test_name, reason);
+    $fatal(1, reason);
+  endtask
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > watchdog_cycles) fail($sformatf("watchdog after %0d cycles", cycle));
+    if (rst_n && u_harness.row_valid && (u_harness.row_path_valid == '1)) begin
+      rows_all_valid <= rows_all_valid + 1;
+    end
+  end
+
+  // Writers keep their skew inside the range: path 1 trails path 0 by the skew
+  // drawn at reset, give or take the cadence jitter.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_valid <= '0;
+      locked   <= '0;
+    end else begin
+      logic [NUM_PATHS-1:0] want;
+      int                   diff;
+      for (int p = 0; p < NUM_PATHS; p++) begin
+        want[p] = ($urandom_range(99) < valid_percent);
+        if (cycle >= lock_cycle[p]) locked[p] <= 1'b1;
+      end
+      diff = int'($signed(POS_W'(u_harness.pos_r[0] - u_harness.pos_r[1]))) +
+          int'(want[0] && !wr_valid[0]) - int'(want[1] && !wr_valid[1]);
+      if (diff > SKEW_MAX || diff - skew > 2) want[0] = 1'b0;
+      if (diff < -SKEW_MAX || skew - diff > 2) want[1] = 1'b0;
+      wr_valid <= want;
+    end
+  end
+
+  initial begin
+    if (!$value$plusargs("test_name=%s", test_name)) test_name = "formal_sva_deskew";
+    if (!$value$plusargs("cycles=%d", run_cycles)) run_cycles = 20000;
+    if (!$value$plusargs("valid=%d", valid_percent)) valid_percent = 95;
+    if (!$value$plusargs("fixed=%d", fixed)) fixed = 1'b0;
+    if (!$value$plusargs("skew=%d", skew)) skew = $urandom_range(2 * SKEW_MAX) - SKEW_MAX;
+    watchdog_cycles = run_cycles + 1000;
+    cycle          = 0;
+    rows_all_valid = 0;
+    if (!$value$plusargs("lat_words=%d", lat_words)) lat_words = 4'($urandom_range(15));
+    start_pos[0]   = POS_W'($urandom);
+    start_pos[1]   = start_pos[0] - POS_W'(skew);
+    for (int p = 0; p < NUM_PATHS; p++) lock_cycle[p] = $urandom_range(4 * FRAME_WORDS);
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+
+    wait (cycle >= run_cycles);
+    if (u_harness.sva_errors != 0) fail($sformatf("%0d assertion failures", u_harness.sva_errors));
+    if (rows_all_valid < run_cycles / 4) begin
+      fail($sformatf("only %0d rows with every path valid at skew %0d", rows_all_valid, skew));
+    end
+    $display("skew %0d words, %0d rows with every path valid", skew, rows_all_valid);
+    $display("TEST PASSED: %s", test_name);
+    $finish;
+  end
+
+endmodule
