@@ -300,7 +300,9 @@ range, the fill size and zero fill of idle units, zero padding, every byte of
 every good packet in order, headers at least 68 bytes apart and at most two
 headers in any 128 bytes. The event counts must equal the good and bad
 packets sent. Every test ends with a drain and fails on a packet that never
-came out.
+came out. For the DR-1 checks a packet counts as waiting from 32 cycles after
+its last beat was taken, which covers the write, the read and the beats that
+the prefetch holds ahead of the NCO.
 
 .. list-table::
    :header-rows: 1

@@ -88,6 +88,7 @@ module tb_bl_encap_pace;
   int        resets;
   bit        check_dr1;
   bit        check_readlimit;
+  bit        check_rates;
   longint    max_cycles;
   longint    run_cycles;
 
@@ -96,7 +97,6 @@ module tb_bl_encap_pace;
   packet     expected             [$];
   int        sweep_len;
   int        fixed_len;
-  bit        check_rates;
   int        fails;
   string     first_fail;
   bit        sending_done;
@@ -181,6 +181,10 @@ module tb_bl_encap_pace;
     return p;
   endfunction
 
+  function automatic bit beat_gap();
+    return int'($urandom_range(99)) < beat_gap_pct;
+  endfunction
+
   // Client: one packet, beat by beat, holding each beat until it is taken
   task automatic send_packet(input packet p, output bit aborted);
     int                nbeats;
@@ -209,9 +213,7 @@ module tb_bl_encap_pace;
         if (&keep) keep[$urandom_range(126)] = 1'b0;
       end
       if (p.kind == EMPTY_LAST && last) keep = '0;
-      while (int'($urandom_range(
-          99
-      )) < beat_gap_pct) begin
+      while (beat_gap()) begin
         ing_tvalid <= 1'b0;
         @(posedge clk);
         if (reset_epoch != epoch) begin
@@ -609,7 +611,7 @@ module tb_bl_encap_pace;
       "encap_r2_1_readlimit": begin
         num_pkts = 1 << 30;
         slots_int = 80;
-        len_mode = LEN_SMALL;
+        len_mode = LEN_MIN;
         beat_gap_pct = 0;
         pkt_gap_max = 0;
         check_readlimit = 1'b1;
@@ -630,7 +632,6 @@ module tb_bl_encap_pace;
         $fatal(1);
       end
     endcase
-    if (test_name == "encap_r2_1_readlimit") len_mode = LEN_MIN;
     setup_done = 1'b1;
   end
 
