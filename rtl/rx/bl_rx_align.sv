@@ -32,6 +32,7 @@ module bl_rx_align
 
   localparam logic [WORD_W-1:0] LAST_WORD = WORD_W'(FRAME_WORDS - 1);
   localparam logic [2:0] LOSS_COUNT = 3'd4;
+  localparam logic [9:0] SLIP_GAP = 10'd8;
 
   typedef enum logic [1:0] {
     ST_HUNT,
@@ -81,6 +82,7 @@ module bl_rx_align
   logic   [         9:0] quiet_r;
   logic                  los_r;
   logic                  los_now;
+  logic                  gap_seen_r;
 
   // Input register
   always_ff @(posedge i_clk) begin
@@ -125,6 +127,13 @@ module bl_rx_align
       quiet_r <= quiet_r + 10'd1;
       los_r   <= los_now;
     end
+  end
+
+  // A pause of SLIP_GAP cycles within a frame arms the slip check
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_enable) gap_seen_r <= 1'b0;
+    else if (cls_valid_r && frame_start) gap_seen_r <= 1'b0;
+    else if (!i_rx_valid && quiet_r == SLIP_GAP - 10'd1) gap_seen_r <= 1'b1;
   end
 
   // Hunt, presync and lock
@@ -216,6 +225,14 @@ module bl_rx_align
                 write_nxt = 1'b0;
               end
             end
+          end else if (cls_cand_r && cls_member_ok_r && gap_seen_r) begin
+            // A frame start off the flywheel after a pause means words were
+            // lost, as when the far end restarts its transmitter mid-frame. The
+            // rest of this frame must not pass as valid, so the path is disabled
+            // until a frame agrees again. Without the pause a copy of an overhead
+            // word in client payload would do the same, so the pause is required.
+            evt_align_err_nxt = 1'b1;
+            agree_nxt         = 1'b0;
           end
         end
 

@@ -409,6 +409,26 @@ module tb_rx_align;
     expect_true(!locked && true_writes == 0, "disabled path wrote or locked");
   endtask
 
+  task automatic run_slip();
+    logic [SEQ_W-1:0] seq = 16'd100;
+    logic [SEQ_W-1:0] restart = 16'd20000;
+    gap_percent = 0;
+    frames(4, seq);
+    settle();
+    expect_true(locked && id_ok, "no lock");
+    check_locked_data   = 1'b1;
+    wrong_locked_writes = 0;
+    // Half a frame, a pause, then the far end restarts its transmitter
+    send(seq, 0, overhead(seq, 8'(PATH)));
+    for (int w = 1; w < FRAME_WORDS / 2; w++) send(seq, w, payload(seq, w));
+    quiet(20);
+    frames(8, restart);
+    settle();
+    expect_true(wrong_locked_writes == 0, "words after the restart passed as valid");
+    expect_true(align_err_evt >= 1, "the slip was not counted");
+    expect_true(locked && id_ok, "no lock on the restarted stream");
+  endtask
+
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "rx_align_lock";
     start_up();
@@ -418,6 +438,7 @@ module tb_rx_align;
       "rx_align_r2_3_payload_fas": run_payload_fas();
       "rx_align_seq_jump": run_seq_jump();
       "rx_align_member": run_member();
+      "rx_align_slip": run_slip();
       "rx_align_los": run_los();
       default: fail("unknown test");
     endcase
