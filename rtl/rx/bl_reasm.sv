@@ -74,21 +74,27 @@ module bl_reasm
   logic                 in_frame;
   logic                 at_row0;
   logic                 at_row1;
+  logic [    SEQ_W-1:0] ptr_seq_next_r;
+  logic [   WORD_W-1:0] ptr_word_next_r;
+  logic                 ptr_held_r;
+  logic                 ptr_jump;
+  logic                 jump_pending_r;
+  logic                 frame_mark_r;
 
   // Row 0: identifiers and the new copies
-  oh0_t                 oh0            [NUM_PATHS];
+  oh0_t                 oh0             [NUM_PATHS];
   logic [NUM_PATHS-1:0] id_pass;
   logic [NUM_PATHS-1:0] new_crc_ok;
   logic [NUM_PATHS-1:0] id_ok_r;
   logic [NUM_PATHS-1:0] next_good_r;
-  logic [     JC_W-1:0] next_jc_r      [NUM_PATHS];
+  logic [     JC_W-1:0] next_jc_r       [NUM_PATHS];
   logic [    SEQ_W-1:0] next_seq_r;
   logic                 next_held_r;
   logic [NUM_PATHS-1:0] prev_good_r;
-  logic [     JC_W-1:0] prev_jc_r      [NUM_PATHS];
+  logic [     JC_W-1:0] prev_jc_r       [NUM_PATHS];
 
   // Row 1: repeat copies and messages
-  oh1_t                 oh1            [NUM_PATHS];
+  oh1_t                 oh1             [NUM_PATHS];
   logic [NUM_PATHS-1:0] rep_crc_ok;
   logic [NUM_PATHS-1:0] req_crc_ok;
   logic [NUM_PATHS-1:0] rsp_crc_ok;
@@ -96,15 +102,15 @@ module bl_reasm
   logic                 v0_valid_r;
   logic [    SEQ_W-1:0] v0_seq_r;
   logic [NUM_PATHS-1:0] rep_good_r;
-  logic [     JC_W-1:0] rep_jc_r       [NUM_PATHS];
+  logic [     JC_W-1:0] rep_jc_r        [NUM_PATHS];
   logic [NUM_PATHS-1:0] req_good_r;
   logic [NUM_PATHS-1:0] rsp_good_r;
-  msg_t                 req_msg_r      [NUM_PATHS];
-  msg_t                 rsp_msg_r      [NUM_PATHS];
+  msg_t                 req_msg_r       [NUM_PATHS];
+  msg_t                 rsp_msg_r       [NUM_PATHS];
 
   // Vote
   logic [   COPIES-1:0] copy_good;
-  logic [     JC_W-1:0] copy_jc        [   COPIES];
+  logic [     JC_W-1:0] copy_jc         [   COPIES];
   logic [     JC_W-1:0] vote_ones;
   logic [     JC_W-1:0] vote_zeros;
   logic                 v1_valid_r;
@@ -117,12 +123,12 @@ module bl_reasm
   logic [     NA_W-1:0] vote_na;
   logic                 vote_usable;
   logic                 frame_lost;
-  logic [   LANE_W-1:0] vote_sel       [NUM_PATHS];
+  logic [   LANE_W-1:0] vote_sel        [NUM_PATHS];
   jc_t                  cur_jc_r;
   logic                 cur_lost_r;
   logic [    SEQ_W-1:0] cur_seq_r;
   logic [     NA_W-1:0] cur_na_r;
-  logic [   LANE_W-1:0] lane_sel_r     [NUM_PATHS];
+  logic [   LANE_W-1:0] lane_sel_r      [NUM_PATHS];
   logic [NUM_PATHS-1:0] dead_scope;
   logic                 frame_dead;
   logic                 dead_once_r;
@@ -133,6 +139,8 @@ module bl_reasm
   logic [    SEQ_W-1:0] b_seq_r;
   row_t                 b_data_r;
   logic [NUM_PATHS-1:0] b_ok_r;
+  logic                 b_mark_r;
+  logic                 c_mark_r;
   logic                 c_valid_r;
   logic                 c_first_r;
   logic [    SEQ_W-1:0] c_seq_r;
@@ -175,6 +183,37 @@ module bl_reasm
       run_r       <= in_frame;
       word_next_r <= a_word_r + 1'b1;
       if (at_row0) frame_seq_r <= a_seq_r;
+    end
+  end
+
+  // A realignment moves the read pointer. The container of the first frame after the
+  // jump does not continue the one before it, so every entity of that frame is marked
+  // errored and the packet that spans the jump leaves marked.
+  assign ptr_jump = a_valid_r & ptr_held_r &
+                    ((a_seq_r != ptr_seq_next_r) | (a_word_r != ptr_word_next_r));
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ptr_held_r      <= 1'b0;
+      ptr_seq_next_r  <= '0;
+      ptr_word_next_r <= '0;
+      jump_pending_r  <= 1'b0;
+      frame_mark_r    <= 1'b0;
+    end else if (a_valid_r) begin
+      ptr_held_r <= 1'b1;
+      if (32'(a_word_r) == FRAME_WORDS - 1) begin
+        ptr_seq_next_r  <= a_seq_r + 1'b1;
+        ptr_word_next_r <= '0;
+      end else begin
+        ptr_seq_next_r  <= a_seq_r;
+        ptr_word_next_r <= a_word_r + 1'b1;
+      end
+      if (at_row0) begin
+        frame_mark_r   <= jump_pending_r | ptr_jump;
+        jump_pending_r <= 1'b0;
+      end else if (ptr_jump) begin
+        jump_pending_r <= 1'b1;
+      end
     end
   end
 
@@ -408,6 +447,8 @@ module bl_reasm
     b_seq_r   <= a_seq_r;
     b_data_r  <= a_data_r;
     b_ok_r    <= a_path_valid_r & id_ok_r;
+    b_mark_r  <= at_row0 ? (jump_pending_r | ptr_jump) : frame_mark_r;
+    c_mark_r  <= b_mark_r;
     c_first_r <= b_first_r;
     c_seq_r   <= b_seq_r;
     c_data_r  <= b_data_r;
@@ -418,7 +459,7 @@ module bl_reasm
     for (int k = 0; k < NUM_PATHS; k++) begin
       if (NA_W'(k) < cur_na_r) begin
         merge_data[k] = c_data_r[lane_sel_r[k]];
-        merge_err[k]  = ~c_ok_r[lane_sel_r[k]];
+        merge_err[k]  = ~c_ok_r[lane_sel_r[k]] | c_mark_r;
       end else begin
         merge_data[k] = STUFF_ENTITY;
         merge_err[k]  = 1'b0;

@@ -127,6 +127,10 @@ module tb_reasm;
   oh_info_t                    prev_info                                           [       MP];
   bit              [   MP-1:0] prev_ok;
   bit                          prev_held;
+  // Read pointer continuity: the first frame after a jump is marked errored
+  bit                          ptr_held;
+  bit                          last_complete;
+  logic            [SEQ_W-1:0] last_sent_seq;
   logic            [SEQ_W-1:0] prev_seq;
   bit                          dead_once;
 
@@ -301,6 +305,7 @@ module tb_reasm;
     bl_tlm_pkg::jc_t                 voted;
     int unsigned                     good_copies;
     bit                              lost;
+    bit                              jump_mark;
     bit              [NUM_PATHS-1:0] scope;
     bl_tlm_pkg::jc_t                 jc_other;
     far_exp_t                        far;
@@ -402,6 +407,7 @@ module tb_reasm;
       end else dead_once = 1'b0;
 
       // Payload rows
+      jump_mark = ptr_held && !(last_complete && tx_seq == last_sent_seq + 16'd1);
       for (int unsigned r = 0; r < PAY_ROWS && r + 2 < f.cut_after; r++) begin
         pay_exp_t e;
         int unsigned na;
@@ -415,7 +421,7 @@ module tb_reasm;
             int p;
             p = bl_tlm_pkg::path_of_rank(jc_used.mask, k);
             e.data[k] = words[p][r+2];
-            e.err[k] = !(word_ok[r+2][p] && id_ok[p]);
+            e.err[k] = !(word_ok[r+2][p] && id_ok[p]) || jump_mark;
           end else begin
             e.data[k] = '0;
             e.err[k]  = 1'b0;
@@ -447,6 +453,9 @@ module tb_reasm;
     end
     @(posedge clk);
     row_valid <= 1'b0;
+    ptr_held      = f.cut_after > 0;
+    last_complete = f.cut_after >= FRAME_WORDS;
+    last_sent_seq = tx_seq;
 
     tx_seq = tx_seq + 1'b1;
     jc_now = jc_next;
