@@ -71,9 +71,6 @@ module bl_deskew_ctl
   // cycles old by then and a pointer behind its target never catches up at
   // one word per cycle.
   localparam int unsigned PLACE_LEAD = 32;
-  // Margin above the guard with which the latest path is read at one word per
-  // cycle: the pacing pipeline and the two-word read granule.
-  localparam int unsigned READ_MARGIN = 6;
 
   typedef logic [POS_W-1:0] pos_t;
 
