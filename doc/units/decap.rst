@@ -152,10 +152,13 @@ The egress carries at most one beat per cycle, so the input may carry no more th
 average. For 64-byte packets one beat holds 128 / 68 packet units, which limits the input to
 17 / 32 beat per cycle. That limit holds at the far end, whose packet RAM gives at most one
 stored beat, and so one egress beat, per cycle over time. What remains for the queue is the
-burst above one beat per cycle: two packet ends in one beat, and the far end's read buffer,
-which can pass 1,028 beats in a window of 1,024 cycles. The tests pace their input with a
-credit of 1,023 / 1,024 egress beat per cycle and let bursts of four beats through. Bursts
-of up to eight beats saw no overflow over six seeds, and bursts of ten overflowed.
+burst above one beat per cycle. We count each egress beat at the input beat that completes
+it. The queue and the egress register then hold every input whose egress beats fit a token
+bucket of five beats that fills at one beat per cycle. The tests pace their input with a
+bucket of four beats that fills at 1,023 / 1,024 beat per cycle. A bucket of five saw no
+overflow in 42 runs of seven tests, and buckets of six and eight overflowed. Note that the
+far end's reader buffers six beats and can pass 1,028 beats in 1,024 cycles, so a burst at
+the far end can come close to the limit of this queue.
 
 An overflow is never expected in normal operation. The beats that find no room are dropped
 and ``o_evt_overflow`` pulses:
@@ -224,8 +227,8 @@ The event counts, the header failures and the lock state at the end are compared
 and no test but the overflow test may overflow. Behind each stream come idle units, so
 that candidates still open at its end are settled. The tests that check against packets
 sent rather than against the model say so below. Every test passed in the simulator as
-registered in ``tests.list``; 40 further seeds of the first seven rows passed too, and the
-same testbench built with Verilator passed three seeds of every scenario.
+registered in ``tests.list``. Eight further seeds of the paced tests passed, and so did
+the same testbench built with Verilator on three seeds of every scenario.
 
 .. list-table::
    :header-rows: 1
@@ -244,6 +247,10 @@ same testbench built with Verilator passed three seeds of every scenario.
      - one entity in 400 errored; each packet out is also checked against the entities
        of the stream that it covers
      - 299 out, 72 marked
+   * - decap_errors_dense
+     - the same with one entity in 12 errored and packets of 64 to 128 bytes, so that
+       errors border many headers and packet ends
+     - 2,000 out, 898 marked
    * - decap_hec
      - a header CRC broken every 12 to 30 packets, in lock; the packet before each one must
        come out whole
@@ -254,7 +261,7 @@ same testbench built with Verilator passed three seeds of every scenario.
      - 704 slips, 417 failures, 18 relocks in the failing beat
    * - decap_reset
      - six resets of two cycles in mid-traffic, a beat in the first cycle after each
-     - 281 out, 5 cut
+     - 278 out, 6 cut
    * - decap_dr2_phase
      - sparse traffic entered at each of the 32 word offsets of a beat, then four lost-Cm
        frames (64-word frames on eight members, demapped with the previous JC); after the

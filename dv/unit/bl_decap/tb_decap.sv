@@ -100,11 +100,13 @@ module tb_decap;
       if (pick < 70) return $urandom_range(201, 1600);
       return $urandom_range(1601, bl_pkg::PKT_MAX_BYTES - 1);
     end
+    if (kind == 2) return $urandom_range(64, 128);
     if (pick < 30) return $urandom_range(64, 100);
     return $urandom_range(101, 1500);
   endfunction
 
-  // Packets with idle units between some of them; kind 0 full range, 1 short
+  // Packets with idle units between some of them; kind 0 full range, 1 up to
+  // 1,500 bytes, 2 up to 128 bytes
   function automatic void build_stream(int unsigned packets, int unsigned kind,
                                        int unsigned idle_percent, int unsigned idle_max);
     bl_tlm_encap encap = new();
@@ -162,7 +164,7 @@ module tb_decap;
   int unsigned egress_cost[$];
 
   // Egress beats completed by each beat of stream[start, stop), from the
-  // model's delineation of it
+  // model's delineation of it: each egress beat counts where its last byte is
   function automatic void plan_egress(longint unsigned start, longint unsigned stop);
     bl_tlm_decap plan = new();
     byte_t part[$];
@@ -175,8 +177,12 @@ module tb_decap;
     plan.run(part, part_err, 0, 1'b0);
     repeat ((stop - start) / BEAT_BYTES + 1) egress_cost.push_back(0);
     foreach (plan.out[i]) begin
-      longint unsigned last_byte = plan.out[i].start + 3 + plan.out[i].data.size();
-      egress_cost[last_byte/BEAT_BYTES] += (plan.out[i].data.size() + BEAT_BYTES - 1) / BEAT_BYTES;
+      longint unsigned body = plan.out[i].start + 4;
+      int unsigned length = plan.out[i].data.size();
+      for (int unsigned done = BEAT_BYTES; done < length + BEAT_BYTES; done += BEAT_BYTES) begin
+        longint unsigned last_byte = body + ((done < length) ? done : length) - 1;
+        egress_cost[last_byte/BEAT_BYTES]++;
+      end
     end
   endfunction
 
@@ -223,7 +229,7 @@ module tb_decap;
       give = cadence_tick(cad);
       cost = paced ? CREDIT_ONE * egress_cost[(feed_pos-start)/BEAT_BYTES] : 0;
       credit += CREDIT_ONE - 1;
-      if (credit > CREDIT_ONE * credit_cap + cost) credit = CREDIT_ONE * credit_cap + cost;
+      if (credit > CREDIT_ONE * credit_cap) credit = CREDIT_ONE * credit_cap;
       if (credit < cost) give = 1'b0;
       if (hold > 0) begin
         hold--;
@@ -404,8 +410,7 @@ module tb_decap;
     if (rst_n) begin
       cover_relock += int'(dut.u_delin.relock);
       cover_hunt_near += int'(dut.u_delin.hunt_near);
-      cover_hunt_slot +=
-          int'(dut.u_delin.s2_valid && !dut.u_delin.locked_r && dut.u_delin.confirm);
+      cover_hunt_slot += int'(dut.u_delin.s2_valid && !dut.u_delin.locked_r && dut.u_delin.confirm);
       cover_fail_first += int'(dut.u_delin.fail0);
       cover_fail_second += int'(dut.u_delin.fail1);
       cover_survivor    += int'(dut.u_delin.walk_fail &&
@@ -553,12 +558,17 @@ module tb_decap;
   endtask
 
   // Errored entities mark exactly the packets whose header or bytes they touch
-  task automatic run_errors();
+  // With dense, one entity in 12 is errored in a stream of packets of up to 128
+  // bytes, so that errors sit right before and right after many headers and
+  // packet ends
+  task automatic run_errors(input bit dense);
     cadence_t cad = '{num: 0, den: 1, percent: 80};
     int unsigned whole = 0;
-    build_stream(300, 0, 20, 600);
+    int unsigned one_in = dense ? 12 : 400;
+    if (dense) build_stream(2000, 2, 20, 200);
+    else build_stream(300, 0, 20, 600);
     for (int unsigned e = 0; e < stream.size() / 16; e++) begin
-      if ($urandom_range(399) == 0) for (int b = 0; b < 16; b++) stream_err[16*e+b] = 1'b1;
+      if ($urandom_range(one_in - 1) == 0) for (int b = 0; b < 16; b++) stream_err[16*e+b] = 1'b1;
     end
     feed(0, stream.size(), cad);
     settle("errors");
@@ -771,6 +781,8 @@ module tb_decap;
     use_board         = 1'b0;
     paced             = 1'b1;
     if (!$value$plusargs("credit_cap=%d", credit_cap)) credit_cap = 4;
+    // A beat completes up to three egress beats and must fit in the credit
+    if (credit_cap < 3) fail("credit_cap must be at least 3");
     model_fresh = 1'b1;
     hec_model   = 0;
     rst_n      <= 1'b0;
@@ -784,7 +796,8 @@ module tb_decap;
       "random":       run_random();
       "back_to_back": run_back_to_back();
       "overflow":     run_overflow();
-      "errors":       run_errors();
+      "errors":       run_errors(1'b0);
+      "errors_dense": run_errors(1'b1);
       "hec":          run_hec();
       "reset":        run_reset();
       "phase":        run_phase();
