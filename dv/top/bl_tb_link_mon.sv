@@ -44,6 +44,7 @@ module bl_tb_link_mon
   // Transmit side
   bit               tx_tracked[NUM_PATHS];
   bit               tx_resync[NUM_PATHS];  // after a restart, until the first frame start
+  bit               expect_seq_zero;
   int unsigned      tx_word[NUM_PATHS];
   logic [15:0]      tx_seq[NUM_PATHS];
   bl_tb_frame       tx_frames[int];
@@ -71,8 +72,9 @@ module bl_tb_link_mon
     $error("%s: %s", NAME, what);
   endfunction
 
-  // Forgets everything of the sender, as at its transmit reset
-  function automatic void restart();
+  // Forgets everything of the sender, as at its transmit reset. With the
+  // paths still enabled, the first frame after the reset must be frame 0.
+  function automatic void restart(bit paths_enabled = 1'b0);
     // The sender's words can still move for a cycle or two after the call,
     // so words before the first frame start are not an error
     for (int p = 0; p < NUM_PATHS; p++) begin
@@ -80,6 +82,7 @@ module bl_tb_link_mon
       tx_resync[p] = 1'b1;
       rx_tracked[p] = 1'b0;
     end
+    expect_seq_zero = paths_enabled;
     tx_frames.delete();
     sent_jc.delete();
     rx_overhead.delete();
@@ -121,6 +124,10 @@ module bl_tb_link_mon
           continue;
         end
         tx_resync[p] = 1'b0;
+        if (expect_seq_zero && word[95:80] !== 16'h0000)
+          note_error($sformatf("path %0d: first frame after the transmit reset has sequence number %0d, not 0", p,
+                               word[95:80]));
+        expect_seq_zero = 1'b0;
         if (tx_tracked[p] && tx_word[p] < FRAME_WORDS) frames_cut++;
         tx_tracked[p] = 1'b1;
         tx_word[p] = 0;

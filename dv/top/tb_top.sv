@@ -670,7 +670,7 @@ module tb_top;
     $display("cycle %0d: transmit reset of A set", cycle);
     traffic(1'b0);
     u_client_a.restart();
-    u_mon_ab.restart();
+    u_mon_ab.restart(1'b1);
     wait_cycles(SIDE_A, 200);
     write_ctrl(SIDE_A, 2'b00);
     $display("cycle %0d: transmit reset of A cleared", cycle);
