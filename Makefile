@@ -30,7 +30,7 @@ TESTS ?= *
 TEST_JOBS ?= 0
 TEST_TIMEOUT ?= 600
 
-.PHONY: help check-tools lint test elab model clean
+.PHONY: help check-tools lint test elab model mutants clean
 
 help:
 	@echo "make check-tools  every tool of lint, test and elab is on PATH"
@@ -40,6 +40,7 @@ help:
 	@echo "              TEST_TIMEOUT=<s> stops a test after s seconds, WAVES=1 dumps waves"
 	@echo "make elab     synthesis design rules on the builds: $(BUILDS)"
 	@echo "make model    the protocol models (not part of CI)"
+	@echo "make mutants  the mutant table's rows of the units listed in dv/mutants/ci_units.list"
 	@echo "make clean    remove $(BUILD)/"
 
 check-tools:
@@ -74,6 +75,10 @@ elab-%:
 
 model:
 	bash model/run_models.sh
+
+# Each row of the table is a deliberate test bug, applied to a copy of the tree
+mutants:
+	$(PYTHON) scripts/run_mutants.py --jobs $(if $(filter 0,$(TEST_JOBS)),$(shell nproc),$(TEST_JOBS))
 
 clean:
 	rm -rf $(BUILD)
