@@ -2,7 +2,9 @@
 // the member frames on the line with the reference model and checks every
 // frame and every packet against the ingress. The receive side votes JC(n)
 // from the words after the line model, with the vote rule of the
-// specification, and compares it with the JC(n) that was sent.
+// specification, and compares it with the JC(n) that was sent. The Cm that the
+// far end demaps with is internal, so the testbench also samples its RX_JC
+// register and checks it against the JC copies sent lately.
 module bl_tb_link_mon
   import bl_tlm_pkg::*;
   import bl_tb_pkg::*;
