@@ -13,23 +13,23 @@ module bl_fv_deskew
     localparam int unsigned WORD_W       = $clog2(FRAME_WORDS),
     localparam int unsigned POS_W        = SEQ_W + WORD_W
 ) (
-    input logic                             i_clk,
-    input logic                             i_rst_n,
-    input logic [NUM_PATHS-1:0][POS_W-1:0]  i_start_pos,
-    input logic                             i_fixed,
-    input logic [          3:0]             i_lat_words,
-    input logic [NUM_PATHS-1:0]             i_wr_valid,
-    input logic [NUM_PATHS-1:0]             i_locked
+    input logic                            i_clk,
+    input logic                            i_rst_n,
+    input logic [NUM_PATHS-1:0][POS_W-1:0] i_start_pos,
+    input logic                            i_fixed,
+    input logic [          3:0]            i_lat_words,
+    input logic [NUM_PATHS-1:0]            i_wr_valid,
+    input logic [NUM_PATHS-1:0]            i_locked
 );
 
   localparam int unsigned TAG_W = 11;
   localparam int unsigned SKEW_MAX = DESKEW_WORDS - 2 * GUARD - 6;
 
   // Configuration, held from reset
-  logic                              fixed_r;
-  logic [          3:0]              lat_words_r;
-  cfg_t                              cfg;
-  cmd_t                              cmd;
+  logic       fixed_r;
+  logic [3:0] lat_words_r;
+  cfg_t       cfg;
+  cmd_t       cmd;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -72,23 +72,23 @@ module bl_fv_deskew
 
   always_comb begin
     for (int p = 0; p < NUM_PATHS; p++) begin
-      wr_data[p]          = '0;
-      wr_data[p][TAG_W-1:0] = {1'(p), pos_r[p][TAG_W-2:0]};
+      wr_data[p]              = '0;
+      wr_data[p][TAG_W-1:0]   = {1'(p), pos_r[p][TAG_W-2:0]};
       {wr_seq[p], wr_word[p]} = pos_r[p];
     end
   end
 
   // Design
-  logic                              row_valid;
-  logic [    SEQ_W-1:0]              row_seq;
-  logic [   WORD_W-1:0]              row_word;
+  logic                               row_valid;
+  logic [    SEQ_W-1:0]               row_seq;
+  logic [   WORD_W-1:0]               row_word;
   logic [NUM_PATHS-1:0][ENTITY_W-1:0] row_data;
-  logic [NUM_PATHS-1:0]              row_path_valid;
-  logic                              aligned;
+  logic [NUM_PATHS-1:0]               row_path_valid;
+  logic                               aligned;
   logic [NUM_PATHS-1:0][  SKEW_W-1:0] skew;
-  logic [NUM_PATHS-1:0]              in_window;
-  logic [NUM_PATHS-1:0]              evt_oor;
-  logic                              evt_realign;
+  logic [NUM_PATHS-1:0]               in_window;
+  logic [NUM_PATHS-1:0]               evt_oor;
+  logic                               evt_realign;
 
   bl_deskew #(
       .NUM_PATHS   (NUM_PATHS),
@@ -120,13 +120,13 @@ module bl_fv_deskew
   );
 
   // Expected words at the read pointer
-  logic [    POS_W-1:0]              row_pos;
-  logic [    POS_W-1:0]              last_pos_r;
-  logic                              last_valid_r;
-  logic                              realign_seen_r;
-  logic [NUM_PATHS-1:0]              lane_ok;
-  logic                              in_order;
-  logic [    POS_W-1:0]              skew_words;
+  logic [    POS_W-1:0] row_pos;
+  logic [    POS_W-1:0] last_pos_r;
+  logic                 last_valid_r;
+  logic                 realign_seen_r;
+  logic [NUM_PATHS-1:0] lane_ok;
+  logic                 in_order;
+  logic [    POS_W-1:0] skew_words;
 
   assign row_pos    = {row_seq, row_word};
   assign in_order   = !last_valid_r || realign_seen_r || (row_pos == last_pos_r + 1'b1);
@@ -159,8 +159,9 @@ module bl_fv_deskew
   always_ff @(posedge i_clk) fv_init_r <= 1'b0;
 
   always_comb begin
-    if (fv_init_r) assume (!i_rst_n);
-    else assume (i_rst_n);
+    if (fv_init_r)
+      assume (!i_rst_n);
+      else assume (i_rst_n);
 
     // Paths lock once and stay locked
     for (int p = 0; p < NUM_PATHS; p++) begin

@@ -18,7 +18,7 @@ module bl_fv_gmp_map
     input logic [     CM_W-1:0] i_jc_cm,
     input logic [MAX_PATHS-1:0] i_jc_mask,
     input logic                 i_row_ready,
-    input logic [  TAG_W-1:0]   i_track
+    input logic [    TAG_W-1:0] i_track
 );
 
   localparam int unsigned ROWS = FRAME_WORDS - OH_WORDS;
@@ -40,9 +40,9 @@ module bl_fv_gmp_map
   endfunction
 
   // Tagged container beats
-  logic [   TAG_W-1:0]               track_r;
-  logic [   TAG_W-1:0]               in_tag_r;
-  logic [  BEAT_W-1:0]               cont_data;
+  logic [ TAG_W-1:0] track_r;
+  logic [ TAG_W-1:0] in_tag_r;
+  logic [BEAT_W-1:0] cont_data;
 
   always_comb begin
     for (int e = 0; e < BEAT_ENTITIES; e++) begin
@@ -60,13 +60,13 @@ module bl_fv_gmp_map
   end
 
   // Design
-  jc_t                               jc;
-  logic                              row_valid;
-  logic                              row_first;
+  jc_t                                jc;
+  logic                               row_valid;
+  logic                               row_first;
   logic [NUM_PATHS-1:0][ENTITY_W-1:0] row_data;
-  logic [        15:0]               gmp_fill;
-  logic                              evt_overflow;
-  logic                              evt_underflow;
+  logic [         15:0]               gmp_fill;
+  logic                               evt_overflow;
+  logic                               evt_underflow;
 
   always_comb begin
     jc      = '0;
@@ -94,14 +94,14 @@ module bl_fv_gmp_map
   );
 
   // Our own copy of the JC queue
-  jc_t                               jc_queue_r    [4];
-  logic [         2:0]               jc_count_r;
-  logic [         1:0]               jc_rd_r;
-  logic [         1:0]               jc_wr_r;
-  logic [         2:0]               jc_unstarted_r;
-  logic                              row_take;
-  logic                              frame_done;
-  logic [   ROW_W-1:0]               out_row_r;
+  jc_t              jc_queue_r     [4];
+  logic [      2:0] jc_count_r;
+  logic [      1:0] jc_rd_r;
+  logic [      1:0] jc_wr_r;
+  logic [      2:0] jc_unstarted_r;
+  logic             row_take;
+  logic             frame_done;
+  logic [ROW_W-1:0] out_row_r;
 
   assign row_take   = row_valid & i_row_ready;
   assign frame_done = row_take & (out_row_r == ROW_W'(ROWS - 1));
@@ -125,17 +125,17 @@ module bl_fv_gmp_map
   end
 
   // Reference rule for the frame at the output
-  logic [   TAG_W-1:0]               out_tag_r;
-  logic [   REF_W-1:0]               frame_count_r;
-  jc_t                               frame_jc;
-  logic [   REF_W-1:0]               ref_cm;
-  logic [   REF_W-1:0]               ref_na;
-  logic [   REF_W-1:0]               ref_p;
-  logic [NUM_PATHS-1:0]              ref_data;
+  logic [    TAG_W-1:0]               out_tag_r;
+  logic [    REF_W-1:0]               frame_count_r;
+  jc_t                                frame_jc;
+  logic [    REF_W-1:0]               ref_cm;
+  logic [    REF_W-1:0]               ref_na;
+  logic [    REF_W-1:0]               ref_p;
+  logic [NUM_PATHS-1:0]               ref_data;
   logic [NUM_PATHS-1:0][ENTITY_W-1:0] ref_entity;
-  logic [   TAG_W-1:0]               next_tag;
-  logic [   REF_W-1:0]               frame_rem_r;
-  logic [   REF_W-1:0]               next_rem;
+  logic [    TAG_W-1:0]               next_tag;
+  logic [    REF_W-1:0]               frame_rem_r;
+  logic [    REF_W-1:0]               next_rem;
 
   assign frame_jc = jc_queue_r[jc_rd_r];
   assign ref_cm   = REF_W'(frame_jc.cm);
@@ -144,26 +144,26 @@ module bl_fv_gmp_map
 
   // Running remainder (j x Cm) mod P, one entity at a time
   always_comb begin
-    next_tag  = out_tag_r;
-    next_rem  = frame_rem_r;
+    next_tag = out_tag_r;
+    next_rem = frame_rem_r;
     for (int k = 0; k < NUM_PATHS; k++) begin
       ref_data[k]   = 1'b0;
       ref_entity[k] = STUFF_ENTITY;
       if (REF_W'(k) < ref_na) begin
-        next_rem    = next_rem + ref_cm;
+        next_rem = next_rem + ref_cm;
         if (next_rem >= ref_p) next_rem = next_rem - ref_p;
         ref_data[k] = (next_rem < ref_cm);
       end
       if (ref_data[k]) begin
-        ref_entity[k]          = entity_of(next_tag, track_r);
-        next_tag               = next_tag + 1'b1;
+        ref_entity[k] = entity_of(next_tag, track_r);
+        next_tag      = next_tag + 1'b1;
       end
     end
   end
 
   // Place of each data lane in the stream, from the lanes' own markers
-  logic [   TAG_W-1:0]               lane_index    [NUM_PATHS];
-  logic [   REF_W-1:0]               marked_count;
+  logic [TAG_W-1:0] lane_index   [NUM_PATHS];
+  logic [REF_W-1:0] marked_count;
 
   always_comb begin
     marked_count = '0;
@@ -194,8 +194,9 @@ module bl_fv_gmp_map
   always_ff @(posedge i_clk) fv_init_r <= 1'b0;
 
   always_comb begin
-    if (fv_init_r) assume (!i_rst_n);
-    else assume (i_rst_n);
+    if (fv_init_r)
+      assume (!i_rst_n);
+      else assume (i_rst_n);
 
     if (i_jc_load) begin
       assume ((i_jc_mask & ~PATH_MASK) == '0);
@@ -220,8 +221,9 @@ module bl_fv_gmp_map
       for (int k = 0; k < NUM_PATHS; k++) begin
         if (REF_W'(k) >= ref_na) assert (row_data[k][1:0] == 2'b00);
 `ifndef FV_NO_ORDER
-        if (row_data[k][0]) assert (row_data[k][1] == (lane_index[k] == track_r));
-        else assert (!row_data[k][1]);
+        if (row_data[k][0])
+          assert (row_data[k][1] == (lane_index[k] == track_r));
+          else assert (!row_data[k][1]);
 `endif
       end
 `ifndef FV_NO_COUNT
@@ -266,8 +268,7 @@ module bl_fv_gmp_map
   end
 
   property p_frame_has_cm;
-    @(posedge i_clk) disable iff (!i_rst_n)
-      frame_done |-> (frame_count_r + marked_count == ref_cm);
+    @(posedge i_clk) disable iff (!i_rst_n) frame_done |-> (frame_count_r + marked_count == ref_cm);
   endproperty
   a_frame_has_cm :
   assert property (p_frame_has_cm)

@@ -17,7 +17,7 @@ module bl_fv_map_demap
     input logic [MAX_PATHS-1:0] i_jc_mask,
     input logic                 i_row_ready,
     input logic                 i_rd_en,
-    input logic [  TAG_W-1:0]   i_track
+    input logic [    TAG_W-1:0] i_track
 );
 
   localparam int unsigned ROWS = FRAME_WORDS - OH_WORDS;
@@ -39,9 +39,9 @@ module bl_fv_map_demap
   endfunction
 
   // Tagged container beats
-  logic [   TAG_W-1:0]               track_r;
-  logic [   TAG_W-1:0]               in_tag_r;
-  logic [  BEAT_W-1:0]               cont_data;
+  logic [ TAG_W-1:0] track_r;
+  logic [ TAG_W-1:0] in_tag_r;
+  logic [BEAT_W-1:0] cont_data;
 
   always_comb begin
     for (int e = 0; e < BEAT_ENTITIES; e++) begin
@@ -58,17 +58,17 @@ module bl_fv_map_demap
     end
   end
 
-  logic [         1:0]               overhead_r;
-  logic                              row_ready;
+  logic [          1:0]               overhead_r;
+  logic                               row_ready;
 
   // Design
-  jc_t                               jc;
-  logic                              row_valid;
-  logic                              row_first;
+  jc_t                                jc;
+  logic                               row_valid;
+  logic                               row_first;
   logic [NUM_PATHS-1:0][ENTITY_W-1:0] row_data;
-  logic [        15:0]               gmp_fill;
-  logic                              evt_overflow;
-  logic                              evt_underflow;
+  logic [         15:0]               gmp_fill;
+  logic                               evt_overflow;
+  logic                               evt_underflow;
 
   always_comb begin
     jc      = '0;
@@ -96,15 +96,15 @@ module bl_fv_map_demap
   );
 
   // Our own copy of the JC queue
-  jc_t                               jc_queue_r    [4];
-  logic [         2:0]               jc_count_r;
-  logic [         1:0]               jc_rd_r;
-  logic [         1:0]               jc_wr_r;
-  logic [         2:0]               jc_unstarted_r;
-  logic                              row_take;
-  logic                              frame_done;
-  logic [   ROW_W-1:0]               out_row_r;
-  jc_t                               frame_jc;
+  jc_t              jc_queue_r     [4];
+  logic [      2:0] jc_count_r;
+  logic [      1:0] jc_rd_r;
+  logic [      1:0] jc_wr_r;
+  logic [      2:0] jc_unstarted_r;
+  logic             row_take;
+  logic             frame_done;
+  logic [ROW_W-1:0] out_row_r;
+  jc_t              frame_jc;
 
   assign row_take   = row_valid & row_ready;
   assign frame_done = row_take & (out_row_r == ROW_W'(ROWS - 1));
@@ -127,7 +127,7 @@ module bl_fv_map_demap
     if (i_jc_load) jc_queue_r[jc_wr_r] <= jc;
   end
 
-  assign frame_jc = jc_queue_r[jc_rd_r];
+  assign frame_jc  = jc_queue_r[jc_rd_r];
 
   // Two overhead words between frames, as the striper writes them
   assign row_ready = i_row_ready & (overhead_r == '0);
@@ -144,15 +144,15 @@ module bl_fv_map_demap
   end
 
   // Rows into the demapper with the JC of their frame
-  logic                              beat_valid;
-  logic [  BEAT_W-1:0]               beat_data;
-  logic [BEAT_ENTITIES-1:0]          beat_err;
-  logic [        15:0]               demap_fill;
-  logic                              demap_frame;
-  logic [    CM_W-1:0]               demap_frame_cm;
-  logic                              demap_frame_lost;
-  logic                              demap_overflow;
-  logic                              demap_underflow;
+  logic                     beat_valid;
+  logic [       BEAT_W-1:0] beat_data;
+  logic [BEAT_ENTITIES-1:0] beat_err;
+  logic [             15:0] demap_fill;
+  logic                     demap_frame;
+  logic [         CM_W-1:0] demap_frame_cm;
+  logic                     demap_frame_lost;
+  logic                     demap_overflow;
+  logic                     demap_underflow;
 
   bl_gmp_demap #(
       .NUM_PATHS  (NUM_PATHS),
@@ -179,10 +179,10 @@ module bl_fv_map_demap
   );
 
   // Expected container stream out
-  logic [   TAG_W-1:0]               out_tag_r;
-  logic [    CM_W-1:0]               sent_cm_r;
-  logic [  BEAT_W-1:0]               ref_beat;
-  logic                              beat_tracked_ok;
+  logic [ TAG_W-1:0] out_tag_r;
+  logic [  CM_W-1:0] sent_cm_r;
+  logic [BEAT_W-1:0] ref_beat;
+  logic              beat_tracked_ok;
 
   always_comb begin
     beat_tracked_ok = 1'b1;
@@ -208,8 +208,9 @@ module bl_fv_map_demap
   always_ff @(posedge i_clk) fv_init_r <= 1'b0;
 
   always_comb begin
-    if (fv_init_r) assume (!i_rst_n);
-    else assume (i_rst_n);
+    if (fv_init_r)
+      assume (!i_rst_n);
+      else assume (i_rst_n);
 
     if (i_jc_load) begin
       assume ((i_jc_mask & ~PATH_MASK) == '0);

@@ -42,7 +42,7 @@ module bl_ram_flops #(
 `endif
   localparam int unsigned ROW_AW = (ROWS > 1) ? $clog2(ROWS) : 1;
 
-  logic [KEEP_W-1:0] mem    [ROWS];
+  logic [KEEP_W-1:0] mem        [ROWS];
   logic [KEEP_W-1:0] rdata_r;
   logic [KEEP_W-1:0] wdata_keep;
   logic              row_whole;
@@ -66,8 +66,9 @@ module bl_ram_flops #(
     end
 
     for (genvar c = 0; c < CHUNKS; c++) begin : g_chunk
-      assign o_rdata[c*CHUNK_W+:CHUNK_W] =
-          CHUNK_W'({rdata_r[KEEP_BITS-1], rdata_r[COUNT_W-1:0] + COUNT_W'(c)});
+      assign o_rdata[c*CHUNK_W+:CHUNK_W] = CHUNK_W'({
+        rdata_r[KEEP_BITS-1], rdata_r[COUNT_W-1:0] + COUNT_W'(c)
+      });
     end
 `else
     assign row_whole = 1'b1;

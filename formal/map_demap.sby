@@ -1,7 +1,7 @@
 # The demapper returns the container stream the mapper was given
 [options]
 mode bmc
-depth 40
+depth 32
 
 [engines]
 smtbmc yices

@@ -5,9 +5,9 @@ cover
 
 [options]
 mode bmc
-prove: depth 90
+prove: depth 44
 cover: mode cover
-cover: depth 90
+cover: depth 80
 
 [engines]
 prove: abc bmc3

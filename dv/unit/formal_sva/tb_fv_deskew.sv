@@ -11,13 +11,13 @@ module tb_fv_deskew #(
   localparam int unsigned GUARD = 2;
   localparam int signed SKEW_MAX = DESKEW_WORDS - 2 * GUARD - 6;
 
-  logic                             clk;
-  logic                             rst_n;
-  logic [NUM_PATHS-1:0][POS_W-1:0]  start_pos;
-  logic                             fixed;
-  logic [          3:0]             lat_words;
-  logic [NUM_PATHS-1:0]             wr_valid;
-  logic [NUM_PATHS-1:0]             locked;
+  logic                            clk;
+  logic                            rst_n;
+  logic [NUM_PATHS-1:0][POS_W-1:0] start_pos;
+  logic                            fixed;
+  logic [          3:0]            lat_words;
+  logic [NUM_PATHS-1:0]            wr_valid;
+  logic [NUM_PATHS-1:0]            locked;
 
   bl_fv_deskew #(
       .NUM_PATHS   (NUM_PATHS),
@@ -41,7 +41,7 @@ module tb_fv_deskew #(
   int unsigned watchdog_cycles;
   int unsigned valid_percent;
   int          skew;
-  int unsigned lock_cycle     [NUM_PATHS];
+  int unsigned lock_cycle      [NUM_PATHS];
 
   task automatic fail(input string reason);
     $display("TEST FAILED: %s: %s", test_name, reason);
@@ -89,11 +89,11 @@ module tb_fv_deskew #(
     if (!$value$plusargs("fixed=%d", fixed)) fixed = 1'b0;
     if (!$value$plusargs("skew=%d", skew)) skew = $urandom_range(2 * SKEW_MAX) - SKEW_MAX;
     watchdog_cycles = run_cycles + 1000;
-    cycle          = 0;
-    rows_all_valid = 0;
+    cycle           = 0;
+    rows_all_valid  = 0;
     if (!$value$plusargs("lat_words=%d", lat_words)) lat_words = 4'($urandom_range(15));
-    start_pos[0]   = POS_W'($urandom);
-    start_pos[1]   = start_pos[0] - POS_W'(skew);
+    start_pos[0] = POS_W'($urandom);
+    start_pos[1] = start_pos[0] - POS_W'(skew);
     for (int p = 0; p < NUM_PATHS; p++) lock_cycle[p] = $urandom_range(4 * FRAME_WORDS);
     rst_n = 1'b0;
     repeat (5) @(posedge clk);

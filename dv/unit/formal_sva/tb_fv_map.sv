@@ -8,33 +8,33 @@ module tb_fv_map #(
 
   localparam int unsigned ROWS = FRAME_WORDS - OH_WORDS;
 
-  logic                 clk;
-  logic                 rst_n;
-  logic                 cont_valid;
-  logic                 jc_load;
-  logic [     CM_W-1:0] jc_cm;
-  logic [MAX_PATHS-1:0] jc_mask;
-  logic                 row_ready;
-  logic                 rd_en;
-  logic [          9:0] track;
+  logic                        clk;
+  logic                        rst_n;
+  logic                        cont_valid;
+  logic                        jc_load;
+  logic        [     CM_W-1:0] jc_cm;
+  logic        [MAX_PATHS-1:0] jc_mask;
+  logic                        row_ready;
+  logic                        rd_en;
+  logic        [          9:0] track;
 
-  string                test_name;
-  int unsigned          frames;
-  int unsigned          cycle;
-  int unsigned          frames_done;
-  int unsigned          checks;
-  int unsigned          env_errors;
-  int unsigned          watchdog_cycles;
+  string                       test_name;
+  int unsigned                 frames;
+  int unsigned                 cycle;
+  int unsigned                 frames_done;
+  int unsigned                 checks;
+  int unsigned                 env_errors;
+  int unsigned                 watchdog_cycles;
 
   // Harness under test
-  logic                 frame_done;
-  logic                 check_event;
-  logic [          2:0] jc_unstarted;
-  logic [         15:0] gmp_fill;
-  logic                 map_underflow;
-  logic                 map_overflow;
-  logic                 demap_overflow;
-  int unsigned          sva_errors;
+  logic                        frame_done;
+  logic                        check_event;
+  logic        [          2:0] jc_unstarted;
+  logic        [         15:0] gmp_fill;
+  logic                        map_underflow;
+  logic                        map_overflow;
+  logic                        demap_overflow;
+  int unsigned                 sva_errors;
 
   if (WITH_DEMAP) begin : g_demap
     bl_fv_map_demap #(
@@ -114,12 +114,14 @@ module tb_fv_map #(
     jc_t         jc;
     int unsigned members;
     int unsigned p;
+    int unsigned choice;
     jc      = '0;
     jc.mask = MAX_PATHS'($urandom_range((1 << NUM_PATHS) - 1));
     members = 0;
     for (int i = 0; i < NUM_PATHS; i++) members += jc.mask[i];
     p = ROWS * members;
-    case ($urandom_range(5))
+    choice = $urandom_range(5);
+    case (choice)
       0: jc.cm = '0;
       1: jc.cm = CM_W'(p);
       default: jc.cm = CM_W'($urandom_range(p));
@@ -154,15 +156,15 @@ module tb_fv_map #(
     if (!$value$plusargs("test_name=%s", test_name)) test_name = "formal_sva_map";
     if (!$value$plusargs("frames=%d", frames)) frames = 400;
     watchdog_cycles = frames * FRAME_WORDS * 8 + 1000;
-    cycle       = 0;
-    frames_done = 0;
-    checks      = 0;
-    env_errors  = 0;
-    jc_number   = 0;
-    jc_cm       = '0;
-    jc_mask     = '0;
-    track       = 10'($urandom_range(255));
-    rst_n       = 1'b0;
+    cycle           = 0;
+    frames_done     = 0;
+    checks          = 0;
+    env_errors      = 0;
+    jc_number       = 0;
+    jc_cm           = '0;
+    jc_mask         = '0;
+    track           = 10'($urandom_range(255));
+    rst_n           = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
 
@@ -171,7 +173,8 @@ module tb_fv_map #(
 
     if (sva_errors != 0) fail($sformatf("%0d assertion failures", sva_errors));
     if (env_errors != 0) fail($sformatf("%0d buffer overflow or underflow events", env_errors));
-    if (checks < (WITH_DEMAP ? frames / 4 : frames)) fail($sformatf("only %0d checked transfers", checks));
+    if (checks < (WITH_DEMAP ? frames / 4 : frames))
+      fail($sformatf("only %0d checked transfers", checks));
     $display("checked %0d transfers over %0d frames", checks, frames_done);
     $display("TEST PASSED: %s", test_name);
     $finish;
