@@ -103,3 +103,47 @@ End to end             the corner cases of the requirements: resize 80 to 8
                        past the limit, sequence wrap in a ramp, both JC
                        copies lost, a resize requested during a path add
 =====================  ======================================================
+
+Results
+-------
+
+The flow was run on the committed unit tests while the top level did not yet
+build (``rtl/ctrl/bl_resize.f`` is missing, so every ``top_*`` test fails at
+its build). Of 166 test lines, 154 passed in Verilator. The figures below
+count only those 154, with no exclusion in force.
+
+=================  ===============  ===============
+Unit               Lines            Branches
+=================  ===============  ===============
+bl_csr_pm          298/299 (99.7%)  90/91 (98.9%)
+bl_decap           395/399 (99.0%)  118/122 (96.7%)
+bl_deskew          379/388 (97.7%)  171/184 (92.9%)
+bl_encap_pace      249/249 (100%)   141/141 (100%)
+bl_gmp_ctl         122/132 (92.4%)  66/77 (85.7%)
+bl_gmp_demap       269/271 (99.3%)  106/108 (98.1%)
+bl_gmp_map         193/193 (100%)   109/109 (100%)
+bl_rate_rec        102/115 (88.7%)  60/70 (85.7%)
+bl_reasm           205/205 (100%)   79/79 (100%)
+bl_rx_align        146/147 (99.3%)  45/46 (97.8%)
+bl_stripe          109/112 (97.3%)  62/65 (95.4%)
+common             43/44 (97.7%)    30/31 (96.8%)
+Total              2510/2554 (98.3%)  1077/1123 (95.9%)
+=================  ===============  ===============
+
+The run does not meet the target yet, for these reasons:
+
+- ``rtl/bl_imux_top.sv`` is built by no passing test, and ``bl_resize`` has
+  no RTL.
+- ``deskew_dr4_late_standby`` fails in Verilator (the standby path is never
+  slewed in) while it passes in the simulator.
+- ``rate_rec_2p_f16`` and ``rate_rec_4p_f64`` do not build: Verilator stops
+  with an internal fault while it elaborates ``tb_rate_rec`` at 16 or 64 word
+  frames. ``bl_rate_rec`` alone elaborates at those sizes.
+- 18 of the 56 cover points are not reached: the resize outcomes and the
+  end-to-end cases have no test yet, no unit test wraps the sequence number
+  on the receive side, and ``deskew_dr4_late_standby`` fails as above.
+
+Branches not taken are mostly saturation and clamp arms (the rate recovery's
+error and rate clamps, the justification control's fill clamps), the
+fixed-latency arms of the deskew placement when the reference is missing,
+and ``default`` arms of state machines that cannot be reached.

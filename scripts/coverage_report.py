@@ -104,6 +104,8 @@ def main():
     parser.add_argument("--sources", help="source files that the passing tests compiled")
     parser.add_argument("--prefix", default="rtl/")
     parser.add_argument("--minimum", type=float, default=90.0)
+    parser.add_argument("--uncovered", action="store_true",
+                        help="list every line and branch arm not reached, with its source")
     parser.add_argument("--root", default=".")
     options = parser.parse_args()
     root = Path(options.root).resolve()
@@ -138,7 +140,9 @@ def main():
         file_arms = [a for a in arms[name] if a[0] not in skip]
         counts = [sum(1 for c in file_lines.values() if c), len(file_lines),
                   sum(1 for a in file_arms if a[2]), len(file_arms)]
-        rows.append((name, counts, [n for n, c in sorted(file_lines.items()) if not c]))
+        missed = sorted({n for n, c in file_lines.items() if not c}
+                        | {a[0] for a in file_arms if not a[2]})
+        rows.append((name, counts, missed))
         for key in (units.get(name, Path(name).stem), "total"):
             for i in range(4):
                 totals[key][i] += counts[i]
@@ -151,6 +155,11 @@ def main():
     for key in sorted(k for k in totals if k != "total") + ["total"]:
         lh, lf, bh, bf = totals[key]
         print(f"{key:44} {lh:5}/{lf:<5} {percent(lh, lf):5.1f}% {bh:5}/{bf:<5} {percent(bh, bf):5.1f}%")
+    if options.uncovered:
+        for name, _, missed in rows:
+            text = (root / name).read_text().splitlines()
+            for number in missed:
+                print(f"uncovered: {name}:{number}: {text[number - 1].strip()}")
     for name, reason in sorted(whole.items()):
         print(f"excluded: {name}: {reason}")
 
