@@ -209,7 +209,8 @@ def span_lines(text):
 def write_lcov(points, root, prefix, path):
     """Line (DA), branch-arm (BRDA) and user cover (FN-free comment) records per file."""
     lines = defaultdict(dict)
-    arms = defaultdict(list)
+    arms = defaultdict(dict)
+    sources = {}
     for point in points:
         name = os.path.relpath(root / point.get("f", ""), root)
         if not name.startswith(prefix):
@@ -217,21 +218,32 @@ def write_lcov(points, root, prefix, path):
         kind = point.get("t")
         if kind not in ("line", "branch"):
             continue
+
+        # Verilator puts a block point on every property declaration and never
+        # counts it, so we drop those points rather than list each assertion.
+        if name not in sources:
+            source = root / name
+            sources[name] = source.read_text(errors="replace").splitlines() if source.is_file() else []
+        number = int(point.get("l", 0))
+        if 0 < number <= len(sources[name]) and \
+                sources[name][number - 1].split()[:1] == ["property"]:
+            continue
         for number in span_lines(point.get("S", "")):
             lines[name][number] = max(lines[name].get(number, 0), point["count"])
+        # One arm per place in the source, summed over parameter sets
         if point.get("o") in BRANCH_ARMS:
-            arms[name].append((int(point.get("l", 0)), int(point.get("n", 0)),
-                               point["o"], point["count"]))
+            key = (int(point.get("l", 0)), int(point.get("n", 0)), point["o"])
+            arms[name][key] = arms[name].get(key, 0) + point["count"]
     with open(path, "w") as out:
         out.write("TN:coverage\n")
         for name in sorted(set(lines) | set(arms)):
             out.write(f"SF:{name}\n")
             for number in sorted(lines[name]):
                 out.write(f"DA:{number},{lines[name][number]}\n")
-            for index, (number, column, label, count) in enumerate(sorted(arms[name])):
+            for index, ((number, column, label), count) in enumerate(sorted(arms[name].items())):
                 out.write(f"BRDA:{number},{column},{index}_{label},{count}\n")
             hit_lines = sum(1 for c in lines[name].values() if c)
-            hit_arms = sum(1 for arm in arms[name] if arm[3])
+            hit_arms = sum(1 for c in arms[name].values() if c)
             out.write(f"LF:{len(lines[name])}\nLH:{hit_lines}\n")
             out.write(f"BRF:{len(arms[name])}\nBRH:{hit_arms}\nend_of_record\n")
 
