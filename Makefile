@@ -30,7 +30,7 @@ TESTS ?= *
 TEST_JOBS ?= 0
 TEST_TIMEOUT ?= 600
 
-.PHONY: help check-tools lint test elab model mutants clean
+.PHONY: help check-tools lint test elab model mutants coverage clean
 
 help:
 	@echo "make check-tools  every tool of lint, test and elab is on PATH"
@@ -40,6 +40,7 @@ help:
 	@echo "              TEST_TIMEOUT=<s> stops a test after s seconds, WAVES=1 dumps waves"
 	@echo "make elab     synthesis design rules on the builds: $(BUILDS)"
 	@echo "make model    the protocol models (not part of CI)"
+	@echo "make coverage line and branch coverage of every test in Verilator, against 90 %"
 	@echo "make mutants  the mutant table's rows of the units listed in dv/mutants/ci_units.list"
 	@echo "make clean    remove $(BUILD)/"
 
@@ -75,6 +76,16 @@ elab-%:
 
 model:
 	bash model/run_models.sh
+
+coverage:
+	@mkdir -p $(BUILD)/coverage
+	status=0; \
+	$(COV_CMD) --tests '$(TESTS)' --jobs $(TEST_JOBS) --timeout $(TEST_TIMEOUT) \
+		--out $(BUILD)/coverage || status=1; \
+	$(PYTHON) scripts/coverage_report.py $(BUILD)/coverage/coverage.info \
+		--results $(BUILD)/coverage/results.txt --sources $(BUILD)/coverage/sources.txt \
+		--user-points $(BUILD)/coverage/cover_points.txt || status=1; \
+	exit $$status
 
 # Each row of the table is a deliberate test bug, applied to a copy of the tree
 mutants:
