@@ -6,7 +6,7 @@ order_stall
 
 [options]
 mode bmc
-count: depth 38
+count: depth 44
 order: depth 22
 order_stall: depth 20
 
