@@ -159,6 +159,7 @@ and the first demapped beat leaves the demap FIFO at about step 27.
      - 32
      - pass
      - 196 s. The first demapped beats and the Cm of the first two frames.
+       A run at depth 40 also passed, in 900 s.
    * - ``stripe_deskew`` ``prove``
      - abc bmc3
      - 44
@@ -169,7 +170,7 @@ and the first demapped beat leaves the demap FIFO at about step 27.
      - smtbmc yices
      - 80
      - not finished
-     - Stopped after 10 minutes at step 53 without reaching a row in which
+     - Stopped after 16 minutes at step 56 without reaching a row in which
        both paths are valid. In simulation the first such row leaves about
        70 cycles after reset.
 
