@@ -118,7 +118,8 @@ With all eight, the eleven units come to about 459,500 cells, 104 macros and
 312,400 um² of cells and macros. The deskew area is nearly
 all its 64 fakeram7_256x256 macros. A unit run takes from 2 s
 (``bl_rate_rec``) to 70 s (``bl_decap``). ``bl_resize`` had not landed when
-these figures were taken, so it is missing from the table.
+these figures were taken, so it is missing from the table. Its working copy
+synthesized to 2,474 cells, met by 29 ps.
 
 ``make synth`` on the whole top took 209 s and gave 453,792 cells (129,837
 registers), 104 macros and 312,198 um², with the clock met by 17 ps in the
@@ -169,7 +170,10 @@ Every unit above passed: all nets routed, no violation left by the detailed
 router, and positive setup and hold slack at both corners. A unit takes from
 about one minute (``bl_rx_align``) to about 17 minutes (``bl_decap``) of
 synthesis, layout, checks and proof on two cores. ``bl_resize`` is not yet in
-the table, for the reason given above.
+the table, for the reason given above. A trial on the working copy of it
+passed in the same way (6,537 instances, 162 ps of setup slack at WC and
+27 ps of hold slack at BC) and was proved equivalent, and is to be repeated
+once the unit is committed.
 
 The layout keeps to the flow's own variables. The die is sized for 40 %
 utilization with a 2 um core margin, the macros get a 2 um halo, and hold is
