@@ -20,6 +20,9 @@ top_of = $(or $(TOP_$(1)),$(TOP))
 DEFINES_pnr := BL_RAM_MACROS
 MODELS_pnr := dv/models/models.f
 
+# Synthesis, layout, equivalence and the gate-level run (outside CI)
+include syn/flow.mk
+
 # Lint
 VERILATOR ?= verilator
 SLANG ?= slang
@@ -30,7 +33,7 @@ TESTS ?= *
 TEST_JOBS ?= 0
 TEST_TIMEOUT ?= 600
 
-.PHONY: help check-tools lint test elab model mutants coverage clean
+.PHONY: help check-tools lint test elab model mutants coverage formal clean
 
 help:
 	@echo "make check-tools  every tool of lint, test and elab is on PATH"
@@ -41,7 +44,11 @@ help:
 	@echo "make elab     synthesis design rules on the builds: $(BUILDS)"
 	@echo "make model    the protocol models (not part of CI)"
 	@echo "make coverage line and branch coverage of every test in Verilator, against 90 %"
+	@echo "make formal   the small-size proofs of formal/*.sby"
 	@echo "make mutants  the mutant table's rows of the units listed in dv/mutants/ci_units.list"
+	@echo "make synth    synthesis of the default build; synth-units, synth-unit-<u> per unit"
+	@echo "make pnr      layout of the pnr build, unit by unit (make -k pnr); pnr-<u> one unit"
+	@echo "make pnr-top-netlist  the synthesized pnr build for the gate-level run"
 	@echo "make clean    remove $(BUILD)/"
 
 check-tools:
@@ -76,6 +83,9 @@ elab-%:
 
 model:
 	bash model/run_models.sh
+
+formal:
+	bash formal/run_formal.sh
 
 coverage:
 	@mkdir -p $(BUILD)/coverage

@@ -26,3 +26,11 @@ multiplexer for a 400 Gb/s transponder. Its documents are these:
        one (GMP control and rate recovery among them)
    * - ``design_review.rst``
      - Findings of the design review with their fixes and covering tests
+   * - ``formal.rst``
+     - The small-size proofs: properties, harnesses, depths and results
+   * - ``coverage.rst``
+     - Line and branch coverage, the cover points and their results
+   * - ``mutants.rst``
+     - The mutant table of deliberate test bugs and how it is run
+   * - ``implementation.rst``
+     - Synthesis, layout, equivalence and the gate-level run, with results

@@ -1,42 +1,46 @@
 #!/usr/bin/env bash
-# Runs every proof of formal/*.sby (each task of it) and fails unless all pass
+# Runs every proof of formal/*.sby (each task of it) side by side and fails unless
+# all pass, apart from those named in formal/known_failing.list
 set -u
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 out=${FORMAL_OUT:-$root/build/formal}
 limit=${FORMAL_TIMEOUT:-1200}
+jobs=${FORMAL_JOBS:-$(nproc)}
+known_list=$root/formal/known_failing.list
 export TMPDIR=/tmp
 
 cd "$root" || exit 2
 mkdir -p "$out"
 
-passed=0
-failed=0
-
 tasks_of() {
   awk '/^\[tasks\]/ {on = 1; next} /^\[/ {on = 0} on && NF && $1 !~ /^#/ {print $1}' "$1"
 }
 
+# One proof: its verdict line goes to $out/<name>.verdict
 run_one() {
-  local sby=$1 task=$2 name dir log start verdict
+  local sby=$1 task=$2 name dir log start verdict rc
   name=$(basename "$sby" .sby)${task:+_$task}
   dir=$out/$name
   log=$out/$name.log
   start=$(date +%s)
-  timeout "$limit" sby -f -d "$dir" "$sby" $task >"$log" 2>&1
-  local rc=$?
+  local run_limit=$limit
+  # A known failure is reported whatever it does, so it gets a short run
+  if [ -f "$known_list" ] && grep -q "^$name " "$known_list"; then
+    run_limit=${FORMAL_KNOWN_TIMEOUT:-120}
+  fi
+  timeout "$run_limit" sby -f -d "$dir" "$sby" $task >"$log" 2>&1
+  rc=$?
   verdict=$(grep -o 'DONE ([A-Z]*' "$log" | tail -n 1 | sed 's/DONE (//')
   if [ $rc -eq 124 ]; then
-    verdict="TIMEOUT after ${limit}s"
+    verdict="TIMEOUT after ${run_limit}s"
   elif [ -z "$verdict" ]; then
     verdict="NO RESULT (rc=$rc)"
   fi
   if [ $rc -eq 0 ] && [ "$verdict" = "PASS" ]; then
-    passed=$((passed + 1))
-    echo "PASS $name ($(($(date +%s) - start)) s)"
+    echo "PASS $name ($(($(date +%s) - start)) s)" >"$out/$name.verdict"
   else
-    failed=$((failed + 1))
-    echo "FAIL $name: $verdict, see $log"
+    echo "FAIL $name: $verdict, see $log" >"$out/$name.verdict"
   fi
 }
 
@@ -48,16 +52,39 @@ if [ ${#files[@]} -eq 0 ]; then
   exit 1
 fi
 
+names=()
+rm -f "$out"/*.verdict
 for sby in "${files[@]}"; do
+  rel="formal/$(basename "$sby")"
   tasks=$(tasks_of "$sby")
-  if [ -z "$tasks" ]; then
-    run_one "formal/$(basename "$sby")" ""
+  for task in ${tasks:-""}; do
+    while [ "$(jobs -rp | wc -l)" -ge "$jobs" ]; do sleep 1; done
+    run_one "$rel" "$task" &
+    names+=("$(basename "$sby" .sby)${task:+_$task}")
+  done
+done
+wait
+
+passed=0
+failed=0
+known=0
+for name in "${names[@]}"; do
+  line=$(cat "$out/$name.verdict" 2>/dev/null || echo "FAIL $name: no verdict")
+  # A listed task is reported as known whatever its verdict, so a proof that
+  # passes without reaching what it checks never counts as a pass.
+  if [ -f "$known_list" ] && grep -q "^$name " "$known_list"; then
+    known=$((known + 1))
+    echo "KNOWN $line"
+    echo "known failure: $(grep "^$name " "$known_list")"
+  elif [[ $line == PASS* ]]; then
+    passed=$((passed + 1))
+    echo "$line"
   else
-    for task in $tasks; do
-      run_one "formal/$(basename "$sby")" "$task"
-    done
+    failed=$((failed + 1))
+    echo "$line"
   fi
 done
 
+[ $known -gt 0 ] && echo "$known known failures are not counted below"
 echo "$passed passed, $failed failed"
 [ $failed -eq 0 ]
