@@ -27,6 +27,7 @@ module bl_tb_client
   int unsigned      bad_percent;
   int unsigned      len_min = 64;
   int unsigned      len_max = 9216;
+  bit               back_to_back;         // no idle cycle between packets when the gap is zero
   bl_tlm_scoreboard boards[$];            // every good packet accepted goes to each
 
   // Results
@@ -144,11 +145,15 @@ module bl_tb_client
 
   // Traffic loop: runs while enable is set
   initial begin
+    bit follow_on;
+    follow_on = 1'b0;
     forever begin
       bl_tlm_pkt pkt;
       bad_kind_e bad;
+      int unsigned gap;
       bad = BAD_NONE;
-      @(posedge i_clk);
+      if (!follow_on) @(posedge i_clk);
+      follow_on = 1'b0;
       if (restart_req) begin
         o_tvalid <= 1'b0;
         in_packet = 1'b0;
@@ -173,7 +178,9 @@ module bl_tb_client
         restart_req = 1'b0;
         continue;
       end
-      repeat ($urandom_range(0, gap_max)) @(posedge i_clk);
+      gap = $urandom_range(0, gap_max);
+      repeat (gap) @(posedge i_clk);
+      follow_on = back_to_back && gap == 0;
     end
   end
 

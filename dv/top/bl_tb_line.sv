@@ -35,6 +35,7 @@ module bl_tb_line
   int unsigned   oh_hit_percent;        // chance per frame and path of one overhead bit error
   int unsigned   pay_hit_percent;       // chance per frame and path of one payload bit error
   int unsigned   oh_hit_spacing = 4;    // frames between overhead hits on one path
+  int            jc_kill_seq = -1;      // both JC copies of this frame hit on every path
   bl_tb_hit_log  hits;
 
   // Results
@@ -146,6 +147,17 @@ module bl_tb_line
         if (tracked[p] && int'(word_index[p]) == oh_hit_word[p]) begin
           word[oh_hit_bit[p]] = ~word[oh_hit_bit[p]];
           if (hits != null) hits.add(oh_hit_field[p], frame_seq[p], p, word_index[p]);
+        end
+        // JC(n) travels as the new copy of frame n-1 and the repeat copy of frame n
+        if (tracked[p] && jc_kill_seq >= 0) begin
+          if (word_index[p] == 0 && frame_seq[p] == 16'(jc_kill_seq - 1)) begin
+            word[$urandom_range(0, 47)] ^= 1'b1;
+            if (hits != null) hits.add(HIT_JC_NEW, frame_seq[p], p, 0);
+          end
+          if (word_index[p] == 1 && frame_seq[p] == 16'(jc_kill_seq)) begin
+            word[$urandom_range(80, 127)] ^= 1'b1;
+            if (hits != null) hits.add(HIT_JC_REP, frame_seq[p], p, 1);
+          end
         end
         if (tracked[p] && int'(word_index[p]) == pay_hit_word[p]) begin
           word[pay_hit_bit[p]] = ~word[pay_hit_bit[p]];

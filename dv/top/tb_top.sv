@@ -424,12 +424,25 @@ module tb_top;
       fail($sformatf("%s: BUILD reads %h", side_name(side), data));
   endtask
 
-  // Paths on, container at `slots`, minimum latency, committed at once
+  // Receive deskew mode and transmit sequence preset, set by the test
+  logic [7:0]  members;
+  bit          deskew_fixed;
+  int unsigned ref_member[SIDES];
+  int unsigned latency_words;
+  int          seq_preset = -1;
+
+  // Paths on, container at `slots`, committed at once
   task automatic configure(int side);
     reg_write(side, REG_TX_CONT, 32'(slots) | (32'd256 << 16));
-    reg_write(side, REG_TX_PATHS, 32'(paths) | (32'(paths) << 8));
-    reg_write(side, REG_RX_PATHS, 32'(paths));
-    reg_write(side, REG_CMD, 32'd1 << CMD_COMMIT);
+    reg_write(side, REG_TX_PATHS, 32'(paths) | (32'(members) << 8));
+    reg_write(side, REG_RX_PATHS, 32'(paths) | (32'(deskew_fixed) << 8) | (32'(ref_member[side]) << 16));
+    reg_write(side, REG_RX_LATENCY, 32'(latency_words % FRAME_WORDS) | (32'(latency_words / FRAME_WORDS) << 16));
+    if (seq_preset >= 0) begin
+      reg_write(side, REG_TX_SEQ, 32'(seq_preset));
+      reg_write(side, REG_CMD, (32'd1 << CMD_COMMIT) | (32'd1 << CMD_SEQ_LOAD));
+    end else begin
+      reg_write(side, REG_CMD, 32'd1 << CMD_COMMIT);
+    end
   endtask
 
   // Waits until the receive side of `side` is locked on every path, aligned
@@ -936,8 +949,12 @@ module tb_top;
     final_checks(1'b1);
   endtask
 
+  `include "tb_top_targets.svh"
+
   initial begin
     int unsigned ppm;
+    int unsigned rate_num;
+    int unsigned rate_den;
     void'($value$plusargs("test=%s", test_name));
     void'($value$plusargs("packets=%d", packets_per_phase));
     void'($value$plusargs("skew=%d", skew_cycles));
@@ -947,8 +964,18 @@ module tb_top;
     slots = NUM_PATHS * 10 > MAX_SLOTS ? MAX_SLOTS : NUM_PATHS * 10;
     void'($value$plusargs("slots=%d", slots));
     paths = ALL_PATHS;
+    members = ALL_PATHS;
+    if ($value$plusargs("rate_num=%d", rate_num) && $value$plusargs("rate_den=%d", rate_den)) begin
+      u_line_ab.rate_num = rate_num;
+      u_line_ab.rate_den = rate_den;
+      u_line_ba.rate_num = rate_num;
+      u_line_ba.rate_den = rate_den;
+    end
+    if ($value$plusargs("len_max=%d", u_client_a.len_max)) u_client_b.len_max = u_client_a.len_max;
+    if ($value$plusargs("gap_max=%d", u_client_a.gap_max)) u_client_b.gap_max = u_client_a.gap_max;
     up_timeout = 40 * FRAME_WORDS + 4 * DESKEW_WORDS + 2 * skew_cycles;
     set_skew();
+    setup_target(test_name);
 
     bring_up();
     case (test_name)
@@ -957,6 +984,15 @@ module tb_top;
       "top_rx_soft_reset": test_rx_soft_reset();
       "top_bit_errors": test_bit_errors();
       "top_path_loss_regain": test_path_loss();
+      "top_r2_1_clock_offset": test_clock_offset();
+      "top_remove_most_delayed": test_remove_most_delayed();
+      "top_skew_past_limit": test_skew_past_limit();
+      "top_seq_wrap_in_ramp": test_seq_wrap_in_ramp();
+      "top_jc_lost": test_jc_lost();
+      "top_resize_80_8_80": test_resize_80_8_80();
+      "top_resize_during_add": test_resize_during_add();
+      "top_relock20": test_relock20();
+      "top_long_8p_80s": test_long();
       default: test_traffic(1'b1);
     endcase
     finish();

@@ -6,4 +6,5 @@ dv/top/bl_tb_client.sv
 dv/top/bl_tb_egress.sv
 dv/top/bl_tb_line.sv
 dv/top/bl_tb_link_mon.sv
++incdir+dv/top
 dv/top/tb_top.sv
