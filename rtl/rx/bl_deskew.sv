@@ -51,6 +51,8 @@ module bl_deskew
   logic [    POS_W-1:0]            ptr_lo;
   logic [    POS_W-1:0]            ptr_hi;
   logic [    POS_W-1:0]            ptr_spare;
+  logic [    POS_W-1:0]            win_lo;
+  logic [    POS_W-1:0]            win_hi;
   logic                            rd_req;
   logic [   ROW_AW-1:0]            rd_row;
   logic                            out_second;
@@ -81,6 +83,8 @@ module bl_deskew
         .i_ptr_lo    (ptr_lo),
         .i_ptr_hi    (ptr_hi),
         .i_ptr_spare (ptr_spare),
+        .i_win_lo    (win_lo),
+        .i_win_hi    (win_hi),
         .i_rd_req    (rd_req),
         .i_rd_row    (rd_row),
         .i_out_second(out_second),
@@ -150,6 +154,8 @@ module bl_deskew
       .o_ptr_lo        (ptr_lo),
       .o_ptr_hi        (ptr_hi),
       .o_ptr_spare     (ptr_spare),
+      .o_win_lo        (win_lo),
+      .o_win_hi        (win_hi),
       .o_rd_req        (rd_req),
       .o_rd_row        (rd_row),
       .o_out_second    (out_second),

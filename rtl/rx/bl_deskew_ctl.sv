@@ -44,6 +44,8 @@ module bl_deskew_ctl
     output logic [    POS_W-1:0]            o_ptr_lo,
     output logic [    POS_W-1:0]            o_ptr_hi,
     output logic [    POS_W-1:0]            o_ptr_spare,
+    output logic [    POS_W-1:0]            o_win_lo,
+    output logic [    POS_W-1:0]            o_win_hi,
     output logic                            o_rd_req,
     output logic [   ROW_AW-1:0]            o_rd_row,
     output logic                            o_out_second,
@@ -147,6 +149,14 @@ module bl_deskew_ctl
   pos_t                                  lead3_r;
   pos_t                                  owed_r;
   logic                                  due;
+
+  // Window edges
+  logic   [   PATH_W-1:0]                pace_r;
+  pos_t                                  delay_now_r;
+  pos_t                                  edge_lo_off_r;
+  pos_t                                  edge_hi_off_r;
+  pos_t                                  edge_lo_r;
+  pos_t                                  edge_hi_r;
 
   // Judging
   logic   [NUM_PATHS-1:0]                judged;
@@ -294,6 +304,21 @@ module bl_deskew_ctl
 
   assign due = ~owed_r[POS_W-1] & (|owed_r[POS_W-2:1]);
 
+  // Window edges. R moves by pairs and lags the pacing path by the pacing
+  // pipeline, so its margins shift with rate and word phase. We judge every
+  // path against the word-exact position the latency asks for instead: the
+  // pacing path's latest word less the latency D = target - R. A path is late
+  // when its word position is below win_lo and early when above win_hi, both
+  // taken from word positions of the same cycle.
+  always_ff @(posedge i_clk) begin
+    pace_r        <= pace;
+    delay_now_r   <= target_r - ptr_r;
+    edge_lo_off_r <= guard_r - delay_now_r;
+    edge_hi_off_r <= win_hi_r - delay_now_r;
+    edge_lo_r     <= lead_r[pace_r] + edge_lo_off_r;
+    edge_hi_r     <= lead_r[pace_r] + edge_hi_off_r;
+  end
+
   // Judging of locked paths against the window
   assign judged = {NUM_PATHS{placed_r}} & locked & settled;
 
@@ -319,7 +344,7 @@ module bl_deskew_ctl
     target_step = '0;
     if (decide) begin
       if (due && fast_hold) target_step = pos_t'(2);
-      else if (due && slow_hold && slew_ok) target_step = pos_t'(1);
+      else if (due && slow_hold && slew_ok) target_step = pos_t'(2);
       else if (due) target_step = pos_t'(2);
       else if (slew_down && slew_ok) target_step = '1;
     end
@@ -355,8 +380,8 @@ module bl_deskew_ctl
       hold_r       <= 3'(HOLD_CYCLES);
       slew_count_r <= '0;
       ptr_r        <= place_r_pos;
-      ptr_lo_r     <= place_r_pos + guard_r + pos_t'(1);
-      ptr_hi_r     <= place_r_pos + win_hi_r;
+      ptr_lo_r     <= place_r_pos + pos_t'(GUARD_MIN + 1);
+      ptr_hi_r     <= place_r_pos + pos_t'(DESKEW_WORDS - GUARD_MIN);
       ptr_spare_r  <= place_r_pos + guard_r + pos_t'(SPARE_WORDS);
       target_r     <= place_r_pos + delay_r;
     end else begin
@@ -629,6 +654,8 @@ module bl_deskew_ctl
   assign o_ptr_lo    = ptr_lo_r;
   assign o_ptr_hi    = ptr_hi_r;
   assign o_ptr_spare = ptr_spare_r;
+  assign o_win_lo    = edge_lo_r;
+  assign o_win_hi    = edge_hi_r;
   assign o_base      = base_r;
   assign o_limit     = limit_r;
   assign o_lock_set  = locked;

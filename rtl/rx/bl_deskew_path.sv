@@ -24,11 +24,14 @@ module bl_deskew_path
     input  logic [  WORD_W-1:0] i_wr_word,
     input  logic                i_locked,
     input  logic                i_id_ok,
-    // read pointers: R, R + guard + 1, R + DESKEW_WORDS - guard, R + guard + spare
+    // read pointers: R, the buffer's hard limits around R, R + guard + spare
     input  logic [   POS_W-1:0] i_ptr,
     input  logic [   POS_W-1:0] i_ptr_lo,
     input  logic [   POS_W-1:0] i_ptr_hi,
     input  logic [   POS_W-1:0] i_ptr_spare,
+    // window edges in word positions, for the positions of two cycles ago
+    input  logic [   POS_W-1:0] i_win_lo,
+    input  logic [   POS_W-1:0] i_win_hi,
     // row reads
     input  logic                i_rd_req,
     input  logic [  ROW_AW-1:0] i_rd_row,
@@ -86,6 +89,10 @@ module bl_deskew_path
   logic [     POS_W-1:0] diff_hi;
   logic [     POS_W-1:0] diff_run;
   logic [     POS_W-1:0] diff_spare;
+  logic [     POS_W-1:0] diff_win_lo;
+  logic [     POS_W-1:0] diff_win_hi;
+  logic [     POS_W-1:0] word_pos_d1_r;
+  logic [     POS_W-1:0] word_pos_d2_r;
 
   // Pair assembly
   assign in_pos   = {i_wr_seq, i_wr_word};
@@ -198,6 +205,17 @@ module bl_deskew_path
   assign diff_run   = i_ptr - start_r;
   assign diff_spare = wp_r - i_ptr_spare;
 
+  // Window check on the word position of the same cycle as the edges
+  always_ff @(posedge i_clk) begin
+    word_pos_d1_r <= o_word_pos;
+    word_pos_d2_r <= word_pos_d1_r;
+  end
+
+  assign diff_win_lo = word_pos_d2_r - i_win_lo;
+  assign diff_win_hi = i_win_hi - word_pos_d2_r;
+
+  // The window decides range and validity alike. The hard limits only bite
+  // when the guard is smaller than the pacing lag, and then alarm as well.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_valid <= 1'b0;
@@ -205,11 +223,11 @@ module bl_deskew_path
       o_early <= 1'b0;
       o_spare <= 1'b0;
     end else begin
-      o_late <= diff_lo[POS_W-1];
-      o_early <= diff_hi[POS_W-1];
+      o_late <= diff_lo[POS_W-1] | diff_win_lo[POS_W-1];
+      o_early <= diff_hi[POS_W-1] | diff_win_hi[POS_W-1];
       o_spare <= ~diff_spare[POS_W-1];
       o_valid <= i_enable & confirmed_r & ~diff_lo[POS_W-1] & ~diff_hi[POS_W-1] &
-                 ~diff_run[POS_W-1];
+                 ~diff_win_lo[POS_W-1] & ~diff_win_hi[POS_W-1] & ~diff_run[POS_W-1];
     end
   end
 

@@ -388,11 +388,14 @@ module tb_deskew;
     return (cfg.guard_words < 2) ? 2 : int'(cfg.guard_words);
   endfunction
 
-  // Largest skew between paths at one word per cycle that keeps every path in
-  // the window: the guard on each side, and the six words above the guard with
-  // which minimum latency reads the latest path.
+  // Largest skew between paths that keeps every path in the window: the guard
+  // on each side. Below a guard of about ten words the buffer's own end, two
+  // words short of a full buffer, is met first at the early side, because R
+  // trails the pacing path by a few words. At 32 words and a guard of 4 the
+  // measured limit is four words short of the window.
   function automatic int skew_limit();
-    return DESKEW_WORDS - 2 * guard_used() - 6;
+    if (guard_used() < 10) return DESKEW_WORDS - 2 * guard_used() - 4;
+    return DESKEW_WORDS - 2 * guard_used();
   endfunction
 
   task automatic start(input logic [NUM_PATHS-1:0] enables);
