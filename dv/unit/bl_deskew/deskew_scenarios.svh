@@ -398,6 +398,65 @@ task automatic run_slew_down();
            latency, extra);
 endtask
 
+// Fixed latency at both edges of the window, word exact
+task automatic run_window_edge();
+  int late;
+  int top;
+  late = NUM_PATHS - 1;
+  top = DESKEW_WORDS - guard_used();
+  // Both at the edges, then the reference one past the far edge (the last
+  // path one inside the near one), then the last path one past the near edge
+  cfg.deskew_fixed = 1'b1;
+  cfg.ref_member = 3'd0;
+  members = all_paths();
+  for (int p = 0; p < NUM_PATHS; p++) delay[p] = 20;
+  start(all_paths());
+  for (int i = 0; i < 3; i++) begin
+    int latency_words;
+    int lag;
+    latency_words = (i == 1) ? top + 1 : top;
+    lag = (i == 2) ? top - guard_used() + 1 : top - guard_used();
+    cfg.lat_frames = 8'(latency_words / FRAME_WORDS);
+    cfg.lat_words = 12'(latency_words % FRAME_WORDS);
+    tx_on = 1'b0;
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      line_down(p);
+      line_restore(p, 20);
+      line_up[p] = 1'b1;
+    end
+    delay[late] = 20 + lag;
+    reset_receive();
+    tx_on = 1'b1;
+    wait_aligned(40);
+    frames(2);
+    clear_counts();
+    frames(3);
+    case (i)
+      0: begin
+        expect_true(all_valid(all_paths()), "a path at a window edge lost words");
+        for (int p = 0; p < NUM_PATHS; p++)
+        expect_true(oor_events[p] == 0 && in_window[p], $sformatf(
+                    "path %0d alarmed or out of the window at the edges", p));
+      end
+      1: begin
+        expect_true(oor_events[0] != 0 && valid_words[0] == 0 && !in_window[0],
+                    "the reference one word past the far edge was not alarmed and invalid");
+        expect_true(oor_events[late] == 0 && in_window[late],
+                    "the last path one word inside the near edge was alarmed");
+      end
+      default: begin
+        expect_true(oor_events[late] != 0 && valid_words[late] == 0 && !in_window[late],
+                    "the last path one word past the near edge was not alarmed and invalid");
+        expect_true(oor_events[0] == 0 && in_window[0] && valid_words[0] != 0,
+                    "the reference at the far edge was alarmed or invalid");
+      end
+    endcase
+    $display("latency %0d, last path %0d later: valid words %0d/%0d, alarms %0d/%0d",
+             latency_words, lag, valid_words[0], valid_words[late], oor_events[0],
+             oor_events[late]);
+  end
+endtask
+
 task automatic run_scenario(input string name);
   case (name)
     "deskew_random": run_random();
@@ -411,6 +470,7 @@ task automatic run_scenario(input string name);
     "deskew_r2_4_late_member": run_late_member();
     "deskew_r2_5_offset_on_lock": run_offset_on_lock();
     "deskew_r2_6_slew_down": run_slew_down();
+    "deskew_window_edge_4096", "deskew_window_edge_512": run_window_edge();
     default: fail("unknown test");
   endcase
 endtask
