@@ -22,26 +22,38 @@ Positions and the window
 
 A position is ``{seq, word}``, 16 + log2(FRAME_WORDS) bits (25 at the
 default), and all arithmetic on it is modulo that size. A path's write
-position Wp is the position after its last complete pair. The margin of a
-path is Wp − R, and the pair at R (R is always even) is valid for path p
-when
+position Wp is the position of its latest word.
 
-* R + ``guard`` + 1 ≤ Wp, so both words were written with the guard behind
-  them,
-* the path's latest word is at most R + DESKEW_WORDS − ``guard``, so neither
-  word can have been overwritten,
-* R is at or after the start of the path's current run of writes, and the run
-  was confirmed by a lock.
+R itself moves by pairs, in the buffer's read slots, and trails the pacing
+path by the few cycles of the pacing pipeline, so its distance to any one
+path changes with the line rate and with the word phase of that path against
+the slots. We therefore judge the window against the word-exact position
+that the latency asks for, Rw = Wp(pacing path) + offset − D, where D is the
+latency in words (target less R). Every path's word position is compared
+with Rw taken in the same cycle, and the path is inside when
+
+   ``guard`` ≤ Wp − Rw ≤ DESKEW_WORDS − ``guard``.
+
+The same two flags drive the alarm, ``o_in_window`` and the word valid flag,
+so a path is never valid and alarmed, or invalid and quiet, for the window.
+In fixed latency Rw is the reference's position less L, so the reference has
+margin L exactly and a path later than it by s words has margin L − s. For
+example, with L = 4,080 and a guard of 16, a path 4,064 words later is
+inside, one 4,065 words later is out and alarmed, and L = 4,081 puts the
+reference itself out.
+
+Besides the window, the pair at R must still be in the buffer: both words
+written at least two words before R's read (``i_ptr_lo``), neither
+overwritten (the path's latest word at most DESKEW_WORDS − 3 past R,
+``i_ptr_hi``), and R at or after the start of the path's current run of
+writes confirmed by a lock. These hard limits also alarm. With a guard of
+about ten words or more they are never met before the window, because R is
+at most a few words behind Rw. Guards below 2 act as 2.
 
 For example, with 512-word frames, word 37 of frame 1000 is position
 1000 × 512 + 37 = 512,037 and sits at address 512,037 mod 4,096 = 37, the
-high word of row 18. If path 2 has written up to 513,000 when R is 512,036,
+high word of row 18. If path 2 has written up to 513,000 when Rw is 512,036,
 its margin is 964, inside the window of 16 to 4,080 for a guard of 16.
-
-Guards below 2 act as 2. That is the floor the pipeline needs: the run state
-of a path moves two cycles before its pair is requested from the buffer, so a
-read judged on the old state is issued before the write and one judged on the
-new state after it, and the newest pair is never inside the guard.
 
 A run is the stretch of pairs written one after another. A pair that does not
 follow the previous one starts a new run at itself, and a pair of a frame
@@ -96,11 +108,25 @@ removing a path neither stalls nor jumps R, even while a dead line's loss of
 signal is still being timed. Word positions are used here rather than pair
 positions, because pairs give offsets that are a word off on odd skews.
 
-At one word per cycle the latest path is read with a margin of guard + 6
-words, so the largest skew that keeps every path inside the window is
-DESKEW_WORDS − 2 × ``guard`` − 6 words: 4,058 at 4,096 words and a guard of
-16, 474 at 512 words, 18 at 32 words with a guard of 4. At slower line rates
-the margin is a little smaller. At r = 1, 8 µs is 3,600 words.
+The skews accepted are the same in both modes at any line rate:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Mode
+     - Paths inside the window
+   * - Minimum latency
+     - Rw is placed at the latest path less the guard, so every path whose
+       skew to the latest is at most DESKEW_WORDS − 2 × ``guard`` is inside
+       (4,064 at 4,096 words and a guard of 16, 480 at 512 words)
+   * - Fixed latency
+     - Paths later than the reference by at most L − ``guard`` and earlier
+       by at most DESKEW_WORDS − ``guard`` − L
+
+With the 32-word buffer and a guard of 4 the hard limit at the early end is
+met first, and the largest skew that stays valid is 20 words, four short of
+the window. At r = 1, 8 µs is 3,600 words.
 
 Offsets
 -------
@@ -225,9 +251,8 @@ transmit model and per-path delay lines with outages, and stands in for the
 merge's realign rule. Every valid word is compared with what was sent at its
 ``{seq, word}``, and rows must follow one another without a gap. All tests
 below pass in the simulator. In Verilator every scenario was run at the
-default size and all pass except ``deskew_dr4_late_standby``, where the
-standby path is never slewed in. The two runs agree up to the standby's
-restore, and the cause is not found yet.
+default size before the window change and all passed except
+``deskew_dr4_late_standby``. They have not been run in Verilator since.
 
 .. list-table::
    :header-rows: 1
@@ -239,8 +264,13 @@ restore, and the cause is not found yet.
      - Random skews inside the window, then fixed latency: every path valid
        on every row
    * - ``deskew_dr3_window_4096``, ``_512``, ``_32``
-     - At the limit (4,058, 474, 18 words) every word valid, no alarm. One
+     - At the limit (4,064, 480, 20 words) every word valid, no alarm. One
        word past and 40 past: alarm, path invalid, no wrong word
+   * - ``deskew_window_edge_4096``, ``_512``
+     - Fixed latency, reference at L = DESKEW_WORDS − guard and the last path
+       at margin guard: both valid, no alarm. L one word more: the reference
+       alone alarmed and invalid. The last path one word later: it alone
+       alarmed and invalid
    * - ``deskew_dr4_late_standby``
      - A standby 2,031 words later is slewed in, no member word lost
    * - ``deskew_dr4_early_fixed``
