@@ -8,6 +8,8 @@ module tb_decap;
   localparam int unsigned KEEP_W = bl_pkg::KEEP_W;
   localparam int unsigned WATCHDOG_CYCLES = 3_000_000;
   localparam int unsigned DRAIN_CYCLES = 64;
+  // Beats the egress queue holds: tail, RAM and head
+  localparam int unsigned QUEUE_BEATS = 4 + 256 + 4;
 
   logic                clk;
   logic                rst_n;
@@ -194,9 +196,27 @@ module tb_decap;
   int unsigned     reset_hold;
   bit              reset_beat;
 
+  // With burst_max set, beats come in bursts at one per cycle, each burst of
+  // burst_min to burst_max beats once the accumulator has saved up for it
+  int unsigned burst_min;
+  int unsigned burst_max;
+  int unsigned burst_left;
+  int unsigned burst_next;
+
   function automatic bit cadence_tick(cadence_t cad);
     if (cad.percent != 0) return $urandom_range(99) < cad.percent;
     cadence_acc += cad.num;
+    if (burst_max != 0) begin
+      if (burst_next == 0) burst_next = $urandom_range(burst_min, burst_max);
+      if (burst_left == 0 && cadence_acc >= burst_next * cad.den) begin
+        burst_left = burst_next;
+        burst_next = $urandom_range(burst_min, burst_max);
+      end
+      if (burst_left == 0) return 1'b0;
+      burst_left--;
+      cadence_acc -= cad.den;
+      return 1'b1;
+    end
     if (cadence_acc >= cad.den) begin
       cadence_acc -= cad.den;
       return 1'b1;
@@ -398,6 +418,20 @@ module tb_decap;
     end
   end
 
+  // Queue fill, read from inside the design
+  int unsigned fill_peak;
+  int unsigned ram_rows_peak;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      int unsigned fill;
+      fill = dut.u_queue.tail_count_r + dut.u_queue.head_count_r + 2 * dut.u_queue.ram_rows_r +
+          2 * (dut.u_queue.read_pipe_r[0] + dut.u_queue.read_pipe_r[1]);
+      if (fill > fill_peak) fill_peak = fill;
+      if (dut.u_queue.ram_rows_r > ram_rows_peak) ram_rows_peak = dut.u_queue.ram_rows_r;
+    end
+  end
+
   // Paths of the chain walk, read from inside the design
   int unsigned cover_relock;
   int unsigned cover_hunt_near;
@@ -531,6 +565,62 @@ module tb_decap;
     $display("%0d packets of 64 bytes out in %0d cycles, egress busy %0.4f of the cycles",
              got.size(), cycle - start_cycle,
              real'(count_beats_out - beats_before) / real'(cycle - start_cycle));
+  endtask
+
+  // Bursts of 64-byte packets at one beat per cycle, each about as long as
+  // the queue can take, with gaps that let it drain
+  task automatic run_burst();
+    cadence_t cad = '{num: 9, den: 20, percent: 0};
+    // A beat holds 32 / 17 packet ends, so the queue grows by 15 / 17 a beat
+    int unsigned burst = (QUEUE_BEATS - 8) * 17 / 15;
+    paced = 1'b0;
+    burst_min = burst;
+    burst_max = burst;
+    build_back_to_back(3 * burst * BEAT_BYTES / 68, 64);
+    feed(0, stream.size(), cad);
+    repeat (2 * QUEUE_BEATS) @(negedge clk);
+    settle("burst");
+    check(got.size() + 2 >= sent.size(), $sformatf("%0d of %0d packets out", got.size(), sent.size()
+          ));
+    check(fill_peak + 16 >= QUEUE_BEATS, $sformatf(
+          "queue filled to %0d beats of %0d only", fill_peak, QUEUE_BEATS));
+    $display("bursts of %0d beats: %0d packets out of %0d, queue peak %0d beats, %0d RAM rows",
+             burst, got.size(), sent.size(), fill_peak, ram_rows_peak);
+  endtask
+
+  // 64-byte packets at 1,022 egress beats in 1,024 cycles, as the far end's
+  // packet RAM allows, delivered in bursts of 4 to 16 beats at one per cycle
+  // as the demap FIFO and the rate recovery would. The stream goes in ten
+  // parts of 20,000 packets to bound the testbench's memory, each ending in
+  // idle fill at a beat boundary, so the chain runs on from part to part.
+  task automatic run_rate();
+    cadence_t cad = '{num: 17 * 1022, den: 32 * 1024, percent: 0};
+    int unsigned start_cycle = cycle;
+    int unsigned beats_before = count_beats_out;
+    int unsigned total_sent = 0;
+    int unsigned total_out = 0;
+    paced = 1'b0;
+    burst_min = 4;
+    burst_max = 16;
+    for (int part = 0; part < 10; part++) begin
+      build_back_to_back(20_000, 64);
+      feed(0, stream.size(), cad);
+      settle($sformatf("rate, part %0d", part));
+      total_sent += sent.size();
+      total_out += got.size();
+      sent.delete();
+      sent_start.delete();
+      got.delete();
+      count_out    = 0;
+      count_err    = 0;
+      count_marked = 0;
+    end
+    check(count_hec == 0, $sformatf("%0d header check events", count_hec));
+    check(total_out + 2 >= total_sent, $sformatf("%0d of %0d packets out", total_out, total_sent));
+    check(cycle - start_cycle >= 200_000, $sformatf("ran %0d cycles only", cycle - start_cycle));
+    $display("%0d packets of 64 bytes out in %0d cycles, egress busy %0.4f, queue peak %0d beats",
+             total_out, cycle - start_cycle,
+             real'(count_beats_out - beats_before) / real'(cycle - start_cycle), fill_peak);
   endtask
 
   // Short packets back to back at one beat per cycle need more egress beats
@@ -777,6 +867,12 @@ module tb_decap;
     cover_fail_second = 0;
     cover_survivor    = 0;
     resets_left       = 0;
+    burst_min         = 0;
+    burst_max         = 0;
+    burst_left        = 0;
+    burst_next        = 0;
+    fill_peak         = 0;
+    ram_rows_peak     = 0;
     reset_beat        = 1'b0;
     use_board         = 1'b0;
     paced             = 1'b1;
@@ -796,6 +892,8 @@ module tb_decap;
       "random":       run_random();
       "back_to_back": run_back_to_back();
       "overflow":     run_overflow();
+      "burst":        run_burst();
+      "rate":         run_rate();
       "errors":       run_errors(1'b0);
       "errors_dense": run_errors(1'b1);
       "hec":          run_hec();
