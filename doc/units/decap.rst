@@ -39,9 +39,10 @@ Pipeline
    * - rotate high
      - The rotators finish, the egress beats are merged and written to the queue
    * - queue
-     - Four beats, one out per cycle into the egress register
+     - A four-beat tail, the RAM banks and a four-beat head, one beat out per cycle into the
+       egress register
 
-A beat taken in cycle 0 has its first egress beat on the egress port in cycle 7 when the
+A beat taken in cycle 0 has its first egress beat on the egress port in cycle 8 when the
 queue is empty.
 
 Header table
@@ -144,28 +145,67 @@ mask of that range picks the flags.
 Egress queue
 ------------
 
-The queue holds four beats. That keeps its data array at 4,096 bits, the largest that may
-sit in flops, and the egress register behind it holds a fifth. The queue takes the beats
-of one input beat in order and sends one per cycle whenever it holds any.
+The queue absorbs the bursts of the demap FIFO and the rate recovery, which deliver
+container beats with a jitter of several beats while one container beat can hold two packet
+ends. Its beats sit in three places, in order:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 16 66
+
+   * - Part
+     - Beats
+     - Role
+   * - tail
+     - 4 (flops)
+     - Takes the up to three beats of one input beat in order
+   * - RAM
+     - 256
+     - Two ``bl_ram_2slot`` banks of 64 rows, a row being two beats; row n lies in bank
+       n mod 2
+   * - head
+     - 4 (flops)
+     - Sends one beat per cycle into the egress register, which holds one more
+
+While the RAM holds nothing, neither stored nor on its way back, the tail hands its beats
+straight to the head, one or two per cycle. Once the head cannot take two, the tail writes
+its two oldest beats to the next RAM row instead, and from then on every beat goes through
+the RAM until it has emptied. The tail can write a row every cycle because consecutive rows
+alternate between the banks, and each bank takes a write every other cycle. That gives
+two beats per cycle into the RAM, which covers a run of container beats that each close two
+64-byte packets (32 / 17 egress beats per cycle).
+
+The head asks for a row every other cycle, always in the cycle before a read slot of the
+banks, so the row lands exactly two cycles later. It asks only when its own beats, the row
+already on its way and the new one, less the beat leaving this cycle, fit in its four
+places. With that fixed latency four places are just enough to send a beat every cycle
+from the RAM. The queue mirrors the banks' slot phase in its own flop, and an assertion
+checks that every row lands when expected.
+
+A beat in the RAM is the data, a keep count, the last flag and the errored flag, padded from
+1,034 to 1,152 bits so that a row of 2,304 bits is nine 256-bit macro columns. Each bank maps
+to nine ``fakeram7_64x256`` macros. One bank would give a single beat per cycle into the RAM,
+which the bursts exceed, so we take two banks of 64 rows, the smallest macro depth.
+
+An empty queue adds three cycles from the input to the egress register, one more than a
+plain flop queue. The egress control and events stay registered, and the egress valid is low
+in reset.
 
 The egress carries at most one beat per cycle, so the input may carry no more than that on
-average. For 64-byte packets one beat holds 128 / 68 packet units, which limits the input to
-17 / 32 beat per cycle. That limit holds at the far end, whose packet RAM gives at most one
-stored beat, and so one egress beat, per cycle over time. What remains for the queue is the
-burst above one beat per cycle. We count each egress beat at the input beat that completes
-it. The queue and the egress register then hold every input whose egress beats fit a token
-bucket of five beats that fills at one beat per cycle. The tests pace their input with a
-bucket of four beats that fills at 1,023 / 1,024 beat per cycle. A bucket of five saw no
-overflow in 42 runs of seven tests, and buckets of six and eight overflowed. Note that the
-far end's reader buffers six beats and can pass 1,028 beats in 1,024 cycles, so a burst at
-the far end can come close to the limit of this queue.
+average. The far end's packet RAM reads at most 1,022 stored beats in 1,024 cycles when its
+clock is 100 ppm slower, so 64-byte packets back to back reach us at up to 0.998 egress beats
+per cycle, and the queue only has to hold the bursts. For example, a burst of 16 container
+beats at one per cycle brings 30 egress beats in 16 cycles and leaves 14 in the queue. Runs
+of 290 container beats of 64-byte packets at one per cycle fill it to 259 of 264 beats.
 
-An overflow is never expected in normal operation. The beats that find no room are dropped
-and ``o_evt_overflow`` pulses:
+An overflow is never expected in normal operation. It happens when the tail has no room,
+which needs a full RAM. The beats that find no room are dropped and ``o_evt_overflow``
+pulses:
 
 * a dropped beat that is not a packet's last one marks its packet, which ends errored later;
 * a dropped last beat takes the place of the packet's latest beat in the queue, marked
-  errored, so that the packet still ends with ``o_egr_tlast``;
+  errored, so that the packet still ends with ``o_egr_tlast``. When nothing is taken in that
+  cycle the tail is full and none of it leaves, so that latest beat is still in the tail;
 * when none of the packet's beats is in the queue, the packet is lost whole. It is then
   missing from ``o_evt_pkt_out``.
 
@@ -213,7 +253,8 @@ lock inside a beat is never on a unit that ends in the same beat, that no confir
 behind a failed second header, and that a packet that starts in a beat follows the end of
 the one before. The extraction checks that the walk and the carry agree on the open packet,
 that a whole packet inside a beat is 64 to 124 bytes long, and that every ``tkeep`` count is
-1 to 128. The queue checks its count, the order of the beats it is given, ``tkeep`` from byte
+1 to 128. The queue checks its counts, that a RAM row lands exactly when the head expects it
+and never beside beats from the tail, the order of the beats it is given, ``tkeep`` from byte
 0 up, full beats before the last, and that the egress control is never unknown.
 
 Tests
@@ -226,9 +267,15 @@ with the model's, bytes and mark, and every packet that the model delivers must 
 The event counts, the header failures and the lock state at the end are compared as well,
 and no test but the overflow test may overflow. Behind each stream come idle units, so
 that candidates still open at its end are settled. The tests that check against packets
-sent rather than against the model say so below. Every test passed in the simulator as
-registered in ``tests.list``. Eight further seeds of the paced tests passed, and so did
-the same testbench built with Verilator on three seeds of every scenario.
+sent rather than against the model say so below. Most tests pace their input so that the
+egress beats of each input beat fit a token bucket of four beats that fills at 1,023 / 1,024
+beat per cycle. The burst and rate tests instead deliver beats in bursts at one per cycle,
+and read the queue's fill from inside the design.
+
+Every test passed in the simulator as registered in ``tests.list``, and so did eight further
+seeds of every scenario but the overflow test and the random initial state. The same
+testbench built with Verilator passed the random, reset, overflow, burst and rate scenarios
+on one seed each.
 
 .. list-table::
    :header-rows: 1
@@ -271,11 +318,25 @@ the same testbench built with Verilator on three seeds of every scenario.
    * - decap_back_to_back
      - 60,000 packets of 64 bytes at 17 / 32 × 1,023 / 1,024 beat per cycle, unpaced
      - no overflow, egress busy in 99.8 % of the cycles
+   * - decap_burst
+     - three runs of 290 beats of 64-byte packets at one beat per cycle, each filling the
+       queue to within 16 beats of its 264, with gaps that let it drain
+     - no overflow, 1,636 of 1,637 out, peak 259 beats
+   * - decap_r2_1_rate
+     - 200,000 packets of 64 bytes at 17 / 32 × 1,022 / 1,024 beat per cycle, in bursts of
+       4 to 16 beats at one per cycle, over 200,000 cycles
+     - no overflow, peak 33 beats
    * - decap_overflow
      - packets of 64 to 400 bytes back to back at one beat per cycle; checked against the
        packets sent: each one out whole or marked, and the mark counted
-     - 1,283 overflows, 2,864 of 3,000 out, 1,159 marked
+     - 975 overflows, 2,687 of 3,000 out, 718 marked
+
+Against the earlier queue of four flop beats, decap_burst and decap_r2_1_rate both overflow
+within the first 700 cycles. When a dropped packet end finds nothing taken in its cycle, its
+packet's latest beat is rewritten inside the tail. That case needs two cycles in a row
+without a RAM row freed while the tail is full, and no test reached it.
 
 Synthesis of the unit alone at the ASAP7 slow corner (RVT, SS) meets the 2,222 ps clock
 with the estimate of the layout, and also meets 1,500 ps. The latest paths are the walk and
-the tracker's confirmation inside a beat. No layout of the unit was run.
+the tracker's confirmation inside a beat. That run predates the RAM queue, which has not
+been synthesized yet. No layout of the unit was run.

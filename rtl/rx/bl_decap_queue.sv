@@ -52,81 +52,81 @@ module bl_decap_queue
   typedef logic [ROW_PTR_W-1:0] row_ptr_t;
   typedef logic [ROW_COUNT_W-1:0] row_count_t;
 
-  logic       [TAIL_BEATS-1:0][BEAT_W-1:0]                tail_data_r;
-  logic       [TAIL_BEATS-1:0][       7:0]                tail_keep_r;
-  logic       [TAIL_BEATS-1:0]                            tail_last_r;
-  logic       [TAIL_BEATS-1:0]                            tail_user_r;
-  ptr_t                                                   tail_wr_r;
-  ptr_t                                                   tail_rd_r;
-  count_t                                                 tail_count_r;
+  logic       [TAIL_BEATS-1:0][  BEAT_W-1:0] tail_data_r;
+  logic       [TAIL_BEATS-1:0][         7:0] tail_keep_r;
+  logic       [TAIL_BEATS-1:0]               tail_last_r;
+  logic       [TAIL_BEATS-1:0]               tail_user_r;
+  ptr_t                                      tail_wr_r;
+  ptr_t                                      tail_rd_r;
+  count_t                                    tail_count_r;
 
-  logic       [HEAD_BEATS-1:0][BEAT_W-1:0]                head_data_r;
-  logic       [HEAD_BEATS-1:0][       7:0]                head_keep_r;
-  logic       [HEAD_BEATS-1:0]                            head_last_r;
-  logic       [HEAD_BEATS-1:0]                            head_user_r;
-  ptr_t                                                   head_wr_r;
-  ptr_t                                                   head_rd_r;
-  count_t                                                 head_count_r;
+  logic       [HEAD_BEATS-1:0][  BEAT_W-1:0] head_data_r;
+  logic       [HEAD_BEATS-1:0][         7:0] head_keep_r;
+  logic       [HEAD_BEATS-1:0]               head_last_r;
+  logic       [HEAD_BEATS-1:0]               head_user_r;
+  ptr_t                                      head_wr_r;
+  ptr_t                                      head_rd_r;
+  count_t                                    head_count_r;
 
-  row_ptr_t                                               ram_wr_row_r;
-  row_ptr_t                                               ram_rd_row_r;
-  row_count_t                                             ram_rows_r;
-  logic       [           1:0]                            read_pipe_r;
-  logic                                                   read_phase_r;
+  row_ptr_t                                  ram_wr_row_r;
+  row_ptr_t                                  ram_rd_row_r;
+  row_count_t                                ram_rows_r;
+  logic       [           1:0]               read_pipe_r;
+  logic                                      read_phase_r;
 
-  logic                                                   pop;
-  logic                                                   ram_idle;
-  count_t                                                 head_room;
-  owed_t                                                  head_owed;
-  logic                                                   pass_two;
-  logic                                                   pass_one;
-  count_t                                                 passed;
-  logic                                                   ram_write;
-  logic                                                   ram_read;
-  count_t                                                 tail_out;
-  logic       [     BANKS-1:0]                            bank_rd_valid;
-  logic       [     BANKS-1:0][  2*SLOT_W-1:0]            bank_rd_data;
-  logic                                                   land;
-  logic       [  2*SLOT_W-1:0]                            land_row;
-  logic       [           1:0][    FIELDS_W-1:0]          land_beat;
-  logic       [           1:0][    FIELDS_W-1:0]          out_beat;
-  logic       [  2*SLOT_W-1:0]                            wr_row_data;
+  logic                                      pop;
+  logic                                      ram_idle;
+  count_t                                    head_room;
+  owed_t                                     head_owed;
+  logic                                      pass_two;
+  logic                                      pass_one;
+  count_t                                    passed;
+  logic                                      ram_write;
+  logic                                      ram_read;
+  count_t                                    tail_out;
+  logic       [     BANKS-1:0]               bank_rd_valid;
+  logic       [     BANKS-1:0][2*SLOT_W-1:0] bank_rd_data;
+  logic                                      land;
+  logic       [  2*SLOT_W-1:0]               land_row;
+  logic       [           1:0][FIELDS_W-1:0] land_beat;
+  logic       [           1:0][FIELDS_W-1:0] out_beat;
+  logic       [  2*SLOT_W-1:0]               wr_row_data;
 
-  count_t                                                 room;
-  count_t     [  IN_BEATS-1:0]                            order;
-  logic       [  IN_BEATS-1:0]                            accept;
-  logic       [  IN_BEATS-1:0]                            drop;
-  count_t                                                 offered;
-  count_t                                                 accepted;
-  logic                                                   end_dropped;
-  logic       [    BEAT_W-1:0]                            end_data;
-  logic       [           7:0]                            end_keep;
-  logic                                                   tail_open;
-  ptr_t                                                   tail;
-  logic                                                   rewrite;
+  count_t                                    room;
+  count_t     [  IN_BEATS-1:0]               order;
+  logic       [  IN_BEATS-1:0]               accept;
+  logic       [  IN_BEATS-1:0]               drop;
+  count_t                                    offered;
+  count_t                                    accepted;
+  logic                                      end_dropped;
+  logic       [    BEAT_W-1:0]               end_data;
+  logic       [           7:0]               end_keep;
+  logic                                      tail_open;
+  ptr_t                                      tail;
+  logic                                      rewrite;
 
   // ---------------------------------------------------------------------
   // Moves between tail, RAM and head
   // ---------------------------------------------------------------------
   always_comb begin
-    pop       = (head_count_r != '0);
+    pop = (head_count_r != '0);
     head_room = count_t'(HEAD_BEATS) - head_count_r + count_t'(pop);
-    ram_idle  = (ram_rows_r == '0) && (read_pipe_r == '0);
+    ram_idle = (ram_rows_r == '0) && (read_pipe_r == '0);
 
     // Straight to the head while nothing waits in the RAM
-    pass_two  = ram_idle && (tail_count_r >= count_t'(2)) && (head_room >= count_t'(2));
-    pass_one  = ram_idle && (tail_count_r == count_t'(1)) && (head_room != '0);
-    passed    = pass_two ? count_t'(2) : count_t'(pass_one);
+    pass_two = ram_idle && (tail_count_r >= count_t'(2)) && (head_room >= count_t'(2));
+    pass_one = ram_idle && (tail_count_r == count_t'(1)) && (head_room != '0);
+    passed = pass_two ? count_t'(2) : count_t'(pass_one);
 
     ram_write = !pass_two && (tail_count_r >= count_t'(2)) &&
         (ram_rows_r != row_count_t'(RAM_ROWS));
-    tail_out  = ram_write ? count_t'(2) : passed;
+    tail_out = ram_write ? count_t'(2) : passed;
 
     // A row is asked for in the cycle before a read slot, so it lands two
     // cycles later, and only when the head can take it then
     head_owed = owed_t'(head_count_r) + 2 * (owed_t'(read_pipe_r[0]) + owed_t'(read_pipe_r[1])) -
         owed_t'(pop);
-    ram_read  = read_phase_r && (ram_rows_r != '0) && (head_owed <= owed_t'(HEAD_BEATS - 2));
+    ram_read = read_phase_r && (ram_rows_r != '0) && (head_owed <= owed_t'(HEAD_BEATS - 2));
   end
 
   // ---------------------------------------------------------------------
@@ -217,9 +217,7 @@ module bl_decap_queue
         tail_data_r[tail_rd_r+ptr_t'(i)]
       };
     end
-    wr_row_data = {
-      (SLOT_W - FIELDS_W)'(0), out_beat[1], (SLOT_W - FIELDS_W)'(0), out_beat[0]
-    };
+    wr_row_data = {(SLOT_W - FIELDS_W)'(0), out_beat[1], (SLOT_W - FIELDS_W)'(0), out_beat[0]};
   end
 
   // ---------------------------------------------------------------------

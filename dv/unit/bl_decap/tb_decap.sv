@@ -198,10 +198,10 @@ module tb_decap;
 
   // With burst_max set, beats come in bursts at one per cycle, each burst of
   // burst_min to burst_max beats once the accumulator has saved up for it
-  int unsigned burst_min;
-  int unsigned burst_max;
-  int unsigned burst_left;
-  int unsigned burst_next;
+  int unsigned     burst_min;
+  int unsigned     burst_max;
+  int unsigned     burst_left;
+  int unsigned     burst_next;
 
   function automatic bit cadence_tick(cadence_t cad);
     if (cad.percent != 0) return $urandom_range(99) < cad.percent;
