@@ -1,0 +1,639 @@
+// Two resize controllers back to back through a lossy message channel
+module tb_bl_resize;
+  import bl_pkg::*;
+
+  parameter int unsigned NUM_PATHS = 4;
+  parameter int unsigned MAX_SLOTS = 80;
+
+  localparam logic [MAX_PATHS-1:0] BUILT = MAX_PATHS'((1 << NUM_PATHS) - 1);
+  localparam int unsigned LEAD_MIN = 2;
+  localparam int unsigned GIVE_UP_EXTRA = 16;
+
+  logic clk;
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // ---------------------------------------------------------------------
+  // The two ends
+  // ---------------------------------------------------------------------
+  logic                                tx_rst_n           [2];
+  logic                                rx_rst_n           [2];
+  cfg_t                                cfg                [2];
+  cmd_t                                cmd                [2];
+  logic                                frame_start        [2];
+  logic        [            SEQ_W-1:0] frame_seq          [2];
+  logic                                rx_frame           [2];
+  msg_t                                rx_req_msg         [2];
+  logic                                rx_req_ok          [2];
+  msg_t                                rx_rsp_msg         [2];
+  logic                                rx_rsp_ok          [2];
+  logic        [        NUM_PATHS-1:0] locked             [2];
+  logic        [        NUM_PATHS-1:0] in_window          [2];
+  logic        [        SLOTS_Q_W-1:0] slots_q            [2];
+  logic signed [          SLOTS_Q_W:0] slot_step_q        [2];
+  logic        [        MAX_PATHS-1:0] mask_old           [2];
+  logic        [        MAX_PATHS-1:0] mask_new           [2];
+  logic        [            SEQ_W-1:0] switch_seq         [2];
+  logic                                switch_armed       [2];
+  msg_t                                req_msg            [2];
+  msg_t                                rsp_msg            [2];
+  rsz_status_t                         status             [2];
+
+  // Each responder's view of the far end's switch frame
+  logic                                far_known          [2];
+  logic        [            SEQ_W-1:0] far_seq            [2];
+  logic        [                  3:0] far_txn            [2];
+
+  for (genvar e = 0; e < 2; e++) begin : g_end
+    bl_resize #(
+        .NUM_PATHS(NUM_PATHS),
+        .MAX_SLOTS(MAX_SLOTS)
+    ) u_dut (
+        .i_clk           (clk),
+        .i_tx_rst_n      (tx_rst_n[e]),
+        .i_rx_rst_n      (rx_rst_n[e]),
+        .i_cfg           (cfg[e]),
+        .i_cmd           (cmd[e]),
+        .i_tx_frame_start(frame_start[e]),
+        .i_tx_frame_seq  (frame_seq[e]),
+        .i_rx_frame      (rx_frame[e]),
+        .i_rx_req_msg    (rx_req_msg[e]),
+        .i_rx_req_ok     (rx_req_ok[e]),
+        .i_rx_rsp_msg    (rx_rsp_msg[e]),
+        .i_rx_rsp_ok     (rx_rsp_ok[e]),
+        .i_rx_locked     (locked[e]),
+        .i_rx_in_window  (in_window[e]),
+        .o_slots_q       (slots_q[e]),
+        .o_slot_step_q   (slot_step_q[e]),
+        .o_mask_old      (mask_old[e]),
+        .o_mask_new      (mask_new[e]),
+        .o_switch_seq    (switch_seq[e]),
+        .o_switch_armed  (switch_armed[e]),
+        .o_req_msg       (req_msg[e]),
+        .o_rsp_msg       (rsp_msg[e]),
+        .o_status        (status[e])
+    );
+
+    assign far_known[e] = u_dut.u_rsp.o_switch_known;
+    assign far_seq[e]   = u_dut.u_rsp.o_switch_seq;
+    assign far_txn[e]   = u_dut.u_rsp.txn_r;
+  end
+
+  // ---------------------------------------------------------------------
+  // Test knobs and bookkeeping
+  // ---------------------------------------------------------------------
+  string       test_name;
+  string       mode;
+  int unsigned watchdog_cycles;
+  int unsigned cycle;
+  int unsigned period           [2];  // transmit frame period in cycles
+  int unsigned latency          [2];  // cycles from a frame start of e to its arrival
+  int unsigned loss_permille    [2];  // whole frames from e lost
+  int unsigned corrupt_permille [2];  // each message of a frame from e corrupted
+  bit          ticking          [2];
+  int unsigned tick_count       [2];
+  int unsigned frames           [2];  // frame starts since the last transmit reset
+  logic [SEQ_W-1:0] next_seq    [2];
+  int          drop_req_lo      [2];  // request messages from e with these sequence
+  int          drop_req_hi      [2];  // numbers are corrupted on delivery
+  bit          drop_rsp         [2];  // every response message from e is corrupted
+  bit          strict_agreement;
+  int unsigned checks;
+
+  typedef struct {
+    int unsigned               due;
+    logic [SEQ_W-1:0]          seq;
+    logic [MSG_WIRE_W-1:0]     req;
+    logic [MSG_WIRE_W-1:0]     rsp;
+  } flight_t;
+
+  flight_t in_flight[2][$];
+
+  task automatic fail(input string reason);
+    $display("TEST FAILED: %s: %s", test_name, reason);
+    $fatal(1, reason);
+  endtask
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > watchdog_cycles) fail($sformatf("watchdog after %0d cycles", cycle));
+  end
+
+  function automatic bit chance(input int unsigned permille);
+    return ($urandom % 1000) < permille;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Frame tickers: frame starts at the programmed period, sequence numbers
+  // from zero after each transmit reset
+  // ---------------------------------------------------------------------
+  for (genvar e = 0; e < 2; e++) begin : g_tick
+    always @(posedge clk) begin
+      frame_start[e] <= 1'b0;
+      if (!tx_rst_n[e]) begin
+        tick_count[e] <= 0;
+        frames[e]     <= 0;
+        next_seq[e]   <= '0;
+      end else if (ticking[e]) begin
+        if (tick_count[e] + 1 >= period[e]) begin
+          tick_count[e]  <= 0;
+          frame_start[e] <= 1'b1;
+          frame_seq[e]   <= next_seq[e];
+          next_seq[e]    <= next_seq[e] + 1'b1;
+          frames[e]      <= frames[e] + 1;
+        end else begin
+          tick_count[e] <= tick_count[e] + 1;
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Channel: the messages of a frame are taken one cycle after its start,
+  // as the striping does, and arrive after the latency, with the CRC check
+  // of the far end's merge
+  // ---------------------------------------------------------------------
+  for (genvar e = 0; e < 2; e++) begin : g_channel
+    localparam int F = 1 - e;
+
+    logic             send_r;
+    logic [SEQ_W-1:0] send_seq_r;
+
+    always @(posedge clk) begin
+      flight_t fl;
+      send_r     <= frame_start[e] && tx_rst_n[e];
+      send_seq_r <= frame_seq[e];
+      if (send_r && tx_rst_n[e] && !chance(loss_permille[e])) begin
+        fl.due = cycle + latency[e];
+        fl.seq = send_seq_r;
+        fl.req = msg_encode(req_msg[e]);
+        fl.rsp = msg_encode(rsp_msg[e]);
+        if (chance(corrupt_permille[e])) fl.req[$urandom % MSG_WIRE_W] ^= 1'b1;
+        if (chance(corrupt_permille[e])) fl.rsp[$urandom % MSG_WIRE_W] ^= 1'b1;
+        in_flight[e].push_back(fl);
+      end
+
+      rx_frame[F]  <= 1'b0;
+      rx_req_ok[F] <= 1'b0;
+      rx_rsp_ok[F] <= 1'b0;
+      if (in_flight[e].size() > 0 && in_flight[e][0].due <= cycle) begin
+        fl = in_flight[e].pop_front();
+        if (int'(fl.seq) >= drop_req_lo[e] && int'(fl.seq) <= drop_req_hi[e]) fl.req[0] ^= 1'b1;
+        if (drop_rsp[e]) fl.rsp[0] ^= 1'b1;
+        // A receive side in reset takes nothing
+        if (rx_rst_n[F]) begin
+          rx_frame[F]   <= 1'b1;
+          rx_req_msg[F] <= msg_t'(fl.req[MSG_WIRE_W-1:16]);
+          rx_req_ok[F]  <= msg_crc_ok(fl.req);
+          rx_rsp_msg[F] <= msg_t'(fl.rsp[MSG_WIRE_W-1:16]);
+          rx_rsp_ok[F]  <= msg_crc_ok(fl.rsp);
+          agreement_check(e, fl.seq, msg_crc_ok(fl.req));
+        end
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Checks of one requester: switch lead, mask changes at S, the ramp at
+  // its slope, the step announced to the justification control, results
+  // ---------------------------------------------------------------------
+  // What the testbench committed, per end
+  logic [SLOTS_W-1:0]   want_slots  [2];
+  logic [MAX_PATHS-1:0] want_mask   [2];
+  logic [SLOPE_W-1:0]   want_slope  [2];
+  logic [SLOTS_W-1:0]   agreed_slots[2];
+  logic [MAX_PATHS-1:0] agreed_mask [2];
+  bit                   open        [2];
+  bit                   handshake   [2];
+  int unsigned          open_frame  [2];
+  int unsigned          open_bound  [2];
+  rsz_result_e          last_result [2];
+  int unsigned          results     [2];
+
+  // Switch frames named in SWITCH messages, per transaction, and aborts
+  logic [SEQ_W-1:0]     named_s     [2][16];
+  bit                   named       [2][16];
+  bit                   aborted     [2][16];
+  int unsigned          loss_run    [2];
+  bit                   gap         [2];
+  int                   switch_at   [2];  // sequence number of the last switch at S
+
+  function automatic int unsigned ramp_frames(input logic [SLOTS_W-1:0] from_slots,
+                                              input logic [SLOTS_W-1:0] to_slots,
+                                              input logic [SLOPE_W-1:0] slope);
+    int unsigned delta;
+    delta = (from_slots > to_slots) ? (from_slots - to_slots) : (to_slots - from_slots);
+    if (delta == 0 || slope == 0) return 0;
+    return (delta * 256 + slope - 1) / slope;
+  endfunction
+
+  function automatic int unsigned lead_of(input int unsigned e);
+    return (cfg[e].switch_lead < LEAD_MIN) ? LEAD_MIN : cfg[e].switch_lead;
+  endfunction
+
+  for (genvar e = 0; e < 2; e++) begin : g_check
+    logic [SLOTS_Q_W-1:0]     slots_prev;
+    logic [MAX_PATHS-1:0]     mask_prev;
+    logic                     armed_prev;
+    logic [SEQ_W-1:0]         s_prev;
+    logic                     start_prev;
+    logic [SEQ_W-1:0]         seq_prev;
+    int unsigned              armed_starts;
+    logic signed [SLOTS_Q_W:0] step_told;
+    bit                       step_known;
+    msg_t                     req_prev;
+
+    always @(posedge clk) begin
+      if (!tx_rst_n[e]) begin
+        armed_starts <= 0;
+        step_known   <= 1'b0;
+        slots_prev   <= '0;
+        mask_prev    <= '0;
+        armed_prev   <= 1'b0;
+        start_prev   <= 1'b0;
+        req_prev     <= '0;
+      end else begin
+        start_prev <= frame_start[e];
+        seq_prev   <= frame_seq[e];
+        slots_prev <= slots_q[e];
+        mask_prev  <= mask_old[e];
+        armed_prev <= switch_armed[e];
+        s_prev     <= switch_seq[e];
+        req_prev   <= req_msg[e];
+
+        // Frame starts from the arming to the switch frame
+        if (switch_armed[e] && (!armed_prev || switch_seq[e] != s_prev)) armed_starts <= 0;
+        else if (frame_start[e]) armed_starts <= armed_starts + 1;
+
+        // The slots move only right after a frame start, by the told step
+        if (slots_q[e] != slots_prev) begin
+          if (!start_prev) fail($sformatf("end %0d: slots moved without a frame start", e));
+          if (!step_known) fail($sformatf("end %0d: slots moved with no step told", e));
+          if ($signed({1'b0, slots_q[e]}) - $signed({1'b0, slots_prev}) != step_told)
+            fail($sformatf("end %0d: slots moved by %0d, the step told was %0d", e,
+                           $signed({1'b0, slots_q[e]}) - $signed({1'b0, slots_prev}),
+                           step_told));
+          checks <= checks + 1;
+        end else if (start_prev && step_known && step_told != 0) begin
+          fail($sformatf("end %0d: step %0d told but the slots stayed", e, step_told));
+        end
+
+        // The step for the next frame start, read where the justification
+        // control reads it, must be a ramp step toward the target
+        if (start_prev) begin
+          step_told  <= slot_step_q[e];
+          step_known <= 1'b1;
+          if (slot_step_q[e] != 0) begin
+            if (slot_step_q[e] > $signed({1'b0, 8'd0, want_slope[e]}) ||
+                -slot_step_q[e] > $signed({1'b0, 8'd0, want_slope[e]}))
+              fail($sformatf("end %0d: step %0d above the slope %0d", e, slot_step_q[e],
+                             want_slope[e]));
+            if ((slot_step_q[e] > 0) != (want_slots[e] > slots_q[e][SLOTS_Q_W-1:SLOT_FRAC_W]) &&
+                !((slot_step_q[e] > 0) && slots_q[e] < {want_slots[e], 8'h00}))
+              fail($sformatf("end %0d: step %0d away from the target", e, slot_step_q[e]));
+            // Full steps except the last one, which lands on the target
+            if (slot_step_q[e] != $signed({1'b0, 8'd0, want_slope[e]}) &&
+                -slot_step_q[e] != $signed({1'b0, 8'd0, want_slope[e]}) &&
+                $signed({1'b0, slots_q[e]}) + slot_step_q[e] != $signed({1'b0, want_slots[e], 8'h00}))
+              fail($sformatf("end %0d: short step %0d not at the target", e, slot_step_q[e]));
+          end
+        end
+
+        // The member mask changes only at the armed frame, armed the lead ahead
+        if (mask_old[e] != mask_prev) begin
+          if (!start_prev || !armed_prev || seq_prev != s_prev)
+            fail($sformatf("end %0d: member mask changed outside the switch frame", e));
+          if (armed_starts < lead_of(e) + 1)
+            fail($sformatf("end %0d: switch armed only %0d frame starts ahead", e,
+                           armed_starts));
+          if (handshake[e] && named[e][req_prev.txn] && s_prev == named_s[e][req_prev.txn])
+            switch_at[e] <= int'(s_prev);
+          checks <= checks + 1;
+        end
+
+        // Switch frames named and aborts sent, per transaction number
+        if (req_msg[e].mtype == MSG_SWITCH && req_msg[e] != req_prev) begin
+          if (aborted[e][req_msg[e].txn] && !named[e][req_msg[e].txn])
+            fail($sformatf("end %0d: SWITCH after ABORT of transaction %0d", e,
+                           req_msg[e].txn));
+          named_s[e][req_msg[e].txn] <= req_msg[e].arg;
+          named[e][req_msg[e].txn]   <= 1'b1;
+          loss_run[e] <= 0;
+          gap[e]      <= 1'b0;
+        end
+        if (req_msg[e].mtype == MSG_REQ && req_msg[e] != req_prev) begin
+          named[e][req_msg[e].txn]   <= 1'b0;
+          aborted[e][req_msg[e].txn] <= 1'b0;
+        end
+        if (req_msg[e].mtype == MSG_ABORT && req_msg[e] != req_prev) begin
+          if (named[e][req_msg[e].txn])
+            fail($sformatf("end %0d: ABORT after SWITCH of transaction %0d", e,
+                           req_msg[e].txn));
+          aborted[e][req_msg[e].txn] <= 1'b1;
+        end
+      end
+    end
+
+    // Results: done lands on the target, the others keep the configuration
+    always @(posedge clk) begin
+      if (tx_rst_n[e] && status[e].result_pulse) begin
+        results[e] <= results[e] + 1;
+        last_result[e] <= status[e].result;
+        if (status[e].result == RSZ_DONE) begin
+          if (mask_old[e] != want_mask[e] || slots_q[e] != {want_slots[e], 8'h00})
+            fail($sformatf("end %0d: done with %h, %0d slots; target %h, %0d", e,
+                           mask_old[e], slots_q[e] >> 8, want_mask[e], want_slots[e]));
+          agreed_slots[e] <= want_slots[e];
+          agreed_mask[e]  <= want_mask[e];
+        end else if (status[e].result != RSZ_REFUSED || !status[e].busy) begin
+          if (mask_old[e] != agreed_mask[e] || slots_q[e] != {agreed_slots[e], 8'h00})
+            fail($sformatf("end %0d: result %s changed the configuration", e,
+                           status[e].result.name()));
+        end
+        if (status[e].result != RSZ_REFUSED || !status[e].busy) begin
+          if (open[e] && frames[e] - open_frame[e] > open_bound[e])
+            fail($sformatf("end %0d: reconfiguration took %0d frames, bound %0d", e,
+                           frames[e] - open_frame[e], open_bound[e]));
+          open[e] <= 1'b0;
+        end
+        checks <= checks + 1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Agreement: when frame S of end e reaches the far end, the far end's
+  // responder knows S, unless more than the lead of request messages in a
+  // row were lost; and it never holds a switch of an aborted transaction
+  // ---------------------------------------------------------------------
+  task automatic agreement_check(input int e, input logic [SEQ_W-1:0] seq, input bit req_ok);
+    int f;
+    f = 1 - e;
+    if (!req_ok) begin
+      loss_run[e] = loss_run[e] + 1;
+      if (loss_run[e] > lead_of(e)) gap[e] = 1'b1;
+    end else begin
+      loss_run[e] = 0;
+    end
+    if (switch_at[e] >= 0 && int'(seq) == switch_at[e]) begin
+      // The responder takes this frame's message in the next cycle
+      fork
+        begin
+          @(posedge clk);
+          @(posedge clk);
+          if (strict_agreement && !gap[e] && rx_rst_n[f]) begin
+            if (!far_known[f] || far_seq[f] != seq)
+              fail($sformatf("end %0d does not know switch frame %0d of end %0d", f, seq, e));
+            checks = checks + 1;
+          end
+        end
+      join_none
+      switch_at[e] = -1;
+    end
+  endtask
+
+  for (genvar e = 0; e < 2; e++) begin : g_far
+    localparam int F = 1 - e;
+    logic known_prev;
+    logic [SEQ_W-1:0] seq_prev;
+    always @(posedge clk) begin
+      known_prev <= far_known[F];
+      seq_prev   <= far_seq[F];
+      if (rx_rst_n[F] && far_known[F] && (!known_prev || far_seq[F] != seq_prev)) begin
+        if (aborted[e][far_txn[F]])
+          fail($sformatf("end %0d believes a switch of aborted transaction %0d of end %0d", F,
+                         far_txn[F], e));
+        if (!named[e][far_txn[F]] || named_s[e][far_txn[F]] != far_seq[F])
+          fail($sformatf("end %0d believes switch frame %0d, end %0d named %0d", F,
+                         far_seq[F], e, named_s[e][far_txn[F]]));
+        checks <= checks + 1;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Driving tasks
+  // ---------------------------------------------------------------------
+  task automatic wait_cycles(input int unsigned n);
+    repeat (n) @(posedge clk);
+  endtask
+
+  task automatic wait_frames(input int e, input int unsigned n);
+    repeat (n) begin
+      @(posedge clk);
+      while (!frame_start[e]) @(posedge clk);
+    end
+  endtask
+
+  // A commit of a new target; the bound is the timeout, two leads and the ramp
+  task automatic commit(input int e, input int unsigned slots, input logic [MAX_PATHS-1:0] mask,
+                        input int unsigned slope);
+    @(negedge clk);
+    cfg[e].slots      = SLOTS_W'(slots);
+    cfg[e].tx_members = mask;
+    cfg[e].slope      = SLOPE_W'(slope);
+    cmd[e].commit     = 1'b1;
+    if (!status[e].busy) begin
+      want_slots[e] = SLOTS_W'(slots);
+      want_mask[e]  = mask;
+      want_slope[e] = SLOPE_W'(slope);
+      open[e]       = 1'b1;
+      handshake[e]  = agreed_slots[e] != 0 || agreed_mask[e] != 0;
+      open_frame[e] = frames[e];
+      open_bound[e] = cfg[e].resize_timeout + 2 * lead_of(e) + 3 +
+                      ramp_frames(agreed_slots[e], SLOTS_W'(slots), SLOPE_W'(slope));
+    end
+    @(negedge clk);
+    cmd[e].commit = 1'b0;
+  endtask
+
+  task automatic expect_result(input int e, input rsz_result_e want, input int unsigned max_frames);
+    int unsigned seen;
+    int unsigned start;
+    seen  = results[e];
+    start = frames[e];
+    while (results[e] == seen) begin
+      @(posedge clk);
+      if (frames[e] - start > max_frames)
+        fail($sformatf("end %0d: no result within %0d frames, waiting for %s", e, max_frames,
+                       want.name()));
+    end
+    if (last_result[e] != want)
+      fail($sformatf("end %0d: result %s, expected %s", e, last_result[e].name(), want.name()));
+  endtask
+
+  // First commit after the transmit reset: no handshake
+  task automatic bring_up(input int e, input int unsigned slots, input logic [MAX_PATHS-1:0] mask,
+                          input int unsigned slope);
+    commit(e, slots, mask, slope);
+    expect_result(e, RSZ_DONE, 2 * lead_of(e) + 8 + ramp_frames(0, SLOTS_W'(slots), SLOPE_W'(slope)));
+  endtask
+
+  // Until requests are taken again after a transmit reset
+  task automatic wait_hold(input int e);
+    while (frames[e] < 2 * cfg[e].resize_timeout + GIVE_UP_EXTRA + 1) @(posedge clk);
+  endtask
+
+  task automatic reset_tx(input int e, input int unsigned cycles);
+    @(negedge clk);
+    tx_rst_n[e] = 1'b0;
+    wait_cycles(cycles);
+    @(negedge clk);
+    tx_rst_n[e]     = 1'b1;
+    agreed_slots[e] = '0;
+    agreed_mask[e]  = '0;
+    open[e]         = 1'b0;
+    switch_at[e]    = -1;
+    for (int t = 0; t < 16; t++) begin
+      named[e][t]   = 1'b0;
+      aborted[e][t] = 1'b0;
+    end
+  endtask
+
+  task automatic reset_rx(input int e, input int unsigned cycles);
+    @(negedge clk);
+    rx_rst_n[e] = 1'b0;
+    wait_cycles(cycles);
+    @(negedge clk);
+    rx_rst_n[e] = 1'b1;
+  endtask
+
+  function automatic logic [MAX_PATHS-1:0] path(input int unsigned p);
+    return MAX_PATHS'(1) << (p % NUM_PATHS);
+  endfunction
+
+  // Slots that a mask can carry at the default 10.5 slots per path
+  function automatic int unsigned capacity(input logic [MAX_PATHS-1:0] mask);
+    int unsigned slots;
+    slots = popcount8(mask) * cfg[0].slots_per_path / 16;
+    return (slots > MAX_SLOTS) ? MAX_SLOTS : slots;
+  endfunction
+
+  // ---------------------------------------------------------------------
+  // Scenarios
+  // ---------------------------------------------------------------------
+  // Growth, a path add with growth, then a shrink that removes two paths
+  task automatic run_basic();
+    logic [MAX_PATHS-1:0] two;
+    logic [MAX_PATHS-1:0] three;
+    two   = path(0) | path(1);
+    three = two | path(2);
+    bring_up(0, 4, two, 128);
+    bring_up(1, 4, two, 128);
+    wait_hold(0);
+    commit(0, capacity(two), two, 64);
+    expect_result(0, RSZ_DONE, open_bound[0] + 2);
+    commit(0, capacity(three), three, 256);
+    expect_result(0, RSZ_DONE, open_bound[0] + 2);
+    commit(0, 3, path(0), 200);
+    expect_result(0, RSZ_DONE, open_bound[0] + 2);
+    if (mask_old[0] != path(0)) fail("paths not removed after the shrink");
+  endtask
+
+  // Random targets from both ends over a lossy channel
+  task automatic run_random(input int unsigned count);
+    int unsigned done_count;
+    done_count = 0;
+    bring_up(0, 4, path(0), 256);
+    bring_up(1, 4, path(0), 256);
+    wait_hold(0);
+    wait_hold(1);
+    for (int n = 0; n < int'(count); n++) begin
+      for (int e = 0; e < 2; e++) begin
+        if (!status[e].busy) begin
+          logic [MAX_PATHS-1:0] mask;
+          int unsigned slots;
+          mask  = MAX_PATHS'($urandom) & BUILT;
+          if (mask == 0) mask = path($urandom);
+          slots = 1 + $urandom % capacity(mask);
+          commit(e, slots, mask, 32 + $urandom % 225);
+        end else if (chance(100)) begin
+          commit(e, 1 + $urandom % 8, path($urandom), 128);
+        end
+      end
+      for (int e = 0; e < 2; e++) begin
+        locked[e]    = NUM_PATHS'($urandom) | NUM_PATHS'($urandom) | NUM_PATHS'($urandom);
+        in_window[e] = locked[e] | NUM_PATHS'($urandom);
+      end
+      wait_frames(0, 4 + $urandom % 40);
+      if (last_result[0] == RSZ_DONE) done_count++;
+    end
+    while (status[0].busy || status[1].busy) wait_frames(0, 1);
+    if (done_count == 0) fail("no reconfiguration completed in the random run");
+  endtask
+
+  // ---------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------
+  initial begin
+    int unsigned count;
+    if (!$value$plusargs("test_name=%s", test_name)) test_name = "resize";
+    if (!$value$plusargs("mode=%s", mode)) mode = "basic";
+    if (!$value$plusargs("count=%d", count)) count = 60;
+    if (!$value$plusargs("watchdog=%d", watchdog_cycles)) watchdog_cycles = 400_000;
+    strict_agreement = 1'b1;
+
+    cycle = 0;
+    checks = 0;
+    for (int e = 0; e < 2; e++) begin
+      tx_rst_n[e]         = 1'b0;
+      rx_rst_n[e]         = 1'b0;
+      cfg[e]              = '0;
+      cfg[e].slope        = SLOPE_W'(256);
+      cfg[e].tx_path_enable = BUILT;
+      cfg[e].slots_per_path = SLOTS_PER_PATH_W'(168);
+      cfg[e].cm_step_max  = 12'd64;
+      cfg[e].resize_timeout = 16'd12;
+      cfg[e].switch_lead  = 4'd3;
+      cmd[e]              = '0;
+      period[e]           = (e == 0) ? 64 : 67;
+      latency[e]          = 150;
+      loss_permille[e]    = 0;
+      corrupt_permille[e] = 0;
+      ticking[e]          = 1'b1;
+      drop_req_lo[e]      = -1;
+      drop_req_hi[e]      = -1;
+      drop_rsp[e]         = 1'b0;
+      locked[e]           = '1;
+      in_window[e]        = '1;
+      agreed_slots[e]     = '0;
+      agreed_mask[e]      = '0;
+      want_slope[e]       = '0;
+      open[e]             = 1'b0;
+      results[e]          = 0;
+      loss_run[e]         = 0;
+      gap[e]              = 1'b0;
+      switch_at[e]        = -1;
+      for (int t = 0; t < 16; t++) begin
+        named[e][t]   = 1'b0;
+        aborted[e][t] = 1'b0;
+      end
+    end
+    wait_cycles(4);
+    @(negedge clk);
+    for (int e = 0; e < 2; e++) begin
+      tx_rst_n[e] = 1'b1;
+      rx_rst_n[e] = 1'b1;
+    end
+
+    case (mode)
+      "basic": run_basic();
+      "random": begin
+        for (int e = 0; e < 2; e++) begin
+          loss_permille[e]    = 50;
+          corrupt_permille[e] = 100;
+        end
+        strict_agreement = 1'b1;
+        run_random(count);
+      end
+      default: fail($sformatf("unknown mode %s", mode));
+    endcase
+
+    wait_frames(0, 4);
+    if (checks == 0) fail("nothing was checked");
+    $display("%0d checks in %0d cycles", checks, cycle);
+    $display("TEST PASSED: %s", test_name);
+    $finish;
+  end
+
+endmodule

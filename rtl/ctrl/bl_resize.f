@@ -1,0 +1,3 @@
+rtl/ctrl/bl_resize_check.sv
+rtl/ctrl/bl_resize_rsp.sv
+rtl/ctrl/bl_resize.sv

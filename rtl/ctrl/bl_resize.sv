@@ -1,0 +1,630 @@
+// Resize and membership control of both directions. The requester takes a
+// committed target, checks it, asks the far end with REQ and, on ACK, names
+// the switch frame S. From S the slots ramp at the committed slope, added
+// paths join at S and removed paths leave at a second switch frame after the
+// ramp. The responder answers the far end's requests from this end's receive
+// state. One message per frame goes each way in the overhead.
+module bl_resize
+  import bl_pkg::*;
+#(
+    parameter int unsigned NUM_PATHS = 8,
+    parameter int unsigned MAX_SLOTS = 80
+) (
+    input  logic                        i_clk,
+    input  logic                        i_tx_rst_n,
+    input  logic                        i_rx_rst_n,
+    // The unit reads a few fields of the shared configuration
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  cfg_t                        i_cfg,
+    input  cmd_t                        i_cmd,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic                        i_tx_frame_start,
+    input  logic        [    SEQ_W-1:0] i_tx_frame_seq,
+    input  logic                        i_rx_frame,
+    input  msg_t                        i_rx_req_msg,
+    input  logic                        i_rx_req_ok,
+    input  msg_t                        i_rx_rsp_msg,
+    input  logic                        i_rx_rsp_ok,
+    input  logic        [NUM_PATHS-1:0] i_rx_locked,
+    input  logic        [NUM_PATHS-1:0] i_rx_in_window,
+    output logic        [SLOTS_Q_W-1:0] o_slots_q,
+    output logic signed [  SLOTS_Q_W:0] o_slot_step_q,
+    output logic        [MAX_PATHS-1:0] o_mask_old,
+    output logic        [MAX_PATHS-1:0] o_mask_new,
+    output logic        [    SEQ_W-1:0] o_switch_seq,
+    output logic                        o_switch_armed,
+    output msg_t                        o_req_msg,
+    output msg_t                        o_rsp_msg,
+    output rsz_status_t                 o_status
+);
+
+  localparam logic [MAX_PATHS-1:0] BUILT = MAX_PATHS'((1 << NUM_PATHS) - 1);
+  localparam int unsigned TF_W = 16;
+  localparam int unsigned LEAD_MIN = 2;
+  localparam int unsigned STEP_W = SLOPE_W;
+  localparam int unsigned HOLD_W = 18;
+
+  // Frames after a transmit reset in which no handshake starts: the far
+  // end may still repeat an answer to a request from before the reset, with
+  // the same transaction number, for up to a round trip plus its give-up
+  // time. The give-up time is the timeout plus 16.
+  localparam int unsigned HOLD_EXTRA = 16;
+
+  typedef enum logic [2:0] {
+    RQ_IDLE,
+    RQ_CHECK,
+    RQ_REQ,
+    RQ_SWITCH,
+    RQ_RAMP,
+    RQ_REMOVE
+  } rq_state_e;
+
+  typedef enum logic [1:0] {
+    LAST_NONE,
+    LAST_SWITCH,
+    LAST_ABORT
+  } last_e;
+
+  // ---------------------------------------------------------------------
+  // Transmit frame period and frame count since reset
+  // ---------------------------------------------------------------------
+  logic [  TF_W-1:0] tf_count_r;
+  logic [  TF_W-1:0] tf_r;
+  logic [       1:0] tf_seen_r;
+  logic              tf_valid;
+  logic [ SEQ_W-1:0] last_seq_r;
+  logic [HOLD_W-1:0] frames_r;
+  logic [HOLD_W-1:0] hold_limit_r;
+  logic              holding_r;
+  logic [       3:0] lead_r;
+  logic [       4:0] lead_next_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_tx_rst_n) begin
+      tf_count_r   <= '0;
+      tf_r         <= '1;
+      tf_seen_r    <= '0;
+      last_seq_r   <= '0;
+      frames_r     <= '0;
+      hold_limit_r <= '0;
+      holding_r    <= 1'b1;
+      lead_r       <= 4'(LEAD_MIN);
+      lead_next_r  <= 5'(LEAD_MIN + 1);
+    end else begin
+      hold_limit_r <= {1'b0, i_cfg.resize_timeout, 1'b0} + HOLD_W'(HOLD_EXTRA);
+      holding_r <= frames_r < hold_limit_r;
+      lead_r <= (i_cfg.switch_lead < 4'(LEAD_MIN)) ? 4'(LEAD_MIN) : i_cfg.switch_lead;
+      lead_next_r <= 5'(lead_r) + 5'd1;
+
+      if (i_tx_frame_start) begin
+        tf_count_r <= TF_W'(1);
+        if (tf_seen_r != 2'd0) tf_r <= tf_count_r;
+        if (tf_seen_r != 2'd2) tf_seen_r <= tf_seen_r + 1'b1;
+        last_seq_r <= i_tx_frame_seq;
+        if (frames_r != '1) frames_r <= frames_r + 1'b1;
+      end else if (tf_count_r != '1) begin
+        tf_count_r <= tf_count_r + 1'b1;
+      end
+    end
+  end
+
+  assign tf_valid = tf_seen_r == 2'd2;
+
+  // ---------------------------------------------------------------------
+  // Requester state
+  // ---------------------------------------------------------------------
+  rq_state_e                   state_r;
+  logic                        started_r;
+  logic                        handshake_r;
+  logic        [  SLOTS_W-1:0] cur_slots_r;
+  logic        [MAX_PATHS-1:0] cur_mask_r;
+  logic        [  SLOTS_W-1:0] tgt_slots_r;
+  logic        [MAX_PATHS-1:0] tgt_mask_r;
+  logic        [  SLOPE_W-1:0] slope_r;
+  logic                        ramp_r;
+  logic                        up_r;
+  logic        [          3:0] txn_r;
+  last_e                       last_r;
+  logic        [    SEQ_W-1:0] s_r;
+  logic        [         15:0] timer_r;
+  logic        [    SEQ_W-1:0] switch_seq_r;
+  logic        [    SEQ_W-1:0] switch_prev_r;
+  logic                        armed_r;
+  logic        [MAX_PATHS-1:0] mask_old_r;
+  logic        [MAX_PATHS-1:0] mask_new_r;
+  logic                        next_is_s_r;
+  rsz_result_e                 result_r;
+  logic                        result_pulse_r;
+
+  // Ramp
+  logic        [SLOTS_Q_W-1:0] slots_q_r;
+  logic        [   STEP_W-1:0] step_r;
+  logic        [SLOTS_Q_W-1:0] rem_first_r;
+  logic        [   STEP_W-1:0] first_r;
+  logic        [SLOTS_Q_W-1:0] after_r;
+  logic        [SLOTS_Q_W-1:0] rem_after_r;
+  logic        [   STEP_W-1:0] following_r;
+  logic        [SLOTS_Q_W-1:0] tgt_q;
+
+  // Commit and check
+  logic        [  SLOTS_W-1:0] commit_slots;
+  logic        [MAX_PATHS-1:0] commit_mask;
+  logic        [  SLOTS_W-1:0] force_slots;
+  logic        [MAX_PATHS-1:0] force_mask;
+  logic                        commit;
+  logic                        commit_changes;
+  logic                        holding;
+  logic                        check_start;
+  logic                        check_done;
+  logic                        check_pass;
+  logic                        check_busy;
+
+  // Far-end answers and frame events
+  logic                        rsp_take;
+  logic                        ack_good;
+  logic                        nack_good;
+  logic        [    SEQ_W-1:0] base_seq;
+  logic        [    SEQ_W-1:0] s_from_base;
+  logic        [    SEQ_W-1:0] prev_from_base;
+  logic        [    SEQ_W-1:0] s_from_frame;
+  logic        [    SEQ_W-1:0] prev_from_frame;
+  logic                        at_switch;
+  logic                        last_step;
+  logic        [MAX_PATHS-1:0] mask_at_switch;
+
+  assign tgt_q = {tgt_slots_r, SLOT_FRAC_W'(0)};
+
+  always_comb begin
+    commit_slots   = i_cfg.slots;
+    commit_mask    = i_cfg.tx_members;
+    force_slots    = (state_r == RQ_IDLE) ? cur_slots_r : tgt_slots_r;
+    force_mask     = (state_r == RQ_IDLE) ? cur_mask_r : tgt_mask_r;
+    commit         = i_cmd.commit;
+    commit_changes = commit_slots != force_slots || commit_mask != force_mask;
+    holding        = holding_r;
+
+    // The first commit with slots above zero starts the container
+    if (!started_r) check_start = commit && state_r == RQ_IDLE && commit_slots != '0;
+    else check_start = commit && commit_changes && state_r == RQ_IDLE && !holding;
+
+    rsp_take = i_rx_frame && i_rx_rsp_ok;
+    ack_good = rsp_take && i_rx_rsp_msg.mtype == MSG_ACK && i_rx_rsp_msg.txn == txn_r &&
+               i_rx_rsp_msg.arg == {1'b0, tgt_slots_r, tgt_mask_r};
+    nack_good = rsp_take && i_rx_rsp_msg.mtype == MSG_NACK && i_rx_rsp_msg.txn == txn_r;
+
+    base_seq = i_tx_frame_start ? i_tx_frame_seq : last_seq_r;
+    s_from_base = base_seq + SEQ_W'(lead_next_r);
+    prev_from_base = base_seq + SEQ_W'(lead_r);
+    s_from_frame = i_tx_frame_seq + SEQ_W'(lead_next_r);
+    prev_from_frame = i_tx_frame_seq + SEQ_W'(lead_r);
+
+    at_switch = i_tx_frame_start && armed_r && seq_ge(i_tx_frame_seq, switch_seq_r);
+    last_step = rem_after_r == '0;
+
+    // Growth adds paths at S; a shrink keeps them until the ramp has ended
+    mask_at_switch = ramp_r ? (cur_mask_r | tgt_mask_r) : tgt_mask_r;
+  end
+
+  // Commit checks
+  bl_resize_check #(
+      .NUM_PATHS(NUM_PATHS),
+      .MAX_SLOTS(MAX_SLOTS),
+      .TF_W     (TF_W)
+  ) u_check (
+      .i_clk           (i_clk),
+      .i_rst_n         (i_tx_rst_n),
+      .i_start         (check_start),
+      .i_slots         (check_start ? commit_slots : tgt_slots_r),
+      .i_mask          (check_start ? commit_mask : tgt_mask_r),
+      .i_enable        (i_cfg.tx_path_enable),
+      .i_slots_per_path(i_cfg.slots_per_path),
+      .i_slope         (check_start ? i_cfg.slope : slope_r),
+      .i_cm_step_max   (i_cfg.cm_step_max),
+      .i_ramp          (check_start ? commit_slots != cur_slots_r : ramp_r),
+      .i_tf            (tf_r),
+      .i_tf_valid      (tf_valid),
+      .o_busy          (check_busy),
+      .o_done          (check_done),
+      .o_pass          (check_pass)
+  );
+
+  // Requester
+  always_ff @(posedge i_clk) begin
+    if (!i_tx_rst_n) begin
+      state_r        <= RQ_IDLE;
+      started_r      <= 1'b0;
+      handshake_r    <= 1'b0;
+      cur_slots_r    <= '0;
+      cur_mask_r     <= '0;
+      tgt_slots_r    <= '0;
+      tgt_mask_r     <= '0;
+      slope_r        <= '0;
+      ramp_r         <= 1'b0;
+      up_r           <= 1'b0;
+      txn_r          <= '0;
+      last_r         <= LAST_NONE;
+      s_r            <= '0;
+      timer_r        <= '0;
+      switch_seq_r   <= '0;
+      switch_prev_r  <= '0;
+      armed_r        <= 1'b0;
+      mask_old_r     <= '0;
+      mask_new_r     <= '0;
+      next_is_s_r    <= 1'b0;
+      result_r       <= RSZ_IDLE;
+      result_pulse_r <= 1'b0;
+      slots_q_r      <= '0;
+      step_r         <= '0;
+    end else begin
+      result_pulse_r <= 1'b0;
+
+      // A changed target while busy or holding is refused, the open one runs on
+      if (commit && commit_changes && (state_r != RQ_IDLE || (started_r && holding))) begin
+        result_r       <= RSZ_REFUSED;
+        result_pulse_r <= 1'b1;
+      end
+
+      if (i_tx_frame_start) begin
+        next_is_s_r <= armed_r && seq_ge(i_tx_frame_seq, switch_prev_r);
+      end
+
+      case (state_r)
+        RQ_IDLE: begin
+          if (check_start) begin
+            tgt_slots_r <= commit_slots;
+            tgt_mask_r  <= commit_mask;
+            slope_r     <= i_cfg.slope;
+            ramp_r      <= commit_slots != cur_slots_r;
+            up_r        <= commit_slots > cur_slots_r;
+            handshake_r <= started_r;
+            result_r    <= RSZ_BUSY;
+            state_r     <= RQ_CHECK;
+          end
+        end
+
+        RQ_CHECK: begin
+          if (check_done) begin
+            if (!check_pass) begin
+              result_r       <= RSZ_REFUSED;
+              result_pulse_r <= 1'b1;
+              state_r        <= RQ_IDLE;
+            end else if (!handshake_r) begin
+              // Bring-up: no far end to ask, the container is empty
+              started_r     <= 1'b1;
+              switch_seq_r  <= s_from_base;
+              switch_prev_r <= prev_from_base;
+              mask_new_r    <= tgt_mask_r;
+              armed_r       <= 1'b1;
+              next_is_s_r   <= 1'b0;
+              state_r       <= RQ_SWITCH;
+            end else begin
+              txn_r   <= txn_r + 1'b1;
+              timer_r <= i_cfg.resize_timeout;
+              state_r <= RQ_REQ;
+            end
+          end
+        end
+
+        RQ_REQ: begin
+          if (ack_good) begin
+            s_r           <= s_from_base;
+            switch_seq_r  <= s_from_base;
+            switch_prev_r <= prev_from_base;
+            mask_new_r    <= mask_at_switch;
+            armed_r       <= 1'b1;
+            next_is_s_r   <= 1'b0;
+            state_r       <= RQ_SWITCH;
+          end else if (nack_good) begin
+            last_r         <= LAST_ABORT;
+            result_r       <= RSZ_NACKED;
+            result_pulse_r <= 1'b1;
+            state_r        <= RQ_IDLE;
+          end else if (i_tx_frame_start) begin
+            if (timer_r <= 16'd1) begin
+              last_r         <= LAST_ABORT;
+              result_r       <= RSZ_TIMEOUT;
+              result_pulse_r <= 1'b1;
+              state_r        <= RQ_IDLE;
+            end
+            timer_r <= timer_r - 1'b1;
+          end
+        end
+
+        // Waiting for S; the first ramp step is kept ready
+        RQ_SWITCH: begin
+          if (at_switch) begin
+            mask_old_r <= mask_new_r;
+            armed_r    <= 1'b0;
+            if (ramp_r) begin
+              slots_q_r <= after_r;
+              step_r    <= following_r;
+            end
+            if (ramp_r && !last_step) begin
+              state_r <= RQ_RAMP;
+            end else if (mask_new_r != tgt_mask_r) begin
+              switch_seq_r  <= s_from_frame;
+              switch_prev_r <= prev_from_frame;
+              mask_new_r    <= tgt_mask_r;
+              armed_r       <= 1'b1;
+              state_r       <= RQ_REMOVE;
+            end else begin
+              cur_slots_r <= tgt_slots_r;
+              cur_mask_r  <= tgt_mask_r;
+              if (handshake_r) last_r <= LAST_SWITCH;
+              result_r       <= RSZ_DONE;
+              result_pulse_r <= 1'b1;
+              state_r        <= RQ_IDLE;
+            end
+          end else if (ramp_r) begin
+            step_r <= first_r;
+          end
+        end
+
+        RQ_RAMP: begin
+          if (i_tx_frame_start) begin
+            slots_q_r <= after_r;
+            step_r    <= following_r;
+            if (last_step) begin
+              if (mask_old_r != tgt_mask_r) begin
+                switch_seq_r  <= s_from_frame;
+                switch_prev_r <= prev_from_frame;
+                mask_new_r    <= tgt_mask_r;
+                armed_r       <= 1'b1;
+                state_r       <= RQ_REMOVE;
+              end else begin
+                cur_slots_r <= tgt_slots_r;
+                cur_mask_r  <= tgt_mask_r;
+                if (handshake_r) last_r <= LAST_SWITCH;
+                result_r       <= RSZ_DONE;
+                result_pulse_r <= 1'b1;
+                state_r        <= RQ_IDLE;
+              end
+            end
+          end
+        end
+
+        RQ_REMOVE: begin
+          if (at_switch) begin
+            mask_old_r  <= mask_new_r;
+            armed_r     <= 1'b0;
+            cur_slots_r <= tgt_slots_r;
+            cur_mask_r  <= tgt_mask_r;
+            if (handshake_r) last_r <= LAST_SWITCH;
+            result_r       <= RSZ_DONE;
+            result_pulse_r <= 1'b1;
+            state_r        <= RQ_IDLE;
+          end
+        end
+
+        default: state_r <= RQ_IDLE;
+      endcase
+    end
+  end
+
+  // Ramp steps worked out ahead, one operation per stage. Frame starts are
+  // far enough apart for these to settle between them.
+  always_ff @(posedge i_clk) begin
+    if (!i_tx_rst_n) begin
+      rem_first_r <= '0;
+      first_r     <= '0;
+      after_r     <= '0;
+      rem_after_r <= '0;
+      following_r <= '0;
+    end else begin
+      rem_first_r <= up_r ? tgt_q - slots_q_r : slots_q_r - tgt_q;
+      first_r     <= (rem_first_r < SLOTS_Q_W'(slope_r)) ? STEP_W'(rem_first_r) : slope_r;
+      after_r     <= up_r ? slots_q_r + SLOTS_Q_W'(step_r) : slots_q_r - SLOTS_Q_W'(step_r);
+      rem_after_r <= up_r ? tgt_q - after_r : after_r - tgt_q;
+      following_r <= (rem_after_r < SLOTS_Q_W'(slope_r)) ? STEP_W'(rem_after_r) : slope_r;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Messages of the request channel
+  // ---------------------------------------------------------------------
+  always_comb begin
+    o_req_msg = '0;
+    if (handshake_r && state_r == RQ_REQ) begin
+      o_req_msg.mtype = MSG_REQ;
+      o_req_msg.txn   = txn_r;
+      o_req_msg.arg   = {1'b0, tgt_slots_r, tgt_mask_r};
+    end else if (handshake_r && (state_r == RQ_SWITCH || state_r == RQ_RAMP ||
+                                 state_r == RQ_REMOVE)) begin
+      o_req_msg.mtype = MSG_SWITCH;
+      o_req_msg.txn   = txn_r;
+      o_req_msg.arg   = s_r;
+    end else if (last_r == LAST_SWITCH) begin
+      o_req_msg.mtype = MSG_SWITCH;
+      o_req_msg.txn   = txn_r;
+      o_req_msg.arg   = s_r;
+    end else if (last_r == LAST_ABORT) begin
+      o_req_msg.mtype = MSG_ABORT;
+      o_req_msg.txn   = txn_r;
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Responder
+  // ---------------------------------------------------------------------
+  logic             far_open;
+  logic             far_switch_known;
+  logic [SEQ_W-1:0] far_switch_seq;
+
+  bl_resize_rsp #(
+      .NUM_PATHS(NUM_PATHS),
+      .MAX_SLOTS(MAX_SLOTS)
+  ) u_rsp (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rx_rst_n),
+      .i_timeout     (i_cfg.resize_timeout),
+      .i_rx_frame    (i_rx_frame),
+      .i_req_msg     (i_rx_req_msg),
+      .i_req_ok      (i_rx_req_ok),
+      .i_locked      (i_rx_locked),
+      .i_in_window   (i_rx_in_window),
+      .o_rsp_msg     (o_rsp_msg),
+      .o_open        (far_open),
+      .o_switch_known(far_switch_known),
+      .o_switch_seq  (far_switch_seq)
+  );
+
+  // ---------------------------------------------------------------------
+  // Outputs
+  // ---------------------------------------------------------------------
+  assign o_slots_q = slots_q_r;
+  assign o_mask_old = mask_old_r;
+  assign o_mask_new = armed_r ? mask_new_r : mask_old_r;
+  assign o_switch_seq = switch_seq_r;
+  assign o_switch_armed = armed_r;
+
+  always_comb begin
+    o_slot_step_q = '0;
+    if (state_r == RQ_RAMP || (state_r == RQ_SWITCH && ramp_r && next_is_s_r)) begin
+      o_slot_step_q = up_r ? $signed({1'b0, SLOTS_Q_W'(step_r)}) :
+          -$signed({1'b0, SLOTS_Q_W'(step_r)});
+    end
+  end
+
+  always_comb begin
+    o_status              = '0;
+    o_status.result       = result_r;
+    o_status.result_pulse = result_pulse_r;
+    o_status.busy         = state_r != RQ_IDLE;
+    o_status.far_busy     = far_open;
+    o_status.slots_now    = slots_q_r;
+    o_status.tx_members   = mask_old_r;
+  end
+
+  // ---------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------
+`ifndef SYNTHESIS
+  logic unused_far;
+  assign unused_far = far_switch_known ^ ^far_switch_seq ^ check_busy;
+
+  initial begin
+    assert (NUM_PATHS == 1 || NUM_PATHS == 2 || NUM_PATHS == 4 || NUM_PATHS == 8)
+    else $fatal(1, "bl_resize: NUM_PATHS must be 1, 2, 4 or 8");
+    assert (MAX_SLOTS >= 1 && MAX_SLOTS <= 80)
+    else $fatal(1, "bl_resize: MAX_SLOTS must be 1 to 80");
+  end
+
+  // Frame starts are at least a frame of 16 words apart
+  property p_frame_spacing;
+    @(posedge i_clk) disable iff (!i_tx_rst_n) i_tx_frame_start |=> !i_tx_frame_start [* 7];
+  endproperty
+  a_frame_spacing :
+  assume property (p_frame_spacing);
+
+  // One open reconfiguration: its target and number stay put until it ends
+  logic open_now;
+  logic asked_now;
+  assign open_now  = state_r != RQ_IDLE;
+  assign asked_now = open_now && state_r != RQ_CHECK;
+
+  property p_target_held;
+    @(posedge i_clk) disable iff (!i_tx_rst_n) open_now && $past(
+        open_now
+    ) |-> $stable(
+        {tgt_slots_r, tgt_mask_r, slope_r}
+    );
+  endproperty
+  a_target_held :
+  assert property (p_target_held);
+
+  property p_txn_held;
+    @(posedge i_clk) disable iff (!i_tx_rst_n) asked_now && $past(
+        asked_now
+    ) |-> $stable(
+        txn_r
+    );
+  endproperty
+  a_txn_held :
+  assert property (p_txn_held);
+
+  // The ramp moves only in the cycle after a frame start
+  property p_ramp_after_frame_start;
+    @(posedge i_clk) disable iff (!i_tx_rst_n) !$stable(
+        slots_q_r
+    ) |-> $past(
+        i_tx_frame_start
+    );
+  endproperty
+  a_ramp_after_frame_start :
+  assert property (p_ramp_after_frame_start);
+
+  // The ramp never passes its target, and settles on the agreed slots
+  property p_ramp_bounded;
+    @(posedge i_clk) disable iff (!i_tx_rst_n)
+      (state_r == RQ_SWITCH || state_r == RQ_RAMP) && ramp_r |->
+      (up_r ? slots_q_r <= tgt_q : slots_q_r >= tgt_q);
+  endproperty
+  a_ramp_bounded :
+  assert property (p_ramp_bounded);
+
+  property p_idle_slots;
+    @(posedge i_clk) disable iff (!i_tx_rst_n)
+      state_r == RQ_IDLE || state_r == RQ_CHECK || state_r == RQ_REQ |->
+      slots_q_r == {cur_slots_r, SLOT_FRAC_W'(0)};
+  endproperty
+  a_idle_slots :
+  assert property (p_idle_slots);
+
+  // A step never exceeds the committed slope
+  property p_step_bounded;
+    @(posedge i_clk) disable iff (!i_tx_rst_n) o_slot_step_q != '0 |-> step_r <= slope_r;
+  endproperty
+  a_step_bounded :
+  assert property (p_step_bounded);
+
+  // Armed at least the lead ahead of the frame that last started
+  property p_switch_lead;
+    @(posedge i_clk) disable iff (!i_tx_rst_n) $rose(
+        armed_r
+    ) || (armed_r && $changed(
+        switch_seq_r
+    )) |-> switch_seq_r - last_seq_r >= SEQ_W'(LEAD_MIN + 1);
+  endproperty
+  a_switch_lead :
+  assert property (p_switch_lead);
+
+  // The masks change only right after frame S has started
+  property p_mask_at_switch;
+    @(posedge i_clk) disable iff (!i_tx_rst_n) !$stable(
+        mask_old_r
+    ) |-> $past(
+        at_switch
+    );
+  endproperty
+  a_mask_at_switch :
+  assert property (p_mask_at_switch);
+
+  // An abort leaves the configuration in force alone
+  property p_abort_keeps_config;
+    @(posedge i_clk) disable iff (!i_tx_rst_n) state_r == RQ_REQ && $past(
+        state_r
+    ) == RQ_REQ |-> $stable(
+        mask_old_r
+    ) && $stable(
+        slots_q_r
+    ) && !armed_r;
+  endproperty
+  a_abort_keeps_config :
+  assert property (p_abort_keeps_config);
+
+  property p_result_pulse;
+    @(posedge i_clk) disable iff (!i_tx_rst_n)
+      result_pulse_r |-> result_r inside {RSZ_DONE, RSZ_REFUSED, RSZ_NACKED, RSZ_TIMEOUT};
+  endproperty
+  a_result_pulse :
+  assert property (p_result_pulse);
+
+  // The members in force are always built paths
+  property p_mask_built;
+    @(posedge i_clk) disable iff (!i_tx_rst_n) (mask_old_r & ~BUILT) == '0;
+  endproperty
+  a_mask_built :
+  assert property (p_mask_built);
+`endif
+
+endmodule

@@ -1,0 +1,197 @@
+// Commit checks of a reconfiguration request: limits, capacity and slope.
+// The two products (member count x slots per path, 25 x slope x T_f) are
+// formed by shift and add over a few cycles, since a commit needs no speed.
+module bl_resize_check
+  import bl_pkg::*;
+#(
+    parameter int unsigned NUM_PATHS = 8,
+    parameter int unsigned MAX_SLOTS = 80,
+    parameter int unsigned TF_W      = 16
+) (
+    input  logic                        i_clk,
+    input  logic                        i_rst_n,
+    input  logic                        i_start,
+    input  logic [         SLOTS_W-1:0] i_slots,
+    input  logic [       MAX_PATHS-1:0] i_mask,
+    input  logic [       MAX_PATHS-1:0] i_enable,
+    input  logic [SLOTS_PER_PATH_W-1:0] i_slots_per_path,
+    input  logic [         SLOPE_W-1:0] i_slope,
+    input  logic [                11:0] i_cm_step_max,
+    input  logic                        i_ramp,
+    input  logic [            TF_W-1:0] i_tf,
+    input  logic                        i_tf_valid,
+    output logic                        o_busy,
+    output logic                        o_done,
+    output logic                        o_pass
+);
+
+  localparam logic [MAX_PATHS-1:0] BUILT = MAX_PATHS'((1 << NUM_PATHS) - 1);
+
+  // Entities of Cm left to the fill correction
+  localparam int unsigned FILL_MARGIN = 8;
+  localparam int unsigned SLOPE_ONE = 1 << SLOT_FRAC_W;
+
+  localparam int unsigned K_W = SLOPE_W + 5;
+  localparam int unsigned PROD_W = K_W + TF_W;
+  localparam int unsigned CAP_W = SLOTS_PER_PATH_W + 4;
+  localparam int unsigned STEP9_W = 16;
+  localparam int unsigned LIMIT_W = STEP9_W + 13;
+
+  typedef enum logic [2:0] {
+    CK_IDLE,
+    CK_PREP,
+    CK_SCALE,
+    CK_WAIT,
+    CK_MUL,
+    CK_DECIDE
+  } ck_state_e;
+
+  ck_state_e                      state_r;
+  logic                           plain_ok_r;
+  logic      [               3:0] members_r;
+  logic      [           K_W-1:0] k9_r;
+  logic      [           K_W-1:0] k_r;
+  logic      [       STEP9_W-1:0] step9_r;
+  logic                           step_neg_r;
+  logic      [        PROD_W-1:0] k_shift_r;
+  logic      [          TF_W-1:0] tf_shift_r;
+  logic      [        PROD_W-1:0] prod_r;
+  logic      [         CAP_W-1:0] spp_shift_r;
+  logic      [               3:0] count_shift_r;
+  logic      [         CAP_W-1:0] cap_r;
+  logic      [$clog2(TF_W+1)-1:0] iter_r;
+  logic                           done_r;
+  logic                           pass_r;
+  logic      [       LIMIT_W-1:0] limit;
+  logic                           capacity_ok;
+  logic                           slope_ok;
+
+  // Limits that need no arithmetic
+  function automatic logic plain_ok(
+      input logic [SLOTS_W-1:0] slots, input logic [MAX_PATHS-1:0] mask,
+      input logic [MAX_PATHS-1:0] enable, input logic [SLOPE_W-1:0] slope, input logic ramp);
+    logic ok;
+    ok = 32'(slots) <= MAX_SLOTS;
+    if (slots != '0 && mask == '0) ok = 1'b0;
+    if ((mask & ~BUILT) != '0 || (mask & ~enable) != '0) ok = 1'b0;
+    if (ramp && (slope == '0 || 32'(slope) > SLOPE_ONE)) ok = 1'b0;
+    return ok;
+  endfunction
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r       <= CK_IDLE;
+      plain_ok_r    <= 1'b0;
+      members_r     <= '0;
+      k9_r          <= '0;
+      k_r           <= '0;
+      step9_r       <= '0;
+      step_neg_r    <= 1'b0;
+      k_shift_r     <= '0;
+      tf_shift_r    <= '0;
+      prod_r        <= '0;
+      spp_shift_r   <= '0;
+      count_shift_r <= '0;
+      cap_r         <= '0;
+      iter_r        <= '0;
+      done_r        <= 1'b0;
+      pass_r        <= 1'b0;
+    end else begin
+      done_r <= 1'b0;
+      case (state_r)
+        CK_IDLE: begin
+          if (i_start) begin
+            plain_ok_r <= plain_ok(i_slots, i_mask, i_enable, i_slope, i_ramp);
+            members_r  <= popcount8(i_mask);
+            k9_r       <= K_W'({i_slope, 3'b000}) + K_W'(i_slope);
+            step9_r    <= STEP9_W'({i_cm_step_max, 3'b000}) + STEP9_W'(i_cm_step_max);
+            step_neg_r <= i_cm_step_max < 12'(FILL_MARGIN);
+            state_r    <= CK_PREP;
+          end
+        end
+
+        // 25 x slope, and (cm_step_max - 8) x 9 as 9 x cm_step_max - 72
+        CK_PREP: begin
+          k_r <= k9_r + K_W'({i_slope, 4'b0000});
+          step9_r <= step9_r - STEP9_W'(9 * FILL_MARGIN);
+          spp_shift_r <= CAP_W'(i_slots_per_path);
+          count_shift_r <= members_r;
+          cap_r <= '0;
+          state_r <= CK_SCALE;
+        end
+
+        CK_SCALE: begin
+          k_shift_r <= PROD_W'(k_r);
+          prod_r <= '0;
+          iter_r <= '0;
+          state_r <= CK_WAIT;
+        end
+
+        // The slope check needs a measured frame period
+        CK_WAIT: begin
+          tf_shift_r <= i_tf;
+          if (!i_ramp || i_tf_valid) state_r <= CK_MUL;
+        end
+
+        CK_MUL: begin
+          if (tf_shift_r[0]) prod_r <= prod_r + k_shift_r;
+          if (count_shift_r[0]) cap_r <= cap_r + spp_shift_r;
+          k_shift_r <= {k_shift_r[PROD_W-2:0], 1'b0};
+          tf_shift_r <= tf_shift_r >> 1;
+          spp_shift_r <= {spp_shift_r[CAP_W-2:0], 1'b0};
+          count_shift_r <= count_shift_r >> 1;
+          iter_r <= iter_r + 1'b1;
+          if (32'(iter_r) == TF_W - 1) state_r <= CK_DECIDE;
+        end
+
+        default: begin
+          done_r  <= 1'b1;
+          pass_r  <= plain_ok_r && capacity_ok && (!i_ramp || slope_ok);
+          state_r <= CK_IDLE;
+        end
+      endcase
+    end
+  end
+
+  // (cm_step_max - 8) x 288 x 256 = (cm_step_max - 8) x 9 x 2^13
+  assign limit = {step9_r, 13'b0};
+  assign capacity_ok = (CAP_W + 1)'({i_slots, 4'b0000}) <= (CAP_W + 1)'(cap_r);
+  assign slope_ok = !step_neg_r && (PROD_W + 1)'(prod_r) <= (PROD_W + 1)'(limit);
+
+  assign o_busy = state_r != CK_IDLE;
+  assign o_done = done_r;
+  assign o_pass = pass_r;
+
+  // ---------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------
+`ifndef SYNTHESIS
+  // The caller holds the request steady while the check runs
+  property p_start_when_idle;
+    @(posedge i_clk) disable iff (!i_rst_n) i_start |-> state_r == CK_IDLE;
+  endproperty
+  a_start_when_idle :
+  assert property (p_start_when_idle);
+
+  property p_inputs_stable;
+    @(posedge i_clk) disable iff (!i_rst_n) o_busy && $past(
+        o_busy
+    ) |-> $stable(
+        i_slots
+    ) && $stable(
+        i_mask
+    ) && $stable(
+        i_slope
+    );
+  endproperty
+  a_inputs_stable :
+  assert property (p_inputs_stable);
+
+  property p_done_once;
+    @(posedge i_clk) disable iff (!i_rst_n) o_done |=> !o_done;
+  endproperty
+  a_done_once :
+  assert property (p_done_once);
+`endif
+
+endmodule

@@ -1,0 +1,201 @@
+// Responder of the resize handshake: answers the far end's requests for its
+// transmit direction. A REQ is judged once, from this end's receive state,
+// and the answer is repeated in every frame until the request channel shows
+// the outcome (SWITCH or ABORT), a newer request, or nothing for too long.
+module bl_resize_rsp
+  import bl_pkg::*;
+#(
+    parameter int unsigned NUM_PATHS = 8,
+    parameter int unsigned MAX_SLOTS = 80
+) (
+    input  logic                 i_clk,
+    input  logic                 i_rst_n,
+    input  logic [         15:0] i_timeout,
+    input  logic                 i_rx_frame,
+    input  msg_t                 i_req_msg,
+    input  logic                 i_req_ok,
+    input  logic [NUM_PATHS-1:0] i_locked,
+    input  logic [NUM_PATHS-1:0] i_in_window,
+    output msg_t                 o_rsp_msg,
+    output logic                 o_open,
+    output logic                 o_switch_known,
+    output logic [    SEQ_W-1:0] o_switch_seq
+);
+
+  localparam logic [MAX_PATHS-1:0] BUILT = MAX_PATHS'((1 << NUM_PATHS) - 1);
+
+  // Frames beyond the far end's own timeout before we give up. It covers the
+  // far end's switch lead, so a record is never dropped while SWITCH copies
+  // can still come before S.
+  localparam int unsigned GIVE_UP_EXTRA = 16;
+  localparam int unsigned TIMER_W = 17;
+
+  typedef enum logic [1:0] {
+    OUT_UNKNOWN,
+    OUT_SWITCH,
+    OUT_ABORT
+  } outcome_e;
+
+  logic                         open_r;
+  logic                         have_r;
+  logic         [          3:0] txn_r;
+  logic         [         15:0] arg_r;
+  logic                         ack_r;
+  nack_reason_e                 reason_r;
+  outcome_e                     outcome_r;
+  logic         [    SEQ_W-1:0] s_r;
+  logic         [  TIMER_W-1:0] timer_r;
+
+  req_arg_t                     req_arg;
+  logic         [MAX_PATHS-1:0] locked_all;
+  logic         [MAX_PATHS-1:0] window_all;
+  logic                         req_bad;
+  logic                         req_not_locked;
+  logic                         req_not_in_window;
+  logic                         take;
+  logic                         same_open;
+  logic                         news;
+
+  always_comb begin
+    locked_all = '0;
+    window_all = '0;
+    locked_all[NUM_PATHS-1:0] = i_locked;
+    window_all[NUM_PATHS-1:0] = i_in_window;
+
+    req_arg = req_arg_t'(i_req_msg.arg);
+    req_bad = 32'(req_arg.slots) > MAX_SLOTS || (req_arg.mask & ~BUILT) != '0 ||
+              (req_arg.slots != '0 && req_arg.mask == '0);
+    req_not_locked = (req_arg.mask & ~locked_all) != '0;
+    req_not_in_window = (req_arg.mask & ~window_all) != '0;
+
+    take = i_rx_frame && i_req_ok;
+    same_open = open_r && i_req_msg.txn == txn_r && i_req_msg.arg == arg_r;
+    news = take && i_req_msg.mtype == MSG_REQ;
+  end
+
+  // Record of the far end's transaction
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      open_r    <= 1'b0;
+      have_r    <= 1'b0;
+      txn_r     <= '0;
+      arg_r     <= '0;
+      ack_r     <= 1'b0;
+      reason_r  <= NACK_BAD_REQ;
+      outcome_r <= OUT_UNKNOWN;
+      s_r       <= '0;
+      timer_r   <= '0;
+    end else begin
+      // Give up after the timeout plus the lead without news. A message
+      // taken in the same frame overrides this below.
+      if (news) begin
+        timer_r <= TIMER_W'(i_timeout) + TIMER_W'(GIVE_UP_EXTRA);
+      end else if (open_r && i_rx_frame) begin
+        if (timer_r <= TIMER_W'(1)) begin
+          open_r <= 1'b0;
+          have_r <= 1'b0;
+        end
+        timer_r <= timer_r - 1'b1;
+      end
+
+      if (take) begin
+        case (i_req_msg.mtype)
+          // The far end's transmitter has restarted
+          MSG_NONE: begin
+            if (open_r) begin
+              open_r <= 1'b0;
+              have_r <= 1'b0;
+            end
+          end
+
+          MSG_REQ: begin
+            if (!same_open) begin
+              open_r    <= 1'b1;
+              have_r    <= 1'b1;
+              txn_r     <= i_req_msg.txn;
+              arg_r     <= i_req_msg.arg;
+              outcome_r <= OUT_UNKNOWN;
+              ack_r     <= !(req_bad || req_not_locked || req_not_in_window);
+              if (req_bad) reason_r <= NACK_BAD_REQ;
+              else if (req_not_locked) reason_r <= NACK_NOT_LOCK;
+              else reason_r <= NACK_WINDOW;
+            end
+          end
+
+          MSG_SWITCH: begin
+            if (open_r && i_req_msg.txn == txn_r) begin
+              open_r    <= 1'b0;
+              have_r    <= 1'b1;
+              outcome_r <= OUT_SWITCH;
+              s_r       <= i_req_msg.arg;
+            end
+          end
+
+          MSG_ABORT: begin
+            if (open_r) begin
+              open_r <= 1'b0;
+              have_r <= i_req_msg.txn == txn_r;
+              outcome_r <= OUT_ABORT;
+            end
+          end
+
+          // Answers on the request channel belong to no transaction
+          default: ;
+        endcase
+      end
+
+    end
+  end
+
+  // Answer repeated while the record is open
+  always_comb begin
+    o_rsp_msg = '0;
+    if (open_r) begin
+      o_rsp_msg.txn = txn_r;
+      if (ack_r) begin
+        o_rsp_msg.mtype = MSG_ACK;
+        o_rsp_msg.arg   = arg_r;
+      end else begin
+        o_rsp_msg.mtype = MSG_NACK;
+        o_rsp_msg.arg   = reason_r;
+      end
+    end
+  end
+
+  assign o_open = open_r;
+  assign o_switch_known = have_r && !open_r && outcome_r == OUT_SWITCH;
+  assign o_switch_seq = s_r;
+
+  // ---------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------
+`ifndef SYNTHESIS
+  property p_open_has_record;
+    @(posedge i_clk) disable iff (!i_rst_n) open_r |-> have_r && outcome_r == OUT_UNKNOWN;
+  endproperty
+  a_open_has_record :
+  assert property (p_open_has_record);
+
+  // The answer to one transaction never changes while it is open
+  property p_answer_stable;
+    @(posedge i_clk) disable iff (!i_rst_n) open_r && $past(
+        open_r
+    ) && $stable(
+        txn_r
+    ) && $stable(
+        arg_r
+    ) |-> $stable(
+        ack_r
+    );
+  endproperty
+  a_answer_stable :
+  assert property (p_answer_stable);
+
+  property p_timer_running;
+    @(posedge i_clk) disable iff (!i_rst_n) open_r |-> timer_r != '0;
+  endproperty
+  a_timer_running :
+  assert property (p_timer_running);
+`endif
+
+endmodule
