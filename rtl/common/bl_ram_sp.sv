@@ -25,8 +25,7 @@ module bl_ram_sp #(
     localparam int unsigned BANKS = DEPTH / 256;
     localparam int unsigned BANK_W = (BANKS > 1) ? $clog2(BANKS) : 1;
 
-    logic [ BANKS-1:0][WIDTH-1:0] bank_rdata;
-    logic [BANK_W-1:0]            bank_sel_r;
+    logic [BANKS-1:0][WIDTH-1:0] bank_rdata;
 
     for (genvar b = 0; b < BANKS; b++) begin : g_bank
       logic bank_hit;
@@ -48,12 +47,13 @@ module bl_ram_sp #(
     end
 
     if (BANKS > 1) begin : g_sel
+      logic [BANK_W-1:0] bank_sel_r;
+
       always_ff @(posedge i_clk) begin
         if (i_en && !i_we) bank_sel_r <= i_addr[ADDR_W-1:8];
       end
       assign o_rdata = bank_rdata[bank_sel_r];
     end else begin : g_nosel
-      assign bank_sel_r = '0;
       assign o_rdata = bank_rdata[0];
     end
   end else if (USE_MACRO_64) begin : g_macro_64
@@ -61,7 +61,6 @@ module bl_ram_sp #(
     localparam int unsigned BANKS = DEPTH / 64;
 
     logic [BANKS-1:0][WIDTH-1:0] bank_rdata;
-    logic                        bank_sel_r;
 
     for (genvar b = 0; b < BANKS; b++) begin : g_bank
       logic bank_hit;
@@ -83,12 +82,13 @@ module bl_ram_sp #(
     end
 
     if (BANKS > 1) begin : g_sel
+      logic bank_sel_r;
+
       always_ff @(posedge i_clk) begin
         if (i_en && !i_we) bank_sel_r <= i_addr[ADDR_W-1];
       end
       assign o_rdata = bank_rdata[bank_sel_r];
     end else begin : g_nosel
-      assign bank_sel_r = 1'b0;
       assign o_rdata = bank_rdata[0];
     end
   end else begin : g_flops
