@@ -16,33 +16,33 @@ module tb_bl_resize;
   // ---------------------------------------------------------------------
   // The two ends
   // ---------------------------------------------------------------------
-  logic                                tx_rst_n           [2];
-  logic                                rx_rst_n           [2];
-  cfg_t                                cfg                [2];
-  cmd_t                                cmd                [2];
-  logic                                frame_start        [2];
-  logic        [            SEQ_W-1:0] frame_seq          [2];
-  logic                                rx_frame           [2];
-  msg_t                                rx_req_msg         [2];
-  logic                                rx_req_ok          [2];
-  msg_t                                rx_rsp_msg         [2];
-  logic                                rx_rsp_ok          [2];
-  logic        [        NUM_PATHS-1:0] locked             [2];
-  logic        [        NUM_PATHS-1:0] in_window          [2];
-  logic        [        SLOTS_Q_W-1:0] slots_q            [2];
-  logic signed [          SLOTS_Q_W:0] slot_step_q        [2];
-  logic        [        MAX_PATHS-1:0] mask_old           [2];
-  logic        [        MAX_PATHS-1:0] mask_new           [2];
-  logic        [            SEQ_W-1:0] switch_seq         [2];
-  logic                                switch_armed       [2];
-  msg_t                                req_msg            [2];
-  msg_t                                rsp_msg            [2];
-  rsz_status_t                         status             [2];
+  logic                        tx_rst_n    [2];
+  logic                        rx_rst_n    [2];
+  cfg_t                        cfg         [2];
+  cmd_t                        cmd         [2];
+  logic                        frame_start [2];
+  logic        [    SEQ_W-1:0] frame_seq   [2];
+  logic                        rx_frame    [2];
+  msg_t                        rx_req_msg  [2];
+  logic                        rx_req_ok   [2];
+  msg_t                        rx_rsp_msg  [2];
+  logic                        rx_rsp_ok   [2];
+  logic        [NUM_PATHS-1:0] locked      [2];
+  logic        [NUM_PATHS-1:0] in_window   [2];
+  logic        [SLOTS_Q_W-1:0] slots_q     [2];
+  logic signed [  SLOTS_Q_W:0] slot_step_q [2];
+  logic        [MAX_PATHS-1:0] mask_old    [2];
+  logic        [MAX_PATHS-1:0] mask_new    [2];
+  logic        [    SEQ_W-1:0] switch_seq  [2];
+  logic                        switch_armed[2];
+  msg_t                        req_msg     [2];
+  msg_t                        rsp_msg     [2];
+  rsz_status_t                 status      [2];
 
   // Each responder's view of the far end's switch frame
-  logic                                far_known          [2];
-  logic        [            SEQ_W-1:0] far_seq            [2];
-  logic        [                  3:0] far_txn            [2];
+  logic                        far_known   [2];
+  logic        [    SEQ_W-1:0] far_seq     [2];
+  logic        [          3:0] far_txn     [2];
 
   for (genvar e = 0; e < 2; e++) begin : g_end
     bl_resize #(
@@ -82,29 +82,32 @@ module tb_bl_resize;
   // ---------------------------------------------------------------------
   // Test knobs and bookkeeping
   // ---------------------------------------------------------------------
-  string       test_name;
-  string       mode;
+  string test_name;
+  string mode;
   int unsigned watchdog_cycles;
   int unsigned cycle;
-  int unsigned period           [2];  // transmit frame period in cycles
-  int unsigned latency          [2];  // cycles from a frame start of e to its arrival
-  int unsigned loss_permille    [2];  // whole frames from e lost
-  int unsigned corrupt_permille [2];  // each message of a frame from e corrupted
-  bit          ticking          [2];
-  int unsigned tick_count       [2];
-  int unsigned frames           [2];  // frame starts since the last transmit reset
-  logic [SEQ_W-1:0] next_seq    [2];
-  int          drop_req_lo      [2];  // request messages from e with these sequence
-  int          drop_req_hi      [2];  // numbers are corrupted on delivery
-  bit          drop_rsp         [2];  // every response message from e is corrupted
-  bit          strict_agreement;
+  int unsigned period[2];  // transmit frame period in cycles
+  int unsigned latency[2];  // cycles from a frame start of e to its arrival
+  int unsigned loss_permille[2];  // whole frames from e lost
+  int unsigned corrupt_permille[2];  // each message of a frame from e corrupted
+  bit ticking[2];
+  int unsigned tick_count[2];
+  int unsigned frames[2];  // frame starts since the last transmit reset
+  logic [SEQ_W-1:0] next_seq[2];
+  logic [SEQ_W-1:0] seq_start[2];  // first sequence number after a transmit reset
+  int drop_req_lo[2];  // request messages from e with these sequence
+  int drop_req_hi[2];  // numbers are corrupted on delivery
+  bit drop_rsp[2];  // every response message from e is corrupted
+  int delivered_seq[2];  // sequence number of the last frame delivered from e
+  bit strict_agreement;
   int unsigned checks;
 
   typedef struct {
-    int unsigned               due;
-    logic [SEQ_W-1:0]          seq;
-    logic [MSG_WIRE_W-1:0]     req;
-    logic [MSG_WIRE_W-1:0]     rsp;
+    int unsigned           due;
+    logic [SEQ_W-1:0]      seq;
+    logic [MSG_WIRE_W-1:0] req;
+    logic [MSG_WIRE_W-1:0] rsp;
+    bit                    lost;
   } flight_t;
 
   flight_t in_flight[2][$];
@@ -133,7 +136,7 @@ module tb_bl_resize;
       if (!tx_rst_n[e]) begin
         tick_count[e] <= 0;
         frames[e]     <= 0;
-        next_seq[e]   <= '0;
+        next_seq[e]   <= seq_start[e];
       end else if (ticking[e]) begin
         if (tick_count[e] + 1 >= period[e]) begin
           tick_count[e]  <= 0;
@@ -163,13 +166,15 @@ module tb_bl_resize;
       flight_t fl;
       send_r     <= frame_start[e] && tx_rst_n[e];
       send_seq_r <= frame_seq[e];
-      if (send_r && tx_rst_n[e] && !chance(loss_permille[e])) begin
-        fl.due = cycle + latency[e];
-        fl.seq = send_seq_r;
-        fl.req = msg_encode(req_msg[e]);
-        fl.rsp = msg_encode(rsp_msg[e]);
-        if (chance(corrupt_permille[e])) fl.req[$urandom % MSG_WIRE_W] ^= 1'b1;
-        if (chance(corrupt_permille[e])) fl.rsp[$urandom % MSG_WIRE_W] ^= 1'b1;
+      // A lost frame never arrives, but it still counts as lost messages
+      if (send_r && tx_rst_n[e]) begin
+        fl.due  = cycle + latency[e];
+        fl.seq  = send_seq_r;
+        fl.lost = chance(loss_permille[e]);
+        fl.req  = msg_encode(req_msg[e]);
+        fl.rsp  = msg_encode(rsp_msg[e]);
+        if (chance(corrupt_permille[e])) fl.req[$urandom%MSG_WIRE_W] ^= 1'b1;
+        if (chance(corrupt_permille[e])) fl.rsp[$urandom%MSG_WIRE_W] ^= 1'b1;
         in_flight[e].push_back(fl);
       end
 
@@ -178,16 +183,19 @@ module tb_bl_resize;
       rx_rsp_ok[F] <= 1'b0;
       if (in_flight[e].size() > 0 && in_flight[e][0].due <= cycle) begin
         fl = in_flight[e].pop_front();
+        delivered_seq[e] <= int'(fl.seq);
         if (int'(fl.seq) >= drop_req_lo[e] && int'(fl.seq) <= drop_req_hi[e]) fl.req[0] ^= 1'b1;
         if (drop_rsp[e]) fl.rsp[0] ^= 1'b1;
         // A receive side in reset takes nothing
-        if (rx_rst_n[F]) begin
+        if (fl.lost) begin
+          agreement_check(e, fl.seq, 1'b0, 1'b1);
+        end else if (rx_rst_n[F]) begin
           rx_frame[F]   <= 1'b1;
           rx_req_msg[F] <= msg_t'(fl.req[MSG_WIRE_W-1:16]);
           rx_req_ok[F]  <= msg_crc_ok(fl.req);
           rx_rsp_msg[F] <= msg_t'(fl.rsp[MSG_WIRE_W-1:16]);
           rx_rsp_ok[F]  <= msg_crc_ok(fl.rsp);
-          agreement_check(e, fl.seq, msg_crc_ok(fl.req));
+          agreement_check(e, fl.seq, msg_crc_ok(fl.req), 1'b0);
         end
       end
     end
@@ -198,25 +206,26 @@ module tb_bl_resize;
   // its slope, the step announced to the justification control, results
   // ---------------------------------------------------------------------
   // What the testbench committed, per end
-  logic [SLOTS_W-1:0]   want_slots  [2];
-  logic [MAX_PATHS-1:0] want_mask   [2];
-  logic [SLOPE_W-1:0]   want_slope  [2];
-  logic [SLOTS_W-1:0]   agreed_slots[2];
-  logic [MAX_PATHS-1:0] agreed_mask [2];
-  bit                   open        [2];
-  bit                   handshake   [2];
-  int unsigned          open_frame  [2];
-  int unsigned          open_bound  [2];
-  rsz_result_e          last_result [2];
-  int unsigned          results     [2];
+  logic        [  SLOTS_W-1:0] want_slots   [2];
+  logic        [MAX_PATHS-1:0] want_mask    [2];
+  logic        [  SLOPE_W-1:0] want_slope   [2];
+  logic        [  SLOTS_W-1:0] agreed_slots [2];
+  logic        [MAX_PATHS-1:0] agreed_mask  [2];
+  bit                          open         [2];
+  bit                          handshake    [2];
+  int unsigned                 open_frame   [2];
+  int unsigned                 open_bound   [2];
+  rsz_result_e                 last_result  [2];
+  int unsigned                 results      [2];
+  int unsigned                 outcome_count[2]                                             [ 8];
 
   // Switch frames named in SWITCH messages, per transaction, and aborts
-  logic [SEQ_W-1:0]     named_s     [2][16];
-  bit                   named       [2][16];
-  bit                   aborted     [2][16];
-  int unsigned          loss_run    [2];
-  bit                   gap         [2];
-  int                   switch_at   [2];  // sequence number of the last switch at S
+  logic        [    SEQ_W-1:0] named_s      [2]                                             [16];
+  bit                          named        [2]                                             [16];
+  bit                          aborted      [2]                                             [16];
+  int unsigned                 loss_run     [2];
+  bit                          gap          [2];
+  int                          switch_at    [2];  // sequence number of the last switch at S
 
   function automatic int unsigned ramp_frames(input logic [SLOTS_W-1:0] from_slots,
                                               input logic [SLOTS_W-1:0] to_slots,
@@ -232,16 +241,16 @@ module tb_bl_resize;
   endfunction
 
   for (genvar e = 0; e < 2; e++) begin : g_check
-    logic [SLOTS_Q_W-1:0]     slots_prev;
-    logic [MAX_PATHS-1:0]     mask_prev;
-    logic                     armed_prev;
-    logic [SEQ_W-1:0]         s_prev;
-    logic                     start_prev;
-    logic [SEQ_W-1:0]         seq_prev;
-    int unsigned              armed_starts;
-    logic signed [SLOTS_Q_W:0] step_told;
-    bit                       step_known;
-    msg_t                     req_prev;
+    logic        [SLOTS_Q_W-1:0] slots_prev;
+    logic        [MAX_PATHS-1:0] mask_prev;
+    logic                        armed_prev;
+    logic        [    SEQ_W-1:0] s_prev;
+    logic                        start_prev;
+    logic        [    SEQ_W-1:0] seq_prev;
+    int unsigned                 armed_starts;
+    logic signed [  SLOTS_Q_W:0] step_told;
+    bit                          step_known;
+    msg_t                        req_prev;
 
     always @(posedge clk) begin
       if (!tx_rst_n[e]) begin
@@ -261,8 +270,9 @@ module tb_bl_resize;
         s_prev     <= switch_seq[e];
         req_prev   <= req_msg[e];
 
-        // Frame starts from the arming to the switch frame
-        if (switch_armed[e] && (!armed_prev || switch_seq[e] != s_prev)) armed_starts <= 0;
+        // Frame starts seen armed, from the arming to the switch frame
+        if (switch_armed[e] && (!armed_prev || switch_seq[e] != s_prev))
+          armed_starts <= frame_start[e] ? 1 : 0;
         else if (frame_start[e]) armed_starts <= armed_starts + 1;
 
         // The slots move only right after a frame start, by the told step
@@ -270,9 +280,16 @@ module tb_bl_resize;
           if (!start_prev) fail($sformatf("end %0d: slots moved without a frame start", e));
           if (!step_known) fail($sformatf("end %0d: slots moved with no step told", e));
           if ($signed({1'b0, slots_q[e]}) - $signed({1'b0, slots_prev}) != step_told)
-            fail($sformatf("end %0d: slots moved by %0d, the step told was %0d", e,
-                           $signed({1'b0, slots_q[e]}) - $signed({1'b0, slots_prev}),
-                           step_told));
+            fail($sformatf(
+                 "end %0d: slots moved by %0d, the step told was %0d",
+                 e,
+                 $signed(
+                     {1'b0, slots_q[e]}
+                 ) - $signed(
+                     {1'b0, slots_prev}
+                 ),
+                 step_told
+                 ));
           checks <= checks + 1;
         end else if (start_prev && step_known && step_told != 0) begin
           fail($sformatf("end %0d: step %0d told but the slots stayed", e, step_told));
@@ -284,28 +301,51 @@ module tb_bl_resize;
           step_told  <= slot_step_q[e];
           step_known <= 1'b1;
           if (slot_step_q[e] != 0) begin
-            if (slot_step_q[e] > $signed({1'b0, 8'd0, want_slope[e]}) ||
-                -slot_step_q[e] > $signed({1'b0, 8'd0, want_slope[e]}))
-              fail($sformatf("end %0d: step %0d above the slope %0d", e, slot_step_q[e],
-                             want_slope[e]));
+            if (slot_step_q[e] > $signed(
+                    {1'b0, 8'd0, want_slope[e]}
+                ) || -slot_step_q[e] > $signed(
+                    {1'b0, 8'd0, want_slope[e]}
+                ))
+              fail($sformatf(
+                   "end %0d: step %0d above the slope %0d", e, slot_step_q[e], want_slope[e]));
             if ((slot_step_q[e] > 0) != (want_slots[e] > slots_q[e][SLOTS_Q_W-1:SLOT_FRAC_W]) &&
                 !((slot_step_q[e] > 0) && slots_q[e] < {want_slots[e], 8'h00}))
               fail($sformatf("end %0d: step %0d away from the target", e, slot_step_q[e]));
             // Full steps except the last one, which lands on the target
-            if (slot_step_q[e] != $signed({1'b0, 8'd0, want_slope[e]}) &&
-                -slot_step_q[e] != $signed({1'b0, 8'd0, want_slope[e]}) &&
-                $signed({1'b0, slots_q[e]}) + slot_step_q[e] != $signed({1'b0, want_slots[e], 8'h00}))
+            if (slot_step_q[e] != $signed(
+                    {1'b0, 8'd0, want_slope[e]}
+                ) && -slot_step_q[e] != $signed(
+                    {1'b0, 8'd0, want_slope[e]}
+                ) && $signed(
+                    {1'b0, slots_q[e]}
+                ) + slot_step_q[e] != $signed(
+                    {1'b0, want_slots[e], 8'h00}
+                ))
               fail($sformatf("end %0d: short step %0d not at the target", e, slot_step_q[e]));
           end
         end
+
+        // Ordering: added paths are in before the ramp moves, removed paths
+        // stay until it has ended
+        if (open[e] && slots_q[e] != {agreed_slots[e], 8'h00} &&
+            slots_q[e] != {want_slots[e], 8'h00} &&
+            mask_old[e] != (agreed_mask[e] | want_mask[e]))
+          fail($sformatf(
+               "end %0d: members %h during the ramp, expected %h",
+               e,
+               mask_old[e],
+               agreed_mask[e] | want_mask[e]
+               ));
+        if (open[e] && mask_old[e] != mask_prev && (mask_prev & ~mask_old[e]) != 0 &&
+            slots_q[e] != {want_slots[e], 8'h00})
+          fail($sformatf("end %0d: a path removed before the ramp ended", e));
 
         // The member mask changes only at the armed frame, armed the lead ahead
         if (mask_old[e] != mask_prev) begin
           if (!start_prev || !armed_prev || seq_prev != s_prev)
             fail($sformatf("end %0d: member mask changed outside the switch frame", e));
           if (armed_starts < lead_of(e) + 1)
-            fail($sformatf("end %0d: switch armed only %0d frame starts ahead", e,
-                           armed_starts));
+            fail($sformatf("end %0d: switch armed only %0d frame starts ahead", e, armed_starts));
           if (handshake[e] && named[e][req_prev.txn] && s_prev == named_s[e][req_prev.txn])
             switch_at[e] <= int'(s_prev);
           checks <= checks + 1;
@@ -314,12 +354,11 @@ module tb_bl_resize;
         // Switch frames named and aborts sent, per transaction number
         if (req_msg[e].mtype == MSG_SWITCH && req_msg[e] != req_prev) begin
           if (aborted[e][req_msg[e].txn] && !named[e][req_msg[e].txn])
-            fail($sformatf("end %0d: SWITCH after ABORT of transaction %0d", e,
-                           req_msg[e].txn));
+            fail($sformatf("end %0d: SWITCH after ABORT of transaction %0d", e, req_msg[e].txn));
           named_s[e][req_msg[e].txn] <= req_msg[e].arg;
           named[e][req_msg[e].txn]   <= 1'b1;
-          loss_run[e] <= 0;
-          gap[e]      <= 1'b0;
+          loss_run[e]                <= 0;
+          gap[e]                     <= 1'b0;
         end
         if (req_msg[e].mtype == MSG_REQ && req_msg[e] != req_prev) begin
           named[e][req_msg[e].txn]   <= 1'b0;
@@ -327,8 +366,7 @@ module tb_bl_resize;
         end
         if (req_msg[e].mtype == MSG_ABORT && req_msg[e] != req_prev) begin
           if (named[e][req_msg[e].txn])
-            fail($sformatf("end %0d: ABORT after SWITCH of transaction %0d", e,
-                           req_msg[e].txn));
+            fail($sformatf("end %0d: ABORT after SWITCH of transaction %0d", e, req_msg[e].txn));
           aborted[e][req_msg[e].txn] <= 1'b1;
         end
       end
@@ -339,21 +377,32 @@ module tb_bl_resize;
       if (tx_rst_n[e] && status[e].result_pulse) begin
         results[e] <= results[e] + 1;
         last_result[e] <= status[e].result;
+        outcome_count[e][status[e].result] <= outcome_count[e][status[e].result] + 1;
         if (status[e].result == RSZ_DONE) begin
           if (mask_old[e] != want_mask[e] || slots_q[e] != {want_slots[e], 8'h00})
-            fail($sformatf("end %0d: done with %h, %0d slots; target %h, %0d", e,
-                           mask_old[e], slots_q[e] >> 8, want_mask[e], want_slots[e]));
+            fail($sformatf(
+                 "end %0d: done with %h, %0d slots; target %h, %0d",
+                 e,
+                 mask_old[e],
+                 slots_q[e] >> 8,
+                 want_mask[e],
+                 want_slots[e]
+                 ));
           agreed_slots[e] <= want_slots[e];
           agreed_mask[e]  <= want_mask[e];
         end else if (status[e].result != RSZ_REFUSED || !status[e].busy) begin
           if (mask_old[e] != agreed_mask[e] || slots_q[e] != {agreed_slots[e], 8'h00})
-            fail($sformatf("end %0d: result %s changed the configuration", e,
-                           status[e].result.name()));
+            fail($sformatf(
+                 "end %0d: result %s changed the configuration", e, status[e].result.name()));
         end
         if (status[e].result != RSZ_REFUSED || !status[e].busy) begin
           if (open[e] && frames[e] - open_frame[e] > open_bound[e])
-            fail($sformatf("end %0d: reconfiguration took %0d frames, bound %0d", e,
-                           frames[e] - open_frame[e], open_bound[e]));
+            fail($sformatf(
+                 "end %0d: reconfiguration took %0d frames, bound %0d",
+                 e,
+                 frames[e] - open_frame[e],
+                 open_bound[e]
+                 ));
           open[e] <= 1'b0;
         end
         checks <= checks + 1;
@@ -366,7 +415,8 @@ module tb_bl_resize;
   // responder knows S, unless more than the lead of request messages in a
   // row were lost; and it never holds a switch of an aborted transaction
   // ---------------------------------------------------------------------
-  task automatic agreement_check(input int e, input logic [SEQ_W-1:0] seq, input bit req_ok);
+  task automatic agreement_check(input int e, input logic [SEQ_W-1:0] seq, input bit req_ok,
+                                 input bit lost);
     int f;
     f = 1 - e;
     if (!req_ok) begin
@@ -375,7 +425,9 @@ module tb_bl_resize;
     end else begin
       loss_run[e] = 0;
     end
-    if (switch_at[e] >= 0 && int'(seq) == switch_at[e]) begin
+    if (lost && int'(seq) == switch_at[e]) begin
+      switch_at[e] = -1;
+    end else if (switch_at[e] >= 0 && int'(seq) == switch_at[e]) begin
       // The responder takes this frame's message in the next cycle
       fork
         begin
@@ -401,11 +453,17 @@ module tb_bl_resize;
       seq_prev   <= far_seq[F];
       if (rx_rst_n[F] && far_known[F] && (!known_prev || far_seq[F] != seq_prev)) begin
         if (aborted[e][far_txn[F]])
-          fail($sformatf("end %0d believes a switch of aborted transaction %0d of end %0d", F,
-                         far_txn[F], e));
+          fail($sformatf(
+               "end %0d believes a switch of aborted transaction %0d of end %0d", F, far_txn[F], e
+               ));
         if (!named[e][far_txn[F]] || named_s[e][far_txn[F]] != far_seq[F])
-          fail($sformatf("end %0d believes switch frame %0d, end %0d named %0d", F,
-                         far_seq[F], e, named_s[e][far_txn[F]]));
+          fail($sformatf(
+               "end %0d believes switch frame %0d, end %0d named %0d",
+               F,
+               far_seq[F],
+               e,
+               named_s[e][far_txn[F]]
+               ));
         checks <= checks + 1;
       end
     end
@@ -428,20 +486,22 @@ module tb_bl_resize;
   // A commit of a new target; the bound is the timeout, two leads and the ramp
   task automatic commit(input int e, input int unsigned slots, input logic [MAX_PATHS-1:0] mask,
                         input int unsigned slope);
+    // Not in the cycle of a result, so that the result is judged by its own target
     @(negedge clk);
+    while (status[e].result_pulse) @(negedge clk);
     cfg[e].slots      = SLOTS_W'(slots);
     cfg[e].tx_members = mask;
     cfg[e].slope      = SLOPE_W'(slope);
     cmd[e].commit     = 1'b1;
-    if (!status[e].busy) begin
+    if (!status[e].busy && (SLOTS_W'(slots) != agreed_slots[e] || mask != agreed_mask[e])) begin
       want_slots[e] = SLOTS_W'(slots);
-      want_mask[e]  = mask;
+      want_mask[e] = mask;
       want_slope[e] = SLOPE_W'(slope);
-      open[e]       = 1'b1;
-      handshake[e]  = agreed_slots[e] != 0 || agreed_mask[e] != 0;
+      open[e] = 1'b1;
+      handshake[e] = agreed_slots[e] != 0 || agreed_mask[e] != 0;
       open_frame[e] = frames[e];
       open_bound[e] = cfg[e].resize_timeout + 2 * lead_of(e) + 3 +
-                      ramp_frames(agreed_slots[e], SLOTS_W'(slots), SLOPE_W'(slope));
+          ramp_frames(agreed_slots[e], SLOTS_W'(slots), SLOPE_W'(slope));
     end
     @(negedge clk);
     cmd[e].commit = 1'b0;
@@ -455,8 +515,8 @@ module tb_bl_resize;
     while (results[e] == seen) begin
       @(posedge clk);
       if (frames[e] - start > max_frames)
-        fail($sformatf("end %0d: no result within %0d frames, waiting for %s", e, max_frames,
-                       want.name()));
+        fail($sformatf(
+             "end %0d: no result within %0d frames, waiting for %s", e, max_frames, want.name()));
     end
     if (last_result[e] != want)
       fail($sformatf("end %0d: result %s, expected %s", e, last_result[e].name(), want.name()));
@@ -466,7 +526,8 @@ module tb_bl_resize;
   task automatic bring_up(input int e, input int unsigned slots, input logic [MAX_PATHS-1:0] mask,
                           input int unsigned slope);
     commit(e, slots, mask, slope);
-    expect_result(e, RSZ_DONE, 2 * lead_of(e) + 8 + ramp_frames(0, SLOTS_W'(slots), SLOPE_W'(slope)));
+    expect_result(e, RSZ_DONE, 2 * lead_of(e) + 8 + ramp_frames(0, SLOTS_W'(slots), SLOPE_W'(slope)
+                  ));
   endtask
 
   // Until requests are taken again after a transmit reset
@@ -516,14 +577,16 @@ module tb_bl_resize;
   task automatic run_basic();
     logic [MAX_PATHS-1:0] two;
     logic [MAX_PATHS-1:0] three;
+    int unsigned more;
     two   = path(0) | path(1);
     three = two | path(2);
+    more  = (three == two) ? capacity(two) - 3 : capacity(three);
     bring_up(0, 4, two, 128);
     bring_up(1, 4, two, 128);
     wait_hold(0);
     commit(0, capacity(two), two, 64);
     expect_result(0, RSZ_DONE, open_bound[0] + 2);
-    commit(0, capacity(three), three, 256);
+    commit(0, more, three, 256);
     expect_result(0, RSZ_DONE, open_bound[0] + 2);
     commit(0, 3, path(0), 200);
     expect_result(0, RSZ_DONE, open_bound[0] + 2);
@@ -543,7 +606,7 @@ module tb_bl_resize;
         if (!status[e].busy) begin
           logic [MAX_PATHS-1:0] mask;
           int unsigned slots;
-          mask  = MAX_PATHS'($urandom) & BUILT;
+          mask = MAX_PATHS'($urandom) & BUILT;
           if (mask == 0) mask = path($urandom);
           slots = 1 + $urandom % capacity(mask);
           commit(e, slots, mask, 32 + $urandom % 225);
@@ -559,7 +622,371 @@ module tb_bl_resize;
       if (last_result[0] == RSZ_DONE) done_count++;
     end
     while (status[0].busy || status[1].busy) wait_frames(0, 1);
+    for (int e = 0; e < 2; e++)
+      $display(
+          "end %0d: %0d done, %0d refused, %0d NACKed, %0d timed out",
+          e,
+          outcome_count[e][RSZ_DONE],
+          outcome_count[e][RSZ_REFUSED],
+          outcome_count[e][RSZ_NACKED],
+          outcome_count[e][RSZ_TIMEOUT]
+      );
     if (done_count == 0) fail("no reconfiguration completed in the random run");
+  endtask
+
+
+  // Bring-up: no message, the mask at the armed frame, the ramp from zero
+  task automatic run_bringup();
+    fork
+      bring_up(0, 6, path(0) | path(1), 96);
+      bring_up(1, 5, path(1), 256);
+      begin
+        repeat (1500) begin
+          @(posedge clk);
+          if (req_msg[0].mtype != MSG_NONE || req_msg[1].mtype != MSG_NONE)
+            fail("a message was sent during the bring-up");
+          if (status[0].far_busy || status[1].far_busy)
+            fail("a responder opened during the bring-up");
+        end
+      end
+    join
+    // A commit before the hold-off is over is refused
+    if (frames[0] + 2 > 2 * cfg[0].resize_timeout + GIVE_UP_EXTRA)
+      fail("the bring-up outlasted the hold-off");
+    commit(0, 8, path(0) | path(1), 96);
+    expect_result(0, RSZ_REFUSED, 2);
+    if (status[0].busy) fail("busy after a refusal in the hold-off");
+    wait_hold(0);
+    commit(0, 8, path(0) | path(1), 96);
+    expect_result(0, RSZ_DONE, open_bound[0] + 2);
+  endtask
+
+  // No answer comes back: timeout and abort, and the far end closes on ABORT
+  task automatic run_timeout();
+    bring_up(0, 4, path(0), 256);
+    bring_up(1, 4, path(0), 256);
+    wait_hold(0);
+    drop_rsp[1] = 1'b1;
+    commit(0, 12, path(0) | path(1), 128);
+    wait_frames(0, 6);
+    if (!status[1].far_busy) fail("the far end did not open on the request");
+    expect_result(0, RSZ_TIMEOUT, cfg[0].resize_timeout + 2);
+    if (req_msg[0].mtype != MSG_ABORT) fail("no ABORT after the timeout");
+    wait_frames(0, 8);
+    if (status[1].far_busy) fail("the far end is still open after the ABORT");
+    if (far_known[1]) fail("the far end believes a switch of an aborted request");
+    drop_rsp[1] = 1'b0;
+    commit(0, 12, path(0) | path(1), 128);
+    expect_result(0, RSZ_DONE, open_bound[0] + 2);
+  endtask
+
+  // The far end refuses an added path that it has not locked or not in window
+  task automatic run_nack(input bit window);
+    int unsigned  p;
+    nack_reason_e reason;
+    p = NUM_PATHS - 1;
+    bring_up(0, 4, path(0), 256);
+    bring_up(1, 4, path(0), 256);
+    wait_hold(0);
+    if (window) in_window[1][p] = 1'b0;
+    else locked[1][p] = 1'b0;
+    commit(0, 8, path(0) | path(p), 256);
+    reason = NACK_BAD_REQ;
+    fork
+      begin
+        expect_result(0, RSZ_NACKED, cfg[0].resize_timeout + 2);
+      end
+      begin
+        while (!(rsp_msg[1].mtype == MSG_NACK)) @(posedge clk);
+        reason = nack_reason_e'(rsp_msg[1].arg);
+      end
+    join
+    if (reason != (window ? NACK_WINDOW : NACK_NOT_LOCK))
+      fail($sformatf("NACK reason %s", reason.name()));
+    if (status[1].far_busy) begin
+      wait_frames(0, 8);
+      if (status[1].far_busy) fail("the far end is still open after the NACK");
+    end
+    locked[1][p] = 1'b1;
+    in_window[1][p] = 1'b1;
+    commit(0, 8, path(0) | path(p), 256);
+    expect_result(0, RSZ_DONE, open_bound[0] + 2);
+  endtask
+
+  // A slot resize requested during a path add is refused, the add runs on
+  task automatic run_busy();
+    logic [MAX_PATHS-1:0] two;
+    two = path(0) | path(1);
+    bring_up(0, 4, path(0), 256);
+    bring_up(1, 4, path(0), 256);
+    wait_hold(0);
+    commit(0, 4, two, 256);
+    wait_frames(0, 1);
+    if (!status[0].busy) fail("not busy during the path add");
+    commit(0, 9, two, 256);
+    expect_result(0, RSZ_REFUSED, 2);
+    if (!status[0].busy) fail("the refusal ended the path add");
+    expect_result(0, RSZ_DONE, open_bound[0] + 2);
+    if (mask_old[0] != two || slots_q[0] != 16'h0400) fail("the path add did not land");
+    // The refused values stay in the active registers and a later commit asks for them
+    commit(0, 9, two, 256);
+    expect_result(0, RSZ_DONE, open_bound[0] + 2);
+  endtask
+
+  // A ramp across the sequence wrap
+  task automatic run_seq_wrap();
+    seq_start[0] = 16'hFFFF - 16'(2 * cfg[0].resize_timeout + GIVE_UP_EXTRA + 14);
+    reset_tx(0, 3);
+    bring_up(0, 2, path(0), 256);
+    bring_up(1, 2, path(0), 256);
+    wait_hold(0);
+    commit(0, 10, path(0) | path(1), 64);
+    expect_result(0, RSZ_DONE, open_bound[0] + 2);
+    if (!(frame_seq[0] < 16'h0100)) fail("the ramp did not cross the wrap");
+    commit(0, 3, path(1), 100);
+    expect_result(0, RSZ_DONE, open_bound[0] + 2);
+  endtask
+
+  // One slot per frame: refused at r = 0.6, taken at r = 0.8715
+  task automatic run_dr8_slope();
+    longint limit;
+    limit = longint'(cfg[0].cm_step_max - 8) * 288 * 256;
+    period[0] = 853;
+    period[1] = 853;
+    latency[0] = 1200;
+    latency[1] = 1200;
+    watchdog_cycles = 4_000_000;
+    bring_up(0, 8, path(0) | path(1), 128);
+    bring_up(1, 8, path(0) | path(1), 128);
+    wait_hold(0);
+    if (!(25 * 256 * 853 > limit)) fail("the test period would pass the slope check");
+    commit(0, 16, path(0) | path(1), 256);
+    expect_result(0, RSZ_REFUSED, 4);
+    $display("r = 0.6: step %0.2f entities per frame, refused", 25.0 * 853 / 288);
+    period[0] = 588;
+    wait_frames(0, 3);
+    if (!(25 * 256 * 588 <= limit)) fail("the test period would fail the slope check");
+    commit(0, 16, path(0) | path(1), 256);
+    expect_result(0, RSZ_DONE, open_bound[0] + 2);
+    $display("r = 0.8715: step %0.2f entities per frame, ramp done", 25.0 * 588 / 288);
+  endtask
+
+  // Model case: the far end loses its record in a receive reset after its
+  // ACK, answers a late REQ copy with NACK, and the requester keeps the ACK
+  task automatic run_rsp_reset();
+    int unsigned p;
+    bit nack_seen;
+    p = NUM_PATHS - 1;
+    latency[0] = 5 * period[0];
+    latency[1] = 5 * period[1];
+    bring_up(0, 4, path(0), 256);
+    bring_up(1, 4, path(0), 256);
+    wait_hold(0);
+    commit(0, 8, path(0) | path(p), 256);
+    while (!switch_armed[0]) @(posedge clk);
+    locked[1][p] = 1'b0;
+    reset_rx(1, 2);
+    nack_seen = 1'b0;
+    fork
+      expect_result(0, RSZ_DONE, open_bound[0] + 2);
+      while (status[0].busy) begin
+        @(posedge clk);
+        if (rx_frame[0] && rx_rsp_ok[0] && rx_rsp_msg[0].mtype == MSG_NACK) nack_seen = 1'b1;
+      end
+    join
+    if (!nack_seen) fail("no late NACK reached the requester");
+    if (mask_old[0] != (path(0) | path(p))) fail("the path was not added");
+    locked[1][p] = 1'b1;
+  endtask
+
+  // Model case: request copies lost from the far end's ACK until just before
+  // S, longer than the timeout; the far end keeps its record and knows S
+  // when frame S arrives
+  task automatic run_loss_run();
+    logic [SEQ_W-1:0] s;
+    cfg[0].resize_timeout = 16'd10;
+    cfg[0].switch_lead = 4'd8;
+    latency[0] = 3 * period[0];
+    latency[1] = 3 * period[1];
+    bring_up(0, 4, path(0), 256);
+    bring_up(1, 4, path(0), 256);
+    wait_hold(0);
+    commit(0, 9, path(0) | path(1), 256);
+    while (!status[1].far_busy) @(posedge clk);
+    drop_req_lo[0] = delivered_seq[0] + 1;
+    drop_req_hi[0] = 32'hFFFF;
+    while (!switch_armed[0]) @(posedge clk);
+    s = switch_seq[0];
+    drop_req_hi[0] = int'(s) - 2;
+    if (int'(s) - 2 - drop_req_lo[0] < int'(cfg[0].resize_timeout))
+      fail("the loss run is not longer than the timeout");
+    expect_result(0, RSZ_DONE, open_bound[0] + 2);
+    wait_frames(0, 6);
+    if (!far_known[1] || far_seq[1] != s) fail("the far end does not know S");
+    drop_req_lo[0] = -1;
+    drop_req_hi[0] = -1;
+  endtask
+
+  // Model case: a transmit reset while the far end repeats its ACK. Requests
+  // are refused during the hold-off; after it, the same transaction number
+  // and target get a fresh answer (NACK), not the stale ACK.
+  task automatic run_tx_reset_stale();
+    int unsigned p;
+    int unsigned stale;
+    logic [MAX_PATHS-1:0] target;
+    p = NUM_PATHS - 1;
+    target = path(0) | path(p);
+    bring_up(0, 4, path(0), 256);
+    bring_up(1, 4, path(0), 256);
+    wait_hold(0);
+    drop_rsp[1] = 1'b1;
+    commit(0, 8, target, 256);
+    while (!(status[1].far_busy && rsp_msg[1].mtype == MSG_ACK)) @(posedge clk);
+    wait_frames(0, 2);
+    drop_req_lo[0] = 0;
+    drop_req_hi[0] = 32'hFFFF;
+    reset_tx(0, 3);
+    drop_rsp[1] = 1'b0;
+    locked[1][p] = 1'b0;
+    stale = 0;
+    fork
+      begin
+        bring_up(0, 4, path(0), 256);
+        commit(0, 8, target, 256);
+        expect_result(0, RSZ_REFUSED, 2);
+        wait_hold(0);
+        drop_req_lo[0] = -1;
+        drop_req_hi[0] = -1;
+        commit(0, 8, target, 256);
+        expect_result(0, RSZ_NACKED, cfg[0].resize_timeout + 2);
+      end
+      while (status[0].result != RSZ_NACKED) begin
+        @(posedge clk);
+        if (rx_frame[0] && rx_rsp_ok[0] && rx_rsp_msg[0].mtype == MSG_ACK &&
+            rx_rsp_msg[0].txn == 4'd1)
+          stale++;
+      end
+    join
+    if (stale == 0) fail("no stale ACK reached the requester after its reset");
+    $display("%0d stale ACKs after the transmit reset were not taken", stale);
+    locked[1][p] = 1'b1;
+  endtask
+
+  // Model case: answers that come after the timeout are not taken by the
+  // next transaction for the same target, first a NACK, then an ACK
+  task automatic run_stale_answer();
+    int unsigned p;
+    int unsigned late_nack;
+    int unsigned late_ack;
+    logic [MAX_PATHS-1:0] target;
+    p = NUM_PATHS - 1;
+    target = path(0) | path(p);
+    bring_up(0, 4, path(0), 256);
+    bring_up(1, 4, path(0), 256);
+    wait_hold(0);
+    latency[1] = (cfg[0].resize_timeout + 6) * period[1];
+    late_nack  = 0;
+    late_ack   = 0;
+    fork
+      begin
+        locked[1][p] = 1'b0;
+        commit(0, 8, target, 256);
+        expect_result(0, RSZ_TIMEOUT, cfg[0].resize_timeout + 2);
+        locked[1][p] = 1'b1;
+        commit(0, 8, target, 256);
+        expect_result(0, RSZ_TIMEOUT, cfg[0].resize_timeout + 2);
+        locked[1][p] = 1'b0;
+        commit(0, 8, target, 256);
+        expect_result(0, RSZ_TIMEOUT, cfg[0].resize_timeout + 2);
+      end
+      forever begin
+        @(posedge clk);
+        if (status[0].busy && rx_frame[0] && rx_rsp_ok[0] && rx_rsp_msg[0].txn != req_msg[0].txn) begin
+          if (rx_rsp_msg[0].mtype == MSG_NACK) late_nack++;
+          if (rx_rsp_msg[0].mtype == MSG_ACK && rx_rsp_msg[0].arg == {1'b0, 7'd8, target})
+            late_ack++;
+        end
+      end
+    join_any
+    disable fork;
+    if (late_nack == 0 || late_ack == 0)
+      fail($sformatf("late answers: %0d NACK, %0d ACK; both are needed", late_nack, late_ack));
+    latency[1]   = 150;
+    locked[1][p] = 1'b1;
+    wait_frames(0, cfg[0].resize_timeout + 8);
+    commit(0, 8, target, 256);
+    expect_result(0, RSZ_DONE, open_bound[0] + 2);
+  endtask
+
+  // Both directions at once
+  task automatic run_both();
+    bring_up(0, 4, path(0), 256);
+    bring_up(1, 6, path(0) | path(1), 256);
+    wait_hold(0);
+    wait_hold(1);
+    for (int e = 0; e < 2; e++) begin
+      loss_permille[e]    = 30;
+      corrupt_permille[e] = 60;
+    end
+    fork
+      commit(0, 14, path(0) | path(1), 128);
+      commit(1, 3, path(1), 200);
+    join
+    fork
+      expect_result(0, RSZ_DONE, open_bound[0] + 2);
+      expect_result(1, RSZ_DONE, open_bound[1] + 2);
+    join
+  endtask
+
+  // Resets in mid-reconfiguration, and a commit in the first cycle after one
+  task automatic run_reset_mid();
+    bring_up(0, 4, path(0), 256);
+    bring_up(1, 4, path(0), 256);
+    wait_hold(0);
+    commit(0, 12, path(0) | path(1), 16);
+    while (!(status[0].busy && slots_q[0] > 16'h0480)) @(posedge clk);
+    @(negedge clk);
+    tx_rst_n[0] = 1'b0;
+    @(negedge clk);
+    @(negedge clk);
+    if (slots_q[0] != 0 || mask_old[0] != 0 || status[0].busy || switch_armed[0] ||
+        status[0].result != RSZ_IDLE || req_msg[0].mtype != MSG_NONE)
+      fail("the transmit reset left requester state behind");
+    tx_rst_n[0]       = 1'b1;
+    agreed_slots[0]   = '0;
+    agreed_mask[0]    = '0;
+    open[0]           = 1'b0;
+    switch_at[0]      = -1;
+    // Commit in the first cycle out of reset
+    cfg[0].slots      = SLOTS_W'(5);
+    cfg[0].tx_members = path(0);
+    cfg[0].slope      = SLOPE_W'(256);
+    cmd[0].commit     = 1'b1;
+    want_slots[0]     = 5;
+    want_mask[0]      = path(0);
+    want_slope[0]     = 256;
+    open[0]           = 1'b1;
+    handshake[0]      = 1'b0;
+    open_frame[0]     = 0;
+    open_bound[0]     = 2 * lead_of(0) + 10;
+    @(negedge clk);
+    cmd[0].commit = 1'b0;
+    expect_result(0, RSZ_DONE, open_bound[0]);
+
+    // Receive reset of the far end in the middle of a request
+    wait_hold(0);
+    commit(0, 9, path(0) | path(1), 256);
+    while (!status[1].far_busy) @(posedge clk);
+    @(negedge clk);
+    rx_rst_n[1] = 1'b0;
+    @(negedge clk);
+    @(negedge clk);
+    if (status[1].far_busy || rsp_msg[1].mtype != MSG_NONE)
+      fail("the receive reset left responder state behind");
+    rx_rst_n[1] = 1'b1;
+    while (status[0].busy) @(posedge clk);
+    if (!(last_result[0] inside {RSZ_DONE, RSZ_TIMEOUT}))
+      fail("unexpected result after the far reset");
   endtask
 
   // ---------------------------------------------------------------------
@@ -576,34 +1003,37 @@ module tb_bl_resize;
     cycle = 0;
     checks = 0;
     for (int e = 0; e < 2; e++) begin
-      tx_rst_n[e]         = 1'b0;
-      rx_rst_n[e]         = 1'b0;
-      cfg[e]              = '0;
-      cfg[e].slope        = SLOPE_W'(256);
+      tx_rst_n[e]           = 1'b0;
+      rx_rst_n[e]           = 1'b0;
+      cfg[e]                = '0;
+      cfg[e].slope          = SLOPE_W'(256);
       cfg[e].tx_path_enable = BUILT;
       cfg[e].slots_per_path = SLOTS_PER_PATH_W'(168);
-      cfg[e].cm_step_max  = 12'd64;
+      cfg[e].cm_step_max    = 12'd64;
       cfg[e].resize_timeout = 16'd12;
-      cfg[e].switch_lead  = 4'd3;
-      cmd[e]              = '0;
-      period[e]           = (e == 0) ? 64 : 67;
-      latency[e]          = 150;
-      loss_permille[e]    = 0;
-      corrupt_permille[e] = 0;
-      ticking[e]          = 1'b1;
-      drop_req_lo[e]      = -1;
-      drop_req_hi[e]      = -1;
-      drop_rsp[e]         = 1'b0;
-      locked[e]           = '1;
-      in_window[e]        = '1;
-      agreed_slots[e]     = '0;
-      agreed_mask[e]      = '0;
-      want_slope[e]       = '0;
-      open[e]             = 1'b0;
-      results[e]          = 0;
-      loss_run[e]         = 0;
-      gap[e]              = 1'b0;
-      switch_at[e]        = -1;
+      cfg[e].switch_lead    = 4'd3;
+      cmd[e]                = '0;
+      period[e]             = (e == 0) ? 64 : 67;
+      latency[e]            = 150;
+      loss_permille[e]      = 0;
+      corrupt_permille[e]   = 0;
+      ticking[e]            = 1'b1;
+      drop_req_lo[e]        = -1;
+      drop_req_hi[e]        = -1;
+      drop_rsp[e]           = 1'b0;
+      seq_start[e]          = '0;
+      delivered_seq[e]      = -1;
+      locked[e]             = '1;
+      in_window[e]          = '1;
+      agreed_slots[e]       = '0;
+      agreed_mask[e]        = '0;
+      want_slope[e]         = '0;
+      open[e]               = 1'b0;
+      results[e]            = 0;
+      for (int r = 0; r < 8; r++) outcome_count[e][r] = 0;
+      loss_run[e]  = 0;
+      gap[e]       = 1'b0;
+      switch_at[e] = -1;
       for (int t = 0; t < 16; t++) begin
         named[e][t]   = 1'b0;
         aborted[e][t] = 1'b0;
@@ -618,10 +1048,27 @@ module tb_bl_resize;
 
     case (mode)
       "basic": run_basic();
+      "bringup": run_bringup();
+      "timeout": run_timeout();
+      "nack_lock": run_nack(1'b0);
+      "nack_window": run_nack(1'b1);
+      "busy": run_busy();
+      "seq_wrap": run_seq_wrap();
+      "dr8_slope": run_dr8_slope();
+      "rsp_reset": run_rsp_reset();
+      "loss_run": run_loss_run();
+      "tx_reset_stale": run_tx_reset_stale();
+      "stale_answer": run_stale_answer();
+      "both": run_both();
+      "reset_mid": run_reset_mid();
       "random": begin
+        int unsigned loss;
+        int unsigned corrupt;
+        if (!$value$plusargs("loss=%d", loss)) loss = 50;
+        if (!$value$plusargs("corrupt=%d", corrupt)) corrupt = 100;
         for (int e = 0; e < 2; e++) begin
-          loss_permille[e]    = 50;
-          corrupt_permille[e] = 100;
+          loss_permille[e]    = loss;
+          corrupt_permille[e] = corrupt;
         end
         strict_agreement = 1'b1;
         run_random(count);
