@@ -918,6 +918,40 @@ module tb_bl_resize;
     expect_result(0, RSZ_DONE, open_bound[0] + 2);
   endtask
 
+  // Model case: after the transaction numbers wrap with every request lost,
+  // an ABORT meets the far end's record of an older SWITCH with the same
+  // number, and is ignored
+  task automatic run_wrap_record();
+    logic [SEQ_W-1:0] s;
+    logic [      3:0] txn;
+    bring_up(0, 4, path(0), 256);
+    bring_up(1, 4, path(0), 256);
+    wait_hold(0);
+    commit(0, 6, path(0), 256);
+    expect_result(0, RSZ_DONE, open_bound[0] + 2);
+    wait_frames(0, 6);
+    if (!far_known[1]) fail("the far end does not know the first switch");
+    s = far_seq[1];
+    txn = far_txn[1];
+    drop_req_lo[0] = 0;
+    drop_req_hi[0] = 32'hFFFF;
+    for (int n = 0; n < 16; n++) begin
+      commit(0, (n % 2 == 0) ? 7 : 8, path(0), 256);
+      expect_result(0, RSZ_TIMEOUT, cfg[0].resize_timeout + 2);
+    end
+    if (req_msg[0].mtype != MSG_ABORT || req_msg[0].txn != txn)
+      fail("the transaction number did not come round");
+    // Request copies still in flight are lost too
+    wait_frames(0, 4);
+    drop_req_lo[0] = -1;
+    drop_req_hi[0] = -1;
+    wait_frames(0, 8);
+    if (!far_known[1] || far_seq[1] != s || far_txn[1] != txn || status[1].far_busy)
+      fail("the far end changed its record on an ABORT of a newer transaction");
+    commit(0, 9, path(0), 256);
+    expect_result(0, RSZ_DONE, open_bound[0] + 2);
+  endtask
+
   // Both directions at once
   task automatic run_both();
     bring_up(0, 4, path(0), 256);
@@ -1059,6 +1093,7 @@ module tb_bl_resize;
       "loss_run": run_loss_run();
       "tx_reset_stale": run_tx_reset_stale();
       "stale_answer": run_stale_answer();
+      "wrap_record": run_wrap_record();
       "both": run_both();
       "reset_mid": run_reset_mid();
       "random": begin
