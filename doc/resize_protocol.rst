@@ -1,0 +1,509 @@
+Resize protocol
+===============
+
+Each end of a link runs two halves of ``bl_resize``. The requester changes
+this end's own transmit container (its slots and its member paths) and asks
+the far end first. The responder answers the far end's requests from the
+state of this end's receive side. The two directions are independent, and
+each has at most one reconfiguration open at a time.
+
+The halves talk through two message channels in word 1 of every member
+frame. The request channel carries this end's REQ, SWITCH and ABORT, and the
+response channel carries this end's ACK and NACK. ``bl_stripe`` puts the
+messages into every frame with a CRC, and ``bl_reasm`` hands back the far
+end's messages once per received frame, with a flag that is low when no
+copy passed its CRC. There is no retry timer: every message is repeated in
+every frame until its phase ends, so a lost or corrupted frame is simply
+retried by the next one.
+
+Messages
+--------
+
+A message is ``msg_t`` of ``bl_pkg``: a type, a 4-bit transaction number and
+a 16-bit argument.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 14 74
+
+   * - Type
+     - Channel
+     - Argument and meaning
+   * - NONE
+     - both
+     - 0. No transaction since the transmit reset (request channel), or no
+       open answer (response channel).
+   * - REQ
+     - request
+     - Target slots in bits 15:8 and target member mask in bits 7:0
+       (``req_arg_t``). Asks the far end whether it can follow.
+   * - SWITCH
+     - request
+     - The switch frame S, a transmit sequence number. The far end said
+       yes, and the change starts at frame S.
+   * - ABORT
+     - request
+     - 0. The transaction ended without a change (NACK or timeout).
+   * - ACK
+     - response
+     - The REQ argument, echoed. The far end can follow this target.
+   * - NACK
+     - response
+     - The reason (``nack_reason_e``), see below.
+
+The transaction number counts this end's requests, starting from 1 after
+the transmit reset and wrapping after 15. Every message of one
+reconfiguration carries the same number. The requester takes an answer only
+when its number matches the open request, and an ACK only when its echo
+matches the target as well.
+
+Normal operation
+----------------
+
+We take an example. The container runs at 40 slots on paths 0 to 3, path 4
+sends standby frames and the far end has locked it and holds it inside its
+deskew window. Software commits 48 slots on paths 0 to 4 with a slope of 256
+(one slot per frame) and ``switch_lead`` = 4.
+
+1. ``bl_resize`` checks the commit (see `Commit checks`_). The checks pass,
+   so it opens transaction 7 and sends REQ(7, 48 slots, mask 0x1F) in every
+   frame.
+2. The far end's responder takes the first good copy. Every path of the
+   target mask is locked and in its window, so it answers ACK(7, 48, 0x1F)
+   in every frame of its own.
+3. Our requester takes the ACK in some cycle after frame 1000 started. It
+   names S = 1000 + 4 + 1 = 1005, arms the membership schedule of
+   ``bl_gmp_ctl`` (``o_mask_new`` = 0x1F, ``o_switch_seq`` = 1005) and sends
+   SWITCH(7, 1005) from frame 1001 on.
+4. At the frame start of 1005 the mask in force becomes 0x1F and the slots
+   take their first step, 40 to 41. JC(1005), planned two frames earlier,
+   already carries the new mask, so the far end's receiver switches on the
+   same frame without looking at the handshake.
+5. The ramp steps once per frame start and reaches 48 at frame 1012. The
+   result is DONE and the requester goes idle.
+6. The request channel keeps repeating SWITCH(7, 1005) until the next
+   request, so the far end learns the outcome even if every earlier copy was
+   lost.
+
+The far end's responder closes transaction 7 when it sees SWITCH(7) (or
+ABORT(7)), and then sends NONE.
+
+Ordering of a change
+~~~~~~~~~~~~~~~~~~~~
+
+A growth adds paths at S and ramps up from S. A shrink ramps down from S and
+removes its paths only after the ramp has ended, at a second switch frame E
+that the requester arms at the frame start of the last ramp step, again
+``switch_lead`` + 1 frames ahead. The JC announces E like any other member
+change, so the far end needs no message for it. While the ramp runs, the
+mask in force is the union of the old and new masks. A change with no ramp
+(members only) switches all of them at S. This keeps the slots in force
+within the capacity of the members in force at every frame.
+
+Ramp
+~~~~
+
+``o_slots_q`` has SLOT_FRAC_W = 8 fraction bits, and the slope is in 1/256
+slot per frame, so one ramp step adds or takes the slope from ``o_slots_q``.
+The last step is shorter and lands on the target. ``o_slots_q`` changes only
+in the cycle after a transmit frame start. ``o_slot_step_q`` is the signed
+change that the next frame start will apply: it is the step from the cycle
+after the frame start of S − 1 up to the frame start of the last step, and 0
+otherwise. ``bl_gmp_ctl`` reads it in the cycle after each frame start.
+
+Requester
+---------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 12 20 68
+
+   * - State
+     - Request channel
+     - Leaves on
+   * - IDLE
+     - last outcome
+     - A commit whose target differs from the one in force, outside the
+       hold-off: to CHECK
+   * - CHECK
+     - last outcome
+     - The check result, some 20 cycles later, or later until two frame
+       starts have been seen: to REQ, to SWITCH for the bring-up, or back to
+       IDLE (REFUSED)
+   * - REQ
+     - REQ
+     - ACK with matching number and echo: to SWITCH. NACK with matching
+       number: IDLE (NACKED). The ``resize_timeout``-th frame start: IDLE
+       (TIMEOUT). An ACK and the timeout in one cycle: the ACK wins.
+   * - SWITCH
+     - SWITCH(S)
+     - Frame start of S: to RAMP, to REMOVE or to IDLE (DONE)
+   * - RAMP
+     - SWITCH(S)
+     - Frame start of the last step: to REMOVE or IDLE (DONE)
+   * - REMOVE
+     - SWITCH(S)
+     - Frame start of E: to IDLE (DONE)
+
+After a NACK or timeout the request channel repeats ABORT; after a switch it
+repeats SWITCH(S). Out of transmit reset it sends NONE.
+
+Bring-up
+~~~~~~~~
+
+After the transmit reset the container is at zero slots with an empty member
+mask. The first commit with slots above zero is checked as usual, and then
+applied without a handshake: the requester arms S at once with the committed
+mask and ramps from zero at S. The request channel stays at NONE, so the far
+end sees no transaction. Commits with zero slots before it do nothing.
+
+Hold-off after a transmit reset
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A transmit reset starts the transaction numbers again. The far end may still
+be repeating an ACK to a request from before the reset, and a new request
+with the same number and target would take it. So for 2 × ``resize_timeout``
+\+ 16 transmit frames after the reset, a commit that would open a request is
+refused (REFUSED, with BUSY low). The bring-up is not held off. The bound
+covers a round trip plus the far end's give-up time, as long as
+``resize_timeout`` is longer than the round trip.
+
+Responder
+---------
+
+The responder keeps one record: the far end's open transaction number, its
+REQ argument, the answer, and after the close the outcome and S.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Received
+     - Action
+   * - REQ, same number and argument as the open record
+     - Repeat the answer and restart the give-up count
+   * - REQ, otherwise
+     - Judge it and open a new record (an open one is dropped). NACK
+       BAD_REQ if slots exceed MAX_SLOTS, a mask bit is beyond NUM_PATHS,
+       or slots are above zero with an empty mask. NACK NOT_LOCK if a path
+       of the target mask is not locked (``i_rx_locked``). NACK WINDOW if
+       one is not inside the deskew window (``i_rx_in_window``). ACK
+       otherwise.
+   * - SWITCH of the open number
+     - Close with outcome SWITCH and keep S
+   * - ABORT of the open number
+     - Close with outcome ABORT
+   * - ABORT of another number
+     - Drop the open record: a later request whose copies were all lost
+   * - NONE while open
+     - Drop the open record: the far end's transmitter restarted
+   * - Anything else
+     - Ignored (see `Unexpected messages`_)
+
+The answer to one transaction is decided once, when its first REQ arrives,
+and is repeated unchanged. If no message of the open transaction arrives for
+``resize_timeout`` + 16 received frames, the responder gives up and drops
+the record. The extra 16 frames cover the far end's switch lead (at most 15),
+so the record outlives both the REQ phase and every SWITCH copy sent before
+S. ``RSZ_STATUS.FAR_BUSY`` is high while a record is open.
+
+We judge every path of the target mask, not only the added ones, because
+``bl_resize`` does not see the member mask of the receive direction. A
+member that has lost lock therefore makes the far end refuse a slot change
+too.
+
+Commit checks
+-------------
+
+A commit whose ``slots`` or ``tx_members`` differ from the target in force
+(the open target while busy) is a request. It is refused at once, with
+result REFUSED and no message, when:
+
+* a reconfiguration is open (BUSY stays high and the open one runs on)
+* the hold-off after a transmit reset runs
+* ``slots`` exceeds MAX_SLOTS, or is above zero with an empty mask
+* the mask holds a path that is not built or not in ``tx_path_enable``
+* 16 × ``slots`` exceeds the member count × ``slots_per_path``
+* a ramp is needed and the slope is zero, above 256, or fails the slope
+  check below
+
+The slope check refuses 25 × slope × T_f > (``cm_step_max`` − 8) × 288 × 256,
+which is the Cm change per frame, slope/256 × 25/288 × T_f, against
+``cm_step_max`` less 8 entities for the fill correction. T_f is the length of
+the last transmit frame in cycles, counted between frame starts (65,535 when
+frames are slower). A check that needs T_f waits for the second frame start
+after the reset. The products are formed by shift and add, one bit per
+cycle.
+
+.. list-table:: Slope check at ``cm_step_max`` = 64 and one slot per frame
+   :header-rows: 1
+
+   * - r
+     - T_f (cycles)
+     - Cm change per frame
+     - Result
+   * - 1.0
+     - 512
+     - 44.4
+     - accepted
+   * - 0.8715
+     - 588
+     - 51.0
+     - accepted
+   * - 0.80
+     - 640
+     - 55.6
+     - accepted
+   * - 0.6
+     - 853
+     - 74.0
+     - refused
+
+Results
+-------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - ``RESULT``
+     - Meaning
+   * - IDLE
+     - Nothing since the transmit reset
+   * - BUSY
+     - A request is being checked or is open
+   * - DONE
+     - The target is in force (slots and members)
+   * - REFUSED
+     - Refused at commit, nothing changed. With BUSY high, the open
+       reconfiguration runs on
+   * - NACKED
+     - The far end refused, nothing changed
+   * - TIMEOUT
+     - No answer within ``resize_timeout`` frames, nothing changed
+
+``result_pulse`` is high for one cycle with every DONE, REFUSED, NACKED and
+TIMEOUT. A refused request leaves its values in the active registers, so a
+later commit of any field asks for them again.
+
+Timing and bounds
+-----------------
+
+S is named ``switch_lead`` + 1 frames after the last frame started, with
+``switch_lead`` below 2 taken as 2. So the schedule is armed before the frame
+start of S − ``switch_lead``, in time for ``bl_gmp_ctl`` to plan JC(S) at the
+frame start of S − 2. A reconfiguration ends within T + 2L + R + 2 transmit
+frames of its commit, with T = ``resize_timeout``, L the lead and R the ramp
+length in frames, ceil(256 × D / slope) for a change of D slots. Two
+settings must hold for the handshake to work as stated:
+
+* ``resize_timeout`` must be longer than the round trip in frames, so that a
+  lossless ACK arrives in time and late answers are gone before a number
+  comes round again.
+* Both ends should use the same ``resize_timeout``, since the responder's
+  give-up time is taken from its own register.
+
+A sequence preset (``SEQ_LOAD``) while a switch is armed moves the frame
+where both ``bl_resize`` and ``bl_gmp_ctl`` switch, since both compare
+sequence numbers modulo 2^16. Software loads the preset only while idle.
+
+Unexpected messages
+-------------------
+
+The model treats every message that a state does not expect as an error,
+except the following, which the protocol ignores and which the model shows
+can occur:
+
+* a NONE, or an answer with another number, in the REQ phase (the far end
+  has not seen the request yet, or answers an earlier one)
+* an answer of the open number after S was named, even a NACK: it comes
+  from a far end that lost its record in a receive reset and judged a late
+  REQ copy again (model case 1)
+* any answer while idle (late or repeated)
+* SWITCH or ABORT while no answer is open, even one that disagrees with the
+  outcome on record: it belongs to a newer transaction whose requests were
+  all lost while the numbers wrapped (model case 5), or to one from before a
+  receive reset
+
+The model finds none of the remaining cases, which are: an answer of another
+number after S was named, a SWITCH of another number while an answer is
+open, a SWITCH of a transaction that was NACKed (without a receive reset),
+and a message type on the wrong channel. The RTL ignores these as well.
+
+Resets
+------
+
+The transmit reset clears the requester, the ramp, the schedule and the
+frame period. An open reconfiguration is dropped, ``RESULT`` returns to
+IDLE, and the far end sees NONE on the request channel and drops its record.
+A commit in the first cycle after the reset is seen. The receive reset
+clears the responder only: its answer stops, and the far end's request times
+out unless a later REQ copy is answered anew.
+
+Model check
+-----------
+
+``model/resize.m`` is a Murphi model of two ends, each a requester and a
+responder, exchanging frames that carry one request-channel and one
+response-channel message. A frame in flight can lose either message (a
+corrupted copy fails its CRC and counts as lost). The ends run at their own
+pace, one end at most one frame ahead of the other, with one frame in flight
+each way. Three configurations (1 slot on path 0, 3 slots on paths 0 and 1,
+2 slots on path 1, two slots per path, one slot per frame) give growth with
+an add, a shrink with a removal after a two-frame ramp, and pure member
+swaps. The responder's lock judgement is a free choice at each new REQ. The
+run script is ``model/run_models.sh`` (``make model``).
+
+.. list-table:: Model sizes
+   :header-rows: 1
+
+   * - Constant
+     - Value
+     - Meaning
+   * - SEQ_MOD
+     - 4
+     - Sequence numbers, more than LEAD + 1
+   * - TXN_MOD
+     - 4
+     - Transaction numbers
+   * - LEAD
+     - 2
+     - ``switch_lead``
+   * - TIMEOUT
+     - 4
+     - ``resize_timeout``, above the model's round trip of 3 frames
+   * - RSP_TIMEOUT
+     - TIMEOUT + LEAD + 1
+     - The responder's give-up (``resize_timeout`` + 16 in the RTL)
+   * - HOLD
+     - TIMEOUT + RSP_TIMEOUT
+     - The hold-off after a transmit reset (2 × ``resize_timeout`` + 16)
+
+The invariants, watched on direction 0 (requester of end 0, responder of end
+1):
+
+* When frame S reaches the far end, its responder knows S, unless LEAD + 1
+  request copies in a row were lost after the ACK or it had a receive reset.
+  It never believes a switch of another transaction, so never one that was
+  aborted.
+* The requester takes an ACK only of its own transaction.
+* An abort (NACK or timeout) leaves the configuration in force.
+* One transaction per direction: the target and number of the open one stay
+  put, and the responder holds one record.
+* Every transaction ends within TIMEOUT + 2 × LEAD + RAMP_MAX frames, counted
+  by a frame counter in the model.
+* The members in force always carry the slots in force, and a removal is
+  armed only for a shrink.
+
+.. list-table:: Runs (this machine, 8 threads)
+   :header-rows: 1
+
+   * - Run
+     - What moves
+     - States
+     - Time
+   * - one_direction
+     - End 0 requests, end 1 answers
+     - 613,124
+     - 8 s
+   * - transmit_reset
+     - As above, one transmit reset of end 0
+     - 3,272,324
+     - 25 s
+   * - receive_reset
+     - As above, one receive reset of end 1
+     - 1,660,872
+     - 14 s
+   * - two_ends
+     - Both ends request and answer at once
+     - 3,239,215
+     - 32 s, to depth 24
+
+Every run passes. The model fails, as it should, with the responder's
+give-up cut to TIMEOUT, with the hold-off cut to TIMEOUT, and with two
+transaction numbers. The two_ends run is bounded: the full product of both
+directions runs past five minutes, and depth 24 covers about six frames per
+end, enough for one request of each end to meet the other's. The full runs
+check direction 0 with end 1's requester idle, which loses nothing for the
+invariants because the requester and responder of one direction never read
+the other direction's state, and frame losses are free per message anyway.
+The model leaves out the ramp arithmetic and the commit checks (a fixed
+three-entry table stands in), the sequence preset, rates more than one frame
+apart, and paths that lose lock after the ACK. Each counterexample it found
+is written down in ``dv/tests/cases/resize_model_cases.txt`` and replayed by
+a directed test.
+
+We wrote no second model of a pipeline. The requester and responder read and
+write their state in the same cycle. The only work spread over cycles is the
+commit check, during which the requester sits in CHECK and refuses other
+requests, and the ramp step, which is worked out ahead in three registered
+stages between frame starts that are at least 16 cycles apart. Both are
+covered by assertions and the unit tests.
+
+What we decided
+---------------
+
+* The request channel repeats the last outcome (SWITCH or ABORT) until the
+  next request, rather than going quiet, so a far end that missed it learns
+  it later and NONE keeps its one meaning (transmitter restarted).
+* The first answer of a transaction decides, and the responder judges a
+  transaction once.
+* An ACK echoes the target. It costs nothing (the argument field is free)
+  and stops a stale ACK of the same number for another target.
+* The responder waits ``resize_timeout`` + 16 frames before it gives up, and
+  the requester holds off 2 × ``resize_timeout`` + 16 frames after a
+  transmit reset (model cases 2 and 3).
+* NACK BUSY is never sent: one open request per direction is kept by the
+  requester, so the responder has nothing to be busy with.
+* A shrink removes its paths at a second armed frame after the ramp, and a
+  change of members only switches all of them at S.
+
+Tests
+-----
+
+The unit testbench (``dv/unit/bl_resize``) runs two ``bl_resize`` back to
+back. Each end has its own frame ticker, and the channel takes the messages
+one cycle after each frame start, adds the CRC, can lose the frame or flip a
+bit of either message, and delivers after a latency. Its checks hold in
+every test: the slots move only by the step announced in the cycle after the
+previous frame start, a step is the slope or the last step onto the target,
+the mask changes only at the armed frame with the lead, added paths are in
+before the ramp moves and removed ones stay until it ends, each result
+matches the target or leaves the configuration alone, each reconfiguration
+ends within its bound, the far end knows S when frame S arrives (unless more
+than the lead of copies in a row were lost), and never believes a switch that
+was aborted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Case
+   * - ``resize_basic`` (and 8, 2, 1 paths, MAX_SLOTS 20, random start)
+     - Growth, a path add with growth, a shrink removing two paths
+   * - ``resize_bringup``
+     - First commit without messages, then a refusal in the hold-off
+   * - ``resize_random``, ``_8p``, ``_2p``, ``_lossy``
+     - Random targets from both ends, lost and corrupted messages, paths in
+       and out of lock (30 % lost frames and 40 % corrupted copies in
+       ``_lossy``)
+   * - ``resize_timeout``
+     - No answer: TIMEOUT, ABORT closes the far end, old configuration kept
+   * - ``resize_nack_lock``, ``resize_nack_window``
+     - NACK for an added path that is not locked or not in its window
+   * - ``resize_busy``
+     - A slot resize requested during a path add is refused, the add runs on
+   * - ``resize_seq_wrap``
+     - A ramp across the sequence wrap
+   * - ``resize_both``
+     - Both directions at once over a lossy channel
+   * - ``resize_dr8_slope``
+     - One slot per frame refused at T_f = 853 (r = 0.6) and run at
+       T_f = 588 (r = 0.8715)
+   * - ``resize_reset_mid``
+     - Transmit reset mid-ramp, commit in the first cycle after it, receive
+       reset of the far end mid-request
+   * - ``resize_rsp_reset``, ``resize_loss_run``, ``resize_tx_reset_stale``,
+       ``resize_stale_answer``, ``resize_wrap_record``
+     - The model's counterexamples 1 to 5
