@@ -155,7 +155,9 @@ After the transmit reset the container is at zero slots with an empty member
 mask. The first commit with slots above zero is checked as usual, and then
 applied without a handshake: the requester arms S at once with the committed
 mask and ramps from zero at S. The request channel stays at NONE, so the far
-end sees no transaction. Commits with zero slots before it do nothing.
+end sees no transaction. Commits with zero slots before it do nothing. The
+bring-up ends with DONE like any other reconfiguration, so it counts in
+``RSZ_DONE``, and a bring-up that fails its checks shows REFUSED.
 
 Hold-off after a transmit reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

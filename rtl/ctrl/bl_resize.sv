@@ -577,13 +577,15 @@ module bl_resize
   a_step_bounded :
   assert property (p_step_bounded);
 
-  // Armed at least the lead ahead of the frame that last started
+  // Armed at least the lead plus one ahead of the frame that last started
   property p_switch_lead;
     @(posedge i_clk) disable iff (!i_tx_rst_n) $rose(
         armed_r
     ) || (armed_r && $changed(
         switch_seq_r
-    )) |-> switch_seq_r - last_seq_r >= SEQ_W'(LEAD_MIN + 1);
+    )) |-> switch_seq_r - last_seq_r >= SEQ_W'($past(
+        lead_next_r
+    ));
   endproperty
   a_switch_lead :
   assert property (p_switch_lead);
