@@ -24,11 +24,10 @@ A position is ``{seq, word}``, 16 + log2(FRAME_WORDS) bits (25 at the
 default), and all arithmetic on it is modulo that size. A path's write
 position Wp is the position of its latest word.
 
-R itself moves by pairs, in the buffer's read slots, and trails the pacing
-path by the few cycles of the pacing pipeline, so its distance to any one
-path changes with the line rate and with the word phase of that path against
-the slots. We therefore judge the window against the word-exact position
-that the latency asks for, Rw = Wp(pacing path) + offset − D, where D is the
+R itself moves by pairs, in the buffer's read slots, so its distance to any
+one path changes by a word with the word phase of that path against the
+slots. We therefore judge the window against the word-exact position that
+the latency asks for, Rw = Wp(pacing path) + offset − D, where D is the
 latency in words (target less R). Every path's word position is compared
 with Rw taken in the same cycle, and the path is inside when
 
@@ -42,13 +41,17 @@ example, with L = 4,080 and a guard of 16, a path 4,064 words later is
 inside, one 4,065 words later is out and alarmed, and L = 4,081 puts the
 reference itself out.
 
-Besides the window, the pair at R must still be in the buffer: both words
-written at least two words before R's read (``i_ptr_lo``), neither
-overwritten (the path's latest word at most DESKEW_WORDS − 3 past R,
-``i_ptr_hi``), and R at or after the start of the path's current run of
-writes confirmed by a lock. These hard limits also alarm. With a guard of
-about ten words or more they are never met before the window, because R is
-at most a few words behind Rw. Guards below 2 act as 2.
+R reads a pair as soon as Rw, taken from the same word positions as the
+window check, has reached it, so at the read R is Rw or one word below it.
+Besides the window, the pair at R must really be in the RAM when it is read.
+The buffer write trails the run state by three or four cycles, so the hard
+limits use the run state of the cycle before the check, which is exactly
+what the RAM holds at the read: the pair written (write position at least
+R + 2, ``i_ptr_lo``), not yet overwritten (at most R + DESKEW_WORDS,
+``i_ptr_hi``), and R at or after the start of that run, confirmed by a lock.
+While R keeps pace these limits hold wherever the window does, at any guard
+of 2 or more, so they only gate validity. An overwritten pair also alarms.
+Guards below 2 act as 2.
 
 For example, with 512-word frames, word 37 of frame 1000 is position
 1000 × 512 + 37 = 512,037 and sits at address 512,037 mod 4,096 = 37, the
@@ -100,8 +103,10 @@ Read cadence
 
 Every path with a stored offset gives an estimate of the anchor's word
 position (its own word position plus its offset), and the most advanced
-estimate is used. R reads a pair whenever that estimate is at least two words
-past R + D. Reads happen in the buffer's read slots, one pair every other
+estimate is used. R reads a pair whenever that estimate has reached R + D.
+Each path compares its own estimate with R + D, and the pair is due when any
+of them is there, so the decision sees the word positions of three cycles
+before the read request, the same ones as the window check. Reads happen in the buffer's read slots, one pair every other
 cycle at most, so the rows leave at up to one per cycle. Because any locked
 path with an offset keeps the estimate moving, losing, regaining, adding or
 removing a path neither stalls nor jumps R, even while a dead line's loss of
@@ -124,9 +129,8 @@ The skews accepted are the same in both modes at any line rate:
      - Paths later than the reference by at most L − ``guard`` and earlier
        by at most DESKEW_WORDS − ``guard`` − L
 
-With the 32-word buffer and a guard of 4 the hard limit at the early end is
-met first, and the largest skew that stays valid is 20 words, four short of
-the window. At r = 1, 8 µs is 3,600 words.
+This holds down to the 32-word buffer, where a guard of 4 accepts 24 words
+of skew. At r = 1, 8 µs is 3,600 words.
 
 Offsets
 -------
@@ -171,7 +175,7 @@ comes back when its margin does. ``o_evt_oor[p]`` pulses once for every frame
 read while path p is locked and out of range.
 
 In minimum-latency mode the latency is also slewed down. In a read slot with
-fewer than two words owed, D drops by one, at most once in every
+no pair due, D drops by one, at most once in every
 ``slew_rows`` rows, while every judged path keeps at least guard + 8 words of
 margin. Because the extra row needs a free slot as well, the slew runs at
 about one row in thirty at r = 15/16 with ``slew_rows`` = 16, below its
@@ -192,7 +196,7 @@ Restart of the receive side alone
 After a receive reset the paths start writing at the same moment but at
 different points of the frame stream. The latest path must first reach the
 first frame that the earliest path holds. In our test with 3,600 words of
-skew at r = 1 this took 5.05 frames after the latest path's lock, which
+skew at r = 1 this took 5.04 frames after the latest path's lock, which
 exceeds the four-frame alignment target. No design can avoid it, and it is a
 known limit.
 
@@ -251,8 +255,9 @@ transmit model and per-path delay lines with outages, and stands in for the
 merge's realign rule. Every valid word is compared with what was sent at its
 ``{seq, word}``, and rows must follow one another without a gap. All tests
 below pass in the simulator. In Verilator every scenario was run at the
-default size before the window change and all passed except
-``deskew_dr4_late_standby``. They have not been run in Verilator since.
+default size before the window was judged on word positions, and all
+passed except ``deskew_dr4_late_standby``. They have not been run in
+Verilator since.
 
 .. list-table::
    :header-rows: 1
@@ -264,9 +269,9 @@ default size before the window change and all passed except
      - Random skews inside the window, then fixed latency: every path valid
        on every row
    * - ``deskew_dr3_window_4096``, ``_512``, ``_32``
-     - At the limit (4,064, 480, 20 words) every word valid, no alarm. One
+     - At the limit (4,064, 480, 24 words) every word valid, no alarm. One
        word past and 40 past: alarm, path invalid, no wrong word
-   * - ``deskew_window_edge_4096``, ``_512``
+   * - ``deskew_window_edge_4096``, ``_512``, ``_32``
      - Fixed latency, reference at L = DESKEW_WORDS − guard and the last path
        at margin guard: both valid, no alarm. L one word more: the reference
        alone alarmed and invalid. The last path one word later: it alone
@@ -279,9 +284,9 @@ default size before the window change and all passed except
      - Sequence jump: realigned, every path valid again
    * - ``deskew_dr7_relock20``
      - 20 outages, reference late or away in some: latency identical
-       (2,350 cycles each time), aligned at most 2 frames after the last lock
+       (2,348 cycles each time), aligned at most 2 frames after the last lock
    * - ``deskew_dr10_restart_bound``
-     - Receive restart at 3,600 words: 5.05 frames after the last lock
+     - Receive restart at 3,600 words: 5.04 frames after the last lock
    * - ``deskew_r2_2_late_standby_refused``
      - Standby alarmed, kept out, latency unchanged
    * - ``deskew_r2_4_late_member``
@@ -290,5 +295,5 @@ default size before the window change and all passed except
      - A path that locked while R ran paces R alone and places it on
        realign, latency within one word
    * - ``deskew_r2_6_slew_down``
-     - The latest path leaves: latency falls from 1,056 to 45 cycles, never
+     - The latest path leaves: latency falls from 1,055 to 45 cycles, never
        faster than the bound, no member word lost

@@ -67,7 +67,6 @@ module bl_deskew_ctl
   localparam int unsigned HOLD_CYCLES = 7;
   localparam int unsigned SETTLE_CYCLES = 15;
   localparam int unsigned TIMEOUT_W = 8 + WORD_W;
-  localparam int unsigned LEAVES = 8;
   // R is placed this many words past the computed target, rounded up to a
   // frame, because the target is taken from positions that are some twenty
   // cycles old by then and a pointer behind its target never catches up at
@@ -89,14 +88,6 @@ module bl_deskew_ctl
     up = pos + pos_t'(FRAME_WORDS - 1);
     up[WORD_W-1:0] = '0;
     return up;
-  endfunction
-
-  function automatic pos_t later(input pos_t a, input logic a_ok, input pos_t b, input logic b_ok);
-    pos_t diff;
-    diff = a - b;
-    if (!b_ok) return a;
-    if (!a_ok) return b;
-    return diff[POS_W-1] ? b : a;
   endfunction
 
   function automatic logic [PATH_W-1:0] lowest(input logic [NUM_PATHS-1:0] set);
@@ -140,14 +131,12 @@ module bl_deskew_ctl
   logic   [NUM_PATHS-1:0]                pace_set;
   logic                                  pace_any;
   logic   [   PATH_W-1:0]                pace;
-  pos_t   [   LEAVES-1:0]                lead_r;
-  logic   [   LEAVES-1:0]                lead_ok_r;
-  pos_t   [          3:0]                lead1_r;
-  logic   [          3:0]                lead1_ok_r;
-  pos_t   [          1:0]                lead2_r;
-  logic   [          1:0]                lead2_ok_r;
-  pos_t                                  lead3_r;
-  pos_t                                  owed_r;
+  pos_t   [NUM_PATHS-1:0]                lead_r;
+  logic   [NUM_PATHS-1:0]                lead_ok_r;
+  pos_t   [NUM_PATHS-1:0]                lead_d_r;
+  logic   [NUM_PATHS-1:0]                lead_d_ok_r;
+  pos_t   [NUM_PATHS-1:0]                owed;
+  logic   [NUM_PATHS-1:0]                ahead_r;
   logic                                  due;
 
   // Window edges
@@ -276,33 +265,32 @@ module bl_deskew_ctl
   assign pace_any = |pace_set;
   assign pace     = pace_set[ref_r] ? ref_r : lowest(pace_set);
 
-  // Words owed to the read pointer. Every pacing path, corrected by its
-  // offset, gives the reference's write position, and the most advanced one is
-  // used, so a line that stops is not followed while its loss of signal is
-  // still being timed.
+  // Read pacing. Every pacing path, corrected by its offset, gives the
+  // reference's write position, and a pair is due as soon as any of them has
+  // reached R + D, so a line that stops is not followed while its loss of
+  // signal is still being timed. The estimates are taken from the word
+  // positions that the window check sees in the same slot, which keeps R
+  // within one word of the exact read position Rw and inside the pair that the
+  // window is judged on.
   always_ff @(posedge i_clk) begin
-    for (int p = 0; p < LEAVES; p++) begin
-      if (p < NUM_PATHS) begin
-        lead_r[p]    <= i_word_pos[p%NUM_PATHS] + offset[p%NUM_PATHS];
-        lead_ok_r[p] <= pace_set[p%NUM_PATHS];
-      end else begin
-        lead_r[p]    <= '0;
-        lead_ok_r[p] <= 1'b0;
-      end
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      lead_r[p]      <= i_word_pos[p] + offset[p];
+      lead_ok_r[p]   <= pace_set[p];
+      lead_d_r[p]    <= lead_r[p];
+      lead_d_ok_r[p] <= lead_ok_r[p] & pace_set[p];
     end
-    for (int i = 0; i < 4; i++) begin
-      lead1_r[i]    <= later(lead_r[2*i], lead_ok_r[2*i], lead_r[2*i+1], lead_ok_r[2*i+1]);
-      lead1_ok_r[i] <= lead_ok_r[2*i] | lead_ok_r[2*i+1];
-    end
-    for (int i = 0; i < 2; i++) begin
-      lead2_r[i]    <= later(lead1_r[2*i], lead1_ok_r[2*i], lead1_r[2*i+1], lead1_ok_r[2*i+1]);
-      lead2_ok_r[i] <= lead1_ok_r[2*i] | lead1_ok_r[2*i+1];
-    end
-    lead3_r <= later(lead2_r[0], lead2_ok_r[0], lead2_r[1], lead2_ok_r[1]);
-    owed_r  <= lead3_r - target_r;
   end
 
-  assign due = ~owed_r[POS_W-1] & (|owed_r[POS_W-2:1]);
+  for (genvar p = 0; p < NUM_PATHS; p++) begin : g_owed
+    assign owed[p] = lead_d_r[p] - target_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) ahead_r[p] <= 1'b0;
+      else ahead_r[p] <= lead_d_ok_r[p] & ~owed[p][POS_W-1];
+    end
+  end
+
+  assign due = |ahead_r;
 
   // Window edges. R moves by pairs and lags the pacing path by the pacing
   // pipeline, so its margins shift with rate and word phase. We judge every
@@ -380,8 +368,8 @@ module bl_deskew_ctl
       hold_r       <= 3'(HOLD_CYCLES);
       slew_count_r <= '0;
       ptr_r        <= place_r_pos;
-      ptr_lo_r     <= place_r_pos + pos_t'(GUARD_MIN + 1);
-      ptr_hi_r     <= place_r_pos + pos_t'(DESKEW_WORDS - GUARD_MIN);
+      ptr_lo_r     <= place_r_pos + pos_t'(GUARD_MIN);
+      ptr_hi_r     <= place_r_pos + pos_t'(DESKEW_WORDS);
       ptr_spare_r  <= place_r_pos + guard_r + pos_t'(SPARE_WORDS);
       target_r     <= place_r_pos + delay_r;
     end else begin

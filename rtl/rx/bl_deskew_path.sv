@@ -24,7 +24,7 @@ module bl_deskew_path
     input  logic [  WORD_W-1:0] i_wr_word,
     input  logic                i_locked,
     input  logic                i_id_ok,
-    // read pointers: R, the buffer's hard limits around R, R + guard + spare
+    // read pointers: R, R + 2, R + DESKEW_WORDS, R + guard + spare
     input  logic [   POS_W-1:0] i_ptr,
     input  logic [   POS_W-1:0] i_ptr_lo,
     input  logic [   POS_W-1:0] i_ptr_hi,
@@ -72,6 +72,12 @@ module bl_deskew_path
   logic [     RUN_W-1:0] run_r;
   logic                  confirmed_r;
 
+  // Run state as the buffer holds it at the read
+  logic [     POS_W-1:0] wp_d_r;
+  logic [     POS_W-1:0] start_d_r;
+  logic                  confirmed_d_r;
+  logic                  restarted_r;
+
   // Buffer write, two cycles behind the run state
   logic [2*ENTITY_W-1:0] row_data_r;
   logic [    ROW_AW-1:0] row_addr_r;
@@ -88,6 +94,7 @@ module bl_deskew_path
   logic [     POS_W-1:0] diff_lo;
   logic [     POS_W-1:0] diff_hi;
   logic [     POS_W-1:0] diff_run;
+  logic [     POS_W-1:0] diff_run_d;
   logic [     POS_W-1:0] diff_spare;
   logic [     POS_W-1:0] diff_win_lo;
   logic [     POS_W-1:0] diff_win_hi;
@@ -149,6 +156,25 @@ module bl_deskew_path
     end
   end
 
+  // The buffer write trails the run state by three or four cycles and a read
+  // reaches the RAM one cycle after its request, so the RAM holds at the read
+  // exactly the pairs of the run state one cycle before the check. We keep
+  // that copy for the hard limits. A run that restarted in that cycle makes
+  // its older words invalid at once.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      wp_d_r        <= '0;
+      start_d_r     <= '0;
+      confirmed_d_r <= 1'b0;
+      restarted_r   <= 1'b0;
+    end else begin
+      wp_d_r        <= wp_r;
+      start_d_r     <= start_r;
+      confirmed_d_r <= confirmed_r;
+      restarted_r   <= pair_done & (pair_break | ~pair_joins);
+    end
+  end
+
   assign o_frame_tick = pair_done & (i_wr_word[WORD_W-1:1] == '0) & i_locked;
 
   // Buffer write. The request goes out two cycles after the run state has
@@ -200,9 +226,10 @@ module bl_deskew_path
   assign o_rd_ret = ram_rd_valid;
 
   // Pointer checks for the pair at R, all modulo 2^POS_W
-  assign diff_lo    = wp_r - i_ptr_lo;
-  assign diff_hi    = i_ptr_hi - o_word_pos;
+  assign diff_lo    = wp_d_r - i_ptr_lo;
+  assign diff_hi    = i_ptr_hi - wp_d_r;
   assign diff_run   = i_ptr - start_r;
+  assign diff_run_d = i_ptr - start_d_r;
   assign diff_spare = wp_r - i_ptr_spare;
 
   // Window check on the word position of the same cycle as the edges
@@ -214,8 +241,10 @@ module bl_deskew_path
   assign diff_win_lo = word_pos_d2_r - i_win_lo;
   assign diff_win_hi = i_win_hi - word_pos_d2_r;
 
-  // The window decides range and validity alike. The hard limits only bite
-  // when the guard is smaller than the pacing lag, and then alarm as well.
+  // The window decides range and validity. The hard limits say whether the
+  // pair at R is really in the RAM when it is read. While R keeps pace they
+  // hold wherever the window does, so they only gate validity, except that an
+  // overwritten pair also alarms.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_valid <= 1'b0;
@@ -223,11 +252,12 @@ module bl_deskew_path
       o_early <= 1'b0;
       o_spare <= 1'b0;
     end else begin
-      o_late <= diff_lo[POS_W-1] | diff_win_lo[POS_W-1];
+      o_late <= diff_win_lo[POS_W-1];
       o_early <= diff_hi[POS_W-1] | diff_win_hi[POS_W-1];
       o_spare <= ~diff_spare[POS_W-1];
-      o_valid <= i_enable & confirmed_r & ~diff_lo[POS_W-1] & ~diff_hi[POS_W-1] &
-                 ~diff_win_lo[POS_W-1] & ~diff_win_hi[POS_W-1] & ~diff_run[POS_W-1];
+      o_valid <= i_enable & confirmed_r & confirmed_d_r & ~diff_lo[POS_W-1] & ~diff_hi[POS_W-1] &
+                 ~diff_win_lo[POS_W-1] & ~diff_win_hi[POS_W-1] & ~diff_run_d[POS_W-1] &
+                 ~(restarted_r & diff_run[POS_W-1]);
     end
   end
 

@@ -470,7 +470,7 @@ task automatic run_scenario(input string name);
     "deskew_r2_4_late_member": run_late_member();
     "deskew_r2_5_offset_on_lock": run_offset_on_lock();
     "deskew_r2_6_slew_down": run_slew_down();
-    "deskew_window_edge_4096", "deskew_window_edge_512": run_window_edge();
+    "deskew_window_edge_4096", "deskew_window_edge_512", "deskew_window_edge_32": run_window_edge();
     default: fail("unknown test");
   endcase
 endtask

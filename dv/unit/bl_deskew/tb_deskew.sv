@@ -388,13 +388,9 @@ module tb_deskew;
     return (cfg.guard_words < 2) ? 2 : int'(cfg.guard_words);
   endfunction
 
-  // Largest skew between paths that keeps every path in the window: the guard
-  // on each side. Below a guard of about ten words the buffer's own end, two
-  // words short of a full buffer, is met first at the early side, because R
-  // trails the pacing path by a few words. At 32 words and a guard of 4 the
-  // measured limit is four words short of the window.
+  // Largest skew between paths that keeps every path in the window, the guard
+  // on each side
   function automatic int skew_limit();
-    if (guard_used() < 10) return DESKEW_WORDS - 2 * guard_used() - 4;
     return DESKEW_WORDS - 2 * guard_used();
   endfunction
 
