@@ -496,13 +496,17 @@ was aborted.
      - NACK for an added path that is not locked or not in its window
    * - ``resize_busy``
      - A slot resize requested during a path add is refused, the add runs on
+   * - ``resize_limits`` (and 2 paths)
+     - Every refusal at commit, with the capacity limit met exactly and
+       passed by one slot
    * - ``resize_seq_wrap``
      - A ramp across the sequence wrap
    * - ``resize_both``
      - Both directions at once over a lossy channel
    * - ``resize_dr8_slope``
      - One slot per frame refused at T_f = 853 (r = 0.6) and run at
-       T_f = 588 (r = 0.8715)
+       T_f = 588 (r = 0.8715), and the limit itself: refused at T_f = 646,
+       taken at 645
    * - ``resize_reset_mid``
      - Transmit reset mid-ramp, commit in the first cycle after it, receive
        reset of the far end mid-request

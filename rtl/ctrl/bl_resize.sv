@@ -66,18 +66,22 @@ module bl_resize
   } last_e;
 
   // ---------------------------------------------------------------------
-  // Transmit frame period and frame count since reset
+  // Transmit frame period, frame count since reset, and the switch frame
+  // that an arming in this cycle would name
   // ---------------------------------------------------------------------
   logic [  TF_W-1:0] tf_count_r;
   logic [  TF_W-1:0] tf_r;
   logic [       1:0] tf_seen_r;
   logic              tf_valid;
   logic [ SEQ_W-1:0] last_seq_r;
+  logic              start_d_r;
   logic [HOLD_W-1:0] frames_r;
   logic [HOLD_W-1:0] hold_limit_r;
   logic              holding_r;
   logic [       3:0] lead_r;
   logic [       4:0] lead_next_r;
+  logic [ SEQ_W-1:0] s_ahead_r;
+  logic [ SEQ_W-1:0] prev_ahead_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_tx_rst_n) begin
@@ -85,16 +89,22 @@ module bl_resize
       tf_r         <= '1;
       tf_seen_r    <= '0;
       last_seq_r   <= '0;
+      start_d_r    <= 1'b0;
       frames_r     <= '0;
       hold_limit_r <= '0;
       holding_r    <= 1'b1;
       lead_r       <= 4'(LEAD_MIN);
       lead_next_r  <= 5'(LEAD_MIN + 1);
+      s_ahead_r    <= '0;
+      prev_ahead_r <= '0;
     end else begin
       hold_limit_r <= {1'b0, i_cfg.resize_timeout, 1'b0} + HOLD_W'(HOLD_EXTRA);
       holding_r <= frames_r < hold_limit_r;
       lead_r <= (i_cfg.switch_lead < 4'(LEAD_MIN)) ? 4'(LEAD_MIN) : i_cfg.switch_lead;
       lead_next_r <= 5'(lead_r) + 5'd1;
+      s_ahead_r <= last_seq_r + SEQ_W'(lead_next_r);
+      prev_ahead_r <= last_seq_r + SEQ_W'(lead_r);
+      start_d_r <= i_tx_frame_start;
 
       if (i_tx_frame_start) begin
         tf_count_r <= TF_W'(1);
@@ -130,6 +140,8 @@ module bl_resize
   logic        [    SEQ_W-1:0] switch_seq_r;
   logic        [    SEQ_W-1:0] switch_prev_r;
   logic                        armed_r;
+  logic                        arm_pend_r;
+  logic        [MAX_PATHS-1:0] arm_mask_r;
   logic        [MAX_PATHS-1:0] mask_old_r;
   logic        [MAX_PATHS-1:0] mask_new_r;
   logic                        next_is_s_r;
@@ -153,7 +165,6 @@ module bl_resize
   logic        [MAX_PATHS-1:0] force_mask;
   logic                        commit;
   logic                        commit_changes;
-  logic                        holding;
   logic                        check_start;
   logic                        check_done;
   logic                        check_pass;
@@ -163,11 +174,7 @@ module bl_resize
   logic                        rsp_take;
   logic                        ack_good;
   logic                        nack_good;
-  logic        [    SEQ_W-1:0] base_seq;
-  logic        [    SEQ_W-1:0] s_from_base;
-  logic        [    SEQ_W-1:0] prev_from_base;
-  logic        [    SEQ_W-1:0] s_from_frame;
-  logic        [    SEQ_W-1:0] prev_from_frame;
+  logic                        arm_now;
   logic                        at_switch;
   logic                        last_step;
   logic        [MAX_PATHS-1:0] mask_at_switch;
@@ -181,22 +188,19 @@ module bl_resize
     force_mask     = (state_r == RQ_IDLE) ? cur_mask_r : tgt_mask_r;
     commit         = i_cmd.commit;
     commit_changes = commit_slots != force_slots || commit_mask != force_mask;
-    holding        = holding_r;
 
     // The first commit with slots above zero starts the container
     if (!started_r) check_start = commit && state_r == RQ_IDLE && commit_slots != '0;
-    else check_start = commit && commit_changes && state_r == RQ_IDLE && !holding;
+    else check_start = commit && commit_changes && state_r == RQ_IDLE && !holding_r;
 
     rsp_take = i_rx_frame && i_rx_rsp_ok;
     ack_good = rsp_take && i_rx_rsp_msg.mtype == MSG_ACK && i_rx_rsp_msg.txn == txn_r &&
                i_rx_rsp_msg.arg == {1'b0, tgt_slots_r, tgt_mask_r};
     nack_good = rsp_take && i_rx_rsp_msg.mtype == MSG_NACK && i_rx_rsp_msg.txn == txn_r;
 
-    base_seq = i_tx_frame_start ? i_tx_frame_seq : last_seq_r;
-    s_from_base = base_seq + SEQ_W'(lead_next_r);
-    prev_from_base = base_seq + SEQ_W'(lead_r);
-    s_from_frame = i_tx_frame_seq + SEQ_W'(lead_next_r);
-    prev_from_frame = i_tx_frame_seq + SEQ_W'(lead_r);
+    // An arming waits until no frame has started for two cycles, so that
+    // s_ahead_r counts from the frame that started last
+    arm_now = arm_pend_r && !i_tx_frame_start && !start_d_r;
 
     at_switch = i_tx_frame_start && armed_r && seq_ge(i_tx_frame_seq, switch_seq_r);
     last_step = rem_after_r == '0;
@@ -248,6 +252,8 @@ module bl_resize
       switch_seq_r   <= '0;
       switch_prev_r  <= '0;
       armed_r        <= 1'b0;
+      arm_pend_r     <= 1'b0;
+      arm_mask_r     <= '0;
       mask_old_r     <= '0;
       mask_new_r     <= '0;
       next_is_s_r    <= 1'b0;
@@ -259,13 +265,23 @@ module bl_resize
       result_pulse_r <= 1'b0;
 
       // A changed target while busy or holding is refused, the open one runs on
-      if (commit && commit_changes && (state_r != RQ_IDLE || (started_r && holding))) begin
+      if (commit && commit_changes && (state_r != RQ_IDLE || (started_r && holding_r))) begin
         result_r       <= RSZ_REFUSED;
         result_pulse_r <= 1'b1;
       end
 
       if (i_tx_frame_start) begin
         next_is_s_r <= armed_r && seq_ge(i_tx_frame_seq, switch_prev_r);
+      end
+
+      // Arm the schedule: S counts from the frame that started last
+      if (arm_now) begin
+        switch_seq_r  <= s_ahead_r;
+        switch_prev_r <= prev_ahead_r;
+        mask_new_r    <= arm_mask_r;
+        armed_r       <= 1'b1;
+        arm_pend_r    <= 1'b0;
+        next_is_s_r   <= 1'b0;
       end
 
       case (state_r)
@@ -282,21 +298,20 @@ module bl_resize
           end
         end
 
+        // Bring-up goes from here to SWITCH: no far end to ask, the
+        // container is empty
         RQ_CHECK: begin
-          if (check_done) begin
+          if (arm_now) begin
+            state_r <= RQ_SWITCH;
+          end else if (check_done) begin
             if (!check_pass) begin
               result_r       <= RSZ_REFUSED;
               result_pulse_r <= 1'b1;
               state_r        <= RQ_IDLE;
             end else if (!handshake_r) begin
-              // Bring-up: no far end to ask, the container is empty
-              started_r     <= 1'b1;
-              switch_seq_r  <= s_from_base;
-              switch_prev_r <= prev_from_base;
-              mask_new_r    <= tgt_mask_r;
-              armed_r       <= 1'b1;
-              next_is_s_r   <= 1'b0;
-              state_r       <= RQ_SWITCH;
+              started_r  <= 1'b1;
+              arm_pend_r <= 1'b1;
+              arm_mask_r <= tgt_mask_r;
             end else begin
               txn_r   <= txn_r + 1'b1;
               timer_r <= i_cfg.resize_timeout;
@@ -305,28 +320,28 @@ module bl_resize
           end
         end
 
+        // An ACK wins over a timeout in the same cycle, and stops both
+        // the timeout and other answers while the arming waits
         RQ_REQ: begin
-          if (ack_good) begin
-            s_r           <= s_from_base;
-            switch_seq_r  <= s_from_base;
-            switch_prev_r <= prev_from_base;
-            mask_new_r    <= mask_at_switch;
-            armed_r       <= 1'b1;
-            next_is_s_r   <= 1'b0;
-            state_r       <= RQ_SWITCH;
-          end else if (nack_good) begin
-            last_r         <= LAST_ABORT;
-            result_r       <= RSZ_NACKED;
-            result_pulse_r <= 1'b1;
-            state_r        <= RQ_IDLE;
-          end else if (i_tx_frame_start) begin
-            if (timer_r <= 16'd1) begin
+          if (i_tx_frame_start) timer_r <= timer_r - 1'b1;
+          if (arm_now) begin
+            s_r     <= s_ahead_r;
+            state_r <= RQ_SWITCH;
+          end else if (!arm_pend_r) begin
+            if (ack_good) begin
+              arm_pend_r <= 1'b1;
+              arm_mask_r <= mask_at_switch;
+            end else if (nack_good) begin
+              last_r         <= LAST_ABORT;
+              result_r       <= RSZ_NACKED;
+              result_pulse_r <= 1'b1;
+              state_r        <= RQ_IDLE;
+            end else if (i_tx_frame_start && timer_r <= 16'd1) begin
               last_r         <= LAST_ABORT;
               result_r       <= RSZ_TIMEOUT;
               result_pulse_r <= 1'b1;
               state_r        <= RQ_IDLE;
             end
-            timer_r <= timer_r - 1'b1;
           end
         end
 
@@ -342,18 +357,16 @@ module bl_resize
             if (ramp_r && !last_step) begin
               state_r <= RQ_RAMP;
             end else if (mask_new_r != tgt_mask_r) begin
-              switch_seq_r  <= s_from_frame;
-              switch_prev_r <= prev_from_frame;
-              mask_new_r    <= tgt_mask_r;
-              armed_r       <= 1'b1;
-              state_r       <= RQ_REMOVE;
+              arm_pend_r <= 1'b1;
+              arm_mask_r <= tgt_mask_r;
+              state_r    <= RQ_REMOVE;
             end else begin
-              cur_slots_r <= tgt_slots_r;
-              cur_mask_r  <= tgt_mask_r;
-              if (handshake_r) last_r <= LAST_SWITCH;
+              cur_slots_r    <= tgt_slots_r;
+              cur_mask_r     <= tgt_mask_r;
               result_r       <= RSZ_DONE;
               result_pulse_r <= 1'b1;
               state_r        <= RQ_IDLE;
+              if (handshake_r) last_r <= LAST_SWITCH;
             end
           end else if (ramp_r) begin
             step_r <= first_r;
@@ -366,33 +379,32 @@ module bl_resize
             step_r    <= following_r;
             if (last_step) begin
               if (mask_old_r != tgt_mask_r) begin
-                switch_seq_r  <= s_from_frame;
-                switch_prev_r <= prev_from_frame;
-                mask_new_r    <= tgt_mask_r;
-                armed_r       <= 1'b1;
-                state_r       <= RQ_REMOVE;
+                arm_pend_r <= 1'b1;
+                arm_mask_r <= tgt_mask_r;
+                state_r    <= RQ_REMOVE;
               end else begin
-                cur_slots_r <= tgt_slots_r;
-                cur_mask_r  <= tgt_mask_r;
-                if (handshake_r) last_r <= LAST_SWITCH;
+                cur_slots_r    <= tgt_slots_r;
+                cur_mask_r     <= tgt_mask_r;
                 result_r       <= RSZ_DONE;
                 result_pulse_r <= 1'b1;
                 state_r        <= RQ_IDLE;
+                if (handshake_r) last_r <= LAST_SWITCH;
               end
             end
           end
         end
 
+        // The removal frame E is armed first, then awaited
         RQ_REMOVE: begin
           if (at_switch) begin
-            mask_old_r  <= mask_new_r;
-            armed_r     <= 1'b0;
-            cur_slots_r <= tgt_slots_r;
-            cur_mask_r  <= tgt_mask_r;
-            if (handshake_r) last_r <= LAST_SWITCH;
+            mask_old_r     <= mask_new_r;
+            armed_r        <= 1'b0;
+            cur_slots_r    <= tgt_slots_r;
+            cur_mask_r     <= tgt_mask_r;
             result_r       <= RSZ_DONE;
             result_pulse_r <= 1'b1;
             state_r        <= RQ_IDLE;
+            if (handshake_r) last_r <= LAST_SWITCH;
           end
         end
 
@@ -404,19 +416,11 @@ module bl_resize
   // Ramp steps worked out ahead, one operation per stage. Frame starts are
   // far enough apart for these to settle between them.
   always_ff @(posedge i_clk) begin
-    if (!i_tx_rst_n) begin
-      rem_first_r <= '0;
-      first_r     <= '0;
-      after_r     <= '0;
-      rem_after_r <= '0;
-      following_r <= '0;
-    end else begin
-      rem_first_r <= up_r ? tgt_q - slots_q_r : slots_q_r - tgt_q;
-      first_r     <= (rem_first_r < SLOTS_Q_W'(slope_r)) ? STEP_W'(rem_first_r) : slope_r;
-      after_r     <= up_r ? slots_q_r + SLOTS_Q_W'(step_r) : slots_q_r - SLOTS_Q_W'(step_r);
-      rem_after_r <= up_r ? tgt_q - after_r : after_r - tgt_q;
-      following_r <= (rem_after_r < SLOTS_Q_W'(slope_r)) ? STEP_W'(rem_after_r) : slope_r;
-    end
+    rem_first_r <= up_r ? tgt_q - slots_q_r : slots_q_r - tgt_q;
+    first_r     <= (rem_first_r < SLOTS_Q_W'(slope_r)) ? STEP_W'(rem_first_r) : slope_r;
+    after_r     <= up_r ? slots_q_r + SLOTS_Q_W'(step_r) : slots_q_r - SLOTS_Q_W'(step_r);
+    rem_after_r <= up_r ? tgt_q - after_r : after_r - tgt_q;
+    following_r <= (rem_after_r < SLOTS_Q_W'(slope_r)) ? STEP_W'(rem_after_r) : slope_r;
   end
 
   // ---------------------------------------------------------------------
@@ -583,8 +587,8 @@ module bl_resize
         armed_r
     ) || (armed_r && $changed(
         switch_seq_r
-    )) |-> switch_seq_r - last_seq_r >= SEQ_W'($past(
-        lead_next_r
+    )) |-> switch_seq_r - last_seq_r == SEQ_W'($past(
+        lead_next_r, 2
     ));
   endproperty
   a_switch_lead :

@@ -39,8 +39,7 @@ module bl_resize_check
 
   typedef enum logic [2:0] {
     CK_IDLE,
-    CK_PREP,
-    CK_SCALE,
+    CK_SETTLE,
     CK_WAIT,
     CK_MUL,
     CK_DECIDE
@@ -52,6 +51,7 @@ module bl_resize_check
   logic      [           K_W-1:0] k9_r;
   logic      [           K_W-1:0] k_r;
   logic      [       STEP9_W-1:0] step9_r;
+  logic      [       STEP9_W-1:0] step_room_r;
   logic                           step_neg_r;
   logic      [        PROD_W-1:0] k_shift_r;
   logic      [          TF_W-1:0] tf_shift_r;
@@ -60,6 +60,7 @@ module bl_resize_check
   logic      [               3:0] count_shift_r;
   logic      [         CAP_W-1:0] cap_r;
   logic      [$clog2(TF_W+1)-1:0] iter_r;
+  logic      [               1:0] settle_r;
   logic                           done_r;
   logic                           pass_r;
   logic      [       LIMIT_W-1:0] limit;
@@ -78,69 +79,47 @@ module bl_resize_check
     return ok;
   endfunction
 
+  // Factors, worked out every cycle from inputs that the caller holds, so
+  // that no adder is shared between the steps below
+  always_ff @(posedge i_clk) begin
+    members_r   <= popcount8(i_mask);
+    k9_r        <= K_W'({i_slope, 3'b000}) + K_W'(i_slope);
+    k_r         <= k9_r + K_W'({i_slope, 4'b0000});
+    step9_r     <= STEP9_W'({i_cm_step_max, 3'b000}) + STEP9_W'(i_cm_step_max);
+    step_room_r <= step9_r - STEP9_W'(9 * FILL_MARGIN);
+    step_neg_r  <= i_cm_step_max < 12'(FILL_MARGIN);
+  end
+
+  // Sequence: settle, wait for a frame period, shift and add, decide
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      state_r       <= CK_IDLE;
-      plain_ok_r    <= 1'b0;
-      members_r     <= '0;
-      k9_r          <= '0;
-      k_r           <= '0;
-      step9_r       <= '0;
-      step_neg_r    <= 1'b0;
-      k_shift_r     <= '0;
-      tf_shift_r    <= '0;
-      prod_r        <= '0;
-      spp_shift_r   <= '0;
-      count_shift_r <= '0;
-      cap_r         <= '0;
-      iter_r        <= '0;
-      done_r        <= 1'b0;
-      pass_r        <= 1'b0;
+      state_r    <= CK_IDLE;
+      plain_ok_r <= 1'b0;
+      settle_r   <= '0;
+      done_r     <= 1'b0;
+      pass_r     <= 1'b0;
     end else begin
       done_r <= 1'b0;
       case (state_r)
         CK_IDLE: begin
           if (i_start) begin
             plain_ok_r <= plain_ok(i_slots, i_mask, i_enable, i_slope, i_ramp);
-            members_r  <= popcount8(i_mask);
-            k9_r       <= K_W'({i_slope, 3'b000}) + K_W'(i_slope);
-            step9_r    <= STEP9_W'({i_cm_step_max, 3'b000}) + STEP9_W'(i_cm_step_max);
-            step_neg_r <= i_cm_step_max < 12'(FILL_MARGIN);
-            state_r    <= CK_PREP;
+            settle_r   <= '0;
+            state_r    <= CK_SETTLE;
           end
         end
 
-        // 25 x slope, and (cm_step_max - 8) x 9 as 9 x cm_step_max - 72
-        CK_PREP: begin
-          k_r <= k9_r + K_W'({i_slope, 4'b0000});
-          step9_r <= step9_r - STEP9_W'(9 * FILL_MARGIN);
-          spp_shift_r <= CAP_W'(i_slots_per_path);
-          count_shift_r <= members_r;
-          cap_r <= '0;
-          state_r <= CK_SCALE;
-        end
-
-        CK_SCALE: begin
-          k_shift_r <= PROD_W'(k_r);
-          prod_r <= '0;
-          iter_r <= '0;
-          state_r <= CK_WAIT;
+        CK_SETTLE: begin
+          settle_r <= settle_r + 1'b1;
+          if (settle_r == 2'd2) state_r <= CK_WAIT;
         end
 
         // The slope check needs a measured frame period
         CK_WAIT: begin
-          tf_shift_r <= i_tf;
           if (!i_ramp || i_tf_valid) state_r <= CK_MUL;
         end
 
         CK_MUL: begin
-          if (tf_shift_r[0]) prod_r <= prod_r + k_shift_r;
-          if (count_shift_r[0]) cap_r <= cap_r + spp_shift_r;
-          k_shift_r <= {k_shift_r[PROD_W-2:0], 1'b0};
-          tf_shift_r <= tf_shift_r >> 1;
-          spp_shift_r <= {spp_shift_r[CAP_W-2:0], 1'b0};
-          count_shift_r <= count_shift_r >> 1;
-          iter_r <= iter_r + 1'b1;
           if (32'(iter_r) == TF_W - 1) state_r <= CK_DECIDE;
         end
 
@@ -153,8 +132,33 @@ module bl_resize_check
     end
   end
 
+  // Products by shift and add, one bit per cycle
+  always_ff @(posedge i_clk) begin
+    case (state_r)
+      CK_SETTLE: begin
+        k_shift_r     <= PROD_W'(k_r);
+        spp_shift_r   <= CAP_W'(i_slots_per_path);
+        count_shift_r <= members_r;
+        prod_r        <= '0;
+        cap_r         <= '0;
+        iter_r        <= '0;
+      end
+      CK_WAIT: tf_shift_r <= i_tf;
+      CK_MUL: begin
+        if (tf_shift_r[0]) prod_r <= prod_r + k_shift_r;
+        if (count_shift_r[0]) cap_r <= cap_r + spp_shift_r;
+        k_shift_r     <= {k_shift_r[PROD_W-2:0], 1'b0};
+        tf_shift_r    <= tf_shift_r >> 1;
+        spp_shift_r   <= {spp_shift_r[CAP_W-2:0], 1'b0};
+        count_shift_r <= count_shift_r >> 1;
+        iter_r        <= iter_r + 1'b1;
+      end
+      default: ;
+    endcase
+  end
+
   // (cm_step_max - 8) x 288 x 256 = (cm_step_max - 8) x 9 x 2^13
-  assign limit = {step9_r, 13'b0};
+  assign limit = {step_room_r, 13'b0};
   assign capacity_ok = (CAP_W + 1)'({i_slots, 4'b0000}) <= (CAP_W + 1)'(cap_r);
   assign slope_ok = !step_neg_r && (PROD_W + 1)'(prod_r) <= (PROD_W + 1)'(limit);
 

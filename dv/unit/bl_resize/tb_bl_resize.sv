@@ -747,7 +747,8 @@ module tb_bl_resize;
     expect_result(0, RSZ_DONE, open_bound[0] + 2);
   endtask
 
-  // One slot per frame: refused at r = 0.6, taken at r = 0.8715
+  // One slot per frame: refused at r = 0.6, taken at r = 0.8715, and the
+  // limit itself, 25 x 256 x T_f <= (64 - 8) x 288 x 256, at T_f = 645 and 646
   task automatic run_dr8_slope();
     longint limit;
     limit = longint'(cfg[0].cm_step_max - 8) * 288 * 256;
@@ -755,7 +756,7 @@ module tb_bl_resize;
     period[1] = 853;
     latency[0] = 1200;
     latency[1] = 1200;
-    watchdog_cycles = 4_000_000;
+    watchdog_cycles = 6_000_000;
     bring_up(0, 8, path(0) | path(1), 128);
     bring_up(1, 8, path(0) | path(1), 128);
     wait_hold(0);
@@ -763,12 +764,56 @@ module tb_bl_resize;
     commit(0, 16, path(0) | path(1), 256);
     expect_result(0, RSZ_REFUSED, 4);
     $display("r = 0.6: step %0.2f entities per frame, refused", 25.0 * 853 / 288);
+
+    period[0] = 646;
+    wait_frames(0, 3);
+    if (!(25 * 256 * 646 > limit) || !(25 * 256 * 645 <= limit)) fail("the limit is not at 645");
+    commit(0, 16, path(0) | path(1), 256);
+    expect_result(0, RSZ_REFUSED, 4);
+    period[0] = 645;
+    wait_frames(0, 3);
+    commit(0, 16, path(0) | path(1), 256);
+    expect_result(0, RSZ_DONE, open_bound[0] + 2);
+
     period[0] = 588;
     wait_frames(0, 3);
     if (!(25 * 256 * 588 <= limit)) fail("the test period would fail the slope check");
-    commit(0, 16, path(0) | path(1), 256);
+    commit(0, 20, path(0) | path(1), 256);
     expect_result(0, RSZ_DONE, open_bound[0] + 2);
     $display("r = 0.8715: step %0.2f entities per frame, ramp done", 25.0 * 588 / 288);
+  endtask
+
+  // Each refusal at commit, and the capacity limit itself
+  task automatic run_limits();
+    logic [MAX_PATHS-1:0] two;
+    two = path(0) | path(1);
+    bring_up(0, 4, path(0), 256);
+    bring_up(1, 4, path(0), 256);
+    wait_hold(0);
+    // 16 x slots against members x 168
+    commit(0, popcount8(two) * 168 / 16 + 1, two, 256);
+    expect_result(0, RSZ_REFUSED, 4);
+    commit(0, 4, two, 0);
+    expect_result(0, RSZ_DONE, open_bound[0] + 2);
+    commit(0, 5, two, 0);
+    expect_result(0, RSZ_REFUSED, 4);
+    commit(0, 5, two, 257);
+    expect_result(0, RSZ_REFUSED, 4);
+    commit(0, MAX_SLOTS + 1, two, 256);
+    expect_result(0, RSZ_REFUSED, 4);
+    commit(0, 5, '0, 256);
+    expect_result(0, RSZ_REFUSED, 4);
+    cfg[0].tx_path_enable = BUILT & ~path(NUM_PATHS - 1);
+    commit(0, 5, two | path(NUM_PATHS - 1), 256);
+    expect_result(0, RSZ_REFUSED, 4);
+    cfg[0].tx_path_enable = BUILT;
+    if (NUM_PATHS < MAX_PATHS) begin
+      commit(0, 5, two | (MAX_PATHS'(1) << NUM_PATHS), 256);
+      expect_result(0, RSZ_REFUSED, 4);
+    end
+    if (mask_old[0] != two || slots_q[0] != 16'h0400) fail("a refusal changed the configuration");
+    commit(0, popcount8(two) * 168 / 16, two, 256);
+    expect_result(0, RSZ_DONE, open_bound[0] + 2);
   endtask
 
   // Model case: the far end loses its record in a receive reset after its
@@ -1087,6 +1132,7 @@ module tb_bl_resize;
       "nack_lock": run_nack(1'b0);
       "nack_window": run_nack(1'b1);
       "busy": run_busy();
+      "limits": run_limits();
       "seq_wrap": run_seq_wrap();
       "dr8_slope": run_dr8_slope();
       "rsp_reset": run_rsp_reset();
