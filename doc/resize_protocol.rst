@@ -292,7 +292,9 @@ Timing and bounds
 -----------------
 
 S is named ``switch_lead`` + 1 frames after the last frame started, with
-``switch_lead`` below 2 taken as 2. So the schedule is armed before the frame
+``switch_lead`` below 2 taken as 2. The arming waits, one or two cycles,
+until no frame has started in the last two cycles, because the sum is
+registered ahead from the last frame's number. So the schedule is armed before the frame
 start of S − ``switch_lead``, in time for ``bl_gmp_ctl`` to plan JC(S) at the
 frame start of S − 2. A reconfiguration ends within T + 2L + R + 2 transmit
 frames of its commit, with T = ``resize_timeout``, L the lead and R the ramp
