@@ -156,8 +156,10 @@ mask. The first commit with slots above zero is checked as usual, and then
 applied without a handshake: the requester arms S at once with the committed
 mask and ramps from zero at S. The request channel stays at NONE, so the far
 end sees no transaction. Commits with zero slots before it do nothing. The
-bring-up ends with DONE like any other reconfiguration, so it counts in
-``RSZ_DONE``, and a bring-up that fails its checks shows REFUSED.
+bring-up ends with ``RESULT`` at DONE but raises no event, so it is not
+counted in ``RSZ_DONE``, since it starts the container rather than
+reconfiguring it. A bring-up that fails its checks shows REFUSED with its
+event, like any refusal.
 
 Hold-off after a transmit reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -285,7 +287,7 @@ Results
      - No answer within ``resize_timeout`` frames, nothing changed
 
 ``result_pulse`` is high for one cycle with every DONE, REFUSED, NACKED and
-TIMEOUT. A refused request leaves its values in the active registers, so a
+TIMEOUT, except the DONE of the bring-up. A refused request leaves its values in the active registers, so a
 later commit of any field asks for them again.
 
 Timing and bounds

@@ -299,7 +299,8 @@ module bl_resize
         end
 
         // Bring-up goes from here to SWITCH: no far end to ask, the
-        // container is empty
+        // container is empty. It ends in DONE without an event, since it
+        // is the container's start and not a reconfiguration.
         RQ_CHECK: begin
           if (arm_now) begin
             state_r <= RQ_SWITCH;
@@ -364,7 +365,7 @@ module bl_resize
               cur_slots_r    <= tgt_slots_r;
               cur_mask_r     <= tgt_mask_r;
               result_r       <= RSZ_DONE;
-              result_pulse_r <= 1'b1;
+              result_pulse_r <= handshake_r;
               state_r        <= RQ_IDLE;
               if (handshake_r) last_r <= LAST_SWITCH;
             end
@@ -386,7 +387,7 @@ module bl_resize
                 cur_slots_r    <= tgt_slots_r;
                 cur_mask_r     <= tgt_mask_r;
                 result_r       <= RSZ_DONE;
-                result_pulse_r <= 1'b1;
+                result_pulse_r <= handshake_r;
                 state_r        <= RQ_IDLE;
                 if (handshake_r) last_r <= LAST_SWITCH;
               end
@@ -402,7 +403,7 @@ module bl_resize
             cur_slots_r    <= tgt_slots_r;
             cur_mask_r     <= tgt_mask_r;
             result_r       <= RSZ_DONE;
-            result_pulse_r <= 1'b1;
+            result_pulse_r <= handshake_r;
             state_r        <= RQ_IDLE;
             if (handshake_r) last_r <= LAST_SWITCH;
           end

@@ -522,12 +522,26 @@ module tb_bl_resize;
       fail($sformatf("end %0d: result %s, expected %s", e, last_result[e].name(), want.name()));
   endtask
 
-  // First commit after the transmit reset: no handshake
+  // First commit after the transmit reset: no handshake, and DONE shows in
+  // the result without an event
   task automatic bring_up(input int e, input int unsigned slots, input logic [MAX_PATHS-1:0] mask,
                           input int unsigned slope);
+    int unsigned start;
+    int unsigned seen;
+    seen = results[e];
     commit(e, slots, mask, slope);
-    expect_result(e, RSZ_DONE, 2 * lead_of(e) + 8 + ramp_frames(0, SLOTS_W'(slots), SLOPE_W'(slope)
-                  ));
+    start = frames[e];
+    while (!(status[e].result == RSZ_DONE && !status[e].busy)) begin
+      @(posedge clk);
+      if (frames[e] - start > 2 * lead_of(e) + 8 + ramp_frames(0, SLOTS_W'(slots), SLOPE_W'(slope)))
+        fail($sformatf("end %0d: the bring-up did not end", e));
+    end
+    if (results[e] != seen) fail($sformatf("end %0d: the bring-up raised a result event", e));
+    if (mask_old[e] != mask || slots_q[e] != {SLOTS_W'(slots), 8'h00})
+      fail($sformatf("end %0d: bring-up ended at %h, %0d slots", e, mask_old[e], slots_q[e] >> 8));
+    agreed_slots[e] = SLOTS_W'(slots);
+    agreed_mask[e]  = mask;
+    open[e]         = 1'b0;
   endtask
 
   // Until requests are taken again after a transmit reset
@@ -1044,13 +1058,17 @@ module tb_bl_resize;
     want_slots[0]     = 5;
     want_mask[0]      = path(0);
     want_slope[0]     = 256;
-    open[0]           = 1'b1;
-    handshake[0]      = 1'b0;
-    open_frame[0]     = 0;
-    open_bound[0]     = 2 * lead_of(0) + 10;
     @(negedge clk);
     cmd[0].commit = 1'b0;
-    expect_result(0, RSZ_DONE, open_bound[0]);
+    if (!status[0].busy) fail("the commit in the first cycle after the reset was not seen");
+    while (status[0].busy) begin
+      @(posedge clk);
+      if (frames[0] > 2 * lead_of(0) + 10) fail("the bring-up after the reset did not end");
+    end
+    if (status[0].result != RSZ_DONE || mask_old[0] != path(0) || slots_q[0] != 16'h0500)
+      fail("the bring-up after the reset did not land");
+    agreed_slots[0] = 5;
+    agreed_mask[0]  = path(0);
 
     // Receive reset of the far end in the middle of a request
     wait_hold(0);
