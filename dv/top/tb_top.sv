@@ -433,6 +433,9 @@ module tb_top;
 
   // Paths on, container at `slots`, committed at once
   task automatic configure(int side);
+    // A resize timeout of 16 frames keeps the hold-off after a transmit reset
+    // (twice the timeout plus 16 frames) short enough for the resize tests
+    reg_write(side, REG_TX_RESIZE, 32'd16 | (32'd4 << 16));
     reg_write(side, REG_TX_CONT, 32'(slots) | (32'd256 << 16));
     reg_write(side, REG_TX_PATHS, 32'(paths) | (32'(members) << 8));
     reg_write(side, REG_RX_PATHS, 32'(paths) | (32'(deskew_fixed) << 8) | (32'(ref_member[side]) << 16));

@@ -417,7 +417,12 @@
       wait_slots(SIDE_A, 4 * FRAME_WORDS * slots + up_timeout);
       wait_slots(SIDE_B, 4 * FRAME_WORDS * slots + up_timeout);
     join
+    // Counters are cleared with both directions quiet, so that no packet is
+    // counted on one side of the clear by the block and on the other by us
+    traffic(1'b0);
+    wait_cycles(SIDE_A, 8000);
     clear_counters();
+    traffic(1'b1);
     run_packets(packets_per_phase / 4, 200 * packets_per_phase + 100000);
     commit_target(SIDE_A, 8, ALL_PATHS);
     wait_resize(SIDE_A, ramp_timeout, 8, ALL_PATHS, "ramp down to 8 slots");
