@@ -64,7 +64,7 @@ def main():
     if os.path.exists(args.table):
         with open(args.table) as handle:
             rows = list(csv.DictReader((line for line in handle if not line.startswith("#")), delimiter="\t"))
-    next_id = len(rows) + 1
+    next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
 
     seed_file = "build/mutants/seed"
     os.makedirs(os.path.dirname(seed_file), exist_ok=True)
@@ -94,6 +94,8 @@ def main():
                 path, number = item.rsplit(":", 1)
                 with open(path) as handle:
                     old = handle.read().splitlines()[int(number) - 1]
+                if any(row["file"] == path and row["old"] == old.strip() for row in rows):
+                    continue
                 for op_name, pattern, repl in OPERATORS:
                     code = old.split("//")[0]
                     if re.search(pattern, code):
