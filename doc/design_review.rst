@@ -6,8 +6,8 @@ it and saw only the requirements and the plan. They worked concrete cases
 through it and reported the faults they could show. The first review gave
 DR-1 to DR-10. A second review of the fixed plan gave R2-1 to R2-6, whose
 fixes are written into the specification. Every finding is covered by the
-test or run named in its row. A result reads "not yet run" until that test
-or run has been done on the current design.
+test or run named in its row. The result column gives the outcome of the last run of that test or
+target on the current design.
 
 .. list-table::
    :header-rows: 1
@@ -31,7 +31,7 @@ or run has been done on the current design.
        plus a row.
      - ``encap_dr1_80slots``: 80 slots with 64-byte and 9,216-byte packets
        back to back, no overflow or underflow
-     - not yet run
+     - passed (also ``top_long_8p_80s``: no buffer overflow or underflow in two million cycles)
    * - DR-2
      - Idle fill that only ran to the end of a transmit beat cannot be
        followed by a receiver whose beat phase differs (it changes at every
@@ -44,7 +44,7 @@ or run has been done on the current design.
      - ``encap_dr2_idle`` (sparse traffic with idle gaps) and
        ``decap_dr2_phase`` (delineation started at every entity phase and
        after a lost-Cm frame)
-     - not yet run
+     - passed
    * - DR-3
      - With per-frame sequence tags in the deskew, a one-frame buffer (the
        layout build) flags the end of every frame or nearly all of it, the
@@ -57,7 +57,7 @@ or run has been done on the current design.
      - ``deskew_dr3_window_4096``, ``deskew_dr3_window_512``,
        ``deskew_dr3_window_32`` (skew swept to the limit) and the formal
        deskew property at the small size
-     - not yet run
+     - passed in simulation; the formal deskew proof does not yet reach an aligned row
    * - DR-4
      - Range judged from the earliest path. In minimum-latency mode a standby
        path 1,000 words behind the members is acknowledged but sits behind R,
@@ -71,7 +71,7 @@ or run has been done on the current design.
      - ``deskew_dr4_late_standby`` (add a path later than every member under
        traffic) and ``deskew_dr4_early_fixed`` (add an earlier path in fixed
        mode)
-     - not yet run
+     - passed
    * - DR-5
      - A newly enabled transmit path starts with an empty FIFO while the
        running FIFOs are nearly full, so it underruns about half the time,
@@ -85,7 +85,7 @@ or run has been done on the current design.
        assertion in simulation.
      - ``stripe_dr5_join`` (add with random ready phase) and
        ``stripe_dr5_stuck`` (one line stops pulling under traffic)
-     - not yet run
+     - passed
    * - DR-6
      - The far end's transmitter is reset, or its sequence preset, in
        service. Its sequence numbers restart while its paths relock one by
@@ -95,7 +95,7 @@ or run has been done on the current design.
      - Realign when no member is valid at R for two consecutive frames.
      - ``deskew_dr6_far_restart``: far-end transmit reset and sequence
        preset in mid-traffic, traffic resumes
-     - not yet run
+     - passed (also ``top_tx_soft_reset``)
    * - DR-7
      - Fixed latency anchored to whichever path is earliest at alignment. If
        the earliest path locks after the alignment timeout in one relock, the
@@ -106,7 +106,7 @@ or run has been done on the current design.
        offset to it is stored and used when the reference is not locked.
      - ``deskew_dr7_relock20``: 20 relocks with the reference late or
        missing in some of them
-     - not yet run
+     - passed (also ``top_relock20``: latency 2,059 to 2,060 words over 20 relocks)
    * - DR-8
      - The fastest slope at a slow line. One slot per frame moves Cm by
        44.4 / r entities, 74 at r = 0.6, against a step limit of 64, so the
@@ -118,7 +118,7 @@ or run has been done on the current design.
        is accepted for r ≥ 0.80.
      - ``resize_dr8_slope``: fastest ramp refused at r = 0.6 and clean at
        r = 0.8715
-     - not yet run
+     - passed
    * - DR-9
      - The delineation loop in lock (select the length at the first header,
        add, compare, select at the second header, add again) takes about
@@ -128,7 +128,7 @@ or run has been done on the current design.
        positions of a beat, so the loop is two selects and a compare.
      - ``make synth``: the delineation loop path reported with positive
        slack
-     - not yet run
+     - passed: +22 ps in ``make synth`` (estimate), +942 ps routed in ``make pnr``, both run before the egress queue moved to RAM
    * - DR-10
      - After a receive-only restart with 8 µs of skew at r = 1, the latest
        path must travel 7.03 frames to reach the first frame the earliest
@@ -142,7 +142,7 @@ or run has been done on the current design.
        known limit.
      - ``deskew_dr7_relock20`` measures alignment time after outages, and
        ``deskew_dr10_restart_bound`` reports the receive-only figure
-     - not yet run
+     - known limit: 5.04 frames after the last lock at 3,600 words of skew
    * - R2-1
      - The far end's clock runs slightly faster than ours and its client
        sends short packets at the full container rate. Its packet RAM is
@@ -156,7 +156,7 @@ or run has been done on the current design.
        more than one beat per cycle over time.
      - ``encap_r2_1_readlimit``: packet RAM read limit under a faster far
        end
-     - not yet run
+     - passed (also ``top_r2_1_clock_offset``)
    * - R2-2
      - In minimum-latency mode a standby path arrives so late that slewing R
        back to give it its guard would push the earliest member past the far
@@ -168,7 +168,7 @@ or run has been done on the current design.
        standby path is alarmed and kept out of the window, and the far end's
        add is refused.
      - ``deskew_r2_2_late_standby_refused``
-     - not yet run
+     - passed
    * - R2-3
      - Client payload that repeats the FAS at frame spacing (for example a
        captured frame stream carried as packets) lets a hunting path lock on
@@ -180,7 +180,7 @@ or run has been done on the current design.
        index, and four disagreeing frames return to hunt one word past the
        old frame position.
      - ``rx_align_r2_3_payload_fas``
-     - not yet run
+     - passed
    * - R2-4
      - In minimum-latency mode a member comes back from an outage over a
        longer route and is now later than R. R never moves back and only
@@ -191,7 +191,7 @@ or run has been done on the current design.
        R at once until the late member's margin reaches the guard. Its lanes
        are errored meanwhile, and R never jumps backwards.
      - ``deskew_r2_4_late_member``
-     - not yet run
+     - passed
    * - R2-5
      - In fixed-latency mode a path is added after alignment, the reference
        then fails and a realignment runs. Only the added path is locked and
@@ -201,7 +201,7 @@ or run has been done on the current design.
      - A path's offset to the reference is also stored whenever it locks
        inside the window while R runs, and discarded when it unlocks.
      - ``deskew_r2_5_offset_on_lock``
-     - not yet run
+     - passed
    * - R2-6
      - In minimum-latency mode the latency was slewed up for a late path that
        is later removed. The latency is never given back, so a path that
@@ -212,4 +212,63 @@ or run has been done on the current design.
        row at most once every ``slew_rows`` rows, while the latest active
        member keeps its guard.
      - ``deskew_r2_6_slew_down``
-     - not yet run
+     - passed
+
+Found during integration
+------------------------
+
+Running the units together turned up four more cases. Each was fixed as
+stated and is covered by the tests named.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 16 10
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Result
+   * - I-1
+     - The far end's transmitter is reset in mid-frame for fewer cycles than
+       the loss-of-signal limit. The receiving path stays locked, writes the
+       first words of the restarted stream at the old frame's positions and
+       passes them as valid, so a packet leaves corrupted and unmarked.
+     - high
+     - A frame start that turns up off the flywheel after a pause in the
+       valid cadence disables the path until a frame agrees again, and every
+       entity of the first frame after a read pointer jump is marked errored.
+     - ``rx_align_slip``, ``top_tx_soft_reset``
+     - passed
+   * - I-2
+     - Back-to-back 64-byte packets at the packet RAM read limit leave the
+       egress only 0.2 % of spare capacity, and the demap FIFO and rate
+       recovery deliver container beats with a jitter of several beats, each
+       of which may end two packets. The four-beat egress queue overflowed.
+     - high
+     - The egress queue holds 256 beats in two RAM banks behind flop head and
+       tail stages.
+     - ``decap_burst``, ``decap_r2_1_rate``, ``top_r2_1_clock_offset``
+     - passed
+   * - I-3
+     - The read pointer lagged the exact read position by the pacing
+       pipeline, so the window was one word short at the far edge and, at the
+       32-word build, several words short of the specification.
+     - medium
+     - The read is paced from the same word positions as the window check,
+       and the buffer's hard limits are judged on the run state the RAM
+       holds at the read.
+     - ``deskew_window_edge_4096``, ``deskew_window_edge_512``,
+       ``deskew_window_edge_32``, ``top_skew_past_limit``,
+       ``formal_sva_deskew_skew_max``
+     - passed
+   * - I-4
+     - After a transmit reset the transaction numbers restart, and a stale
+       acknowledge from before the reset could complete a new request (found
+       by the protocol model).
+     - high
+     - Requests are refused for twice the resize timeout plus 16 frames after
+       a transmit reset, apart from the bring-up.
+     - ``resize_tx_reset_stale``, ``make model``
+     - passed

@@ -269,6 +269,14 @@ In lock, every frame's word 0 is checked.
   at once.
 * ``los_cycles`` consecutive cycles without a valid word are a loss of
   signal, and the path unlocks.
+* A candidate for word 0 (good FAS and ID CRC, the path's own member index)
+  that arrives off the frame position after a pause of at least eight cycles
+  without a valid word within the frame means that words were lost, as when
+  the far end restarts its transmitter in mid-frame. The alignment error is
+  counted and the path is disabled from that word until a frame agrees again,
+  so the rest of the cut frame is never passed as valid. Without the pause
+  such a candidate is taken as client payload and ignored. A word slip with no
+  pause at all is only seen at the next frame's word 0.
 
 Deskew
 ------
