@@ -423,6 +423,12 @@ refused request leaves the old configuration running, while the active
 registers keep the refused values until the next commit. Every other field
 takes effect in the cycle of ``cmd.commit``.
 
+For twice ``resize_timeout`` plus 16 frames after a transmit reset, every
+commit that changes slots or members is refused, apart from the bring-up,
+so that an answer from before the reset cannot complete a new request. Both
+ends should use the same ``resize_timeout``, and it must exceed the round
+trip of a message in frames. The resize protocol note gives the reasons.
+
 A path whose bit is set in the member mask in force keeps sending, whatever
 its ``tx_path_enable`` bit, until a reconfiguration removes it. Software
 removes a member before it disables the path.

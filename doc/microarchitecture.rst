@@ -120,8 +120,16 @@ Frame report (``bl_gmp_demap`` to ``bl_rate_rec``)
 Far-end messages (``bl_reasm`` to ``bl_resize``)
    ``o_far_frame`` pulses once per aligned frame. With it, the request and
    response channel messages of that frame are given with a flag that is high
-   when at least one member path's copy passed its CRC, and the messages are
-   those of the lowest-indexed path whose copy passed.
+   when the copy of at least one path that passed the identifier check
+   (member or standby) passed its CRC, and the messages are those of the
+   lowest-indexed such path.
+
+Realignment request (``bl_reasm`` to ``bl_deskew``)
+   ``o_realign_req`` is a one-cycle pulse after the second consecutive frame
+   in which no member of the frame's mask passed the identifier check at R.
+   While the voted mask is empty (a far end that has not committed a
+   container), any path that passes counts, so healthy standby frames do not
+   set it off.
 
 RAMs
 ----
