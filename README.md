@@ -117,5 +117,8 @@ Each line is a test, target or feature that is not met yet, with its reason.
 - A word slip on a line without any pause in its valid cadence is only caught
   at the next frame's row-0 check, so the rest of that frame can pass as
   valid.
+- The minimum-latency slew down reads an extra row only in a cycle without an
+  arrival, so at r = 1 the latency left by a removed late path is never given
+  back (design review case R2-6 is solved only below the full line rate).
 - After a receive-only restart with 8 us of skew, alignment completes about
   five frames after the last lock (design review finding DR-10).
