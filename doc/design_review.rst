@@ -212,7 +212,8 @@ target on the current design.
        row at most once every ``slew_rows`` rows, while the latest active
        member keeps its guard.
      - ``deskew_r2_6_slew_down``
-     - passed
+     - passed below r = 1; at r = 1 no cycle lacks an arrival, so the
+       latency is not given back (known limit)
 
 Found during integration
 ------------------------
