@@ -1,8 +1,8 @@
 // Packet delineation and egress of the receive container. The delineation finds
 // the header chain and tells, for every container beat, which bytes belong to
 // which packet. The extraction moves those bytes to byte 0 of the egress beats
-// and marks the packets that hold an errored entity, and a short queue spreads
-// the egress beats to one per cycle.
+// and marks the packets that hold an errored entity, and a RAM queue of 256 beats
+// spreads the egress beats to one per cycle.
 module bl_decap
   import bl_pkg::*;
 (
