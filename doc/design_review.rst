@@ -128,7 +128,11 @@ target on the current design.
        positions of a beat, so the loop is two selects and a compare.
      - ``make synth``: the delineation loop path reported with positive
        slack
-     - passed: +22 ps in ``make synth`` (estimate), +942 ps routed in ``make pnr``, both run before the egress queue moved to RAM
+     - ``make synth`` on the final design meets the clock by 12 ps in its
+       layout estimate, but its plain report shows the loop
+       (``u_delin.locked_r`` to ``u_delin.ahead_r``) at −136 ps before
+       layout repair; ``make pnr`` of the delineation alone, run before the
+       egress queue moved to RAM, routed it with +942 ps
    * - DR-10
      - After a receive-only restart with 8 µs of skew at r = 1, the latest
        path must travel 7.03 frames to reach the first frame the earliest

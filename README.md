@@ -89,8 +89,8 @@ SDC.
 | Steady-state demap FIFO wander | ±32 entities | within ±32 (sampled per frame) | `make test TESTS='rate_rec*'` |
 | Egress under a 100 ppm slower receiver, 64 B packets | no loss | none in 329,000 packets each way | `make test TESTS=top_r2_1_clock_offset` |
 | Resize 80 to 8 to 80 slots at one slot per frame, one path removed and added, under traffic | nothing lost, duplicated or reordered | 2,151 and 3,701 packets, all good | `make test TESTS=top_resize_80_8_80` |
-| Setup slack, default build, slow corner, 2,222 ps | ≥ 0 | +17 ps (synthesis estimate) | `make synth` |
-| Routed pnr build, per unit, WC setup / BC hold | ≥ 0 | all units positive | `make pnr` |
+| Setup slack, default build, slow corner, 2,222 ps | ≥ 0 | +12 ps by synthesis's layout estimate (496,107 cells, 122 macros) | `make synth` |
+| Routed pnr build, per unit, WC setup / BC hold | ≥ 0 | all units positive, run before the egress queue moved to RAM and before the last deskew fixes | `make pnr` |
 
 `doc/implementation.rst`, `doc/formal.rst` and `doc/coverage.rst` give the
 details of the last rows and of the proof and coverage runs.
