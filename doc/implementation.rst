@@ -121,12 +121,14 @@ all its 64 fakeram7_256x256 macros. A unit run takes from 2 s
 these figures were taken, so it is missing from the table. Its working copy
 synthesized to 2,474 cells, met by 29 ps.
 
-``make synth`` on the whole top took 209 s and gave 453,792 cells (129,837
-registers), 104 macros and 312,198 um², with the clock met by 17 ps in the
-estimate. That run read ``bl_resize`` from a working copy before the unit was
-committed, so it is to be repeated on the committed design. Its worst
-register-to-register path inside ``bl_decap`` is the chain loop below, with
-22 ps of slack.
+``make synth`` on the whole top of the committed design, after the egress
+queue of ``bl_decap`` moved to RAM, took 214 s and gave 496,107 cells
+(139,139 registers), 122 macros and 344,976 um², with the clock met by 12 ps
+in the estimate. Its watch report of the chain loop below
+(``u_delin.locked_r`` to ``u_delin.ahead_r``) shows −136 ps in the plain
+report before layout repair; the per-path figure of the estimate was not read
+out for this run. An earlier run on a working copy gave 453,792 cells and
+22 ps of estimated slack on that loop.
 
 Decapsulator chain loop
 ~~~~~~~~~~~~~~~~~~~~~~~
