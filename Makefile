@@ -68,7 +68,7 @@ lint-%:
 		-f $(FILES_$*) $(addprefix -f ,$(MODELS_$*))
 
 test:
-	$(PYTHON) tools/run_tests.py --command '$(SIM_TEST_CMD)' \
+	$(PYTHON) scripts/run_tests.py --command '$(SIM_TEST_CMD)' \
 		--random-init '$(SIM_RANDOM_INIT)' --tests '$(TESTS)' --jobs $(TEST_JOBS) \
 		--timeout $(TEST_TIMEOUT) --out $(BUILD)/test
 

@@ -33,6 +33,32 @@ PASSED`` line, no ``TEST FAILED`` line and a zero exit code. A test that fails
 or does not build is a failure of the coverage run and is listed by name,
 never skipped. Its data is left out of the merge.
 
+How the runner builds
+---------------------
+
+``scripts/coverage.py`` reads the same test lists and builds each test in Verilator
+with ``--coverage-line --coverage-user --assert``, one build for each file
+list, top and set of ``-G`` parameters and ``+define+`` options, so tests that
+differ only in plusargs share a build. Plusargs other than defines are passed
+to the run, with ``+test_name=<name>`` and ``+verilator+seed+<seed>``. A line
+with ``--random-init`` runs with ``+verilator+rand+reset+2``, which starts
+every variable of the model without an initializer from random values, the
+testbench included, because Verilator has no per-module form.
+
+A test passes on the same rule as in ``run_tests.py``. A build error, a
+failure or a time-out fails the coverage run and is listed by name. The data
+of the passing tests is merged with ``verilator_coverage`` and written as an
+LCOV trace (``build/coverage/coverage.info``) for the files under ``rtl/``:
+a ``DA`` record for every source line that holds a statement of a covered
+block, and a ``BRDA`` record for every arm of an ``if``, ``case`` or ``?:``.
+Counted cover properties go to ``build/coverage/cover_points.txt``. An arm
+is counted once per place in the source, summed over every parameter set the
+module was built with. Verilator 5.052 puts a block point on every
+``property`` declaration and never counts it, so the runner leaves those out.
+Verilator warnings do not stop a coverage build, since ``make lint`` owns
+them, and the C++ is compiled at ``-O1`` because the compile takes far longer
+than the unit tests run.
+
 What is counted
 ---------------
 

@@ -26,6 +26,8 @@ multiplexer for a 400 Gb/s transponder. Its documents are these:
        one (GMP control and rate recovery among them)
    * - ``design_review.rst``
      - Findings of the design review with their fixes and covering tests
+   * - ``testing.rst``
+     - How the test runner runs a test and judges it
    * - ``formal.rst``
      - The small-size proofs: properties, harnesses, depths and results
    * - ``coverage.rst``

@@ -1,0 +1,392 @@
+#!/usr/bin/env python3
+"""Builds and runs every test of the dv/**/tests.list files in Verilator with
+line, branch and user coverage, merges the data and writes it as LCOV."""
+
+import argparse
+import concurrent.futures
+import fnmatch
+import hashlib
+import os
+import re
+import shlex
+import signal
+import subprocess
+import sys
+import threading
+import time
+from collections import defaultdict
+from pathlib import Path
+
+sys.path.insert(0, str(Path(__file__).resolve().parent))
+from run_tests import read_known, read_lists, verdict  # noqa: E402
+
+VERILATOR = os.environ.get("VERILATOR", "verilator")
+VERILATOR_COVERAGE = os.environ.get("VERILATOR_COVERAGE", "verilator_coverage")
+
+# Warnings do not stop a coverage build: the lint step owns them. The C++ is
+# compiled at low optimization because the compile takes far longer than the
+# unit tests run.
+BUILD_OPTIONS = ["--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
+                 "--x-initial", "unique", "-Wno-fatal", "--build-jobs", "2",
+                 "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
+
+# A test line with --random-init starts every register from random values.
+# Verilator has no per-module form, so the whole model starts random.
+RANDOM_INIT = ["+verilator+rand+reset+2"]
+
+# Verilator comments that mark one arm of a decision
+BRANCH_ARMS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
+
+
+def split_args(test):
+    """Compile-time options (parameters, defines) and run-time plusargs of a test."""
+    compile_args, run_args = [], []
+    words = list(test.args)
+    while words:
+        word = words.pop(0)
+        if word == "-G":
+            compile_args.append("-G" + words.pop(0))
+        elif word.startswith("+define+") or word.startswith("+incdir+"):
+            compile_args.append(word)
+        else:
+            run_args.append(word)
+    return compile_args, run_args
+
+
+class Build:
+    def __init__(self, filelist, top, compile_args, out):
+        self.filelist = filelist
+        self.top = top
+        self.compile_args = compile_args
+        key = " ".join([filelist, top] + compile_args)
+        digest = hashlib.sha1(key.encode()).hexdigest()[:10]
+        self.dir = out / "obj" / f"{top}_{digest}"
+        self.exe = self.dir / f"V{top}"
+        self.lock = threading.Lock()
+        self.done = False
+        self.ok = False
+        self.reason = ""
+        self.seconds = 0.0
+
+    def command(self, extra_files):
+        return ([VERILATOR] + BUILD_OPTIONS + ["--top-module", self.top, "-Mdir", str(self.dir)]
+                + self.compile_args + ["-f", self.filelist] + extra_files)
+
+    def run(self, root, extra_files, timeout):
+        with self.lock:
+            if self.done:
+                return self.ok
+            self.dir.mkdir(parents=True, exist_ok=True)
+            log_path = self.dir / "build.log"
+            command = self.command(extra_files)
+            start = time.monotonic()
+            with open(log_path, "w") as log:
+                log.write("# " + shlex.join(command) + "\n")
+                log.flush()
+                code = run_process(command, root, log, timeout)
+            self.seconds = time.monotonic() - start
+            self.done = True
+            if code is None:
+                self.reason = f"build did not end after {timeout} s"
+            elif code != 0 or not self.exe.is_file():
+                errors = [line for line in log_path.read_text(errors="replace").splitlines()
+                          if line.startswith("%Error")]
+                first = errors[0] if errors else f"exit code {code}"
+                self.reason = f"does not build: {first}"
+            else:
+                self.ok = True
+            return self.ok
+
+
+def run_process(command, root, log, timeout):
+    try:
+        process = subprocess.Popen(command, cwd=root, stdout=log, stderr=subprocess.STDOUT,
+                                   stdin=subprocess.DEVNULL, start_new_session=True)
+    except OSError as error:
+        log.write(f"cannot start: {error}\n")
+        return 127
+    try:
+        return process.wait(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.wait()
+        return None
+
+
+def files_of(filelist, root, seen=None):
+    """Source files named by a file list and the lists it includes."""
+    seen = set() if seen is None else seen
+    files = []
+    path = root / filelist
+    if not path.is_file() or path in seen:
+        return files
+    seen.add(path)
+    words = shlex.split(path.read_text(), comments=True)
+    while words:
+        word = words.pop(0)
+        if word == "-f" and words:
+            files += files_of(words.pop(0), root, seen)
+        elif not word.startswith(("+", "-")):
+            files.append(word)
+    return files
+
+
+def bind_files(filelist, root, bind_dir):
+    """Cover-point binds of every unit whose module file is in the list."""
+    if not bind_dir.is_dir():
+        return []
+    names = {Path(f).stem for f in files_of(filelist, root)}
+    chosen = []
+    for bind in sorted(bind_dir.glob("*_cov.sv")):
+        if bind.stem[: -len("_cov")] in names:
+            chosen.append(str(bind.relative_to(root)))
+    return chosen
+
+
+def run_test(test, build, options, root):
+    out = Path(options.out) / "run" / test.name
+    out.mkdir(parents=True, exist_ok=True)
+    data = out / "coverage.dat"
+    if data.exists():
+        data.unlink()
+    if test.error:
+        return test, False, f"{test.origin}: {test.error}", 0.0
+    if not (root / test.filelist).is_file():
+        return test, False, f"file list {test.filelist} is missing", 0.0
+    extra = bind_files(test.filelist, root, root / options.binds)
+    if not build.run(root, extra, options.build_timeout):
+        return test, False, build.reason + f" ({os.path.relpath(build.dir / 'build.log', root)})", 0.0
+
+    _, run_args = split_args(test)
+    command = [str(build.exe), f"+test_name={test.name}", f"+verilator+seed+{test.seed}",
+               f"+verilator+coverage+file+{data}"] + run_args
+    if test.random_init:
+        command += RANDOM_INIT
+    log_path = out / "sim.log"
+    start = time.monotonic()
+    with open(log_path, "w") as log:
+        log.write("# " + shlex.join(command) + "\n")
+        log.flush()
+        code = run_process(command, root, log, options.timeout)
+    seconds = time.monotonic() - start
+    where = os.path.relpath(log_path, root)
+    if code is None:
+        return test, False, f"no end after {options.timeout} s {where}", seconds
+    passed, reason = verdict(code, log_path.read_text(errors="replace"))
+    if passed and not data.is_file():
+        passed, reason = False, "wrote no coverage data"
+    return test, passed, "" if passed else f"{reason} {where}", seconds
+
+
+def parse_points(path):
+    """Coverage points of a Verilator data file as dictionaries."""
+    points = []
+    for line in Path(path).read_text(errors="replace").splitlines():
+        match = re.match(r"C '(.*)' (\d+)$", line)
+        if not match:
+            continue
+        fields = {}
+        for part in match.group(1).split("\x01"):
+            if "\x02" in part:
+                key, value = part.split("\x02", 1)
+                fields[key] = value
+        fields["count"] = int(match.group(2))
+        points.append(fields)
+    return points
+
+
+def span_lines(text):
+    lines = []
+    for part in text.split(","):
+        if "-" in part:
+            first, last = part.split("-", 1)
+            lines += range(int(first), int(last) + 1)
+        elif part:
+            lines.append(int(part))
+    return lines
+
+
+def write_lcov(points, root, prefix, path):
+    """Line (DA), branch-arm (BRDA) and user cover (FN-free comment) records per file."""
+    lines = defaultdict(dict)
+    arms = defaultdict(dict)
+    sources = {}
+    for point in points:
+        name = os.path.relpath(root / point.get("f", ""), root)
+        if not name.startswith(prefix):
+            continue
+        kind = point.get("t")
+        if kind not in ("line", "branch"):
+            continue
+
+        # Verilator puts a block point on every property declaration and never
+        # counts it, so we drop those points rather than list each assertion.
+        if name not in sources:
+            source = root / name
+            sources[name] = source.read_text(errors="replace").splitlines() if source.is_file() else []
+        number = int(point.get("l", 0))
+        if 0 < number <= len(sources[name]) and \
+                sources[name][number - 1].split()[:1] == ["property"]:
+            continue
+        for number in span_lines(point.get("S", "")):
+            lines[name][number] = max(lines[name].get(number, 0), point["count"])
+        # One arm per place in the source, summed over parameter sets
+        if point.get("o") in BRANCH_ARMS:
+            key = (int(point.get("l", 0)), int(point.get("n", 0)), point["o"])
+            arms[name][key] = arms[name].get(key, 0) + point["count"]
+    with open(path, "w") as out:
+        out.write("TN:coverage\n")
+        for name in sorted(set(lines) | set(arms)):
+            out.write(f"SF:{name}\n")
+            for number in sorted(lines[name]):
+                out.write(f"DA:{number},{lines[name][number]}\n")
+            for index, ((number, column, label), count) in enumerate(sorted(arms[name].items())):
+                out.write(f"BRDA:{number},{column},{index}_{label},{count}\n")
+            hit_lines = sum(1 for c in lines[name].values() if c)
+            hit_arms = sum(1 for c in arms[name].values() if c)
+            out.write(f"LF:{len(lines[name])}\nLH:{hit_lines}\n")
+            out.write(f"BRF:{len(arms[name])}\nBRH:{hit_arms}\nend_of_record\n")
+
+
+def write_user_points(points, root, path):
+    """Counted cover properties and covergroup bins, one per line: count, file:line, name."""
+    totals = defaultdict(int)
+    for point in points:
+        if point.get("t") != "user":
+            continue
+        name = os.path.relpath(root / point.get("f", ""), root)
+        label = point.get("o", "")
+        totals[(label, name, int(point.get("l", 0)))] += point["count"]
+    with open(path, "w") as out:
+        for (label, name, number), count in sorted(totals.items()):
+            out.write(f"{count} {name}:{number} {label}\n")
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--tests", default="*", help="globs of test names, space or comma separated")
+    parser.add_argument("--jobs", type=int, default=0, help="parallel builds and runs (default: all cores)")
+    parser.add_argument("--timeout", type=int, default=600, help="wall-clock seconds per test run")
+    parser.add_argument("--build-timeout", type=int, default=900, help="wall-clock seconds per build")
+    parser.add_argument("--out", default="build/coverage")
+    parser.add_argument("--binds", default="dv/coverage/bind", help="folder of <unit>_cov.sv binds")
+    parser.add_argument("--known", default="dv/known_failing.list")
+    parser.add_argument("--prefix", default="rtl/", help="files that count, by path prefix")
+    parser.add_argument("--root", default=".")
+    options = parser.parse_args()
+
+    root = Path(options.root).resolve()
+    options.out = str((root / options.out).resolve())
+    out = Path(options.out)
+    globs = options.tests.replace(",", " ").split() or ["*"]
+    known = read_known(root / options.known)
+    tests = [t for t in read_lists(root) if any(fnmatch.fnmatchcase(t.name, g) for g in globs)]
+    if not tests:
+        print(f"no test matches '{options.tests}'")
+        print("0 passed, 0 failed")
+        return 1
+
+    # Results of an earlier run must not stand in for this one
+    out.mkdir(parents=True, exist_ok=True)
+    for stale in ("merged.dat", "coverage.info", "cover_points.txt", "results.txt",
+                  "sources.txt"):
+        (out / stale).unlink(missing_ok=True)
+
+    # One build per file list, top, parameters and defines
+    builds = {}
+    for test in tests:
+        compile_args, _ = split_args(test)
+        key = (test.filelist, test.top, tuple(compile_args))
+        if key not in builds:
+            builds[key] = Build(test.filelist, test.top, compile_args, out)
+
+    # Builds run in parallel, and the tests of a build start as soon as it is done.
+    # Top-level builds go first because they are the longest.
+    jobs = options.jobs or os.cpu_count() or 1
+    start = time.monotonic()
+    by_build = defaultdict(list)
+    for test in tests:
+        compile_args, _ = split_args(test)
+        by_build[(test.filelist, test.top, tuple(compile_args))].append(test)
+    order = sorted(by_build, key=lambda k: (not k[0].startswith("dv/top"), k))
+    results = []
+    lock = threading.Lock()
+
+    def report(future):
+        test, passed, reason, seconds = future.result()
+        with lock:
+            results.append((test, passed, reason))
+            if passed:
+                print(f"PASS   {test.name} ({seconds:.1f} s)", flush=True)
+            else:
+                label = "KNOWN " if test.name in known else "FAIL  "
+                print(f"{label} {test.name}: {reason}".rstrip(), flush=True)
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as run_pool:
+        run_futures = []
+
+        def build_and_queue(key):
+            build = builds[key]
+            first = by_build[key][0]
+            if not first.error and (root / first.filelist).is_file():
+                build.run(root, bind_files(first.filelist, root, root / options.binds),
+                          options.build_timeout)
+            for test in by_build[key]:
+                future = run_pool.submit(run_test, test, build, options, root)
+                future.add_done_callback(report)
+                with lock:
+                    run_futures.append(future)
+
+        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, jobs // 2)) as build_pool:
+            list(build_pool.map(build_and_queue, order))
+        concurrent.futures.wait(list(run_futures))
+
+    # Merge the data of every test that passed
+    data = [str(out / "run" / t.name / "coverage.dat") for t, passed, _ in results if passed]
+    merged = out / "merged.dat"
+    status = 0
+    if data:
+        command = [VERILATOR_COVERAGE, "--write", str(merged)] + data
+        with open(out / "merge.log", "w") as log:
+            log.write("# " + shlex.join(command) + "\n")
+            log.flush()
+            if run_process(command, root, log, 600) != 0 or not merged.is_file():
+                print(f"the coverage merge failed, see {out / 'merge.log'}")
+                status = 1
+    if merged.is_file() and status == 0:
+        points = parse_points(merged)
+        write_lcov(points, root, options.prefix, out / "coverage.info")
+        write_user_points(points, root, out / "cover_points.txt")
+        print(f"coverage of {len(data)} tests in {out / 'coverage.info'}")
+
+    # Sources that a passing test compiled: the report tells a file that holds
+    # no statement from a file that no test reached
+    compiled = set()
+    for test, passed, _ in results:
+        if passed:
+            compiled.update(files_of(test.filelist, root))
+    with open(out / "sources.txt", "w") as listing:
+        listing.write("".join(f"{name}\n" for name in sorted(compiled)))
+
+    with open(out / "results.txt", "w") as listing:
+        for test, passed, reason in sorted(results, key=lambda r: r[0].name):
+            listing.write(f"{test.name} {'passed' if passed else 'failed'} {reason}".rstrip() + "\n")
+
+    build_seconds = sum(b.seconds for b in builds.values())
+    print(f"{len(builds)} builds ({build_seconds:.0f} s of build time), "
+          f"wall time {time.monotonic() - start:.0f} s")
+    known_failed = [t for t, passed, _ in results if not passed and t.name in known]
+    failed = [(t, r) for t, passed, r in results if not passed and t.name not in known]
+    for test in sorted(known_failed, key=lambda t: t.name):
+        print(f"known failure: {test.name}: {known[test.name]}")
+    for test, reason in sorted(failed, key=lambda x: x[0].name):
+        print(f"failed: {test.name}: {reason}")
+    if known_failed:
+        print(f"{len(known_failed)} known failures are not counted below")
+    passed = sum(1 for _, p, _ in results if p)
+    print(f"{passed} passed, {len(failed)} failed")
+    return 1 if failed or status else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,215 @@
+#!/usr/bin/env python3
+"""Runs every test of the dv/**/tests.list files in the simulator."""
+
+import argparse
+import concurrent.futures
+import fnmatch
+import os
+import shlex
+import signal
+import subprocess
+import sys
+import time
+from dataclasses import dataclass, field
+from pathlib import Path
+
+
+@dataclass
+class Test:
+    name: str
+    origin: str
+    filelist: str = ""
+    top: str = ""
+    seed: str = ""
+    args: list = field(default_factory=list)
+    random_init: str = ""
+    error: str = ""
+
+
+@dataclass
+class Result:
+    test: Test
+    passed: bool
+    reason: str
+    seconds: float
+    log: str
+
+
+def parse_line(tokens, origin):
+    name = tokens[0]
+    if len(tokens) < 4:
+        return Test(name, origin, error="needs a name, a file list, a top and a seed")
+    test = Test(name, origin, tokens[1], tokens[2], tokens[3])
+    if not test.seed.isdigit():
+        test.error = f"seed '{test.seed}' is not a number"
+        return test
+    rest = tokens[4:]
+    while rest:
+        token = rest.pop(0)
+        if token.startswith("+"):
+            test.args.append(token)
+        elif token == "-G" and rest and "=" in rest[0]:
+            test.args += ["-G", rest.pop(0)]
+        elif token.startswith("-G") and "=" in token:
+            test.args += ["-G", token[2:]]
+        elif token.startswith("--random-init="):
+            test.random_init = token.split("=", 1)[1]
+        else:
+            test.error = f"cannot read '{token}'"
+            return test
+    return test
+
+
+def read_lists(root):
+    tests = []
+    seen = {}
+    for listing in sorted((root / "dv").rglob("tests.list")):
+        relative = listing.relative_to(root)
+        for number, line in enumerate(listing.read_text().splitlines(), 1):
+            tokens = line.split("#", 1)[0].split()
+            if not tokens:
+                continue
+            test = parse_line(tokens, f"{relative}:{number}")
+            if test.name in seen and not test.error:
+                test.error = f"name already used at {seen[test.name]}"
+            seen.setdefault(test.name, test.origin)
+            tests.append(test)
+    return tests
+
+
+def read_known(path):
+    known = {}
+    if path.is_file():
+        for line in path.read_text().splitlines():
+            tokens = line.split("#", 1)[0].split(None, 1)
+            if tokens:
+                known[tokens[0]] = tokens[1].strip() if len(tokens) > 1 else "no reason given"
+    return known
+
+
+def build_command(template, random_init_template, test, build_dir):
+    values = {
+        "filelist": test.filelist,
+        "top": test.top,
+        "seed": test.seed,
+        "build": str(build_dir),
+        "module": test.random_init,
+    }
+    extra = [f"+test_name={test.name}"] + test.args
+    if test.random_init:
+        extra += [word.format(**values) for word in shlex.split(random_init_template)]
+    command = []
+    for word in shlex.split(template):
+        if word == "{args}":
+            command += extra
+        else:
+            command.append(word.format(**values))
+    return command
+
+
+def verdict(returncode, text):
+    passed = [line for line in text.splitlines() if line.startswith("TEST PASSED:")]
+    failed = [line for line in text.splitlines() if line.startswith("TEST FAILED:")]
+    if failed:
+        return False, failed[0]
+    if returncode < 0:
+        return False, f"killed by signal {-returncode}"
+    if returncode != 0:
+        return False, f"exit code {returncode}"
+    if len(passed) != 1:
+        return False, f"{len(passed)} 'TEST PASSED' lines, expected one"
+    return True, ""
+
+
+def run_one(test, options, root):
+    build_dir = Path(options.out) / test.name
+    log_path = build_dir / "sim.log"
+    if test.error:
+        return Result(test, False, f"{test.origin}: {test.error}", 0.0, "")
+    if not (root / test.filelist).is_file():
+        return Result(test, False, f"file list {test.filelist} is missing", 0.0, "")
+
+    build_dir.mkdir(parents=True, exist_ok=True)
+    command = build_command(options.command, options.random_init, test, build_dir)
+    start = time.monotonic()
+    with open(log_path, "w") as log:
+        log.write("# " + shlex.join(command) + "\n")
+        log.flush()
+        try:
+            process = subprocess.Popen(command, cwd=root, stdout=log, stderr=subprocess.STDOUT,
+                                       stdin=subprocess.DEVNULL, start_new_session=True)
+        except OSError as error:
+            return Result(test, False, f"cannot start the simulator: {error}", 0.0, "")
+        try:
+            returncode = process.wait(timeout=options.timeout)
+            timed_out = False
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            returncode = process.wait()
+            timed_out = True
+    seconds = time.monotonic() - start
+
+    if timed_out:
+        return Result(test, False, f"no end after {options.timeout} s", seconds,
+                      os.path.relpath(log_path, root))
+    passed, reason = verdict(returncode, log_path.read_text(errors="replace"))
+    return Result(test, passed, reason, seconds, os.path.relpath(log_path, root))
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--command", required=True,
+                        help="simulator command with {filelist} {top} {seed} {build} {args}")
+    parser.add_argument("--random-init", default="",
+                        help="options added for --random-init=MODULE, with {module} {seed}")
+    parser.add_argument("--tests", default="*", help="globs of test names, space or comma separated")
+    parser.add_argument("--jobs", type=int, default=0, help="parallel tests (default: all cores)")
+    parser.add_argument("--timeout", type=int, default=600, help="wall-clock seconds per test")
+    parser.add_argument("--out", default="build/test", help="build folder, one folder per test")
+    parser.add_argument("--known", default="dv/known_failing.list")
+    parser.add_argument("--root", default=".")
+    options = parser.parse_args()
+
+    root = Path(options.root).resolve()
+    options.out = str((root / options.out).resolve())
+    globs = options.tests.replace(",", " ").split() or ["*"]
+    known = read_known(root / options.known)
+    tests = [t for t in read_lists(root) if any(fnmatch.fnmatchcase(t.name, g) for g in globs)]
+    if not tests:
+        print(f"no test matches '{options.tests}'")
+        print("0 passed, 0 failed")
+        return 1
+
+    jobs = options.jobs or os.cpu_count() or 1
+    results = []
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        futures = [pool.submit(run_one, t, options, root) for t in tests]
+        for future in concurrent.futures.as_completed(futures):
+            result = future.result()
+            results.append(result)
+            name = result.test.name
+            if result.passed:
+                print(f"PASS   {name} ({result.seconds:.1f} s)", flush=True)
+            else:
+                label = "KNOWN " if name in known else "FAIL  "
+                print(f"{label} {name}: {result.reason} {result.log}".rstrip(), flush=True)
+
+    # Summary
+    passed = [r for r in results if r.passed]
+    known_failed = [r for r in results if not r.passed and r.test.name in known]
+    failed = [r for r in results if not r.passed and r.test.name not in known]
+    for result in passed:
+        if result.test.name in known:
+            print(f"note: {result.test.name} passes but is listed in {options.known}")
+    for result in sorted(known_failed, key=lambda r: r.test.name):
+        print(f"known failure: {result.test.name}: {known[result.test.name]}")
+    for result in sorted(failed, key=lambda r: r.test.name):
+        print(f"failed: {result.test.name}: {result.reason}")
+    if known_failed:
+        print(f"{len(known_failed)} known failures are not counted below")
+    print(f"{len(passed)} passed, {len(failed)} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
