@@ -19,7 +19,7 @@ SIM_RANDOM_INIT := --two-state=random:{seed} --two-state-module {module}
 # The run record is read back, so a silent crash or a run that checked nothing fails.
 elab_cmd = $(SYN) --run-record $(1) lint --top $(2) --rules chip --no-latches \
 	$(foreach d,$(3),-D$(d)) $(foreach f,$(4),--ours $(f)) -f $(5)
-elab_check = $(PYTHON) tools/check_run_record.py $(1) $(2)
+elab_check = $(PYTHON) scripts/check_run_record.py $(1) $(2)
 
 # Synthesis of one top with tools/syn.tcl
 #   $(call syn_cmd,OUT,TOP,SOURCE_WORDS,SETTINGS_LIST,KEEP_PARAMS,EXTRA_WORDS)
@@ -55,4 +55,4 @@ gate_models_cmd = mkdir -p $(dir $(1)) && $(SYN) models $(foreach l,$(ASAP7_WC_L
 
 # Coverage: every test built and run in Verilator with line, branch and user
 # coverage. The runner takes the rest of its command line from the Makefile.
-COV_CMD := $(PYTHON) tools/coverage.py
+COV_CMD := $(PYTHON) scripts/coverage.py
