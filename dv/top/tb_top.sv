@@ -953,6 +953,10 @@ module tb_top;
   endtask
 
   `include "tb_top_targets.svh"
+  `include "tb_top_resize_errors.svh"
+  `include "tb_top_ranges.svh"
+  `include "tb_top_rate.svh"
+  `include "tb_top_line_faults.svh"
 
   initial begin
     int unsigned ppm;
@@ -979,6 +983,10 @@ module tb_top;
     up_timeout = 40 * FRAME_WORDS + 4 * DESKEW_WORDS + 2 * skew_cycles;
     set_skew();
     setup_target(test_name);
+    setup_resize_errors(test_name);
+    setup_ranges(test_name);
+    setup_rate(test_name);
+    setup_line_faults(test_name);
 
     bring_up();
     case (test_name)
@@ -996,7 +1004,14 @@ module tb_top;
       "top_resize_during_add": test_resize_during_add();
       "top_relock20": test_relock20();
       "top_long_8p_80s": test_long();
-      default: test_traffic(1'b1);
+      default: begin
+        bit handled;
+        run_resize_errors(test_name, handled);
+        if (!handled) run_ranges(test_name, handled);
+        if (!handled) run_rate(test_name, handled);
+        if (!handled) run_line_faults(test_name, handled);
+        if (!handled) test_traffic(1'b1);
+      end
     endcase
     finish();
   end
