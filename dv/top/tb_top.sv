@@ -957,6 +957,7 @@ module tb_top;
   `include "tb_top_ranges.svh"
   `include "tb_top_rate.svh"
   `include "tb_top_line_faults.svh"
+  `include "tb_top_ramps.svh"
 
   initial begin
     int unsigned ppm;
@@ -987,6 +988,7 @@ module tb_top;
     setup_ranges(test_name);
     setup_rate(test_name);
     setup_line_faults(test_name);
+    setup_ramps(test_name);
 
     bring_up();
     case (test_name)
@@ -1010,6 +1012,7 @@ module tb_top;
         if (!handled) run_ranges(test_name, handled);
         if (!handled) run_rate(test_name, handled);
         if (!handled) run_line_faults(test_name, handled);
+        if (!handled) run_ramps(test_name, handled);
         if (!handled) test_traffic(1'b1);
       end
     endcase
