@@ -5,109 +5,301 @@ GMP control (bl_gmp_ctl)
 cycles after the frame start of frame s it computes JC(s+2), and
 ``bl_stripe`` takes that value at the next frame start as the new copy of
 frame s+1. Cm predicts the container entities that the NCO will produce over
-frame s+2, adds one eighth of the GMP buffer fill error, and is then bounded
-by the step limit and by P of frame s+2. The member mask of JC(s+2) comes from
-the membership schedule.
+frame s+2 from the slots that frame will have and the averaged frame period,
+adds one eighth of the GMP buffer fill error, and is then held within the
+step bound and within P of frame s+2. The member mask of JC(s+2) comes from
+the membership schedule of ``bl_resize``.
+
+Everything below is exact. It is written so that a per-frame model of the
+unit can be built from the ports alone, and every division is a floor
+(an arithmetic shift right, also for negative values).
+
+Ports and sampling
+------------------
+
+Cycle 0 is the cycle in which ``i_frame_start`` is high for frame s, and
+cycle k is k clock cycles later. Each input is read in one cycle only, the
+one given below. Frame starts must be at least FRAME_WORDS cycles apart, so
+the sequence of one frame always ends before the next frame starts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Width
+     - Read in cycle
+     - Use
+   * - ``i_frame_start``
+     - 1
+     - 0
+     - Starts the sequence and the frame-period measurement
+   * - ``i_frame_seq``
+     - 16
+     - 0
+     - s, the sequence number of the frame that starts
+   * - ``i_gmp_fill``
+     - 16
+     - 0
+     - F, the GMP buffer fill in entities
+   * - ``i_cont_valid``
+     - 1
+     - 0
+     - c, a container beat in this cycle (not in F yet)
+   * - ``i_nco_phase``
+     - 20
+     - 0
+     - φ, the container NCO accumulator, in 1/589,824 of a beat
+   * - ``i_slots_q``
+     - 15
+     - 1
+     - Q, the slots of frame s in 1/256 slot
+   * - ``i_slot_step_q``
+     - 16, signed
+     - 1
+     - D, the next step of the scheduled or running ramp in 1/256 slot
+   * - ``i_slots_target``
+     - 7
+     - 1
+     - G, the slot target that ``bl_resize`` accepted
+   * - ``i_switch_armed``
+     - 1
+     - 1
+     - A switch frame is scheduled
+   * - ``i_switch_seq``
+     - 16
+     - 1
+     - S, the scheduled switch frame
+   * - ``i_mask_old``, ``i_mask_new``
+     - 8
+     - 2
+     - Member masks before and from S
+   * - ``i_cfg.cm_step_max``
+     - 12
+     - 4
+     - m, the step bound
+   * - ``o_jc_next``
+     - 32
+     - from 7
+     - JC(s+2), held until cycle 6 of the next frame
+
+``bl_resize`` changes ``i_slots_q`` only in the cycle after a frame start,
+and it arms and disarms the schedule at least two cycles away from a frame
+start, so these samples see one consistent state of the schedule.
 
 Control law
 -----------
 
-With σ the predicted slot count of frame s+2, k = 25/288 entities per slot
-and cycle, T the averaged frame period in cycles, F the GMP fill at the frame
-start of s and F0 = 1,024 the fill target, we compute
+The law below gives Cm(s+2) and the mask of JC(s+2) from the inputs of
+frame s and from two values carried between frames: the averaged frame
+period A and the previous result Cm(s+1), which is the Cm this unit
+computed in frame s − 1.
+
+Frame period
+~~~~~~~~~~~~
+
+A 32-bit accumulator counts k = 25/288 entities per slot and cycle as the
+constant K = 91,022 (25/288 × 2^20, rounded). Its reset value is 0. In
+every cycle it does the first of:
+
+* in a frame-start cycle, it loads K
+* if it is below 2^31, it adds K
+* otherwise it holds
+
+In cycle 0, before that update, its value is taken as the measurement M(s).
+For a frame start T cycles after the previous one this gives
+M = K × min(T, 23,594), so a pause reads as a long frame of 23,594 cycles.
+After the reset the count starts at 0 in the first cycle with the reset
+released.
+
+The average A (32 bits, Q12.20 entities per slot and frame) is 0 out of
+reset. The first measurement after the reset is thrown away, because it
+counts from the reset and not from a frame start. In cycle 2 of each later
+frame we update
 
 .. code-block:: text
 
-   Cm_raw   = round(σ × k × T + (F − F0) / 8)
-   Cm_step  = min(max(Cm_raw, Cm(s+1) − cm_step_max), Cm(s+1) + cm_step_max)
-   Cm(s+2)  = min(max(Cm_step, 0), P(s+2))
+   A ← M(s)                        at the second frame start after the reset
+   A ← A + floor((M(s) − A) / 8)   at every frame start after that
 
-``cm_step_max`` comes from the active configuration. If the step bound and
-P disagree, P wins, so Cm can fall by more than the bound when the members
-of frame s+2 carry less than Cm(s+1). A shrink ramps down before it removes
-paths, so in normal use this never happens.
+The difference is formed with 33 bits, so it never wraps. For the product
+we keep kt = floor(A / 4,096), 20 bits in Q12.8. Frame s uses the A that
+was in force before its own update, so its product carries the periods up
+to the one measured at the frame start of s − 1. Until the third frame
+start after the reset kt is 0, so the first plans give Cm = 0 at any slot
+count.
 
-The slot prediction is σ = slots_q + 2 × slot_step_q, read in the cycle after
-the frame start of s, when ``i_slots_q`` already holds the slots of frame s.
-If the committed target (``cfg.slots``) lies between slots_q and that value,
-σ is the target instead. A target that the ramp does not follow can therefore
-cost at most two steps of prediction, never more.
+Slot prediction
+~~~~~~~~~~~~~~~
 
-The frame period is measured without a divider. An accumulator adds k in
-Q12.20 every cycle and restarts at each frame start, so at a frame start it
-holds k × T of the frame that just ended. It stops counting once its top bit
-is set (about 23,600 cycles), so a long pause reads as a long frame. The
-first period after reset is discarded, the second is taken as it is, and
-later ones are averaged with a weight of 1/8.
+σ is the slot count of frame s+2 in 1/256 slot. We count how many ramp
+steps will fall between frame s and frame s+2, using the schedule:
 
-The fill is read at the frame start, with the NCO phase added as the
-fraction of the beat in progress (phase / 4,608 sixteenths of an entity,
-where 7/64 × 65/64 stands for 1/9). A beat that wraps in that very cycle is
-not in ``i_gmp_fill`` yet, so ``i_cont_valid`` adds its eight entities.
+.. code-block:: text
 
-Fixed-point formats
--------------------
+   n = 2   if i_switch_armed = 0, or (s + 1 − S) mod 2^16 < 2^15
+   n = 1   otherwise, if (s + 2 − S) mod 2^16 < 2^15
+   n = 0   otherwise
+
+So a ramp that starts at S is counted once in frame S − 2, twice from frame
+S − 1 on, and not at all before. With a = Q + n × D and t = 256 × G:
+
+.. code-block:: text
+
+   σ = t   if D > 0 and Q ≤ t < a
+   σ = t   if D < 0 and a < t ≤ Q
+   σ = a   otherwise
+   σ = min(max(σ, 0), 32,767)
+
+The target stops the prediction where the ramp stops. ``bl_resize`` drives D
+from the frame start before S on, so the last short step onto the target and
+a ramp shorter than one step are predicted exactly.
+
+Product
+~~~~~~~
+
+.. code-block:: text
+
+   X = floor(σ × kt / 4,096)
+
+X is Cm's feed-forward part in 1/16 entity. It is at most 2^23, so the 24-bit
+register never wraps. The hardware forms it from three rows of radix-8
+partial products, and their truncations add up to exactly this floor.
+
+Fill correction
+~~~~~~~~~~~~~~~
+
+The NCO phase adds the fraction of the beat in progress to the fill, in
+1/16 entity. The exact value is φ / 4,608, which we approximate as
+floor(φ / 512) × 7/64 × 65/64:
+
+.. code-block:: text
+
+   x    = 7 × floor(φ / 512)
+   φ16  = floor((x + floor(x / 64)) / 64) mod 128
+   W    = 16 × F + 128 × c + φ16
+   E    = floor((W − 16,320) / 8)
+
+A beat that wraps in cycle 0 is not in ``i_gmp_fill`` yet, which is why c
+adds its eight entities (128 sixteenths). The constant 16,320 is 16 × 1,024
+(the fill target F0 = 1,024 entities, half the buffer) less 64, and the 64
+becomes the rounding half of Cm after the division by 8. E is in 1/16
+entity and signed.
+
+Raw Cm, bounds and P
+~~~~~~~~~~~~~~~~~~~~
+
+.. code-block:: text
+
+   R    = floor((X + E) / 16)
+   L    = Cm(s+1) − m
+   H    = Cm(s+1) + m
+   B    = L if R < L,  H if R > H,  R otherwise
+   Cm(s+2) = P if B > P,  0 if B < 0,  B otherwise
+
+R is rounded to the nearest entity, halves up, because of the 64 in E. The
+step bound is applied first and P last, so Cm ≤ P always holds, and Cm may
+fall by more than m when the members of frame s+2 carry less than Cm(s+1).
+A shrink ramps down before it removes paths, so this does not happen in
+normal use. Cm(s+1) is 0 for the first computation after the reset.
+
+Member mask and P
+~~~~~~~~~~~~~~~~~
+
+.. code-block:: text
+
+   u     = i_switch_armed and (s + 2 − S) mod 2^16 < 2^15     (cycle 1)
+   mask  = (u ? i_mask_new : i_mask_old) and the NUM_PATHS built paths  (cycle 2)
+   P     = popcount(mask) × (FRAME_WORDS − 2)
+
+JC(s+2) is {Cm(s+2), mask, 0}. Out of reset, and until the first sequence
+after the reset has ended, ``o_jc_next`` is Cm 0 with the mask
+``i_mask_old`` of the current cycle (built paths only).
+
+Example
+~~~~~~~
+
+At r = 0.8715 a frame of 512 words lasts 587.5 cycles on average. Take A
+at 587.5 × K = 53,475,425, so kt = 13,055 (51.0 entities per slot and
+frame, times 256). With 80 slots in force and no ramp (Q = 20,480, D = 0)
+and the fill at its target (F = 1,024, c = 0, φ = 0) we get
+X = floor(20,480 × 13,055 / 4,096) = 65,275, E = 8 and
+R = floor(65,283 / 16) = 4,080, which is the ideal
+80 × 25/288 × 587.5 = 4,079.86 rounded. A fill of 1,104 entities, 80 above
+the target, gives E = 168 instead, which adds 10 entities.
+
+Registers and formats
+---------------------
 
 .. list-table::
    :header-rows: 1
 
    * - Quantity
+     - Register
      - Format
-     - Note
-   * - k per cycle
-     - Q12.20, 91,022
-     - 25/288 × 2^20 rounded, 2.4 × 10^-6 low
-   * - k × T, averaged
-     - Q12.20
-     - truncated to Q12.8 for the product
+   * - Period accumulator, M
+     - ``kt_acc_r``, ``kt_meas_r``
+     - 32 bits unsigned, Q12.20
+   * - Average A
+     - ``kt_avg_r``
+     - 32 bits unsigned, Q12.20
+   * - kt
+     - upper 20 bits of ``kt_avg_r``
+     - Q12.8
    * - σ
-     - Q7.8
-     - saturated to 0 and 127.996 slots
-   * - σ × k × T
-     - Q20.4
-     - three radix-8 rows, 26 bits at most per add
-   * - fill with phase
-     - Q16.4
-     - unsigned
-   * - fill correction
-     - Q17.4 signed
-     - (fill − F0) / 8, plus the half for rounding
-   * - Cm before limits
-     - 22-bit signed integer
-     - compared in parallel with both bounds and with P
+     - ``sigma_r``
+     - 15 bits unsigned, Q7.8
+   * - X
+     - ``product_r``
+     - 24 bits unsigned, Q20.4
+   * - φ16
+     - ``phase16_r``
+     - 7 bits unsigned, 1/16 entity
+   * - W
+     - ``fill16_r``
+     - 21 bits unsigned, Q17.4
+   * - E
+     - ``corr_r``
+     - 22 bits signed, Q18.4
+   * - R
+     - ``raw_r``
+     - 22 bits signed integer
+   * - L, H
+     - ``low_r``, ``high_r``
+     - 18 bits signed integer
+   * - P, Cm
+     - ``p_r``, ``cm_last_r``
+     - 16 bits unsigned integer
 
 Sequence
 --------
 
-The arithmetic runs in six steps after the frame start, each at most one add
-of 26 bits with its multiplexer. JC(s+2) is on ``o_jc_next`` seven cycles
-after the frame start, which fits FRAME_WORDS / 2 for every legal frame size.
+The arithmetic runs in seven cycles after the frame start, each with at
+most one add of 26 bits and its multiplexer. JC(s+2) is on ``o_jc_next`` in
+cycle 7, which fits FRAME_WORDS / 2 for every legal frame size.
 
 .. list-table::
    :header-rows: 1
 
-   * - Cycle after the frame start
+   * - Cycle
      - Work
    * - 0
-     - latch k × T, fill, phase and the beat flag, sequence + 2
+     - M latched, F, c, φ latched, s + 1 and s + 2
    * - 1
-     - σ, 7 × phase, period difference, switch decision
+     - σ (the three cases of n side by side), 7 × floor(φ / 512), M − A,
+       switch decision u
    * - 2
-     - three partial products, phase fraction, period average, member mask
+     - three partial-product rows, φ16, A updated, mask
    * - 3
-     - partial products summed, fill with phase, 3×, 5× and 7× k × T, member count
+     - rows summed, W, 3×, 5× and 7× kt refreshed, member count
    * - 4
-     - product, fill correction, P, step bounds
+     - X, E, P, L and H
    * - 5
-     - raw Cm
+     - R
    * - 6
-     - limits applied, JC(s+2) registered
+     - B and the clamp to 0 and P, JC(s+2) registered
 
-The multiples of k × T are refreshed in cycle 3, after cycle 2 has read them,
+The multiples of kt are refreshed in cycle 3, after cycle 2 has read them,
 so one frame's product always uses one consistent table.
-
-Out of reset ``o_jc_next`` holds Cm 0 and ``i_mask_old``, following the input
-until the first computation ends.
 
 Stability
 ---------
@@ -135,13 +327,21 @@ Ramps
 -----
 
 During a ramp of one slot per frame at r = 0.8715, the ideal Cm moves by 51
-entities a frame, and the prediction follows it exactly. When a ramp starts,
-Cm(s+1), and Cm(s) if the first step lands at once, are already on the line,
-so the first frames of the ramp miss up to three steps. The 13 entities of
-headroom under the bound of 64 then take several frames to catch up. That
-transient, not the loop, sets the fill swing, which the unit test measures
-at 496 to 1,526 entities in the worst case (table below). The GMP buffer
-holds 2,048 entities, with the target in the middle.
+entities a frame. ``bl_resize`` arms the switch frame S at least three
+frames ahead and shows the first step on ``i_slot_step_q`` from then on, so
+the prediction counts the first step in frame S − 2 and follows the ramp
+from its first frame, the last short step included. The fill then only
+carries the rounding of each frame.
+
+A ramp that starts without a schedule (``i_switch_armed`` low, with D
+appearing only in the cycle after the frame start of S − 1) is counted
+twice from that frame, so JC(S) misses one step. A ramp whose first step
+lands in the same frame as D appears misses up to three. The 13 entities
+of headroom under the bound of 64 then take several frames to catch up.
+``bl_resize`` never drives either case, but the unit tests use them as the
+worst case for the fill swing, which they measure at 496 to 1,526 entities
+(table below). The GMP buffer holds 2,048 entities, with the target in the
+middle.
 
 A ramp that turns round half-way costs more, because Cm must change its
 slope by two steps. ``bl_resize`` runs one reconfiguration at a time, and a
