@@ -105,11 +105,22 @@ Ramp
 
 ``o_slots_q`` has SLOT_FRAC_W = 8 fraction bits, and the slope is in 1/256
 slot per frame, so one ramp step adds or takes the slope from ``o_slots_q``.
-The last step is shorter and lands on the target. ``o_slots_q`` changes only
-in the cycle after a transmit frame start. ``o_slot_step_q`` is the signed
-change that the next frame start will apply: it is the step from the cycle
-after the frame start of S − 1 up to the frame start of the last step, and 0
-otherwise. ``bl_gmp_ctl`` reads it in the cycle after each frame start.
+The last step is shorter and lands on the target. Because the slope is at
+most one slot and targets are whole slots, the first step is always the
+full slope, and a change of one slot at slope 256 is a single step that is
+both the first and the last. ``o_slots_q`` changes only in the cycle after a
+transmit frame start. ``o_slot_step_q`` is the signed change that the next
+step of the ramp will apply. It shows the first step from the cycle the
+schedule is armed, two cycles or more before the frame start of S − 2, and
+then each following step until the frame start of the last step. It is 0
+when no ramp is scheduled or running. ``o_slots_target`` is the slot target
+of the reconfiguration in SWITCH, RAMP or REMOVE, and the slots in force
+otherwise, so a refused or aborted target never shows there. ``bl_gmp_ctl``
+reads all three in the cycle after each frame start.
+
+For example, from 40 slots to 40.5 slots at slope 256, the single step is
+128 and ``o_slots_q`` goes from 10,240 to 10,368 at S. From 40 to 42 slots
+at slope 96 the steps are 96, 96, 96, 96, 96 and 32.
 
 Requester
 ---------
@@ -187,12 +198,8 @@ REQ argument, the answer, and after the close the outcome and S.
    * - REQ, same number and argument as the open record
      - Repeat the answer and restart the give-up count
    * - REQ, otherwise
-     - Judge it and open a new record (an open one is dropped). NACK
-       BAD_REQ if slots exceed MAX_SLOTS, a mask bit is beyond NUM_PATHS,
-       or slots are above zero with an empty mask. NACK NOT_LOCK if a path
-       of the target mask is not locked (``i_rx_locked``). NACK WINDOW if
-       one is not inside the deskew window (``i_rx_in_window``). ACK
-       otherwise.
+     - Judge it (see `Judging a request`_) and open a new record (an
+       open one is dropped)
    * - SWITCH of the open number
      - Close with outcome SWITCH and keep S
    * - ABORT of the open number
@@ -211,10 +218,50 @@ the record. The extra 16 frames cover the far end's switch lead (at most 15),
 so the record outlives both the REQ phase and every SWITCH copy sent before
 S. ``RSZ_STATUS.FAR_BUSY`` is high while a record is open.
 
-We judge every path of the target mask, not only the added ones, because
-``bl_resize`` does not see the member mask of the receive direction. A
-member that has lost lock therefore makes the far end refuse a slot change
-too.
+Judging a request
+~~~~~~~~~~~~~~~~~
+
+A REQ is judged in the cycle it is taken, on the paths it adds. We call
+``i_rx_members`` the receive member mask of this end (the mask of the JC in
+force at the merge), ``i_cfg.rx_path_enable`` the paths this end hunts
+(``RX_PATHS``), and the added paths
+
+.. code-block:: text
+
+   added = target mask and not i_rx_members
+
+The answer is the first that applies:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Condition
+     - Answer
+   * - Slots above MAX_SLOTS, a mask bit at or above NUM_PATHS, or slots
+       above zero with an empty mask
+     - NACK BAD_REQ
+   * - An added path that is not in ``rx_path_enable`` or not locked
+       (``i_rx_locked``)
+     - NACK NOT_LOCK
+   * - An added path that is locked but not inside the read window
+       (``i_rx_in_window``)
+     - NACK WINDOW
+   * - Otherwise
+     - ACK
+
+Paths that stay members (in the target and in ``i_rx_members``) are not
+judged. They carry the container already, and if one has lost lock the
+merge treats it as a lost member whatever the resize does, so refusing the
+request would only block a repair. Paths being removed (in
+``i_rx_members`` but not in the target) are not judged either, so a failed
+path can always be removed. A pure slot change therefore needs nothing
+from the receive side, and a receive side that has no members yet (after
+its own reset) judges every path of the target.
+
+For example, with receive members 0x0F and ``rx_path_enable`` = 0x1F, a
+REQ for mask 0x1E adds path 4 only. It is answered ACK if path 4 is locked
+and in its window, even while path 0, which it removes, is unlocked.
 
 Commit checks
 -------------

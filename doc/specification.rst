@@ -400,9 +400,23 @@ receiver follows because JC(S) carries the new mask. The ramp then runs at
 the committed slope until the target is reached. A growth adds paths before
 it ramps up, and a shrink ramps down before it removes paths. A path to be
 added must first be enabled as a standby so that the far end can lock and
-deskew it, and the far end acknowledges an add only when the new path is
-locked and inside its deskew window. A removed path keeps sending standby
-frames until software disables it. The message rules, retries, timeout,
+deskew it. A removed path keeps sending standby frames until software
+disables it.
+
+The far end judges a request only on the paths that it adds. An added path
+is one that is in the target mask but is not a receive member at the far
+end, where the receive members are the mask of the JC in force on its
+receive side (``RX_STATUS.rx_members``). Every added path must be enabled
+in the far end's ``RX_PATHS``, locked, and inside its deskew read window
+(``guard_words`` ≤ Wp − R ≤ DESKEW_WORDS − ``guard_words``, see `Deskew`_).
+Otherwise the far end answers NACK NOT_LOCK (not enabled or not locked) or
+NACK WINDOW (locked but outside the window). Paths that stay members are not
+judged, because they already carry the container and a loss of one of them
+is handled by alignment and the merge whatever the resize does. Paths that
+are being removed are not judged either, so a failed path can always be
+taken out. A request whose slots exceed MAX_SLOTS, whose mask holds a path
+that is not built, or whose slots are above zero with an empty mask is
+answered NACK BAD_REQ before any path is judged. The message rules, retries, timeout,
 abort and the model-checking results are in the resize protocol note
 (``doc/resize_protocol.rst``).
 
