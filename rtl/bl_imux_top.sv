@@ -65,6 +65,7 @@ module bl_imux_top
   logic        [        NCO_W-1:0]               nco_phase;
   logic        [    SLOTS_Q_W-1:0]               slots_q;
   logic signed [      SLOTS_Q_W:0]               slot_step_q;
+  logic        [      SLOTS_W-1:0]               slots_target;
   logic        [    MAX_PATHS-1:0]               mask_old;
   logic        [    MAX_PATHS-1:0]               mask_new;
   logic        [        SEQ_W-1:0]               switch_seq;
@@ -206,6 +207,7 @@ module bl_imux_top
       .i_nco_phase   (nco_phase),
       .i_slots_q     (slots_q),
       .i_slot_step_q (slot_step_q),
+      .i_slots_target(slots_target),
       .i_gmp_fill    (gmp_fill),
       .i_mask_old    (mask_old),
       .i_mask_new    (mask_new),
@@ -281,8 +283,10 @@ module bl_imux_top
       .i_rx_rsp_ok     (far_rsp_ok),
       .i_rx_locked     (path_locked),
       .i_rx_in_window  (path_in_window),
+      .i_rx_members    (rx_members),
       .o_slots_q       (slots_q),
       .o_slot_step_q   (slot_step_q),
+      .o_slots_target  (slots_target),
       .o_mask_old      (mask_old),
       .o_mask_new      (mask_new),
       .o_switch_seq    (switch_seq),

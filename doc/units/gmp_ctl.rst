@@ -82,9 +82,11 @@ the sequence of one frame always ends before the next frame starts.
      - from 7
      - JC(s+2), held until cycle 6 of the next frame
 
-``bl_resize`` changes ``i_slots_q`` only in the cycle after a frame start,
-and it arms and disarms the schedule at least two cycles away from a frame
-start, so these samples see one consistent state of the schedule.
+``bl_resize`` moves ``i_slots_q`` and ``i_slot_step_q`` only in the cycle
+after a frame start or when it arms the schedule, which is never within two
+cycles of a frame start, and it disarms the schedule at the frame start of
+S. The samples of cycle 1 therefore see one consistent state of the ramp
+and the schedule.
 
 Control law
 -----------
@@ -150,9 +152,9 @@ S − 1 on, and not at all before. With a = Q + n × D and t = 256 × G:
    σ = a   otherwise
    σ = min(max(σ, 0), 32,767)
 
-The target stops the prediction where the ramp stops. ``bl_resize`` drives D
-from the frame start before S on, so the last short step onto the target and
-a ramp shorter than one step are predicted exactly.
+The target stops the prediction where the ramp stops. ``bl_resize`` shows
+the first step on D from the arming of S on, so the first frame of a ramp,
+its last short step and a ramp of a single step are all predicted exactly.
 
 Product
 ~~~~~~~
@@ -339,7 +341,7 @@ twice from that frame, so JC(S) misses one step. A ramp whose first step
 lands in the same frame as D appears misses up to three. The 13 entities
 of headroom under the bound of 64 then take several frames to catch up.
 ``bl_resize`` never drives either case, but the unit tests use them as the
-worst case for the fill swing, which they measure at 496 to 1,526 entities
+worst case for the fill swing, which they measure at 495 to 1,528 entities
 (table below). The GMP buffer holds 2,048 entities, with the target in the
 middle.
 
@@ -354,14 +356,23 @@ Verification
 ------------
 
 The testbench ``dv/unit/bl_gmp_ctl/tb_gmp_ctl.sv`` closes the loop around the
-unit with its own models: a container NCO, a slot ramp that moves only in
-the cycle after a frame start, a line cadence at rate r with random holds,
-and a GMP fill that takes Cm(n) evenly over the payload rows of frame n. It
-takes JC as ``bl_stripe`` does and checks every frame that JC did not change
-after half a frame, that the mask follows the schedule, that Cm ≤ P and that
-the step bound holds (or Cm = P). It fails the test if the fill leaves 64 to
-1,984 entities. The ideal Cm comes from the reference model's ``ideal_cm``
-with the frame period measured by the testbench.
+unit with its own models: a container NCO, a slot ramp, a line cadence at
+rate r with random holds, and a GMP fill that takes Cm(n) evenly over the
+payload rows of frame n. It also carries a model of the control law written
+from this note alone. The model reads the ports in the cycles given in
+`Ports and sampling`_ and compares its JC(s+2) with ``o_jc_next`` in cycle 7
+of every frame, bit for bit. On top of that the testbench takes JC as
+``bl_stripe`` does and checks every frame that JC did not change after half
+a frame, that the mask follows the schedule, that Cm ≤ P and that the step
+bound holds (or Cm = P). It fails the test if the fill leaves 64 to 1,984
+entities. The ideal Cm comes from the reference model's ``ideal_cm`` with
+the frame period measured by the testbench.
+
+The ramp modes move the slots without a schedule, as the worst case of
+`Ramps`_. The schedule mode drives the ramp as ``bl_resize`` does: the
+target and the first step appear when S is armed three frames ahead, and
+refused commits change only ``cfg.slots``. There the testbench also checks
+that the σ of every frame equals the slots that frame s+2 then has.
 
 .. list-table::
    :header-rows: 1
@@ -371,25 +382,25 @@ with the frame period measured by the testbench.
      - Result of the run
    * - gmp_ctl_average_80
      - 80 slots, r = 0.92, 1,000 frames
-     - mean Cm 3,864.737, ideal 3,864.743, fill 994 to 1,056
+     - mean Cm 3,864.732, ideal 3,864.736, fill 993 to 1,056
    * - gmp_ctl_average_80_r1
      - 80 slots, r = 1
      - mean 3,555.556, ideal 3,555.556
    * - gmp_ctl_average_2p_16
      - 2 paths, 16-word frames, 16 slots
-     - mean 24.154, ideal 24.154
+     - mean 24.152, ideal 24.156
    * - gmp_ctl_average_1p_64
      - 1 path, 64-word frames, 8 slots
-     - mean 48.309, ideal 48.309
+     - mean 48.307, ideal 48.309
    * - gmp_ctl_ramp_fastest
      - 0, 80, 8, 80, 1 slots at one slot a frame, r = 0.8715
-     - fill 877 to 1,149, largest step 64
+     - fill 871 to 1,151, largest step 64
    * - gmp_ctl_ramp_fastest_now
      - as above, first step in the same frame as the slope
-     - fill 496 to 1,526, largest step 64
+     - fill 495 to 1,528, largest step 64
    * - gmp_ctl_ramp_jitter
      - as above with 10 % line holds
-     - fill 506 to 1,530, largest step 64
+     - fill 504 to 1,523, largest step 64
    * - gmp_ctl_member_to_2p
      - 8 to 2 members at 40 slots
      - Cm drops to P of the new mask at the named frame
@@ -399,6 +410,17 @@ with the frame period measured by the testbench.
    * - gmp_ctl_rand_init
      - random initial state
      - as gmp_ctl_average_80
+   * - gmp_ctl_schedule
+     - bring-up to 40 slots, ramps to 48, 44 (slope 96), 45, 44 and 50
+       (slope 200) as ``bl_resize`` schedules them, commits of 20, 80 and 10
+       slots refused, one of them while S is armed, r = 0.8715
+     - every prediction exact, fill 1,004 to 1,036
+   * - gmp_ctl_schedule_jitter
+     - as above with 10 % line holds
+     - every prediction exact, fill 994 to 1,081
+
+Every test above also passes the bit-exact comparison with the model, in
+every frame.
 
 A second testbench, ``dv/unit/bl_gmp_ctl/tb_tx_loop.sv``, closes the loop
 through the real ``bl_gmp_map`` and ``bl_stripe``. Its container is numbered
@@ -416,7 +438,7 @@ or stuck alarm fails the test.
      - Result of the run
    * - gmp_loop_8p_ramps
      - 8 paths, 0 to 80 to 8 to 80 slots at one slot a frame, r = 0.8715
-     - 270 frames, 600,740 entities in order, fill 879 to 1,154
+     - 270 frames, 600,735 entities in order, fill 882 to 1,154
    * - gmp_loop_4p_64
      - 4 paths, 64-word frames, 36 and 4 slots
      - 1,000 frames in order
@@ -424,4 +446,4 @@ or stuck alarm fails the test.
      - 2 paths, 16-word frames, 16 and 4 slots
      - 3,000 frames in order
 
-All 13 tests pass with ``make test TESTS='gmp_ctl* gmp_loop*'``.
+All 15 tests pass with ``make test TESTS='gmp_ctl* gmp_loop*'``.

@@ -27,8 +27,10 @@ module bl_resize
     input  logic                        i_rx_rsp_ok,
     input  logic        [NUM_PATHS-1:0] i_rx_locked,
     input  logic        [NUM_PATHS-1:0] i_rx_in_window,
+    input  logic        [NUM_PATHS-1:0] i_rx_members,
     output logic        [SLOTS_Q_W-1:0] o_slots_q,
     output logic signed [  SLOTS_Q_W:0] o_slot_step_q,
+    output logic        [  SLOTS_W-1:0] o_slots_target,
     output logic        [MAX_PATHS-1:0] o_mask_old,
     output logic        [MAX_PATHS-1:0] o_mask_new,
     output logic        [    SEQ_W-1:0] o_switch_seq,
@@ -81,7 +83,6 @@ module bl_resize
   logic [       3:0] lead_r;
   logic [       4:0] lead_next_r;
   logic [ SEQ_W-1:0] s_ahead_r;
-  logic [ SEQ_W-1:0] prev_ahead_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_tx_rst_n) begin
@@ -96,14 +97,12 @@ module bl_resize
       lead_r       <= 4'(LEAD_MIN);
       lead_next_r  <= 5'(LEAD_MIN + 1);
       s_ahead_r    <= '0;
-      prev_ahead_r <= '0;
     end else begin
       hold_limit_r <= {1'b0, i_cfg.resize_timeout, 1'b0} + HOLD_W'(HOLD_EXTRA);
       holding_r <= frames_r < hold_limit_r;
       lead_r <= (i_cfg.switch_lead < 4'(LEAD_MIN)) ? 4'(LEAD_MIN) : i_cfg.switch_lead;
       lead_next_r <= 5'(lead_r) + 5'd1;
       s_ahead_r <= last_seq_r + SEQ_W'(lead_next_r);
-      prev_ahead_r <= last_seq_r + SEQ_W'(lead_r);
       start_d_r <= i_tx_frame_start;
 
       if (i_tx_frame_start) begin
@@ -138,13 +137,11 @@ module bl_resize
   logic        [    SEQ_W-1:0] s_r;
   logic        [         15:0] timer_r;
   logic        [    SEQ_W-1:0] switch_seq_r;
-  logic        [    SEQ_W-1:0] switch_prev_r;
   logic                        armed_r;
   logic                        arm_pend_r;
   logic        [MAX_PATHS-1:0] arm_mask_r;
   logic        [MAX_PATHS-1:0] mask_old_r;
   logic        [MAX_PATHS-1:0] mask_new_r;
-  logic                        next_is_s_r;
   rsz_result_e                 result_r;
   logic                        result_pulse_r;
 
@@ -250,13 +247,11 @@ module bl_resize
       s_r            <= '0;
       timer_r        <= '0;
       switch_seq_r   <= '0;
-      switch_prev_r  <= '0;
       armed_r        <= 1'b0;
       arm_pend_r     <= 1'b0;
       arm_mask_r     <= '0;
       mask_old_r     <= '0;
       mask_new_r     <= '0;
-      next_is_s_r    <= 1'b0;
       result_r       <= RSZ_IDLE;
       result_pulse_r <= 1'b0;
       slots_q_r      <= '0;
@@ -270,18 +265,12 @@ module bl_resize
         result_pulse_r <= 1'b1;
       end
 
-      if (i_tx_frame_start) begin
-        next_is_s_r <= armed_r && seq_ge(i_tx_frame_seq, switch_prev_r);
-      end
-
       // Arm the schedule: S counts from the frame that started last
       if (arm_now) begin
-        switch_seq_r  <= s_ahead_r;
-        switch_prev_r <= prev_ahead_r;
-        mask_new_r    <= arm_mask_r;
-        armed_r       <= 1'b1;
-        arm_pend_r    <= 1'b0;
-        next_is_s_r   <= 1'b0;
+        switch_seq_r <= s_ahead_r;
+        mask_new_r   <= arm_mask_r;
+        armed_r      <= 1'b1;
+        arm_pend_r   <= 1'b0;
       end
 
       case (state_r)
@@ -467,6 +456,8 @@ module bl_resize
       .i_req_ok      (i_rx_req_ok),
       .i_locked      (i_rx_locked),
       .i_in_window   (i_rx_in_window),
+      .i_expected    (i_cfg.rx_path_enable[NUM_PATHS-1:0]),
+      .i_members     (i_rx_members),
       .o_rsp_msg     (o_rsp_msg),
       .o_open        (far_open),
       .o_switch_known(far_switch_known),
@@ -482,13 +473,22 @@ module bl_resize
   assign o_switch_seq = switch_seq_r;
   assign o_switch_armed = armed_r;
 
+  // The first step shows from the arming on, so that bl_gmp_ctl can plan
+  // JC(S) with it in frame S - 2
   always_comb begin
     o_slot_step_q = '0;
-    if (state_r == RQ_RAMP || (state_r == RQ_SWITCH && ramp_r && next_is_s_r)) begin
+    if (state_r == RQ_RAMP) begin
       o_slot_step_q = up_r ? $signed({1'b0, SLOTS_Q_W'(step_r)}) :
           -$signed({1'b0, SLOTS_Q_W'(step_r)});
+    end else if (state_r == RQ_SWITCH && ramp_r) begin
+      o_slot_step_q = up_r ? $signed({1'b0, SLOTS_Q_W'(first_r)}) :
+          -$signed({1'b0, SLOTS_Q_W'(first_r)});
     end
   end
+
+  // A refused or aborted target never reaches the prediction
+  assign o_slots_target = (state_r == RQ_SWITCH || state_r == RQ_RAMP || state_r == RQ_REMOVE) ?
+      tgt_slots_r : cur_slots_r;
 
   always_comb begin
     o_status              = '0;

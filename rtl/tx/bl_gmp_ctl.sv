@@ -1,8 +1,10 @@
 // Justification control. During frame s we plan JC(s+2): Cm is the container
 // inflow expected over that frame, slots x 25/288 x T_f, plus one eighth of
 // the GMP buffer fill error, limited to the step bound and to P of its frame.
-// The arithmetic runs as a seven-cycle sequence after each frame start, with
-// the product done as three rows of radix-8 partial products.
+// The slots of frame s+2 follow the ramp schedule of bl_resize up to its
+// accepted target. The arithmetic runs as a seven-cycle sequence after each
+// frame start, with the product done as three rows of radix-8 partial
+// products.
 module bl_gmp_ctl
   import bl_pkg::*;
 #(
@@ -24,6 +26,7 @@ module bl_gmp_ctl
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic        [SLOTS_Q_W-1:0] i_slots_q,
     input  logic signed [  SLOTS_Q_W:0] i_slot_step_q,
+    input  logic        [  SLOTS_W-1:0] i_slots_target,
     input  logic        [         15:0] i_gmp_fill,
     input  logic        [MAX_PATHS-1:0] i_mask_old,
     input  logic        [MAX_PATHS-1:0] i_mask_new,
@@ -108,32 +111,59 @@ module bl_gmp_ctl
   end
 
   // ---------------------------------------------------------------------
-  // Slots two frames ahead: the ramp step twice, stopped at the target
+  // Slots two frames ahead: the steps that fall before frame s+2, stopped
+  // at the target
   // ---------------------------------------------------------------------
+  logic        [    SEQ_W-1:0] seq_next_r;
+  logic        [    SEQ_W-1:0] seq_ahead_r;
   logic        [SLOTS_Q_W-1:0] sigma_r;
   logic signed [SLOTS_Q_W+2:0] sigma_now;
-  logic signed [SLOTS_Q_W+2:0] sigma_step2;
+  logic signed [SLOTS_Q_W+2:0] sigma_step;
   logic signed [SLOTS_Q_W+2:0] sigma_target;
-  logic signed [SLOTS_Q_W+2:0] sigma_ahead;
-  logic signed [SLOTS_Q_W+2:0] sigma_gap;
-  logic signed [SLOTS_Q_W+2:0] sigma_rest;
-  logic                        sigma_clip;
+  logic signed [SLOTS_Q_W+2:0] sigma_one;
+  logic signed [SLOTS_Q_W+2:0] sigma_two;
+  logic signed [SLOTS_Q_W+2:0] rest_one;
+  logic signed [SLOTS_Q_W+2:0] rest_two;
+  logic                        steps_two;
+  logic                        steps_one;
   logic signed [SLOTS_Q_W+2:0] sigma_pred;
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      seq_next_r  <= '0;
+      seq_ahead_r <= '0;
+    end else if (i_frame_start) begin
+      seq_next_r  <= i_frame_seq + SEQ_W'(1);
+      seq_ahead_r <= i_frame_seq + SEQ_W'(2);
+    end
+  end
+
+  // One and two steps side by side, with the target checks on each, so that
+  // the schedule compare only drives the final select
   always_comb begin
     sigma_now = $signed({3'b000, i_slots_q});
-    sigma_step2 = $signed({i_slot_step_q[SLOTS_Q_W], i_slot_step_q, 1'b0});
-    sigma_target = $signed({3'b000, i_cfg.slots, SLOT_FRAC_W'(0)});
-    sigma_ahead = sigma_now + sigma_step2;
-    sigma_gap = sigma_target - sigma_now;
-    sigma_rest = sigma_target - sigma_now - sigma_step2;
+    sigma_step = $signed({{2{i_slot_step_q[SLOTS_Q_W]}}, i_slot_step_q});
+    sigma_target = $signed({3'b000, i_slots_target, SLOT_FRAC_W'(0)});
+    sigma_one = sigma_now + sigma_step;
+    sigma_two = sigma_now + (sigma_step <<< 1);
+    rest_one = sigma_target - sigma_one;
+    rest_two = sigma_target - sigma_two;
 
-    // The target limits the step only when it lies between now and two
-    // steps ahead, so a target that the ramp does not follow costs at most
-    // those two steps.
-    sigma_clip = ((i_slot_step_q > 0) && (sigma_gap >= 0) && (sigma_rest < 0)) ||
-                 ((i_slot_step_q < 0) && (sigma_gap <= 0) && (sigma_rest > 0));
-    sigma_pred = sigma_clip ? sigma_target : sigma_ahead;
+    steps_two = !i_switch_armed || seq_ge(seq_next_r, i_switch_seq);
+    steps_one = seq_ge(seq_ahead_r, i_switch_seq);
+
+    if (steps_two) sigma_pred = sigma_two;
+    else if (steps_one) sigma_pred = sigma_one;
+    else sigma_pred = sigma_now;
+
+    if (steps_two || steps_one) begin
+      if ((i_slot_step_q > 0) && (sigma_target >= sigma_now) &&
+          ((steps_two ? rest_two : rest_one) < 0))
+        sigma_pred = sigma_target;
+      if ((i_slot_step_q < 0) && (sigma_target <= sigma_now) &&
+          ((steps_two ? rest_two : rest_one) > 0))
+        sigma_pred = sigma_target;
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -225,7 +255,6 @@ module bl_gmp_ctl
   // ---------------------------------------------------------------------
   // Member mask and P of frame s+2
   // ---------------------------------------------------------------------
-  logic [    SEQ_W-1:0] seq_ahead_r;
   logic                 use_new_r;
   logic [MAX_PATHS-1:0] mask_r;
   logic [          3:0] members_r;
@@ -233,13 +262,11 @@ module bl_gmp_ctl
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      seq_ahead_r <= '0;
-      use_new_r   <= 1'b0;
-      mask_r      <= '0;
-      members_r   <= '0;
-      p_r         <= '0;
+      use_new_r <= 1'b0;
+      mask_r    <= '0;
+      members_r <= '0;
+      p_r       <= '0;
     end else begin
-      if (i_frame_start) seq_ahead_r <= i_frame_seq + SEQ_W'(2);
       if (step_r[0]) use_new_r <= i_switch_armed & seq_ge(seq_ahead_r, i_switch_seq);
       if (step_r[1]) mask_r <= (use_new_r ? i_mask_new : i_mask_old) & PATH_MASK;
       if (step_r[2]) members_r <= popcount8(mask_r);

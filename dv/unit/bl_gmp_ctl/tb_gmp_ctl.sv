@@ -22,6 +22,7 @@ module tb_gmp_ctl #(
   logic        [    NCO_W-1:0] nco_phase;
   logic        [SLOTS_Q_W-1:0] slots_q;
   logic signed [  SLOTS_Q_W:0] slot_step_q;
+  logic        [  SLOTS_W-1:0] slots_target;
   logic        [         15:0] gmp_fill;
   logic        [MAX_PATHS-1:0] mask_old;
   logic        [MAX_PATHS-1:0] mask_new;
@@ -42,6 +43,7 @@ module tb_gmp_ctl #(
       .i_nco_phase   (nco_phase),
       .i_slots_q     (slots_q),
       .i_slot_step_q (slot_step_q),
+      .i_slots_target(slots_target),
       .i_gmp_fill    (gmp_fill),
       .i_mask_old    (mask_old),
       .i_mask_new    (mask_new),
@@ -75,7 +77,6 @@ module tb_gmp_ctl #(
   int                              fill_min;
   int                              fill_max;
   bit                              fill_checked;
-  int unsigned                     slots_target;
   bit                              ramp_pending;
   jc_t                             jc_of               [$];
   logic            [MAX_PATHS-1:0] mask_of             [$];
@@ -141,7 +142,7 @@ module tb_gmp_ctl #(
   // Ramp model: the step shows in the cycle after a frame start and is
   // applied at the following frame starts, or at once with ramp_now
   task automatic ramp_to(int unsigned target);
-    slots_target = target;
+    slots_target = SLOTS_W'(target);
     cfg.slots = SLOTS_W'(target);
     ramp_pending = 1;
   endtask
@@ -150,7 +151,7 @@ module tb_gmp_ctl #(
     int next;
     int target;
     next   = int'(slots_q) + int'(slot_step_q);
-    target = int'(slots_target << SLOT_FRAC_W);
+    target = int'(slots_target) << SLOT_FRAC_W;
     if ((slot_step_q > 0 && next >= target) || (slot_step_q < 0 && next <= target)) begin
       slots_q = SLOTS_Q_W'(target);
       slot_step_q = '0;
@@ -163,10 +164,55 @@ module tb_gmp_ctl #(
     if (slot_step_q != 0) apply_step();
     if (ramp_pending) begin
       ramp_pending = 0;
-      if ((slots_target << SLOT_FRAC_W) > slots_q) slot_step_q = (SLOTS_Q_W + 1)'(slope);
+      if ((int'(slots_target) << SLOT_FRAC_W) > int'(slots_q))
+        slot_step_q = (SLOTS_Q_W + 1)'(slope);
       else slot_step_q = -(SLOTS_Q_W + 1)'(slope);
       if (ramp_now) apply_step();
     end
+  endtask
+
+  // Schedule model for the "schedule" mode, as bl_resize drives it: the
+  // first step shows from the arming, S is three frames ahead, and the
+  // target only moves when a request is accepted
+  int unsigned arm_target;
+  int unsigned arm_slope;
+  bit          arm_pending;
+
+  function automatic int ramp_step(int unsigned target, int unsigned step_slope);
+    int rest;
+    rest = (int'(target) << SLOT_FRAC_W) - int'(slots_q);
+    if (rest > int'(step_slope)) return int'(step_slope);
+    if (rest < -int'(step_slope)) return -int'(step_slope);
+    return rest;
+  endfunction
+
+  task automatic arm_schedule();
+    arm_pending  = 0;
+    slots_target = SLOTS_W'(arm_target);
+    slope        = arm_slope;
+    switch_seq   = SEQ_W'(frame + 3);
+    switch_armed = 1'b1;
+    slot_step_q  = (SLOTS_Q_W + 1)'(ramp_step(arm_target, arm_slope));
+  endtask
+
+  task automatic schedule_after_frame_start();
+    if (switch_armed && frame_seq == switch_seq) switch_armed = 1'b0;
+    if (!switch_armed && slot_step_q != 0) begin
+      slots_q     = SLOTS_Q_W'(int'(slots_q) + int'(slot_step_q));
+      slot_step_q = (SLOTS_Q_W + 1)'(ramp_step(slots_target, slope));
+    end
+  endtask
+
+  task automatic request(int unsigned target, int unsigned step_slope);
+    cfg.slots   = SLOTS_W'(target);
+    arm_target  = target;
+    arm_slope   = step_slope;
+    arm_pending = 1;
+  endtask
+
+  // A refused commit only leaves its value in the configuration
+  task automatic refuse(int unsigned target);
+    cfg.slots = SLOTS_W'(target);
   endtask
 
   // Scenario at frame starts
@@ -191,9 +237,180 @@ module tb_gmp_ctl #(
           switch_armed = 1'b0;
         end
       end
+      "schedule": begin
+        if (frame == 2) request(40, 256);
+        if (frame == 60) request(48, 256);
+        if (frame == 62) refuse(20);
+        if (frame == 90) refuse(80);
+        if (frame == 100) request(44, 96);
+        if (frame == 130) request(45, 256);
+        if (frame == 150) request(44, 256);
+        if (frame == 170) refuse(10);
+        if (frame == 172) request(50, 200);
+      end
       default: if (frame == 2) ramp_to(steady_slots);
     endcase
   endtask
+
+  // Exact model of the control law, written from the unit note: it reads
+  // the ports in the cycles given there and checks JC(s+2) in cycle 7
+  localparam longint unsigned PERIOD_STEP = 91022;
+  localparam longint unsigned PERIOD_STOP = 64'd1 << 31;
+
+  longint unsigned                 law_acc;
+  longint unsigned                 law_meas;
+  longint unsigned                 law_avg;
+  bit                              law_started;
+  bit                              law_meas_ok;
+  bit                              law_avg_init;
+  longint                          law_cm_prev;
+  int                              law_cycle;
+  logic            [    SEQ_W-1:0] law_seq;
+  int                              law_fill;
+  bit                              law_cont;
+  int                              law_phase;
+  int                              law_slots;
+  int                              law_step;
+  int                              law_target;
+  bit                              law_armed;
+  logic            [    SEQ_W-1:0] law_switch;
+  logic            [MAX_PATHS-1:0] law_mask;
+  jc_t                             law_jc;
+  int                              law_checked;
+  int                              law_sigma          [int];
+  int                              prediction_checked;
+
+  function automatic bit law_seq_ge(logic [SEQ_W-1:0] a, logic [SEQ_W-1:0] b);
+    logic [SEQ_W-1:0] diff;
+    diff = a - b;
+    return diff < (1 << (SEQ_W - 1));
+  endfunction
+
+  task automatic law_compute(int unsigned step_max);
+    longint kt;
+    longint sigma;
+    longint ahead;
+    longint target;
+    int     steps;
+    longint product;
+    longint x7;
+    longint phase16;
+    longint fill16;
+    longint corr;
+    longint raw;
+    longint low;
+    longint high;
+    longint bounded;
+    longint p;
+
+    // Period: the product takes the average from before this frame's update
+    kt = longint'(law_avg >> 12);
+    if (law_meas_ok) begin
+      if (law_avg_init)
+        law_avg = longint'(law_avg) + ((longint'(law_meas) - longint'(law_avg)) >>> 3);
+      else law_avg = law_meas;
+      law_avg_init = 1;
+    end
+
+    // Slots of frame s+2
+    if (!law_armed || law_seq_ge(law_seq + 1, law_switch)) steps = 2;
+    else if (law_seq_ge(law_seq + 2, law_switch)) steps = 1;
+    else steps = 0;
+    ahead  = law_slots + steps * law_step;
+    target = longint'(law_target) << SLOT_FRAC_W;
+    sigma  = ahead;
+    if (law_step > 0 && law_slots <= target && target < ahead) sigma = target;
+    if (law_step < 0 && ahead < target && target <= law_slots) sigma = target;
+    if (sigma < 0) sigma = 0;
+    if (sigma > 32767) sigma = 32767;
+    law_sigma[int'(law_seq)] = int'(sigma);
+
+    product                  = (sigma * kt) >>> 12;
+    x7                       = 7 * (law_phase >> 9);
+    phase16                  = ((x7 + (x7 >> 6)) >> 6) % 128;
+    fill16                   = 16 * law_fill + 128 * law_cont + phase16;
+    corr                     = (fill16 - 16320) >>> 3;
+    raw                      = (product + corr) >>> 4;
+    low                      = law_cm_prev - step_max;
+    high                     = law_cm_prev + step_max;
+    if (raw < low) bounded = low;
+    else if (raw > high) bounded = high;
+    else bounded = raw;
+    p = longint'($countones(law_mask)) * (FRAME_WORDS - 2);
+    if (bounded > p) bounded = p;
+    else if (bounded < 0) bounded = 0;
+    law_cm_prev = bounded;
+    law_jc = '0;
+    law_jc.cm = CM_W'(bounded);
+    law_jc.mask = law_mask;
+  endtask
+
+  always @(posedge clk) begin
+    bit use_new;
+    if (!rst_n) begin
+      law_acc = 0;
+      law_meas = 0;
+      law_avg = 0;
+      law_started = 0;
+      law_meas_ok = 0;
+      law_avg_init = 0;
+      law_cm_prev = 0;
+      law_cycle = -1;
+    end else begin
+      if (frame_start) begin
+        law_meas = law_acc;
+        law_acc = PERIOD_STEP;
+        law_meas_ok = law_started;
+        law_started = 1;
+        law_cycle = 0;
+        law_seq = frame_seq;
+        law_fill = int'(gmp_fill);
+        law_cont = cont_valid;
+        law_phase = int'(nco_phase);
+      end else begin
+        if (law_acc < PERIOD_STOP) law_acc += PERIOD_STEP;
+        if (law_cycle >= 0) law_cycle++;
+      end
+      case (law_cycle)
+        1: begin
+          law_slots  = int'(slots_q);
+          law_step   = int'(slot_step_q);
+          law_target = int'(slots_target);
+          law_armed  = switch_armed;
+          law_switch = switch_seq;
+          if (law_sigma.exists(int'(frame_seq) - 2)) begin
+            if (mode == "schedule" && law_sigma[int'(frame_seq)-2] != law_slots)
+              fail($sformatf(
+                   "frame %0d has %0d/256 slots, predicted %0d/256 two frames earlier",
+                   frame_seq,
+                   law_slots,
+                   law_sigma[int'(frame_seq)-2]
+                   ));
+            if (mode == "schedule") prediction_checked++;
+          end
+        end
+        2: begin
+          use_new  = law_armed && law_seq_ge(law_seq + 2, law_switch);
+          law_mask = (use_new ? mask_new : mask_old) & PATH_MASK;
+        end
+        4: law_compute(cfg.cm_step_max);
+        7: begin
+          if (jc_next !== law_jc)
+            fail($sformatf(
+                 "JC(%0d) is cm %0d mask %h, the control law gives cm %0d mask %h",
+                 law_seq + 2,
+                 jc_next.cm,
+                 jc_next.mask,
+                 law_jc.cm,
+                 law_jc.mask
+                 ));
+          law_checked++;
+          law_cycle = -1;
+        end
+        default: ;
+      endcase
+    end
+  end
 
   // One cycle of every model at the falling edge
   always @(negedge clk) begin
@@ -205,7 +422,11 @@ module tb_gmp_ctl #(
       cont_valid  = 1'b0;
 
       // Slot ramp takes effect in the cycle after a frame start
-      if (start_cycle.size() != 0 && cycle == start_cycle[$] + 1) after_frame_start();
+      if (start_cycle.size() != 0 && cycle == start_cycle[$] + 1) begin
+        if (mode == "schedule") schedule_after_frame_start();
+        else after_frame_start();
+      end
+      if (arm_pending && start_cycle.size() != 0 && cycle == start_cycle[$] + 4) arm_schedule();
 
       // Container NCO
       nco_acc += longint'(NCO_STEP_PER_SLOT) * slots_q;
@@ -293,6 +514,10 @@ module tb_gmp_ctl #(
     nco_phase = '0;
     slots_q = '0;
     slot_step_q = '0;
+    slots_target = '0;
+    arm_pending = 0;
+    law_checked = 0;
+    prediction_checked = 0;
     gmp_fill = '0;
     mask_old = PATH_MASK;
     mask_new = PATH_MASK;
@@ -329,6 +554,9 @@ module tb_gmp_ctl #(
     if (mode != "member" && !fill_checked) fail("the GMP fill never reached its target");
     if (fill_checked) $display("GMP fill between %0d and %0d entities", fill_min, fill_max);
     $display("largest Cm step %0d", max_step);
+    $display("%0d JC checked against the control law, %0d slot predictions", law_checked,
+             prediction_checked);
+    if (law_checked + 10 < frames) fail("too few JC checked against the control law");
     $display("TEST PASSED: %s", test_name);
     $finish;
   end

@@ -54,6 +54,7 @@ module tb_tx_loop #(
       .i_nco_phase   (nco_phase),
       .i_slots_q     (slots_q),
       .i_slot_step_q (slot_step_q),
+      .i_slots_target(cfg.slots),
       .i_gmp_fill    (gmp_fill),
       .i_mask_old    (mask_old),
       .i_mask_new    (mask_old),

@@ -29,8 +29,10 @@ module tb_bl_resize;
   logic                        rx_rsp_ok   [2];
   logic        [NUM_PATHS-1:0] locked      [2];
   logic        [NUM_PATHS-1:0] in_window   [2];
+  logic        [NUM_PATHS-1:0] rx_members  [2];
   logic        [SLOTS_Q_W-1:0] slots_q     [2];
   logic signed [  SLOTS_Q_W:0] slot_step_q [2];
+  logic        [  SLOTS_W-1:0] slots_target[2];
   logic        [MAX_PATHS-1:0] mask_old    [2];
   logic        [MAX_PATHS-1:0] mask_new    [2];
   logic        [    SEQ_W-1:0] switch_seq  [2];
@@ -63,8 +65,10 @@ module tb_bl_resize;
         .i_rx_rsp_ok     (rx_rsp_ok[e]),
         .i_rx_locked     (locked[e]),
         .i_rx_in_window  (in_window[e]),
+        .i_rx_members    (rx_members[e]),
         .o_slots_q       (slots_q[e]),
         .o_slot_step_q   (slot_step_q[e]),
+        .o_slots_target  (slots_target[e]),
         .o_mask_old      (mask_old[e]),
         .o_mask_new      (mask_new[e]),
         .o_switch_seq    (switch_seq[e]),
@@ -107,6 +111,7 @@ module tb_bl_resize;
     logic [SEQ_W-1:0]      seq;
     logic [MSG_WIRE_W-1:0] req;
     logic [MSG_WIRE_W-1:0] rsp;
+    logic [MAX_PATHS-1:0]  mask;
     bit                    lost;
   } flight_t;
 
@@ -173,6 +178,7 @@ module tb_bl_resize;
         fl.lost = chance(loss_permille[e]);
         fl.req  = msg_encode(req_msg[e]);
         fl.rsp  = msg_encode(rsp_msg[e]);
+        fl.mask = mask_old[e];
         if (chance(corrupt_permille[e])) fl.req[$urandom%MSG_WIRE_W] ^= 1'b1;
         if (chance(corrupt_permille[e])) fl.rsp[$urandom%MSG_WIRE_W] ^= 1'b1;
         in_flight[e].push_back(fl);
@@ -181,6 +187,8 @@ module tb_bl_resize;
       rx_frame[F]  <= 1'b0;
       rx_req_ok[F] <= 1'b0;
       rx_rsp_ok[F] <= 1'b0;
+      // The receive members follow the JC of the frames that arrive
+      if (!rx_rst_n[F]) rx_members[F] <= '0;
       if (in_flight[e].size() > 0 && in_flight[e][0].due <= cycle) begin
         fl = in_flight[e].pop_front();
         delivered_seq[e] <= int'(fl.seq);
@@ -191,6 +199,7 @@ module tb_bl_resize;
           agreement_check(e, fl.seq, 1'b0, 1'b1);
         end else if (rx_rst_n[F]) begin
           rx_frame[F]   <= 1'b1;
+          rx_members[F] <= fl.mask[NUM_PATHS-1:0];
           rx_req_msg[F] <= msg_t'(fl.req[MSG_WIRE_W-1:16]);
           rx_req_ok[F]  <= msg_crc_ok(fl.req);
           rx_rsp_msg[F] <= msg_t'(fl.rsp[MSG_WIRE_W-1:16]);
@@ -295,11 +304,20 @@ module tb_bl_resize;
           fail($sformatf("end %0d: step %0d told but the slots stayed", e, step_told));
         end
 
-        // The step for the next frame start, read where the justification
-        // control reads it, must be a ramp step toward the target
+        // The step of the ramp, read where the justification control reads
+        // it, must be a ramp step toward the target. While S is armed it is
+        // the first step, due at the frame start of S.
         if (start_prev) begin
-          step_told  <= slot_step_q[e];
+          step_told <= (switch_armed[e] && frame_seq[e] + 1'b1 != switch_seq[e]) ? '0 :
+              slot_step_q[e];
           step_known <= 1'b1;
+          if (slot_step_q[e] != 0 && slots_target[e] != want_slots[e])
+            fail($sformatf(
+                 "end %0d: ramp toward %0d slots with the target %0d shown",
+                 e,
+                 want_slots[e],
+                 slots_target[e]
+                 ));
           if (slot_step_q[e] != 0) begin
             if (slot_step_q[e] > $signed(
                     {1'b0, 8'd0, want_slope[e]}
@@ -468,6 +486,107 @@ module tb_bl_resize;
       end
     end
   end
+
+  // ---------------------------------------------------------------------
+  // Exact ramp: from the arming of S on, the slots, the step and the target
+  // of every frame as the resize protocol note gives them
+  // ---------------------------------------------------------------------
+  bit                      traj_on    [2];
+  int unsigned             traj_from  [2];
+  int unsigned             traj_to    [2];
+  int unsigned             traj_slope [2];
+  bit                      traj_armed [2];
+  logic        [SEQ_W-1:0] traj_s     [2];
+  int unsigned             traj_frames[2];
+
+  for (genvar e = 0; e < 2; e++) begin : g_traj
+    logic start_prev;
+    always @(posedge clk) begin
+      int total;
+      int sign;
+      int j;
+      int moved;
+      int want_q;
+      int want_step;
+      int want_target;
+      start_prev <= frame_start[e];
+      if (tx_rst_n[e] && traj_on[e] && start_prev) begin
+        total = (traj_to[e] > traj_from[e]) ? (traj_to[e] - traj_from[e]) * 256 :
+            (traj_from[e] - traj_to[e]) * 256;
+        sign = (traj_to[e] > traj_from[e]) ? 1 : -1;
+        if (!traj_armed[e] && switch_armed[e]) begin
+          traj_armed[e] = 1'b1;
+          traj_s[e] = switch_seq[e];
+        end
+        if (!traj_armed[e]) begin
+          want_q = int'(traj_from[e]) * 256;
+          want_step = 0;
+          want_target = int'(traj_from[e]);
+        end else begin
+          j = int'($signed(frame_seq[e] - traj_s[e]));
+          moved = (j < 0) ? 0 : (j + 1) * int'(traj_slope[e]);
+          if (moved > total) moved = total;
+          want_q = int'(traj_from[e]) * 256 + sign * moved;
+          want_step = sign * (((total - moved) < int'(traj_slope[e])) ? (total - moved) :
+              int'(traj_slope[e]));
+          want_target = int'(traj_to[e]);
+          if (j >= 0 && moved == total) begin
+            traj_frames[e] = j + 1;
+            traj_on[e] = 1'b0;
+          end
+        end
+        if (int'(slots_q[e]) != want_q || int'(slot_step_q[e]) != want_step ||
+            int'(slots_target[e]) != want_target)
+          fail($sformatf(
+               "end %0d, frame %0d: slots %0d/256, step %0d, target %0d; expected %0d/256, %0d, %0d",
+               e,
+               frame_seq[e],
+               slots_q[e],
+               slot_step_q[e],
+               slots_target[e],
+               want_q,
+               want_step,
+               want_target
+               ));
+        checks <= checks + 1;
+      end
+    end
+  end
+
+  // Commits a ramp and checks it frame by frame until it has landed
+  // A refuse_slots above zero is committed while S is armed and must be
+  // refused without touching the ramp
+  task automatic exact_ramp(input int e, input int unsigned slots, input int unsigned slope,
+                            input int unsigned refuse_slots);
+    int unsigned frames_needed;
+    traj_from[e]  = agreed_slots[e];
+    traj_to[e]    = slots;
+    traj_slope[e] = slope;
+    traj_armed[e] = 1'b0;
+    traj_on[e]    = 1'b1;
+    commit(e, slots, agreed_mask[e], slope);
+    if (refuse_slots != 0) begin
+      while (!switch_armed[e]) @(posedge clk);
+      commit(e, refuse_slots, agreed_mask[e], 256);
+      expect_result(e, RSZ_REFUSED, 2);
+    end
+    expect_result(e, RSZ_DONE, open_bound[e] + 2);
+    wait_frames(e, 1);
+    @(posedge clk);
+    @(posedge clk);
+    frames_needed = ramp_frames(SLOTS_W'(traj_from[e]), SLOTS_W'(slots), SLOPE_W'(slope));
+    if (traj_on[e] || traj_frames[e] != frames_needed)
+      fail($sformatf(
+           "end %0d: ramp %0d to %0d slots took %0d frames from S, expected %0d",
+           e,
+           traj_from[e],
+           slots,
+           traj_frames[e],
+           frames_needed
+           ));
+    $display("end %0d: %0d to %0d slots at slope %0d in %0d frames", e, traj_from[e], slots, slope,
+             traj_frames[e]);
+  endtask
 
   // ---------------------------------------------------------------------
   // Driving tasks
@@ -745,6 +864,82 @@ module tb_bl_resize;
     // The refused values stay in the active registers and a later commit asks for them
     commit(0, 9, two, 256);
     expect_result(0, RSZ_DONE, open_bound[0] + 2);
+  endtask
+
+  // Ramps checked frame by frame: a long one, single steps up and down, a
+  // refusal at commit before an accepted ramp (48 + 80 = 128 slots, where
+  // a sum in the first step's distance would wrap to zero), and a refusal
+  // while armed before a ramp with a short last step
+  task automatic run_ramp_exact();
+    int unsigned high;
+    int unsigned low;
+    high = capacity(BUILT);
+    low  = (high > 64) ? 128 - high : high / 2;
+    bring_up(0, 4, BUILT, 256);
+    bring_up(1, 4, BUILT, 256);
+    wait_hold(0);
+    exact_ramp(0, low, 256, 0);
+    exact_ramp(0, low + 1, 256, 0);
+    exact_ramp(0, low, 256, 0);
+    commit(0, MAX_SLOTS + 1, BUILT, 256);
+    expect_result(0, RSZ_REFUSED, 4);
+    wait_frames(0, 3);
+    if (slots_target[0] != SLOTS_W'(low) || slots_q[0] != {SLOTS_W'(low), 8'h00})
+      fail($sformatf("the refused commit shows a target of %0d slots", slots_target[0]));
+    exact_ramp(0, high, 256, 0);
+    exact_ramp(0, high - 2, 96, 2);
+    exact_ramp(0, 3, 200, 0);
+  endtask
+
+  // A request of end 0 that end 1 must refuse, with its reason
+  task automatic expect_nack(input logic [MAX_PATHS-1:0] mask, input nack_reason_e want);
+    nack_reason_e reason;
+    reason = NACK_BUSY;
+    commit(0, 8, mask, 256);
+    fork
+      expect_result(0, RSZ_NACKED, cfg[0].resize_timeout + 2);
+      begin
+        while (!(rsp_msg[1].mtype == MSG_NACK)) @(posedge clk);
+        reason = nack_reason_e'(rsp_msg[1].arg);
+      end
+    join
+    if (reason != want) fail($sformatf("NACK reason %s, expected %s", reason.name(), want.name()));
+    wait_frames(0, 8);
+  endtask
+
+  // The far end judges only the paths that a request adds
+  task automatic run_judge_added();
+    logic        [MAX_PATHS-1:0] two;
+    int unsigned                 last;
+    two  = path(0) | path(1);
+    last = NUM_PATHS - 1;
+    bring_up(0, 4, two, 256);
+    bring_up(1, 4, two, 256);
+    wait_hold(0);
+    wait_frames(0, 6);
+    if (rx_members[1] != NUM_PATHS'(two)) fail("the far end's receive members are not the mask");
+
+    // A staying member out of lock and window does not stop a growth
+    locked[1][1]    = 1'b0;
+    in_window[1][1] = 1'b0;
+    commit(0, 8, two | path(2), 256);
+    expect_result(0, RSZ_DONE, open_bound[0] + 2);
+
+    // Nor the removal of that member
+    commit(0, 6, path(0) | path(2), 256);
+    expect_result(0, RSZ_DONE, open_bound[0] + 2);
+
+    // A locked path in its window that the far end does not hunt is refused
+    cfg[1].rx_path_enable = BUILT & ~path(last);
+    expect_nack(path(0) | path(2) | path(last), NACK_NOT_LOCK);
+    cfg[1].rx_path_enable = BUILT;
+    commit(0, 8, path(0) | path(2) | path(last), 256);
+    expect_result(0, RSZ_DONE, open_bound[0] + 2);
+
+    // An added path out of lock or out of its window is still refused
+    expect_nack(path(0) | path(1) | path(2) | path(last), NACK_NOT_LOCK);
+    locked[1][1] = 1'b1;
+    expect_nack(path(0) | path(1) | path(2) | path(last), NACK_WINDOW);
   endtask
 
   // A ramp across the sequence wrap
@@ -1105,6 +1300,7 @@ module tb_bl_resize;
       cfg[e]                = '0;
       cfg[e].slope          = SLOPE_W'(256);
       cfg[e].tx_path_enable = BUILT;
+      cfg[e].rx_path_enable = BUILT;
       cfg[e].slots_per_path = SLOTS_PER_PATH_W'(168);
       cfg[e].cm_step_max    = 12'd64;
       cfg[e].resize_timeout = 16'd12;
@@ -1122,6 +1318,8 @@ module tb_bl_resize;
       delivered_seq[e]      = -1;
       locked[e]             = '1;
       in_window[e]          = '1;
+      rx_members[e]         = '0;
+      traj_on[e]            = 1'b0;
       agreed_slots[e]       = '0;
       agreed_mask[e]        = '0;
       want_slope[e]         = '0;
@@ -1160,6 +1358,8 @@ module tb_bl_resize;
       "wrap_record": run_wrap_record();
       "both": run_both();
       "reset_mid": run_reset_mid();
+      "ramp_exact": run_ramp_exact();
+      "judge_added": run_judge_added();
       "random": begin
         int unsigned loss;
         int unsigned corrupt;
