@@ -446,7 +446,13 @@ end could not tell. Two rules keep it so. A path that is enabled joins at a
 frame start and holds valid low until its FIFO has reached the fill of the
 running paths. A path whose FIFO stays full while another sending path's
 FIFO falls to its low-water mark is dropped from sending at once and alarmed,
-so one dead line cannot starve the others. An underrun is an assertion
+so one dead line cannot starve the others. A running path whose enable is cleared,
+and which is not a member in force, stops only at a frame boundary. It stops
+after the frame whose last word is written while its enable is clear, then
+sends the words already in its FIFO and goes quiet. A disable that is withdrawn before that last word
+has no effect, and the path sends on without a gap. Once a path has
+stopped, setting its enable again makes it join like a new path, at a later
+frame start. An underrun is an assertion
 failure in simulation. In silicon it stops that path's frames at once, so
 the far end unlocks it, and it is counted and alarmed.
 

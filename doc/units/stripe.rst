@@ -73,11 +73,13 @@ Path states
    * - RUN
      - yes
      - high when not empty
-     - STOP when disabled, DROP on underrun or stuck
+     - STOP when disabled, DRAIN when disabled as the last word of a frame is
+       written, DROP on underrun or stuck
    * - STOP
      - until the frame ends
      - high when not empty
-     - DRAIN after the last word of the frame, DROP on underrun or stuck
+     - RUN when enabled again, DRAIN when still disabled as the last word of
+       the frame is written, DROP on underrun or stuck
    * - DRAIN
      - no
      - high when not empty
@@ -92,7 +94,13 @@ the rest of its frame at once. A joining path is released once its FIFO holds
 as much as the fullest running path, or when full if none runs, so it starts
 with word 0 of a frame and with the same margin as the others. A path
 disabled while running finishes the frame being written, empties its FIFO
-and then stops.
+and then stops. The enable is looked at in every cycle up to the one that
+writes the last word of the frame, and only its value there decides. For
+example, a standby path whose enable is cleared at word 100 and set again
+at word 300 of the same frame stays in RUN and never leaves a gap on its
+line, while one whose enable is still clear at word FRAME_WORDS − 1 stops
+after that frame and, once enabled again, joins at a later frame start with
+a fresh fill.
 
 Each FIFO is ``bl_fifo_flop`` of 32 words of 128 bits, the largest array
 that stays in flops. A running path whose FIFO is full while another running
@@ -150,6 +158,12 @@ numbers, and the frame, underrun and stuck events.
        underrun, and the path rejoins after it is disabled and enabled again
    * - stripe_disable
      - a path disabled under traffic stops after a whole frame
+   * - stripe_disable_withdrawn, stripe_disable_withdrawn_2p16
+     - a standby path's disable withdrawn within its frame: the path joins
+       once and sends every frame
+   * - stripe_disable_late
+     - the disable is withdrawn only in the next frame: the path stops after
+       a whole frame and joins a second time
    * - stripe_underrun
      - rows withheld, every path underruns and stops
    * - stripe_reset
@@ -157,4 +171,4 @@ numbers, and the frame, underrun and stuck events.
    * - stripe_rand_init
      - random initial state
 
-All 20 pass with ``make test TESTS='stripe*'``.
+All 25 pass with ``make test TESTS='stripe*'``.

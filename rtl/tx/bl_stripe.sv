@@ -230,8 +230,10 @@ module bl_stripe
         .o_count(fifo_count[p])
     );
 
-    // A disabled path that is sending finishes the frame being written and
-    // empties its FIFO. Underrun and stuck stop it at once.
+    // A path whose enable is low as the last word of a frame is written
+    // stops after that frame and empties its FIFO. An enable set again
+    // before then takes the path back to RUN, so a withdrawn disable leaves
+    // no gap on the line. Underrun and stuck stop it at once.
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
         state_r[p] <= PATH_OFF;
@@ -246,8 +248,8 @@ module bl_stripe
           else if (fifo_count[p] >= ref_fill_r) state_r[p] <= PATH_RUN;
           PATH_RUN, PATH_STOP:
           if (underrun[p] || stuck[p]) state_r[p] <= PATH_DROP;
-          else if (!enable[p] || state_r[p] == PATH_STOP)
-            state_r[p] <= frame_end ? PATH_DRAIN : PATH_STOP;
+          else if (enable[p]) state_r[p] <= PATH_RUN;
+          else state_r[p] <= frame_end ? PATH_DRAIN : PATH_STOP;
           PATH_DRAIN: if (fifo_empty[p]) state_r[p] <= PATH_OFF;
           default: if (!enable[p]) state_r[p] <= PATH_OFF;
         endcase

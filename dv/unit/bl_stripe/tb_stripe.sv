@@ -67,6 +67,7 @@ module tb_stripe #(
   int unsigned                 hold_percent;
   int unsigned                 event_frame;
   int unsigned                 event_path;
+  int unsigned                 enable_back;
   logic        [    SEQ_W-1:0] switch_seq;
   logic        [    SEQ_W-1:0] preset_value;
   logic        [MAX_PATHS-1:0] enable_start;
@@ -204,6 +205,11 @@ module tb_stripe #(
     logic [ENTITY_W-1:0] want;
     bl_tlm_pkg::oh_info_t info;
     rx_words[p]++;
+    // A path that stopped after a whole frame may come back on a later one
+    if (rx_open[p] && rx_word[p] == 0 && mode == "withdraw_late" && p == int'(event_path)) begin
+      info = bl_tlm_pkg::parse_overhead(tx_data[p], '0);
+      if (info.fas_ok && info.id_ok && info.seq != seq_of[rx_frame[p]]) rx_open[p] = 0;
+    end
     if (!rx_open[p]) begin
       info = bl_tlm_pkg::parse_overhead(tx_data[p], '0);
       if (!info.fas_ok || !info.id_ok)
@@ -347,6 +353,11 @@ module tb_stripe #(
         end
       end
 
+      // A disable withdrawn within its frame, or only in the next one
+      if ((mode == "withdraw" || mode == "withdraw_late") && enable_back != 0 &&
+          cycle == enable_back)
+        cfg.tx_path_enable[event_path] = 1'b1;
+
       scenario();
     end
   end
@@ -361,7 +372,10 @@ module tb_stripe #(
         seq_expected = preset_value;
       end
       "join":     cfg.tx_path_enable[event_path] = 1'b1;
-      "disable":  cfg.tx_path_enable[event_path] = 1'b0;
+      "disable", "withdraw", "withdraw_late": begin
+        cfg.tx_path_enable[event_path] = 1'b0;
+        enable_back = cycle + ((mode == "withdraw") ? FRAME_WORDS / 4 : FRAME_WORDS + FRAME_WORDS / 4);
+      end
       "stuck":    line_dead[event_path] = 1;
       "underrun": hold_rows = 1;
       "reset":
@@ -382,6 +396,7 @@ module tb_stripe #(
     if (!$value$plusargs("hold=%d", hold_percent)) hold_percent = 4;
     if (!$value$plusargs("event_frame=%d", event_frame)) event_frame = 4;
     if (!$value$plusargs("event_path=%d", event_path)) event_path = NUM_PATHS - 1;
+    enable_back = 0;
     if (!$value$plusargs("switch_seq=%d", switch_seq)) switch_seq = 6;
     if (!$value$plusargs("preset=%d", preset_value)) preset_value = 16'hFFFD;
     if (!$value$plusargs("enable=%h", enable_start)) enable_start = PATH_MASK;
@@ -468,6 +483,28 @@ module tb_stripe #(
         if (rx_word[event_path] != 0)
           fail($sformatf("disabled path stopped at word %0d", rx_word[event_path]));
         if (rx_frames[event_path] < event_frame) fail("disabled path stopped early");
+      end
+      // Withdrawn within the frame: the path never stops. Withdrawn after
+      // the frame's last word: it stops there and joins again.
+      "withdraw": begin
+        if (joins[event_path] != 1)
+          fail($sformatf(
+               "path %0d joined %0d times after a disable withdrawn within its frame",
+               event_path,
+               joins[event_path]
+               ));
+        if (rx_frames[event_path] < frames - 2)
+          fail($sformatf("path %0d sent only %0d frames", event_path, rx_frames[event_path]));
+      end
+      "withdraw_late": begin
+        if (joins[event_path] != 2)
+          fail($sformatf(
+               "path %0d joined %0d times after a disable held past its frame",
+               event_path,
+               joins[event_path]
+               ));
+        if (rx_frames[event_path] >= frames)
+          fail($sformatf("path %0d sent every frame although it stopped", event_path));
       end
       "underrun": begin
         int unsigned total;
