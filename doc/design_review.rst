@@ -222,8 +222,9 @@ target on the current design.
 Found during integration
 ------------------------
 
-Running the units together turned up four more cases. Each was fixed as
-stated and is covered by the tests named.
+Running the units together, and reviewing them against the specification
+afterwards, turned up more cases. Each was fixed as stated and is covered by
+the tests named.
 
 .. list-table::
    :header-rows: 1
@@ -276,4 +277,55 @@ stated and is covered by the tests named.
      - Requests are refused for twice the resize timeout plus 16 frames after
        a transmit reset, apart from the bring-up.
      - ``resize_tx_reset_stale``, ``make model``
+     - passed
+   * - I-5
+     - The first step of a ramp showed on ``o_slot_step_q`` only from frame
+       S − 1, so JC(S), planned in frame S − 2, left it out. Cm(S) came out
+       one step short (51 entities at one slot a frame and r = 0.8715) and
+       the fill correction had to absorb it.
+     - medium
+     - ``bl_resize`` shows the first step from the arming of S, and
+       ``bl_gmp_ctl`` counts zero, one or two steps before frame s+2 from
+       the armed switch frame.
+     - ``gmp_ctl_schedule``, ``gmp_ctl_schedule_jitter`` (every prediction
+       equal to the slots of its frame), ``resize_ramp_exact``
+     - passed
+   * - I-6
+     - The prediction stopped the ramp at ``cfg.slots``, which a refused
+       commit leaves at the refused value. A commit refused during a ramp
+       let the prediction run up to two steps past the real target.
+     - medium
+     - ``bl_resize`` gives the accepted target on ``o_slots_target`` (the
+       open target from SWITCH on, otherwise the slots in force), and the
+       prediction stops there.
+     - ``gmp_ctl_schedule`` (refusals before, during and after armed ramps),
+       ``resize_ramp_exact`` (target checked every frame)
+     - passed
+   * - I-7
+     - The responder judged every path of the requested mask, so a member
+       that had lost lock made the far end refuse any change, even the
+       removal of that path.
+     - medium
+     - Only added paths are judged (in the target, not a receive member).
+       They must be enabled in ``RX_PATHS``, locked and in the read window.
+     - ``resize_judge_added``, ``resize_nack_lock``, ``resize_nack_window``
+     - passed
+   * - I-8
+     - A standby path whose enable was cleared and set again within one
+       frame still stopped after that frame, drained and joined again later,
+       so the far end lost it for several frames.
+     - low
+     - Only the enable seen as the frame's last word is written decides.
+       A path in STOP goes back to RUN when it is enabled again.
+     - ``stripe_disable_withdrawn``, ``stripe_disable_withdrawn_2p16``,
+       ``stripe_disable_late``
+     - passed
+   * - I-9
+     - The GMP control note gave the law in real numbers, without the
+       sampling cycles, widths, truncations or the reset of the period
+       average, so no bit-exact model of the unit could be written from it.
+     - low
+     - The note gives the law exactly, in terms of the unit's ports.
+     - a model of the note in ``tb_gmp_ctl`` compares every JC of every
+       ``gmp_ctl_*`` test
      - passed
