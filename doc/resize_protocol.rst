@@ -518,8 +518,10 @@ The unit testbench (``dv/unit/bl_resize``) runs two ``bl_resize`` back to
 back. Each end has its own frame ticker, and the channel takes the messages
 one cycle after each frame start, adds the CRC, can lose the frame or flip a
 bit of either message, and delivers after a latency. Its checks hold in
-every test: the slots move only by the step announced in the cycle after the
-previous frame start, a step is the slope or the last step onto the target,
+every test: the slots move only by the step that ``o_slot_step_q`` showed
+in the cycle after the previous frame start (the first step only when that
+frame start is S), a step is the slope or the last step onto the target, the
+target shown is the one committed,
 the mask changes only at the armed frame with the lead, added paths are in
 before the ramp moves and removed ones stay until it ends, each result
 matches the target or leaves the configuration alone, each reconfiguration
@@ -554,6 +556,15 @@ was aborted.
      - A ramp across the sequence wrap
    * - ``resize_both``
      - Both directions at once over a lossy channel
+   * - ``resize_ramp_exact`` (and 4 paths)
+     - Slots, step and target compared frame by frame with the ramp above:
+       a long ramp, one-slot ramps up and down, a commit refused at the check
+       before an accepted ramp, a commit refused while S is armed, and a
+       ramp with a short last step
+   * - ``resize_judge_added``
+     - A member out of lock and window does not stop a growth or its own
+       removal. An added path that this end does not hunt is refused
+       NOT_LOCK, and one out of lock or window NOT_LOCK or WINDOW
    * - ``resize_dr8_slope``
      - One slot per frame refused at T_f = 853 (r = 0.6) and run at
        T_f = 588 (r = 0.8715), and the limit itself: refused at T_f = 646,

@@ -205,8 +205,9 @@ GMP control
 The transmit side chooses Cm for every aggregate frame. Cm(n+1) is computed
 during frame n − 1, so there is a whole frame for the arithmetic. It
 predicts the container entities that the NCO will produce over frame n + 1
-from the measured frame period and the known ramp, and corrects that by the
-error in the GMP buffer fill. Two limits then apply. Cm never exceeds
+from the measured frame period and the ramp that the resize controller has
+scheduled, counted from the ramp's first frame and stopped at its accepted
+target, and corrects that by the error in the GMP buffer fill. Two limits then apply. Cm never exceeds
 P(n+1), the payload of the members that frame n + 1 will have, and the step
 from Cm(n) to Cm(n+1) never exceeds ``cm_step_max`` in either direction. Its
 default of 64 lies above the 51 entities per frame of the fastest ramp at
