@@ -127,8 +127,8 @@ The difference is formed with 33 bits, so it never wraps. For the product
 we keep kt = floor(A / 4,096), 20 bits in Q12.8. Frame s uses the A that
 was in force before its own update, so its product carries the periods up
 to the one measured at the frame start of s − 1. Until the third frame
-start after the reset kt is 0, so the first plans give Cm = 0 at any slot
-count.
+start after the reset kt is 0, so the first plans carry the fill correction
+alone.
 
 Slot prediction
 ~~~~~~~~~~~~~~~
