@@ -37,9 +37,12 @@ Container (``bl_encap_pace`` to ``bl_gmp_map`` and ``bl_gmp_ctl``)
 Ramp (``bl_resize`` to ``bl_encap_pace`` and ``bl_gmp_ctl``)
    ``o_slots_q`` is the slot count with SLOT_FRAC_W fraction bits that the
    NCO uses in the next cycle. It changes only in the cycle after a transmit
-   frame start. ``o_slot_step_q`` is the signed change that will be applied at
-   each of the following frame starts while the ramp runs, zero otherwise.
-   After the transmit reset the ramp starts from zero slots and runs at the
+   frame start. ``o_slot_step_q`` is the signed next step of the ramp. It
+   shows the first step from the arming of the switch frame S, which is
+   applied at the frame start of S, and then each following step until the
+   last, zero otherwise. ``o_slots_target`` is the accepted slot target of
+   the reconfiguration from S on, and the slots in force otherwise. After
+   the transmit reset the ramp starts from zero slots and runs at the
    committed slope up to the committed slot count.
 
 Membership schedule (``bl_resize`` to ``bl_gmp_ctl``)
