@@ -1,8 +1,7 @@
 // Responder of the resize handshake: answers the far end's requests for its
-// transmit direction. A REQ is judged once, on the paths it adds to this
-// end's receive members, and the answer is repeated in every frame until the
-// request channel shows the outcome (SWITCH or ABORT), a newer request, or
-// nothing for too long.
+// transmit direction. A REQ is judged once, on the paths it adds to our
+// receive members, and the answer is repeated every frame until the request
+// channel shows the outcome, a newer request, or nothing for too long.
 module bl_resize_rsp
   import bl_pkg::*;
 #(
@@ -52,7 +51,6 @@ module bl_resize_rsp
   req_arg_t                     req_arg;
   logic         [MAX_PATHS-1:0] locked_all;
   logic         [MAX_PATHS-1:0] window_all;
-  logic         [MAX_PATHS-1:0] added;
   logic                         req_bad;
   logic                         req_not_locked;
   logic                         req_not_in_window;
@@ -63,17 +61,15 @@ module bl_resize_rsp
   always_comb begin
     locked_all = '0;
     window_all = '0;
-    added = '0;
-    locked_all[NUM_PATHS-1:0] = i_locked & i_expected;
-    window_all[NUM_PATHS-1:0] = i_in_window;
+    // Only added paths are judged, so members pass both checks
+    locked_all[NUM_PATHS-1:0] = (i_locked & i_expected) | i_members;
+    window_all[NUM_PATHS-1:0] = i_in_window | i_members;
 
-    // Paths that stay members or leave are not judged
     req_arg = req_arg_t'(i_req_msg.arg);
-    added[NUM_PATHS-1:0] = req_arg.mask[NUM_PATHS-1:0] & ~i_members;
     req_bad = 32'(req_arg.slots) > MAX_SLOTS || (req_arg.mask & ~BUILT) != '0 ||
               (req_arg.slots != '0 && req_arg.mask == '0);
-    req_not_locked = (added & ~locked_all) != '0;
-    req_not_in_window = (added & ~window_all) != '0;
+    req_not_locked = (req_arg.mask & ~locked_all) != '0;
+    req_not_in_window = (req_arg.mask & ~window_all) != '0;
 
     take = i_rx_frame && i_req_ok;
     same_open = open_r && i_req_msg.txn == txn_r && i_req_msg.arg == arg_r;
