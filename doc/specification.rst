@@ -276,7 +276,48 @@ In lock, every frame's word 0 is checked.
   counted and the path is disabled from that word until a frame agrees again,
   so the rest of the cut frame is never passed as valid. Without the pause
   such a candidate is taken as client payload and ignored. A word slip with no
-  pause at all is only seen at the next frame's word 0.
+  pause is described below.
+
+A word slip without a pause
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+When a locked path loses or gains k words (0 < k < FRAME_WORDS) and its valid
+cadence has no pause of eight cycles or more, the aligner cannot see the slip
+until the next word 0 check. Call the frame in which the slip happens frame n.
+The path then goes through these steps, as long as no such pause follows.
+
+#. The words of frame n after the slip keep the positions that the path
+   counts for them, so they are written k words off. Like words with bit
+   errors they are delivered as received, without an error flag, and a
+   packet that holds one of them can leave with wrong bytes and unmarked. A
+   header among them can fail its check, which returns the delineation to
+   hunt (``HEC_ERR``).
+#. Word 0 of frames n + 1 to n + 4 is taken at the counted position, which
+   now holds a payload word, so all four checks fail. Each counts once in
+   the path's ``ALIGN_ERR`` and none in ``FRAMES_RX``, ``ID_MISMATCH`` or
+   ``LOS``. The fourth check returns the path to hunt, so
+   ``RX_STATUS.LOCKED[p]`` falls and ``LOCK_LOST`` is set.
+#. The path goes on writing frames n + 1 to n + 3 at the counted positions,
+   and their row 0 fails the identifier check at the read pointer. For each
+   of these frames the path is invalid at R, its lanes are flagged errored,
+   its JC copies stay out of the vote and ``ID_MISMATCH`` of the path counts
+   once. The count is three whenever the path's margin to R is below
+   FRAME_WORDS − 16 words, and can be lower for a path further ahead of R,
+   because the frames that R has not read when the path starts its new run
+   are simply invalid. Packets that hold an entity of the path's lanes are
+   marked errored (``PKT_ERR``), and a header on such an entity can fail its
+   check.
+#. From frame n + 4 on the path writes nothing until the hunt finds a true
+   word 0, and its words are invalid at R. After a loss of words the first
+   candidate is word 0 of frame n + 5 and the path locks at frame n + 7. After
+   a gain it is word 0 of frame n + 4 and the path locks at frame n + 6.
+   ``RX_STATUS.LOCKED[p]`` then rises and the deskew takes the path back as
+   one that locks while R runs. Its words are valid again from the first row
+   of its new run that R reads after the lock.
+
+The other members are not touched. When the slipped path is the only member
+valid at R, frames n + 1 and n + 2 have no valid member, and the deskew
+realigns as described under `Deskew`_.
 
 Deskew
 ------
