@@ -331,9 +331,7 @@ module bl_deskew_ctl
   always_comb begin
     target_step = '0;
     if (decide) begin
-      if (due && fast_hold) target_step = pos_t'(2);
-      else if (due && slow_hold && slew_ok) target_step = pos_t'(2);
-      else if (due) target_step = pos_t'(2);
+      if (due) target_step = pos_t'(2);
       else if (slew_down && slew_ok) target_step = '1;
     end
   end

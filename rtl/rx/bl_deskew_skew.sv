@@ -72,6 +72,7 @@ module bl_deskew_skew
   logic                          members_any_r;
   pos_t                          limit_r;
   pos_t [LEAVES-1:0]             skew_live_r;
+  logic [LEAVES-1:0]             locked_live_r;
 
   // Margins to the base
   always_ff @(posedge i_clk) begin
@@ -174,7 +175,10 @@ module bl_deskew_skew
     end
   end
 
+  // The lock flags move with the skews, so a readout never pairs a path's
+  // lock with a tree built from an older lock set.
   always_ff @(posedge i_clk) begin
+    locked_live_r <= locked_f_r;
     for (int p = 0; p < LEAVES; p++) skew_live_r[p] <= skew_diff_r[p];
   end
 
@@ -185,7 +189,7 @@ module bl_deskew_skew
     end else begin
       for (int p = 0; p < NUM_PATHS; p++) begin
         if (!i_locked[p]) o_skew[p] <= SKEW_UNLOCKED;
-        else if (i_frame_tick[p] && locked_f_r[p]) begin
+        else if (i_frame_tick[p] && locked_live_r[p]) begin
           if (skew_live_r[p][POS_W-1] || (skew_live_r[p] > pos_t'(SKEW_SAT)))
             o_skew[p] <= skew_live_r[p][POS_W-1] ? '0 : SKEW_SAT;
           else o_skew[p] <= SKEW_W'(skew_live_r[p]);

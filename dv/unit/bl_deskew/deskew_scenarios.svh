@@ -362,6 +362,8 @@ task automatic run_slew_down();
   int lat_before;
   int lat_mid;
   int slew_cycles;
+  int margin_low;
+  int margin_high;
   latest = NUM_PATHS - 1;
   extra = skew_limit() / 4;
   rate_num = 15;
@@ -394,6 +396,28 @@ task automatic run_slew_down();
   expect_true(all_valid(members), "a member lost words while the latency fell");
   expect_true(latency * rate_num / rate_den <= 40 + 2 * guard_used(), $sformatf(
               "latency %0d did not come down from %0d", latency, lat_before));
+  // The slew stops while the latest member still has the guard plus eight
+  // spare words. One more row may be read at that point, and a row leaves
+  // three cycles after its read, which the margin to the row out includes.
+  margin_low = 1 << 30;
+  margin_high = -(1 << 30);
+  repeat (2 * FRAME_WORDS) begin
+    @(posedge clk);
+    if (row_valid) begin
+      int closest;
+      closest = 1 << 30;
+      for (int p = 0; p < NUM_PATHS; p++)
+        if (members[p] && row_margin(p) < closest) closest = row_margin(p);
+      if (closest < margin_low) margin_low = closest;
+      if (closest > margin_high) margin_high = closest;
+    end
+  end
+  $display("slew down: latest member's margin to the row out %0d to %0d words", margin_low,
+           margin_high);
+  expect_true(margin_low >= guard_used() + 8 - 2, $sformatf(
+              "the slew went on below the guard plus eight words (margin %0d)", margin_low));
+  expect_true(margin_high <= guard_used() + 8 + 8, $sformatf(
+              "the slew stopped early (margin %0d)", margin_high));
   $display("slew down: latency %0d -> %0d -> %0d cycles for %0d words", lat_before, lat_mid,
            latency, extra);
 endtask
@@ -457,6 +481,70 @@ task automatic run_window_edge();
   end
 endtask
 
+// SKEW of every path against the most advanced locked one, with one path
+// down and then back, and with the earliest path in the middle of the bus
+task automatic run_skew_readout();
+  int away;
+  int earliest;
+  rate_num = 15;
+  rate_den = 16;
+  members  = all_paths();
+  earliest = NUM_PATHS / 2;
+  away     = 0;
+  for (int p = 0; p < NUM_PATHS; p++) delay[p] = 10 + 97 * ((p + NUM_PATHS - earliest) % NUM_PATHS);
+  line_down(away);
+  start(all_paths());
+  wait_aligned(40);
+  frames(2);
+  repeat (40) begin
+    cycles(101);
+    check_skew("path down");
+  end
+  line_restore(away, 10 + 53);
+  frames(4);
+  repeat (40) begin
+    cycles(101);
+    check_skew("all paths up");
+  end
+  expect_true(locked == all_paths(), "a path is not locked");
+  $display("skew readout: %0d checks, path %0d reads %0d", skew_checks, away, skew[away]);
+endtask
+
+// A member far ahead of the window is out of range and must not count as an
+// active member, so a late standby is still slewed in.
+task automatic run_active_members();
+  int early;
+  int standby;
+  int others;
+  int extra;
+  early   = 0;
+  standby = NUM_PATHS - 1;
+  others  = 10 + skew_limit() + 100;
+  extra   = skew_limit() / 2;
+  if (NUM_PATHS < 3) fail("needs three paths");
+  members = all_paths();
+  members[standby] = 1'b0;
+  for (int p = 0; p < NUM_PATHS; p++) delay[p] = others;
+  delay[early] = 10;
+  line_down(standby);
+  start(all_paths());
+  wait_aligned(40);
+  frames(2);
+  expect_true(!in_window[early] && oor_events[early] != 0,
+              "the member ahead of the window is not out of range");
+  clear_counts();
+  line_restore(standby, others + extra);
+  frames(4 + (extra * (cfg.slew_rows + 2) + FRAME_WORDS - 1) / FRAME_WORDS);
+  expect_true(in_window[standby], "the standby path was held back by an inactive member");
+  expect_true(oor_events[standby] == 0, "the standby path was alarmed");
+  for (int p = 1; p < standby; p++)
+  expect_true(invalid_rows[p] == 0, $sformatf("member %0d lost words", p));
+  expect_true(valid_words[early] == 0, "the member ahead of the window was valid");
+  clear_counts();
+  frames(2);
+  expect_true(invalid_rows[standby] == 0, "the standby path is not valid after the slew");
+endtask
+
 task automatic run_scenario(input string name);
   case (name)
     "deskew_random": run_random();
@@ -470,6 +558,8 @@ task automatic run_scenario(input string name);
     "deskew_r2_4_late_member": run_late_member();
     "deskew_r2_5_offset_on_lock": run_offset_on_lock();
     "deskew_r2_6_slew_down": run_slew_down();
+    "deskew_skew_readout", "deskew_skew_readout_8paths": run_skew_readout();
+    "deskew_active_members", "deskew_active_members_8paths": run_active_members();
     "deskew_window_edge_4096", "deskew_window_edge_512", "deskew_window_edge_32": run_window_edge();
     default: fail("unknown test");
   endcase

@@ -304,6 +304,49 @@ module tb_deskew;
     end
   end
 
+  // Word positions of the write streams, for the skew readout and margins
+  pos_t word_pos[NUM_PATHS];
+  int skew_checks = 0;
+
+  always @(posedge clk) begin
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      if (!rst_n) word_pos[p] <= '0;
+      else if (wr_valid[p]) word_pos[p] <= {wr_seq[p], wr_word[p]} + 1'b1;
+    end
+  end
+
+  // SKEW of path p is its position behind the most advanced locked path,
+  // 0xFFFF when unlocked. Paths share one cadence, so a tolerance of two words
+  // covers the sampling phase.
+  task automatic check_skew(input string when);
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      if (!locked[p]) begin
+        if (skew[p] !== 16'hFFFF)
+          error($sformatf("%s: unlocked path %0d reads skew %0d", when, p, skew[p]));
+      end else begin
+        int behind;
+        behind = 0;
+        for (int q = 0; q < NUM_PATHS; q++) begin
+          pos_t diff;
+          diff = word_pos[q] - word_pos[p];
+          if (locked[q] && !diff[POS_W-1] && int'(diff) > behind) behind = int'(diff);
+        end
+        if (behind > 16'hFFFE) behind = 16'hFFFE;
+        if (int'(skew[p]) < behind - 2 || int'(skew[p]) > behind + 2)
+          error($sformatf("%s: path %0d reads skew %0d, %0d words behind the earliest", when, p,
+                          skew[p], behind));
+      end
+    end
+    skew_checks++;
+  endtask
+
+  // Margin of a path to the row that leaves, in words
+  function automatic int row_margin(input int path);
+    pos_t diff;
+    diff = word_pos[path] - {row_seq, row_word};
+    return diff[POS_W-1] ? -int'(-diff) : int'(diff);
+  endfunction
+
   // ---------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------
