@@ -113,6 +113,10 @@ Address map
      - ``PATH_IRQ_ENABLE1``
      - RW
      - Interrupt enables for ``PATH_IRQ_STATUS1``
+   * - 0x048
+     - ``RX_JC_SEQ``
+     - RO
+     - Frame of the JC returned by the last ``RX_JC`` read
    * - 0x100 to 0x124
      - shadow configuration
      - RW
@@ -225,6 +229,37 @@ of the read. Fields of paths at or above NUM_PATHS read zero.
    * - 23:16
      - ``RX_MEMBERS``
      - Member mask of the frame being demapped
+
+.. list-table:: ``RX_JC_SEQ`` (0x048)
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 15:0
+     - ``RX_JC_SEQ``
+     - Sequence number of the frame that carried the JC returned by the
+       last read of ``RX_JC``
+
+The demapper takes the voted JC of a frame when that frame's first payload
+row reaches it, and ``RX_CM``, ``RX_MEMBERS`` and the sequence number all
+change in that one cycle. The sequence number is that of the frame whose JC
+is shown, so it is the frame being demapped unless that frame was JC lost.
+A lost frame is demapped with the previous frame's JC and leaves all three
+values as they were. After a reset or a receive reset all three read zero
+until the first frame is demapped.
+
+A read of ``RX_JC`` returns the Cm and mask held in its setup cycle and keeps
+the sequence number of that same cycle for ``RX_JC_SEQ``. Software reads
+``RX_JC`` first and ``RX_JC_SEQ`` after it. A new JC that arrives in the
+setup cycle of the ``RX_JC`` read or later shows in the next ``RX_JC`` read,
+and ``RX_JC_SEQ`` keeps naming the frame of the read before until then. For
+example, a read of ``RX_JC`` that returns Cm 3,865 and mask 0xFF, followed by
+a read of ``RX_JC_SEQ`` that returns 0x1234, means that frame 0x1234 carried
+JC Cm 3,865 with all eight members, even when frame 0x1235 has been demapped
+between the two reads. ``RX_JC_SEQ`` reads zero until the first ``RX_JC``
+read after ``i_rst_n``, and the soft resets do not clear it.
 
 .. list-table:: ``RSZ_STATUS`` (0x028)
    :header-rows: 1
@@ -624,9 +659,8 @@ twice between reads. The soft resets do not touch the counters.
      - Contents
    * - 0x00
      - ``SKEW``
-     - ``[15:0]`` write position of path p behind the earliest locked path,
-       in 16-byte words, taken when path p writes word 0 of a frame. The
-       earliest path reads 0 and a path that is not locked reads 0xFFFF.
+     - ``[15:0]`` how far path p is behind the earliest locked path, in
+       16-byte words, as described below the table
    * - 0x04
      - ``FRAMES_RX``
      - Frames received in lock with a good alignment pattern and identifier
@@ -662,6 +696,26 @@ twice between reads. The soft resets do not touch the counters.
 
 Offsets 0x28 to 0x3C of each path block are reserved and read as zero
 without an error.
+
+``SKEW`` compares write positions, the ``{seq, word}`` position of the
+latest word that each path has received after alignment, counted modulo
+2^(16 + log2 FRAME_WORDS). The earliest locked path is the locked path whose
+position is furthest ahead. Path p reads the earliest position less its own,
+taken from the positions of one cycle at the time path p receives words 0
+and 1 of a frame, and it holds that value until its next frame. The
+earliest path reads 0, and a value above 0xFFFE reads 0xFFFE. Path p reads
+0xFFFF while it is not locked and also from its lock until the first value
+is taken, which is at word 0 of the frame after the one in which it locked.
+Unlocked paths are never the earliest, so a path that unlocks changes the
+other paths' values from their next frame on.
+
+Every path goes through the same pipeline from its pins to its write
+position, so the value is the differential delay in words. When the paths
+have the same valid cadence and path p receives each word d cycles after
+the earliest path, ``SKEW`` reads the number of words that the earliest path
+received in those d cycles, within one word. At r = 1, 8 µs of skew reads
+3,600 (0x0E10). In a build of fewer than eight paths the readout is the same,
+and the blocks of absent paths are unmapped.
 
 Ports
 -----

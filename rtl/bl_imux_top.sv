@@ -120,6 +120,7 @@ module bl_imux_top
   logic        [    NUM_PATHS-1:0]               pay_err;
   jc_t                                           pay_jc;
   logic                                          pay_jc_lost;
+  logic        [        SEQ_W-1:0]               pay_jc_seq;
   logic                                          far_frame;
   msg_t                                          far_req_msg;
   logic                                          far_req_ok;
@@ -169,6 +170,7 @@ module bl_imux_top
       .i_tx_evt    (tx_evt),
       .i_rx_evt    (rx_evt),
       .i_rx_status (rx_status),
+      .i_rx_jc_seq (pay_jc_seq),
       .i_rsz_status(rsz_status),
       .i_skew      (skew_words)
   );
@@ -367,6 +369,7 @@ module bl_imux_top
       .o_pay_err       (pay_err),
       .o_pay_jc        (pay_jc),
       .o_pay_jc_lost   (pay_jc_lost),
+      .o_pay_jc_seq    (pay_jc_seq),
       .o_members       (rx_members),
       .o_realign_req   (realign_req),
       .o_far_frame     (far_frame),
@@ -480,7 +483,7 @@ module bl_imux_top
     rx_status.in_window[NUM_PATHS-1:0]  = path_in_window;
     rx_status.aligned                   = deskew_aligned;
     rx_status.decap_locked              = decap_locked;
-    rx_status.rx_members[NUM_PATHS-1:0] = rx_members;
+    rx_status.rx_members[NUM_PATHS-1:0] = pay_jc.mask[NUM_PATHS-1:0];
     rx_status.rx_cm                     = pay_jc.cm;
 
     skew_words                          = '0;

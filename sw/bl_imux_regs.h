@@ -49,6 +49,11 @@
 #define BL_IMUX_RX_JC_MEMBERS_SHIFT     16u
 #define BL_IMUX_RX_JC_MEMBERS_MASK      0x00FF0000u
 
+/* Frame of the Cm and mask returned by the last RX_JC read */
+#define BL_IMUX_RX_JC_SEQ               0x048u
+#define BL_IMUX_RX_JC_SEQ_SEQ_SHIFT     0u
+#define BL_IMUX_RX_JC_SEQ_SEQ_MASK      0x0000FFFFu
+
 /* Resize status */
 #define BL_IMUX_RSZ_STATUS              0x028u
 #define BL_IMUX_RSZ_STATUS_RESULT_SHIFT 0u

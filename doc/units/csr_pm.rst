@@ -145,6 +145,15 @@ Per-path events of paths at or above NUM_PATHS are masked before the sticky
 bits, and the enables of those paths are masked on write, so their bits read
 zero.
 
+Receive JC
+----------
+
+``RX_JC`` reads the Cm and mask of ``rx_status``, and ``i_rx_jc_seq`` is the
+sequence number of the frame that carried them. All three come from registers
+of the merge that change in the same cycle. A read of ``RX_JC`` copies
+``i_rx_jc_seq`` in its setup cycle, the cycle whose Cm and mask it returns,
+and ``RX_JC_SEQ`` returns that copy. The copy is reset by ``i_rst_n`` only.
+
 Skew readout
 ------------
 
@@ -212,6 +221,9 @@ default size and at two paths.
    * - ``csr_pm_soft_reset``
      - Both soft resets with their cycle timing, accesses during them and in
        the first cycle after each one ends
+   * - ``csr_pm_rx_jc``
+     - ``RX_JC_SEQ`` after each ``RX_JC`` read, unchanged by a new JC until
+       the next ``RX_JC`` read, refused writes
    * - ``csr_pm_hw_reset``
      - Reset in an idle cycle, in the setup phase of a read and a write (one
        wait state) and in the access phase, access right after the reset

@@ -76,7 +76,10 @@ Merge
 Lane k below the member count Na takes the word of the path of rank k in the frame's mask
 and is flagged when that word is invalid or its path failed the identifier check. Lanes at
 and above Na carry the stuff entity, unflagged. ``o_pay_jc`` changes only with
-``o_pay_first`` and holds for the whole frame.
+``o_pay_first`` and holds for the whole frame. ``o_pay_jc_seq`` changes with it and
+names the frame whose vote gave that JC, which is an earlier frame after a loss. The
+register block reads its Cm, mask and sequence number from these outputs, so a read
+never mixes two frames.
 
 Far-end messages and realignment
 --------------------------------
@@ -113,9 +116,10 @@ Ports
    * - ``o_pay_data``, ``o_pay_err``
      - out
      - Lanes in rank order and their error flags
-   * - ``o_pay_jc``, ``o_pay_jc_lost``
+   * - ``o_pay_jc``, ``o_pay_jc_lost``, ``o_pay_jc_seq``
      - out
-     - JC in force for the frame, and whether the vote lost it
+     - JC in force for the frame, whether the vote lost it, and the frame that
+       carried it
    * - ``o_members``
      - out
      - Mask of the JC in force, from the cycle after the vote

@@ -4,7 +4,8 @@
 // from the words after the line model, with the vote rule of the
 // specification, and compares it with the JC(n) that was sent. The Cm that the
 // far end demaps with is internal, so the testbench also samples its RX_JC
-// register and checks it against the JC copies sent lately.
+// register and checks it, with the frame it names, against the JC copies sent
+// lately.
 module bl_tb_link_mon
   import bl_tlm_pkg::*;
   import bl_tb_pkg::*;
@@ -58,6 +59,7 @@ module bl_tb_link_mon
   bl_tlm_decap      decap;
   jc_t              sent_jc[int];
   jc_t              recent_jc[$];
+  logic [15:0]      recent_seq[$];    // frame of each entry of recent_jc
 
   // Receive side
   bit               rx_tracked[NUM_PATHS];
@@ -152,8 +154,8 @@ module bl_tb_link_mon
         oh_info_t info;
         info = parse_overhead(frame.words[p][0], word);
         frame.noted = 1'b1;
-        note_sent(info.jc_rep);
-        note_sent(info.jc_new);
+        note_sent(info.jc_rep, tx_seq[p]);
+        note_sent(info.jc_new, tx_seq[p] + 16'd1);
       end
       if (tx_word[p] == FRAME_WORDS) begin
         frame.complete[p] = 1'b1;
@@ -305,21 +307,31 @@ module bl_tb_link_mon
     end
   endfunction
 
-  function automatic void note_sent(jc_t jc);
+  function automatic void note_sent(jc_t jc, logic [15:0] seq);
     recent_jc.push_back(jc);
-    if (recent_jc.size() > JC_HISTORY) void'(recent_jc.pop_front());
+    recent_seq.push_back(seq);
+    if (recent_jc.size() > JC_HISTORY) begin
+      void'(recent_jc.pop_front());
+      void'(recent_seq.pop_front());
+    end
   endfunction
 
   function automatic string recent_list();
     string text = "";
     for (int i = recent_jc.size() > 8 ? recent_jc.size() - 8 : 0; i < recent_jc.size(); i++)
-      text = {text, $sformatf(" %0d/%h", recent_jc[i].cm, recent_jc[i].mask)};
-    return {"last Cm sent:", text};
+      text = {text, $sformatf(" %0d/%h@%0d", recent_jc[i].cm, recent_jc[i].mask, recent_seq[i])};
+    return {"last Cm/mask@frame sent:", text};
   endfunction
 
   // A JC that the receiver may show: one of the last frames sent
   function automatic bit recently_sent(jc_t jc);
     foreach (recent_jc[i]) if (recent_jc[i] === jc) return 1;
+    return 0;
+  endfunction
+
+  // The same, sent as JC(seq), the JC of that frame
+  function automatic bit recently_sent_in(jc_t jc, logic [15:0] seq);
+    foreach (recent_jc[i]) if (recent_jc[i] === jc && recent_seq[i] === seq) return 1;
     return 0;
   endfunction
 

@@ -554,23 +554,33 @@ module tb_top;
     value = data;
   endtask
 
-  // Samples RX_JC on both sides while traffic runs: it must hold a JC that
-  // the far transmitter sent in one of its last frames
+  // Samples RX_JC and RX_JC_SEQ on both sides while traffic runs: the JC must
+  // be the one that the far transmitter sent as JC of the frame named, in one
+  // of its last frames
   bit jc_watch;
   longint unsigned jc_samples;
 
   task automatic watch_rx_jc(int side);
+    localparam logic [11:0] RegRxJcSeq = 12'h048;
     logic [31:0] data;
+    logic [31:0] seq_data;
     logic [31:0] status;
     jc_t jc;
+    logic [15:0] seq;
+    bit known;
     reg_read(side, REG_RX_STATUS, status);
     reg_read(side, REG_RX_JC, data);
+    reg_read(side, RegRxJcSeq, seq_data);
     if (!status[RX_STATUS_ALIGNED]) return;
     jc = '{cm: data[15:0], mask: data[23:16], rsv: 8'h00};
+    seq = seq_data[15:0];
+    if (seq_data[31:16] !== 16'h0000) fail($sformatf("%s: RX_JC_SEQ reads %h", side_name(side), seq_data));
     jc_samples++;
-    if (side == SIDE_B ? !u_mon_ab.recently_sent(jc) : !u_mon_ba.recently_sent(jc))
-      fail($sformatf("%s: RX_JC reads Cm %0d members %b, not among the far end's last frames (%s)", side_name(side),
-                     jc.cm, jc.mask, side == SIDE_B ? u_mon_ab.recent_list() : u_mon_ba.recent_list()));
+    known = (side == SIDE_B) ? u_mon_ab.recently_sent_in(jc, seq) : u_mon_ba.recently_sent_in(jc, seq);
+    if (!known)
+      fail($sformatf("%s: RX_JC reads Cm %0d members %b of frame %0d, not sent as that frame's JC (%s)",
+                     side_name(side), jc.cm, jc.mask, seq,
+                     side == SIDE_B ? u_mon_ab.recent_list() : u_mon_ba.recent_list()));
   endtask
 
   initial begin

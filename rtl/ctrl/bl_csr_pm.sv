@@ -32,6 +32,7 @@ module bl_csr_pm
     input  tx_evt_t                                 i_tx_evt,
     input  rx_evt_t                                 i_rx_evt,
     input  rx_status_t                              i_rx_status,
+    input  logic        [    SEQ_W-1:0]             i_rx_jc_seq,
     input  rsz_status_t                             i_rsz_status,
     input  logic        [MAX_PATHS-1:0][SKEW_W-1:0] i_skew
 );
@@ -56,6 +57,7 @@ module bl_csr_pm
   localparam logic [APB_ADDR_W-1:0] ADDR_PATH_IRQ_ENABLE0 = 12'h03C;
   localparam logic [APB_ADDR_W-1:0] ADDR_PATH_IRQ_STATUS1 = 12'h040;
   localparam logic [APB_ADDR_W-1:0] ADDR_PATH_IRQ_ENABLE1 = 12'h044;
+  localparam logic [APB_ADDR_W-1:0] ADDR_RX_JC_SEQ = 12'h048;
   localparam logic [APB_ADDR_W-1:0] ADDR_SHADOW = 12'h100;
   localparam logic [APB_ADDR_W-1:0] ADDR_ACTIVE = 12'h180;
   localparam logic [APB_ADDR_W-1:0] ADDR_BLOCK_CNT = 12'h200;
@@ -295,6 +297,8 @@ module bl_csr_pm
   logic                                                   transfer;
   logic                                                   write_access;
   logic [           DATA_W-1:0]                           byte_mask;
+  logic                                                   sel_rx_jc;
+  logic [            SEQ_W-1:0]                           rx_jc_seq_r;
 
   // Address decode
   logic                                                   mapped;
@@ -383,6 +387,7 @@ module bl_csr_pm
     sel_path_status = '0;
     sel_path_enable = '0;
     sel_shadow      = 1'b0;
+    sel_rx_jc       = 1'b0;
     cfg_index       = i_paddr[CFG_INDEX_W+1:2];
     block_cnt_index = i_paddr[BLOCK_CNT_INDEX_W+1:2];
     path_index      = i_paddr[PATH_IDX_W+5:6];
@@ -414,6 +419,7 @@ module bl_csr_pm
           rd_value[DECAP_LOCKED_BIT] = i_rx_status.decap_locked;
         end
         ADDR_RX_JC[7:2]: begin
+          sel_rx_jc = 1'b1;
           rd_value[CM_W-1:0] = i_rx_status.rx_cm;
           rd_value[RX_MEMBERS_LSB+:MAX_PATHS] = i_rx_status.rx_members & PATH_MASK;
         end
@@ -454,6 +460,7 @@ module bl_csr_pm
           sel_path_enable[1] = 1'b1;
           rd_value = path_enable_r[1];
         end
+        ADDR_RX_JC_SEQ[7:2]: rd_value[SEQ_W-1:0] = rx_jc_seq_r;
         default: mapped = 1'b0;
       endcase
     end else if (i_paddr[APB_ADDR_W-1:7] == ADDR_SHADOW[APB_ADDR_W-1:7]) begin
@@ -496,6 +503,13 @@ module bl_csr_pm
       prdata_r  <= (capture && !i_pwrite) ? rd_value : '0;
       pslverr_r <= capture && (!mapped || (i_pwrite && !writable));
     end
+  end
+
+  // A read of RX_JC keeps the sequence number that goes with its Cm and mask, so that
+  // RX_JC_SEQ read afterwards names the same frame.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) rx_jc_seq_r <= '0;
+    else if (capture && !i_pwrite && sel_rx_jc) rx_jc_seq_r <= i_rx_jc_seq;
   end
 
   assign o_pready  = pready_r;

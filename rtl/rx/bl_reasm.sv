@@ -23,6 +23,7 @@ module bl_reasm
     output logic [          NUM_PATHS-1:0]               o_pay_err,
     output jc_t                                          o_pay_jc,
     output logic                                         o_pay_jc_lost,
+    output logic [              SEQ_W-1:0]               o_pay_jc_seq,
     output logic [          NUM_PATHS-1:0]               o_members,
     output logic                                         o_realign_req,
     output logic                                         o_far_frame,
@@ -127,6 +128,7 @@ module bl_reasm
   jc_t                  cur_jc_r;
   logic                 cur_lost_r;
   logic [    SEQ_W-1:0] cur_seq_r;
+  logic [    SEQ_W-1:0] cur_jc_seq_r;
   logic [     NA_W-1:0] cur_na_r;
   logic [   LANE_W-1:0] lane_sel_r      [NUM_PATHS];
   logic [NUM_PATHS-1:0] dead_scope;
@@ -393,6 +395,7 @@ module bl_reasm
       cur_jc_r      <= '0;
       cur_lost_r    <= 1'b0;
       cur_seq_r     <= '0;
+      cur_jc_seq_r  <= '0;
       cur_na_r      <= '0;
       o_evt_jc_lost <= 1'b0;
       for (int k = 0; k < NUM_PATHS; k++) lane_sel_r[k] <= '0;
@@ -402,9 +405,10 @@ module bl_reasm
         cur_lost_r <= frame_lost;
         cur_seq_r  <= v1_seq_r;
         if (!frame_lost) begin
-          cur_jc_r   <= v1_jc_r;
-          cur_na_r   <= vote_na;
-          lane_sel_r <= vote_sel;
+          cur_jc_r     <= v1_jc_r;
+          cur_jc_seq_r <= v1_seq_r;
+          cur_na_r     <= vote_na;
+          lane_sel_r   <= vote_sel;
         end
       end
     end
@@ -473,12 +477,14 @@ module bl_reasm
       o_pay_first   <= 1'b0;
       o_pay_jc      <= '0;
       o_pay_jc_lost <= 1'b0;
+      o_pay_jc_seq  <= '0;
     end else begin
       o_pay_valid <= c_valid_r;
       o_pay_first <= c_valid_r & c_first_r;
       if (c_valid_r && c_first_r) begin
         o_pay_jc      <= cur_jc_r;
         o_pay_jc_lost <= cur_lost_r;
+        o_pay_jc_seq  <= cur_jc_seq_r;
       end
     end
   end

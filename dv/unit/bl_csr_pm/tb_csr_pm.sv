@@ -27,6 +27,7 @@ module tb_csr_pm
     K_CMD,
     K_RX_STATUS,
     K_RX_JC,
+    K_RX_JC_SEQ,
     K_RSZ_STATUS,
     K_RSZ_SLOTS,
     K_STICKY,
@@ -85,6 +86,9 @@ module tb_csr_pm
   tx_evt_t                                 random_tx_evt;
   rx_evt_t                                 random_rx_evt;
   rx_status_t                              random_rx_status;
+  logic        [        SEQ_W-1:0]          random_rx_jc_seq;
+  logic        [        SEQ_W-1:0]          directed_rx_jc_seq = '0;
+  logic        [        SEQ_W-1:0]          rx_jc_seq;
   rsz_status_t                             random_rsz_status;
   logic        [MAX_PATHS-1:0][SKEW_W-1:0] random_skew;
 
@@ -112,6 +116,7 @@ module tb_csr_pm
       .i_tx_evt    (tx_evt),
       .i_rx_evt    (rx_evt),
       .i_rx_status (rx_status),
+      .i_rx_jc_seq (rx_jc_seq),
       .i_rsz_status(rsz_status),
       .i_skew      (skew)
   );
@@ -180,6 +185,7 @@ module tb_csr_pm
         index = 2;
         return K_ENABLE;
       end
+      'h048:   return K_RX_JC_SEQ;
       default: ;
     endcase
     if (word >= 'h100 && word <= 'h124) begin
@@ -316,6 +322,7 @@ module tb_csr_pm
     add_reg('h03C, "PATH_IRQ_ENABLE0", ACC_RW, '0, PATHS4);
     add_reg('h040, "PATH_IRQ_STATUS1", ACC_W1C, '0, PATHS4);
     add_reg('h044, "PATH_IRQ_ENABLE1", ACC_RW, '0, PATHS4);
+    add_reg('h048, "RX_JC_SEQ", ACC_RO, '0, '0);
     for (int i = 0; i < int'(CFG_REGS); i++) begin
       add_reg(12'('h100 + 4 * i), {"shadow ", cfg_names[i]}, ACC_RW, cfg_reset(i), cfg_mask(i));
       add_reg(12'('h180 + 4 * i), {"active ", cfg_names[i]}, ACC_RO, cfg_reset(i), '0);
@@ -341,6 +348,7 @@ module tb_csr_pm
   // ---------------------------------------------------------------------------
 
   bit          model_valid;
+  logic [SEQ_W-1:0] m_jc_seq;  // sequence number kept by the last RX_JC read
   logic [ 1:0] m_ctrl;
   logic [31:0] m_shadow           [           CFG_REGS];
   logic [31:0] m_active           [           CFG_REGS];
@@ -374,6 +382,7 @@ module tb_csr_pm
 
   function automatic void model_reset();
     m_ctrl = '0;
+    m_jc_seq = '0;
     for (int i = 0; i < int'(CFG_REGS); i++) begin
       m_shadow[i] = cfg_reset(i);
       m_active[i] = cfg_reset(i);
@@ -412,6 +421,7 @@ module tb_csr_pm
         value[15:0]  = rx_status.rx_cm;
         value[23:16] = rx_status.rx_members & PATHS;
       end
+      K_RX_JC_SEQ: value[15:0] = m_jc_seq;
       K_RSZ_STATUS: begin
         value[2:0]  = rsz_status.result;
         value[4]    = rsz_status.busy;
@@ -548,6 +558,7 @@ module tb_csr_pm
     e_cmd     = '0;
     cnt_clear = 1'b0;
     for (int g = 0; g < int'(GROUPS); g++) clear[g] = '0;
+    if (capture && !pwrite && kind == K_RX_JC) m_jc_seq = rx_jc_seq;
     if (capture && !pwrite && (kind == K_BLOCK_CNT || kind == K_PATH_CNT) && any_event) begin
       n_read_with_event++;
     end
@@ -815,6 +826,7 @@ module tb_csr_pm
         status.path_valid = 8'($urandom);
         status.rx_members = 8'($urandom);
         status.rx_cm      = 16'($urandom);
+        random_rx_jc_seq <= 16'($urandom);
       end
       random_rx_status <= status;
       rsz = random_rsz_status;
@@ -836,6 +848,7 @@ module tb_csr_pm
     tx_evt     = background ? random_tx_evt : directed_tx_evt;
     rx_evt     = background ? random_rx_evt : directed_rx_evt;
     rx_status  = background ? random_rx_status : directed_rx_status;
+    rx_jc_seq  = background ? random_rx_jc_seq : directed_rx_jc_seq;
     rsz_status = background ? random_rsz_status : directed_rsz_status;
     skew       = background ? random_skew : directed_skew;
   end
@@ -856,7 +869,7 @@ module tb_csr_pm
         'h00C,
         'h018,
         'h01C,
-        'h048,
+        'h04C,
         'h0FC,
         'h128,
         'h17C,
@@ -881,6 +894,28 @@ module tb_csr_pm
       write_reg(unmapped[i], 32'($urandom), 4'hF, 1'b1);
     end
     foreach (reg_table[i]) check_reg(reg_table[i].addr, reg_table[i].reset, reg_table[i].name);
+  endtask
+
+  // RX_JC_SEQ names the frame of the Cm and mask that the last RX_JC read returned,
+  // however often the JC changed in between
+  task automatic scenario_rx_jc();
+    logic [31:0] jc_value;
+    hw_reset(2);
+    check_reg('h048, '0, "RX_JC_SEQ before any RX_JC read");
+    for (int i = 0; i < 8; i++) begin
+      directed_rx_status.rx_cm = 16'($urandom);
+      directed_rx_status.rx_members = 8'($urandom);
+      directed_rx_jc_seq = 16'($urandom);
+      jc_value = {8'h00, directed_rx_status.rx_members & PATHS, directed_rx_status.rx_cm};
+      idle(1 + i % 3);
+      check_reg('h024, jc_value, "RX_JC");
+      check_reg('h048, 32'(directed_rx_jc_seq), "RX_JC_SEQ after its RX_JC read");
+      directed_rx_status.rx_cm = directed_rx_status.rx_cm + 16'd1;
+      directed_rx_jc_seq = directed_rx_jc_seq + 16'd1;
+      idle(1);
+      check_reg('h048, 32'(directed_rx_jc_seq - 16'd1), "RX_JC_SEQ after a new JC without a read");
+      write_reg('h048, '1, 4'hF, 1'b1);
+    end
   endtask
 
   task automatic scenario_access();
@@ -1442,12 +1477,14 @@ module tb_csr_pm
     directed_tx_evt     = '0;
     directed_rx_evt     = '0;
     directed_rx_status  = '0;
+    directed_rx_jc_seq  = '0;
     directed_rsz_status = '0;
     directed_skew       = '0;
     for (int p = 0; p < int'(MAX_PATHS); p++) directed_skew[p] = 16'(p * 37 + 5);
     random_tx_evt = '0;
     random_rx_evt = '0;
     random_rx_status = '0;
+    random_rx_jc_seq = '0;
     random_rsz_status = '0;
     random_skew = '0;
     tick();
@@ -1455,6 +1492,7 @@ module tb_csr_pm
     case (scenario)
       "reset_values": scenario_reset_values();
       "access": scenario_access();
+      "rx_jc": scenario_rx_jc();
       "commit": scenario_commit();
       "counters": scenario_counters();
       "sticky_irq": scenario_sticky_irq();

@@ -27,6 +27,7 @@ module tb_reasm;
   logic [NUM_PATHS-1:0]               pay_err;
   jc_t                                pay_jc;
   logic                               pay_jc_lost;
+  logic [    SEQ_W-1:0]               pay_jc_seq;
   logic [NUM_PATHS-1:0]               members;
   logic                               realign_req;
   logic                               far_frame;
@@ -56,6 +57,7 @@ module tb_reasm;
       .o_pay_err       (pay_err),
       .o_pay_jc        (pay_jc),
       .o_pay_jc_lost   (pay_jc_lost),
+      .o_pay_jc_seq    (pay_jc_seq),
       .o_members       (members),
       .o_realign_req   (realign_req),
       .o_far_frame     (far_frame),
@@ -74,6 +76,7 @@ module tb_reasm;
     logic [NUM_PATHS-1:0][ENTITY_W-1:0] data;
     logic [NUM_PATHS-1:0]               err;
     jc_t                                jc;
+    logic [SEQ_W-1:0]                   jc_seq;
     bit                                 lost;
   } pay_exp_t;
 
@@ -124,6 +127,7 @@ module tb_reasm;
 
   // Receiver model state
   jc_t                         jc_used;  // JC in force, previous frame's on a loss
+  logic            [SEQ_W-1:0] jc_used_seq;  // frame that carried it
   oh_info_t                    prev_info                                           [       MP];
   bit              [   MP-1:0] prev_ok;
   bit                          prev_held;
@@ -200,6 +204,8 @@ module tb_reasm;
                    e.jc,
                    e.lost
                    ));
+            if (pay_jc_seq !== e.jc_seq)
+              fail($sformatf("frame %0d: JC from frame %0d, expected %0d", e.seq, pay_jc_seq, e.jc_seq));
             if (members !== e.jc.mask[NUM_PATHS-1:0])
               fail($sformatf(
                    "frame %0d: members %b, expected %b", e.seq, members, e.jc.mask[NUM_PATHS-1:0]));
@@ -379,7 +385,10 @@ module tb_reasm;
               voted.mask, FRAME_WORDS
           )))
         lost = 1'b1;
-      if (!lost) jc_used = jc_t'(voted);
+      if (!lost) begin
+        jc_used     = jc_t'(voted);
+        jc_used_seq = tx_seq;
+      end
       if (lost) exp_lost++;
 
       // Far-end messages
@@ -414,6 +423,7 @@ module tb_reasm;
         e.seq = tx_seq;
         e.first = (r == 0);
         e.jc = jc_used;
+        e.jc_seq = jc_used_seq;
         e.lost = lost;
         na = bl_tlm_pkg::popcount(jc_used.mask);
         for (int k = 0; k < NUM_PATHS; k++) begin
@@ -470,6 +480,7 @@ module tb_reasm;
 
   task automatic reset_model();
     jc_used   = '0;
+    jc_used_seq = '0;
     prev_held = 1'b0;
     prev_ok   = '0;
     dead_once = 1'b0;
