@@ -105,7 +105,10 @@ Payload rows (``bl_reasm`` to ``bl_gmp_demap``)
    flag. ``o_pay_first`` marks row 2 of a frame, and with it ``o_pay_jc``
    holds the voted JC of that frame and ``o_pay_jc_lost`` tells that both
    copies were lost, in which case ``o_pay_jc`` holds the previous frame's
-   JC. ``o_pay_jc`` is stable for the whole frame.
+   JC. ``o_pay_jc`` is stable for the whole frame. ``o_pay_jc_seq`` changes
+   with ``o_pay_jc`` and is the sequence number of the frame whose vote gave
+   it. A frame's first row may follow the last row of the frame before in the
+   next cycle, with another member count.
 
 Container out (``bl_gmp_demap`` to ``bl_decap``)
    ``i_rd_en`` from ``bl_rate_rec`` pops one beat. ``o_beat_valid`` follows a

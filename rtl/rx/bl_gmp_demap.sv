@@ -495,8 +495,19 @@ module bl_gmp_demap
   logic [CM_W-1:0] chk_cm_r;
   logic            chk_open_r;
   logic [NA_W-1:0] chk_row_cnt;
+  logic [NA_W-1:0] chk_row_na_r;
+  logic [CM_W-1:0] chk_row_cm_r;
 
   assign chk_row_cnt = count_ones(cp_mask_r);
+
+  // The frame values move on when the next frame's first row enters, which can be
+  // while this row is still in the mask stage, so each row carries its own.
+  always_ff @(posedge i_clk) begin
+    if (mk_valid_r) begin
+      chk_row_na_r <= f_na_r;
+      chk_row_cm_r <= f_cm_r;
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -509,7 +520,7 @@ module bl_gmp_demap
         chk_open_r <= 1'b1;
         chk_rows_r <= 1;
         chk_data_r <= CM_W'(chk_row_cnt);
-        chk_cm_r   <= f_cm_r;
+        chk_cm_r   <= chk_row_cm_r;
       end else begin
         chk_rows_r <= chk_rows_r + 1'b1;
         chk_data_r <= chk_data_r + CM_W'(chk_row_cnt);
@@ -526,7 +537,7 @@ module bl_gmp_demap
   assert property (p_cm_entities);
 
   property p_row_data_bounded;
-    @(posedge i_clk) disable iff (!i_rst_n) cp_valid_r |-> (chk_row_cnt <= f_na_r);
+    @(posedge i_clk) disable iff (!i_rst_n) cp_valid_r |-> (chk_row_cnt <= chk_row_na_r);
   endproperty
   a_row_data_bounded :
   assert property (p_row_data_bounded);

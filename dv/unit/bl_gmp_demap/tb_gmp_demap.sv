@@ -88,6 +88,7 @@ module tb_gmp_demap;
   longint unsigned            cycle;
   int unsigned                seq_ctr;
   bit                         gapless_start;
+  bit                         gapless_frames;  // every frame right behind the last
 
   // Frames as the mapper last saw them
   bl_tlm_pkg::jc_t            jc_rx_prev;
@@ -255,7 +256,7 @@ module tb_gmp_demap;
       int unsigned gap;
       gap = (r == 0) ? 2 + ($urandom % (gap_max + 1)) : (($urandom % 4 == 0) ? $urandom % (gap_max + 1) : 0);
       if (r == 0 && gap_max == 0) gap = $urandom % 3;
-      if (r == 0 && gapless_start) gap = 0;
+      if (r == 0 && (gapless_start || gapless_frames)) gap = 0;
       gapless_start = 1'b0;
       repeat (gap) begin
         @(posedge clk);
@@ -274,9 +275,11 @@ module tb_gmp_demap;
         pay_jc      <= lost ? jc_t'({$urandom}) : jc_t'(jc_tx);
       end
     end
-    @(posedge clk);
-    pay_valid <= 1'b0;
-    pay_first <= 1'b0;
+    if (!gapless_frames) begin
+      @(posedge clk);
+      pay_valid <= 1'b0;
+      pay_first <= 1'b0;
+    end
   endtask
 
   task automatic drain(input int unsigned cycles);
@@ -320,6 +323,11 @@ module tb_gmp_demap;
       if (($urandom % 100) < cut_pct) rows_sent = 1 + $urandom % PAY_ROWS;
       run_frame(jc, lost, rows_sent);
     end
+    if (gapless_frames) begin
+      @(posedge clk);
+      pay_valid <= 1'b0;
+      pay_first <= 1'b0;
+    end
   endtask
 
   // Entities still held that no reader may take are the last partial beat and pair
@@ -341,6 +349,7 @@ module tb_gmp_demap;
     if (!$value$plusargs("err_pct=%d", err_pct)) err_pct = 3;
     if (!$value$plusargs("cut_pct=%d", cut_pct)) cut_pct = 5;
     if (!$value$plusargs("mode=%s", mode)) mode = "normal";
+    gapless_frames = $test$plusargs("gapless_frames");
 
     cycle = 0;
     errors = 0;
