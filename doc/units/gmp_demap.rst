@@ -92,6 +92,11 @@ Special frames
 * A Cm above P cannot come from a good mapper. It is clamped to P so that the table stays
   reduced, and the merge treats such a JC as lost anyway.
 * Rows that arrive before the first frame start after reset are dropped.
+* A frame's first row may follow the last row of the frame before in the next cycle, with
+  another Na and Cm. The frame values change when the new first row leaves the delay line,
+  while the last row of the old frame is one stage ahead in the mask stage, which has
+  already taken the old values. Each row therefore carries its own Na and Cm into the checks
+  of the assertions as well.
 
 Ports
 -----
@@ -134,7 +139,7 @@ Assertions
 
 The unit checks that every frame that ran its full row count yielded exactly its Cm data
 entities, that the table is ready when a frame's first row needs it, that no row yields more
-data than Na, and that ``o_fill`` equals the beats held from the assembly stage to the pair
+data than its frame's Na, and that ``o_fill`` equals the beats held from the assembly stage to the pair
 registers. The FIFO checks that the prefetch never holds more than its two pair registers,
 that row requests are at least two cycles apart and that each returns within two or three
 cycles.
@@ -177,6 +182,11 @@ first row in the first cycle out of reset.
    * - gmp_demap_back_to_back
      - frames with no gap between them, 15 % cut short
      - 322
+   * - gmp_demap_gapless_8p, gmp_demap_gapless_4p
+     - every frame's first row in the cycle after the last row of the frame before, so the
+       member count changes between adjacent rows (8 paths with 16-word frames, and 4 paths
+       with 32-word frames and cut frames)
+     - 120 frames each
    * - gmp_demap_slow_read
      - reader at 60 % of its chances, gaps of up to 3 cycles
      - 1,635
