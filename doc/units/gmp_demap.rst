@@ -186,7 +186,7 @@ first row in the first cycle out of reset.
      - every frame's first row in the cycle after the last row of the frame before, so the
        member count changes between adjacent rows (8 paths with 16-word frames, and 4 paths
        with 32-word frames and cut frames)
-     - 120 frames each
+     - 513 and 574
    * - gmp_demap_slow_read
      - reader at 60 % of its chances, gaps of up to 3 cycles
      - 1,635
