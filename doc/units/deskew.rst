@@ -169,6 +169,10 @@ locked for 16 cycles.
      - Out of range, so ``o_in_window`` stays low and the far end's add is
        refused. R is left alone.
 
+A member is active while it is locked, judged and not out of range. The
+standby check compares the standby with the earliest active member, so a
+member that is down or out of range never holds a standby back.
+
 Lateness only counts once rows leave, because R waits ahead of every path
 after it is placed. An out-of-range path is judged again at every slot and
 comes back when its margin does. ``o_evt_oor[p]`` pulses once for every frame
@@ -204,8 +208,12 @@ Skew readout
 ------------
 
 ``o_skew[p]`` is path p's word position behind the earliest locked path,
-taken when path p writes word 0 of a frame, and 0xFFFF while path p is not
-locked.
+taken when path p writes words 0 and 1 of a frame, and 0xFFFF while path p is
+not locked. ``bl_deskew_skew`` finds the earliest path in a three-level tree
+of registered picks, and the lock flags that gate the readout are delayed
+with the tree, so a value always comes from the lock set that built it. A
+path that has just locked reads 0xFFFF until its next frame. The interface
+document gives the readout as a verifier checks it.
 
 Ports
 -----
@@ -296,4 +304,14 @@ Verilator since.
        realign, latency within one word
    * - ``deskew_r2_6_slew_down``
      - The latest path leaves: latency falls from 1,055 to 45 cycles, never
-       faster than the bound, no member word lost
+       faster than the bound, no member word lost, and the slew stops with
+       the latest member 27 to 29 words ahead of the row out (guard plus
+       eight, plus the three words of the read pipeline)
+   * - ``deskew_skew_readout``, ``_8paths``
+     - Skews of 97-word steps with the earliest path in the middle of the
+       bus, one path down and then back: every locked path reads its
+       distance to the earliest within two words, the path down 0xFFFF
+   * - ``deskew_active_members``, ``_8paths``
+     - A member ahead of the window is out of range, and a standby half the
+       window later than the other members is still slewed in with no
+       member word lost
