@@ -117,6 +117,10 @@ Address map
      - ``RX_JC_SEQ``
      - RO
      - Frame of the JC returned by the last ``RX_JC`` read
+   * - 0x04C
+     - ``EGR_FILL_MAX``
+     - RO
+     - Highest fill of the egress queue
    * - 0x100 to 0x124
      - shadow configuration
      - RW
@@ -183,7 +187,8 @@ clears it. What each one resets is given under `Resets`_.
        first alignment
    * - 3
      - ``CNT_CLEAR``
-     - Clears every block and per-path counter to zero
+     - Clears every block and per-path counter to zero, and restarts
+       ``EGR_FILL_MAX``
 
 Writing 0 to a bit does nothing. Bits 31:4 are reserved.
 
@@ -260,6 +265,23 @@ a read of ``RX_JC_SEQ`` that returns 0x1234, means that frame 0x1234 carried
 JC Cm 3,865 with all eight members, even when frame 0x1235 has been demapped
 between the two reads. ``RX_JC_SEQ`` reads zero until the first ``RX_JC``
 read after ``i_rst_n``, and the soft resets do not clear it.
+
+.. list-table:: ``EGR_FILL_MAX`` (0x04C)
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 8:0
+     - ``EGR_FILL_MAX``
+     - Highest number of beats held in the egress queue since ``i_rst_n``
+       or the last ``CMD.CNT_CLEAR``
+
+The queue holds 264 beats, and the specification gives 231 beats as the
+highest fill in normal operation. The mark is cleared like the counters: the
+fill of the clearing cycle is kept, and the soft resets do not touch it. The
+fill it sees trails the queue by one cycle.
 
 .. list-table:: ``RSZ_STATUS`` (0x028)
    :header-rows: 1

@@ -421,6 +421,81 @@ data entities into 1,024-bit beats with an error flag per entity and writes
 them to the demap FIFO. The far end's messages are taken from the
 lowest-indexed valid path whose copy passed its CRC.
 
+Egress queue fill
+~~~~~~~~~~~~~~~~~
+
+The egress sends one beat per cycle at most and has no ready, so the
+delineation holds its packets in an egress queue. Every beat that enters the
+queue is one beat of a packet as the far end stored it, because both ends cut
+a packet into 128-byte beats from its byte 0. The far end reads at most 1,022
+stored beats in any 1,024 of its cycles, which is at most ρ = 1,022 / 1,024 ×
+1.0001 = 0.9982 beats per cycle here when this end's clock is 100 ppm slower.
+That is below the egress rate, so over time the queue drains. It fills only
+where the time D from the far end's read to this queue gets shorter, because
+beats read over some span then arrive in a shorter one. In any stretch of the
+stream the queue grows by at most the drop of D in cycles plus two beats of
+the far end's read limit.
+
+Most of D sits in two buffers that are held at a fill in entities, not in
+cycles: the far end's GMP buffer and our demap FIFO, at 1,024 entities each.
+At a container rate of c entities per cycle they delay the stream by
+2,048 / c cycles, so a growing container shortens D. While c is below
+c_sat = 4.25 entities per cycle (49 slots), a container full of 64-byte
+packets brings fewer than one beat per cycle, and the queue does not grow.
+From there up to c_max = 6.94 entities per cycle at 80 slots, D drops by
+2,048 × (1 / 4.25 − 1 / 6.94) = 187 cycles, and the beats read during that
+ramp arrive 187 cycles closer together. The slope of the ramp does not
+matter. A slower ramp only gives the queue more time to drain. To that we add
+the ripple of the path from the far end's read to the queue, counted at the
+densest load of one beat per 68 container bytes (4.25 entities).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 64 18 18
+
+   * - Source
+     - Entities
+     - Beats
+   * - Both buffers shortened by a ramp from 49 to 80 slots
+     -
+     - 187
+   * - Demap FIFO wander under the rate loop (±32 entities)
+     - 64
+     - 15.1
+   * - Far end's GMP buffer within a frame: two overhead rows and one
+       payload row of eight entities
+     - 24
+     - 5.6
+   * - Demap FIFO within a frame, for the same reason
+     - 24
+     - 5.6
+   * - Container beats of eight entities, made at once at the far end and
+       popped at once here
+     - 16
+     - 3.8
+   * - Far end's read limit (2 beats in 1,024 cycles)
+     -
+     - 2
+   * - Two packet ends in one container beat, which give up to three egress
+       beats in one cycle
+     -
+     - 3
+   * - Deskew reads in pairs and the line's valid cadence (5 cycles)
+     -
+     - 5
+   * - Queue pipeline from its tail to its head
+     -
+     - 3
+
+The sum, and so the worst-case fill, is 231 beats (230.1 rounded up). The
+queue holds 264 beats, which leaves 33 beats of margin. The margin also
+covers a GMP buffer that ends a ramp below its target, at one beat per 6.94
+entities, for up to 229 entities. The queue cannot be much smaller in any
+case. It must take two beats per cycle into its RAM in a run of 64-byte
+packets (32 / 17 beats per container beat), which needs two banks, and two
+banks of the shallowest RAM macro (64 rows of two beats) hold 256 beats.
+``EGR_FILL_MAX`` reports the highest fill. A fill above 231 beats is a fault.
+
 Resize and membership
 ---------------------
 

@@ -121,6 +121,7 @@ module bl_imux_top
   jc_t                                           pay_jc;
   logic                                          pay_jc_lost;
   logic        [        SEQ_W-1:0]               pay_jc_seq;
+  logic        [              8:0]               egr_fill;
   logic                                          far_frame;
   msg_t                                          far_req_msg;
   logic                                          far_req_ok;
@@ -171,6 +172,7 @@ module bl_imux_top
       .i_rx_evt    (rx_evt),
       .i_rx_status (rx_status),
       .i_rx_jc_seq (pay_jc_seq),
+      .i_egr_fill  (egr_fill),
       .i_rsz_status(rsz_status),
       .i_skew      (skew_words)
   );
@@ -437,7 +439,8 @@ module bl_imux_top
       .o_evt_pkt_out (evt_pkt_out),
       .o_evt_pkt_err (evt_pkt_err),
       .o_evt_hec_err (evt_hec_err),
-      .o_evt_overflow(evt_egress_overflow)
+      .o_evt_overflow(evt_egress_overflow),
+      .o_queue_fill  (egr_fill)
   );
 
   // The egress valid drops in the first cycle of a receive reset, before the

@@ -54,6 +54,12 @@
 #define BL_IMUX_RX_JC_SEQ_SEQ_SHIFT     0u
 #define BL_IMUX_RX_JC_SEQ_SEQ_MASK      0x0000FFFFu
 
+/* Highest egress queue fill in beats, cleared with the counters */
+#define BL_IMUX_EGR_FILL_MAX            0x04Cu
+#define BL_IMUX_EGR_FILL_MAX_SHIFT      0u
+#define BL_IMUX_EGR_FILL_MAX_MASK       0x000001FFu
+#define BL_IMUX_EGR_QUEUE_BEATS         264u
+
 /* Resize status */
 #define BL_IMUX_RSZ_STATUS              0x028u
 #define BL_IMUX_RSZ_STATUS_RESULT_SHIFT 0u

@@ -154,6 +154,14 @@ of the merge that change in the same cycle. A read of ``RX_JC`` copies
 ``i_rx_jc_seq`` in its setup cycle, the cycle whose Cm and mask it returns,
 and ``RX_JC_SEQ`` returns that copy. The copy is reset by ``i_rst_n`` only.
 
+Egress queue high-water mark
+----------------------------
+
+``EGR_FILL_MAX`` keeps the largest ``i_egr_fill`` seen, one compare and a
+register of nine bits. ``CMD.CNT_CLEAR`` loads the fill of its own cycle, in
+the same way as a counter clear keeps the event of its cycle, and only
+``i_rst_n`` resets it.
+
 Skew readout
 ------------
 
@@ -224,6 +232,9 @@ default size and at two paths.
    * - ``csr_pm_rx_jc``
      - ``RX_JC_SEQ`` after each ``RX_JC`` read, unchanged by a new JC until
        the next ``RX_JC`` read, refused writes
+   * - ``csr_pm_egr_fill``
+     - ``EGR_FILL_MAX`` over peaks, a counter clear, a refused write and the
+       soft resets
    * - ``csr_pm_hw_reset``
      - Reset in an idle cycle, in the setup phase of a read and a write (one
        wait state) and in the access phase, access right after the reset

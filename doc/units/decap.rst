@@ -198,6 +198,11 @@ per cycle, and the queue only has to hold the bursts. For example, a burst of 16
 beats at one per cycle brings 30 egress beats in 16 cycles and leaves 14 in the queue. Runs
 of 290 container beats of 64-byte packets at one per cycle fill it to 259 of 264 beats.
 
+The specification derives the worst-case fill, 231 beats, mostly from the delay of the
+far end's GMP buffer and our demap FIFO, which shrinks as the container grows. ``o_fill`` gives the beats held in the tail, the RAM
+(stored and on their way to the head) and the head, one cycle late, and the register block
+keeps its highest value in ``EGR_FILL_MAX``.
+
 An overflow is never expected in normal operation. It happens when the tail has no room,
 which needs a full RAM. The beats that find no room are dropped and ``o_evt_overflow``
 pulses:
@@ -244,6 +249,9 @@ Ports
    * - ``o_evt_overflow``
      - out
      - The queue dropped beats in this cycle
+   * - ``o_queue_fill``
+     - out
+     - Beats held in the egress queue in the cycle before
 
 Assertions
 ----------
@@ -330,9 +338,24 @@ on one seed each.
      - packets of 64 to 400 bytes back to back at one beat per cycle; checked against the
        packets sent: each one out whole or marked, and the mark counted
      - 975 overflows, 2,687 of 3,000 out, 718 marked
+   * - decap_queue_random
+     - the queue alone (``tb_decap_queue``), up to three beats a cycle within 32 / 17 beats
+       per cycle over time, light bursts and runs through the RAM; every beat out compared
+       with the beats pushed, and ``o_fill`` with the beats pushed less the beats out
+     - 32,263 beats, peak 141, head full beside a single tail beat 340 times
 
 Against the earlier queue of four flop beats, decap_burst and decap_r2_1_rate both overflow
-within the first 700 cycles. When a dropped packet end finds nothing taken in its cycle, its
+within the first 700 cycles. The unit benches check ``o_queue_fill`` as well: ``tb_decap`` against the queue's counts
+in the cycle before and ``tb_decap_queue`` against its own count of the beats.
+
+A write of a second head entry that was not passed on (mutant M32) changes nothing. The
+extra entry lands on a free place, on the place that is popped in the same cycle, or, with
+the head full and one beat in the tail, on the second oldest head beat. The tail slot that
+it copies then still holds that same beat, because the tail takes every beat in order into
+a ring of four. ``decap_queue_random`` reaches that case 340 times without a difference.
+No proof of this was run.
+
+When a dropped packet end finds nothing taken in its cycle, its
 packet's latest beat is rewritten inside the tail. That case needs two cycles in a row
 without a RAM row freed while the tail is full, and no test reached it.
 

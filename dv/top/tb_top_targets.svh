@@ -232,6 +232,10 @@
   // Tests
   // -----------------------------------------------------------------------
 
+  // Highest egress queue fill and its worst case in the specification
+  localparam logic [11:0] REG_EGR_FILL_MAX = 12'h04C;
+  localparam int unsigned EGR_FILL_BOUND = 231;
+
   // 64-byte packets back to back into a receiver with a slower clock
   task automatic test_clock_offset();
     longint unsigned start_cycle;
@@ -255,6 +259,16 @@
              b_cycles, u_egress_b.packets - out_before, real'(u_egress_b.packets - out_before) / real'(b_cycles));
     if (u_egress_b.packets - out_before < b_cycles * 9 / 10)
       fail("B's egress ran below 0.9 packets per cycle, so the packets were not back to back");
+    // Highest egress queue fill against the worst case of the specification
+    for (int side = 0; side < SIDES; side++) begin
+      logic [31:0] highest;
+      reg_read(side, REG_EGR_FILL_MAX, highest);
+      $display("%s: egress queue filled to %0d beats at most, bound %0d", side_name(side), highest,
+               EGR_FILL_BOUND);
+      if (highest > EGR_FILL_BOUND)
+        fail($sformatf("%s: egress queue filled to %0d beats, above the bound of %0d", side_name(side),
+                       highest, EGR_FILL_BOUND));
+    end
     final_checks(1'b1);
     expect_no_marks("clock offset");
   endtask

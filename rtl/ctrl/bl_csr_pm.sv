@@ -6,35 +6,37 @@
 module bl_csr_pm
   import bl_pkg::*;
 #(
-    parameter int unsigned NUM_PATHS = 8,
-    parameter int unsigned MAX_SLOTS = 80
+    parameter  int unsigned NUM_PATHS  = 8,
+    parameter  int unsigned MAX_SLOTS  = 80,
+    localparam int unsigned EGR_FILL_W = 9
 ) (
-    input  logic                                    i_clk,
-    input  logic                                    i_rst_n,
+    input  logic                                     i_clk,
+    input  logic                                     i_rst_n,
     // APB4
-    input  logic                                    i_psel,
-    input  logic                                    i_penable,
-    input  logic                                    i_pwrite,
-    input  logic        [         11:0]             i_paddr,
-    input  logic        [         31:0]             i_pwdata,
-    input  logic        [          3:0]             i_pstrb,
-    input  logic        [          2:0]             i_pprot,
-    output logic        [         31:0]             o_prdata,
-    output logic                                    o_pready,
-    output logic                                    o_pslverr,
-    output logic                                    o_irq,
+    input  logic                                     i_psel,
+    input  logic                                     i_penable,
+    input  logic                                     i_pwrite,
+    input  logic        [          11:0]             i_paddr,
+    input  logic        [          31:0]             i_pwdata,
+    input  logic        [           3:0]             i_pstrb,
+    input  logic        [           2:0]             i_pprot,
+    output logic        [          31:0]             o_prdata,
+    output logic                                     o_pready,
+    output logic                                     o_pslverr,
+    output logic                                     o_irq,
     // configuration, commands and resets
-    output cfg_t                                    o_cfg,
-    output cmd_t                                    o_cmd,
-    output logic                                    o_tx_rst_n,
-    output logic                                    o_rx_rst_n,
+    output cfg_t                                     o_cfg,
+    output cmd_t                                     o_cmd,
+    output logic                                     o_tx_rst_n,
+    output logic                                     o_rx_rst_n,
     // events and status
-    input  tx_evt_t                                 i_tx_evt,
-    input  rx_evt_t                                 i_rx_evt,
-    input  rx_status_t                              i_rx_status,
-    input  logic        [    SEQ_W-1:0]             i_rx_jc_seq,
-    input  rsz_status_t                             i_rsz_status,
-    input  logic        [MAX_PATHS-1:0][SKEW_W-1:0] i_skew
+    input  tx_evt_t                                  i_tx_evt,
+    input  rx_evt_t                                  i_rx_evt,
+    input  rx_status_t                               i_rx_status,
+    input  logic        [     SEQ_W-1:0]             i_rx_jc_seq,
+    input  logic        [EGR_FILL_W-1:0]             i_egr_fill,
+    input  rsz_status_t                              i_rsz_status,
+    input  logic        [ MAX_PATHS-1:0][SKEW_W-1:0] i_skew
 );
 
   localparam int unsigned APB_ADDR_W = 12;
@@ -58,6 +60,7 @@ module bl_csr_pm
   localparam logic [APB_ADDR_W-1:0] ADDR_PATH_IRQ_STATUS1 = 12'h040;
   localparam logic [APB_ADDR_W-1:0] ADDR_PATH_IRQ_ENABLE1 = 12'h044;
   localparam logic [APB_ADDR_W-1:0] ADDR_RX_JC_SEQ = 12'h048;
+  localparam logic [APB_ADDR_W-1:0] ADDR_EGR_FILL_MAX = 12'h04C;
   localparam logic [APB_ADDR_W-1:0] ADDR_SHADOW = 12'h100;
   localparam logic [APB_ADDR_W-1:0] ADDR_ACTIVE = 12'h180;
   localparam logic [APB_ADDR_W-1:0] ADDR_BLOCK_CNT = 12'h200;
@@ -299,6 +302,7 @@ module bl_csr_pm
   logic [           DATA_W-1:0]                           byte_mask;
   logic                                                   sel_rx_jc;
   logic [            SEQ_W-1:0]                           rx_jc_seq_r;
+  logic [       EGR_FILL_W-1:0]                           egr_fill_max_r;
 
   // Address decode
   logic                                                   mapped;
@@ -461,6 +465,7 @@ module bl_csr_pm
           rd_value = path_enable_r[1];
         end
         ADDR_RX_JC_SEQ[7:2]: rd_value[SEQ_W-1:0] = rx_jc_seq_r;
+        ADDR_EGR_FILL_MAX[7:2]: rd_value[EGR_FILL_W-1:0] = egr_fill_max_r;
         default: mapped = 1'b0;
       endcase
     end else if (i_paddr[APB_ADDR_W-1:7] == ADDR_SHADOW[APB_ADDR_W-1:7]) begin
@@ -519,6 +524,12 @@ module bl_csr_pm
   // Control and commands
   assign cmd_bits  = (write_access && sel_cmd && i_pstrb[0]) ? i_pwdata[CMD_W-1:0] : '0;
   assign cnt_clear = cmd_bits[CMD_CNT_CLEAR];
+
+  // Egress queue high-water mark, cleared with the counters
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) egr_fill_max_r <= '0;
+    else if (cnt_clear || i_egr_fill > egr_fill_max_r) egr_fill_max_r <= i_egr_fill;
+  end
 
   always_comb begin
     ctrl_nxt = ctrl_r;

@@ -5,7 +5,9 @@
 // spreads the egress beats to one per cycle.
 module bl_decap
   import bl_pkg::*;
-(
+#(
+    localparam int unsigned EGR_FILL_W = 9
+) (
     input  logic                     i_clk,
     input  logic                     i_rst_n,
     input  logic                     i_beat_valid,
@@ -20,7 +22,8 @@ module bl_decap
     output logic                     o_evt_pkt_out,
     output logic                     o_evt_pkt_err,
     output logic                     o_evt_hec_err,
-    output logic                     o_evt_overflow
+    output logic                     o_evt_overflow,
+    output logic [   EGR_FILL_W-1:0] o_queue_fill
 );
 
   localparam int unsigned PUSH_BEATS = 3;
@@ -108,7 +111,8 @@ module bl_decap
       .o_egr_tuser   (o_egr_tuser),
       .o_evt_pkt_out (o_evt_pkt_out),
       .o_evt_pkt_err (o_evt_pkt_err),
-      .o_evt_overflow(o_evt_overflow)
+      .o_evt_overflow(o_evt_overflow),
+      .o_fill        (o_queue_fill)
   );
 
 endmodule

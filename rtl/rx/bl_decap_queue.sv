@@ -8,7 +8,8 @@
 module bl_decap_queue
   import bl_pkg::*;
 #(
-    localparam int unsigned IN_BEATS = 3
+    localparam int unsigned IN_BEATS = 3,
+    localparam int unsigned FILL_W   = 9
 ) (
     input  logic                            i_clk,
     input  logic                            i_rst_n,
@@ -27,7 +28,8 @@ module bl_decap_queue
     // events
     output logic                            o_evt_pkt_out,
     output logic                            o_evt_pkt_err,
-    output logic                            o_evt_overflow
+    output logic                            o_evt_overflow,
+    output logic [  FILL_W-1:0]             o_fill
 );
 
   // Four beats keep each flop data array at 4,096 bits
@@ -303,6 +305,16 @@ module bl_decap_queue
     end
   end
 
+  // Beats held, for the high-water mark
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_fill <= '0;
+    end else begin
+      o_fill <= FILL_W'(tail_count_r) + FILL_W'(head_count_r) + 2 * FILL_W'(ram_rows_r) +
+          2 * (FILL_W'(read_pipe_r[0]) + FILL_W'(read_pipe_r[1]));
+    end
+  end
+
   // ---------------------------------------------------------------------
   // Egress register and events
   // ---------------------------------------------------------------------
@@ -338,6 +350,11 @@ module bl_decap_queue
   // Assertions
   // ---------------------------------------------------------------------
 `ifndef SYNTHESIS
+  initial begin
+    assert (TAIL_BEATS + 2 * RAM_ROWS + HEAD_BEATS < (1 << FILL_W))
+    else $fatal(1, "bl_decap_queue: FILL_W too narrow for the queue");
+  end
+
   property p_count_range;
     @(posedge i_clk) disable iff (!i_rst_n)
         (tail_count_r <= count_t'(TAIL_BEATS)) && (head_count_r <= count_t'(HEAD_BEATS)) &&

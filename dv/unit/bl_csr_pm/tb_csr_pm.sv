@@ -28,6 +28,7 @@ module tb_csr_pm
     K_RX_STATUS,
     K_RX_JC,
     K_RX_JC_SEQ,
+    K_EGR_FILL_MAX,
     K_RSZ_STATUS,
     K_RSZ_SLOTS,
     K_STICKY,
@@ -89,6 +90,9 @@ module tb_csr_pm
   logic        [        SEQ_W-1:0]          random_rx_jc_seq;
   logic        [        SEQ_W-1:0]          directed_rx_jc_seq = '0;
   logic        [        SEQ_W-1:0]          rx_jc_seq;
+  logic        [              8:0]          random_egr_fill;
+  logic        [              8:0]          directed_egr_fill = '0;
+  logic        [              8:0]          egr_fill;
   rsz_status_t                             random_rsz_status;
   logic        [MAX_PATHS-1:0][SKEW_W-1:0] random_skew;
 
@@ -117,6 +121,7 @@ module tb_csr_pm
       .i_rx_evt    (rx_evt),
       .i_rx_status (rx_status),
       .i_rx_jc_seq (rx_jc_seq),
+      .i_egr_fill  (egr_fill),
       .i_rsz_status(rsz_status),
       .i_skew      (skew)
   );
@@ -186,6 +191,7 @@ module tb_csr_pm
         return K_ENABLE;
       end
       'h048:   return K_RX_JC_SEQ;
+      'h04C:   return K_EGR_FILL_MAX;
       default: ;
     endcase
     if (word >= 'h100 && word <= 'h124) begin
@@ -323,6 +329,7 @@ module tb_csr_pm
     add_reg('h040, "PATH_IRQ_STATUS1", ACC_W1C, '0, PATHS4);
     add_reg('h044, "PATH_IRQ_ENABLE1", ACC_RW, '0, PATHS4);
     add_reg('h048, "RX_JC_SEQ", ACC_RO, '0, '0);
+    add_reg('h04C, "EGR_FILL_MAX", ACC_RO, '0, '0);
     for (int i = 0; i < int'(CFG_REGS); i++) begin
       add_reg(12'('h100 + 4 * i), {"shadow ", cfg_names[i]}, ACC_RW, cfg_reset(i), cfg_mask(i));
       add_reg(12'('h180 + 4 * i), {"active ", cfg_names[i]}, ACC_RO, cfg_reset(i), '0);
@@ -349,6 +356,7 @@ module tb_csr_pm
 
   bit          model_valid;
   logic [SEQ_W-1:0] m_jc_seq;  // sequence number kept by the last RX_JC read
+  logic [8:0] m_egr_fill_max;  // highest queue fill since reset or counter clear
   logic [ 1:0] m_ctrl;
   logic [31:0] m_shadow           [           CFG_REGS];
   logic [31:0] m_active           [           CFG_REGS];
@@ -383,6 +391,7 @@ module tb_csr_pm
   function automatic void model_reset();
     m_ctrl = '0;
     m_jc_seq = '0;
+    m_egr_fill_max = '0;
     for (int i = 0; i < int'(CFG_REGS); i++) begin
       m_shadow[i] = cfg_reset(i);
       m_active[i] = cfg_reset(i);
@@ -422,6 +431,7 @@ module tb_csr_pm
         value[23:16] = rx_status.rx_members & PATHS;
       end
       K_RX_JC_SEQ: value[15:0] = m_jc_seq;
+      K_EGR_FILL_MAX: value[8:0] = m_egr_fill_max;
       K_RSZ_STATUS: begin
         value[2:0]  = rsz_status.result;
         value[4]    = rsz_status.busy;
@@ -597,6 +607,7 @@ module tb_csr_pm
       n_clears++;
       if (any_event) n_clear_with_event++;
     end
+    if (cnt_clear || egr_fill > m_egr_fill_max) m_egr_fill_max = egr_fill;
     for (int i = 0; i < int'(BLOCK_CNTS); i++) begin
       if (cnt_clear) m_block_cnt[i] = 32'(blocks[i]);
       else if (blocks[i] && m_block_cnt[i] != '1) m_block_cnt[i]++;
@@ -828,6 +839,9 @@ module tb_csr_pm
         status.rx_cm      = 16'($urandom);
         random_rx_jc_seq <= 16'($urandom);
       end
+      // The queue fill moves by a few beats a cycle and only now and then far
+      if ($urandom_range(63) == 0) random_egr_fill <= 9'($urandom_range(0, 264));
+      else random_egr_fill <= 9'($urandom_range(0, 8)) + random_egr_fill / 2;
       random_rx_status <= status;
       rsz = random_rsz_status;
       rsz.result_pulse = $urandom_range(7) == 0;
@@ -849,6 +863,7 @@ module tb_csr_pm
     rx_evt     = background ? random_rx_evt : directed_rx_evt;
     rx_status  = background ? random_rx_status : directed_rx_status;
     rx_jc_seq  = background ? random_rx_jc_seq : directed_rx_jc_seq;
+    egr_fill   = background ? random_egr_fill : directed_egr_fill;
     rsz_status = background ? random_rsz_status : directed_rsz_status;
     skew       = background ? random_skew : directed_skew;
   end
@@ -869,7 +884,7 @@ module tb_csr_pm
         'h00C,
         'h018,
         'h01C,
-        'h04C,
+        'h050,
         'h0FC,
         'h128,
         'h17C,
@@ -916,6 +931,33 @@ module tb_csr_pm
       check_reg('h048, 32'(directed_rx_jc_seq - 16'd1), "RX_JC_SEQ after a new JC without a read");
       write_reg('h048, '1, 4'hF, 1'b1);
     end
+  endtask
+
+  // EGR_FILL_MAX keeps the highest fill and restarts from the fill of the
+  // clearing cycle
+  task automatic scenario_egr_fill();
+    hw_reset(2);
+    check_reg('h04C, '0, "EGR_FILL_MAX after reset");
+    directed_egr_fill = 9'd17;
+    idle(1);
+    directed_egr_fill = 9'd5;
+    idle(3);
+    check_reg('h04C, 32'd17, "EGR_FILL_MAX after a peak of 17");
+    directed_egr_fill = 9'd264;
+    idle(1);
+    directed_egr_fill = 9'd3;
+    idle(2);
+    check_reg('h04C, 32'd264, "EGR_FILL_MAX after a peak of 264");
+    directed_egr_fill = 9'd9;
+    write_reg('h014, 32'h8, 4'h1);
+    idle(2);
+    check_reg('h04C, 32'd9, "EGR_FILL_MAX after a counter clear");
+    write_reg('h04C, '1, 4'hF, 1'b1);
+    write_reg('h010, 32'h3, 4'h1);
+    idle(3);
+    write_reg('h010, 32'h0, 4'h1);
+    idle(8);
+    check_reg('h04C, 32'd9, "EGR_FILL_MAX after the soft resets");
   endtask
 
   task automatic scenario_access();
@@ -1478,6 +1520,7 @@ module tb_csr_pm
     directed_rx_evt     = '0;
     directed_rx_status  = '0;
     directed_rx_jc_seq  = '0;
+    directed_egr_fill   = '0;
     directed_rsz_status = '0;
     directed_skew       = '0;
     for (int p = 0; p < int'(MAX_PATHS); p++) directed_skew[p] = 16'(p * 37 + 5);
@@ -1485,6 +1528,7 @@ module tb_csr_pm
     random_rx_evt = '0;
     random_rx_status = '0;
     random_rx_jc_seq = '0;
+    random_egr_fill = '0;
     random_rsz_status = '0;
     random_skew = '0;
     tick();
@@ -1493,6 +1537,7 @@ module tb_csr_pm
       "reset_values": scenario_reset_values();
       "access": scenario_access();
       "rx_jc": scenario_rx_jc();
+      "egr_fill": scenario_egr_fill();
       "commit": scenario_commit();
       "counters": scenario_counters();
       "sticky_irq": scenario_sticky_irq();

@@ -26,6 +26,7 @@ module tb_decap;
   logic                evt_pkt_err;
   logic                evt_hec_err;
   logic                evt_overflow;
+  logic [         8:0] queue_fill;
 
   bl_decap dut (
       .i_clk         (clk),
@@ -42,7 +43,8 @@ module tb_decap;
       .o_evt_pkt_out (evt_pkt_out),
       .o_evt_pkt_err (evt_pkt_err),
       .o_evt_hec_err (evt_hec_err),
-      .o_evt_overflow(evt_overflow)
+      .o_evt_overflow(evt_overflow),
+      .o_queue_fill  (queue_fill)
   );
 
   initial clk = 1'b0;
@@ -421,6 +423,8 @@ module tb_decap;
   // Queue fill, read from inside the design
   int unsigned fill_peak;
   int unsigned ram_rows_peak;
+  int unsigned fill_last;
+  bit          fill_known;
 
   always @(posedge clk) begin
     if (rst_n) begin
@@ -429,6 +433,13 @@ module tb_decap;
           2 * (dut.u_queue.read_pipe_r[0] + dut.u_queue.read_pipe_r[1]);
       if (fill > fill_peak) fill_peak = fill;
       if (dut.u_queue.ram_rows_r > ram_rows_peak) ram_rows_peak = dut.u_queue.ram_rows_r;
+      if (fill_known && int'(queue_fill) != fill_last)
+        fail($sformatf("queue fill output %0d, %0d beats held in the cycle before", queue_fill,
+                       fill_last));
+      fill_last  = fill;
+      fill_known = 1'b1;
+    end else begin
+      fill_known = 1'b0;
     end
   end
 
