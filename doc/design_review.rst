@@ -222,8 +222,9 @@ target on the current design.
 Found during integration
 ------------------------
 
-Running the units together turned up four more cases. Each was fixed as
-stated and is covered by the tests named.
+Running the units together turned up four more cases, and the work on the
+receive side after it six more. Each was fixed as stated and is covered by
+the tests named.
 
 .. list-table::
    :header-rows: 1
@@ -277,3 +278,67 @@ stated and is covered by the tests named.
        a transmit reset, apart from the bring-up.
      - ``resize_tx_reset_stale``, ``make model``
      - passed
+   * - I-5
+     - A path that loses or gains words with no pause in its valid cadence
+       is not seen until the next word 0 check, and the specification did
+       not say what happens to the words in between.
+     - medium
+     - The specification (Alignment) states the outcome step by step: the
+       rest of the frame delivered as received, four alignment errors, the
+       path invalid at R for the three frames it still writes, and relock.
+       The design is unchanged.
+     - a top-level line fault test written from that text
+     - not yet run
+   * - I-6
+     - The skew readout paired a path's lock flag with the earliest-path
+       tree of the cycle before, so the first value after a change of the
+       lock set could come from the wrong set, and no test checked ``SKEW``
+       path by path.
+     - low
+     - The lock flags are delayed in step with the skews, and the interface
+       document states the readout exactly.
+     - ``deskew_skew_readout``, ``deskew_skew_readout_8paths``
+     - passed
+   * - I-7
+     - No test showed which members count as active for a late standby, or
+       where the latency slew down stops, so a deskew that counted an
+       out-of-range member or slewed below the guard plus eight words
+       passed.
+     - low
+     - Tests added, and the read pointer's target step written with one
+       branch per outcome (no change of behaviour).
+     - ``deskew_active_members``, ``deskew_active_members_8paths``,
+       ``deskew_r2_6_slew_down``
+     - passed
+   * - I-8
+     - The demapper's row bound assertion fired on frames that follow one
+       another without a gap and lose members, because it compared the
+       last row of a frame with the next frame's member count. The data was
+       right.
+     - low
+     - Each row carries its own frame's member count and Cm into the
+       assertions.
+     - ``gmp_demap_gapless_8p``, ``gmp_demap_gapless_4p``
+     - passed
+   * - I-9
+     - ``RX_JC`` named no frame, and its mask changed at the vote while its
+       Cm changed at the first payload row, so a read between the two mixed
+       two frames.
+     - medium
+     - Cm, mask and the sequence number of the frame that carried them come
+       from one set of merge registers, and a read of ``RX_JC`` keeps the
+       sequence number for ``RX_JC_SEQ``.
+     - ``csr_pm_rx_jc``, ``csr_pm_random``, ``reasm_8p``, the RX_JC watch
+       of every top-level test
+     - passed
+   * - I-10
+     - The egress queue was sized after one overflow, with no bound derived
+       for its fill and no way to see the fill.
+     - medium
+     - The specification derives a worst-case fill of 231 beats, most of it
+       from the two entity buffers whose delay shrinks as the container
+       grows, and gives the reason for 264. ``EGR_FILL_MAX`` holds the highest fill, and the clock
+       offset test checks it against the bound.
+     - ``top_r2_1_clock_offset``, ``csr_pm_egr_fill``,
+       ``decap_queue_random``
+     - see the test result
