@@ -341,4 +341,4 @@ the tests named.
        offset test checks it against the bound.
      - ``top_r2_1_clock_offset``, ``csr_pm_egr_fill``,
        ``decap_queue_random``
-     - see the test result
+     - passed (highest fill 169 and 172 beats)
