@@ -309,8 +309,10 @@ Verilator since.
        eight, plus the three words of the read pipeline)
    * - ``deskew_skew_readout``, ``_8paths``
      - Skews of 97-word steps with the earliest path in the middle of the
-       bus, one path down and then back: every locked path reads its
-       distance to the earliest within two words, the path down 0xFFFF
+       bus, one path down and then back, then skews of 3-word steps through
+       six placements, where R waits ahead of every path: every path locked
+       for two frames reads its distance to the earliest within two words,
+       and the path down reads 0xFFFF
    * - ``deskew_active_members``, ``_8paths``
      - A member ahead of the window is out of range, and a standby half the
        window later than the other members is still slewed in with no

@@ -507,6 +507,21 @@ task automatic run_skew_readout();
     check_skew("all paths up");
   end
   expect_true(locked == all_paths(), "a path is not locked");
+  // Nearly equal delays: after each placement R waits ahead of every path,
+  // and the readout must still name the earliest path
+  for (int p = 0; p < NUM_PATHS; p++) begin
+    line_down(p);
+    line_restore(p, 10 + 3 * ((p + NUM_PATHS - earliest) % NUM_PATHS));
+  end
+  wait_aligned(40);
+  frames(4);
+  repeat (6) begin
+    realign_command();
+    repeat (3 * FRAME_WORDS / 37) begin
+      cycles(37);
+      check_skew("after a placement");
+    end
+  end
   $display("skew readout: %0d checks, path %0d reads %0d", skew_checks, away, skew[away]);
 endtask
 

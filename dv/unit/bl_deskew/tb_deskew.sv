@@ -317,10 +317,19 @@ module tb_deskew;
 
   // SKEW of path p is its position behind the most advanced locked path,
   // 0xFFFF when unlocked. Paths share one cadence, so a tolerance of two words
-  // covers the sampling phase.
+  // covers the sampling phase. A path takes its first value at word 0 of the
+  // frame after its lock, so it is checked from two frames after the lock.
+  int lock_cycle[NUM_PATHS];
+
+  always @(posedge clk) begin
+    for (int p = 0; p < NUM_PATHS; p++) if (locked[p] && !locked_q[p]) lock_cycle[p] = now;
+  end
+
   task automatic check_skew(input string when);
     for (int p = 0; p < NUM_PATHS; p++) begin
-      if (!locked[p]) begin
+      if (locked[p] && now - lock_cycle[p] < 2 * FRAME_WORDS * rate_den / rate_num) begin
+        continue;
+      end else if (!locked[p]) begin
         if (skew[p] !== 16'hFFFF)
           error($sformatf("%s: unlocked path %0d reads skew %0d", when, p, skew[p]));
       end else begin
