@@ -301,19 +301,26 @@ The path then goes through these steps, as long as no such pause follows.
    and their row 0 fails the identifier check at the read pointer. For each
    of these frames the path is invalid at R, its lanes are flagged errored,
    its JC copies stay out of the vote and ``ID_MISMATCH`` of the path counts
-   once. The count is three whenever the path's margin to R is below
-   FRAME_WORDS − 16 words, and can be lower for a path further ahead of R,
-   because the frames that R has not read when the path starts its new run
-   are simply invalid. Packets that hold an entity of the path's lanes are
-   marked errored (``PKT_ERR``), and a header on such an entity can fail its
-   check.
-#. From frame n + 4 on the path writes nothing until the hunt finds a true
-   word 0, and its words are invalid at R. After a loss of words the first
-   candidate is word 0 of frame n + 5 and the path locks at frame n + 7. After
-   a gain it is word 0 of frame n + 4 and the path locks at frame n + 6.
-   ``RX_STATUS.LOCKED[p]`` then rises and the deskew takes the path back as
-   one that locks while R runs. Its words are valid again from the first row
-   of its new run that R reads after the lock.
+   once. Packets that hold an entity of the path's lanes are marked errored
+   (``PKT_ERR``), and a header on such an entity can fail its check.
+#. The fourth check sends the path to hunt, and the hunt takes the next true
+   word 0.
+
+   * After a loss of words that is word 0 of frame n + 5. The path writes
+     nothing of frame n + 4, starts a new run at frame n + 5 and locks at
+     frame n + 7. It is invalid at R from frame n + 4 until that lock, and
+     valid again from the first row of the new run that R reads after it.
+     The new run also makes the rows of frames n + 1 to n + 3 that R has
+     not read yet invalid, so ``ID_MISMATCH`` counts three only when the
+     path's margin to R is below FRAME_WORDS words, and fewer for a path
+     further ahead of R.
+   * After a gain it is word 0 of frame n + 4, which the hunt finds at once.
+     The new run follows on from the old one, so the path is valid at R
+     again from frame n + 4 on, and ``ID_MISMATCH`` always counts three.
+     The path locks at frame n + 6.
+
+   ``RX_STATUS.LOCKED[p]`` rises at the lock, and the deskew takes the path
+   back as one that locks while R runs.
 
 The other members are not touched. When the slipped path is the only member
 valid at R, frames n + 1 and n + 2 have no valid member, and the deskew
