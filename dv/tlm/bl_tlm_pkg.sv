@@ -195,31 +195,42 @@ package bl_tlm_pkg;
   // Delineation of a container byte stream with an error flag per byte.
   // A header is good when its check matches, its reserved bit is zero and its
   // length is legal. Hunt: a good header at a hunt position is a candidate, and
-  // the header that its length points at confirms it. Delivery starts at the
-  // confirming header because hardware cannot hold the candidate's packet
-  // (up to 9,216 bytes) while it waits for confirmation. In lock, a header
-  // check failure returns to hunt at the next hunt position. Only the header
-  // check is used to judge a header, whatever the error flags say.
+  // the header that its length points at confirms it. The receiver locks at the
+  // first confirmation to arrive, whichever candidate it belongs to, and
+  // delivers from the confirming header on. An older candidate whose next
+  // header is still to come is not waited for. In lock, a header check failure
+  // returns to hunt at the next hunt position. Only the header check is used to
+  // judge a header, whatever the error flags say.
   // Bytes are pushed as they arrive and process() delivers what it can; a
   // second flag per byte (hit) marks bytes that a testbench knows it damaged.
   class bl_tlm_decap;
     bit              any_byte;  // hunt at every byte, not every fourth
+    // Bytes that arrive together, counted from the restart position. Two
+    // confirmations in one arrival go to the older candidate. Zero takes
+    // every byte as its own arrival. process() must then be called only at
+    // arrival boundaries.
+    int unsigned     arrival_bytes;
     bit              locked;
     bl_tlm_pkt       out[$];
     int unsigned     hec_errors;
     int unsigned     idle_units;
     longint unsigned next_id;
-    longint unsigned pos;       // container offset of the next header or hunt position
+    longint unsigned pos;       // container offset of the next header or oldest open candidate
     local longint unsigned base;  // container offset of held[0]
+    local longint unsigned origin;
     local byte_t     held[$];
     local bit        held_err[$];
     local bit        held_hit[$];
+    // hunt position to its next header, or 0 for a bad header
+    local longint unsigned hunt_next[longint unsigned];
 
     function void restart(bit start_locked, longint unsigned start = 0);
       held.delete();
       held_err.delete();
       held_hit.delete();
+      hunt_next.delete();
       base = start;
+      origin = start;
       pos = start;
       locked = start_locked;
     endfunction
@@ -257,6 +268,56 @@ package bl_tlm_pkg;
       return at + HDR_BYTES + (idle ? longint'(len) : longint'(round4(len)));
     endfunction
 
+    local function longint unsigned arrival(longint unsigned at);
+      return arrival_bytes == 0 ? at : (at - origin) / arrival_bytes;
+    endfunction
+
+    // Next header of a held hunt position, 0 when the header there is bad
+    local function longint unsigned candidate_next(longint unsigned at);
+      bit idle;
+      int unsigned len;
+      if (!hunt_next.exists(at))
+        hunt_next[at] = header_ok(at, idle, len) ? next_header(at, idle, len) : 0;
+      return hunt_next[at];
+    endfunction
+
+    // Looks at every candidate from pos on. Locks at the confirmation that
+    // arrived first and returns 1; otherwise moves pos to the oldest
+    // candidate still waiting for its next header, or past the held bytes.
+    local function bit hunt();
+      longint unsigned step = any_byte ? 1 : 4;
+      longint unsigned at;
+      longint unsigned oldest_open = 0;
+      bit open = 0;
+      bit found = 0;
+      longint unsigned lock_at = 0;
+      longint unsigned lock_time = 0;
+      for (at = pos; at + HDR_BYTES <= held_end(); at += step) begin
+        longint unsigned nxt = candidate_next(at);
+        bit idle;
+        int unsigned len;
+        if (nxt == 0) continue;
+        if (nxt + HDR_BYTES > held_end()) begin
+          if (!open) oldest_open = at;
+          open = 1;
+          continue;
+        end
+        if (!header_ok(nxt, idle, len)) continue;
+        if (!found || arrival(nxt + HDR_BYTES - 1) < lock_time) begin
+          found = 1;
+          lock_at = nxt;
+          lock_time = arrival(nxt + HDR_BYTES - 1);
+        end
+      end
+      if (found) begin
+        locked = 1;
+        pos = lock_at;
+        return 1;
+      end
+      pos = open ? oldest_open : at;
+      return 0;
+    endfunction
+
     // Delivers every packet that the held bytes complete
     function void process();
       bit idle;
@@ -265,19 +326,7 @@ package bl_tlm_pkg;
 
       while (pos + HDR_BYTES <= held_end()) begin
         if (!locked) begin
-          bit idle2;
-          int unsigned len2;
-          longint unsigned nxt;
-          if (header_ok(pos, idle, len)) begin
-            nxt = next_header(pos, idle, len);
-            if (nxt + HDR_BYTES > held_end()) break;
-            if (header_ok(nxt, idle2, len2)) begin
-              locked = 1;
-              pos = nxt;
-              continue;
-            end
-          end
-          pos += step;
+          if (!hunt()) break;
         end else if (!header_ok(pos, idle, len)) begin
           hec_errors++;
           locked = 0;
@@ -306,6 +355,7 @@ package bl_tlm_pkg;
         void'(held.pop_front());
         void'(held_err.pop_front());
         void'(held_hit.pop_front());
+        if (hunt_next.exists(base)) hunt_next.delete(base);
         base++;
       end
     endfunction

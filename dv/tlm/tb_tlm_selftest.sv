@@ -243,6 +243,52 @@ module tb_tlm_selftest;
     $display("%s, %0d header check failures", board.summary(), decap.hec_errors);
   endtask
 
+  // An older false candidate confirms far ahead, a younger true one confirms
+  // first. The hunt must lock at the younger one's confirmation.
+  task automatic test_first_confirmation();
+    localparam int unsigned LENGTH = 200;
+    localparam int unsigned FAKE_AT = 8;
+    localparam int unsigned TARGET = 4;
+    localparam int unsigned COUNT = 8;
+    bl_tlm_encap encap = new();
+    bl_tlm_pkt sent[$];
+    bit no_err[$];
+    logic [31:0] fake;
+
+    for (int unsigned i = 0; i < COUNT; i++) begin
+      bl_tlm_pkt pkt = new();
+      pkt.id = i;
+      for (int unsigned b = 0; b < LENGTH; b++) pkt.data.push_back(i == 0 ? 8'h00 : 8'($urandom));
+      sent.push_back(pkt);
+    end
+    // headers at 0, 204, 408, ...: the fake idle unit at byte 8 ends where packet 4 starts
+    fake = header(1'b1, TARGET * (LENGTH + HDR_BYTES) - FAKE_AT - HDR_BYTES);
+    for (int b = 0; b < 4; b++) sent[0].data[FAKE_AT - HDR_BYTES + b] = fake[31-8*b-:8];
+    foreach (sent[i]) encap.put_packet(sent[i]);
+    encap.pad_idle_to(((encap.stream.size() + 68 + 127) / 128) * 128);
+    check(encap.starts[TARGET] == TARGET * (LENGTH + HDR_BYTES), "first confirmation: stream layout");
+
+    for (int grain = 0; grain < 2; grain++) begin
+      bl_tlm_decap decap = new();
+      decap.arrival_bytes = grain ? 128 : 0;
+      if (grain) begin
+        // beat by beat, as the delineation receives it
+        decap.restart(1'b0, 0);
+        decap.pos = HDR_BYTES;
+        for (int unsigned b = 0; b < encap.stream.size(); b++) begin
+          decap.push_byte(encap.stream[b], 1'b0);
+          if (b % 128 == 127) decap.process();
+        end
+      end else begin
+        decap.run(encap.stream, no_err, HDR_BYTES, 1'b0);
+      end
+      check(decap.out.size() == COUNT - 2 && decap.out[0].same_data(sent[2]),
+            $sformatf("first confirmation (arrival %0d bytes): %0d packets out, the first at byte %0d, packet 2 at byte %0d expected",
+                      decap.arrival_bytes, decap.out.size(), decap.out.size() ? decap.out[0].start : 0,
+                      encap.starts[2]));
+    end
+  endtask
+
   initial begin
     bit [MAX_PATHS-1:0] lane_bad[$];
     entity_t rx_entities[$];
@@ -258,6 +304,7 @@ module tb_tlm_selftest;
     seq_base = 16'hFFF0;
     @(posedge clk);
     test_crc();
+    test_first_confirmation();
 
     // Clean round trip
     build_container();
