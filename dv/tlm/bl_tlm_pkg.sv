@@ -547,6 +547,165 @@ package bl_tlm_pkg;
   endfunction
 
   // ---------------------------------------------------------------------
+  // GMP control law, one plan per frame start
+  // ---------------------------------------------------------------------
+
+  localparam longint GMP_K = 91022;  // 25/288 x 2^20, rounded
+  localparam longint GMP_PERIOD_CAP = 23594;
+  localparam longint GMP_FILL_BIAS16 = 16320;
+
+  // What bl_gmp_ctl reads after the frame start of s, each in its own cycle
+  typedef struct {
+    longint unsigned    period;  // cycles since the previous frame start, or since the reset ended
+    logic [15:0]        seq;
+    logic [15:0]        fill;
+    bit                 cont_valid;
+    logic [19:0]        nco_phase;
+    logic [14:0]        slots_q;
+    logic signed [15:0] slot_step_q;
+    logic [6:0]         slots_target;
+    bit                 switch_armed;
+    logic [15:0]        switch_seq;
+    logic [7:0]         mask_old;
+    logic [7:0]         mask_new;
+    logic [11:0]        cm_step_max;
+  } gmp_ctl_in_t;
+
+  function automatic longint floor_div(longint a, longint b);
+    longint q = a / b;
+    if ((a % b != 0) && ((a < 0) != (b < 0))) q--;
+    return q;
+  endfunction
+
+  // Sequence numbers: a is at or after b, modulo 2^16
+  function automatic bit seq_reached(logic [15:0] a, logic [15:0] b);
+    logic [15:0] diff = a - b;
+    return diff < 16'h8000;
+  endfunction
+
+  // Cm(s+2) and the mask of JC(s+2) from the inputs of frame s, with the
+  // period average and the previous result carried between frames
+  class bl_tlm_gmp_ctl;
+    int unsigned num_paths;
+    int unsigned frame_words;
+    longint      average;      // A, Q12.20
+    int unsigned frame_starts;  // since the reset
+    longint      cm_last;
+
+    // Terms of the last plan, for messages
+    longint      measured;
+    longint      kt;
+    int unsigned steps;
+    longint      sigma;
+    longint      product;
+    longint      phase16;
+    longint      fill16;
+    longint      correction;
+    longint      raw;
+    longint      bounded;
+    longint      payload;
+    jc_t         jc;
+
+    // Plans that took each branch of the law
+    longint unsigned plans;
+    longint unsigned with_steps[3];
+    longint unsigned to_target;
+    longint unsigned capped_period;
+    longint unsigned below_bound;
+    longint unsigned above_bound;
+    longint unsigned to_payload;
+    longint unsigned to_zero;
+
+    function new(int unsigned num_paths, int unsigned frame_words);
+      this.num_paths = num_paths;
+      this.frame_words = frame_words;
+      reset();
+    endfunction
+
+    function void reset();
+      average = 0;
+      frame_starts = 0;
+      cm_last = 0;
+    endfunction
+
+    function logic [7:0] built();
+      return 8'((1 << num_paths) - 1);
+    endfunction
+
+    // o_jc_next from the reset until the first plan is out
+    function jc_t reset_jc(logic [7:0] mask_old);
+      return '{cm: 16'd0, mask: mask_old & built(), rsv: 8'd0};
+    endfunction
+
+    function jc_t plan(gmp_ctl_in_t in);
+      longint ramp_end;
+      longint target;
+      longint x7;
+      longint low;
+      longint high;
+      logic [7:0] mask;
+
+      // frame period and its average; this frame uses A from before its update
+      measured = GMP_K * longint'(in.period < GMP_PERIOD_CAP ? in.period : GMP_PERIOD_CAP);
+      kt = average >>> 12;
+      frame_starts++;
+      if (frame_starts == 2) average = measured;
+      else if (frame_starts > 2) average = average + floor_div(measured - average, 8);
+
+      // slots of frame s+2
+      if (!in.switch_armed || seq_reached(in.seq + 16'd1, in.switch_seq)) steps = 2;
+      else if (seq_reached(in.seq + 16'd2, in.switch_seq)) steps = 1;
+      else steps = 0;
+      ramp_end = longint'(in.slots_q) + longint'(steps) * longint'(in.slot_step_q);
+      target = 256 * longint'(in.slots_target);
+      if (in.slot_step_q > 0 && longint'(in.slots_q) <= target && target < ramp_end) sigma = target;
+      else if (in.slot_step_q < 0 && ramp_end < target && target <= longint'(in.slots_q)) sigma = target;
+      else sigma = ramp_end;
+      if (sigma < 0) sigma = 0;
+      if (sigma > 32767) sigma = 32767;
+
+      product = floor_div(sigma * kt, 4096);
+
+      // fill with the beat in progress, in sixteenths
+      x7 = 7 * longint'(in.nco_phase >> 9);
+      phase16 = ((x7 + (x7 >>> 6)) >>> 6) % 128;
+      fill16 = 16 * longint'(in.fill) + 128 * longint'(in.cont_valid) + phase16;
+      correction = floor_div(fill16 - GMP_FILL_BIAS16, 8);
+
+      raw = floor_div(product + correction, 16);
+      low = cm_last - longint'(in.cm_step_max);
+      high = cm_last + longint'(in.cm_step_max);
+      bounded = raw < low ? low : (raw > high ? high : raw);
+
+      mask = ((in.switch_armed && seq_reached(in.seq + 16'd2, in.switch_seq)) ? in.mask_new : in.mask_old) & built();
+      payload = longint'(payload_entities(mask, frame_words));
+      cm_last = bounded > payload ? payload : (bounded < 0 ? 0 : bounded);
+      jc = '{cm: 16'(cm_last), mask: mask, rsv: 8'd0};
+
+      plans++;
+      with_steps[steps]++;
+      to_target += longint'(sigma == target && sigma != ramp_end);
+      capped_period += longint'(frame_starts > 1 && in.period >= GMP_PERIOD_CAP);
+      below_bound += longint'(raw < low);
+      above_bound += longint'(raw > high);
+      to_payload += longint'(bounded > payload);
+      to_zero += longint'(bounded < 0);
+      return jc;
+    endfunction
+
+    function string branches();
+      return $sformatf("%0d plans: n = 0, 1, 2 in %0d, %0d, %0d, stopped at the target %0d, period capped %0d, step bound below %0d above %0d, held to P %0d, to 0 %0d",
+                       plans, with_steps[0], with_steps[1], with_steps[2], to_target, capped_period, below_bound,
+                       above_bound, to_payload, to_zero);
+    endfunction
+
+    function string terms();
+      return $sformatf("M %0d kt %0d n %0d sigma %0d X %0d phase16 %0d W %0d E %0d R %0d B %0d P %0d", measured, kt,
+                       steps, sigma, product, phase16, fill16, correction, raw, bounded, payload);
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------
   // Packet scoreboard
   // ---------------------------------------------------------------------
 
