@@ -205,8 +205,9 @@ GMP control
 The transmit side chooses Cm for every aggregate frame. Cm(n+1) is computed
 during frame n − 1, so there is a whole frame for the arithmetic. It
 predicts the container entities that the NCO will produce over frame n + 1
-from the measured frame period and the known ramp, and corrects that by the
-error in the GMP buffer fill. Two limits then apply. Cm never exceeds
+from the measured frame period and the ramp that the resize controller has
+scheduled, counted from the ramp's first frame and stopped at its accepted
+target, and corrects that by the error in the GMP buffer fill. Two limits then apply. Cm never exceeds
 P(n+1), the payload of the members that frame n + 1 will have, and the step
 from Cm(n) to Cm(n+1) never exceeds ``cm_step_max`` in either direction. Its
 default of 64 lies above the 51 entities per frame of the fastest ramp at
@@ -400,9 +401,23 @@ receiver follows because JC(S) carries the new mask. The ramp then runs at
 the committed slope until the target is reached. A growth adds paths before
 it ramps up, and a shrink ramps down before it removes paths. A path to be
 added must first be enabled as a standby so that the far end can lock and
-deskew it, and the far end acknowledges an add only when the new path is
-locked and inside its deskew window. A removed path keeps sending standby
-frames until software disables it. The message rules, retries, timeout,
+deskew it. A removed path keeps sending standby frames until software
+disables it.
+
+The far end judges a request only on the paths that it adds. An added path
+is one that is in the target mask but is not a receive member at the far
+end, where the receive members are the mask of the JC in force on its
+receive side (``RX_STATUS.rx_members``). Every added path must be enabled
+in the far end's ``RX_PATHS``, locked, and inside its deskew read window
+(``guard_words`` ≤ Wp − R ≤ DESKEW_WORDS − ``guard_words``, see `Deskew`_).
+Otherwise the far end answers NACK NOT_LOCK (not enabled or not locked) or
+NACK WINDOW (locked but outside the window). Paths that stay members are not
+judged, because they already carry the container and a loss of one of them
+is handled by alignment and the merge whatever the resize does. Paths that
+are being removed are not judged either, so a failed path can always be
+taken out. A request whose slots exceed MAX_SLOTS, whose mask holds a path
+that is not built, or whose slots are above zero with an empty mask is
+answered NACK BAD_REQ before any path is judged. The message rules, retries, timeout,
 abort and the model-checking results are in the resize protocol note
 (``doc/resize_protocol.rst``).
 
@@ -432,7 +447,13 @@ end could not tell. Two rules keep it so. A path that is enabled joins at a
 frame start and holds valid low until its FIFO has reached the fill of the
 running paths. A path whose FIFO stays full while another sending path's
 FIFO falls to its low-water mark is dropped from sending at once and alarmed,
-so one dead line cannot starve the others. An underrun is an assertion
+so one dead line cannot starve the others. A running path whose enable is cleared,
+and which is not a member in force, stops only at a frame boundary. It stops
+after the frame whose last word is written while its enable is clear, then
+sends the words already in its FIFO and goes quiet. A disable that is withdrawn before that last word
+has no effect, and the path sends on without a gap. Once a path has
+stopped, setting its enable again makes it join like a new path, at a later
+frame start. An underrun is an assertion
 failure in simulation. In silicon it stops that path's frames at once, so
 the far end unlocks it, and it is counted and alarmed.
 
