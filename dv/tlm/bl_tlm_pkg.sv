@@ -471,6 +471,27 @@ package bl_tlm_pkg;
     foreach (rows[r]) words.push_back(lane >= 0 ? rows[r][lane] : STUFF);
   endfunction
 
+  // Which paths send, frame by frame. The enable of a sending path counts
+  // only in the cycle that writes the last word of a frame: clear there, the
+  // path stops after that frame, and a disable withdrawn before it leaves no
+  // gap. A stopped path joins again at a later frame start, which depends on
+  // its FIFO and is given by the caller.
+  class bl_tlm_stripe_paths;
+    logic [MAX_PATHS-1:0] sending;
+    logic [MAX_PATHS-1:0] stopping;
+
+    function void word_written(int unsigned word, int unsigned frame_words, logic [MAX_PATHS-1:0] enable);
+      if (word == frame_words - 1) stopping = sending & ~enable;
+    endfunction
+
+    // Paths that send the next frame
+    function logic [MAX_PATHS-1:0] next_frame(logic [MAX_PATHS-1:0] joining);
+      sending = (sending & ~stopping) | joining;
+      stopping = '0;
+      return sending;
+    endfunction
+  endclass
+
   function automatic oh_info_t parse_overhead(entity_t word0, entity_t word1);
     oh_info_t info;
     logic [47:0] jc_new_w = word0[47:0];

@@ -243,6 +243,35 @@ module tb_tlm_selftest;
     $display("%s, %0d header check failures", board.summary(), decap.hec_errors);
   endtask
 
+  // Enables of one sending path through three frames: cleared and set again
+  // within a frame, cleared only at the last word, and cleared across the end
+  task automatic test_stripe_enable();
+    bl_tlm_stripe_paths paths = new();
+    logic [MAX_PATHS-1:0] enable = '1;
+    logic [MAX_PATHS-1:0] next;
+    int unsigned last = FRAME_WORDS - 1;
+    paths.sending = 8'h08;
+    paths.stopping = '0;
+    for (int unsigned w = 0; w < FRAME_WORDS; w++) begin
+      enable[3] = !(w >= FRAME_WORDS / 4 && w < FRAME_WORDS / 2);
+      paths.word_written(w, FRAME_WORDS, enable);
+    end
+    next = paths.next_frame('0);
+    check(next[3], "a disable withdrawn within the frame stopped the path");
+    for (int unsigned w = 0; w < FRAME_WORDS; w++) begin
+      enable[3] = w != last;
+      paths.word_written(w, FRAME_WORDS, enable);
+    end
+    next = paths.next_frame('0);
+    check(!next[3], "a disable at the last word did not stop the path");
+    paths.sending = 8'h08;
+    for (int unsigned w = FRAME_WORDS / 2; w < FRAME_WORDS; w++) paths.word_written(w, FRAME_WORDS, 8'h00);
+    next = paths.next_frame('0);
+    for (int unsigned w = 0; w < FRAME_WORDS / 4; w++) paths.word_written(w, FRAME_WORDS, 8'h08);
+    check(!next[3] && !paths.next_frame('0)[3], "a disable withdrawn in the next frame did not stop the path");
+    check(paths.next_frame(8'h08)[3], "a stopped path did not join when told");
+  endtask
+
   // An older false candidate confirms far ahead, a younger true one confirms
   // first. The hunt must lock at the younger one's confirmation.
   task automatic test_first_confirmation();
@@ -305,6 +334,7 @@ module tb_tlm_selftest;
     @(posedge clk);
     test_crc();
     test_first_confirmation();
+    test_stripe_enable();
 
     // Clean round trip
     build_container();

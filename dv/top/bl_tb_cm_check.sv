@@ -161,7 +161,7 @@ endmodule
       .i_nco_phase   (UNIT.i_nco_phase), \
       .i_slots_q     (UNIT.i_slots_q), \
       .i_slot_step_q (UNIT.i_slot_step_q), \
-      .i_slots_target(UNIT.i_cfg.slots), \
+      .i_slots_target(UNIT.i_slots_target), \
       .i_gmp_fill    (UNIT.i_gmp_fill), \
       .i_mask_old    (UNIT.i_mask_old), \
       .i_mask_new    (UNIT.i_mask_new), \

@@ -65,6 +65,7 @@ module tb_gmp_ctl_law #(
   int unsigned     pause_percent;
   int unsigned     disturb_percent;
   int unsigned     resets;
+  int unsigned     step_max;
   bit              scheduled;
   bit              step_now;
   longint unsigned watchdog_cycles;
@@ -144,67 +145,66 @@ module tb_gmp_ctl_law #(
     end
   endtask
 
-  // Scenario by mode, at every frame start
+  // Scenario by mode, at every frame start: the next action once the last
+  // one has settled for a few frames
+  int unsigned action;
+  int unsigned quiet_frames;
+
   task automatic scenario();
-    int unsigned phase = frame % 60;
-    if (mode == "random" || ramping || arm_pending || i_switch_armed) return;
-    if (frame < 3) return;
-    case (phase)
-      0: begin
-        slope = 256;
-        reconfigure(frame < 60 ? 80 * NUM_PATHS / 8 : $urandom_range(1, 10 * NUM_PATHS), BUILT, 3);
+    logic [MAX_PATHS-1:0] mask;
+    if (mode == "random" || frame < 3) return;
+    if (ramping || arm_pending || i_switch_armed || first_pending) begin
+      quiet_frames = 0;
+      return;
+    end
+    if (++quiet_frames < 5) return;
+    quiet_frames = 0;
+    slope = 256;
+    case (action++ % 7)
+      0: reconfigure(action < 7 ? 10 * NUM_PATHS : $urandom_range(1, 10 * NUM_PATHS), BUILT, 3);
+      // one slot, a single step that is both the first and the last
+      1: reconfigure(i_slots_target > 1 ? i_slots_target - 1 : i_slots_target + 1, BUILT, 2);
+      2: reconfigure(i_slots_target < 10 * NUM_PATHS ? i_slots_target + 1 : i_slots_target - 1, BUILT, 4);
+      3: begin
+        // a few slots at a slope whose last step is short
+        slope = $urandom_range(40, 255);
+        reconfigure(i_slots_target > 4 ? i_slots_target - $urandom_range(1, 4) : i_slots_target + $urandom_range(1, 4),
+                    BUILT, $urandom_range(2, 5));
       end
-      15: begin
-        // one slot, a single step that is both the first and the last
-        slope = 256;
-        reconfigure(i_slots_target > 1 ? i_slots_target - 1 : i_slots_target + 1, BUILT, 2);
-      end
-      25: begin
-        slope = 256;
-        reconfigure(i_slots_target < 10 * NUM_PATHS ? i_slots_target + 1 : i_slots_target - 1, BUILT, 4);
-      end
-      32: begin
-        slope = $urandom_range(1, 256);
-        reconfigure($urandom_range(1, 10 * NUM_PATHS), BUILT, $urandom_range(2, 5));
-      end
-      45: begin
-        // members only: P of the new mask may be below Cm
-        logic [MAX_PATHS-1:0] mask;
-        if (!scheduled) return;
+      // members only, so that P of the new mask may be below Cm
+      4: if (scheduled) begin
         do mask = MAX_PATHS'($urandom) & BUILT; while (mask == 0);
-        slope = 256;
         reconfigure(i_slots_target, mask, 3);
       end
-      50: if (mode == "members") begin
-        logic [MAX_PATHS-1:0] mask;
-        if (!scheduled) return;
-        do mask = MAX_PATHS'($urandom) & BUILT; while (mask == 0);
-        slope = 256;
-        reconfigure($urandom_range(1, 10 * NUM_PATHS), mask, 2);
-      end
-      55: if (scheduled) begin
-        slope = 256;
-        reconfigure(i_slots_target, BUILT, 3);
-      end
+      // the full container onto one path, so that P of the new mask wins
+      5: if (mode == "members" && scheduled)
+        reconfigure(10 * NUM_PATHS, MAX_PATHS'(1) << $urandom_range(0, NUM_PATHS - 1), 2);
+      6: if (scheduled) reconfigure(i_slots_target, BUILT, 3);
       default: ;
     endcase
   endtask
 
-  // Everything random in every cycle, frame starts at random spacing
+  // Every input random: the fill, phase and beat flag in every cycle, the
+  // slots in the cycle after a frame start, and the schedule, step, target
+  // and masks at random cycles away from frame starts, as bl_resize drives them
   task automatic random_inputs();
+    bit away = word >= 2 && word + 3 <= FRAME_WORDS;
     i_gmp_fill = 16'($urandom_range(0, 3) == 0 ? $urandom : $urandom_range(0, 2047));
     i_cont_valid = 1'($urandom);
     i_nco_phase = NCO_W'($urandom_range(0, int'(NCO_WRAP) - 1));
-    i_slots_q = SLOTS_Q_W'($urandom);
-    i_slot_step_q = (SLOTS_Q_W + 1)'($urandom_range(0, 3) == 0 ? $urandom : $urandom_range(0, 512) - 256);
-    i_slots_target = SLOTS_W'($urandom);
-    i_cfg.slots = i_slots_target;
-    i_switch_armed = 1'($urandom);
-    i_switch_seq = SEQ_W'(i_frame_seq + $urandom_range(0, 8) - 4);
-    if ($urandom_range(0, 7) == 0) i_switch_seq = SEQ_W'($urandom);
-    i_mask_old = MAX_PATHS'($urandom);
-    i_mask_new = MAX_PATHS'($urandom);
-    i_cfg.cm_step_max = 12'($urandom_range(0, 3) == 0 ? $urandom : $urandom_range(0, 128));
+    if (cycle == start_cycle + 1) i_slots_q = SLOTS_Q_W'($urandom);
+    if ((away && $urandom_range(0, FRAME_WORDS / 4) == 0) || cycle == start_cycle + 1) begin
+      i_slot_step_q = (SLOTS_Q_W + 1)'($urandom_range(0, 3) == 0 ? $urandom : $urandom_range(0, 512) - 256);
+      i_slots_target = SLOTS_W'($urandom);
+      i_cfg.slots = i_slots_target;
+    end
+    if (away && $urandom_range(0, FRAME_WORDS / 4) == 0) begin
+      i_switch_armed = 1'($urandom);
+      i_switch_seq = SEQ_W'(i_frame_seq + $urandom_range(0, 8) - 4);
+      if ($urandom_range(0, 7) == 0) i_switch_seq = SEQ_W'($urandom);
+      i_mask_new = MAX_PATHS'($urandom);
+    end
+    if (away && $urandom_range(0, FRAME_WORDS / 4) == 0) i_mask_old = MAX_PATHS'($urandom);
   endtask
 
   // One cycle of the environment at the falling edge
@@ -321,6 +321,7 @@ module tb_gmp_ctl_law #(
     if (!$value$plusargs("pause=%d", pause_percent)) pause_percent = 0;
     if (!$value$plusargs("disturb=%d", disturb_percent)) disturb_percent = 0;
     if (!$value$plusargs("resets=%d", resets)) resets = 0;
+    if (!$value$plusargs("step_max=%d", step_max)) step_max = 64;
     if (!$value$plusargs("scheduled=%d", scheduled)) scheduled = 1'b1;
     if (!$value$plusargs("step_now=%d", step_now)) step_now = 1'b0;
     if (!$value$plusargs("seq=%d", seq_start)) seq_start = $urandom;
@@ -330,7 +331,7 @@ module tb_gmp_ctl_law #(
         longint'(pause_percent) * frames * 300;
 
     i_cfg = '0;
-    i_cfg.cm_step_max = 12'd64;
+    i_cfg.cm_step_max = 12'(step_max);
     i_rst_n = 1'b0;
     i_frame_start = 1'b0;
     i_frame_seq = SEQ_W'(seq_start);
