@@ -5,7 +5,7 @@
 
   task automatic setup_ramps(string name);
     case (name)
-      "top_ramp_one_step", "top_ramp_refused": if (slots > 40) slots = 40;
+      "top_ramp_one_step", "top_ramp_refused", "top_ramp_refused_r1": if (slots > 40) slots = 40;
       default: ;
     endcase
   endtask
@@ -130,7 +130,7 @@
     handled = 1'b1;
     case (name)
       "top_ramp_one_step": test_ramp_one_step();
-      "top_ramp_refused": test_ramp_refused();
+      "top_ramp_refused", "top_ramp_refused_r1": test_ramp_refused();
       default: handled = 1'b0;
     endcase
   endtask
