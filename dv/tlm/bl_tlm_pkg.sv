@@ -1,4 +1,4 @@
-// Untimed reference model of Bolan-IMUX: encapsulation, GMP mapping, striping and their inverses
+// Untimed reference model of Bolan-IMUX: encapsulation, GMP control and mapping, striping and their inverses
 package bl_tlm_pkg;
 
   localparam int unsigned MAX_PATHS = bl_pkg::MAX_PATHS;
