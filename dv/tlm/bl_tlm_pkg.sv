@@ -1,4 +1,4 @@
-// Untimed reference model of Bolan-IMUX: encapsulation, GMP mapping, striping and their inverses
+// Untimed reference model of Bolan-IMUX: encapsulation, GMP control and mapping, striping and their inverses
 package bl_tlm_pkg;
 
   localparam int unsigned MAX_PATHS = bl_pkg::MAX_PATHS;
@@ -195,31 +195,42 @@ package bl_tlm_pkg;
   // Delineation of a container byte stream with an error flag per byte.
   // A header is good when its check matches, its reserved bit is zero and its
   // length is legal. Hunt: a good header at a hunt position is a candidate, and
-  // the header that its length points at confirms it. Delivery starts at the
-  // confirming header because hardware cannot hold the candidate's packet
-  // (up to 9,216 bytes) while it waits for confirmation. In lock, a header
-  // check failure returns to hunt at the next hunt position. Only the header
-  // check is used to judge a header, whatever the error flags say.
+  // the header that its length points at confirms it. The receiver locks at the
+  // first confirmation to arrive, whichever candidate it belongs to, and
+  // delivers from the confirming header on. An older candidate whose next
+  // header is still to come is not waited for. In lock, a header check failure
+  // returns to hunt at the next hunt position. Only the header check is used to
+  // judge a header, whatever the error flags say.
   // Bytes are pushed as they arrive and process() delivers what it can; a
   // second flag per byte (hit) marks bytes that a testbench knows it damaged.
   class bl_tlm_decap;
     bit              any_byte;  // hunt at every byte, not every fourth
+    // Bytes that arrive together, counted from the restart position. Two
+    // confirmations in one arrival go to the older candidate. Zero takes
+    // every byte as its own arrival. process() must then be called only at
+    // arrival boundaries.
+    int unsigned     arrival_bytes;
     bit              locked;
     bl_tlm_pkt       out[$];
     int unsigned     hec_errors;
     int unsigned     idle_units;
     longint unsigned next_id;
-    longint unsigned pos;       // container offset of the next header or hunt position
+    longint unsigned pos;       // container offset of the next header or oldest open candidate
     local longint unsigned base;  // container offset of held[0]
+    local longint unsigned origin;
     local byte_t     held[$];
     local bit        held_err[$];
     local bit        held_hit[$];
+    // hunt position to its next header, or 0 for a bad header
+    local longint unsigned hunt_next[longint unsigned];
 
     function void restart(bit start_locked, longint unsigned start = 0);
       held.delete();
       held_err.delete();
       held_hit.delete();
+      hunt_next.delete();
       base = start;
+      origin = start;
       pos = start;
       locked = start_locked;
     endfunction
@@ -257,6 +268,56 @@ package bl_tlm_pkg;
       return at + HDR_BYTES + (idle ? longint'(len) : longint'(round4(len)));
     endfunction
 
+    local function longint unsigned arrival(longint unsigned at);
+      return arrival_bytes == 0 ? at : (at - origin) / arrival_bytes;
+    endfunction
+
+    // Next header of a held hunt position, 0 when the header there is bad
+    local function longint unsigned candidate_next(longint unsigned at);
+      bit idle;
+      int unsigned len;
+      if (!hunt_next.exists(at))
+        hunt_next[at] = header_ok(at, idle, len) ? next_header(at, idle, len) : 0;
+      return hunt_next[at];
+    endfunction
+
+    // Looks at every candidate from pos on. Locks at the confirmation that
+    // arrived first and returns 1; otherwise moves pos to the oldest
+    // candidate still waiting for its next header, or past the held bytes.
+    local function bit hunt();
+      longint unsigned step = any_byte ? 1 : 4;
+      longint unsigned at;
+      longint unsigned oldest_open = 0;
+      bit open = 0;
+      bit found = 0;
+      longint unsigned lock_at = 0;
+      longint unsigned lock_time = 0;
+      for (at = pos; at + HDR_BYTES <= held_end(); at += step) begin
+        longint unsigned nxt = candidate_next(at);
+        bit idle;
+        int unsigned len;
+        if (nxt == 0) continue;
+        if (nxt + HDR_BYTES > held_end()) begin
+          if (!open) oldest_open = at;
+          open = 1;
+          continue;
+        end
+        if (!header_ok(nxt, idle, len)) continue;
+        if (!found || arrival(nxt + HDR_BYTES - 1) < lock_time) begin
+          found = 1;
+          lock_at = nxt;
+          lock_time = arrival(nxt + HDR_BYTES - 1);
+        end
+      end
+      if (found) begin
+        locked = 1;
+        pos = lock_at;
+        return 1;
+      end
+      pos = open ? oldest_open : at;
+      return 0;
+    endfunction
+
     // Delivers every packet that the held bytes complete
     function void process();
       bit idle;
@@ -265,19 +326,7 @@ package bl_tlm_pkg;
 
       while (pos + HDR_BYTES <= held_end()) begin
         if (!locked) begin
-          bit idle2;
-          int unsigned len2;
-          longint unsigned nxt;
-          if (header_ok(pos, idle, len)) begin
-            nxt = next_header(pos, idle, len);
-            if (nxt + HDR_BYTES > held_end()) break;
-            if (header_ok(nxt, idle2, len2)) begin
-              locked = 1;
-              pos = nxt;
-              continue;
-            end
-          end
-          pos += step;
+          if (!hunt()) break;
         end else if (!header_ok(pos, idle, len)) begin
           hec_errors++;
           locked = 0;
@@ -306,6 +355,7 @@ package bl_tlm_pkg;
         void'(held.pop_front());
         void'(held_err.pop_front());
         void'(held_hit.pop_front());
+        if (hunt_next.exists(base)) hunt_next.delete(base);
         base++;
       end
     endfunction
@@ -421,6 +471,27 @@ package bl_tlm_pkg;
     foreach (rows[r]) words.push_back(lane >= 0 ? rows[r][lane] : STUFF);
   endfunction
 
+  // Which paths send, frame by frame. The enable of a sending path counts
+  // only in the cycle that writes the last word of a frame: clear there, the
+  // path stops after that frame, and a disable withdrawn before it leaves no
+  // gap. A stopped path joins again at a later frame start, which depends on
+  // its FIFO and is given by the caller.
+  class bl_tlm_stripe_paths;
+    logic [MAX_PATHS-1:0] sending;
+    logic [MAX_PATHS-1:0] stopping;
+
+    function void word_written(int unsigned word, int unsigned frame_words, logic [MAX_PATHS-1:0] enable);
+      if (word == frame_words - 1) stopping = sending & ~enable;
+    endfunction
+
+    // Paths that send the next frame
+    function logic [MAX_PATHS-1:0] next_frame(logic [MAX_PATHS-1:0] joining);
+      sending = (sending & ~stopping) | joining;
+      stopping = '0;
+      return sending;
+    endfunction
+  endclass
+
   function automatic oh_info_t parse_overhead(entity_t word0, entity_t word1);
     oh_info_t info;
     logic [47:0] jc_new_w = word0[47:0];
@@ -495,6 +566,165 @@ package bl_tlm_pkg;
   function automatic real ideal_cm(real slots, real frame_cycles);
     return slots * 25.0 / 288.0 * frame_cycles;
   endfunction
+
+  // ---------------------------------------------------------------------
+  // GMP control law, one plan per frame start
+  // ---------------------------------------------------------------------
+
+  localparam longint GMP_K = 91022;  // 25/288 x 2^20, rounded
+  localparam longint GMP_PERIOD_CAP = 23594;
+  localparam longint GMP_FILL_BIAS16 = 16320;
+
+  // What bl_gmp_ctl reads after the frame start of s, each in its own cycle
+  typedef struct {
+    longint unsigned    period;  // cycles since the previous frame start, or since the reset ended
+    logic [15:0]        seq;
+    logic [15:0]        fill;
+    bit                 cont_valid;
+    logic [19:0]        nco_phase;
+    logic [14:0]        slots_q;
+    logic signed [15:0] slot_step_q;
+    logic [6:0]         slots_target;
+    bit                 switch_armed;
+    logic [15:0]        switch_seq;
+    logic [7:0]         mask_old;
+    logic [7:0]         mask_new;
+    logic [11:0]        cm_step_max;
+  } gmp_ctl_in_t;
+
+  function automatic longint floor_div(longint a, longint b);
+    longint q = a / b;
+    if ((a % b != 0) && ((a < 0) != (b < 0))) q--;
+    return q;
+  endfunction
+
+  // Sequence numbers: a is at or after b, modulo 2^16
+  function automatic bit seq_reached(logic [15:0] a, logic [15:0] b);
+    logic [15:0] diff = a - b;
+    return diff < 16'h8000;
+  endfunction
+
+  // Cm(s+2) and the mask of JC(s+2) from the inputs of frame s, with the
+  // period average and the previous result carried between frames
+  class bl_tlm_gmp_ctl;
+    int unsigned num_paths;
+    int unsigned frame_words;
+    longint      average;      // A, Q12.20
+    int unsigned frame_starts;  // since the reset
+    longint      cm_last;
+
+    // Terms of the last plan, for messages
+    longint      measured;
+    longint      kt;
+    int unsigned steps;
+    longint      sigma;
+    longint      product;
+    longint      phase16;
+    longint      fill16;
+    longint      correction;
+    longint      raw;
+    longint      bounded;
+    longint      payload;
+    jc_t         jc;
+
+    // Plans that took each branch of the law
+    longint unsigned plans;
+    longint unsigned with_steps[3];
+    longint unsigned to_target;
+    longint unsigned capped_period;
+    longint unsigned below_bound;
+    longint unsigned above_bound;
+    longint unsigned to_payload;
+    longint unsigned to_zero;
+
+    function new(int unsigned num_paths, int unsigned frame_words);
+      this.num_paths = num_paths;
+      this.frame_words = frame_words;
+      reset();
+    endfunction
+
+    function void reset();
+      average = 0;
+      frame_starts = 0;
+      cm_last = 0;
+    endfunction
+
+    function logic [7:0] built();
+      return 8'((1 << num_paths) - 1);
+    endfunction
+
+    // o_jc_next from the reset until the first plan is out
+    function jc_t reset_jc(logic [7:0] mask_old);
+      return '{cm: 16'd0, mask: mask_old & built(), rsv: 8'd0};
+    endfunction
+
+    function jc_t plan(gmp_ctl_in_t in);
+      longint ramp_end;
+      longint target;
+      longint x7;
+      longint low;
+      longint high;
+      logic [7:0] mask;
+
+      // frame period and its average; this frame uses A from before its update
+      measured = GMP_K * longint'(in.period < GMP_PERIOD_CAP ? in.period : GMP_PERIOD_CAP);
+      kt = average >>> 12;
+      frame_starts++;
+      if (frame_starts == 2) average = measured;
+      else if (frame_starts > 2) average = average + floor_div(measured - average, 8);
+
+      // slots of frame s+2
+      if (!in.switch_armed || seq_reached(in.seq + 16'd1, in.switch_seq)) steps = 2;
+      else if (seq_reached(in.seq + 16'd2, in.switch_seq)) steps = 1;
+      else steps = 0;
+      ramp_end = longint'(in.slots_q) + longint'(steps) * longint'(in.slot_step_q);
+      target = 256 * longint'(in.slots_target);
+      if (in.slot_step_q > 0 && longint'(in.slots_q) <= target && target < ramp_end) sigma = target;
+      else if (in.slot_step_q < 0 && ramp_end < target && target <= longint'(in.slots_q)) sigma = target;
+      else sigma = ramp_end;
+      if (sigma < 0) sigma = 0;
+      if (sigma > 32767) sigma = 32767;
+
+      product = floor_div(sigma * kt, 4096);
+
+      // fill with the beat in progress, in sixteenths
+      x7 = 7 * longint'(in.nco_phase >> 9);
+      phase16 = ((x7 + (x7 >>> 6)) >>> 6) % 128;
+      fill16 = 16 * longint'(in.fill) + 128 * longint'(in.cont_valid) + phase16;
+      correction = floor_div(fill16 - GMP_FILL_BIAS16, 8);
+
+      raw = floor_div(product + correction, 16);
+      low = cm_last - longint'(in.cm_step_max);
+      high = cm_last + longint'(in.cm_step_max);
+      bounded = raw < low ? low : (raw > high ? high : raw);
+
+      mask = ((in.switch_armed && seq_reached(in.seq + 16'd2, in.switch_seq)) ? in.mask_new : in.mask_old) & built();
+      payload = longint'(payload_entities(mask, frame_words));
+      cm_last = bounded > payload ? payload : (bounded < 0 ? 0 : bounded);
+      jc = '{cm: 16'(cm_last), mask: mask, rsv: 8'd0};
+
+      plans++;
+      with_steps[steps]++;
+      to_target += longint'(sigma == target && sigma != ramp_end);
+      capped_period += longint'(frame_starts > 1 && in.period >= GMP_PERIOD_CAP);
+      below_bound += longint'(raw < low);
+      above_bound += longint'(raw > high);
+      to_payload += longint'(bounded > payload);
+      to_zero += longint'(bounded < 0);
+      return jc;
+    endfunction
+
+    function string branches();
+      return $sformatf("%0d plans: n = 0, 1, 2 in %0d, %0d, %0d, stopped at the target %0d, period capped %0d, step bound below %0d above %0d, held to P %0d, to 0 %0d",
+                       plans, with_steps[0], with_steps[1], with_steps[2], to_target, capped_period, below_bound,
+                       above_bound, to_payload, to_zero);
+    endfunction
+
+    function string terms();
+      return $sformatf("M %0d kt %0d n %0d sigma %0d X %0d phase16 %0d W %0d E %0d R %0d B %0d P %0d", measured, kt,
+                       steps, sigma, product, phase16, fill16, correction, raw, bounded, payload);
+    endfunction
+  endclass
 
   // ---------------------------------------------------------------------
   // Packet scoreboard
