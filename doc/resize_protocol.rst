@@ -118,8 +118,8 @@ of the reconfiguration in SWITCH, RAMP or REMOVE, and the slots in force
 otherwise, so a refused or aborted target never shows there. ``bl_gmp_ctl``
 reads all three in the cycle after each frame start.
 
-For example, from 40 slots to 40.5 slots at slope 256, the single step is
-128 and ``o_slots_q`` goes from 10,240 to 10,368 at S. From 40 to 42 slots
+For example, from 40 slots to 41 slots at slope 256, the single step is
+256 and ``o_slots_q`` goes from 10,240 to 10,496 at S. From 40 to 42 slots
 at slope 96 the steps are 96, 96, 96, 96, 96 and 32.
 
 Requester

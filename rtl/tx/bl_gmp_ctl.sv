@@ -379,11 +379,13 @@ module bl_gmp_ctl
   a_cm_le_p :
   assert property (p_cm_le_p);
 
-  // The step bound gives way only to Cm <= P
+  // The step bound gives way only to Cm <= P. The bound is read at step 3,
+  // two cycles before this check, so a change of cm_step_max in between is
+  // not held against the plan.
   property p_cm_step;
     @(posedge i_clk) disable iff (!i_rst_n)
-      step_r[5] |-> ((32'(cm_new) <= 32'(cm_last_r) + 32'(i_cfg.cm_step_max)) &&
-                     (32'(cm_new) + 32'(i_cfg.cm_step_max) >= 32'(cm_last_r) || cm_new == p_r));
+      step_r[5] |-> ((32'(cm_new) <= 32'(cm_last_r) + 32'($past(i_cfg.cm_step_max, 2))) &&
+                     (32'(cm_new) + 32'($past(i_cfg.cm_step_max, 2)) >= 32'(cm_last_r) || cm_new == p_r));
   endproperty
   a_cm_step :
   assert property (p_cm_step);

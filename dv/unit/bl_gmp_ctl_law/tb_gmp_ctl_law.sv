@@ -67,6 +67,7 @@ module tb_gmp_ctl_law #(
   int unsigned     resets;
   int unsigned     step_max;
   bit              scheduled;
+  bit              step_max_changes;
   bit              step_now;
   longint unsigned watchdog_cycles;
 
@@ -205,6 +206,8 @@ module tb_gmp_ctl_law #(
       i_mask_new = MAX_PATHS'($urandom);
     end
     if (away && $urandom_range(0, FRAME_WORDS / 4) == 0) i_mask_old = MAX_PATHS'($urandom);
+    if (step_max_changes && away && $urandom_range(0, FRAME_WORDS / 2) == 0)
+      i_cfg.cm_step_max = 12'($urandom_range(1, 128));
   endtask
 
   // One cycle of the environment at the falling edge
@@ -322,6 +325,7 @@ module tb_gmp_ctl_law #(
     if (!$value$plusargs("disturb=%d", disturb_percent)) disturb_percent = 0;
     if (!$value$plusargs("resets=%d", resets)) resets = 0;
     if (!$value$plusargs("step_max=%d", step_max)) step_max = 64;
+    step_max_changes = $test$plusargs("step_max_changes");
     if (!$value$plusargs("scheduled=%d", scheduled)) scheduled = 1'b1;
     if (!$value$plusargs("step_now=%d", step_now)) step_now = 1'b0;
     if (!$value$plusargs("seq=%d", seq_start)) seq_start = $urandom;
