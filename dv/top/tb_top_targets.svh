@@ -242,6 +242,7 @@
       wait_slots(SIDE_A, 4 * FRAME_WORDS * slots + up_timeout);
       wait_slots(SIDE_B, 4 * FRAME_WORDS * slots + up_timeout);
     join
+    rate_disturbance(1'b0);
     start_cycle = cycle;
     out_before = u_egress_b.packets;
     fork
@@ -255,6 +256,7 @@
              b_cycles, u_egress_b.packets - out_before, real'(u_egress_b.packets - out_before) / real'(b_cycles));
     if (u_egress_b.packets - out_before < b_cycles * 9 / 10)
       fail("B's egress ran below 0.9 packets per cycle, so the packets were not back to back");
+    rate_check();
     final_checks(1'b1);
     expect_no_marks("clock offset");
   endtask
@@ -419,11 +421,13 @@
     join
     // Counters are cleared with both directions quiet, so that no packet is
     // counted on one side of the clear by the block and on the other by us
+    rate_disturbance(1'b0);
     traffic(1'b0);
     wait_cycles(SIDE_A, 8000);
     clear_counters();
     traffic(1'b1);
     run_packets(packets_per_phase / 4, 200 * packets_per_phase + 100000);
+    rate_disturbance(1'b1);
     commit_target(SIDE_A, 8, ALL_PATHS);
     wait_resize(SIDE_A, ramp_timeout, 8, ALL_PATHS, "ramp down to 8 slots");
     commit_target(SIDE_A, 8, fewer);
@@ -433,7 +437,10 @@
     wait_resize(SIDE_A, ramp_timeout, 8, ALL_PATHS, "path add");
     commit_target(SIDE_A, slots, ALL_PATHS);
     wait_resize(SIDE_A, ramp_timeout, slots, ALL_PATHS, "ramp up to 80 slots");
+    rate_disturbance(1'b0);
     run_packets(packets_per_phase / 4, 200 * packets_per_phase + 100000);
+    rate_steady_run();
+    rate_check();
     expect_counter(SIDE_A, CNT_RSZ_DONE, 4, "RSZ_DONE");
     expect_counter(SIDE_A, CNT_RSZ_REFUSED, 0, "RSZ_REFUSED");
     expect_counter(SIDE_A, CNT_RSZ_NACKED, 0, "RSZ_NACKED");
@@ -561,6 +568,7 @@
       wait_slots(SIDE_A, 4 * FRAME_WORDS * slots + up_timeout);
       wait_slots(SIDE_B, 4 * FRAME_WORDS * slots + up_timeout);
     join
+    rate_disturbance(1'b0);
     frames_start = u_mon_ab.frames_checked;
     cm_start = u_mon_ab.cm_sum;
     while (u_mon_ab.frames_checked < frames_start + CM_FRAMES) @(posedge clk_a);
@@ -571,5 +579,6 @@
       fail($sformatf("mean Cm %.3f over %0d frames, ideal %.3f", mean, CM_FRAMES, ideal));
     if (cycle < start_cycle + run_cycles) run_for(start_cycle + run_cycles - cycle);
     $display("cycle %0d: long run ends", cycle);
+    rate_check();
     final_checks(1'b1);
   endtask

@@ -69,6 +69,100 @@ def model_rates(data, spans, kp_shift, ki_shift, target):
     return rates
 
 
+def wander_check(data, updated, args, failures):
+    """Largest sampled fill error over the steady frames, entities."""
+    steady = (data["steady"] != 0) & updated
+    if steady.sum() < args.min_steady:
+        failures.append(f"only {int(steady.sum())} steady frames in the trace")
+        return 0.0, 0.0, 0
+    errors = data["fill"][steady] - args.target
+    low, high = float(errors.min()), float(errors.max())
+    wander = max(-low, high)
+    if wander > args.wander:
+        bad = int(np.flatnonzero(steady)[int(np.argmax(np.abs(errors)))])
+        failures.append(f"frame {int(data['frame'][bad])}: steady fill error {wander:.0f} entities "
+                        f"beyond {args.wander:.0f}")
+    return low, high, int(steady.sum())
+
+
+def check_pops(data, spans, rates, updated, args):
+    """Only the DDA's pops are seen. The RTL rate lies within 2^-8 below the model's and has 8
+    fraction bits, so it is the model's rate truncated to 8 fraction bits. Between two reports
+    the DDA pops that rate over the modulus per cycle, so the pops counted from a start point
+    must match the sum of those rates to within the DDA's phase. A new rate reaches the DDA a
+    fixed number of cycles L after its report, which shifts the count by L times the change of
+    the rate since the start point. L is not specified, so we look for one L in
+    [0, --update-latency] that fits every frame. A rate that is wrong even by a small part of an
+    entity per frame adds up over the frames and fits no L."""
+    failures = []
+    if updated.sum() < args.min_updates:
+        failures.append(f"only {int(updated.sum())} loop updates in the trace")
+    expected_rate = np.floor(rates * 256.0) / 256.0
+    per_cycle = np.where(updated, expected_rate / spans, np.nan)
+
+    latency_low, latency_high = 0.0, float(args.update_latency)
+    samples = []
+    index = 0
+    while index < data.size:
+        # one running stretch: consecutive updated reports
+        if not updated[index]:
+            index += 1
+            continue
+        stop = index
+        while stop + 1 < data.size and updated[stop + 1]:
+            stop += 1
+        # counted from the second update of the stretch, because the rate before the first one
+        # is not the model's
+        gap = 0.0
+        weight = 0.0
+        for k in range(index + 1, stop):
+            cycles = float(data["cycles"][k + 1])
+            gap += float(data["pops"][k + 1]) - per_cycle[k] * cycles
+            weight += cycles / spans[k]
+            change = per_cycle[index] - per_cycle[k]
+            samples.append((k + 1, gap, change, weight))
+            if abs(change) > 1e-12:
+                low = (gap - args.phase_slack) / change
+                high = (gap + args.phase_slack) / change
+                low, high = min(low, high), max(low, high)
+                new_low, new_high = max(latency_low, low), min(latency_high, high)
+            else:
+                new_low, new_high = latency_low, latency_high
+                if abs(gap) > args.phase_slack:
+                    new_high = -1.0
+            if new_low > new_high:
+                failures.append(f"frame {int(data['frame'][k + 1])}: {gap:+.2f} beats between the "
+                                f"pops and the model's rate since frame "
+                                f"{int(data['frame'][index + 1])} fit no update latency in "
+                                f"{latency_low:.1f} to {latency_high:.1f} cycles")
+                break
+            latency_low, latency_high = new_low, new_high
+        if failures:
+            break
+        index = stop + 1
+
+    # what is left over with the latency that fits best
+    latency = 0.5 * (latency_low + latency_high)
+    residual = max((abs(gap - latency * change) for _, gap, change, _ in samples), default=0.0)
+    mean = 0.0
+    resolution = 0.0
+    if samples:
+        _, gap, change, weight = samples[-1]
+        if weight > 0.0:
+            mean = (gap - latency * change) / weight
+            resolution = args.phase_slack / weight
+
+    low, high, steady = wander_check(data, updated, args, failures)
+    print(f"rate model: {data.size} frames, {int(updated.sum())} updates, update latency "
+          f"{latency_low:.1f} to {latency_high:.1f} cycles, pops within {residual:.2f} beats of the "
+          f"model's rate (slack {args.phase_slack}), mean rate difference {mean:+.4f} +- "
+          f"{resolution:.4f} entities per frame, steady fill error {low:+.0f} to {high:+.0f} over {steady} "
+          f"frames")
+    for failure in failures:
+        print(f"rate model: {failure}")
+    return 1 if failures else 0
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("trace")
@@ -85,6 +179,15 @@ def main():
                         help="largest allowed gap between pops and the traced rate, beats")
     parser.add_argument("--min-updates", type=int, default=20)
     parser.add_argument("--min-steady", type=int, default=20)
+    parser.add_argument("--rate-from-pops", action="store_true",
+                        help="the trace has no rate (rate_q8 is -1): judge the RTL by its pops "
+                        "against the model's rate truncated to 8 fraction bits")
+    parser.add_argument("--update-latency", type=int, default=16,
+                        help="most cycles from a frame report to its rate in the DDA, for "
+                        "--rate-from-pops")
+    parser.add_argument("--phase-slack", type=float, default=1.25,
+                        help="largest allowed gap between the pops and the model's rate, "
+                        "beats, besides the update latency, for --rate-from-pops")
     args = parser.parse_args()
 
     try:
@@ -97,6 +200,8 @@ def main():
     spans = moduli(data, args.frame_words)
     rates = model_rates(data, spans, args.kp_shift, args.ki_shift, args.target)
     updated = data["updated"] != 0
+    if args.rate_from_pops:
+        return check_pops(data, spans, rates, updated, args)
     rtl = data["rate_q8"] / 256.0
 
     # Rate of every updated frame: truncated, so at most the model's and within the bound
