@@ -36,11 +36,16 @@ module bl_tb_line
   int unsigned   pay_hit_percent;       // chance per frame and path of one payload bit error
   int unsigned   oh_hit_spacing = 4;    // frames between overhead hits on one path
   int            jc_kill_seq = -1;      // both JC copies of this frame hit on every path
+  int            slip_path = -1;        // path that slips in frame slip_seq, from word slip_word on
+  int            slip_seq = -1;
+  int unsigned   slip_word = 2;
+  int            slip_words;            // words dropped, or repeated when negative
   bl_tb_hit_log  hits;
 
   // Results
   longint unsigned words_moved[NUM_PATHS];
   longint unsigned words_lost[NUM_PATHS];
+  longint unsigned words_slipped;
   int unsigned     errors;
   string           first_error;
 
@@ -58,6 +63,7 @@ module bl_tb_line
   hit_field_e    oh_hit_field[NUM_PATHS];
   int            pay_hit_word[NUM_PATHS];
   int            pay_hit_bit[NUM_PATHS];
+  int unsigned   slip_drop_left;
 
   logic [NUM_PATHS-1:0] last_valid;
   logic [NUM_PATHS-1:0] last_ready;
@@ -164,8 +170,25 @@ module bl_tb_line
           if (hits != null) hits.add(HIT_PAYLOAD, frame_seq[p], p, word_index[p]);
         end
 
+        // A slip leaves no pause in valid: a drop leaves a gap of one cycle
+        // per word dropped, and repeated words follow at once. Every word of
+        // the slipped frame from the slip on lands in the wrong place at the
+        // far end, so each counts as a payload hit.
+        if (p == slip_path && tracked[p] && frame_seq[p] == 16'(slip_seq) && word_index[p] >= slip_word) begin
+          if (word_index[p] == slip_word) begin
+            if (slip_words > 0) slip_drop_left = slip_words;
+            repeat (slip_words < 0 ? -slip_words : 0) begin
+              flight[p].push_back('{data: word, due: $realtime + delay_cycles[p] * tx_period});
+              words_slipped++;
+            end
+          end
+          if (hits != null) hits.add(HIT_PAYLOAD, frame_seq[p], p, word_index[p]);
+        end
         if (los[p]) words_lost[p]++;
-        else flight[p].push_back('{data: word, due: $realtime + delay_cycles[p] * tx_period});
+        else if (p == slip_path && slip_drop_left > 0) begin
+          slip_drop_left--;
+          words_slipped++;
+        end else flight[p].push_back('{data: word, due: $realtime + delay_cycles[p] * tx_period});
       end
 
       // next cycle's ready
