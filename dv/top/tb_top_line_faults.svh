@@ -175,22 +175,21 @@
           if (expected[i].may_mark) may_mark++;
           if (expected[i].may_damage) may_damage++;
           if (!near_fault)
-            fail($sformatf("B: packet %0d of the window (%0d bytes) is missing, with no slipped or errored entity near it",
+            fail($sformatf("B: packet %0d of the window (%0d bytes) is missing, far from any slipped or errored entity",
                            i, expected[i].pkt.data.size()));
         end
         if (pending_marked > may_mark)
-          fail($sformatf("B: %0d packets marked before packet %0d of the window, only %0d hold entities of the slipped path",
-                         pending_marked, match, may_mark));
+          fail($sformatf("B: %0d packets marked before packet %0d of the window, %0d may be", pending_marked, match,
+                         may_mark));
         if (pending_damaged > may_damage)
-          fail($sformatf("B: %0d packets unmarked and wrong before packet %0d of the window, only %0d hold slipped words",
+          fail($sformatf("B: %0d packets unmarked and wrong before packet %0d of the window, %0d may be",
                          pending_damaged, match, may_damage));
         marked += pending_marked;
         damaged += pending_damaged;
         if (match - next > pending_marked + pending_damaged) lost += match - next - pending_marked - pending_damaged;
       end
       if (expected[match].must_mark)
-        fail($sformatf("B: packet %0d of the window holds entities of the slipped path from an invalid frame and left unmarked",
-                       match));
+        fail($sformatf("B: packet %0d of the window holds an entity of an invalid frame and left unmarked", match));
       pending_marked = 0;
       pending_damaged = 0;
       next = match + 1;
@@ -323,8 +322,9 @@
         must_mark += expected[i].must_mark;
         may_damage += expected[i].may_damage;
       end
-      $display("window of %0d packets: %0d hold slipped words, %0d must and %0d may be marked; at B %0d marked, %0d damaged, %0d lost",
-               expected.size(), may_damage, must_mark, may_mark, marked, damaged, lost);
+      $display("window of %0d packets: %0d hold slipped words, %0d must and %0d may be marked", expected.size(),
+               may_damage, must_mark, may_mark);
+      $display("at B: %0d marked, %0d damaged, %0d lost", marked, damaged, lost);
       if (must_mark == 0) fail("no packet of the window held an entity of the slipped path");
     end
 

@@ -1,7 +1,6 @@
 // Parameter ranges and per-path skew readout, included in tb_top
 
   int unsigned range_guard = 16;
-  bit          range_edge;
 
   function automatic bit is_range_test(string name);
     return name.len() > 10 && name.substr(0, 9) == "top_range_";
@@ -25,7 +24,6 @@
     // first, in both directions, at r = 1
     if (is_edge_test(name)) begin
       int unsigned edge_words;
-      range_edge = 1'b1;
       if (DESKEW_WORDS <= 2 * 16) range_guard = DESKEW_WORDS / 8;
       edge_words = DESKEW_WORDS - 2 * range_guard;
       for (int p = 0; p < NUM_PATHS; p++) begin
