@@ -9,6 +9,9 @@ module tb_stripe #(
   localparam logic [MAX_PATHS-1:0] PATH_MASK = MAX_PATHS'((1 << NUM_PATHS) - 1);
   localparam int unsigned RATE_DEN = 1000;
   localparam int unsigned TX_DEPTH_MAX = 64;
+  // A line takes at most one word a cycle, so this gives the release four
+  // pipeline cycles after the fill is reached
+  localparam int RELEASE_SLACK = 4;
 
   logic                               clk;
   logic                               rst_n;
@@ -68,6 +71,8 @@ module tb_stripe #(
   int unsigned                 event_frame;
   int unsigned                 event_path;
   int unsigned                 enable_back;
+  int unsigned                 drain_path;
+  int unsigned                 stall_cycles;
   logic        [    SEQ_W-1:0] switch_seq;
   logic        [    SEQ_W-1:0] preset_value;
   logic        [MAX_PATHS-1:0] enable_start;
@@ -108,6 +113,16 @@ module tb_stripe #(
   int unsigned                 joins               [NUM_PATHS];
   int unsigned                 stuff_words;
   int unsigned                 lane_words;
+
+  // Join behind a draining path
+  int unsigned                 stall_left;
+  bit                          stall_done;
+  bit                          join_released;
+  bit                          join_base_taken;
+  int                          join_lead;
+  int                          drain_fill;
+  int                          join_base_gap       [NUM_PATHS];
+  int                          join_max_gap;
 
   initial clk = 1'b0;
   always #1111 clk = ~clk;
@@ -162,15 +177,20 @@ module tb_stripe #(
     rsp_of.delete();
     frame_of_seq.delete();
     for (int unsigned f = 0; f < frames + 8; f++) jc_of.push_back(make_jc(f));
-    jc_of[1]       = jc_of[0];
-    frames_started = 0;
-    jc_update_at   = 0;
-    revive_at      = 0;
-    map_loads      = 0;
-    map_frame      = 0;
-    map_row        = 0;
-    seq_expected   = '0;
-    hold_rows      = 0;
+    jc_of[1]        = jc_of[0];
+    frames_started  = 0;
+    jc_update_at    = 0;
+    revive_at       = 0;
+    map_loads       = 0;
+    map_frame       = 0;
+    map_row         = 0;
+    seq_expected    = '0;
+    hold_rows       = 0;
+    stall_left      = 0;
+    stall_done      = 0;
+    join_released   = 0;
+    join_base_taken = 0;
+    join_max_gap    = 0;
     for (int p = 0; p < NUM_PATHS; p++) begin
       rx_open[p] = 0;
       rx_frames[p] = 0;
@@ -244,6 +264,111 @@ module tb_stripe #(
     end
   endtask
 
+  // Next word of the stream for line p, counted from frame 0
+  function automatic int line_position(int p);
+    return int'(rx_frame[p]) * FRAME_WORDS + int'(rx_word[p]);
+  endfunction
+
+  // Words that line p still owes its cadence for held cycles
+  function automatic int line_owed(int p);
+    return int'(line_phase[p] / RATE_DEN);
+  endfunction
+
+  // Paths that run from reset to the end of the join test
+  function automatic bit steady_line(int p);
+    return enable_start[p] && p != int'(drain_path) && p != int'(event_path);
+  endfunction
+
+  // Every FIFO gets the same writes, so the joining FIFO holds as much as a
+  // running one exactly when that line has taken every word before the
+  // joining frame. Valid must rise once the slowest running line gets there
+  // and at most RELEASE_SLACK words later. We take the positions before this
+  // cycle's transfers because the design has not seen them yet.
+  task automatic check_join_release();
+    bl_tlm_pkg::oh_info_t info;
+    int join_start;
+    int slowest;
+    int written;
+    if (join_released || !tx_valid[event_path]) return;
+
+    info = bl_tlm_pkg::parse_overhead(tx_data[event_path], '0);
+    if (!info.fas_ok || !info.id_ok || !frame_of_seq.exists(int'(info.seq)))
+      fail($sformatf(
+           "path %0d raises valid on %h, not a frame start", event_path, tx_data[event_path]));
+    if (frame_of_seq[int'(info.seq)] != int'(event_frame) + 1)
+      fail($sformatf(
+           "path %0d joins at frame %0d, expected the next frame start %0d",
+           event_path,
+           frame_of_seq[int'(info.seq)],
+           event_frame + 1
+           ));
+    join_start = (event_frame + 1) * FRAME_WORDS;
+
+    slowest = -1;
+    for (int p = 0; p < NUM_PATHS; p++)
+      if (steady_line(p) && (slowest < 0 || line_position(p) < line_position(slowest))) slowest = p;
+    join_lead = line_position(slowest) - join_start;
+    if (join_lead < 0)
+      fail($sformatf(
+           "path %0d raises valid while path %0d still holds %0d words of earlier frames",
+           event_path,
+           slowest,
+           -join_lead
+           ));
+    if (join_lead > RELEASE_SLACK)
+      fail($sformatf(
+           "path %0d raises valid only when path %0d is %0d words into frame %0d",
+           event_path,
+           slowest,
+           join_lead,
+           event_frame + 1
+           ));
+
+    // The case is only made if the draining FIFO was clearly the fullest
+    drain_fill = int'(event_frame) * FRAME_WORDS - line_position(drain_path);
+    written = int'(map_frame) * FRAME_WORDS + OH_WORDS + int'(map_row);
+    if (drain_fill < written - join_start + 8)
+      fail($sformatf(
+           "test setup: draining path holds %0d words, joining path up to %0d",
+           drain_fill,
+           written - join_start
+           ));
+    join_released = 1;
+  endtask
+
+  // Once released, every ready of a running line and of the joining line is
+  // a transfer. The gap between them, less the words each still owes for
+  // held cycles, can then move only with the cadence phase, which is one
+  // word either way of its value at the release.
+  task automatic check_join_alignment();
+    int joined;
+    int gap;
+    int drift;
+    if (!join_released) return;
+
+    joined = rx_open[event_path] ? line_position(event_path) : (event_frame + 1) * FRAME_WORDS;
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      if (!steady_line(p)) continue;
+      gap = line_position(p) - joined;
+      if (!join_base_taken) begin
+        join_base_gap[p] = gap + line_owed(p) - line_owed(event_path);
+      end else begin
+        drift = gap + line_owed(p) - line_owed(event_path) - join_base_gap[p];
+        if (drift < -1 || drift > 1)
+          fail($sformatf(
+               "path %0d is %0d words from path %0d, %0d more than the cadences allow",
+               event_path,
+               gap,
+               p,
+               drift
+               ));
+      end
+      if (gap > join_max_gap) join_max_gap = gap;
+      if (-gap > join_max_gap) join_max_gap = -gap;
+    end
+    join_base_taken = 1;
+  endtask
+
   // JC hand-off to the mapper: the first frame's JC in the first cycle after
   // reset, then JC(s+1) with each frame start
   always @(posedge clk) begin
@@ -303,8 +428,16 @@ module tb_stripe #(
       end
       if (cycle == jc_update_at) jc_next = jc_of[frames_started+1];
 
-      // Mapper model: a row every cycle unless held
-      row_valid = !hold_rows;
+      // Mapper model: a row every cycle unless held. The join test stalls
+      // before the joining frame so that the running FIFOs drain well below
+      // the draining one.
+      if (mode == "join_drain" && !stall_done && map_frame == event_frame && map_row == ROWS - 1)
+      begin
+        stall_left = stall_cycles;
+        stall_done = 1;
+      end
+      row_valid = !hold_rows && stall_left == 0;
+      if (stall_left > 0) stall_left--;
       row_first = (map_row == 0);
       for (int unsigned k = 0; k < NUM_PATHS; k++) row_data[k] = lane_entity(map_frame, map_row, k);
       if (row_valid && row_ready) begin
@@ -328,6 +461,8 @@ module tb_stripe #(
         end
       end
 
+      if (mode == "join_drain") check_join_release();
+
       // Lines: transfers, events
       for (int p = 0; p < NUM_PATHS; p++) begin
         if (tx_valid[p] && tx_ready[p]) check_word(p);
@@ -343,6 +478,8 @@ module tb_stripe #(
         end
       end
 
+      if (mode == "join_drain") check_join_alignment();
+
       // Software takes the stuck path out, the line comes back, and the path
       // is enabled again
       if (mode == "stuck" && revive_at != 0) begin
@@ -351,6 +488,16 @@ module tb_stripe #(
           line_dead[event_path] = 0;
           cfg.tx_path_enable[event_path] = 1'b1;
         end
+      end
+
+      // The draining path's line stops with the joining path's enable and
+      // comes back once the joining path has settled
+      if (mode == "join_drain" && frame_start) begin
+        if (frames_started == event_frame + 1) begin
+          line_dead[drain_path] = 1;
+          cfg.tx_path_enable[event_path] = 1'b1;
+        end
+        if (frames_started == event_frame + 6) line_dead[drain_path] = 0;
       end
 
       // A disable withdrawn within its frame, or only in the next one
@@ -371,20 +518,21 @@ module tb_stripe #(
         cmd.seq_preset_load = 1'b1;
         seq_expected = preset_value;
       end
-      "join":     cfg.tx_path_enable[event_path] = 1'b1;
+      "join":       cfg.tx_path_enable[event_path] = 1'b1;
+      "join_drain": cfg.tx_path_enable[drain_path] = 1'b0;
       "disable", "withdraw", "withdraw_late": begin
         cfg.tx_path_enable[event_path] = 1'b0;
         enable_back = cycle + ((mode == "withdraw") ? FRAME_WORDS / 4 : FRAME_WORDS + FRAME_WORDS / 4);
       end
-      "stuck":    line_dead[event_path] = 1;
-      "underrun": hold_rows = 1;
+      "stuck":      line_dead[event_path] = 1;
+      "underrun":   hold_rows = 1;
       "reset":
       if (!reset_done) begin
         reset_done   = 1;
         reset_cycles = 3;
         rst_n        = 1'b0;
       end
-      default:    ;
+      default:      ;
     endcase
   endtask
 
@@ -405,7 +553,9 @@ module tb_stripe #(
     enable_start &= PATH_MASK;
     mask_old &= PATH_MASK;
     mask_new &= PATH_MASK;
-    if (mode == "join") enable_start[event_path] = 1'b0;
+    if (!$value$plusargs("drain_path=%d", drain_path)) drain_path = NUM_PATHS - 2;
+    if (!$value$plusargs("stall=%d", stall_cycles)) stall_cycles = 20;
+    if (mode == "join" || mode == "join_drain") enable_start[event_path] = 1'b0;
     // A line that holds its ready must still be able to make up the words
     if (hold_percent > 0 && longint'(rate) * 100 >= longint'(100 - hold_percent) * RATE_DEN)
       fail($sformatf(
@@ -505,6 +655,23 @@ module tb_stripe #(
                ));
         if (rx_frames[event_path] >= frames)
           fail($sformatf("path %0d sent every frame although it stopped", event_path));
+      end
+      "join_drain": begin
+        if (!join_released) fail($sformatf("path %0d never raised valid", event_path));
+        if (joins[event_path] != 1)
+          fail($sformatf("joining path %0d joined %0d times", event_path, joins[event_path]));
+        if (tx_valid[drain_path]) fail("draining path still sends");
+        if (rx_frames[drain_path] != event_frame || rx_word[drain_path] != 0)
+          fail($sformatf(
+               "draining path %0d stopped at frame %0d word %0d, expected after frame %0d",
+               drain_path,
+               rx_frame[drain_path],
+               rx_word[drain_path],
+               event_frame - 1
+               ));
+        $display(
+            "join: slowest line %0d words in at release, draining FIFO %0d words, gap up to %0d",
+            join_lead, drain_fill, join_max_gap);
       end
       "underrun": begin
         int unsigned total;
