@@ -168,7 +168,11 @@ numbers, and the frame, underrun and stuck events.
      - rows withheld, every path underruns and stops
    * - stripe_reset
      - reset in mid-traffic, then a full restart
+   * - stripe_join_drain, stripe_join_drain_steady, stripe_join_drain_4p_16
+     - a path joins while a draining path that is not running holds a fuller
+       FIFO: valid rises when the joiner's fill reaches the running paths'
+       fill (within 4 words), and its frames then stay aligned with theirs
    * - stripe_rand_init
      - random initial state
 
-All 25 pass with ``make test TESTS='stripe*'``.
+All 28 pass with ``make test TESTS='stripe*'``.

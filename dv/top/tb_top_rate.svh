@@ -26,6 +26,17 @@
   int              rate_fill_low[SIDES];
   int              rate_fill_high[SIDES];
 
+  // Exact trace: the loop's own update flag and rate register, read a fixed
+  // delay after each report as the unit bench does, so that the model can
+  // compare the rate of every updated frame
+  localparam int unsigned RATE_TRACE_DELAY = 12;
+  string           rate_exact_path[SIDES];
+  int              rate_exact_fd[SIDES];
+  string           rate_exact_line[SIDES];
+  bit              rate_exact_pending[SIDES];
+  bit              rate_exact_updated[SIDES];
+  int unsigned     rate_exact_wait[SIDES];
+
   task automatic setup_rate(string name);
     if (name == "top_rate_clock_offset_neg") begin
       int ppm = 100;
@@ -44,6 +55,10 @@
       rate_trace_fd[side] = $fopen(rate_trace_path[side], "w");
       if (rate_trace_fd[side] == 0) fail($sformatf("cannot open %s", rate_trace_path[side]));
       else $fdisplay(rate_trace_fd[side], "frame,cm,lost,fill,period,pops,cycles,steady,updated,rate_q8");
+      rate_exact_path[side] = $sformatf("build/rate_top/%s_%s_exact.csv", name, side_name(side));
+      rate_exact_fd[side] = $fopen(rate_exact_path[side], "w");
+      if (rate_exact_fd[side] == 0) fail($sformatf("cannot open %s", rate_exact_path[side]));
+      else $fdisplay(rate_exact_fd[side], "frame,cm,lost,fill,period,pops,cycles,steady,updated,rate_q8");
       rate_fill_low[side] = 0;
       rate_fill_high[side] = 0;
     end
@@ -52,12 +67,22 @@
   // One cycle of the rate recovery's ports of one side. Whether a report
   // updates the loop follows from the start rule: a report has been seen
   // and the fill has reached its target, and the loop runs from the next
-  // report on. The rate itself is not at the ports, so the trace carries -1.
+  // report on. The rate itself is not at the ports, so this trace carries -1
+  // and is judged from the pops; the exact trace beside it reads the rate
+  // register.
   function automatic void rate_sample(int side, logic rst_n, logic frame, logic [15:0] cm, logic lost,
-                                      logic [15:0] fill, logic rd_en);
+                                      logic [15:0] fill, logic rd_en, logic upd_clamp, longint unsigned rate_q8);
     bit steady;
     if (!rate_record || rate_trace_fd[side] == 0) return;
+    if (rst_n === 1'b1 && rate_exact_pending[side]) begin
+      if (upd_clamp === 1'b1) rate_exact_updated[side] = 1'b1;
+      if (rate_exact_wait[side] == 0) begin
+        $fdisplay(rate_exact_fd[side], "%s,%0d,%0d", rate_exact_line[side], rate_exact_updated[side], rate_q8);
+        rate_exact_pending[side] = 1'b0;
+      end else rate_exact_wait[side]--;
+    end
     if (rst_n !== 1'b1) begin
+      rate_exact_pending[side] = 1'b0;
       rate_seen[side] = 1'b0;
       rate_running[side] = 1'b0;
       rate_since_report[side] = 0;
@@ -89,6 +114,13 @@
       $fdisplay(rate_trace_fd[side], "%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,-1", rate_reports[side], cm, lost, fill,
                 rate_seen[side] ? rate_since_report[side] : 0, rate_pops[side],
                 rate_seen[side] ? rate_since_report[side] : 0, steady, rate_running[side]);
+      if (rate_exact_pending[side]) fail($sformatf("%s: frame reports closer than the trace delay", side_name(side)));
+      rate_exact_line[side] = $sformatf("%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d", rate_reports[side], cm, lost, fill,
+                                        rate_seen[side] ? rate_since_report[side] : 0, rate_pops[side],
+                                        rate_seen[side] ? rate_since_report[side] : 0, steady);
+      rate_exact_pending[side] = 1'b1;
+      rate_exact_updated[side] = 1'b0;
+      rate_exact_wait[side] = RATE_TRACE_DELAY;
       rate_reports[side]++;
       rate_seen[side] = 1'b1;
       rate_since_report[side] = 0;
@@ -104,11 +136,13 @@
 
   always @(posedge clk_a)
     rate_sample(SIDE_A, u_dut_a.u_rate_rec.i_rst_n, u_dut_a.u_rate_rec.i_frame, 16'(u_dut_a.u_rate_rec.i_frame_cm),
-                u_dut_a.u_rate_rec.i_frame_lost, u_dut_a.u_rate_rec.i_fill, u_dut_a.u_rate_rec.o_rd_en);
+                u_dut_a.u_rate_rec.i_frame_lost, u_dut_a.u_rate_rec.i_fill, u_dut_a.u_rate_rec.o_rd_en,
+                u_dut_a.u_rate_rec.upd_r == u_dut_a.u_rate_rec.UPD_CLAMP, longint'(u_dut_a.u_rate_rec.rate_q8_r));
 
   always @(posedge clk_b)
     rate_sample(SIDE_B, u_dut_b.u_rate_rec.i_rst_n, u_dut_b.u_rate_rec.i_frame, 16'(u_dut_b.u_rate_rec.i_frame_cm),
-                u_dut_b.u_rate_rec.i_frame_lost, u_dut_b.u_rate_rec.i_fill, u_dut_b.u_rate_rec.o_rd_en);
+                u_dut_b.u_rate_rec.i_frame_lost, u_dut_b.u_rate_rec.i_fill, u_dut_b.u_rate_rec.o_rd_en,
+                u_dut_b.u_rate_rec.upd_r == u_dut_b.u_rate_rec.UPD_CLAMP, longint'(u_dut_b.u_rate_rec.rate_q8_r));
 
   // The test marks its own disturbances (ramps and membership changes); the
   // fill is judged again RATE_SETTLE_FRAMES frames after the last one ends
@@ -151,6 +185,16 @@
       status = $system(command);
       if (status != 0) fail($sformatf("%s: the loop model rejected the rate recovery (exit %0d)", side_name(side),
                                       status));
+      $fclose(rate_exact_fd[side]);
+      rate_exact_fd[side] = 0;
+      command = $sformatf({"python3 dv/unit/bl_rate_rec/rate_loop_model.py %s --kp-shift %0d",
+                           " --ki-shift %0d --target %0d --frame-words %0d --min-steady %0d"},
+                          rate_exact_path[side], loop[3:0], loop[11:8], RATE_TARGET, FRAME_WORDS,
+                          RATE_STEADY_FRAMES);
+      $display("%s: %s", side_name(side), command);
+      status = $system(command);
+      if (status != 0) fail($sformatf("%s: the loop model differs from the rate register frame by frame (exit %0d)",
+                                      side_name(side), status));
     end
   endtask
 
