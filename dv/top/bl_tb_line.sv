@@ -36,6 +36,10 @@ module bl_tb_line
   int unsigned   pay_hit_percent;       // chance per frame and path of one payload bit error
   int unsigned   oh_hit_spacing = 4;    // frames between overhead hits on one path
   int            jc_kill_seq = -1;      // both JC copies of this frame hit on every path
+  int            msg_hit_seq = -1;      // first frame whose message channels are hit on every path
+  int unsigned   msg_hit_frames;        // frames hit from msg_hit_seq on
+  bit            msg_hit_req = 1'b1;    // request channel, word 1 bits 79:40
+  bit            msg_hit_rsp = 1'b1;    // response channel, word 1 bits 39:0
   bl_tb_hit_log  hits;
 
   // Results
@@ -157,6 +161,18 @@ module bl_tb_line
           if (word_index[p] == 1 && frame_seq[p] == 16'(jc_kill_seq)) begin
             word[$urandom_range(80, 127)] ^= 1'b1;
             if (hits != null) hits.add(HIT_JC_REP, frame_seq[p], p, 1);
+          end
+        end
+        // one bit of each chosen channel, so that the message fails its CRC
+        if (tracked[p] && word_index[p] == 1 && msg_hit_seq >= 0 &&
+            16'(frame_seq[p] - 16'(msg_hit_seq)) < 16'(msg_hit_frames)) begin
+          if (msg_hit_req) begin
+            word[$urandom_range(40, 79)] ^= 1'b1;
+            if (hits != null) hits.add(HIT_MSG, frame_seq[p], p, 1);
+          end
+          if (msg_hit_rsp) begin
+            word[$urandom_range(0, 39)] ^= 1'b1;
+            if (hits != null) hits.add(HIT_MSG, frame_seq[p], p, 1);
           end
         end
         if (tracked[p] && int'(word_index[p]) == pay_hit_word[p]) begin
