@@ -263,6 +263,12 @@
     end
   endtask
 
+  // Receive paths of `side`, committed with the transmit target unchanged
+  task automatic set_rx_paths(int side, logic [7:0] enabled);
+    reg_write(side, REG_RX_PATHS, 32'(enabled) | (32'(deskew_fixed) << 8) | (32'(ref_member[side]) << 16));
+    reg_write(side, REG_CMD, 32'd1 << CMD_COMMIT);
+  endtask
+
   // Waits until no reconfiguration of `side` is open
   task automatic wait_outcome(int side, int unsigned timeout_cycles, string what, output logic [31:0] status);
     int unsigned waited = 0;
@@ -547,8 +553,7 @@
     if (how == "rx_reset") begin
       write_ctrl(SIDE_B, 2'b10);
     end else begin
-      reg_write(SIDE_B, REG_RX_PATHS, (32'(deskew_fixed) << 8) | (32'(ref_member[SIDE_B]) << 16));
-      reg_write(SIDE_B, REG_CMD, 32'd1 << CMD_COMMIT);
+      set_rx_paths(SIDE_B, 8'h00);
     end
     $display("cycle %0d: B stops receiving (%s)", cycle, how);
     wait_side_frames(SIDE_A, 2);
@@ -579,8 +584,7 @@
     if (how == "rx_reset") begin
       write_ctrl(SIDE_B, 2'b00);
     end else begin
-      reg_write(SIDE_B, REG_RX_PATHS, 32'(paths) | (32'(deskew_fixed) << 8) | (32'(ref_member[SIDE_B]) << 16));
-      reg_write(SIDE_B, REG_CMD, 32'd1 << CMD_COMMIT);
+      set_rx_paths(SIDE_B, paths);
     end
     $display("cycle %0d: B receives again", cycle);
     recover("after the silent far end");
@@ -594,10 +598,11 @@
     final_phase({"silent far end, ", how});
   endtask
 
-  // A path to be added that the far end has not locked: NACK, nothing
-  // changes. The path is a standby, so its loss costs no packet. Once it
-  // is back, the same add goes through.
-  task automatic test_nack_not_locked();
+  // A path to be added that the far end has not locked, because its line
+  // is lost or because the far end does not hunt it: NACK, nothing changes.
+  // The path is a standby, so this costs no packet. Once it is back, the
+  // same add goes through.
+  task automatic test_nack_not_locked(string how);
     int unsigned added = NUM_PATHS - 1;
     logic [7:0] grown = members | (8'd1 << added);
     logic [31:0] status;
@@ -607,8 +612,13 @@
     logic [3:0] txn;
 
     start_quiet();
-    u_line_ab.los[added] = 1'b1;
-    $display("cycle %0d: path %0d of A to B lost", cycle, added);
+    if (how == "los") begin
+      u_line_ab.los[added] = 1'b1;
+      $display("cycle %0d: path %0d of A to B lost", cycle, added);
+    end else begin
+      set_rx_paths(SIDE_B, paths & ~(8'd1 << added));
+      $display("cycle %0d: B stops hunting path %0d", cycle, added);
+    end
     do begin
       wait_cycles(SIDE_B, 64);
       waited += 66;
@@ -643,7 +653,8 @@
     check_resize_irq(SIDE_A, IRQ_RSZ_NACKED, "NACK");
 
     // path back, locked and in the window, and the add again
-    u_line_ab.los[added] = 1'b0;
+    if (how == "los") u_line_ab.los[added] = 1'b0;
+    else set_rx_paths(SIDE_B, paths);
     $display("cycle %0d: path %0d of A to B back", cycle, added);
     waited = 0;
     do begin
@@ -660,7 +671,7 @@
     expect_rsz_counters(SIDE_B, 0, 0, 0, 0);
     check_resize_irq(SIDE_A, IRQ_RSZ_DONE, "add after the NACK");
     check_resize_irq(SIDE_B, '0, "far end of the NACK");
-    final_phase("NACK for a path not locked");
+    final_phase({"NACK for a path not locked, ", how});
   endtask
 
   // Commits while a shrink is open: one in the REQ phase, one in the ramp
@@ -833,7 +844,7 @@
 
   task automatic setup_resize_errors(string name);
     case (name)
-      "top_rsz_nack_not_locked": begin
+      "top_rsz_nack_not_locked", "top_rsz_nack_not_hunted": begin
         members = ALL_PATHS & ~(8'd1 << (NUM_PATHS - 1));
         if (slots > 60) slots = 60;
       end
@@ -849,7 +860,8 @@
       "top_rsz_lost_switch": test_lost_messages("switch");
       "top_rsz_timeout_rx_reset": test_silent_far_end("rx_reset");
       "top_rsz_timeout_rx_off": test_silent_far_end("rx_off");
-      "top_rsz_nack_not_locked": test_nack_not_locked();
+      "top_rsz_nack_not_locked": test_nack_not_locked("los");
+      "top_rsz_nack_not_hunted": test_nack_not_locked("not_hunted");
       "top_rsz_commit_busy": test_commit_busy();
       "top_rsz_both_ends": test_both_ends();
       "top_rsz_reset_hw_a": test_reset_mid_ramp(SIDE_A, "hw");
