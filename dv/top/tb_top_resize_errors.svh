@@ -455,24 +455,27 @@
         u_line_ba.msg_hit_seq = int'(first);
         commit_target(SIDE_A, target, target_members);
       end
-      default: begin
-        commit_target(SIDE_A, target, target_members);
-        while (first_msg(SIDE_B, 1'b1, MSG_TYPE_ACK) < 0) begin
-          @(posedge clk_b);
-          if (++waited > 40 * frame_cycles) begin
-            fail("B never answered the request");
-            break;
-          end
-        end
-        first = 16'(u_mon_ab.tx_seq[0] + 1);
-        u_line_ab.msg_hit_req = 1'b1;
-        u_line_ab.msg_hit_rsp = 1'b0;
-        u_line_ab.msg_hit_frames = hit_frames;
-        u_line_ab.msg_hit_seq = int'(first);
-        reg_read(SIDE_B, REG_RSZ_STATUS, status);
-        if (!status[RSZ_STATUS_FAR_BUSY]) fail($sformatf("B: RSZ_STATUS %h, FAR_BUSY low while it answers", status));
-      end
+      default: commit_target(SIDE_A, target, target_members);
     endcase
+
+    // B holds a record from its first answer until the SWITCH
+    while (first_msg(SIDE_B, 1'b1, MSG_TYPE_ACK) < 0) begin
+      @(posedge clk_b);
+      if (++waited > 60 * frame_cycles) begin
+        fail("B never answered the request");
+        break;
+      end
+    end
+    reg_read(SIDE_B, REG_RSZ_STATUS, status);
+    if (!status[RSZ_STATUS_FAR_BUSY]) fail($sformatf("B: RSZ_STATUS %h, FAR_BUSY low while it answers", status));
+
+    if (phase == "switch") begin
+      first = 16'(u_mon_ab.tx_seq[0] + 1);
+      u_line_ab.msg_hit_req = 1'b1;
+      u_line_ab.msg_hit_rsp = 1'b0;
+      u_line_ab.msg_hit_frames = hit_frames;
+      u_line_ab.msg_hit_seq = int'(first);
+    end
     $display("cycle %0d: %s channel of %0d frames from %0d on lost on every path", cycle,
              phase == "ack" ? "response" : "request", hit_frames, first);
 
@@ -763,7 +766,7 @@
   endtask
 
   // A reset of either end while A ramps down from `slots` to half of it.
-  // What the specification promises:
+  // What is promised for the resize state and the traffic:
   //  - A transmit or hardware reset of A drops the open reconfiguration:
   //    RESULT is IDLE, nothing is open, the container is at zero slots with
   //    no members, and the request channel sends NONE. The next commit is a
@@ -773,9 +776,8 @@
   //    frames, and goes through the handshake after that.
   //  - Every other reset leaves A's requester alone. The ramp needs no more
   //    messages, so it runs to its target and ends in DONE.
-  //  - Packets through a reset datapath may be lost. Those of a direction
-  //    whose ends were not reset, and A's container unless A's transmit
-  //    side was reset, must all pass.
+  //  - Packets through a reset datapath may be lost. Every other packet
+  //    must pass, A's container included unless A's transmit side was reset.
   task automatic test_reset_mid_ramp(int side, string kind);
     int unsigned target = slots / 2;
     int unsigned hold_off = 2 * 16 + 16;
