@@ -544,7 +544,8 @@
   // The far end hears nothing through the whole REQ phase, by its receive
   // soft reset or with all its receive paths disabled. A times out, aborts
   // and keeps the old size and members. A's container and all of B's
-  // traffic must pass untouched; A to B is lost only while B cannot receive.
+  // traffic must pass untouched, and A to B may lose packets only while B
+  // cannot receive.
   task automatic test_silent_far_end(string how);
     int index;
     int unsigned requests;
