@@ -530,7 +530,7 @@ disables it.
 The far end judges a request only on the paths that it adds. An added path
 is one that is in the target mask but is not a receive member at the far
 end, where the receive members are the mask of the JC in force on its
-receive side (``RX_STATUS.rx_members``). Every added path must be enabled
+receive side (the member mask that ``RX_JC`` shows). Every added path must be enabled
 in the far end's ``RX_PATHS``, locked, and inside its deskew read window
 (``guard_words`` ≤ Wp − R ≤ DESKEW_WORDS − ``guard_words``, see `Deskew`_).
 Otherwise the far end answers NACK NOT_LOCK (not enabled or not locked) or
