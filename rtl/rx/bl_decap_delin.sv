@@ -1,7 +1,8 @@
 // Packet delineation of the container beats. We check a header at all 32 words of
-// a beat and work out where each one points before the chain loop needs it. A
-// tracker follows the candidates of the hunt, and in lock the walk follows the
-// chain with two selects per beat. Each beat leaves with the byte ranges of its packets.
+// a beat and work out where each one points, and one stage later where the chain
+// ends in the beat if its first header is at that word. A tracker follows the
+// candidates of the hunt, and in lock the walk takes one select per beat. Each
+// beat leaves with the byte ranges of its packets.
 module bl_decap_delin
   import bl_pkg::*;
 (
@@ -35,6 +36,11 @@ module bl_decap_delin
   localparam int unsigned SLOTS = 4;
   localparam int unsigned SLOT_W = $clog2(SLOTS);
 
+  // Shortest unit in words, header included
+  localparam int unsigned UNIT_MIN_BYTES =
+      (PKT_MIN_BYTES < IDLE_MIN_FILL_BYTES) ? PKT_MIN_BYTES : IDLE_MIN_FILL_BYTES;
+  localparam int unsigned UNIT_MIN_WORDS = 1 + UNIT_MIN_BYTES / HDR_BYTES;
+
   typedef logic [POS_W-1:0] pos_t;
   typedef logic [AHEAD_W-1:0] ahead_t;
   typedef logic [POSITIONS-1:0] flags_t;
@@ -56,6 +62,24 @@ module bl_decap_delin
   } hdr_info_t;
 
   typedef hdr_info_t [POSITIONS-1:0] hdr_row_t;
+
+  // Where the chain ends in a beat whose first header is at one word. `second`
+  // marks a second header in the same beat, `bad` a failure at either header,
+  // and the rest is the state that the last header leaves for the next beat.
+  typedef struct packed {
+    logic       first_bad;
+    logic       second;
+    logic       second_in_beat;
+    logic       second_idle;
+    logic       bad;
+    logic       soon;
+    logic       idle;
+    pos_t       word;
+    ahead_t     ahead;
+    logic [1:0] pad;
+  } chain_info_t;
+
+  typedef chain_info_t [POSITIONS-1:0] chain_row_t;
 
   function automatic pos_t first_set(input flags_t flags);
     pos_t index;
@@ -229,6 +253,44 @@ module bl_decap_delin
     end
   end
 
+  // Chain from every word
+  // Only words at least UNIT_MIN_WORDS on are looked at for the second header,
+  // because a good header never points closer. That cuts the selects from 1,024
+  // entries to 120.
+  hdr_row_t   second_row;
+  flags_t     second_here;
+  chain_row_t chain_row;
+
+  always_comb begin
+    for (int p = 0; p < POSITIONS; p++) begin
+      second_row[p] = '0;
+      for (int q = p + UNIT_MIN_WORDS; q < POSITIONS; q++) begin
+        second_row[p] = second_row[p] |
+            ({$bits(hdr_info_t) {s1_row[p].word == pos_t'(q)}} & s1_row[q]);
+      end
+      second_here[p]              = s1_row[p].good && s1_row[p].in_beat;
+
+      chain_row[p].first_bad      = !s1_row[p].good;
+      chain_row[p].second         = second_here[p];
+      chain_row[p].second_in_beat = second_row[p].in_beat;
+      chain_row[p].second_idle    = second_row[p].idle;
+      chain_row[p].bad            = !s1_row[p].good || (second_here[p] && !second_row[p].good);
+      if (second_here[p]) begin
+        chain_row[p].soon  = second_row[p].soon;
+        chain_row[p].idle  = second_row[p].idle;
+        chain_row[p].word  = second_row[p].word;
+        chain_row[p].ahead = second_row[p].ahead;
+        chain_row[p].pad   = second_row[p].pad;
+      end else begin
+        chain_row[p].soon  = s1_row[p].soon;
+        chain_row[p].idle  = s1_row[p].idle;
+        chain_row[p].word  = s1_row[p].word;
+        chain_row[p].ahead = s1_row[p].ahead;
+        chain_row[p].pad   = s1_row[p].pad;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       slot_valid_r <= '0;
@@ -267,16 +329,17 @@ module bl_decap_delin
   end
 
   // Tracker to walk
-  logic                         s2_valid;
-  hdr_row_t                     s2_row;
-  logic     [       BEAT_W-1:0] s2_data;
-  logic     [BEAT_ENTITIES-1:0] s2_err;
-  logic     [        SLOTS-1:0] s2_slot_confirm;
-  logic     [        SLOTS-1:0] s2_slot_kill;
-  pos_t     [        SLOTS-1:0] s2_slot_target;
-  logic                         s2_near;
-  pos_t                         s2_near_pos;
-  pos_t                         s2_near_target;
+  logic                           s2_valid;
+  hdr_row_t                       s2_row;
+  chain_row_t                     s2_chain;
+  logic       [       BEAT_W-1:0] s2_data;
+  logic       [BEAT_ENTITIES-1:0] s2_err;
+  logic       [        SLOTS-1:0] s2_slot_confirm;
+  logic       [        SLOTS-1:0] s2_slot_kill;
+  pos_t       [        SLOTS-1:0] s2_slot_target;
+  logic                           s2_near;
+  pos_t                           s2_near_pos;
+  pos_t                           s2_near_target;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -300,6 +363,7 @@ module bl_decap_delin
   always_ff @(posedge i_clk) begin
     if (s1_valid) begin
       s2_row         <= s1_row;
+      s2_chain       <= chain_row;
       s2_data        <= s1_data;
       s2_err         <= s1_err;
       s2_slot_target <= slot_target_r;
@@ -313,39 +377,35 @@ module bl_decap_delin
   // ---------------------------------------------------------------------
   // The next header is at word word_r of the coming beat when here_r is set,
   // else ahead_r beats after it. The unit before it is a data packet when
-  // open_data_r is set, and ends pad_r bytes short of it. The header table
-  // already holds every flag that the next beat needs, so the loop is the two
-  // selects and no compare of the position.
-  logic                  locked_r;
-  logic                  here_r;
-  ahead_t                ahead_r;
-  pos_t                  word_r;
-  logic                  open_data_r;
-  logic      [      1:0] pad_r;
+  // open_data_r is set, and ends pad_r bytes short of it. The chain table holds
+  // the state that the beat leaves behind for each first header, so the loop is
+  // one select.
+  logic                    locked_r;
+  logic                    here_r;
+  ahead_t                  ahead_r;
+  pos_t                    word_r;
+  logic                    open_data_r;
+  logic        [      1:0] pad_r;
 
-  logic      [SLOTS-1:0] slot_live;
-  logic                  confirm;
-  pos_t                  confirm_target;
-  logic                  hdr0;
-  hdr_info_t             hdr0_info;
-  logic                  hdr1;
-  logic                  hdr1_good;
-  logic                  hdr1_in_beat;
-  logic                  hdr1_soon;
-  logic                  hdr1_idle;
-  ahead_t                hdr1_ahead;
-  pos_t                  hdr1_word;
-  logic      [      1:0] hdr1_pad;
-  logic                  near_soon;
-  logic                  near_idle;
-  logic                  near_ends;
-  ahead_t                near_ahead;
-  pos_t                  near_word;
-  logic      [      1:0] near_pad;
-  logic      [      7:0] near_end_byte;
-  logic                  hunt_near;
-  logic                  relock;
-  logic                  enter_near;
+  logic        [SLOTS-1:0] slot_live;
+  logic                    confirm;
+  pos_t                    confirm_target;
+  logic                    hdr0;
+  logic                    hdr0_idle;
+  logic                    hdr0_ends;
+  logic        [      7:0] hdr0_end_byte;
+  chain_info_t             hdr0_chain;
+  logic                    hdr1;
+  logic                    near_soon;
+  logic                    near_idle;
+  logic                    near_ends;
+  ahead_t                  near_ahead;
+  pos_t                    near_word;
+  logic        [      1:0] near_pad;
+  logic        [      7:0] near_end_byte;
+  logic                    hunt_near;
+  logic                    relock;
+  logic                    enter_near;
 
   always_comb begin
     // Lowest live slot that confirms in this beat
@@ -354,24 +414,20 @@ module bl_decap_delin
     confirm_target = '0;
     for (int k = SLOTS - 1; k >= 0; k--) if (slot_live[k]) confirm_target = s2_slot_target[k];
 
-    // First header, then the one it points at in the same beat
+    // First header and where its chain ends
     hdr0_pos      = locked_r ? word_r : confirm_target;
     hdr0          = s2_valid && (locked_r ? here_r : confirm);
-    hdr0_info     = s2_row[hdr0_pos];
+    hdr0_idle     = s2_row[hdr0_pos].idle;
+    hdr0_ends     = s2_row[hdr0_pos].ends_here;
+    hdr0_end_byte = s2_row[hdr0_pos].end_byte;
+    hdr0_chain    = s2_chain[hdr0_pos];
 
-    hdr1_pos      = hdr0_info.word;
-    hdr1          = hdr0 && hdr0_info.good && hdr0_info.in_beat;
-    hdr1_good     = s2_row[hdr1_pos].good;
-    hdr1_in_beat  = s2_row[hdr1_pos].in_beat;
-    hdr1_soon     = s2_row[hdr1_pos].soon;
-    hdr1_idle     = s2_row[hdr1_pos].idle;
-    hdr1_ahead    = s2_row[hdr1_pos].ahead;
-    hdr1_word     = s2_row[hdr1_pos].word;
-    hdr1_pad      = s2_row[hdr1_pos].pad;
+    hdr1_pos      = s2_row[hdr0_pos].word;
+    hdr1          = hdr0 && hdr0_chain.second;
 
-    fail0         = hdr0 && !hdr0_info.good;
-    fail1         = hdr1 && !hdr1_good;
-    walk_fail     = fail0 || fail1;
+    fail0         = hdr0 && hdr0_chain.first_bad;
+    fail1         = hdr1 && hdr0_chain.bad;
+    walk_fail     = hdr0 && hdr0_chain.bad;
 
     // Hunt: a slot confirmation is the older candidate and goes first. A relock
     // in the failing beat needs a confirmed pair behind the failed header, which
@@ -407,20 +463,13 @@ module bl_decap_delin
       end else if (walk_fail) begin
         locked_r    <= 1'b0;
         open_data_r <= 1'b0;
-      end else if (hdr1) begin
-        locked_r    <= 1'b1;
-        here_r      <= hdr1_soon;
-        ahead_r     <= hdr1_ahead;
-        word_r      <= hdr1_word;
-        open_data_r <= !hdr1_idle;
-        pad_r       <= hdr1_pad;
       end else if (hdr0) begin
         locked_r    <= 1'b1;
-        here_r      <= hdr0_info.soon;
-        ahead_r     <= hdr0_info.ahead;
-        word_r      <= hdr0_info.word;
-        open_data_r <= !hdr0_info.idle;
-        pad_r       <= hdr0_info.pad;
+        here_r      <= hdr0_chain.soon;
+        ahead_r     <= hdr0_chain.ahead;
+        word_r      <= hdr0_chain.word;
+        open_data_r <= !hdr0_chain.idle;
+        pad_r       <= hdr0_chain.pad;
       end else if (locked_r) begin
         here_r  <= (ahead_r == AHEAD_W'(1));
         ahead_r <= ahead_r - 1'b1;
@@ -449,9 +498,9 @@ module bl_decap_delin
 
     first_any  = enter_near || (hdr0 && !fail0);
     first_pos  = enter_near ? s2_near_target : hdr0_pos;
-    first_idle = enter_near ? near_idle : hdr0_info.idle;
-    first_last = enter_near ? near_ends : hdr0_info.ends_here;
-    first_end  = enter_near ? near_end_byte : hdr0_info.end_byte;
+    first_idle = enter_near ? near_idle : hdr0_idle;
+    first_last = enter_near ? near_ends : hdr0_ends;
+    first_end  = enter_near ? near_end_byte : hdr0_end_byte;
   end
 
   always_ff @(posedge i_clk) begin
@@ -465,7 +514,7 @@ module bl_decap_delin
       o_valid        <= s2_valid;
       o_open_valid   <= s2_valid && open_valid;
       o_first_valid  <= first_any && !first_idle;
-      o_second_valid <= hdr1 && !fail1 && !enter_near && !hdr1_idle;
+      o_second_valid <= hdr1 && !fail1 && !enter_near && !hdr0_chain.second_idle;
       o_evt_hec_err  <= walk_fail;
     end
   end
@@ -491,10 +540,18 @@ module bl_decap_delin
 `ifndef SYNTHESIS
   // Headers are at least 17 words apart, so a beat holds at most two
   property p_two_headers;
-    @(posedge i_clk) disable iff (!i_rst_n) (hdr1 && !fail1) |-> !hdr1_in_beat;
+    @(posedge i_clk) disable iff (!i_rst_n) (hdr1 && !fail1) |-> !hdr0_chain.second_in_beat;
   endproperty
   a_two_headers :
   assert property (p_two_headers);
+
+  // The chain table only looks a shortest unit on for the second header
+  property p_second_far_enough;
+    @(posedge i_clk) disable iff (!i_rst_n)
+        hdr1 |-> ({1'b0, hdr1_pos} >= {1'b0, hdr0_pos} + (POS_W + 1)'(UNIT_MIN_WORDS));
+  endproperty
+  a_second_far_enough :
+  assert property (p_second_far_enough);
 
   // A header confirmed inside the beat has its own next header in a later beat
   property p_near_entry;
