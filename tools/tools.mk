@@ -29,8 +29,12 @@ SYN_THREADS ?= 2
 syn_cmd = mkdir -p $(1) && TMPDIR=/tmp $(SYN) tools/syn.tcl top=$(2) files="$(3)" \
 	settings=$(4) keep_params="$(5)" sdc=$(SYN_SDC) out=$(1) libs="$(SYN_LIBS)" \
 	defines="$(SYN_DEFINES)" threads=$(SYN_THREADS) $(6) > $(1)/syn.log 2>&1 \
-	|| { tail -n 30 $(1)/syn.log; exit 1; }; \
-	grep -h 'FLOW-040\]' $(1)/syn.log >> $(1)/summary.txt; cat $(1)/summary.txt
+	|| { tail -n 30 $(1)/syn.log; echo "$(2): FAIL: synthesis stopped ($(1)/syn.log)"; exit 1; }; \
+	grep -h 'FLOW-040\]' $(1)/syn.log >> $(1)/summary.txt \
+	|| { echo "$(2): FAIL: synthesis gave no layout estimate ($(1)/syn.log)"; exit 1; }; \
+	grep -q '^wns_ps -*[0-9]' $(1)/summary.txt && test -s $(1)/netlist.v \
+	|| { echo "$(2): FAIL: synthesis left no netlist or slack ($(1))"; exit 1; }; \
+	cat $(1)/summary.txt
 
 # Layout: the stock OpenROAD flow with the router in place of openroad
 #   $(call pnr_cmd,WORK,TOP,NETLIST,TARGET)
@@ -52,6 +56,13 @@ eq_cmd = SYN_LIBS="$(SYN_LIBS)" SYN_DEFINES="$(SYN_DEFINES)" \
 # Simulation models of the standard cells, without delays
 #   $(call gate_models_cmd,FILE)
 gate_models_cmd = mkdir -p $(dir $(1)) && $(SYN) models $(foreach l,$(ASAP7_WC_LIBS),--lib $(l)) -o $(1)
+
+# One top-level test on a netlist, four-state from X
+#   $(call gl_sim_cmd,FILE_LIST,LOG,ARGS)
+# The test passes on exit code 0 with one TEST PASSED line and no TEST FAILED line.
+gl_sim_cmd = $(SIM) sim -f $(1) --top tb_top --seed 1 $(3) > $(2) 2>&1; status=$$?; \
+	tail -n 5 $(2); grep -q '^TEST FAILED:' $(2) && status=1; \
+	test "$$(grep -c '^TEST PASSED:' $(2))" = 1 || status=1; exit $$status
 
 # Coverage: every test built and run in Verilator with line, branch and user
 # coverage. The runner takes the rest of its command line from the Makefile.
