@@ -81,6 +81,27 @@ module bl_decap_delin
 
   typedef chain_info_t [POSITIONS-1:0] chain_row_t;
 
+  // Second header of a pair confirmed inside the beat
+  typedef struct packed {
+    logic       soon;
+    logic       idle;
+    logic       ends_here;
+    pos_t       word;
+    ahead_t     ahead;
+    logic [1:0] pad;
+    logic [7:0] end_byte;
+  } near_info_t;
+
+  // Register state of the walk
+  typedef struct packed {
+    logic       locked;
+    logic       here;
+    ahead_t     ahead;
+    pos_t       word;
+    logic       open_data;
+    logic [1:0] pad;
+  } walk_state_t;
+
   function automatic pos_t first_set(input flags_t flags);
     pos_t index;
     index = '0;
@@ -260,6 +281,7 @@ module bl_decap_delin
   hdr_row_t   second_row;
   flags_t     second_here;
   chain_row_t chain_row;
+  near_info_t near_info;
 
   always_comb begin
     for (int p = 0; p < POSITIONS; p++) begin
@@ -289,6 +311,15 @@ module bl_decap_delin
         chain_row[p].pad   = s1_row[p].pad;
       end
     end
+
+    // Second header of the lowest confirmed pair, for the hunt's entry
+    near_info.soon      = second_row[near_pos].soon;
+    near_info.idle      = second_row[near_pos].idle;
+    near_info.ends_here = second_row[near_pos].ends_here;
+    near_info.word      = second_row[near_pos].word;
+    near_info.ahead     = second_row[near_pos].ahead;
+    near_info.pad       = second_row[near_pos].pad;
+    near_info.end_byte  = second_row[near_pos].end_byte;
   end
 
   always_ff @(posedge i_clk) begin
@@ -340,6 +371,7 @@ module bl_decap_delin
   logic                           s2_near;
   pos_t                           s2_near_pos;
   pos_t                           s2_near_target;
+  near_info_t                     s2_near_info;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -369,6 +401,7 @@ module bl_decap_delin
       s2_slot_target <= slot_target_r;
       s2_near_pos    <= near_pos;
       s2_near_target <= near_target;
+      s2_near_info   <= near_info;
     end
   end
 
@@ -377,35 +410,46 @@ module bl_decap_delin
   // ---------------------------------------------------------------------
   // The next header is at word word_r of the coming beat when here_r is set,
   // else ahead_r beats after it. The unit before it is a data packet when
-  // open_data_r is set, and ends pad_r bytes short of it. The chain table holds
-  // the state that the beat leaves behind for each first header, so the loop is
-  // one select.
-  logic                    locked_r;
-  logic                    here_r;
-  ahead_t                  ahead_r;
-  pos_t                    word_r;
-  logic                    open_data_r;
-  logic        [      1:0] pad_r;
+  // open_data_r is set, and ends pad_r bytes short of it. The next state is
+  // formed for a first header at every word from registers alone, so the loop
+  // is one select by word_r and the choice of taking it.
+  logic                        locked_r;
+  logic                        here_r;
+  ahead_t                      ahead_r;
+  pos_t                        word_r;
+  logic                        open_data_r;
+  logic        [          1:0] pad_r;
 
-  logic        [SLOTS-1:0] slot_live;
-  logic                    confirm;
-  pos_t                    confirm_target;
-  logic                    hdr0;
-  logic                    hdr0_idle;
-  logic                    hdr0_ends;
-  logic        [      7:0] hdr0_end_byte;
-  chain_info_t             hdr0_chain;
-  logic                    hdr1;
-  logic                    near_soon;
-  logic                    near_idle;
-  logic                    near_ends;
-  ahead_t                  near_ahead;
-  pos_t                    near_word;
-  logic        [      1:0] near_pad;
-  logic        [      7:0] near_end_byte;
-  logic                    hunt_near;
-  logic                    relock;
-  logic                    enter_near;
+  logic        [    SLOTS-1:0] slot_live;
+  logic                        confirm;
+  pos_t                        confirm_target;
+  logic                        hdr0;
+  logic                        hdr0_idle;
+  logic                        hdr0_ends;
+  logic        [          7:0] hdr0_end_byte;
+  logic                        hdr0_first_bad;
+  logic                        hdr0_second;
+  logic                        hdr0_bad;
+  logic                        hdr1_idle;
+  logic                        hdr1_in_beat;
+  logic                        hdr1;
+  logic                        near_soon;
+  logic                        near_idle;
+  logic                        near_ends;
+  ahead_t                      near_ahead;
+  pos_t                        near_word;
+  logic        [          1:0] near_pad;
+  logic        [          7:0] near_end_byte;
+  logic                        hunt_near;
+  logic                        relock;
+  logic                        enter_near;
+  flags_t                      relock_at;
+  walk_state_t                 walk_now;
+  walk_state_t                 walk_near;
+  walk_state_t                 walk_count;
+  walk_state_t [POSITIONS-1:0] walk_next;
+  walk_state_t                 lock_next;
+  walk_state_t                 hunt_next;
 
   always_comb begin
     // Lowest live slot that confirms in this beat
@@ -415,33 +459,69 @@ module bl_decap_delin
     for (int k = SLOTS - 1; k >= 0; k--) if (slot_live[k]) confirm_target = s2_slot_target[k];
 
     // First header and where its chain ends
-    hdr0_pos      = locked_r ? word_r : confirm_target;
-    hdr0          = s2_valid && (locked_r ? here_r : confirm);
-    hdr0_idle     = s2_row[hdr0_pos].idle;
-    hdr0_ends     = s2_row[hdr0_pos].ends_here;
-    hdr0_end_byte = s2_row[hdr0_pos].end_byte;
-    hdr0_chain    = s2_chain[hdr0_pos];
+    hdr0_pos       = locked_r ? word_r : confirm_target;
+    hdr0           = s2_valid && (locked_r ? here_r : confirm);
+    hdr0_first_bad = s2_chain[hdr0_pos].first_bad;
+    hdr0_second    = s2_chain[hdr0_pos].second;
+    hdr0_bad       = s2_chain[hdr0_pos].bad;
+    hdr1_idle      = s2_chain[hdr0_pos].second_idle;
+    hdr1_in_beat   = s2_chain[hdr0_pos].second_in_beat;
+    hdr0_idle      = s2_row[hdr0_pos].idle;
+    hdr0_ends      = s2_row[hdr0_pos].ends_here;
+    hdr0_end_byte  = s2_row[hdr0_pos].end_byte;
 
-    hdr1_pos      = s2_row[hdr0_pos].word;
-    hdr1          = hdr0 && hdr0_chain.second;
+    hdr1_pos       = s2_row[hdr0_pos].word;
+    hdr1           = hdr0 && hdr0_second;
 
-    fail0         = hdr0 && hdr0_chain.first_bad;
-    fail1         = hdr1 && hdr0_chain.bad;
-    walk_fail     = hdr0 && hdr0_chain.bad;
+    fail0          = hdr0 && hdr0_first_bad;
+    fail1          = hdr1 && hdr0_bad;
+    walk_fail      = hdr0 && hdr0_bad;
 
     // Hunt: a slot confirmation is the older candidate and goes first. A relock
     // in the failing beat needs a confirmed pair behind the failed header, which
     // the 17-word minimum unit only leaves room for behind the first header.
-    near_soon     = s2_row[s2_near_target].soon;
-    near_idle     = s2_row[s2_near_target].idle;
-    near_ends     = s2_row[s2_near_target].ends_here;
-    near_ahead    = s2_row[s2_near_target].ahead;
-    near_word     = s2_row[s2_near_target].word;
-    near_pad      = s2_row[s2_near_target].pad;
-    near_end_byte = s2_row[s2_near_target].end_byte;
-    hunt_near     = s2_valid && !locked_r && !confirm && s2_near;
-    relock        = fail0 && s2_near && (s2_near_pos > hdr0_pos);
-    enter_near    = hunt_near || relock;
+    near_soon      = s2_near_info.soon;
+    near_idle      = s2_near_info.idle;
+    near_ends      = s2_near_info.ends_here;
+    near_ahead     = s2_near_info.ahead;
+    near_word      = s2_near_info.word;
+    near_pad       = s2_near_info.pad;
+    near_end_byte  = s2_near_info.end_byte;
+    hunt_near      = s2_valid && !locked_r && !confirm && s2_near;
+    relock         = fail0 && s2_near && (s2_near_pos > hdr0_pos);
+    enter_near     = hunt_near || relock;
+  end
+
+  // Next state for a first header at every word
+  // A failed header keeps the position fields as they are and only clears the
+  // lock and the open packet, as the walk did before the table.
+  always_comb begin
+    walk_now   = '{locked_r, here_r, ahead_r, word_r, open_data_r, pad_r};
+    walk_near  = '{1'b1, near_soon, near_ahead, near_word, !near_idle, near_pad};
+    walk_count = '{locked_r, ahead_r == AHEAD_W'(1), ahead_r - 1'b1, word_r, open_data_r, pad_r};
+
+    for (int p = 0; p < POSITIONS; p++) begin
+      relock_at[p] = s2_chain[p].first_bad && s2_near && (s2_near_pos > pos_t'(p));
+      if (relock_at[p]) begin
+        walk_next[p] = walk_near;
+      end else if (s2_chain[p].bad) begin
+        walk_next[p]           = walk_now;
+        walk_next[p].locked    = 1'b0;
+        walk_next[p].open_data = 1'b0;
+      end else begin
+        walk_next[p] = '{
+            1'b1,
+            s2_chain[p].soon,
+            s2_chain[p].ahead,
+            s2_chain[p].word,
+            !s2_chain[p].idle,
+            s2_chain[p].pad
+        };
+      end
+    end
+
+    lock_next = walk_next[word_r];
+    hunt_next = walk_next[confirm_target];
   end
 
   always_ff @(posedge i_clk) begin
@@ -453,26 +533,14 @@ module bl_decap_delin
       open_data_r <= 1'b0;
       pad_r       <= '0;
     end else if (s2_valid) begin
-      if (enter_near) begin
-        locked_r    <= 1'b1;
-        here_r      <= near_soon;
-        ahead_r     <= near_ahead;
-        word_r      <= near_word;
-        open_data_r <= !near_idle;
-        pad_r       <= near_pad;
-      end else if (walk_fail) begin
-        locked_r    <= 1'b0;
-        open_data_r <= 1'b0;
+      if (hdr0 && locked_r) begin
+        {locked_r, here_r, ahead_r, word_r, open_data_r, pad_r} <= lock_next;
       end else if (hdr0) begin
-        locked_r    <= 1'b1;
-        here_r      <= hdr0_chain.soon;
-        ahead_r     <= hdr0_chain.ahead;
-        word_r      <= hdr0_chain.word;
-        open_data_r <= !hdr0_chain.idle;
-        pad_r       <= hdr0_chain.pad;
+        {locked_r, here_r, ahead_r, word_r, open_data_r, pad_r} <= hunt_next;
+      end else if (hunt_near) begin
+        {locked_r, here_r, ahead_r, word_r, open_data_r, pad_r} <= walk_near;
       end else if (locked_r) begin
-        here_r  <= (ahead_r == AHEAD_W'(1));
-        ahead_r <= ahead_r - 1'b1;
+        {locked_r, here_r, ahead_r, word_r, open_data_r, pad_r} <= walk_count;
       end
     end
   end
@@ -514,7 +582,7 @@ module bl_decap_delin
       o_valid        <= s2_valid;
       o_open_valid   <= s2_valid && open_valid;
       o_first_valid  <= first_any && !first_idle;
-      o_second_valid <= hdr1 && !fail1 && !enter_near && !hdr0_chain.second_idle;
+      o_second_valid <= hdr1 && !fail1 && !enter_near && !hdr1_idle;
       o_evt_hec_err  <= walk_fail;
     end
   end
@@ -540,7 +608,7 @@ module bl_decap_delin
 `ifndef SYNTHESIS
   // Headers are at least 17 words apart, so a beat holds at most two
   property p_two_headers;
-    @(posedge i_clk) disable iff (!i_rst_n) (hdr1 && !fail1) |-> !hdr0_chain.second_in_beat;
+    @(posedge i_clk) disable iff (!i_rst_n) (hdr1 && !fail1) |-> !hdr1_in_beat;
   endproperty
   a_two_headers :
   assert property (p_two_headers);
