@@ -26,7 +26,7 @@ elab_check = $(PYTHON) scripts/check_run_record.py $(1) $(2)
 # KEEP_PARAMS is * for a whole build. The log stays in OUT/syn.log, and the
 # note with the timing estimate of the layout joins OUT/summary.txt.
 SYN_THREADS ?= 2
-syn_cmd = mkdir -p $(1) && TMPDIR=/tmp $(SYN) tools/syn.tcl top=$(2) files="$(3)" \
+syn_cmd = mkdir -p $(1) && rm -f $(1)/summary.txt $(1)/netlist.v && TMPDIR=/tmp $(SYN) tools/syn.tcl top=$(2) files="$(3)" \
 	settings=$(4) keep_params="$(5)" sdc=$(SYN_SDC) out=$(1) libs="$(SYN_LIBS)" \
 	defines="$(SYN_DEFINES)" threads=$(SYN_THREADS) $(6) > $(1)/syn.log 2>&1 \
 	|| { tail -n 30 $(1)/syn.log; echo "$(2): FAIL: synthesis stopped ($(1)/syn.log)"; exit 1; }; \
