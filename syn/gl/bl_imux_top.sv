@@ -40,6 +40,14 @@ module bl_imux_top
     output logic                               o_irq
 );
 
+  // Deskew row probes of the latency tests. The netlist keeps no such names, so
+  // they stay undriven here and the latency tests cannot run on gates.
+  localparam int unsigned WORD_W = $clog2(FRAME_WORDS);
+
+  logic              aligned_valid;
+  logic [ SEQ_W-1:0] aligned_seq;
+  logic [WORD_W-1:0] aligned_word;
+
   // Size of the netlist
   localparam int unsigned BUILT_PATHS = 2;
   localparam int unsigned BUILT_SLOTS = 80;
