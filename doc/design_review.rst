@@ -125,14 +125,14 @@ target on the current design.
        2.6 ns against 2.22 ns, and the paced read cannot stall.
      - medium
      - A feed-forward stage computes the next header position for all 32
-       positions of a beat, so the loop is two selects and a compare.
+       positions of a beat. The next stage works out where the chain ends
+       for every first header and forms the walk's next state for every
+       word from registers, so the loop is one select by ``word_r``.
      - ``make synth``: the delineation loop path reported with positive
        slack
-     - ``make synth`` on the final design meets the clock by 12 ps in its
-       layout estimate, but its plain report shows the loop
-       (``u_delin.locked_r`` to ``u_delin.ahead_r``) at −136 ps before
-       layout repair; ``make pnr`` of the delineation alone, run before the
-       egress queue moved to RAM, routed it with +942 ps
+     - ``make synth`` shows the loop at +758 ps in its plain report (−136 ps
+       before the change) and meets the clock by 28 ps in its layout
+       estimate; ``make pnr-bl_decap`` routed it with +1,223 ps at WC
    * - DR-10
      - After a receive-only restart with 8 µs of skew at r = 1, the latest
        path must travel 7.03 frames to reach the first frame the earliest

@@ -8,15 +8,20 @@ with their versions, are listed in ``tools/README.rst``. Every figure below
 comes from the make target named beside it, and the reports are left in
 ``build/synth/`` and ``build/pnr/``.
 
+The figures were taken on branch ``impl`` at commit 4e595c3, the last commit
+that changes ``rtl/``. Later commits on the branch touch only the flow and the
+documents.
+
 Constraints
 -----------
 
 ``syn/bl_imux.sdc`` is the only constraint file, for the whole design and for
 every unit alone. It creates ``i_clk`` at 2,222 ps and gives every other input
-and every output a maximum delay of a quarter period (555.5 ps) and a minimum
-delay of 50 ps. The constraints hold no false or multicycle path. A unit that
-is built alone sees the same port budget on its own ports, which is tighter
-than inside the top, where most unit ports face a register of the next unit.
+and every output a maximum delay of a quarter period (555.5 ps) and a separate
+minimum delay of 50 ps. The constraints hold no false or multicycle path. A
+unit that is built alone sees the same port budget on its own ports, which is
+tighter than inside the top, where most unit ports face a register of the
+next unit.
 
 Synthesis
 ---------
@@ -24,264 +29,353 @@ Synthesis
 ``make synth`` synthesizes the default build (8 paths, 80 slots, 512-word
 frames, 4,096-word deskew) with ``BL_RAM_MACROS`` defined, so every array over
 4,096 bits is a fakeram7_256x256 or fakeram7_64x256 macro. ``make
-synth-units`` builds each unit alone from the same settings, which is quicker
-to read when one unit changes. Both write a netlist, the area, cell counts,
-the latest paths and ``summary.txt`` per run.
+synth-units`` and ``make synth-unit-<unit>`` build units alone from the same
+settings. Each run writes a netlist, the area, cell counts, the latest paths
+and ``summary.txt``. A run that stops, or leaves no netlist, slack or layout
+estimate, fails its target.
 
 Synthesis judges timing by an estimate of the layout that includes the
-buffers and clock tree that layout will add. The slack in the tables is that
-estimate. The plain timing reports beside it (``setup_paths.rpt``) use ideal
-clocks and unbuffered nets, so the wide fan-outs of the RAM address and row
-select nets show large negative slack there that layout removes.
+buffers and clock tree that layout will add. The plain timing reports beside
+it (``setup_paths.rpt``, ``watch.rpt``) use ideal clocks and unbuffered nets,
+so the wide fan-outs of the RAM address and row select nets show large
+negative slack there that layout removes. We read the estimate for the
+verdict, and the plain report only for paths that a review asked for.
 
-The default build, unit by unit (``make synth-units``):
+``make synth`` of the default build gave the figures below, before the change
+to the chain loop (commit eed65a0) and after it. The run times differ because
+the machine was shared by other runs during the second one.
 
 .. list-table::
    :header-rows: 1
-   :widths: 22 14 14 16 10 14
+   :widths: 46 27 27
 
-   * - Unit
-     - Cells
-     - Registers
-     - Area (um²)
-     - Macros
-     - Slack (ps)
-   * - ``bl_csr_pm``
-     - 17,650
-     - 3,441
-     - 2,052
-     - 0
-     - 7
-   * - ``bl_decap``
-     - 70,445
-     - 15,329
-     - 9,398
-     - 0
-     - 36
-   * - ``bl_deskew``
-     - 46,606
-     - 12,658
-     - 182,766
-     - 64
-     - 4
-   * - ``bl_encap_pace``
-     - 81,290
-     - 22,878
-     - 33,427
-     - 8
-     - 2
-   * - ``bl_gmp_ctl``
-     - 2,573
-     - 518
-     - 349
-     - 0
-     - 11
-   * - ``bl_gmp_demap``
-     - 59,269
-     - 20,326
-     - 33,434
-     - 16
-     - 19
-   * - ``bl_gmp_map``
-     - 43,649
-     - 11,317
-     - 30,349
-     - 16
-     - 15
-   * - ``bl_rate_rec``
-     - 1,313
-     - 292
-     - 180
-     - 0
-     - 32
-   * - ``bl_reasm``
-     - 18,754
-     - 5,665
-     - 2,941
-     - 0
-     - 74
-   * - ``bl_rx_align``
-     - 1,640
-     - 485
-     - 230
-     - 0
-     - 178
-   * - ``bl_stripe``
-     - 104,884
-     - 33,153
-     - 15,638
-     - 0
-     - 10
+   * - Figure (``make synth``)
+     - Before (eed65a0)
+     - After (4e595c3)
+   * - Cells
+     - 496,107
+     - 497,753
+   * - Registers
+     - 139,139
+     - 139,427
+   * - Macros
+     - 122
+     - 122
+   * - Area of cells and macros (um²)
+     - 344,976
+     - 345,113
+   * - Setup slack by the layout estimate, slow corner (ps)
+     - +12
+     - +28
+   * - Chain loop in the plain report (ps)
+     - −136
+     - +758
+   * - Plain report WNS / TNS (ps)
+     - −3,519 / −8,288,168
+     - −3,614 / −8,120,284
+   * - Run time (s)
+     - 491
+     - 1,547
 
-Each unit is counted once, although the top holds eight ``bl_rx_align``.
-With all eight, the eleven units come to about 459,500 cells, 104 macros and
-312,400 um² of cells and macros. The deskew area is nearly
-all its 64 fakeram7_256x256 macros. A unit run takes from 2 s
-(``bl_rate_rec``) to 70 s (``bl_decap``). ``bl_resize`` had not landed when
-these figures were taken, so it is missing from the table. Its working copy
-synthesized to 2,474 cells, met by 29 ps.
-
-``make synth`` on the whole top of the committed design, after the egress
-queue of ``bl_decap`` moved to RAM, took 214 s and gave 496,107 cells
-(139,139 registers), 122 macros and 344,976 um², with the clock met by 12 ps
-in the estimate. Its watch report of the chain loop below
-(``u_delin.locked_r`` to ``u_delin.ahead_r``) shows −136 ps in the plain
-report before layout repair; the per-path figure of the estimate was not read
-out for this run. An earlier run on a working copy gave 453,792 cells and
-22 ps of estimated slack on that loop.
+The latest path of the estimate after the change runs from
+``g_rx_align[6].u_rx_align.o_locked`` to ``u_deskew.u_ctl.target_r[24]``, met
+by 28 ps. No path of the default build misses the clock, so no timing
+exception was needed.
 
 Decapsulator chain loop
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-Finding DR-9 of the design review asks for the length chain of
+Finding DR-9 of the design review asks for the header chain of
 ``bl_decap_delin`` to be timed, because it is a loop from one beat to the
-next. Its registers are ``locked_r``, ``here_r``, ``ahead_r`` and ``word_r``.
-In lock, ``word_r`` selects a header entry from the header table of the beat,
-that entry selects the second header, and the second header's next position,
-flags and distance are loaded back. Both
-``make synth`` and ``make pnr`` report the paths from these registers to
-themselves in ``watch.rpt`` and ``signoff_watch.rpt``.
+next. Its registers are ``locked_r``, ``here_r``, ``ahead_r`` and ``word_r``,
+and ``make synth`` and ``make pnr-bl_decap`` report the paths from these
+registers to themselves in ``watch.rpt`` and ``signoff_watch.rpt``.
 
-The worst loop path runs from ``u_delin.locked_r`` to ``u_delin.here_r``. It
-passes the choice of the first header position, the read of the header table
-at that position and the read at the second header position. The synthesis
-estimate gives it 39 ps of slack (``make synth-unit-bl_decap``). The plain
-report without buffers shows -36 ps on the same path, which is the fan-out of
-``locked_r`` and of the first header position waiting for buffers. After
-layout of the pnr build, the loop has 942 ps of slack at WC, with
-``u_delin.ahead_r[4]`` as its worst end (``make pnr-bl_decap``).
+Before the fix, the loop selected the first header's entry of the header
+table, then the entry of the second header that it pointed at, and only then
+chose what to load. The plain report of ``make synth`` showed it at −136 ps
+(``u_decap.u_delin.locked_r`` to ``u_decap.u_delin.ahead_r``), so it met the
+clock only through the buffering and repair of layout.
+
+Now the tracker stage works out, for every word, where the chain ends if the
+first header of the beat is there, and the walk stage forms the next state
+for every word from registers before the loop selects one of them by
+``word_r``, as described under "Chain table" in the delineation document. No
+latency was added, and the default build grew by 1,646 cells.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 46 27 27
+
+   * - Chain loop slack, slow corner
+     - Before
+     - After
+   * - Default build, plain report (``make synth``)
+     - −136 ps
+     - +758 ps
+   * - Default build, layout estimate (``make synth``)
+     - at least +12 ps
+     - at least +28 ps
+   * - pnr build, routed, WC (``make pnr-bl_decap``)
+     - +942 ps
+     - +1,223 ps
+
+The estimate names only the latest paths of the design, which are not in the
+loop, so its worst slack bounds the loop's. The worst loop path after the
+change runs from ``u_delin.word_r[3]`` to ``u_delin.word_r[1]`` in the routed
+unit, and from ``u_decap.u_delin.locked_r`` to ``u_decap.u_delin.word_r[3]``
+in the plain report. The routed figure before the change was taken before the
+egress queue moved to RAM.
 
 Layout
 ------
 
 ``make pnr`` lays out the pnr build (2 paths, 512-word deskew, from
-``rtl/bl_imux_pnr.f``). At 276,052 cells the build is far past the
-40,000 cells that one layout run should take, so it is laid out unit by unit
-from one configuration (``syn/config.mk``) and one constraint file. Each unit
-is synthesized alone with the parameters of the pnr build, placed and routed
-by the stock flow at both corners (WC for setup, BC for hold), and checked by
-``syn/pnr_check.tcl``: worst setup and hold slack at each corner on the
-extracted parasitics, nets left without a wire, and the violations that the
-detailed router reported. ``syn/signoff.py`` then passes or fails the unit,
-and its line is written to ``build/pnr/<unit>/result.txt``. Three units
-(``bl_encap_pace``, ``bl_decap`` and ``bl_gmp_demap``) are still above 40,000
-cells alone. Their size comes from the 1,024-bit client beat, which no
-parameter scales down, so they are laid out whole.
-
-Every unit above passed: all nets routed, no violation left by the detailed
-router, and positive setup and hold slack at both corners. A unit takes from
-about one minute (``bl_rx_align``) to about 17 minutes (``bl_decap``) of
-synthesis, layout, checks and proof on two cores. ``bl_resize`` is not yet in
-the table, for the reason given above. A trial on the working copy of it
-passed in the same way (6,537 instances, 162 ps of setup slack at WC and
-27 ps of hold slack at BC) and was proved equivalent, and is to be repeated
-once the unit is committed.
+``rtl/bl_imux_pnr.f``). The build is far past the 40,000 cells that one
+layout run should take, so it is laid out unit by unit from one configuration
+(``syn/config.mk``) and one constraint file. Each unit is synthesized alone
+with the parameters of the pnr build, placed and routed by the stock flow at
+both corners (WC for setup, BC for hold), checked by ``syn/pnr_check.tcl``,
+and proved equal to its RTL. ``syn/signoff.py`` then passes or fails the unit
+and writes its line to ``build/pnr/<unit>/result.txt``. A unit passes with
+every net routed, no violation left by the detailed router, no negative setup
+or hold slack at either corner, and the equivalence proved. A step that stops
+or a figure that is missing fails the unit's target. ``bl_encap_pace``,
+``bl_decap`` and ``bl_gmp_demap`` are still above 40,000 cells alone, because
+of the 1,024-bit client beat, which no parameter scales down, so they are laid
+out whole. Up to three units ran at once, on two cores each.
 
 The layout keeps to the flow's own variables. The die is sized for 40 %
 utilization with a 2 um core margin, the macros get a 2 um halo, and hold is
 repaired to a margin of 10 ps because the fakeram views are one file for both
 corners.
 
+Each unit by ``make pnr-<unit>``. Cells are those of synthesis, and
+instances those of the routed block, with the buffers, taps and fillers of
+layout.
+
 .. list-table::
    :header-rows: 1
-   :widths: 18 12 14 12 12 12 12 8
+   :widths: 20 11 12 9 16 12 10 10
 
    * - Unit
+     - Cells
      - Instances
+     - Macros
      - Die (um)
-     - WC setup (ps)
-     - WC hold (ps)
-     - BC setup (ps)
-     - BC hold (ps)
+     - Routed nets
+     - Unrouted
      - DRC
+   * - ``bl_csr_pm``
+     - 7,622
+     - 18,526
+     - 0
+     - 51.4 × 51.4
+     - 8,595
+     - 0
+     - 0
+   * - ``bl_resize``
+     - 2,378
+     - 6,569
+     - 0
+     - 32.4 × 32.4
+     - 3,156
+     - 0
+     - 0
    * - ``bl_encap_pace``
+     - 81,290
      - 327,289
+     - 8
      - 294.5 × 294.5
-     - 487
-     - 57
-     - 844
-     - 9
+     - 111,393
+     - 0
      - 0
    * - ``bl_gmp_ctl``
+     - 2,489
      - 6,688
+     - 0
      - 33.0 × 33.0
-     - 472
-     - 34
-     - 1066
-     - 33
+     - 3,232
+     - 0
      - 0
    * - ``bl_gmp_map``
-     - 216,450
+     - 33,841
+     - 216,098
+     - 16
      - 276.8 × 276.8
-     - 380
-     - 59
-     - 847
-     - 7
+     - 57,282
+     - 0
      - 0
    * - ``bl_stripe``
+     - 23,843
      - 68,467
+     - 0
      - 101.4 × 101.4
-     - 727
-     - 49
-     - 932
-     - 25
+     - 30,217
+     - 0
      - 0
    * - ``bl_rx_align``
+     - 1,640
      - 4,809
+     - 0
      - 28.0 × 28.0
-     - 1218
-     - 27
-     - 1460
-     - 30
+     - 2,334
+     - 0
      - 0
    * - ``bl_deskew``
-     - 59,343
-     - 139.9 × 139.9
-     - 480
-     - 36
-     - 1102
-     - 13
+     - 12,524
+     - 61,854
+     - 2
+     - 141.0 × 141.0
+     - 17,637
+     - 0
      - 0
    * - ``bl_reasm``
+     - 4,603
      - 14,091
+     - 0
      - 47.1 × 47.1
-     - 1241
-     - 27
-     - 1528
-     - 14
+     - 6,382
+     - 0
      - 0
    * - ``bl_gmp_demap``
+     - 40,444
      - 232,227
+     - 16
      - 282.7 × 282.7
-     - 228
-     - 52
-     - 1030
-     - 15
+     - 60,199
+     - 0
      - 0
    * - ``bl_rate_rec``
+     - 1,313
      - 3,476
+     - 0
      - 25.2 × 25.2
-     - 441
-     - 27
-     - 1343
-     - 32
+     - 1,619
+     - 0
      - 0
    * - ``bl_decap``
-     - 189,969
-     - 157.3 × 157.3
-     - 870
-     - 52
-     - 1332
-     - 17
+     - 110,590
+     - 434,005
+     - 18
+     - 330.5 × 330.5
+     - 155,002
      - 0
+     - 0
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 13 12 13 13 13 14
+
+   * - Unit
+     - WC setup (ps)
+     - WC TNS (ps)
+     - BC setup (ps)
+     - WC hold (ps)
+     - BC hold (ps)
+     - Equivalence
    * - ``bl_csr_pm``
-     - 18,526
-     - 51.4 × 51.4
-     - 443
-     - 30
-     - 1235
-     - 27
+     - 442.7
      - 0
+     - 1,234.9
+     - 30.3
+     - 27
+     - proved
+   * - ``bl_resize``
+     - 519.1
+     - 0
+     - 1,124.4
+     - 31.4
+     - 19.7
+     - proved
+   * - ``bl_encap_pace``
+     - 487.1
+     - 0
+     - 843.7
+     - 56.8
+     - 9.1
+     - proved
+   * - ``bl_gmp_ctl``
+     - 471.6
+     - 0
+     - 1,065.8
+     - 34.1
+     - 32.9
+     - proved
+   * - ``bl_gmp_map``
+     - 363.2
+     - 0
+     - 828
+     - 60.4
+     - 9.7
+     - proved
+   * - ``bl_stripe``
+     - 727.4
+     - 0
+     - 931.5
+     - 49
+     - 25.3
+     - proved
+   * - ``bl_rx_align``
+     - 1,217.7
+     - 0
+     - 1,460.5
+     - 27.4
+     - 29.7
+     - proved
+   * - ``bl_deskew``
+     - 120.4
+     - 0
+     - 915.2
+     - 37.9
+     - 13.5
+     - proved
+   * - ``bl_reasm``
+     - 1,241.3
+     - 0
+     - 1,527.6
+     - 27.2
+     - 14.2
+     - proved
+   * - ``bl_gmp_demap``
+     - 228.4
+     - 0
+     - 1,030.2
+     - 52
+     - 14.8
+     - proved
+   * - ``bl_rate_rec``
+     - 441
+     - 0
+     - 1,343.4
+     - 26.7
+     - 31.8
+     - proved
+   * - ``bl_decap``
+     - 777.6
+     - 0
+     - 1,284.9
+     - 45.5
+     - 12.5
+     - proved
+
+Every unit passed on the branch, with TNS of 0 at both corners. The
+tightest figures are the WC setup slack of ``bl_deskew`` (120 ps) and the BC
+hold slack of ``bl_encap_pace`` (9 ps, against the 10 ps that hold repair
+aims at). Timing, routing and DRC come from ``signoff.txt`` and the proof from
+``equivalence.txt`` of each unit.
+
+Several units are being changed on other branches while these figures were
+taken. After the merge, these must be laid out again with ``make pnr-<unit>``,
+and ``make synth`` and ``make pnr-top-netlist`` must be run again on the whole
+design:
+
+* ``bl_gmp_ctl``, ``bl_resize``, ``bl_stripe``, ``bl_deskew``, ``bl_reasm``,
+  ``bl_gmp_demap`` and ``bl_csr_pm``, whose RTL is changing;
+* ``bl_decap``, for its egress queue.
+
+``bl_encap_pace``, ``bl_gmp_map``, ``bl_rx_align`` and ``bl_rate_rec`` need
+no new run unless ``rtl/common/`` or ``rtl/bl_pkg.sv`` changes in the merge.
 
 Equivalence
 -----------
@@ -290,29 +384,40 @@ After layout, each routed netlist is proved equal to the RTL of its unit at
 the same parameters. The RTL is written as a word-level reference with the RAM
 macros as black boxes compared at their pins, and the proof lets the netlist
 start in any state that the RTL could start in. The stages that synthesis
-wrote guide the proof. Every one of the eleven routed units above was proved
-equivalent in this way, in 10 s for the small units and a few minutes for
-the largest.
+wrote guide the proof. The result is the last column of the layout table.
 
 Gate-level simulation
 ---------------------
 
 ``make pnr-top-netlist`` synthesizes the whole pnr build as one netlist, with
-simulation models of the cells, into ``build/pnr/top/``. ``syn/gl/gl.f`` runs
-the top-level testbench on it. The file ``syn/gl/bl_imux_top.sv`` takes the
-place of the RTL top: it has the same ports and parameters, stops if the
-testbench asks for another size than the netlist was built at, and asserts
-from the second edge after reset that ``o_ing_tready``, ``o_egr_tvalid``,
-``o_tx_valid``, ``o_pready``, ``o_pslverr`` and ``o_irq`` are known. The test
-runs without a random start state, so every register and RAM word starts at
-X and only the reset can bring it up.
+simulation models of the cells, into ``build/pnr/top/``, and ``make pnr-gl``
+runs one top-level test on it through ``syn/gl/gl.f``. The file
+``syn/gl/bl_imux_top.sv`` takes the place of the RTL top: it has the same
+ports and parameters, stops if the testbench asks for another size than the
+netlist was built at, and asserts from the second edge after reset that
+``o_ing_tready``, ``o_egr_tvalid``, ``o_tx_valid``, ``o_pready``,
+``o_pslverr`` and ``o_irq`` are known. The test runs four-state without a
+random start state, so every register and RAM word starts at X and only the
+reset can bring it up.
 
 The test is ``top_paths_2`` at 2 paths and a 512-word deskew with a path skew
 of 100 cycles (``+skew=100``), because the default skew of 1,600 cycles does
-not fit a 512-word buffer, in RTL or in gates. On the netlist of 276,052
-cells it passed in 49 s: 199 packets each way came out good and the control
-outputs were known from the first edge after reset. With ``o_irq`` left
-open, the same run fails on the assertion at the first edge after reset.
-That netlist was built from a working copy that already held ``bl_resize``
-and from the testbench as committed, so the run is to be repeated once both
-have landed.
+not fit a 512-word buffer, in RTL or in gates.
+
+``make pnr-top-netlist`` gave 313,809 cells (88,472 registers) and 60 macros,
+with the clock met by 3 ps in the layout estimate. On that netlist the test
+fails. Every control output of both instances is known from the first edge
+after reset until cycle 1,888. In side B the first register that goes unknown
+is ``u_gmp_demap.dl_valid_r[0]`` at cycle 1,867, the first stage of the
+demapper behind the reassembly. The unknown value then reaches the demap
+FIFO's valid at cycle 1,880, the delineation at 1,881 and the egress valid at
+1,889. The egress valid of side A goes unknown at cycle 1,909 in the same
+way, and the run ends with ``TEST FAILED`` (``build/pnr/top/gl.log``). The
+valid registers of the reassembly and of the deskew read stayed known up to
+that cycle, so the unknown value enters inside the demapper or on its input
+wires. The cause is not found yet.
+
+The testbench of the latency tests reads three deskew signals inside the RTL
+top, which the netlist does not keep. ``syn/gl/bl_imux_top.sv`` declares them
+undriven, so those tests cannot run on gates, while ``top_paths_2`` does not
+read them.

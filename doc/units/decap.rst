@@ -29,7 +29,7 @@ Pipeline
        next header
    * - tracker
      - Candidates confirmed inside the beat, slots for candidates whose next header lies
-       in a later beat
+       in a later beat, and the chain table
    * - walk
      - The chain in lock, the hunt's entry into lock, and the byte ranges of the packets in
        the beat
@@ -62,7 +62,28 @@ its next header is at word 14 of the next beat, its body ends at byte 4 × 46 �
 the start of this beat, so 56 bytes in the next one.
 
 This is the feed-forward stage of the design review (DR-9). All of the adds sit here, in
-parallel for the 32 words, and the chain loop further on only selects from the table.
+parallel for the 32 words, and the chain loop further on only selects from the tables.
+
+Chain table
+-----------
+
+In the tracker stage we also work out, for every word p, where the chain would end in this
+beat if its first header were at p. When the header at p is good and points into the same
+beat, entry p takes the next position, flags and pad of that second header. Otherwise it
+takes those of the header at p. The entry also says whether there is a second header, whether
+the header at p is bad, and whether either of the two is. The walk then needs one select per
+beat where it used to need two in a row (design review finding DR-9).
+
+A good header that points into its own beat points at least 17 words on (a 4-byte header and
+a 64-byte packet or idle fill), so the second header of entry p can only be one of words
+p + 17 to 31. Only words 0 to 14 have a second header at all, and entry p selects among
+15 − p words, 120 in all instead of 32 × 32. An assertion checks in the walk that every
+second header is at least 17 words behind the first.
+
+For example, a 64-byte packet with its header at word 3 has words = 16 and reach = −12, so
+its next header is word 20 of the same beat. If word 20 holds a 100-byte packet, its reach is
+14, and entry 3 of the chain table says: a second header at word 20, next header at word 14
+of the next beat, data before it, pad 0.
 
 Hunt and lock
 -------------
@@ -90,12 +111,17 @@ confirms, which our tests never produced.
 
 In lock the walk follows the chain. The register state is the word of the next header,
 the number of beats until it arrives, a flag that it is in the coming beat, and the kind and
-pad of the unit before it. For a beat that holds the next header at word q0 the walk selects
-the table entry of q0. If that entry points into the same beat, it selects the entry of that
-second header q1. A unit is at least 17 words long, so there is never a third. The state for
-the next beat comes straight from the last entry selected, including the flag that its
-header is in the coming beat, so the loop is two 32-way selects and the choice between
-them. A beat with no header only counts down.
+pad of the unit before it. At the start of the walk stage we form, for each of the 32 words,
+the state that the walk would load if the beat's first header were there: the state from the
+chain table entry, the relock into a confirmed pair behind a failed first header, or the old
+state with the lock cleared after a failure. All of that comes from registers. For a beat that
+holds the next header at word q0 the walk then only selects entry q0 with ``word_r``, so the
+loop is one 32-way select and the choice of taking it. A unit is at least 17 words long, so a
+beat never holds a third header. A beat with no header only counts down.
+
+The hunt selects the same entries with the slot's target word instead. The second header of
+the lowest pair confirmed inside the beat is picked in the tracker stage and registered, so
+its state is ready at the start of the walk stage as well.
 
 A header that fails in lock returns the unit to hunt, counted in ``o_evt_hec_err``, and the
 hunt resumes at the word after the failed header, as it does in the model:
@@ -336,7 +362,8 @@ within the first 700 cycles. When a dropped packet end finds nothing taken in it
 packet's latest beat is rewritten inside the tail. That case needs two cycles in a row
 without a RAM row freed while the tail is full, and no test reached it.
 
-Synthesis of the unit alone at the ASAP7 slow corner (RVT, SS) meets the 2,222 ps clock
-with the estimate of the layout, and also meets 1,500 ps. The latest paths are the walk and
-the tracker's confirmation inside a beat. That run predates the RAM queue, which has not
-been synthesized yet. No layout of the unit was run.
+Synthesis of the unit with the RAM queue, at the ASAP7 slow corner (RVT, SS), meets the
+2,222 ps clock by 35 ps with the estimate of the layout. Its latest paths are now the
+tracker's choice of new slot candidates (``s1_row`` to ``slot_pos_r``), and no longer the
+walk. The chain loop has +758 ps in the plain report of the whole default build and
++1,223 ps after layout of the unit at WC. The implementation notes give the layout figures.
