@@ -407,15 +407,20 @@ not fit a 512-word buffer, in RTL or in gates.
 ``make pnr-top-netlist`` gave 313,809 cells (88,472 registers) and 60 macros,
 with the clock met by 3 ps in the layout estimate. On that netlist the test
 fails. Every control output of both instances is known from the first edge
-after reset until cycle 1,888. In side B the first register that goes unknown
-is ``u_gmp_demap.dl_valid_r[0]`` at cycle 1,867, the first stage of the
-demapper behind the reassembly. The unknown value then reaches the demap
-FIFO's valid at cycle 1,880, the delineation at 1,881 and the egress valid at
-1,889. The egress valid of side A goes unknown at cycle 1,909 in the same
-way, and the run ends with ``TEST FAILED`` (``build/pnr/top/gl.log``). The
-valid registers of the reassembly and of the deskew read stayed known up to
-that cycle, so the unknown value enters inside the demapper or on its input
-wires. The cause is not found yet.
+after reset until cycle 1,888, and then the egress valid of side B goes
+unknown at cycle 1,889 and that of side A at 1,909. The run ends with
+``TEST FAILED`` (``build/pnr/top/gl.log``).
+
+We traced side B back through the netlist. The window flags ``o_late`` and
+``o_early`` of both ``bl_deskew_path`` instances are unknown from reset on.
+They are registered every cycle, with no valid flag, from the word position,
+the read pointers and the window bounds, and at least one of these is still
+unknown after reset (which one was not traced). At cycle 1,853 they reach
+``u_deskew.u_ctl.meas_valid_r``, and from there the unknown value passes the
+deskew read, the reassembly (``u_reasm.o_pay_valid`` at 1,866), the demapper,
+the delineation (1,881) and the egress queue. In RTL the top-level tests start
+from random values, which hides this. The case is handed to the designer of
+``bl_deskew``.
 
 The testbench of the latency tests reads three deskew signals inside the RTL
 top, which the netlist does not keep. ``syn/gl/bl_imux_top.sv`` declares them
