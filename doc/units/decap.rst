@@ -363,7 +363,7 @@ packet's latest beat is rewritten inside the tail. That case needs two cycles in
 without a RAM row freed while the tail is full, and no test reached it.
 
 Synthesis of the unit with the RAM queue, at the ASAP7 slow corner (RVT, SS), meets the
-2,222 ps clock by 35 ps with the estimate of the layout. Its latest paths are now the
-tracker's choice of new slot candidates (``s1_row`` to ``slot_pos_r``), and no longer the
-walk. The chain loop has +758 ps in the plain report of the whole default build and
-+1,223 ps after layout of the unit at WC. The implementation notes give the layout figures.
+2,222 ps clock by 35 ps with the estimate of the layout (``make pnr-bl_decap``). Its latest
+paths are now the tracker's choice of new slot candidates (``s1_row`` to ``slot_pos_r``),
+and no longer the walk. The implementation notes give the slack of the chain loop and the
+layout figures.
