@@ -365,7 +365,7 @@ hold slack of ``bl_encap_pace`` (9 ps, against the 10 ps that hold repair
 aims at). Timing, routing and DRC come from ``signoff.txt`` and the proof from
 ``equivalence.txt`` of each unit.
 
-Several units are being changed on other branches while these figures were
+Several units were being changed on other branches while these figures were
 taken. After the merge, these must be laid out again with ``make pnr-<unit>``,
 and ``make synth`` and ``make pnr-top-netlist`` must be run again on the whole
 design:
