@@ -273,11 +273,18 @@ module bl_deskew_ctl
   // within one word of the exact read position Rw and inside the pair that the
   // window is judged on.
   always_ff @(posedge i_clk) begin
-    for (int p = 0; p < NUM_PATHS; p++) begin
-      lead_r[p]      <= i_word_pos[p] + offset[p];
-      lead_ok_r[p]   <= pace_set[p];
-      lead_d_r[p]    <= lead_r[p];
-      lead_d_ok_r[p] <= lead_ok_r[p] & pace_set[p];
+    if (!i_rst_n) begin
+      lead_r      <= '0;
+      lead_ok_r   <= '0;
+      lead_d_r    <= '0;
+      lead_d_ok_r <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PATHS; p++) begin
+        lead_r[p]      <= i_word_pos[p] + offset[p];
+        lead_ok_r[p]   <= pace_set[p];
+        lead_d_r[p]    <= lead_r[p];
+        lead_d_ok_r[p] <= lead_ok_r[p] & pace_set[p];
+      end
     end
   end
 
@@ -299,12 +306,21 @@ module bl_deskew_ctl
   // when its word position is below win_lo and early when above win_hi, both
   // taken from word positions of the same cycle.
   always_ff @(posedge i_clk) begin
-    pace_r        <= pace;
-    delay_now_r   <= target_r - ptr_r;
-    edge_lo_off_r <= guard_r - delay_now_r;
-    edge_hi_off_r <= win_hi_r - delay_now_r;
-    edge_lo_r     <= lead_r[pace_r] + edge_lo_off_r;
-    edge_hi_r     <= lead_r[pace_r] + edge_hi_off_r;
+    if (!i_rst_n) begin
+      pace_r        <= '0;
+      delay_now_r   <= '0;
+      edge_lo_off_r <= '0;
+      edge_hi_off_r <= '0;
+      edge_lo_r     <= '0;
+      edge_hi_r     <= '0;
+    end else begin
+      pace_r        <= pace;
+      delay_now_r   <= target_r - ptr_r;
+      edge_lo_off_r <= guard_r - delay_now_r;
+      edge_hi_off_r <= win_hi_r - delay_now_r;
+      edge_lo_r     <= lead_r[pace_r] + edge_lo_off_r;
+      edge_hi_r     <= lead_r[pace_r] + edge_hi_off_r;
+    end
   end
 
   // Judging of locked paths against the window
@@ -403,9 +419,15 @@ module bl_deskew_ctl
   end
 
   always_ff @(posedge i_clk) begin
-    meas_path_r        <= lowest(want_offset);
-    meas_diff_r        <= i_word_pos[pace] - i_word_pos[lowest(want_offset)];
-    meas_pace_offset_r <= offset[pace];
+    if (!i_rst_n) begin
+      meas_path_r        <= '0;
+      meas_diff_r        <= '0;
+      meas_pace_offset_r <= '0;
+    end else begin
+      meas_path_r        <= lowest(want_offset);
+      meas_diff_r        <= i_word_pos[pace] - i_word_pos[lowest(want_offset)];
+      meas_pace_offset_r <= offset[pace];
+    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -423,7 +445,8 @@ module bl_deskew_ctl
   end
 
   always_ff @(posedge i_clk) begin
-    if (place_r == PL_PLACE && place_ok_r) offset_r[anchor_r] <= anchor_offset_r;
+    if (!i_rst_n) offset_r <= '0;
+    else if (place_r == PL_PLACE && place_ok_r) offset_r[anchor_r] <= anchor_offset_r;
     else if (meas_valid_r) offset_r[meas_path_r] <= meas_diff_r + meas_pace_offset_r;
   end
 

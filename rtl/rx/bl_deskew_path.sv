@@ -234,8 +234,13 @@ module bl_deskew_path
 
   // Window check on the word position of the same cycle as the edges
   always_ff @(posedge i_clk) begin
-    word_pos_d1_r <= o_word_pos;
-    word_pos_d2_r <= word_pos_d1_r;
+    if (!i_rst_n) begin
+      word_pos_d1_r <= '0;
+      word_pos_d2_r <= '0;
+    end else begin
+      word_pos_d1_r <= o_word_pos;
+      word_pos_d2_r <= word_pos_d1_r;
+    end
   end
 
   assign diff_win_lo = word_pos_d2_r - i_win_lo;
