@@ -1,0 +1,195 @@
+// Resize handshake harness run as concurrent SVA, with random commits and losses
+module tb_fv_resize #(
+    parameter int unsigned NUM_PATHS = 2
+);
+  import bl_pkg::*;
+
+  localparam int unsigned LEAD = 2;
+  localparam int unsigned SLOTS_LIMIT = 3;
+  localparam int unsigned FRAME_MIN = 16;
+  localparam int unsigned FRAME_MAX = 18;
+
+  logic                      clk;
+  logic                      rst_n;
+  logic [1:0]                frame;
+  logic [1:0][    SEQ_W-1:0] seq_start;
+  logic [1:0]                commit;
+  logic [1:0][  SLOTS_W-1:0] slots;
+  logic [1:0][NUM_PATHS-1:0] members;
+  logic [1:0][          1:0] slope_shift;
+  logic [1:0]                deliver;
+  logic [1:0]                req_lost;
+  logic [1:0]                rsp_lost;
+  logic [1:0][NUM_PATHS-1:0] locked;
+  logic [1:0][NUM_PATHS-1:0] in_window;
+
+  bl_fv_resize #(
+      .NUM_PATHS  (NUM_PATHS),
+      .FRAME_MIN  (FRAME_MIN),
+      .FRAME_MAX  (FRAME_MAX),
+      .LEAD       (LEAD),
+      .SLOTS_LIMIT(SLOTS_LIMIT)
+  ) u_harness (
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_frame      (frame),
+      .i_seq_start  (seq_start),
+      .i_commit     (commit),
+      .i_slots      (slots),
+      .i_members    (members),
+      .i_slope_shift(slope_shift),
+      .i_deliver    (deliver),
+      .i_req_lost   (req_lost),
+      .i_rsp_lost   (rsp_lost),
+      .i_locked     (locked),
+      .i_in_window  (in_window)
+  );
+
+  string       test_name;
+  int unsigned run_cycles;
+  int unsigned cycle;
+  int unsigned watchdog_cycles;
+  int unsigned req_loss_percent;
+  int unsigned rsp_loss_percent;
+  int unsigned unlocked_percent;
+  int unsigned commit_percent;
+  int unsigned min_switches;
+  int unsigned min_nacks;
+  int unsigned min_timeouts;
+  int unsigned frame_len        [2];
+  int unsigned frame_gap        [2];
+  int unsigned switches;
+  int unsigned nacks;
+  int unsigned timeouts;
+  int unsigned refusals;
+  int unsigned arrivals;
+
+  task automatic fail(input string reason);
+    $display("TEST FAILED: %s: %s", test_name, reason);
+    $fatal(1, reason);
+  endtask
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // Outcomes seen, so that a run that never switches cannot pass
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (cycle > watchdog_cycles) fail($sformatf("watchdog after %0d cycles", cycle));
+    if (rst_n) begin
+      for (int d = 0; d < 2; d++) begin
+        if (u_harness.ended[d] && u_harness.handshake_r[d] &&
+            u_harness.status[d].result == RSZ_DONE) begin
+          switches <= switches + 1;
+        end
+        if (u_harness.ended[d] && u_harness.status[d].result == RSZ_NACKED) nacks <= nacks + 1;
+        if (u_harness.ended[d] && u_harness.status[d].result == RSZ_TIMEOUT) begin
+          timeouts <= timeouts + 1;
+        end
+        if (u_harness.ended[d] && u_harness.status[d].result == RSZ_REFUSED) begin
+          refusals <= refusals + 1;
+        end
+        if (u_harness.s_arrived_r[d]) arrivals <= arrivals + 1;
+      end
+    end
+  end
+
+  // Frame tickers of 16 to 18 cycles
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      frame <= '0;
+      for (int e = 0; e < 2; e++) begin
+        frame_gap[e] = 0;
+        frame_len[e] = $urandom_range(FRAME_MAX, FRAME_MIN);
+      end
+    end else begin
+      for (int e = 0; e < 2; e++) begin
+        frame_gap[e]++;
+        frame[e] <= 1'b0;
+        if (frame_gap[e] >= frame_len[e]) begin
+          frame[e] <= 1'b1;
+          frame_gap[e] = 0;
+          frame_len[e] = $urandom_range(FRAME_MAX, FRAME_MIN);
+        end
+      end
+    end
+  end
+
+  // Commits, channel and receive state
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      commit    <= '0;
+      deliver   <= '0;
+      req_lost  <= '0;
+      rsp_lost  <= '0;
+      locked    <= '1;
+      in_window <= '1;
+    end else begin
+      for (int e = 0; e < 2; e++) begin
+        commit[e] <= ($urandom_range(999) < commit_percent);
+        slots[e] <= SLOTS_W'($urandom_range(SLOTS_LIMIT));
+        members[e] <= NUM_PATHS'($urandom_range((1 << NUM_PATHS) - 1, 1));
+        slope_shift[e] <= 2'($urandom_range(2));
+        deliver[e] <= ($urandom_range(99) < 30);
+        req_lost[e] <= ($urandom_range(
+            99
+        ) < req_loss_percent) && (u_harness.req_lost_run_r[e] < 2'(LEAD));
+        rsp_lost[e] <= ($urandom_range(99) < rsp_loss_percent);
+        if ($urandom_range(63) == 0) begin
+          for (int p = 0; p < NUM_PATHS; p++) begin
+            locked[e][p]    <= ($urandom_range(99) >= unlocked_percent);
+            in_window[e][p] <= ($urandom_range(99) >= unlocked_percent);
+          end
+        end
+      end
+    end
+  end
+
+  // The loss limit is applied to the delivery of this cycle
+  always @(negedge clk) begin
+    for (int e = 0; e < 2; e++) begin
+      if (u_harness.req_lost_run_r[e] >= 2'(LEAD)) req_lost[e] = 1'b0;
+    end
+  end
+
+  initial begin
+    if (!$value$plusargs("test_name=%s", test_name)) test_name = "formal_sva_resize";
+    if (!$value$plusargs("cycles=%d", run_cycles)) run_cycles = 200000;
+    if (!$value$plusargs("req_loss=%d", req_loss_percent)) req_loss_percent = 20;
+    if (!$value$plusargs("rsp_loss=%d", rsp_loss_percent)) rsp_loss_percent = 20;
+    if (!$value$plusargs("unlocked=%d", unlocked_percent)) unlocked_percent = 10;
+    if (!$value$plusargs("commit=%d", commit_percent)) commit_percent = 5;
+    if (!$value$plusargs("min_switches=%d", min_switches)) min_switches = 20;
+    if (!$value$plusargs("min_nacks=%d", min_nacks)) min_nacks = 0;
+    if (!$value$plusargs("min_timeouts=%d", min_timeouts)) min_timeouts = 0;
+    watchdog_cycles = run_cycles + 1000;
+    cycle           = 0;
+    switches        = 0;
+    nacks           = 0;
+    timeouts        = 0;
+    refusals        = 0;
+    arrivals        = 0;
+    commit          = '0;
+    slots           = '0;
+    members         = '0;
+    slope_shift     = '0;
+    for (int e = 0; e < 2; e++) seq_start[e] = SEQ_W'($urandom);
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+
+    wait (cycle >= run_cycles);
+    if (u_harness.sva_errors != 0) fail($sformatf("%0d assertion failures", u_harness.sva_errors));
+    $display("%0d switches, %0d NACKs, %0d timeouts, %0d refusals, %0d switch frames checked",
+             switches, nacks, timeouts, refusals, arrivals);
+    if (switches < min_switches) fail($sformatf("only %0d switches", switches));
+    if (arrivals < switches / 2) fail($sformatf("only %0d switch frames checked", arrivals));
+    if (nacks < min_nacks) fail($sformatf("only %0d NACKs", nacks));
+    if (timeouts < min_timeouts) fail($sformatf("only %0d timeouts", timeouts));
+    $display("TEST PASSED: %s", test_name);
+    $finish;
+  end
+
+endmodule
