@@ -154,9 +154,13 @@ module bl_fv_deskew
 
   // Environment and checks
 `ifdef FORMAL
-  logic fv_init_r = 1'b1;
+  logic       fv_init_r = 1'b1;
+  logic [6:0] fv_cycle_r = '0;
 
-  always_ff @(posedge i_clk) fv_init_r <= 1'b0;
+  always_ff @(posedge i_clk) begin
+    fv_init_r <= 1'b0;
+    if (fv_cycle_r != '1) fv_cycle_r <= fv_cycle_r + 1'b1;
+  end
 
   always_comb begin
     if (fv_init_r)
@@ -179,6 +183,21 @@ module bl_fv_deskew
       assume (!i_fixed);
     end
     assume (i_locked == '1);
+`endif
+
+`ifdef FV_START_SKEW
+    // One start, path 1 trailing path 0 by the given number of words
+    if (!i_rst_n) begin
+      assume (i_start_pos[0] == POS_W'(20'h01003));
+      assume (i_start_pos[1] == POS_W'(20'h01003) - POS_W'(`FV_START_SKEW));
+    end
+`endif
+
+`ifdef FV_FULL_RATE
+    assume (i_wr_valid == '1);
+`elsif FV_FULL_RATE_CYCLES
+    // Writers at full rate until the first rows are due, free after
+    if (fv_cycle_r < 7'(`FV_FULL_RATE_CYCLES)) assume (i_wr_valid == '1);
 `endif
   end
 

@@ -1,20 +1,27 @@
-# Deskew passes no stale word as valid and keeps the pointer order, for any skew in range
+# Deskew passes no stale word as valid and keeps the pointer order
 [tasks]
-prove
+place
 cover
+rows
 
 [options]
-mode bmc
-prove: depth 44
+place: mode bmc
+place: depth 44
 cover: mode cover
-cover: depth 80
+cover: depth 75
+cover: skip 50
+rows: mode bmc
+rows: depth 72
 
 [engines]
-prove: abc bmc3
+place: abc bmc3
 cover: smtbmc yices
+rows: abc bmc3
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS -D FV_RAM_REBUILD -D FV_QUICK_LOCK --top bl_fv_deskew bl_pkg.sv bl_fv_ram_flops.sv bl_ram_sp.sv bl_ram_2slot.sv bl_deskew_path.sv bl_deskew_skew.sv bl_deskew_ctl.sv bl_deskew.sv bl_fv_deskew.sv
+place: read_slang -D FORMAL -D SYNTHESIS -D FV_RAM_REBUILD -D FV_QUICK_LOCK --top bl_fv_deskew bl_pkg.sv bl_fv_ram_flops.sv bl_ram_sp.sv bl_ram_2slot.sv bl_deskew_path.sv bl_deskew_skew.sv bl_deskew_ctl.sv bl_deskew.sv bl_fv_deskew.sv
+cover: read_slang -D FORMAL -D SYNTHESIS -D FV_RAM_REBUILD -D FV_QUICK_LOCK -D FV_START_SKEW=22 -D FV_FULL_RATE --top bl_fv_deskew bl_pkg.sv bl_fv_ram_flops.sv bl_ram_sp.sv bl_ram_2slot.sv bl_deskew_path.sv bl_deskew_skew.sv bl_deskew_ctl.sv bl_deskew.sv bl_fv_deskew.sv
+rows: read_slang -D FORMAL -D SYNTHESIS -D FV_RAM_REBUILD -D FV_QUICK_LOCK -D FV_START_SKEW=22 -D FV_FULL_RATE_CYCLES=56 --top bl_fv_deskew bl_pkg.sv bl_fv_ram_flops.sv bl_ram_sp.sv bl_ram_2slot.sv bl_deskew_path.sv bl_deskew_skew.sv bl_deskew_ctl.sv bl_deskew.sv bl_fv_deskew.sv
 prep -top bl_fv_deskew
 memory_map
 opt -fast
