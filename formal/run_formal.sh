@@ -5,8 +5,8 @@ set -u
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 out=${FORMAL_OUT:-$root/build/formal}
-limit=${FORMAL_TIMEOUT:-1200}
-jobs=${FORMAL_JOBS:-$(nproc)}
+limit=${FORMAL_TIMEOUT:-600}
+jobs=${FORMAL_JOBS:-4}
 known_list=$root/formal/known_failing.list
 export TMPDIR=/tmp
 
@@ -15,6 +15,22 @@ mkdir -p "$out"
 
 tasks_of() {
   awk '/^\[tasks\]/ {on = 1; next} /^\[/ {on = 0} on && NF && $1 !~ /^#/ {print $1}' "$1"
+}
+
+# Mode and reach of one task, as "bmc depth 44", "prove" or "cover, reached at step 60"
+reach_of() {
+  local sby=$1 task=$2 log=$3 cfg mode depth step
+  cfg=$(sby --dumpcfg "$sby" $task 2>/dev/null)
+  mode=$(echo "$cfg" | awk '$1 == "mode" {print $2}' | tail -n 1)
+  depth=$(echo "$cfg" | awk '$1 == "depth" {print $2}' | tail -n 1)
+  case $mode in
+    bmc) echo "bmc depth ${depth:-20}" ;;
+    cover)
+      step=$(grep -o 'reached cover statement .* step [0-9]*' "$log" | awk '{print $NF}' | sort -n | tail -n 1)
+      echo "cover, reached at step ${step:-?}"
+      ;;
+    *) echo "${mode:-?}" ;;
+  esac
 }
 
 # One proof: its verdict line goes to $out/<name>.verdict
@@ -38,7 +54,7 @@ run_one() {
     verdict="NO RESULT (rc=$rc)"
   fi
   if [ $rc -eq 0 ] && [ "$verdict" = "PASS" ]; then
-    echo "PASS $name ($(($(date +%s) - start)) s)" >"$out/$name.verdict"
+    echo "PASS $name ($(reach_of "$sby" "$task" "$log"), $(($(date +%s) - start)) s)" >"$out/$name.verdict"
   else
     echo "FAIL $name: $verdict, see $log" >"$out/$name.verdict"
   fi
@@ -53,6 +69,7 @@ if [ ${#files[@]} -eq 0 ]; then
 fi
 
 names=()
+run_start=$(date +%s)
 rm -f "$out"/*.verdict
 for sby in "${files[@]}"; do
   rel="formal/$(basename "$sby")"
@@ -86,5 +103,5 @@ for name in "${names[@]}"; do
 done
 
 [ $known -gt 0 ] && echo "$known known failures are not counted below"
-echo "$passed passed, $failed failed"
+echo "$passed passed, $failed failed in $(($(date +%s) - run_start)) s"
 [ $failed -eq 0 ]
