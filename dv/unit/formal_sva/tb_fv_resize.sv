@@ -52,7 +52,7 @@ module tb_fv_resize #(
   int unsigned req_loss_percent;
   int unsigned rsp_loss_percent;
   int unsigned unlocked_percent;
-  int unsigned commit_percent;
+  int unsigned commit_per_mille;
   int unsigned min_switches;
   int unsigned min_nacks;
   int unsigned min_timeouts;
@@ -128,14 +128,12 @@ module tb_fv_resize #(
       in_window <= '1;
     end else begin
       for (int e = 0; e < 2; e++) begin
-        commit[e] <= ($urandom_range(999) < commit_percent);
+        commit[e] <= ($urandom_range(999) < commit_per_mille);
         slots[e] <= SLOTS_W'($urandom_range(SLOTS_LIMIT));
         members[e] <= NUM_PATHS'($urandom_range((1 << NUM_PATHS) - 1, 1));
         slope_shift[e] <= 2'($urandom_range(2));
         deliver[e] <= ($urandom_range(99) < 30);
-        req_lost[e] <= ($urandom_range(
-            99
-        ) < req_loss_percent) && (u_harness.req_lost_run_r[e] < 2'(LEAD));
+        req_lost[e] <= ($urandom_range(99) < req_loss_percent);
         rsp_lost[e] <= ($urandom_range(99) < rsp_loss_percent);
         if ($urandom_range(63) == 0) begin
           for (int p = 0; p < NUM_PATHS; p++) begin
@@ -160,7 +158,7 @@ module tb_fv_resize #(
     if (!$value$plusargs("req_loss=%d", req_loss_percent)) req_loss_percent = 20;
     if (!$value$plusargs("rsp_loss=%d", rsp_loss_percent)) rsp_loss_percent = 20;
     if (!$value$plusargs("unlocked=%d", unlocked_percent)) unlocked_percent = 10;
-    if (!$value$plusargs("commit=%d", commit_percent)) commit_percent = 5;
+    if (!$value$plusargs("commit=%d", commit_per_mille)) commit_per_mille = 5;
     if (!$value$plusargs("min_switches=%d", min_switches)) min_switches = 20;
     if (!$value$plusargs("min_nacks=%d", min_nacks)) min_nacks = 0;
     if (!$value$plusargs("min_timeouts=%d", min_timeouts)) min_timeouts = 0;
