@@ -11,7 +11,9 @@ order: depth 22
 order_stall: depth 20
 
 [engines]
-smtbmc yices
+count: abc bmc3
+order: smtbmc yices
+order_stall: smtbmc yices
 
 [script]
 count: read_slang -D FORMAL -D SYNTHESIS -D FV_RAM_MARKER -D FV_RAM_ROWS=16 -D FV_READY -D FV_NO_ORDER --top bl_fv_gmp_map bl_pkg.sv bl_fv_ram_flops.sv bl_ram_sp.sv bl_ram_2slot.sv bl_gmp_map.sv bl_fv_gmp_map.sv
