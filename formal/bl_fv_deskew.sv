@@ -186,10 +186,19 @@ module bl_fv_deskew
 `endif
 
 `ifdef FV_START_SKEW
-    // One start, path 1 trailing path 0 by the given number of words
+    // One start, path 1 that many words behind path 0 (ahead if negative)
     if (!i_rst_n) begin
       assume (i_start_pos[0] == POS_W'(20'h01003));
       assume (i_start_pos[1] == POS_W'(20'h01003) - POS_W'(`FV_START_SKEW));
+    end
+`endif
+
+`ifdef FV_START_EITHER
+    // One start, path 1 that many words behind or ahead of path 0
+    if (!i_rst_n) begin
+      assume (i_start_pos[0] == POS_W'(20'h01003));
+      assume ((i_start_pos[1] == POS_W'(20'h01003) - POS_W'(`FV_START_EITHER)) ||
+              (i_start_pos[1] == POS_W'(20'h01003) + POS_W'(`FV_START_EITHER)));
     end
 `endif
 
@@ -208,9 +217,23 @@ module bl_fv_deskew
     end
   end
 
-  always_comb begin
-    if (i_rst_n && !fv_init_r) cover (row_valid && (row_path_valid == '1));
+  // First aligned row, with path 1 behind and with path 1 ahead
+  logic [POS_W-1:0] start_diff;
+  logic             path1_late_r;
+
+  assign start_diff = i_start_pos[0] - i_start_pos[1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) path1_late_r <= !start_diff[POS_W-1];
   end
+
+  always_comb begin
+    if (i_rst_n && !fv_init_r) begin
+      cover (row_valid && (row_path_valid == '1) && path1_late_r);
+      cover (row_valid && (row_path_valid == '1) && !path1_late_r);
+    end
+  end
+
 `else
   int unsigned sva_errors = 0;
 
