@@ -389,15 +389,10 @@ module bl_fv_resize
       if (aborted[0]) assert (!named_r[0]);
 `endif
 
-`ifdef FV_CHECK_SWITCH
+`ifdef FV_CHECK_ANSWERS
       // Answers taken and switches believed belong to the same request
       if (take_answer[0]) assert (flight_rsp_epoch_r[0] == epoch_r[0]);
       if (far_takes_switch[0]) assert (flight_req_epoch_r[0] == record_epoch_r[0]);
-
-      // This end switches on the frame it named, and the far end knows
-      // that frame by the time it arrives
-      if (switched[0] && handshake_r[0]) assert (named_r[0] && frame_seq[0] == named_seq_r[0]);
-      if (s_arrived_r[0]) assert (far_switch_known[1] && far_switch_seq[1] == named_seq_r[0]);
 
       // An abort leaves the old size and members
       if (aborted[0]) begin
@@ -405,6 +400,13 @@ module bl_fv_resize
         assert (mask_old[0] == old_mask_r[0]);
         assert (!switch_armed[0]);
       end
+`endif
+
+`ifdef FV_CHECK_FRAME
+      // This end switches on the frame it named, and the far end knows
+      // that frame by the time it arrives
+      if (switched[0] && handshake_r[0]) assert (named_r[0] && frame_seq[0] == named_seq_r[0]);
+      if (s_arrived_r[0]) assert (far_switch_known[1] && far_switch_seq[1] == named_seq_r[0]);
 `endif
 
 `ifdef FV_CHECK_BOUND

@@ -1,14 +1,17 @@
 # Two resize controllers back to back over a lossy channel
 [tasks]
 held
-switch
+answers
+frame
 cover
 bound
 
 [options]
 held: mode prove
-switch: mode bmc
-switch: depth 32
+answers: mode bmc
+answers: depth 32
+frame: mode bmc
+frame: depth 38
 cover: mode cover
 cover: depth 50
 cover: skip 30
@@ -16,13 +19,15 @@ bound: mode prove
 
 [engines]
 held: abc pdr
-switch: smtbmc yices
+answers: smtbmc yices
+frame: smtbmc yices
 cover: smtbmc yices
 bound: abc pdr
 
 [script]
 held: read_slang -D FORMAL -D SYNTHESIS -D FV_CHECK_HELD --top bl_fv_resize bl_pkg.sv bl_resize_check.sv bl_resize_rsp.sv bl_resize.sv bl_fv_resize.sv
-switch: read_slang -D FORMAL -D SYNTHESIS -D FV_CHECK_SWITCH -G FRAME_MIN=8 --top bl_fv_resize bl_pkg.sv bl_resize_check.sv bl_resize_rsp.sv bl_resize.sv bl_fv_resize.sv
+answers: read_slang -D FORMAL -D SYNTHESIS -D FV_CHECK_ANSWERS -G FRAME_MIN=8 --top bl_fv_resize bl_pkg.sv bl_resize_check.sv bl_resize_rsp.sv bl_resize.sv bl_fv_resize.sv
+frame: read_slang -D FORMAL -D SYNTHESIS -D FV_CHECK_FRAME -G FRAME_MIN=8 --top bl_fv_resize bl_pkg.sv bl_resize_check.sv bl_resize_rsp.sv bl_resize.sv bl_fv_resize.sv
 cover: read_slang -D FORMAL -D SYNTHESIS -G FRAME_MIN=8 --top bl_fv_resize bl_pkg.sv bl_resize_check.sv bl_resize_rsp.sv bl_resize.sv bl_fv_resize.sv
 bound: read_slang -D FORMAL -D SYNTHESIS -D FV_CHECK_BOUND --top bl_fv_resize bl_pkg.sv bl_resize_check.sv bl_resize_rsp.sv bl_resize.sv bl_fv_resize.sv
 prep -top bl_fv_resize
@@ -30,7 +35,8 @@ prep -top bl_fv_resize
 # free. Where the run must reach a handshake soon, so are the bring-up flag and
 # the time the check takes.
 cutpoint w:g_end[*].u_resize.holding_r w:g_end[*].u_resize.u_check.pass_r
-switch: cutpoint w:g_end[*].u_resize.started_r w:g_end[*].u_resize.u_check.iter_r
+answers: cutpoint w:g_end[*].u_resize.started_r w:g_end[*].u_resize.u_check.iter_r
+frame: cutpoint w:g_end[*].u_resize.started_r w:g_end[*].u_resize.u_check.iter_r
 cover: cutpoint w:g_end[*].u_resize.started_r w:g_end[*].u_resize.u_check.iter_r
 memory_map
 opt -fast
