@@ -3,26 +3,34 @@ Formal proofs
 
 We prove the properties that simulation is most likely to miss on the formal
 build: two paths, 16-word frames and a 32-word deskew buffer. Each proof is a
-SymbiYosys run of a small harness in ``formal/`` that instantiates the units
+SymbiYosys task on a small harness in ``formal/`` that instantiates the units
 as they are, drives them from free inputs under stated assumptions and checks
 immediate assertions. Every property is also written as a concurrent SVA
 assertion in the same harness, and the harnesses run with random stimulus in
 the simulator as the tests of ``dv/unit/formal_sva/``.
 
-All proofs here are bounded model checks. A bounded proof shows that no trace
-of up to the stated number of cycles from reset breaks a property. It says
-nothing about longer traces, which is why every depth below is given with the
-point of the traffic that it reaches.
+Most proofs here are bounded model checks. A bounded proof shows that no trace
+of up to the stated number of cycles from reset breaks a property, and says
+nothing about longer traces, so every depth below is given with the point of
+the traffic that it reaches. The tasks run by PDR (``abc pdr``) are unbounded:
+they hold for traces of any length.
 
 Running the proofs
 ------------------
 
-``formal/run_formal.sh`` runs every task of every ``formal/*.sby`` file, writes
-the work folders and logs to ``build/formal/`` and ends with the line
-``N passed, N failed``. A failed property, an error, an undecided result or a
-run that exceeds ``FORMAL_TIMEOUT`` seconds (1,200 by default) counts as a
-failure. It must run from a machine with SymbiYosys, Yosys with ``read_slang``,
-Yices and ABC.
+``make formal`` runs ``formal/run_formal.sh``, which runs every task of every
+``formal/*.sby`` file, four at a time (``FORMAL_JOBS``), and writes the work
+folders and logs to ``build/formal/``. Each passing task is reported with its
+mode and reach, for example ``bmc depth 44``, ``prove`` or ``cover, reached at
+step 60``, and the run ends with the line ``N passed, N failed in S s``. A
+failed property, an error, an undecided result or a run that exceeds
+``FORMAL_TIMEOUT`` seconds (600 by default) counts as a failure, and the
+script then exits non-zero. A task named in ``formal/known_failing.list`` is
+run with a limit of 120 seconds and reported as known, whatever it does,
+and does not fail the run. The list holds one task, the resize bound (see
+`Open proofs`_).
+
+The proofs need SymbiYosys, Yosys with ``read_slang``, Yices and ABC.
 
 How the harnesses see the data
 ------------------------------
@@ -54,6 +62,40 @@ rebuilds the second as the following position, and every write is asserted
 to hold exactly such a pair. The units themselves are read unchanged, with
 ``SYNTHESIS`` defined so that their own concurrent assertions stay out of the
 proof.
+
+Resize harness
+--------------
+
+``formal/bl_fv_resize.sv`` puts two ``bl_resize`` ends back to back. Each end
+has its own frame ticker, with a free frame length of 16 to 18 cycles and its
+own sequence numbers. A channel per direction takes both messages of a frame
+(request and response channel) in the cycle after the frame start and hands
+them to the other end at a free cycle before the next one. Each message can
+be lost on the way, except that at most two request-channel copies in a row
+are lost. That is the switch lead, so one of the lead + 1 copies of SWITCH
+that precede frame S gets through. Commits are free at both ends, with at
+most 3 slots, any member mask of the two paths and a slope of 256, 128 or 64.
+The receive lock and window inputs are free in every cycle. The settings are
+fixed: ``resize_timeout`` T = 4 frames, ``switch_lead`` L = 2,
+``slots_per_path`` = 183, ``cm_step_max`` = 64 and both paths enabled. All
+ports of both ends are hooked up in the one instantiation inside ``g_end``.
+
+The harness follows each direction with a few reference registers. A
+transaction is one busy period of the requester (``RSZ_STATUS.BUSY``), and the
+harness records its old slots and members, its target and its bound
+T + 2L + R + 2 frames, where R = 256 × D / slope for a change of D slots.
+Every new REQ opens an epoch, a small count kept in the harness. The messages
+in the channel and the far end's record carry the epoch that they belong to,
+so a message of an older request can be told from one of the open request even
+when the 4-bit transaction numbers have wrapped.
+
+Both ends are the same unit with the same settings, so the proofs check
+direction 0 (requester of end 0, responder of end 1) and let end 1 request
+freely at the same time. The simulation checks both directions.
+
+Each unit compares sequence numbers modulo 2^16 only, so one start of each
+ticker stands for all, and the proofs start end 0 at 0xFFF8 and end 1 at
+0x7FF0. Simulation starts both at random.
 
 Properties
 ----------
@@ -88,15 +130,52 @@ Properties
      - Mapper rows go straight into ``bl_gmp_demap`` with their frame's JC,
        with two idle cycles between frames for the overhead words. Rows are
        taken every cycle otherwise, no JC is lost, demap reads are free.
-   * - ``stripe_deskew``
+   * - ``stripe_deskew`` tasks ``place``, ``rows_late`` and ``rows_early``
      - Every word that ``bl_deskew`` passes as valid is the word of that path
        at the read pointer, and rows leave in pointer order except across a
        realignment.
      - ``bl_deskew`` alone with one free writer per path. Each writer writes
-       consecutive positions at its own free cadence, both paths are locked
-       from the first cycle, path 0 starts in a fixed frame and path 1 at any
-       skew within DESKEW_WORDS − 2 × guard − 6 = 22 words of it, guard 2,
-       minimum-latency mode.
+       consecutive positions, both paths are locked from the first cycle in
+       minimum-latency mode, guard 2. In ``place`` path 0 starts in a fixed
+       frame at any word and path 1 at any skew within
+       DESKEW_WORDS − 2 × guard − 6 = 22 words of it, and both write at free
+       cadences. In ``rows_late`` path 1 starts 22 words behind path 0, and
+       both write every cycle for the first 56 cycles and at free cadences
+       after. ``rows_early`` is the same with path 1 22 words ahead and free
+       cadences from cycle 50.
+   * - ``stripe_deskew`` task ``cover``
+     - A row with both paths valid leaves the deskew, once with path 1 behind
+       and once with path 1 ahead.
+     - Both starts of the ``rows`` tasks, with both writers writing every
+       cycle.
+   * - ``resize_handshake`` task ``held``
+     - One request at a time per direction: while the request channel shows
+       REQ the requester is busy, the argument is the committed target and
+       the transaction number does not change. An abort (NACK or timeout)
+       never follows a named switch frame.
+     - The resize harness above.
+   * - ``resize_handshake`` task ``answers``
+     - The requester takes an answer only from the far end's record of the
+       open request, and the far end closes on SWITCH only from the request
+       it answered, so it never believes a switch that was aborted. An abort
+       leaves the slots, the members in force and the schedule as they were
+       at the commit.
+     - The resize harness, with frames of 8 to 18 cycles (the unit's own
+       spacing limit is 8) and two more cut points to reach a handshake
+       early (see `What is cut`_).
+   * - ``resize_handshake`` task ``frame``
+     - Both ends switch on the named sequence number: the requester switches
+       exactly at the frame S it named, and when frame S reaches the far end
+       the responder knows that S.
+     - As ``answers``.
+   * - ``resize_handshake`` task ``cover``
+     - A handshake that ends in DONE, one that ends NACKED and one that ends
+       in TIMEOUT.
+     - As ``answers``.
+   * - ``resize_handshake`` task ``bound``
+     - Every request ends (DONE, REFUSED, NACKED or TIMEOUT) within
+       T + 2L + R + 2 of its own frame starts.
+     - The resize harness above.
 
 Every harness holds reset in the first cycle only. The mapper harnesses also
 exclude traces in which the mapper reports an overflow or an underflow of the
@@ -108,31 +187,78 @@ What is cut
 The stripe, the line and the two aligners are not in the deskew proof. The
 whole chain did not fit in a bounded proof of a few minutes, and we replaced
 it with free writers that write what the aligners would: consecutive
-``{seq, word}`` positions of one stream, at any skew. The first aligned row
-leaves about 70 cycles after reset at this size, because the read pointer is
-placed at least 32 words ahead of the latest path and waits for it.
+``{seq, word}`` positions of one stream, at any skew.
+
+The deskew's first aligned row leaves 60 cycles after reset at this size,
+because the read pointer is placed some 32 words ahead of the latest path and
+waits for it. A bounded proof from a symbolic start does not get that far.
+With the write positions free, both ABC's ``bmc3`` and Yices stall around
+step 45, where the placement's arithmetic on the 20-bit positions comes in,
+and PDR had not converged after 12 minutes. So ``place`` proves the symbolic
+start to depth 44, which covers lock, placement and the wait for every skew
+and cadence, and ``rows_late`` proves the rows themselves from one start, at
+the largest skew with path 1 late, for any cadence once the first rows are
+due. ``rows_early`` repeats this with path 1 early. Skews other than ±22 words
+are covered in simulation only (``formal_sva_deskew_*``).
 
 The count and order proofs take a row every cycle, and the stall proof frees
 the lane values, so the rule itself (which lane of which row carries data) is
-only checked in simulation. The map-to-demap proof takes rows every cycle and loses
-no JC, and the demapper's handling of a lost JC is left to its unit tests.
+only checked in simulation. The map-to-demap proof takes rows every cycle and
+loses no JC, and the demapper's handling of a lost JC is left to its unit
+tests.
 
-The resize property (both ends switch on the same sequence number and every
-transaction ends within the stated bound) is not proved: ``bl_resize`` had not
-landed when these proofs were written.
+The resize proofs cut these signals of both ends to free values:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 50
+
+   * - Signal
+     - Tasks
+     - Why it can be freed
+   * - ``holding_r``, the hold-off after a transmit reset
+     - all
+     - The harness has no transmit reset after the first cycle, so no answer
+       from before a reset exists. A free hold-off only allows more requests.
+   * - ``u_check.pass_r``, the commit check's verdict
+     - all
+     - Every commit the harness can make passes the checks (at most 3 slots
+       on 183/16 slots per member, a slope step of at most one slot on frames
+       of 18 cycles). A free verdict adds refusals.
+   * - ``started_r``, the end of the bring-up
+     - ``answers``, ``frame``, ``cover``
+     - The bring-up and the hold-off would put the first handshake some 500
+       cycles after reset. A free flag lets any commit open a handshake or
+       apply directly as a bring-up. A bring-up sends no message and is not
+       followed by the epoch checks.
+   * - ``u_check.iter_r``, the check's shift-and-add count
+     - ``answers``, ``frame``, ``cover``
+     - The check still runs its steps and ends once per commit, but its
+       middle step can take any number of cycles instead of 16.
+
+Cutting a signal to a free value only adds behavior, so a property that
+holds with the cut holds without it. The ``answers``, ``frame`` and ``cover``
+tasks also run frames of 8 to 18 cycles, which contains the 16 to 18 of the
+other tasks. They are not used for the bound, because a 21-cycle commit check
+can then span three frame starts.
+
+The model check of the resize protocol document (``make model``) covers the
+handshake with transmit and receive resets, which the proofs here leave out.
 
 Results
 -------
 
-The runs below were made with the ``.sby`` files as committed, on a shared
-machine under heavy load, so the times are upper figures. Steps count clock
-cycles from the reset cycle. With rows taken every cycle the mapper's first
-row leaves at about step 10 and its frames end at about steps 23, 37 and 51,
-and the first demapped beat leaves the demap FIFO at about step 27.
+The times below are wall-clock times of one ``make formal`` run, four tasks
+at a time, on a shared machine with a load average of 10 to 20, so they are
+upper figures. The whole run took 467 s and exited with status 0. Under a
+load average of 25 to 45 the same run took 895 s. Steps count clock cycles
+from the reset cycle. With rows taken every cycle the mapper's first row
+leaves at about step 10 and its frames end at about steps 23, 37 and 51, and
+the first demapped beat leaves the demap FIFO at about step 27.
 
 .. list-table::
    :header-rows: 1
-   :widths: 26 14 8 10 42
+   :widths: 26 14 10 10 40
 
    * - Run
      - Engine
@@ -140,59 +266,145 @@ and the first demapped beat leaves the demap FIFO at about step 27.
      - Result
      - Time and reach
    * - ``gmp_map_count`` ``count``
-     - smtbmc yices
+     - abc bmc3
      - 44
      - pass
-     - 350 s. Two whole frames with their Cm checks and the start of a third.
+     - 267 s. Two whole frames with their Cm checks and the start of a
+       third. With smtbmc and Yices this task ran past the 600 s limit
+       under the heavier load.
    * - ``gmp_map_count`` ``order``
      - smtbmc yices
      - 22
      - pass
-     - 197 s. About twelve rows of the first frame.
+     - 202 s. About twelve rows of the first frame.
    * - ``gmp_map_count`` ``order_stall``
      - smtbmc yices
      - 20
      - pass
-     - 180 s. About ten row transfers with free stalls.
+     - 164 s. About ten row transfers with free stalls.
    * - ``map_demap``
      - smtbmc yices
      - 32
      - pass
-     - 196 s. The first demapped beats and the Cm of the first two frames.
-       A run at depth 40 also passed, in 900 s.
-   * - ``stripe_deskew`` ``prove``
+     - 192 s. The first demapped beats and the Cm of the first two frames.
+   * - ``stripe_deskew`` ``place``
      - abc bmc3
      - 44
      - pass
-     - 60 s. No aligned row leaves this early, so only the proof model's
-       write check is exercised, and the row properties are not yet shown.
+     - 31 s. Lock, placement and the wait before the first read, for every
+       skew and cadence. No row leaves this early.
    * - ``stripe_deskew`` ``cover``
      - smtbmc yices
-     - 80
-     - not finished
-     - Stopped after 16 minutes at step 56 without reaching a row in which
-       both paths are valid. In simulation the first such row leaves about
-       70 cycles after reset.
+     - 75
+     - pass
+     - 123 s. The first row with both paths valid leaves at step 54 with
+       path 1 ahead and at step 60 with path 1 behind.
+   * - ``stripe_deskew`` ``rows_late``
+     - abc bmc3
+     - 72
+     - pass
+     - 168 s. The rows leaving at steps 60 to 72, with free cadences from
+       step 56.
+   * - ``stripe_deskew`` ``rows_early``
+     - abc bmc3
+     - 66
+     - pass
+     - 45 s. The rows leaving at steps 54 to 66, with free cadences from
+       step 50.
+   * - ``resize_handshake`` ``held``
+     - abc pdr
+     - unbounded
+     - pass
+     - 21 s.
+   * - ``resize_handshake`` ``answers``
+     - smtbmc yices
+     - 32
+     - pass
+     - 79 s. The first answers from the far end are taken (a NACK can end
+       a request at step 30).
+   * - ``resize_handshake`` ``frame``
+     - smtbmc yices
+     - 38
+     - pass
+     - 179 s. The earliest switch frame (step 33) and its arrival at the
+       far end.
+   * - ``resize_handshake`` ``cover``
+     - smtbmc yices
+     - 50
+     - pass
+     - 64 s. Requests end NACKED at step 30, in DONE after a switch at
+       step 33 and in TIMEOUT at step 34.
+   * - ``resize_handshake`` ``bound``
+     - abc pdr
+     - unbounded
+     - undecided
+     - Stopped after 120 s (known failure). A separate run had not decided
+       after 25 minutes.
 
 As a check that the proofs can fail, a copy of ``bl_gmp_map`` that reads each
 lane's entity one place too far in the realignment buffer was run through the
 ``order`` task, which found the fault at step 11 in 10 s. In simulation, a
 mapper whose data test reads ``<=`` instead of ``<``, and a deskew that returns
-the high word of a pair for the low one, both fail their tests.
+the high word of a pair for the low one, both fail their tests. An early
+version of the resize harness named the switch frame from the SWITCH that the
+request channel still repeats from the last transaction, and its switch
+frame check failed on it in simulation at once. A copy of ``bl_resize`` that
+sends S − 1 in its SWITCH messages while it arms S fails the switch frame
+assertion in ``formal_sva_resize_clean`` on every handshake, and the
+``frame`` task finds it at step 28 in 23 s. The mutant row that clears the
+responder's record on a new request (M30) fails the three resize tests, but
+through the responder's own assertion, not through these checks.
 
-The deskew property is therefore not proved. A bounded proof deep enough to
-pass the first aligned rows (over 70 cycles) is beyond a few minutes with
-this harness, and it needs either a cheaper writer or an invariant that lets
-k-induction close.
+Open proofs
+-----------
+
+The resize bound is not proved. PDR does not decide it, and a bounded run
+would have to follow one request for T + 2L + R + 2 frames of at least 16
+cycles, some 200 cycles, which is far beyond what these harnesses reach in
+minutes. Simulation checks the bound on every request
+(``formal_sva_resize*``).
+
+The switch frame checks of ``frame`` hold to depth 38. That passes the
+earliest switch frame (step 33) and its arrival at the far end, but no later
+handshake, and the later ones are checked in simulation only, on more than
+four hundred handshakes per test. The model check covers the same property
+for the protocol.
 
 Simulation of the same properties
 ---------------------------------
 
 The harnesses compiled without ``FORMAL`` carry the properties as concurrent
-assertions, and the testbenches ``tb_fv_map`` and ``tb_fv_deskew`` drive them
-with random traffic on fixed seeds. There the full RAMs are used, every
-entity's tag is compared, and the mapper's data lanes are also checked against
-a running remainder (j × Cm) mod P. The tests of ``dv/unit/formal_sva/tests.list``
-run the mapper at two paths and 16-word frames and at four paths and 32-word
-frames, the mapper into the demapper at two and eight paths, and the deskew at
-random skews, at ±22 words, with a 60 % write cadence and in fixed-latency mode.
+assertions, and the testbenches ``tb_fv_map``, ``tb_fv_deskew`` and
+``tb_fv_resize`` drive them with random traffic on fixed seeds. There the full
+RAMs are used, every entity's tag is compared, the mapper's data lanes are also
+checked against a running remainder (j × Cm) mod P, and the resize checks run
+in both directions on the real units, with no cut point, bring-up and hold-off
+included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - Case
+   * - ``formal_sva_map_2p_16``, ``formal_sva_map_4p_32``
+     - Mapper at two paths and 16-word frames, and at four paths and 32-word
+       frames
+   * - ``formal_sva_map_demap_2p_16``, ``formal_sva_map_demap_8p_16``
+     - Mapper into demapper at two and eight paths
+   * - ``formal_sva_deskew_min``, ``_min_slow``, ``_skew_max``,
+       ``_skew_min``, ``_fixed``
+     - Deskew at random skews, at ±22 words, with a 60 % write cadence and in
+       fixed-latency mode
+   * - ``formal_sva_resize``
+     - 200,000 cycles, random commits at both ends, 20 % of the messages lost,
+       paths out of lock or window now and then. At least 20 handshakes must
+       end in DONE and 5 in NACKED.
+   * - ``formal_sva_resize_clean``
+     - No loss and every path locked. At least 100 handshakes must end in DONE.
+   * - ``formal_sva_resize_lossy``
+     - 60 % of the request copies (at most two in a row) and 70 % of the
+       answers lost. At least 5 handshakes must end in DONE and 5 in TIMEOUT.
+
+Every resize test also fails if fewer than half of its switches were followed
+to the far end's frame S.
