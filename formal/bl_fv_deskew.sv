@@ -188,17 +188,17 @@ module bl_fv_deskew
 `ifdef FV_START_SKEW
     // One start, path 1 that many words behind path 0 (ahead if negative)
     if (!i_rst_n) begin
-      assume (i_start_pos[0] == POS_W'(20'h01003));
-      assume (i_start_pos[1] == POS_W'(20'h01003) - POS_W'(`FV_START_SKEW));
+      assume (i_start_pos[0] == POS_W'('h01003));
+      assume (i_start_pos[1] == POS_W'('h01003) - POS_W'(`FV_START_SKEW));
     end
 `endif
 
 `ifdef FV_START_EITHER
     // One start, path 1 that many words behind or ahead of path 0
     if (!i_rst_n) begin
-      assume (i_start_pos[0] == POS_W'(20'h01003));
-      assume ((i_start_pos[1] == POS_W'(20'h01003) - POS_W'(`FV_START_EITHER)) ||
-              (i_start_pos[1] == POS_W'(20'h01003) + POS_W'(`FV_START_EITHER)));
+      assume (i_start_pos[0] == POS_W'('h01003));
+      assume ((i_start_pos[1] == POS_W'('h01003) - POS_W'(`FV_START_EITHER)) ||
+              (i_start_pos[1] == POS_W'('h01003) + POS_W'(`FV_START_EITHER)));
     end
 `endif
 

@@ -235,7 +235,7 @@ module bl_fv_resize
       input logic [SLOTS_W-1:0] from, input logic [SLOTS_W-1:0] to, input logic [1:0] shift);
     logic [SLOTS_W-1:0] step;
     step = (to > from) ? to - from : from - to;
-    return COUNT_W'(step) << shift;
+    return COUNT_W'(32'(step) << shift);
   endfunction
 
   always_comb begin
