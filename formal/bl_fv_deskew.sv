@@ -154,9 +154,13 @@ module bl_fv_deskew
 
   // Environment and checks
 `ifdef FORMAL
-  logic fv_init_r = 1'b1;
+  logic       fv_init_r = 1'b1;
+  logic [6:0] fv_cycle_r = '0;
 
-  always_ff @(posedge i_clk) fv_init_r <= 1'b0;
+  always_ff @(posedge i_clk) begin
+    fv_init_r <= 1'b0;
+    if (fv_cycle_r != '1) fv_cycle_r <= fv_cycle_r + 1'b1;
+  end
 
   always_comb begin
     if (fv_init_r)
@@ -180,6 +184,30 @@ module bl_fv_deskew
     end
     assume (i_locked == '1);
 `endif
+
+`ifdef FV_START_SKEW
+    // One start, path 1 that many words behind path 0 (ahead if negative)
+    if (!i_rst_n) begin
+      assume (i_start_pos[0] == POS_W'('h01003));
+      assume (i_start_pos[1] == POS_W'('h01003) - POS_W'(`FV_START_SKEW));
+    end
+`endif
+
+`ifdef FV_START_EITHER
+    // One start, path 1 that many words behind or ahead of path 0
+    if (!i_rst_n) begin
+      assume (i_start_pos[0] == POS_W'('h01003));
+      assume ((i_start_pos[1] == POS_W'('h01003) - POS_W'(`FV_START_EITHER)) ||
+              (i_start_pos[1] == POS_W'('h01003) + POS_W'(`FV_START_EITHER)));
+    end
+`endif
+
+`ifdef FV_FULL_RATE
+    assume (i_wr_valid == '1);
+`elsif FV_FULL_RATE_CYCLES
+    // Writers at full rate until the first rows are due, free after
+    if (fv_cycle_r < 7'(`FV_FULL_RATE_CYCLES)) assume (i_wr_valid == '1);
+`endif
   end
 
   always_ff @(posedge i_clk) begin
@@ -189,9 +217,23 @@ module bl_fv_deskew
     end
   end
 
-  always_comb begin
-    if (i_rst_n && !fv_init_r) cover (row_valid && (row_path_valid == '1));
+  // First aligned row, with path 1 behind and with path 1 ahead
+  logic [POS_W-1:0] start_diff;
+  logic             path1_late_r;
+
+  assign start_diff = i_start_pos[0] - i_start_pos[1];
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) path1_late_r <= !start_diff[POS_W-1];
   end
+
+  always_comb begin
+    if (i_rst_n && !fv_init_r) begin
+      cover (row_valid && (row_path_valid == '1) && path1_late_r);
+      cover (row_valid && (row_path_valid == '1) && !path1_late_r);
+    end
+  end
+
 `else
   int unsigned sva_errors = 0;
 
