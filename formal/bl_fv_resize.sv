@@ -75,6 +75,7 @@ module bl_fv_resize
       cfg[e].tx_members     = MAX_PATHS'(i_members[e]);
       cfg[e].slope          = SLOPE_W'(256 >> i_slope_shift[e]);
       cfg[e].tx_path_enable = BUILT;
+      cfg[e].rx_path_enable = BUILT;
       cfg[e].slots_per_path = 8'd183;
       cfg[e].cm_step_max    = 12'd64;
       cfg[e].resize_timeout = 16'(TIMEOUT);
@@ -156,7 +157,9 @@ module bl_fv_resize
         .i_rx_rsp_ok     (rx_rsp_ok[e]),
         .i_rx_locked     (i_locked[e]),
         .i_rx_in_window  (i_in_window[e]),
+        .i_rx_members    (mask_old[1-e][NUM_PATHS-1:0]),
         .o_slots_q       (slots_q[e]),
+        .o_slots_target  (),
         .o_slot_step_q   (),
         .o_mask_old      (mask_old[e]),
         .o_mask_new      (),
