@@ -248,9 +248,9 @@ module tb_rate_rec;
   // Trace: inputs as the DUT saw them at the report, the rate it set a few cycles later
   always @(posedge clk) begin
     if (rst_n && pending) begin
-      if (dut.upd_r == dut.UPD_CLAMP) pending_updated = 1'b1;
+      if (dut.probe.clamped) pending_updated = 1'b1;
       if (pending_wait == 0) begin
-        $fdisplay(trace_fd, "%s,%0d,%0d", pending_line, pending_updated, dut.rate_q8_r);
+        $fdisplay(trace_fd, "%s,%0d,%0d", pending_line, pending_updated, dut.probe.rate);
         pending = 1'b0;
       end else pending_wait--;
     end
@@ -360,7 +360,7 @@ module tb_rate_rec;
       wait (frame_count == frames_warm && word == 0);
       line_on = 1'b0;
       repeat (outage_cycles) @(posedge clk);
-      if (rd_en !== 1'b0 || dut.state_r != dut.ST_FILL) fail("reading did not stop in the outage");
+      if (rd_en !== 1'b0 || !dut.probe.filling) fail("reading did not stop in the outage");
       line_on = 1'b1;
     end
 
@@ -397,3 +397,30 @@ module tb_rate_rec;
   end
 
 endmodule
+
+// Internal state of the rate recovery read by the bench. Verilator 5.052 faults while it
+// elaborates a bench below 256-word frames that names the unit's enum states through the
+// instance, so they are compared inside the unit by this bind.
+module tb_rate_rec_probe #(
+    parameter int unsigned RATE_W = 30
+) (
+    input logic              i_clamped,
+    input logic              i_filling,
+    input logic [RATE_W-1:0] i_rate
+);
+  logic              clamped;
+  logic              filling;
+  logic [RATE_W-1:0] rate;
+
+  assign clamped = i_clamped;
+  assign filling = i_filling;
+  assign rate    = i_rate;
+endmodule
+
+bind bl_rate_rec tb_rate_rec_probe #(
+    .RATE_W($bits(rate_q8_r))
+) probe (
+    .i_clamped(upd_r == UPD_CLAMP),
+    .i_filling(state_r == ST_FILL),
+    .i_rate   (rate_q8_r)
+);
