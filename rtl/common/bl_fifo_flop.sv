@@ -62,14 +62,24 @@ module bl_fifo_flop #(
 
   // Assertions
 `ifndef SYNTHESIS
+  // Registers may start at random values, the reset input too where a register drives it,
+  // so the checks wait for a clock edge with the reset asserted.
+  logic reset_seen_r;
+
+  initial reset_seen_r = '0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) reset_seen_r <= 1'b1;
+  end
+
   property p_no_overflow;
-    @(posedge i_clk) disable iff (!i_rst_n) i_push |-> (!o_full || i_pop);
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) i_push |-> (!o_full || i_pop);
   endproperty
   a_no_overflow :
   assert property (p_no_overflow);
 
   property p_no_underflow;
-    @(posedge i_clk) disable iff (!i_rst_n) i_pop |-> !o_empty;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) i_pop |-> !o_empty;
   endproperty
   a_no_underflow :
   assert property (p_no_underflow);

@@ -86,25 +86,37 @@ module bl_ram_2slot #(
 
   // Assertions
 `ifndef SYNTHESIS
+  // Registers may start at random values, the reset input too where a register drives it,
+  // so the checks wait for a clock edge with the reset asserted.
+  logic reset_seen_r;
+
+  initial reset_seen_r = '0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) reset_seen_r <= 1'b1;
+  end
+
   initial begin
     assert (DEPTH >= 4 && (DEPTH & (DEPTH - 1)) == 0)
     else $fatal(1, "bl_ram_2slot: DEPTH must be a power of two of at least 4");
   end
 
   property p_write_not_lost;
-    @(posedge i_clk) disable iff (!i_rst_n) i_wr_valid |-> (!wr_pend_r || write_now);
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
+      i_wr_valid |-> (!wr_pend_r || write_now);
   endproperty
   a_write_not_lost :
   assert property (p_write_not_lost);
 
   property p_read_not_lost;
-    @(posedge i_clk) disable iff (!i_rst_n) i_rd_valid |-> (!rd_pend_r || read_now);
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
+      i_rd_valid |-> (!rd_pend_r || read_now);
   endproperty
   a_read_not_lost :
   assert property (p_read_not_lost);
 
   property p_slots_exclusive;
-    @(posedge i_clk) disable iff (!i_rst_n) !(write_now && read_now);
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) !(write_now && read_now);
   endproperty
   a_slots_exclusive :
   assert property (p_slots_exclusive);

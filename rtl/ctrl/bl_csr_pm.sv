@@ -698,6 +698,16 @@ module bl_csr_pm
 
   // Assertions
 `ifndef SYNTHESIS
+  // Registers may start at random values, the reset input too where a register drives it,
+  // so the checks wait for a clock edge with the reset asserted.
+  logic reset_seen_r;
+
+  initial reset_seen_r = '0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) reset_seen_r <= 1'b1;
+  end
+
   localparam int unsigned APB_REQUEST_W = APB_ADDR_W + 1 + DATA_W + 4;
 
   logic [APB_REQUEST_W-1:0] apb_request;
@@ -715,14 +725,14 @@ module bl_csr_pm
   end
 
   property p_penable_in_select;
-    @(posedge i_clk) disable iff (!i_rst_n) i_penable |-> i_psel;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) i_penable |-> i_psel;
   endproperty
   a_penable_in_select :
   assert property (p_penable_in_select);
 
   // After a setup phase or a wait state the access phase follows with the same request
   property p_access_follows;
-    @(posedge i_clk) disable iff (!i_rst_n) (i_psel && !(i_penable && o_pready))
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) (i_psel && !(i_penable && o_pready))
         |=> i_psel && i_penable && apb_request == apb_request_prev;
   endproperty
   a_access_follows :
@@ -741,13 +751,14 @@ module bl_csr_pm
   assert property (p_pready_otherwise);
 
   property p_quiet_outside_access;
-    @(posedge i_clk) disable iff (!i_rst_n) !(i_psel && i_penable) |-> o_prdata == '0 && !o_pslverr;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
+      !(i_psel && i_penable) |-> o_prdata == '0 && !o_pslverr;
   endproperty
   a_quiet_outside_access :
   assert property (p_quiet_outside_access);
 
   property p_commit_copies;
-    @(posedge i_clk) disable iff (!i_rst_n) o_cmd.commit |-> o_cfg == shadow_prev;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) o_cmd.commit |-> o_cfg == shadow_prev;
   endproperty
   a_commit_copies :
   assert property (p_commit_copies);
@@ -759,7 +770,7 @@ module bl_csr_pm
   assert property (p_active_only_on_commit);
 
   property p_commands_one_cycle;
-    @(posedge i_clk) disable iff (!i_rst_n) o_cmd != '0 |=> o_cmd == '0;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) o_cmd != '0 |=> o_cmd == '0;
   endproperty
   a_commands_one_cycle :
   assert property (p_commands_one_cycle);
@@ -778,14 +789,15 @@ module bl_csr_pm
   assert property (p_resets_follow_ctrl);
 
   property p_event_sets_sticky;
-    @(posedge i_clk) disable iff (!i_rst_n) (irq_status_nxt & irq_set) == irq_set
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) (irq_status_nxt & irq_set) == irq_set
         && (path_status_nxt & path_set) == path_set;
   endproperty
   a_event_sets_sticky :
   assert property (p_event_sets_sticky);
 
   property p_absent_paths_quiet;
-    @(posedge i_clk) disable iff (!i_rst_n) (path_status_r[0] & ~PATH_IRQ_MASK) == '0
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
+      (path_status_r[0] & ~PATH_IRQ_MASK) == '0
         && (path_status_r[1] & ~PATH_IRQ_MASK) == '0
         && (o_cfg.tx_path_enable & ~PATH_MASK) == '0
         && (o_cfg.tx_members & ~PATH_MASK) == '0

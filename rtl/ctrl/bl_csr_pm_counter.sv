@@ -54,32 +54,44 @@ module bl_csr_pm_counter
 
   // Assertions
 `ifndef SYNTHESIS
+  // Registers may start at random values, the reset input too where a register drives it,
+  // so the checks wait for a clock edge with the reset asserted.
+  logic reset_seen_r;
+
+  initial reset_seen_r = '0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) reset_seen_r <= 1'b1;
+  end
+
   logic [WIDTH-1:0] count_prev;
 
   always_ff @(posedge i_clk) count_prev <= count_r;
 
   property p_counts_one;
-    @(posedge i_clk) disable iff (!i_rst_n) (i_rst_n && event_r && !i_clear && !saturated)
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
+      (i_rst_n && event_r && !i_clear && !saturated)
         |=> count_r == count_prev + 1'b1;
   endproperty
   a_counts_one :
   assert property (p_counts_one);
 
   property p_holds;
-    @(posedge i_clk) disable iff (!i_rst_n) (i_rst_n && !event_r && !i_clear)
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) (i_rst_n && !event_r && !i_clear)
         |=> count_r == count_prev;
   endproperty
   a_holds :
   assert property (p_holds);
 
   property p_saturates;
-    @(posedge i_clk) disable iff (!i_rst_n) (i_rst_n && saturated && !i_clear) |=> &count_r;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
+      (i_rst_n && saturated && !i_clear) |=> &count_r;
   endproperty
   a_saturates :
   assert property (p_saturates);
 
   property p_clears;
-    @(posedge i_clk) disable iff (!i_rst_n) (i_rst_n && i_clear) |=> count_r == '0;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) (i_rst_n && i_clear) |=> count_r == '0;
   endproperty
   a_clears :
   assert property (p_clears);

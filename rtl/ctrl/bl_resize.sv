@@ -504,6 +504,17 @@ module bl_resize
   // Assertions
   // ---------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // Registers may start at random values, the reset input too where a register drives it,
+  // so the checks wait for a clock edge with the reset asserted.
+  // Bit n is set n edges after it, for the checks that look back n edges.
+  logic [2:0] reset_seen_r;
+
+  initial reset_seen_r = '0;
+
+  always @(posedge i_clk) begin
+    if (!i_tx_rst_n || reset_seen_r[0]) reset_seen_r <= {reset_seen_r[1:0], 1'b1};
+  end
+
   logic unused_far;
   assign unused_far = far_switch_known ^ ^far_switch_seq ^ check_busy;
 
@@ -516,7 +527,8 @@ module bl_resize
 
   // Frame starts are at least a frame of 16 words apart
   property p_frame_spacing;
-    @(posedge i_clk) disable iff (!i_tx_rst_n) i_tx_frame_start |=> !i_tx_frame_start [* 7];
+    @(posedge i_clk) disable iff (!i_tx_rst_n || !reset_seen_r[0])
+      i_tx_frame_start |=> !i_tx_frame_start [* 7];
   endproperty
   a_frame_spacing :
   assume property (p_frame_spacing);
@@ -528,7 +540,7 @@ module bl_resize
   assign asked_now = open_now && state_r != RQ_CHECK;
 
   property p_target_held;
-    @(posedge i_clk) disable iff (!i_tx_rst_n) open_now && $past(
+    @(posedge i_clk) disable iff (!i_tx_rst_n || !reset_seen_r[1]) open_now && $past(
         open_now
     ) |-> $stable(
         {tgt_slots_r, tgt_mask_r, slope_r}
@@ -538,7 +550,7 @@ module bl_resize
   assert property (p_target_held);
 
   property p_txn_held;
-    @(posedge i_clk) disable iff (!i_tx_rst_n) asked_now && $past(
+    @(posedge i_clk) disable iff (!i_tx_rst_n || !reset_seen_r[1]) asked_now && $past(
         asked_now
     ) |-> $stable(
         txn_r
@@ -549,7 +561,7 @@ module bl_resize
 
   // The ramp moves only in the cycle after a frame start
   property p_ramp_after_frame_start;
-    @(posedge i_clk) disable iff (!i_tx_rst_n) !$stable(
+    @(posedge i_clk) disable iff (!i_tx_rst_n || !reset_seen_r[1]) !$stable(
         slots_q_r
     ) |-> $past(
         i_tx_frame_start
@@ -560,7 +572,7 @@ module bl_resize
 
   // The ramp never passes its target, and settles on the agreed slots
   property p_ramp_bounded;
-    @(posedge i_clk) disable iff (!i_tx_rst_n)
+    @(posedge i_clk) disable iff (!i_tx_rst_n || !reset_seen_r[0])
       (state_r == RQ_SWITCH || state_r == RQ_RAMP) && ramp_r |->
       (up_r ? slots_q_r <= tgt_q : slots_q_r >= tgt_q);
   endproperty
@@ -568,7 +580,7 @@ module bl_resize
   assert property (p_ramp_bounded);
 
   property p_idle_slots;
-    @(posedge i_clk) disable iff (!i_tx_rst_n)
+    @(posedge i_clk) disable iff (!i_tx_rst_n || !reset_seen_r[0])
       state_r == RQ_IDLE || state_r == RQ_CHECK || state_r == RQ_REQ |->
       slots_q_r == {cur_slots_r, SLOT_FRAC_W'(0)};
   endproperty
@@ -577,14 +589,15 @@ module bl_resize
 
   // A step never exceeds the committed slope
   property p_step_bounded;
-    @(posedge i_clk) disable iff (!i_tx_rst_n) o_slot_step_q != '0 |-> step_r <= slope_r;
+    @(posedge i_clk) disable iff (!i_tx_rst_n || !reset_seen_r[0])
+      o_slot_step_q != '0 |-> step_r <= slope_r;
   endproperty
   a_step_bounded :
   assert property (p_step_bounded);
 
   // Armed at least the lead plus one ahead of the frame that last started
   property p_switch_lead;
-    @(posedge i_clk) disable iff (!i_tx_rst_n) $rose(
+    @(posedge i_clk) disable iff (!i_tx_rst_n || !reset_seen_r[2]) $rose(
         armed_r
     ) || (armed_r && $changed(
         switch_seq_r
@@ -597,7 +610,7 @@ module bl_resize
 
   // The masks change only right after frame S has started
   property p_mask_at_switch;
-    @(posedge i_clk) disable iff (!i_tx_rst_n) !$stable(
+    @(posedge i_clk) disable iff (!i_tx_rst_n || !reset_seen_r[1]) !$stable(
         mask_old_r
     ) |-> $past(
         at_switch
@@ -608,7 +621,7 @@ module bl_resize
 
   // An abort leaves the configuration in force alone
   property p_abort_keeps_config;
-    @(posedge i_clk) disable iff (!i_tx_rst_n) state_r == RQ_REQ && $past(
+    @(posedge i_clk) disable iff (!i_tx_rst_n || !reset_seen_r[1]) state_r == RQ_REQ && $past(
         state_r
     ) == RQ_REQ |-> $stable(
         mask_old_r
@@ -620,7 +633,7 @@ module bl_resize
   assert property (p_abort_keeps_config);
 
   property p_result_pulse;
-    @(posedge i_clk) disable iff (!i_tx_rst_n)
+    @(posedge i_clk) disable iff (!i_tx_rst_n || !reset_seen_r[0])
       result_pulse_r |-> result_r inside {RSZ_DONE, RSZ_REFUSED, RSZ_NACKED, RSZ_TIMEOUT};
   endproperty
   a_result_pulse :
@@ -628,7 +641,7 @@ module bl_resize
 
   // The members in force are always built paths
   property p_mask_built;
-    @(posedge i_clk) disable iff (!i_tx_rst_n) (mask_old_r & ~BUILT) == '0;
+    @(posedge i_clk) disable iff (!i_tx_rst_n || !reset_seen_r[0]) (mask_old_r & ~BUILT) == '0;
   endproperty
   a_mask_built :
   assert property (p_mask_built);

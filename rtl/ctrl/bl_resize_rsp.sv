@@ -170,15 +170,27 @@ module bl_resize_rsp
   // Assertions
   // ---------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // Registers may start at random values, the reset input too where a register drives it,
+  // so the checks wait for a clock edge with the reset asserted.
+  // Bit n is set n edges after it, for the checks that look back n edges.
+  logic [1:0] reset_seen_r;
+
+  initial reset_seen_r = '0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n || reset_seen_r[0]) reset_seen_r <= {reset_seen_r[0], 1'b1};
+  end
+
   property p_open_has_record;
-    @(posedge i_clk) disable iff (!i_rst_n) open_r |-> have_r && outcome_r == OUT_UNKNOWN;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0])
+      open_r |-> have_r && outcome_r == OUT_UNKNOWN;
   endproperty
   a_open_has_record :
   assert property (p_open_has_record);
 
   // The answer to one transaction never changes while it is open
   property p_answer_stable;
-    @(posedge i_clk) disable iff (!i_rst_n) open_r && $past(
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[1]) open_r && $past(
         open_r
     ) && $stable(
         txn_r
@@ -192,7 +204,7 @@ module bl_resize_rsp
   assert property (p_answer_stable);
 
   property p_timer_running;
-    @(posedge i_clk) disable iff (!i_rst_n) open_r |-> timer_r != '0;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0]) open_r |-> timer_r != '0;
   endproperty
   a_timer_running :
   assert property (p_timer_running);

@@ -489,29 +489,40 @@ module bl_decap_delin
   // Assertions
   // ---------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // Registers may start at random values, the reset input too where a register drives it,
+  // so the checks wait for a clock edge with the reset asserted.
+  logic reset_seen_r;
+
+  initial reset_seen_r = '0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) reset_seen_r <= 1'b1;
+  end
+
   // Headers are at least 17 words apart, so a beat holds at most two
   property p_two_headers;
-    @(posedge i_clk) disable iff (!i_rst_n) (hdr1 && !fail1) |-> !hdr1_in_beat;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) (hdr1 && !fail1) |-> !hdr1_in_beat;
   endproperty
   a_two_headers :
   assert property (p_two_headers);
 
   // A header confirmed inside the beat has its own next header in a later beat
   property p_near_entry;
-    @(posedge i_clk) disable iff (!i_rst_n) enter_near |-> !near_ends;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) enter_near |-> !near_ends;
   endproperty
   a_near_entry :
   assert property (p_near_entry);
 
   // No confirmed pair fits behind a failed second header
   property p_no_pair_behind_second;
-    @(posedge i_clk) disable iff (!i_rst_n) fail1 |-> !(s2_near && (s2_near_pos > hdr1_pos));
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
+      fail1 |-> !(s2_near && (s2_near_pos > hdr1_pos));
   endproperty
   a_no_pair_behind_second :
   assert property (p_no_pair_behind_second);
 
   property p_locked_known;
-    @(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) !$isunknown(
         locked_r
     );
   endproperty
@@ -520,7 +531,8 @@ module bl_decap_delin
 
   // A packet cannot end in a beat that also ends the packet before it
   property p_open_then_first;
-    @(posedge i_clk) disable iff (!i_rst_n) (s2_valid && open_valid && first_any) |-> open_last;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
+      (s2_valid && open_valid && first_any) |-> open_last;
   endproperty
   a_open_then_first :
   assert property (p_open_then_first);

@@ -238,22 +238,33 @@ module bl_decap_extract
   // Assertions
   // ---------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // Registers may start at random values, the reset input too where a register drives it,
+  // so the checks wait for a clock edge with the reset asserted.
+  logic reset_seen_r;
+
+  initial reset_seen_r = '0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) reset_seen_r <= 1'b1;
+  end
+
   // The delineation and the carry agree on which packet is open
   property p_open_tracked;
-    @(posedge i_clk) disable iff (!i_rst_n) a_valid |-> (a_open_valid == carry_open_r);
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
+      a_valid |-> (a_open_valid == carry_open_r);
   endproperty
   a_open_tracked :
   assert property (p_open_tracked);
 
   property p_first_after_open;
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
         (a_valid && a_first_valid && a_open_valid) |-> a_open_last;
   endproperty
   a_first_after_open :
   assert property (p_first_after_open);
 
   property p_second_after_first;
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
         (a_valid && a_second_valid && a_first_valid) |-> a_first_last;
   endproperty
   a_second_after_first :
@@ -261,14 +272,14 @@ module bl_decap_extract
 
   // A packet of at least 64 bytes never fits behind a header inside a beat
   property p_whole_packet_size;
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
         o_push_valid[2] |-> (o_push_keep[2] >= 8'(PKT_MIN_BYTES) && o_push_keep[2] <= 8'd124);
   endproperty
   a_whole_packet_size :
   assert property (p_whole_packet_size);
 
   property p_keep_range;
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
         o_push_valid[0] |-> (o_push_keep[0] != 8'd0 && o_push_keep[0] <= 8'd128);
   endproperty
   a_keep_range :

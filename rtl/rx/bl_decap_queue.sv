@@ -338,8 +338,18 @@ module bl_decap_queue
   // Assertions
   // ---------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // Registers may start at random values, the reset input too where a register drives it,
+  // so the checks wait for a clock edge with the reset asserted.
+  logic reset_seen_r;
+
+  initial reset_seen_r = '0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) reset_seen_r <= 1'b1;
+  end
+
   property p_count_range;
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
         (tail_count_r <= count_t'(TAIL_BEATS)) && (head_count_r <= count_t'(HEAD_BEATS)) &&
         (ram_rows_r <= row_count_t'(RAM_ROWS));
   endproperty
@@ -348,27 +358,29 @@ module bl_decap_queue
 
   // Rows land from one bank at a time, exactly when the head made room
   property p_land_timing;
-    @(posedge i_clk) disable iff (!i_rst_n) (land == read_pipe_r[1]) && !(&bank_rd_valid);
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
+      (land == read_pipe_r[1]) && !(&bank_rd_valid);
   endproperty
   a_land_timing :
   assert property (p_land_timing);
 
   property p_head_order;
-    @(posedge i_clk) disable iff (!i_rst_n) !(land && passed != '0) && !(pass_two && ram_write);
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
+      !(land && passed != '0) && !(pass_two && ram_write);
   endproperty
   a_head_order :
   assert property (p_head_order);
 
   // The rest of a packet follows a full beat of the same packet
   property p_push_order;
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
         i_push_valid[1] |-> (i_push_valid[0] && !i_push_last[0]);
   endproperty
   a_push_order :
   assert property (p_push_order);
 
   property p_nonlast_full;
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
         (o_egr_tvalid && !o_egr_tlast) |-> (&o_egr_tkeep && !o_egr_tuser);
   endproperty
   a_nonlast_full :
@@ -376,14 +388,14 @@ module bl_decap_queue
 
   // tkeep is set from byte 0 up
   property p_keep_contiguous;
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
         o_egr_tvalid |-> (o_egr_tkeep[0] && ((o_egr_tkeep & (o_egr_tkeep + 1'b1)) == '0));
   endproperty
   a_keep_contiguous :
   assert property (p_keep_contiguous);
 
   property p_control_known;
-    @(posedge i_clk) disable iff (!i_rst_n) !$isunknown(
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) !$isunknown(
         {o_egr_tvalid, o_evt_pkt_out, o_evt_pkt_err, o_evt_overflow}
     );
   endproperty
@@ -391,7 +403,7 @@ module bl_decap_queue
   assert property (p_control_known);
 
   property p_beat_known;
-    @(posedge i_clk) disable iff (!i_rst_n) o_egr_tvalid |-> !$isunknown(
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) o_egr_tvalid |-> !$isunknown(
         {o_egr_tkeep, o_egr_tlast, o_egr_tuser}
     );
   endproperty

@@ -171,13 +171,23 @@ module bl_deskew
 
   // Assertions
 `ifndef SYNTHESIS
+  // Registers may start at random values, the reset input too where a register drives it,
+  // so the checks wait for a clock edge with the reset asserted.
+  logic reset_seen_r;
+
+  initial reset_seen_r = '0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) reset_seen_r <= 1'b1;
+  end
+
   initial begin
     assert (DESKEW_WORDS >= FRAME_WORDS && (DESKEW_WORDS & (DESKEW_WORDS - 1)) == 0)
     else $fatal(1, "bl_deskew: DESKEW_WORDS must be a power of two no smaller than FRAME_WORDS");
   end
 
   property p_paths_in_step;
-    @(posedge i_clk) disable iff (!i_rst_n) rd_ret == {NUM_PATHS{rd_ret[0]}};
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) rd_ret == {NUM_PATHS{rd_ret[0]}};
   endproperty
   a_paths_in_step :
   assert property (p_paths_in_step);

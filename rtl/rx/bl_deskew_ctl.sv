@@ -651,20 +651,31 @@ module bl_deskew_ctl
 
   // Assertions
 `ifndef SYNTHESIS
+  // Registers may start at random values, the reset input too where a register drives it,
+  // so the checks wait for a clock edge with the reset asserted.
+  // Bit n is set n edges after it, for the checks that look back n edges.
+  logic [1:0] reset_seen_r;
+
+  initial reset_seen_r = '0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n || reset_seen_r[0]) reset_seen_r <= {reset_seen_r[0], 1'b1};
+  end
+
   property p_read_returns;
-    @(posedge i_clk) disable iff (!i_rst_n) rq_valid_r[1] == i_rd_ret;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0]) rq_valid_r[1] == i_rd_ret;
   endproperty
   a_read_returns :
   assert property (p_read_returns);
 
   property p_reads_spaced;
-    @(posedge i_clk) disable iff (!i_rst_n) do_read |=> !do_read;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0]) do_read |=> !do_read;
   endproperty
   a_reads_spaced :
   assert property (p_reads_spaced);
 
   property p_pointer_forward;
-    @(posedge i_clk) disable iff (!i_rst_n) placed_r && $past(
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[1]) placed_r && $past(
         placed_r
     ) |-> (ptr_r == $past(
         ptr_r
@@ -676,13 +687,13 @@ module bl_deskew_ctl
   assert property (p_pointer_forward);
 
   property p_pointer_even;
-    @(posedge i_clk) disable iff (!i_rst_n) ptr_r[0] == 1'b0;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0]) ptr_r[0] == 1'b0;
   endproperty
   a_pointer_even :
   assert property (p_pointer_even);
 
   property p_placed_at_frame;
-    @(posedge i_clk) disable iff (!i_rst_n) $rose(
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[1]) $rose(
         placed_r
     ) |-> ptr_r[WORD_W-1:0] == '0;
   endproperty
@@ -690,7 +701,8 @@ module bl_deskew_ctl
   assert property (p_placed_at_frame);
 
   property p_rows_in_order;
-    @(posedge i_clk) disable iff (!i_rst_n) second_r |-> o_row_valid && !rq_valid_r[1];
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0])
+      second_r |-> o_row_valid && !rq_valid_r[1];
   endproperty
   a_rows_in_order :
   assert property (p_rows_in_order);

@@ -272,20 +272,31 @@ module bl_deskew_path
 
   // Assertions
 `ifndef SYNTHESIS
+  // Registers may start at random values, the reset input too where a register drives it,
+  // so the checks wait for a clock edge with the reset asserted.
+  logic reset_seen_r;
+
+  initial reset_seen_r = '0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) reset_seen_r <= 1'b1;
+  end
+
   property p_pairs_spaced;
-    @(posedge i_clk) disable iff (!i_rst_n) pair_done |=> !pair_done;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) pair_done |=> !pair_done;
   endproperty
   a_pairs_spaced :
   assert property (p_pairs_spaced);
 
   property p_position_even;
-    @(posedge i_clk) disable iff (!i_rst_n) (wp_r[0] == 1'b0) && (start_r[0] == 1'b0);
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
+      (wp_r[0] == 1'b0) && (start_r[0] == 1'b0);
   endproperty
   a_position_even :
   assert property (p_position_even);
 
   property p_run_bounded;
-    @(posedge i_clk) disable iff (!i_rst_n) run_r <= RUN_FULL;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) run_r <= RUN_FULL;
   endproperty
   a_run_bounded :
   assert property (p_run_bounded);

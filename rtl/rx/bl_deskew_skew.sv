@@ -200,13 +200,24 @@ module bl_deskew_skew
 
   // Assertions
 `ifndef SYNTHESIS
+  // Registers may start at random values, the reset input too where a register drives it,
+  // so the checks wait for a clock edge with the reset asserted.
+  // Bit n is set n edges after it, for the checks that look back n edges.
+  logic [1:0] reset_seen_r;
+
+  initial reset_seen_r = '0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n || reset_seen_r[0]) reset_seen_r <= {reset_seen_r[0], 1'b1};
+  end
+
   initial begin
     assert (NUM_PATHS <= LEAVES)
     else $fatal(1, "bl_deskew_skew: at most eight paths");
   end
 
   property p_unlocked_reads_ones;
-    @(posedge i_clk) disable iff (!i_rst_n) $past(
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[1]) $past(
         !i_locked[0]
     ) |-> o_skew[0] == SKEW_UNLOCKED;
   endproperty

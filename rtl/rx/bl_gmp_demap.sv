@@ -482,6 +482,16 @@ module bl_gmp_demap
   // Assertions
   // ---------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // Registers may start at random values, the reset input too where a register drives it,
+  // so the checks wait for a clock edge with the reset asserted.
+  logic reset_seen_r;
+
+  initial reset_seen_r = '0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) reset_seen_r <= 1'b1;
+  end
+
   initial begin
     assert (NUM_PATHS == 1 || NUM_PATHS == 2 || NUM_PATHS == 4 || NUM_PATHS == 8)
     else $fatal(1, "bl_gmp_demap: NUM_PATHS must be 1, 2, 4 or 8");
@@ -518,7 +528,7 @@ module bl_gmp_demap
   end
 
   property p_cm_entities;
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
       (cp_valid_r && cp_first_r && chk_open_r && 32'(chk_rows_r) == PAY_ROWS)
       |-> chk_data_r == chk_cm_r;
   endproperty
@@ -526,13 +536,14 @@ module bl_gmp_demap
   assert property (p_cm_entities);
 
   property p_row_data_bounded;
-    @(posedge i_clk) disable iff (!i_rst_n) cp_valid_r |-> (chk_row_cnt <= f_na_r);
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) cp_valid_r |-> (chk_row_cnt <= f_na_r);
   endproperty
   a_row_data_bounded :
   assert property (p_row_data_bounded);
 
   property p_table_reduced;
-    @(posedge i_clk) disable iff (!i_rst_n) row_first |-> (st_cm_r[TAB_STAGES] <= payload_of(
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
+      row_first |-> (st_cm_r[TAB_STAGES] <= payload_of(
         st_na_r[TAB_STAGES]
     ));
   endproperty
@@ -545,19 +556,20 @@ module bl_gmp_demap
                           32'(u_fifo.held_r) + 32'(beat_valid_r);
 
   property p_fill_exact;
-    @(posedge i_clk) disable iff (!i_rst_n) 32'(fill_r) == 8 * chk_fifo_beats + 32'(acc_cnt_r);
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
+      32'(fill_r) == 8 * chk_fifo_beats + 32'(acc_cnt_r);
   endproperty
   a_fill_exact :
   assert property (p_fill_exact);
 
   property p_table_ready;
-    @(posedge i_clk) disable iff (!i_rst_n) row_first |-> st_tok_r[TAB_STAGES];
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) row_first |-> st_tok_r[TAB_STAGES];
   endproperty
   a_table_ready :
   assert property (p_table_ready);
 
   property p_first_with_valid;
-    @(posedge i_clk) disable iff (!i_rst_n) i_pay_first |-> i_pay_valid;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) i_pay_first |-> i_pay_valid;
   endproperty
   a_first_with_valid :
   assert property (p_first_with_valid);

@@ -183,49 +183,60 @@ module bl_gmp_demap_fifo
 
   // Assertions
 `ifndef SYNTHESIS
+  // Registers may start at random values, the reset input too where a register drives it,
+  // so the checks wait for a clock edge with the reset asserted.
+  logic reset_seen_r;
+
+  initial reset_seen_r = '0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) reset_seen_r <= 1'b1;
+  end
+
   initial begin
     assert (DEPTH >= 8 && (DEPTH & (DEPTH - 1)) == 0)
     else $fatal(1, "bl_gmp_demap_fifo: DEPTH must be a power of two of at least 8");
   end
 
   property p_prefetch_fits;
-    @(posedge i_clk) disable iff (!i_rst_n) (32'(held_r) + 2 * 32'(outstanding)) <= 4;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
+      (32'(held_r) + 2 * 32'(outstanding)) <= 4;
   endproperty
   a_prefetch_fits :
   assert property (p_prefetch_fits);
 
   property p_request_spacing;
-    @(posedge i_clk) disable iff (!i_rst_n) row_request |=> !row_request;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) row_request |=> !row_request;
   endproperty
   a_request_spacing :
   assert property (p_request_spacing);
 
   property p_twins_in_step;
-    @(posedge i_clk) disable iff (!i_rst_n) ret_err_valid == ret_valid;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) ret_err_valid == ret_valid;
   endproperty
   a_twins_in_step :
   assert property (p_twins_in_step);
 
   property p_return_expected;
-    @(posedge i_clk) disable iff (!i_rst_n) ret_valid |-> (outstanding != '0);
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) ret_valid |-> (outstanding != '0);
   endproperty
   a_return_expected :
   assert property (p_return_expected);
 
   property p_return_in_time;
-    @(posedge i_clk) disable iff (!i_rst_n) row_request |-> ##[2:3] ret_valid;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) row_request |-> ##[2:3] ret_valid;
   endproperty
   a_return_in_time :
   assert property (p_return_in_time);
 
   property p_rows_bounded;
-    @(posedge i_clk) disable iff (!i_rst_n) 32'(rows_stored) <= ROWS;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) 32'(rows_stored) <= ROWS;
   endproperty
   a_rows_bounded :
   assert property (p_rows_bounded);
 
   property p_head_on_tail_when_empty;
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
       (held_r == '0) |-> (head_slot_r == tail_slot_r && !head_half_r);
   endproperty
   a_head_on_tail_when_empty :

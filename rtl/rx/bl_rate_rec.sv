@@ -286,6 +286,17 @@ module bl_rate_rec
   // Assertions
   // ---------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // Registers may start at random values, the reset input too where a register drives it,
+  // so the checks wait for a clock edge with the reset asserted.
+  // Bit n is set n edges after it, for the checks that look back n edges.
+  logic [1:0] reset_seen_r;
+
+  initial reset_seen_r = '0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n || reset_seen_r[0]) reset_seen_r <= {reset_seen_r[0], 1'b1};
+  end
+
   initial begin
     assert (FRAME_WORDS >= 16 && (FRAME_WORDS & (FRAME_WORDS - 1)) == 0)
     else $fatal(1, "bl_rate_rec: FRAME_WORDS must be a power of two of at least 16");
@@ -294,13 +305,13 @@ module bl_rate_rec
   end
 
   property p_rate_below_modulus;
-    @(posedge i_clk) disable iff (!i_rst_n) rate_q8_r < modulus_r;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0]) rate_q8_r < modulus_r;
   endproperty
   a_rate_below_modulus :
   assert property (p_rate_below_modulus);
 
   property p_step_consistent;
-    @(posedge i_clk) disable iff (!i_rst_n) step_over_r == $signed(
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0]) step_over_r == $signed(
         (ACC_W + 1)'(rate_q8_r) - (ACC_W + 1)'(modulus_r)
     );
   endproperty
@@ -308,7 +319,7 @@ module bl_rate_rec
   assert property (p_step_consistent);
 
   property p_pop_with_data;
-    @(posedge i_clk) disable iff (!i_rst_n) o_rd_en |-> $past(
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[1]) o_rd_en |-> $past(
         i_fill
     ) >= 16'(POP_MIN_FILL);
   endproperty
@@ -316,19 +327,19 @@ module bl_rate_rec
   assert property (p_pop_with_data);
 
   property p_no_pop_while_filling;
-    @(posedge i_clk) disable iff (!i_rst_n) (state_r == ST_FILL) |=> !o_rd_en;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0]) (state_r == ST_FILL) |=> !o_rd_en;
   endproperty
   a_no_pop_while_filling :
   assert property (p_no_pop_while_filling);
 
   property p_update_in_time;
-    @(posedge i_clk) disable iff (!i_rst_n) update_go |-> (upd_r == UPD_IDLE);
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0]) update_go |-> (upd_r == UPD_IDLE);
   endproperty
   a_update_in_time :
   assert property (p_update_in_time);
 
   property p_tf_range;
-    @(posedge i_clk) disable iff (!i_rst_n) tf_r >= TF_MIN;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0]) tf_r >= TF_MIN;
   endproperty
   a_tf_range :
   assert property (p_tf_range);

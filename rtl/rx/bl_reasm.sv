@@ -495,6 +495,16 @@ module bl_reasm
   // Assertions
   // ---------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // Registers may start at random values, the reset input too where a register drives it,
+  // so the checks wait for a clock edge with the reset asserted.
+  logic reset_seen_r;
+
+  initial reset_seen_r = '0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) reset_seen_r <= 1'b1;
+  end
+
   initial begin
     assert (NUM_PATHS == 1 || NUM_PATHS == 2 || NUM_PATHS == 4 || NUM_PATHS == 8)
     else $fatal(1, "bl_reasm: NUM_PATHS must be 1, 2, 4 or 8");
@@ -504,19 +514,20 @@ module bl_reasm
 
   // The vote of a frame is in force when its first payload row is merged
   property p_vote_ready;
-    @(posedge i_clk) disable iff (!i_rst_n) (c_valid_r && c_first_r) |-> (cur_seq_r == c_seq_r);
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
+      (c_valid_r && c_first_r) |-> (cur_seq_r == c_seq_r);
   endproperty
   a_vote_ready :
   assert property (p_vote_ready);
 
   property p_first_with_valid;
-    @(posedge i_clk) disable iff (!i_rst_n) o_pay_first |-> o_pay_valid;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) o_pay_first |-> o_pay_valid;
   endproperty
   a_first_with_valid :
   assert property (p_first_with_valid);
 
   property p_jc_stable;
-    @(posedge i_clk) disable iff (!i_rst_n) !o_pay_first |=> $stable(
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) !o_pay_first |=> $stable(
         o_pay_jc
     ) || o_pay_first;
   endproperty
@@ -524,13 +535,13 @@ module bl_reasm
   assert property (p_jc_stable);
 
   property p_one_vote_per_frame;
-    @(posedge i_clk) disable iff (!i_rst_n) v0_valid_r |=> !v0_valid_r;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) v0_valid_r |=> !v0_valid_r;
   endproperty
   a_one_vote_per_frame :
   assert property (p_one_vote_per_frame);
 
   property p_usable_jc;
-    @(posedge i_clk) disable iff (!i_rst_n) 1'b1 |-> (cur_jc_r.cm <= payload_of(
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) 1'b1 |-> (cur_jc_r.cm <= payload_of(
         count_ones(cur_jc_r.mask[NUM_PATHS-1:0])
     ));
   endproperty
@@ -545,7 +556,7 @@ module bl_reasm
   end
 
   property p_rows_bounded;
-    @(posedge i_clk) disable iff (!i_rst_n) 32'(chk_rows_r) <= PAY_ROWS;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) 32'(chk_rows_r) <= PAY_ROWS;
   endproperty
   a_rows_bounded :
   assert property (p_rows_bounded);

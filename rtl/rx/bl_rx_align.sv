@@ -301,6 +301,16 @@ module bl_rx_align
 
   // Assertions
 `ifndef SYNTHESIS
+  // Registers may start at random values, the reset input too where a register drives it,
+  // so the checks wait for a clock edge with the reset asserted.
+  logic reset_seen_r;
+
+  initial reset_seen_r = '0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) reset_seen_r <= 1'b1;
+  end
+
   logic              chk_prev_valid_r;
   logic [ SEQ_W-1:0] chk_prev_seq_r;
   logic [WORD_W-1:0] chk_prev_word_r;
@@ -316,14 +326,14 @@ module bl_rx_align
   end
 
   property p_id_ok_needs_lock;
-    @(posedge i_clk) disable iff (!i_rst_n) o_id_ok |-> o_locked;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) o_id_ok |-> o_locked;
   endproperty
   a_id_ok_needs_lock :
   assert property (p_id_ok_needs_lock);
 
   // In lock the words of a frame follow one another without a gap.
   property p_words_in_order;
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
       o_wr_valid && o_locked && chk_prev_valid_r && (o_wr_word != '0)
       |-> (o_wr_word == chk_prev_word_r + 1'b1) && (o_wr_seq == chk_prev_seq_r);
   endproperty
@@ -331,19 +341,19 @@ module bl_rx_align
   assert property (p_words_in_order);
 
   property p_disabled_quiet;
-    @(posedge i_clk) disable iff (!i_rst_n) !i_enable |=> !o_wr_valid && !o_locked;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) !i_enable |=> !o_wr_valid && !o_locked;
   endproperty
   a_disabled_quiet :
   assert property (p_disabled_quiet);
 
   property p_los_unlocks;
-    @(posedge i_clk) disable iff (!i_rst_n) o_evt_los |-> !o_locked;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) o_evt_los |-> !o_locked;
   endproperty
   a_los_unlocks :
   assert property (p_los_unlocks);
 
   property p_one_frame_verdict;
-    @(posedge i_clk) disable iff (!i_rst_n) !(o_evt_align_err && o_evt_frame);
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) !(o_evt_align_err && o_evt_frame);
   endproperty
   a_one_frame_verdict :
   assert property (p_one_frame_verdict);

@@ -209,6 +209,16 @@ module bl_encap_pace
 
   // Assertions
 `ifndef SYNTHESIS
+  // Registers may start at random values, the reset input too where a register drives it,
+  // so the checks wait for a clock edge with the reset asserted.
+  logic reset_seen_r;
+
+  initial reset_seen_r = '0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) reset_seen_r <= 1'b1;
+  end
+
   property p_ready_low_in_reset;
     @(posedge i_clk) !i_rst_n |-> !o_ing_tready;
   endproperty
@@ -216,7 +226,7 @@ module bl_encap_pace
   assert property (p_ready_low_in_reset);
 
   property p_client_holds_beat;
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
       i_rst_n && i_ing_tvalid && !o_ing_tready |=>
         i_ing_tvalid && $stable(
         i_ing_tdata
@@ -230,13 +240,13 @@ module bl_encap_pace
   assert property (p_client_holds_beat);
 
   property p_slots_in_range;
-    @(posedge i_clk) disable iff (!i_rst_n) 32'(i_slots_q) <= SLOTS_Q_MAX;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) 32'(i_slots_q) <= SLOTS_Q_MAX;
   endproperty
   a_slots_in_range :
   assert property (p_slots_in_range);
 
   property p_one_wrap_per_cycle;
-    @(posedge i_clk) disable iff (!i_rst_n) {1'b0, step_r} < NCO_MOD;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) {1'b0, step_r} < NCO_MOD;
   endproperty
   a_one_wrap_per_cycle :
   assert property (p_one_wrap_per_cycle);
@@ -251,7 +261,7 @@ module bl_encap_pace
   end
 
   property p_nco_wraps;
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
       nco_check_r |-> (wrap_r == (sum_d_r >= NCO_MOD)) &&
                       ({1'b0, acc_r} == ((sum_d_r >= NCO_MOD) ? sum_d_r - NCO_MOD : sum_d_r));
   endproperty
@@ -259,19 +269,19 @@ module bl_encap_pace
   assert property (p_nco_wraps);
 
   property p_prefetch_no_underflow;
-    @(posedge i_clk) disable iff (!i_rst_n) wrap_r |-> cont_ready;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) wrap_r |-> cont_ready;
   endproperty
   a_prefetch_no_underflow :
   assert property (p_prefetch_no_underflow);
 
   property p_desc_no_overflow;
-    @(posedge i_clk) disable iff (!i_rst_n) desc_push |-> !desc_full;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) desc_push |-> !desc_full;
   endproperty
   a_desc_no_overflow :
   assert property (p_desc_no_overflow);
 
   property p_desc_no_underflow;
-    @(posedge i_clk) disable iff (!i_rst_n) desc_pop |-> !desc_empty;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) desc_pop |-> !desc_empty;
   endproperty
   a_desc_no_underflow :
   assert property (p_desc_no_underflow);

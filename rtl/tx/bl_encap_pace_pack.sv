@@ -382,6 +382,16 @@ module bl_encap_pace_pack
 
   // Assertions
 `ifndef SYNTHESIS
+  // Registers may start at random values, the reset input too where a register drives it,
+  // so the checks wait for a clock edge with the reset asserted.
+  logic reset_seen_r;
+
+  initial reset_seen_r = '0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) reset_seen_r <= 1'b1;
+  end
+
   logic [     31:0] words_placed_r;
   logic [     31:0] last_hdr_r;
   logic             hdr_seen_r;
@@ -409,40 +419,41 @@ module bl_encap_pace_pack
   end
 
   property p_header_spacing;
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
       step && hdr1_valid && hdr_seen_r |-> hdr1_abs - last_hdr_r >= MIN_UNIT_WORDS;
   endproperty
   a_header_spacing :
   assert property (p_header_spacing);
 
   property p_first_header_at_zero;
-    @(posedge i_clk) disable iff (!i_rst_n) step && !hdr_seen_r |-> !step_mid && data_words == '0 &&
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
+      step && !hdr_seen_r |-> !step_mid && data_words == '0 &&
       place_ptr_r == '0;
   endproperty
   a_first_header_at_zero :
   assert property (p_first_header_at_zero);
 
   property p_assembly_room;
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
       step |-> 32'(placed_ahead) <= ASSEMBLY_WORDS + ((move || direct_pop) ? BEAT_WORDS : 0);
   endproperty
   a_assembly_room :
   assert property (p_assembly_room);
 
   property p_step_size;
-    @(posedge i_clk) disable iff (!i_rst_n) 32'(step_words) <= STEP_MAX_WORDS;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) 32'(step_words) <= STEP_MAX_WORDS;
   endproperty
   a_step_size :
   assert property (p_step_size);
 
   property p_prefetch_pop;
-    @(posedge i_clk) disable iff (!i_rst_n) i_cont_pop |-> o_cont_ready;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) i_cont_pop |-> o_cont_ready;
   endproperty
   a_prefetch_pop :
   assert property (p_prefetch_pop);
 
   property p_written_before_move;
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
       32'(written_ahead) <= ASSEMBLY_WORDS && 32'(in_flight) <= STEP_MAX_WORDS;
   endproperty
   a_written_before_move :

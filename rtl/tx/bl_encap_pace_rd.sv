@@ -220,38 +220,49 @@ module bl_encap_pace_rd
 
   // Assertions
 `ifndef SYNTHESIS
+  // Registers may start at random values, the reset input too where a register drives it,
+  // so the checks wait for a clock edge with the reset asserted.
+  logic reset_seen_r;
+
+  initial reset_seen_r = '0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) reset_seen_r <= 1'b1;
+  end
+
   property p_read_visible_only;
-    @(posedge i_clk) disable iff (!i_rst_n) 32'(avail) <= RAM_BEATS;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) 32'(avail) <= RAM_BEATS;
   endproperty
   a_read_visible_only :
   assert property (p_read_visible_only);
 
   property p_request_spacing;
-    @(posedge i_clk) disable iff (!i_rst_n) i_rst_n && request |=> !request;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) i_rst_n && request |=> !request;
   endproperty
   a_request_spacing :
   assert property (p_request_spacing);
 
   property p_pop_when_ready;
-    @(posedge i_clk) disable iff (!i_rst_n) i_beat_pop |-> o_beat_ready;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) i_beat_pop |-> o_beat_ready;
   endproperty
   a_pop_when_ready :
   assert property (p_pop_when_ready);
 
   property p_response_expected;
-    @(posedge i_clk) disable iff (!i_rst_n) i_ram_rd_valid |-> !tag_empty && !row_full;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
+      i_ram_rd_valid |-> !tag_empty && !row_full;
   endproperty
   a_response_expected :
   assert property (p_response_expected);
 
   property p_queues_in_step;
-    @(posedge i_clk) disable iff (!i_rst_n) row_count == half_count;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) row_count == half_count;
   endproperty
   a_queues_in_step :
   assert property (p_queues_in_step);
 
   property p_beat_count;
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
       (32'(beats_coming_r) <= 2 * (ROW_QUEUE_DEPTH + 1)) &&
       ((beats_coming_r == '0) == (!o_beat_ready && row_empty && inflight_r == '0));
   endproperty

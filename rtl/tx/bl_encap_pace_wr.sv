@@ -215,6 +215,16 @@ module bl_encap_pace_wr
 
   // Assertions
 `ifndef SYNTHESIS
+  // Registers may start at random values, the reset input too where a register drives it,
+  // so the checks wait for a clock edge with the reset asserted.
+  logic reset_seen_r;
+
+  initial reset_seen_r = '0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) reset_seen_r <= 1'b1;
+  end
+
   logic [PTR_W-1:0] wr_hi_ptr;
   logic [PTR_W-1:0] write_reach;
   logic [PTR_W-1:0] hidden_beats;
@@ -232,26 +242,28 @@ module bl_encap_pace_wr
   assert property (p_ready_low_in_reset);
 
   property p_ram_no_overflow;
-    @(posedge i_clk) disable iff (!i_rst_n) 32'(fill_beats) <= RAM_BEATS;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) 32'(fill_beats) <= RAM_BEATS;
   endproperty
   a_ram_no_overflow :
   assert property (p_ram_no_overflow);
 
 
   property p_row_free_at_write;
-    @(posedge i_clk) disable iff (!i_rst_n) o_ram_wr_valid |-> 32'(write_reach) < RAM_BEATS;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
+      o_ram_wr_valid |-> 32'(write_reach) < RAM_BEATS;
   endproperty
   a_row_free_at_write :
   assert property (p_row_free_at_write);
 
   property p_write_spacing;
-    @(posedge i_clk) disable iff (!i_rst_n) i_rst_n && o_ram_wr_valid |=> !o_ram_wr_valid;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
+      i_rst_n && o_ram_wr_valid |=> !o_ram_wr_valid;
   endproperty
   a_write_spacing :
   assert property (p_write_spacing);
 
   property p_pointer_order;
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
       (partial_pend_r || vis_ptr_r == commit_ptr_r) &&
       (32'(hidden_beats) <= PKT_MAX_BEATS) &&
       (32'(open_beats) <= PKT_MAX_BEATS);
@@ -260,7 +272,8 @@ module bl_encap_pace_wr
   assert property (p_pointer_order);
 
   property p_desc_room;
-    @(posedge i_clk) disable iff (!i_rst_n) o_desc_push |-> 32'(i_desc_count) < DESC_DEPTH;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
+      o_desc_push |-> 32'(i_desc_count) < DESC_DEPTH;
   endproperty
   a_desc_room :
   assert property (p_desc_room);

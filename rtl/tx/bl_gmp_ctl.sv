@@ -329,6 +329,16 @@ module bl_gmp_ctl
   // Assertions
   // ---------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // Registers may start at random values, the reset input too where a register drives it,
+  // so the checks wait for a clock edge with the reset asserted.
+  logic reset_seen_r;
+
+  initial reset_seen_r = '0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) reset_seen_r <= 1'b1;
+  end
+
   initial begin
     assert (FRAME_WORDS >= 16 && (FRAME_WORDS & (FRAME_WORDS - 1)) == 0)
     else $fatal(1, "bl_gmp_ctl: FRAME_WORDS must be a power of two of at least 16");
@@ -338,13 +348,13 @@ module bl_gmp_ctl
 
   // A frame lasts at least FRAME_WORDS cycles, so no computation is cut short
   property p_sequence_fits;
-    @(posedge i_clk) disable iff (!i_rst_n) i_frame_start |-> (step_r == '0);
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) i_frame_start |-> (step_r == '0);
   endproperty
   a_sequence_fits :
   assert property (p_sequence_fits);
 
   property p_cm_le_p;
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
       computed_r |-> (32'(o_jc_next.cm) <= (FRAME_WORDS - OH_WORDS) * 32'(popcount8(
         o_jc_next.mask
     )));
@@ -354,7 +364,7 @@ module bl_gmp_ctl
 
   // The step bound gives way only to Cm <= P
   property p_cm_step;
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
       step_r[5] |-> ((32'(cm_new) <= 32'(cm_last_r) + 32'(i_cfg.cm_step_max)) &&
                      (32'(cm_new) + 32'(i_cfg.cm_step_max) >= 32'(cm_last_r) || cm_new == p_r));
   endproperty

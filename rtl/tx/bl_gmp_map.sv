@@ -507,6 +507,16 @@ module bl_gmp_map
   // Assertions
   // ---------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // Registers may start at random values, the reset input too where a register drives it,
+  // so the checks wait for a clock edge with the reset asserted.
+  logic reset_seen_r;
+
+  initial reset_seen_r = '0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) reset_seen_r <= 1'b1;
+  end
+
   logic [CM_W-1:0] frame_data_count_r;
   logic [CM_W-1:0] frame_cm_r;
 
@@ -535,7 +545,7 @@ module bl_gmp_map
 
   // JC handed over must respect Cm <= P
   property p_jc_cm_le_p;
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
       i_jc_load |-> (32'(i_jc.cm) <= (FRAME_WORDS - OH_WORDS) * 32'(popcount8(
         i_jc.mask & PATH_MASK
     )));
@@ -544,7 +554,8 @@ module bl_gmp_map
   assert property (p_jc_cm_le_p);
 
   property p_queue_no_overflow;
-    @(posedge i_clk) disable iff (!i_rst_n) i_jc_load |-> (queue_count_r != 2'd2 || queue_pop);
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
+      i_jc_load |-> (queue_count_r != 2'd2 || queue_pop);
   endproperty
   a_queue_no_overflow :
   assert property (p_queue_no_overflow);
@@ -552,32 +563,34 @@ module bl_gmp_map
   // Every frame carries exactly Cm data entities: checked when its last
   // row's flags are known, at the next frame's first row
   property p_frame_has_cm;
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
       (advance && s1_valid_r && s1_first_r) |-> (frame_data_count_r == frame_cm_r);
   endproperty
   a_frame_has_cm :
   assert property (p_frame_has_cm);
 
   property p_stage_bound;
-    @(posedge i_clk) disable iff (!i_rst_n) (32'(stage_count_r) + 32'(inflight_r)) <= STAGE_BEATS;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
+      (32'(stage_count_r) + 32'(inflight_r)) <= STAGE_BEATS;
   endproperty
   a_stage_bound :
   assert property (p_stage_bound);
 
   property p_align_bound;
-    @(posedge i_clk) disable iff (!i_rst_n) 32'(align_count_r) <= ALIGN_SIZE;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) 32'(align_count_r) <= ALIGN_SIZE;
   endproperty
   a_align_bound :
   assert property (p_align_bound);
 
   property p_pair_completes;
-    @(posedge i_clk) disable iff (!i_rst_n) (i_cont_valid && beat_held_r) |-> !buf_full;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
+      (i_cont_valid && beat_held_r) |-> !buf_full;
   endproperty
   a_pair_completes :
   assert property (p_pair_completes);
 
   property p_row_held;
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
       (o_row_valid && !i_row_ready) |=> (o_row_valid && $stable(
         o_row_data
     ) && $stable(

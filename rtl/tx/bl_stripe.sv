@@ -305,6 +305,16 @@ module bl_stripe
   // Assertions
   // ---------------------------------------------------------------------
 `ifndef SYNTHESIS
+  // Registers may start at random values, the reset input too where a register drives it,
+  // so the checks wait for a clock edge with the reset asserted.
+  logic reset_seen_r;
+
+  initial reset_seen_r = '0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) reset_seen_r <= 1'b1;
+  end
+
   initial begin
     assert (NUM_PATHS == 1 || NUM_PATHS == 2 || NUM_PATHS == 4 || NUM_PATHS == 8)
     else $fatal(1, "bl_stripe: NUM_PATHS must be 1, 2, 4 or 8");
@@ -314,7 +324,7 @@ module bl_stripe
 
   // Rows and frames stay in step with the mapper
   property p_row_first_in_step;
-    @(posedge i_clk) disable iff (!i_rst_n)
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
       (i_row_valid && o_row_ready) |-> (i_row_first == (word_r == WORD_W'(OH_WORDS)));
   endproperty
   a_row_first_in_step :
@@ -324,7 +334,7 @@ module bl_stripe
   // BL_STRIPE_UNDERRUN_TEST to check the drop instead.
 `ifndef BL_STRIPE_UNDERRUN_TEST
   property p_no_underrun;
-    @(posedge i_clk) disable iff (!i_rst_n) underrun == '0;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) underrun == '0;
   endproperty
   a_no_underrun :
   assert property (p_no_underrun);
@@ -333,7 +343,7 @@ module bl_stripe
   for (genvar p = 0; p < NUM_PATHS; p++) begin : g_assert
     // A word offered to the line stays until taken, unless the path stops
     a_tx_held :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
       (o_tx_valid[p] && !i_tx_ready[p] && !stuck[p]) |=>
         (o_tx_valid[p] && $stable(
         o_tx_data[p]
@@ -341,7 +351,7 @@ module bl_stripe
 
     // A joining path starts with word 0
     a_join_at_frame_start :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
       (state_r[p] == PATH_WAIT && fifo_push[p]) |-> is_oh0);
   end
 `endif
