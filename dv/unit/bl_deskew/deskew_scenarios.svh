@@ -96,6 +96,7 @@ task automatic run_late_standby();
   int standby;
   int extra;
   int lat_before;
+  int slew_frames;
   standby = NUM_PATHS - 1;
   extra = skew_limit() / 2;
   members = all_paths();
@@ -110,7 +111,10 @@ task automatic run_late_standby();
   clear_counts();
   track_latency = 1'b1;
   line_restore(standby, 10 + 3 * (NUM_PATHS - 2) + extra);
-  frames(2 + (extra * (cfg.slew_rows + 2) + FRAME_WORDS - 1) / FRAME_WORDS);
+  // Summed into an int first, because Verilator 5.052 reads the struct field too wide when
+  // the sum goes straight to the real argument.
+  slew_frames = 2 + (extra * (cfg.slew_rows + 2) + FRAME_WORDS - 1) / FRAME_WORDS;
+  frames(slew_frames);
   expect_true(all_valid(members), "a member lost words while the latency slewed");
   expect_true(in_window[standby], "the standby path never came into the window");
   expect_true(oor_events[standby] == 0, "the standby path was alarmed");
