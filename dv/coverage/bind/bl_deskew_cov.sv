@@ -13,16 +13,34 @@ module bl_deskew_cov #(
     input logic      [NUM_PATHS-1:0] o_evt_oor,
     input logic                      o_evt_realign
 );
+
+  // Nothing counts before the first reset edge, when every register may hold a random
+  // value, nor at the edge after it, where $rose and $fell still look at that state.
+  logic [1:0] reset_seen_r;
+  logic       counting;
+
+  initial reset_seen_r = '0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n || reset_seen_r[0]) reset_seen_r <= {reset_seen_r[0], 1'b1};
+  end
+
+  assign counting = i_rst_n && reset_seen_r[1];
+
   logic [NUM_PATHS-1:0] members;
   assign members = i_members & i_locked;
 
-  deskew_aligned_min: cover property (@(posedge i_clk) disable iff (!i_rst_n)
+  deskew_aligned_min: cover property (@(posedge i_clk) disable iff (!counting)
       $rose(o_aligned) && !i_cfg.deskew_fixed);
-  deskew_aligned_fixed: cover property (@(posedge i_clk) disable iff (!i_rst_n)
+  deskew_aligned_fixed: cover property (@(posedge i_clk) disable iff (!counting)
       $rose(o_aligned) && i_cfg.deskew_fixed);
-  deskew_out_of_range: cover property (@(posedge i_clk) disable iff (!i_rst_n) |o_evt_oor);
-  deskew_realign: cover property (@(posedge i_clk) disable iff (!i_rst_n) o_evt_realign);
-  deskew_member_invalid: cover property (@(posedge i_clk) disable iff (!i_rst_n)
+  deskew_out_of_range: cover property (@(posedge i_clk) disable iff (!counting) |o_evt_oor);
+  deskew_realign: cover property (@(posedge i_clk) disable iff (!counting) o_evt_realign);
+  deskew_realign_min: cover property (@(posedge i_clk) disable iff (!counting)
+      o_evt_realign && !i_cfg.deskew_fixed);
+  deskew_realign_fixed: cover property (@(posedge i_clk) disable iff (!counting)
+      o_evt_realign && i_cfg.deskew_fixed);
+  deskew_member_invalid: cover property (@(posedge i_clk) disable iff (!counting)
       o_aligned && o_row_valid && ((members & ~o_row_path_valid) != '0));
 endmodule
 

@@ -11,11 +11,24 @@ module bl_rx_align_cov (
 );
   import bl_pkg::SEQ_W;
 
-  rx_align_lock: cover property (@(posedge i_clk) disable iff (!i_rst_n) $rose(o_locked));
-  rx_align_unlock: cover property (@(posedge i_clk) disable iff (!i_rst_n) $fell(o_locked));
-  rx_align_align_err: cover property (@(posedge i_clk) disable iff (!i_rst_n) o_evt_align_err);
-  rx_align_id_mismatch: cover property (@(posedge i_clk) disable iff (!i_rst_n) o_evt_id_mismatch);
-  rx_align_los: cover property (@(posedge i_clk) disable iff (!i_rst_n) o_evt_los);
+  // Nothing counts before the first reset edge, when every register may hold a random
+  // value, nor at the edge after it, where $rose and $fell still look at that state.
+  logic [1:0] reset_seen_r;
+  logic       counting;
+
+  initial reset_seen_r = '0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n || reset_seen_r[0]) reset_seen_r <= {reset_seen_r[0], 1'b1};
+  end
+
+  assign counting = i_rst_n && reset_seen_r[1];
+
+  rx_align_lock: cover property (@(posedge i_clk) disable iff (!counting) $rose(o_locked));
+  rx_align_unlock: cover property (@(posedge i_clk) disable iff (!counting) $fell(o_locked));
+  rx_align_align_err: cover property (@(posedge i_clk) disable iff (!counting) o_evt_align_err);
+  rx_align_id_mismatch: cover property (@(posedge i_clk) disable iff (!counting) o_evt_id_mismatch);
+  rx_align_los: cover property (@(posedge i_clk) disable iff (!counting) o_evt_los);
 
   // Sequence wrap in lock
   logic top_half_r;
@@ -23,7 +36,7 @@ module bl_rx_align_cov (
     if (!i_rst_n) top_half_r <= 1'b0;
     else if (o_evt_frame) top_half_r <= o_wr_seq[SEQ_W-1];
   end
-  rx_align_seq_wrap: cover property (@(posedge i_clk) disable iff (!i_rst_n)
+  rx_align_seq_wrap: cover property (@(posedge i_clk) disable iff (!counting)
       o_locked && o_evt_frame && top_half_r && !o_wr_seq[SEQ_W-1]);
 endmodule
 

@@ -13,9 +13,22 @@ module bl_stripe_cov #(
 );
   import bl_pkg::SEQ_W;
 
-  stripe_underrun: cover property (@(posedge i_clk) disable iff (!i_rst_n) |o_evt_underrun);
-  stripe_stuck: cover property (@(posedge i_clk) disable iff (!i_rst_n) |o_evt_stuck);
-  stripe_all_paths_move: cover property (@(posedge i_clk) disable iff (!i_rst_n)
+  // Nothing counts before the first reset edge, when every register may hold a random
+  // value, nor at the edge after it, where $rose and $fell still look at that state.
+  logic [1:0] reset_seen_r;
+  logic       counting;
+
+  initial reset_seen_r = '0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n || reset_seen_r[0]) reset_seen_r <= {reset_seen_r[0], 1'b1};
+  end
+
+  assign counting = i_rst_n && reset_seen_r[1];
+
+  stripe_underrun: cover property (@(posedge i_clk) disable iff (!counting) |o_evt_underrun);
+  stripe_stuck: cover property (@(posedge i_clk) disable iff (!counting) |o_evt_stuck);
+  stripe_all_paths_move: cover property (@(posedge i_clk) disable iff (!counting)
       (o_tx_valid & i_tx_ready) == '1);
 
   // Sequence wrap
@@ -24,7 +37,7 @@ module bl_stripe_cov #(
     if (!i_rst_n) top_half_r <= 1'b0;
     else if (o_frame_start) top_half_r <= o_frame_seq[SEQ_W-1];
   end
-  stripe_seq_wrap: cover property (@(posedge i_clk) disable iff (!i_rst_n)
+  stripe_seq_wrap: cover property (@(posedge i_clk) disable iff (!counting)
       o_frame_start && top_half_r && !o_frame_seq[SEQ_W-1]);
 endmodule
 
