@@ -23,12 +23,14 @@ from run_tests import read_known, read_lists, verdict  # noqa: E402
 VERILATOR = os.environ.get("VERILATOR", "verilator")
 VERILATOR_COVERAGE = os.environ.get("VERILATOR_COVERAGE", "verilator_coverage")
 
-# Warnings do not stop a coverage build: the lint step owns them. The C++ is
-# compiled at low optimization because the compile takes far longer than the
-# unit tests run.
+# Warnings do not stop a coverage build: the lint step owns them. The model is
+# compiled at -O1 and its run-once code at -O0, because the compile takes far
+# longer than most tests run. Verilator's runtime goes through coverage_cc.py,
+# which compiles it once at -O2 for every build.
+COMPILER_WRAPPER = Path(__file__).resolve().parent / "coverage_cc.py"
 BUILD_OPTIONS = ["--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
                  "--x-initial", "unique", "-Wno-fatal", "--build-jobs", "2",
-                 "-MAKEFLAGS", "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O0"]
+                 "-MAKEFLAGS", f"OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O2 OBJCACHE={COMPILER_WRAPPER}"]
 
 # A test line with --random-init starts every register from random values.
 # Verilator has no per-module form, so the whole model starts random.
@@ -267,7 +269,7 @@ def main():
     parser.add_argument("--tests", default="*", help="globs of test names, space or comma separated")
     parser.add_argument("--jobs", type=int, default=0, help="parallel builds and runs (default: all cores)")
     parser.add_argument("--timeout", type=int, default=600, help="wall-clock seconds per test run")
-    parser.add_argument("--build-timeout", type=int, default=900, help="wall-clock seconds per build")
+    parser.add_argument("--build-timeout", type=int, default=3600, help="wall-clock seconds per build")
     parser.add_argument("--out", default="build/coverage")
     parser.add_argument("--binds", default="dv/coverage/bind", help="folder of <unit>_cov.sv binds")
     parser.add_argument("--known", default="dv/known_failing.list")
@@ -278,6 +280,7 @@ def main():
     root = Path(options.root).resolve()
     options.out = str((root / options.out).resolve())
     out = Path(options.out)
+    os.environ["COVERAGE_CC_CACHE"] = str(out / "obj" / "runtime")
     globs = options.tests.replace(",", " ").split() or ["*"]
     known = read_known(root / options.known)
     tests = [t for t in read_lists(root) if any(fnmatch.fnmatchcase(t.name, g) for g in globs)]
@@ -289,7 +292,7 @@ def main():
     # Results of an earlier run must not stand in for this one
     out.mkdir(parents=True, exist_ok=True)
     for stale in ("merged.dat", "coverage.info", "cover_points.txt", "results.txt",
-                  "sources.txt"):
+                  "sources.txt", "times.txt", "cover_points_by_test.txt"):
         (out / stale).unlink(missing_ok=True)
 
     # One build per file list, top, parameters and defines
@@ -310,12 +313,14 @@ def main():
         by_build[(test.filelist, test.top, tuple(compile_args))].append(test)
     order = sorted(by_build, key=lambda k: (not k[0].startswith("dv/top"), k))
     results = []
+    seconds_of = {}
     lock = threading.Lock()
 
     def report(future):
         test, passed, reason, seconds = future.result()
         with lock:
             results.append((test, passed, reason))
+            seconds_of[test.name] = seconds
             if passed:
                 print(f"PASS   {test.name} ({seconds:.1f} s)", flush=True)
             else:
@@ -371,6 +376,26 @@ def main():
     with open(out / "results.txt", "w") as listing:
         for test, passed, reason in sorted(results, key=lambda r: r[0].name):
             listing.write(f"{test.name} {'passed' if passed else 'failed'} {reason}".rstrip() + "\n")
+
+    # Build and run times, and the tests that reached each cover point
+    with open(out / "times.txt", "w") as listing:
+        for key, build in sorted(builds.items(), key=lambda item: -item[1].seconds):
+            names = " ".join(t.name for t in by_build[key])
+            settings = " ".join(build.compile_args) or "-"
+            listing.write(f"build {build.seconds:8.1f} {build.dir.name} {settings} : {names}\n")
+        for test, _, _ in sorted(results, key=lambda r: -seconds_of.get(r[0].name, 0.0)):
+            listing.write(f"run   {seconds_of.get(test.name, 0.0):8.1f} {test.name}\n")
+    reached_by = defaultdict(list)
+    for test, passed, _ in sorted(results, key=lambda r: r[0].name):
+        if not passed:
+            continue
+        labels = {p.get("o", "") for p in parse_points(out / "run" / test.name / "coverage.dat")
+                  if p.get("t") == "user" and p["count"] > 0}
+        for label in labels:
+            reached_by[label].append(test.name)
+    with open(out / "cover_points_by_test.txt", "w") as listing:
+        for label in sorted(reached_by):
+            listing.write(f"{label}: {' '.join(reached_by[label])}\n")
 
     build_seconds = sum(b.seconds for b in builds.values())
     print(f"{len(builds)} builds ({build_seconds:.0f} s of build time), "
