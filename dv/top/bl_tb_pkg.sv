@@ -141,8 +141,8 @@ package bl_tb_pkg;
   // Words of one frame sequence number as the paths deliver them
   class bl_tb_frame;
     bl_tlm_pkg::entity_q          words[bl_pkg::MAX_PATHS];
-    logic [bl_pkg::MAX_PATHS-1:0] started;
-    logic [bl_pkg::MAX_PATHS-1:0] complete;
+    logic [bl_pkg::MAX_PATHS-1:0] started = '0;
+    logic [bl_pkg::MAX_PATHS-1:0] complete = '0;
     bit                           noted;
   endclass
 
