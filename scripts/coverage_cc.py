@@ -33,6 +33,11 @@ def main():
     if not source.is_absolute():
         if source.is_file() and source.stat().st_size > LARGE_SOURCE_BYTES:
             command = ["-O0" if word in ("-O1", "-O2", "-O3", "-Os") else word for word in command]
+            # The precompiled header was built at the other level, so GCC would refuse it.
+            # The source includes the plain header itself.
+            while "-include" in command:
+                index = command.index("-include")
+                del command[index:index + 2]
         return subprocess.call(command)
 
     # Verilator's own runtime is the same for every build with the same options,
