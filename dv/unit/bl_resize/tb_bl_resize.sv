@@ -1082,8 +1082,10 @@ module tb_bl_resize;
       fail("the receive reset left responder state behind");
     rx_rst_n[1] = 1'b1;
     while (status[0].busy) @(posedge clk);
+    // The result pulse is taken at this edge, so it is read after it
+    @(negedge clk);
     if (!(last_result[0] inside {RSZ_DONE, RSZ_TIMEOUT}))
-      fail("unexpected result after the far reset");
+      fail($sformatf("result %s after the far reset", last_result[0].name()));
   endtask
 
   // ---------------------------------------------------------------------
