@@ -218,16 +218,17 @@ Results
 We ran every test of the branch in Verilator in two parts, the unit tests and
 the top-level tests, each with one job, on the shared eight-core machine
 while other runs kept its load average between 12 and 60. The times below are
-therefore wall times on a loaded machine. Of the 217 test lines, 214 pass;
-``top_paths_4`` failed before the link monitor fix below and was run again.
-The figures merge the 214 passing runs, with no exclusion in force.
+therefore wall times on a loaded machine. Of the 217 test lines, 215 pass.
+Four of them (``resize_reset_mid``, ``top_paths_1``, ``top_paths_2``,
+``top_paths_4``) were run again after the testbench fixes below. The figures
+merge the 215 passing runs, with no exclusion in force.
 
 =================  ==================  ==================
 Unit               Lines               Branches
 =================  ==================  ==================
 bl_csr_pm          304/305 (99.7%)     94/95 (98.9%)
 bl_decap           467/471 (99.2%)     138/142 (97.2%)
-bl_deskew          406/410 (99.0%)     179/188 (95.2%)
+bl_deskew          407/410 (99.3%)     181/188 (96.3%)
 bl_encap_pace      266/266 (100%)      156/156 (100%)
 bl_gmp_ctl         125/135 (92.6%)     69/79 (87.3%)
 bl_gmp_demap       275/277 (99.3%)     110/112 (98.2%)
@@ -235,11 +236,11 @@ bl_gmp_map         196/196 (100%)      111/111 (100%)
 bl_imux_top        37/37 (100%)        3/3 (100%)
 bl_rate_rec        109/118 (92.4%)     64/72 (88.9%)
 bl_reasm           230/230 (100%)      91/91 (100%)
-bl_resize          351/359 (97.8%)     152/160 (95.0%)
+bl_resize          352/359 (98.1%)     153/160 (95.6%)
 bl_rx_align        157/157 (100%)      53/53 (100%)
 bl_stripe          112/115 (97.4%)     64/67 (95.5%)
 common             49/50 (98.0%)       34/35 (97.1%)
-Total              3084/3126 (98.7%)   1318/1364 (96.6%)
+Total              3086/3126 (98.7%)   1321/1364 (96.8%)
 =================  ==================  ==================
 
 Both totals are above 90%, so no exclusion is needed. The branches left are
@@ -252,10 +253,8 @@ reached.
 Cover points
 ~~~~~~~~~~~~
 
-70 of the 71 cover points of the plan were reached. ``top_path_counts``
-needs ``top_paths_4``, which is expected to reach it once it passes in
-Verilator. Every top-level event was reached, and all but three by a
-top-level test as well (``build/coverage/cover_points_by_test.txt`` lists the tests):
+All 71 cover points of the plan were reached. Every top-level event was
+reached, and all but three by a top-level test as well (``build/coverage/cover_points_by_test.txt`` lists the tests):
 
 ==============================  ==========================================
 Cover property                  Top-level tests that reached it
@@ -327,7 +326,7 @@ Step                        Wall time   Conditions
 199 unit test runs          84 s        all together
 Top build, eight paths      935 s       grouped by Verilator, all at ``-O1``, load
                                         about 50
-Top build, four paths       520 s       grouped, load about 25
+Top build, four paths       520 s       grouped, load about 25 (363 s at load 12)
 Top build, one path         195 s       not grouped, large file at ``-O0``, load
                                         about 12
 Top build, two paths        156 s       the same
@@ -355,6 +354,7 @@ top_rx_soft_reset              21
 top_jc_lost                    18
 top_paths_1                    13
 top_paths_2                    11
+top_paths_4                    11
 top_skew_past_limit            9
 top_bit_errors                 8
 =============================  =========
