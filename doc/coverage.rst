@@ -305,8 +305,11 @@ testbench faults, fixed on this branch, and two are in
   where a comparison with them was never true). They now start at zero.
 - ``top_bit_errors`` fails at seed 8: packet 18 from A to B comes out with
   exactly the payload bit that the line flipped, but it was not marked as hit,
-  so the scoreboard counts it as corrupted. Seeds 101 to 103 pass in both
-  simulators. The gap in the testbench's hit attribution is not found yet.
+  so the scoreboard counts it as corrupted. In Verilator seed 102 fails the
+  same way and seeds 101 and 103 pass, while the simulator passes seed 8 and
+  seeds 101 to 106. That points to an ordering between the line model and the
+  link monitor that the simulator does not take, but the cause is not found
+  yet.
 - ``top_r2_1_clock_offset`` delivers no packet at B in the measured window,
   also with ``+ppm_b=0`` and 20,000 cycles. The cause is not found yet.
 
