@@ -71,7 +71,8 @@ module bl_tb_client
     while (restart_req) @(posedge i_clk);
   endtask
 
-  // Sends one packet, unless a restart cuts it
+  // Sends one packet, unless a restart cuts it. Valid stays high after the
+  // last beat, and the caller drops it unless the next packet follows at once.
   task automatic send(input bl_tlm_pkt pkt, input bad_kind_e bad);
     int unsigned len = pkt.data.size();
     int unsigned beats = (len + 127) / 128;
@@ -117,7 +118,6 @@ module bl_tb_client
     end
     in_packet = 1'b0;
     busy = 1'b0;
-    o_tvalid <= 1'b0;
     if (bad != BAD_NONE) begin
       bad_accepted++;
     end else begin
@@ -179,8 +179,13 @@ module bl_tb_client
         continue;
       end
       gap = $urandom_range(0, gap_max);
+
+      // Drop valid only when no packet follows in this time step. Verilator
+      // commits a drop and a raise of one signal from this process in the
+      // wrong order, so valid stayed low after the first back-to-back packet.
+      follow_on = back_to_back && gap == 0 && enable;
+      if (!follow_on) o_tvalid <= 1'b0;
       repeat (gap) @(posedge i_clk);
-      follow_on = back_to_back && gap == 0;
     end
   end
 
@@ -191,6 +196,7 @@ module bl_tb_client
     repeat (len) pkt.data.push_back(8'($urandom));
     pkt.id = next_id++;
     send(pkt, BAD_NONE);
+    o_tvalid <= 1'b0;
   endtask
 
 endmodule
