@@ -32,6 +32,8 @@ LINT_WAIVERS := $(wildcard lint/*.vlt)
 TESTS ?= *
 TEST_JOBS ?= 0
 TEST_TIMEOUT ?= 600
+# The long top-level run takes about 17 minutes in Verilator on a loaded machine
+COV_TIMEOUT ?= 3000
 
 .PHONY: help check-tools lint test elab model mutants coverage formal clean
 
@@ -44,6 +46,7 @@ help:
 	@echo "make elab     synthesis design rules on the builds: $(BUILDS)"
 	@echo "make model    the protocol models (not part of CI)"
 	@echo "make coverage line and branch coverage of every test in Verilator, against 90 %"
+	@echo "              COV_TIMEOUT=<s> stops a Verilator test after s seconds (3000)"
 	@echo "make formal   the small-size proofs of formal/*.sby"
 	@echo "make mutants  the mutant table's rows of the units listed in dv/mutants/ci_units.list"
 	@echo "make synth    synthesis of the default build; synth-units, synth-unit-<u> per unit"
@@ -90,7 +93,7 @@ formal:
 coverage:
 	@mkdir -p $(BUILD)/coverage
 	status=0; \
-	$(COV_CMD) --tests '$(TESTS)' --jobs $(TEST_JOBS) --timeout $(TEST_TIMEOUT) \
+	$(COV_CMD) --tests '$(TESTS)' --jobs $(TEST_JOBS) --timeout $(COV_TIMEOUT) \
 		--out $(BUILD)/coverage || status=1; \
 	$(PYTHON) scripts/coverage_report.py $(BUILD)/coverage/coverage.info \
 		--results $(BUILD)/coverage/results.txt --sources $(BUILD)/coverage/sources.txt \
