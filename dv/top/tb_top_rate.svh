@@ -137,12 +137,12 @@
   always @(posedge clk_a)
     rate_sample(SIDE_A, u_dut_a.u_rate_rec.i_rst_n, u_dut_a.u_rate_rec.i_frame, 16'(u_dut_a.u_rate_rec.i_frame_cm),
                 u_dut_a.u_rate_rec.i_frame_lost, u_dut_a.u_rate_rec.i_fill, u_dut_a.u_rate_rec.o_rd_en,
-                u_dut_a.u_rate_rec.upd_r == u_dut_a.u_rate_rec.UPD_CLAMP, longint'(u_dut_a.u_rate_rec.rate_q8_r));
+                u_dut_a.u_rate_rec.probe.clamped, longint'(u_dut_a.u_rate_rec.probe.rate));
 
   always @(posedge clk_b)
     rate_sample(SIDE_B, u_dut_b.u_rate_rec.i_rst_n, u_dut_b.u_rate_rec.i_frame, 16'(u_dut_b.u_rate_rec.i_frame_cm),
                 u_dut_b.u_rate_rec.i_frame_lost, u_dut_b.u_rate_rec.i_fill, u_dut_b.u_rate_rec.o_rd_en,
-                u_dut_b.u_rate_rec.upd_r == u_dut_b.u_rate_rec.UPD_CLAMP, longint'(u_dut_b.u_rate_rec.rate_q8_r));
+                u_dut_b.u_rate_rec.probe.clamped, longint'(u_dut_b.u_rate_rec.probe.rate));
 
   // The test marks its own disturbances (ramps and membership changes); the
   // fill is judged again RATE_SETTLE_FRAMES frames after the last one ends
