@@ -33,7 +33,7 @@ TESTS ?= *
 TEST_JOBS ?= 0
 TEST_TIMEOUT ?= 600
 
-.PHONY: help check-tools lint test elab model mutants coverage formal clean
+.PHONY: help check-tools lint test elab model mutants mutant-proofs coverage formal clean
 
 help:
 	@echo "make check-tools  every tool of lint, test and elab is on PATH"
@@ -45,6 +45,7 @@ help:
 	@echo "make model    the protocol models (not part of CI)"
 	@echo "make coverage line and branch coverage of every test in Verilator, against 90 %"
 	@echo "make formal   the small-size proofs of formal/*.sby"
+	@echo "make mutant-proofs  the equivalence proofs of formal/mutants/m*.sby, each mutant row against the RTL"
 	@echo "make mutants  the mutant table's rows of the units listed in dv/mutants/ci_units.list"
 	@echo "make synth    synthesis of the default build; synth-units, synth-unit-<u> per unit"
 	@echo "make pnr      layout of the pnr build, unit by unit (make -k pnr); pnr-<u> one unit"
@@ -86,6 +87,10 @@ model:
 
 formal:
 	bash formal/run_formal.sh
+
+# Mutant rows proved equivalent, each applied to a copy in the build folder
+mutant-proofs:
+	$(PYTHON) formal/mutants/run_proofs.py --out $(BUILD)/mutant_proofs
 
 coverage:
 	@mkdir -p $(BUILD)/coverage
