@@ -4,7 +4,7 @@ mode prove
 depth 2
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL -D SYNTHESIS --top bl_mut_gmp_ctl bl_pkg.sv bl_gmp_ctl.sv bl_gmp_ctl_mutant.sv bl_mut_gmp_ctl.sv

@@ -4,7 +4,7 @@ mode prove
 depth 1
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL -D SYNTHESIS --top bl_mut_rate_rec bl_pkg.sv bl_rate_rec.sv bl_rate_rec_mutant.sv bl_mut_rate_rec.sv
