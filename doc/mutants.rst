@@ -73,3 +73,64 @@ rewrote their lines, and M31 and M32 were drawn in their place. The open
 survivors point at checks the tests lack: the exact Cm control law, the
 deskew's active-member set, slew-down stop and per-path skew readout, and
 short ramps. No equivalence proof was run for them.
+
+Equivalence proofs
+------------------
+
+Some survivors change no output at all, and no test can catch them. We show
+such a row equivalent with a miter proof: the unit and its mutant copy sit
+side by side on the same free inputs, reset is asserted in the first cycle
+and free after it, and every output of the two must agree in every later
+cycle. ``make mutant-proofs`` runs one proof for each
+``formal/mutants/m*.sby``. The script ``formal/mutants/run_proofs.py`` applies
+the row of that id to a copy of its file under ``build/mutant_proofs/``,
+with the mutant runner's own code and the table's old and new text, and
+renames the copy's module with a ``_mutant`` suffix so that both load into
+one design. A counterexample, an undecided induction, an error or a run over
+240 s fails the target, which ends with ``N passed, N failed``.
+
+A miter that only compares outputs does not close by induction, because the
+induction may start from a pair of states that disagree in a register
+which stays hidden for any number of cycles (a frame period that never ends,
+for example). ``abc pdr`` on the plain M27 miter had not finished after ten
+minutes. Each miter therefore also asserts that the registers of the two
+copies agree, and for a register that may differ, the condition under which
+it agrees. These assertions are proved along with the outputs, so they add
+no assumption. Registers without a reset start from their own power-up
+values in each copy, and are compared only in the cycles that read them.
+
+Both proofs use the default build's parameters (eight paths, 512-word
+frames) and run with ``smtbmc bitwuzla`` in mode ``prove``, which closed
+M22 in a quarter of the time that yices took. The times are for one proof
+alone on the shared machine under load.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 44 9 9
+
+   * - Row
+     - Change
+     - Why no output changes
+     - Induction length
+     - Time
+   * - M22
+     - ``bl_gmp_ctl``, ``kt_acc_r`` resets to all ones instead of zero
+     - The accumulator's value from before the first frame start reaches only
+       ``kt_meas_r`` at that start and ``kt_diff_r`` from it. That first
+       measurement is dropped, ``kt_avg_r`` is loaded from the second one, and
+       ``kt_diff_r`` is rewritten from an agreeing measurement before
+       ``kt_init_r`` lets it be used.
+     - 2
+     - 12 s
+   * - M27
+     - ``bl_rate_rec``, ``rate_raw_r <= 0`` instead of ``< 0`` in the DDA clamp
+     - At a raw rate of exactly 0 both arms load a rate of 0 and a step of
+       minus the modulus. They would differ only at a modulus of 0, and
+       ``tf_r`` never falls below FRAME_WORDS.
+     - 1
+     - 3 s
+
+As a check that the miters can fail, the same set-up was run on M21 and
+M28, which do change their unit's behaviour. Neither passes: the induction
+is undecided, and a bounded run finds registers of the two copies apart at
+step 4 (M21) and step 2 (M28).
