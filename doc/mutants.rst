@@ -89,10 +89,16 @@ renames the copy's module with a ``_mutant`` suffix so that both load into
 one design. A counterexample, an undecided induction, an error or a run over
 240 s fails the target, which ends with ``N passed, N failed``.
 
-A miter that only compares outputs does not close by induction, because the
-induction may start from a pair of states that disagree in a register
-which stays hidden for any number of cycles (a frame period that never ends,
-for example). ``abc pdr`` on the plain M27 miter had not finished after ten
+We tried eqy first. It cuts both designs at registers of the same name and
+proves each part alone, so it fails where the argument spans registers. On
+M22 it proved 128 of 129 parts but not ``kt_acc_r``, whose reset value
+differs and is hidden only by ``started_r`` and the frame starts. On M27 it
+proved 56 of 58 but not ``rate_q8_r`` and ``step_over_r``, because the cut
+at ``tf_r`` loses the fact that ``tf_r`` is never 0. A miter that only
+compares outputs does not close by induction either, because the induction
+may start from a pair of states that disagree in a register which stays
+hidden for any number of cycles (a frame period that never ends, for
+example). ``abc pdr`` on the plain M27 miter had not finished after ten
 minutes. Each miter therefore also asserts that the registers of the two
 copies agree, and for a register that may differ, the condition under which
 it agrees. These assertions are proved along with the outputs, so they add
