@@ -6,6 +6,7 @@ import csv
 import os
 import re
 import shutil
+import signal
 import subprocess
 import sys
 import time
@@ -90,14 +91,18 @@ def run_one(sby, rows, out, timeout):
     environment = dict(os.environ, TMPDIR="/tmp")
     with open(log, "w") as handle:
         try:
-            result = subprocess.run(["sby", "-f", "-d", "work", name + ".sby"], cwd=stage,
-                                    stdout=handle, stderr=subprocess.STDOUT, timeout=timeout,
-                                    env=environment)
-            code = result.returncode
-        except subprocess.TimeoutExpired:
-            return name, False, f"no result after {timeout} s, see {log}", time.monotonic() - start
+            process = subprocess.Popen(["sby", "-f", "-d", "work", name + ".sby"], cwd=stage,
+                                       stdout=handle, stderr=subprocess.STDOUT, env=environment,
+                                       start_new_session=True)
         except FileNotFoundError:
             return name, False, "sby is not on PATH", 0.0
+        try:
+            code = process.wait(timeout=timeout)
+        except subprocess.TimeoutExpired:
+            # The solvers run below sby, so the whole group is stopped
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return name, False, f"no result after {timeout} s, see {log}", time.monotonic() - start
     elapsed = time.monotonic() - start
     with open(log) as handle:
         verdicts = re.findall(r"DONE \((\w+)", handle.read())
