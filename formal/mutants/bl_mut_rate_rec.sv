@@ -55,7 +55,7 @@ module bl_mut_rate_rec
     if (!init_r) begin
       assert (rd_en_original == rd_en_mutant);
 
-      // Register correspondence, so that induction needs no depth
+      // Register correspondence
       assert (`SAME(state_r));
       assert (`SAME(upd_r));
       assert (`SAME(period_r));
