@@ -100,6 +100,54 @@ class Build:
             return self.ok
 
 
+# Verilator's own peak memory per build, in GB. A top-level build of two
+# instances takes about 13 GB at eight paths, so builds are admitted against
+# the machine's memory rather than by count, or the kernel kills them.
+TOP_BUILD_GB = {1: 4, 2: 5, 4: 8, 8: 14}
+UNIT_BUILD_GB = 2
+RUN_RESERVE_GB = 6
+
+
+def build_weight(filelist, compile_args):
+    if not filelist.startswith("dv/top"):
+        return UNIT_BUILD_GB
+    paths = 8
+    for arg in compile_args:
+        match = re.match(r"-GNUM_PATHS=(\d+)$", arg)
+        if match:
+            paths = int(match.group(1))
+    return TOP_BUILD_GB.get(paths, TOP_BUILD_GB[8])
+
+
+def memory_gb():
+    with open("/proc/meminfo") as info:
+        for line in info:
+            if line.startswith("MemTotal:"):
+                return int(line.split()[1]) // (1024 * 1024)
+    return 16
+
+
+class MemoryBudget:
+    def __init__(self, total):
+        self.total = total
+        self.free = total
+        self.cond = threading.Condition()
+
+    def take(self, amount):
+        # A build larger than the whole budget runs alone
+        amount = min(amount, self.total)
+        with self.cond:
+            while self.free < amount:
+                self.cond.wait()
+            self.free -= amount
+        return amount
+
+    def give(self, amount):
+        with self.cond:
+            self.free += amount
+            self.cond.notify_all()
+
+
 def run_process(command, root, log, timeout):
     try:
         process = subprocess.Popen(command, cwd=root, stdout=log, stderr=subprocess.STDOUT,
@@ -311,7 +359,7 @@ def main():
     for test in tests:
         compile_args, _ = split_args(test)
         by_build[(test.filelist, test.top, tuple(compile_args))].append(test)
-    order = sorted(by_build, key=lambda k: (not k[0].startswith("dv/top"), k))
+    order = sorted(by_build, key=lambda k: (not k[0].startswith("dv/top"), -build_weight(k[0], list(k[2])), k))
     results = []
     seconds_of = {}
     lock = threading.Lock()
@@ -327,6 +375,7 @@ def main():
                 label = "KNOWN " if test.name in known else "FAIL  "
                 print(f"{label} {test.name}: {reason}".rstrip(), flush=True)
 
+    budget = MemoryBudget(max(TOP_BUILD_GB[8], memory_gb() - RUN_RESERVE_GB))
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as run_pool:
         run_futures = []
 
@@ -334,8 +383,12 @@ def main():
             build = builds[key]
             first = by_build[key][0]
             if not first.error and (root / first.filelist).is_file():
-                build.run(root, bind_files(first.filelist, root, root / options.binds),
-                          options.build_timeout)
+                taken = budget.take(build_weight(first.filelist, list(key[2])))
+                try:
+                    build.run(root, bind_files(first.filelist, root, root / options.binds),
+                              options.build_timeout)
+                finally:
+                    budget.give(taken)
             for test in by_build[key]:
                 future = run_pool.submit(run_test, test, build, options, root)
                 future.add_done_callback(report)
