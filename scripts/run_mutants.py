@@ -3,6 +3,7 @@
 import argparse
 import concurrent.futures
 import csv
+import glob
 import os
 import re
 import shutil
@@ -45,7 +46,26 @@ def apply(row, copy):
     return ""
 
 
+def proof_of(row):
+    # A row shown equivalent has its own miter proof, named after its id
+    found = glob.glob(os.path.join("formal", "mutants", row["id"].lower() + "_*.sby"))
+    return found[0] if len(found) == 1 else None
+
+
+def run_proof(row, root, proof):
+    out = os.path.join(root, "proofs")
+    command = [sys.executable, "formal/mutants/run_proofs.py", "--out", out, proof]
+    result = subprocess.run(command, capture_output=True, text=True)
+    log = result.stdout + result.stderr
+    if result.returncode == 0 and re.search(r"^1 passed, 0 failed", log, re.MULTILINE):
+        return row, "proved equivalent by " + proof, log
+    return row, "equivalence proof failed", log
+
+
 def run_one(row, root, timeout, find=None):
+    proof = proof_of(row)
+    if proof and not find:
+        return run_proof(row, root, proof)
     copy = make_copy(row, root)
     problem = apply(row, copy)
     if problem:
@@ -130,7 +150,7 @@ def main():
             row, outcome, log = future.result()
             with open(os.path.join(args.out, row["id"] + ".log"), "w") as handle:
                 handle.write(log)
-            if outcome == "killed":
+            if outcome == "killed" or outcome.startswith("proved equivalent"):
                 killed += 1
             elif outcome == "survived" and row["id"] in waived:
                 outcome = "survived, waived: " + waived[row["id"]]
