@@ -59,11 +59,17 @@ module bl_ram_2slot #(
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_wr_valid) begin
-      wr_row_r  <= i_wr_row;
-      wr_data_r <= i_wr_data;
+    if (!i_rst_n) begin
+      wr_row_r <= '0;
+      rd_row_r <= '0;
+    end else begin
+      if (i_wr_valid) wr_row_r <= i_wr_row;
+      if (i_rd_valid) rd_row_r <= i_rd_row;
     end
-    if (i_rd_valid) rd_row_r <= i_rd_row;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_wr_valid) wr_data_r <= i_wr_data;
   end
 
   // RAM

@@ -406,11 +406,19 @@ module bl_resize
   // Ramp steps worked out ahead, one operation per stage. Frame starts are
   // far enough apart for these to settle between them.
   always_ff @(posedge i_clk) begin
-    rem_first_r <= up_r ? tgt_q - slots_q_r : slots_q_r - tgt_q;
-    first_r     <= (rem_first_r < SLOTS_Q_W'(slope_r)) ? STEP_W'(rem_first_r) : slope_r;
-    after_r     <= up_r ? slots_q_r + SLOTS_Q_W'(step_r) : slots_q_r - SLOTS_Q_W'(step_r);
-    rem_after_r <= up_r ? tgt_q - after_r : after_r - tgt_q;
-    following_r <= (rem_after_r < SLOTS_Q_W'(slope_r)) ? STEP_W'(rem_after_r) : slope_r;
+    if (!i_tx_rst_n) begin
+      rem_first_r <= '0;
+      first_r     <= '0;
+      after_r     <= '0;
+      rem_after_r <= '0;
+      following_r <= '0;
+    end else begin
+      rem_first_r <= up_r ? tgt_q - slots_q_r : slots_q_r - tgt_q;
+      first_r     <= (rem_first_r < SLOTS_Q_W'(slope_r)) ? STEP_W'(rem_first_r) : slope_r;
+      after_r     <= up_r ? slots_q_r + SLOTS_Q_W'(step_r) : slots_q_r - SLOTS_Q_W'(step_r);
+      rem_after_r <= up_r ? tgt_q - after_r : after_r - tgt_q;
+      following_r <= (rem_after_r < SLOTS_Q_W'(slope_r)) ? STEP_W'(rem_after_r) : slope_r;
+    end
   end
 
   // ---------------------------------------------------------------------

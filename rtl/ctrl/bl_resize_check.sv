@@ -82,12 +82,21 @@ module bl_resize_check
   // Factors, worked out every cycle from inputs that the caller holds, so
   // that no adder is shared between the steps below
   always_ff @(posedge i_clk) begin
-    members_r   <= popcount8(i_mask);
-    k9_r        <= K_W'({i_slope, 3'b000}) + K_W'(i_slope);
-    k_r         <= k9_r + K_W'({i_slope, 4'b0000});
-    step9_r     <= STEP9_W'({i_cm_step_max, 3'b000}) + STEP9_W'(i_cm_step_max);
-    step_room_r <= step9_r - STEP9_W'(9 * FILL_MARGIN);
-    step_neg_r  <= i_cm_step_max < 12'(FILL_MARGIN);
+    if (!i_rst_n) begin
+      members_r   <= '0;
+      k9_r        <= '0;
+      k_r         <= '0;
+      step9_r     <= '0;
+      step_room_r <= '0;
+      step_neg_r  <= 1'b0;
+    end else begin
+      members_r   <= popcount8(i_mask);
+      k9_r        <= K_W'({i_slope, 3'b000}) + K_W'(i_slope);
+      k_r         <= k9_r + K_W'({i_slope, 4'b0000});
+      step9_r     <= STEP9_W'({i_cm_step_max, 3'b000}) + STEP9_W'(i_cm_step_max);
+      step_room_r <= step9_r - STEP9_W'(9 * FILL_MARGIN);
+      step_neg_r  <= i_cm_step_max < 12'(FILL_MARGIN);
+    end
   end
 
   // Sequence: settle, wait for a frame period, shift and add, decide
@@ -134,27 +143,37 @@ module bl_resize_check
 
   // Products by shift and add, one bit per cycle
   always_ff @(posedge i_clk) begin
-    case (state_r)
-      CK_SETTLE: begin
-        k_shift_r     <= PROD_W'(k_r);
-        spp_shift_r   <= CAP_W'(i_slots_per_path);
-        count_shift_r <= members_r;
-        prod_r        <= '0;
-        cap_r         <= '0;
-        iter_r        <= '0;
-      end
-      CK_WAIT: tf_shift_r <= i_tf;
-      CK_MUL: begin
-        if (tf_shift_r[0]) prod_r <= prod_r + k_shift_r;
-        if (count_shift_r[0]) cap_r <= cap_r + spp_shift_r;
-        k_shift_r     <= {k_shift_r[PROD_W-2:0], 1'b0};
-        tf_shift_r    <= tf_shift_r >> 1;
-        spp_shift_r   <= {spp_shift_r[CAP_W-2:0], 1'b0};
-        count_shift_r <= count_shift_r >> 1;
-        iter_r        <= iter_r + 1'b1;
-      end
-      default: ;
-    endcase
+    if (!i_rst_n) begin
+      k_shift_r     <= '0;
+      spp_shift_r   <= '0;
+      count_shift_r <= '0;
+      tf_shift_r    <= '0;
+      prod_r        <= '0;
+      cap_r         <= '0;
+      iter_r        <= '0;
+    end else begin
+      case (state_r)
+        CK_SETTLE: begin
+          k_shift_r     <= PROD_W'(k_r);
+          spp_shift_r   <= CAP_W'(i_slots_per_path);
+          count_shift_r <= members_r;
+          prod_r        <= '0;
+          cap_r         <= '0;
+          iter_r        <= '0;
+        end
+        CK_WAIT: tf_shift_r <= i_tf;
+        CK_MUL: begin
+          if (tf_shift_r[0]) prod_r <= prod_r + k_shift_r;
+          if (count_shift_r[0]) cap_r <= cap_r + spp_shift_r;
+          k_shift_r     <= {k_shift_r[PROD_W-2:0], 1'b0};
+          tf_shift_r    <= tf_shift_r >> 1;
+          spp_shift_r   <= {spp_shift_r[CAP_W-2:0], 1'b0};
+          count_shift_r <= count_shift_r >> 1;
+          iter_r        <= iter_r + 1'b1;
+        end
+        default: ;
+      endcase
+    end
   end
 
   // (cm_step_max - 8) x 288 x 256 = (cm_step_max - 8) x 9 x 2^13

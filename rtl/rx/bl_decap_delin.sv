@@ -165,10 +165,12 @@ module bl_decap_delin
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_beat_valid) begin
-      s0_data <= i_beat_data;
-      s0_err  <= i_beat_err;
-    end
+    if (!i_rst_n) s0_err <= '0;
+    else if (i_beat_valid) s0_err <= i_beat_err;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_beat_valid) s0_data <= i_beat_data;
   end
 
   // ---------------------------------------------------------------------
@@ -192,11 +194,17 @@ module bl_decap_delin
   end
 
   always_ff @(posedge i_clk) begin
-    if (s0_valid) begin
-      s1_row  <= s1_row_nxt;
-      s1_data <= s0_data;
-      s1_err  <= s0_err;
+    if (!i_rst_n) begin
+      s1_row <= '0;
+      s1_err <= '0;
+    end else if (s0_valid) begin
+      s1_row <= s1_row_nxt;
+      s1_err <= s0_err;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s0_valid) s1_data <= s0_data;
   end
 
   // ---------------------------------------------------------------------
@@ -324,8 +332,11 @@ module bl_decap_delin
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      slot_valid_r <= '0;
-      slot_young_r <= '0;
+      slot_valid_r  <= '0;
+      slot_young_r  <= '0;
+      slot_ahead_r  <= '0;
+      slot_target_r <= '0;
+      slot_pos_r    <= '0;
     end else begin
       slot_young_r <= '0;
 
@@ -393,16 +404,27 @@ module bl_decap_delin
   end
 
   always_ff @(posedge i_clk) begin
-    if (s1_valid) begin
+    if (!i_rst_n) begin
+      s2_row         <= '0;
+      s2_chain       <= '0;
+      s2_err         <= '0;
+      s2_slot_target <= '0;
+      s2_near_pos    <= '0;
+      s2_near_target <= '0;
+      s2_near_info   <= '0;
+    end else if (s1_valid) begin
       s2_row         <= s1_row;
       s2_chain       <= chain_row;
-      s2_data        <= s1_data;
       s2_err         <= s1_err;
       s2_slot_target <= slot_target_r;
       s2_near_pos    <= near_pos;
       s2_near_target <= near_target;
       s2_near_info   <= near_info;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s1_valid) s2_data <= s1_data;
   end
 
   // ---------------------------------------------------------------------
@@ -588,8 +610,15 @@ module bl_decap_delin
   end
 
   always_ff @(posedge i_clk) begin
-    if (s2_valid) begin
-      o_data       <= s2_data;
+    if (!i_rst_n) begin
+      o_err        <= '0;
+      o_open_last  <= 1'b0;
+      o_open_end   <= '0;
+      o_first_pos  <= '0;
+      o_first_last <= 1'b0;
+      o_first_end  <= '0;
+      o_second_pos <= '0;
+    end else if (s2_valid) begin
       o_err        <= s2_err;
       o_open_last  <= open_last;
       o_open_end   <= open_end;
@@ -598,6 +627,10 @@ module bl_decap_delin
       o_first_end  <= first_end;
       o_second_pos <= hdr1_pos;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (s2_valid) o_data <= s2_data;
   end
 
   assign o_locked = locked_r;

@@ -141,10 +141,23 @@ module bl_decap_extract
 
   always_ff @(posedge i_clk) begin
     if (i_valid) begin
-      for (int r = 0; r < ROTATORS; r++) begin
-        a_beat[r]     <= rotate_low(words_t'(i_data), rot[r][1:0]);
-        a_rot_high[r] <= rot[r][ROT_W-1:2];
-      end
+      for (int r = 0; r < ROTATORS; r++) a_beat[r] <= rotate_low(words_t'(i_data), rot[r][1:0]);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      a_rot_high    <= '0;
+      a_carry_words <= '0;
+      a_open_bytes  <= '0;
+      a_open_last   <= 1'b0;
+      a_first_last  <= 1'b0;
+      a_first_keep  <= '0;
+      a_open_err    <= '0;
+      a_first_err   <= '0;
+      a_second_err  <= '0;
+    end else if (i_valid) begin
+      for (int r = 0; r < ROTATORS; r++) a_rot_high[r] <= rot[r][ROT_W-1:2];
       // The carried part of the open packet fills the words below open_fill
       for (int j = 0; j < WORDS; j++) a_carry_words[j] <= rot_t'(j) < open_fill;
       a_open_bytes <= {2'b00, open_fill, 2'b00} + {1'b0, i_open_end};

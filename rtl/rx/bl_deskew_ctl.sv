@@ -465,7 +465,8 @@ module bl_deskew_ctl
 
   // Base of the skew measurement: R once placed, else a locked path
   always_ff @(posedge i_clk) begin
-    base_r <= placed_r ? ptr_r : i_wr_pos[lowest(locked)];
+    if (!i_rst_n) base_r <= '0;
+    else base_r <= placed_r ? ptr_r : i_wr_pos[lowest(locked)];
   end
 
   // Placement
@@ -516,11 +517,30 @@ module bl_deskew_ctl
   assign gap_excess  = limit_r - first_gap_r;
 
   always_ff @(posedge i_clk) begin
-    base_d_r <= base_r;
+    if (!i_rst_n) base_d_r <= '0;
+    else base_d_r <= base_r;
   end
 
   always_ff @(posedge i_clk) begin
-    if (place_r == PL_WAIT) begin
+    if (!i_rst_n) begin
+      anchor_r          <= '0;
+      anchor_offset_r   <= '0;
+      considered_r      <= '0;
+      margin_snap_r     <= '0;
+      start_snap_r      <= '0;
+      base_snap_r       <= '0;
+      old_ceil_r        <= '0;
+      scan_r            <= '0;
+      scan_ceil_valid_r <= 1'b0;
+      scan_ceil_r       <= '0;
+      first_take_r      <= 1'b0;
+      first_gap_r       <= '0;
+      first_start_r     <= '0;
+      first_valid_r     <= 1'b0;
+      first_r           <= '0;
+      latest_valid_r    <= 1'b0;
+      latest_r          <= '0;
+    end else if (place_r == PL_WAIT) begin
       anchor_r          <= anchor_pick;
       anchor_offset_r   <= has_offset[anchor_pick] ? offset[anchor_pick] : '0;
       considered_r      <= ((locked & i_members) != '0) ? (locked & i_members) : locked;
@@ -562,7 +582,16 @@ module bl_deskew_ctl
   end
 
   always_ff @(posedge i_clk) begin
-    if (place_r == PL_CALC) begin
+    if (!i_rst_n) begin
+      anchor_pos_r   <= '0;
+      latest_pos_r   <= '0;
+      anchor_sum_r   <= '0;
+      place_target_r <= '0;
+      min_gap_r      <= '0;
+      delay_r        <= '0;
+      place_r_pos    <= '0;
+      place_ok_r     <= 1'b0;
+    end else if (place_r == PL_CALC) begin
       case (calc_r)
         3'd0: begin
           anchor_pos_r <= base_snap_r + margin_snap_r[anchor_r];
@@ -615,17 +644,25 @@ module bl_deskew_ctl
   end
 
   always_ff @(posedge i_clk) begin
-    rq_pos_r[0]   <= ptr_r;
-    rq_flags_r[0] <= i_valid & enable & ~oor_r;
-    rq_oor_r[0]   <= oor_r & locked;
-    rq_pos_r[1]   <= rq_pos_r[0];
-    rq_flags_r[1] <= rq_flags_r[0];
-    rq_oor_r[1]   <= rq_oor_r[0];
-    if (rq_valid_r[1]) begin
-      out_pos_r        <= rq_pos_r[1];
-      o_row_path_valid <= rq_flags_r[1];
-    end else if (second_r) begin
-      out_pos_r <= out_pos_r | pos_t'(1);
+    if (!i_rst_n) begin
+      rq_pos_r         <= '0;
+      rq_flags_r       <= '0;
+      rq_oor_r         <= '0;
+      out_pos_r        <= '0;
+      o_row_path_valid <= '0;
+    end else begin
+      rq_pos_r[0]   <= ptr_r;
+      rq_flags_r[0] <= i_valid & enable & ~oor_r;
+      rq_oor_r[0]   <= oor_r & locked;
+      rq_pos_r[1]   <= rq_pos_r[0];
+      rq_flags_r[1] <= rq_flags_r[0];
+      rq_oor_r[1]   <= rq_oor_r[0];
+      if (rq_valid_r[1]) begin
+        out_pos_r        <= rq_pos_r[1];
+        o_row_path_valid <= rq_flags_r[1];
+      end else if (second_r) begin
+        out_pos_r <= out_pos_r | pos_t'(1);
+      end
     end
   end
 

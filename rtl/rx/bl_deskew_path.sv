@@ -114,12 +114,19 @@ module bl_deskew_path
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_wr_valid && !in_pos[0]) begin
-      hold_data_r   <= i_wr_data;
+    if (!i_rst_n) begin
+      hold_pair_r   <= '0;
+      hold_break_r  <= 1'b0;
+      hold_locked_r <= 1'b0;
+    end else if (i_wr_valid && !in_pos[0]) begin
       hold_pair_r   <= in_pos[POS_W-1:1];
       hold_break_r  <= in_break;
       hold_locked_r <= i_locked;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_wr_valid && !in_pos[0]) hold_data_r <= i_wr_data;
   end
 
   assign pair_done   = i_wr_valid & in_pos[0] & hold_valid_r & (hold_pair_r == in_pos[POS_W-1:1]);
@@ -191,11 +198,17 @@ module bl_deskew_path
   end
 
   always_ff @(posedge i_clk) begin
-    if (pair_done) begin
-      row_data_r <= {i_wr_data, hold_data_r};
-      row_addr_r <= pair_pos[ROW_AW:1];
+    if (!i_rst_n) begin
+      row_addr_r   <= '0;
+      row_addr_d_r <= '0;
+    end else begin
+      if (pair_done) row_addr_r <= pair_pos[ROW_AW:1];
+      row_addr_d_r <= row_addr_r;
     end
-    row_addr_d_r <= row_addr_r;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (pair_done) row_data_r <= {i_wr_data, hold_data_r};
   end
 
   bl_ram_2slot #(

@@ -76,9 +76,13 @@ module bl_deskew_skew
 
   // Margins to the base
   always_ff @(posedge i_clk) begin
-    for (int p = 0; p < LEAVES; p++) begin
-      if (p < NUM_PATHS) margin_r[p] <= i_wr_pos[p] - i_base;
-      else margin_r[p] <= '0;
+    if (!i_rst_n) begin
+      margin_r <= '0;
+    end else begin
+      for (int p = 0; p < LEAVES; p++) begin
+        if (p < NUM_PATHS) margin_r[p] <= i_wr_pos[p] - i_base;
+        else margin_r[p] <= '0;
+      end
     end
   end
 
@@ -105,49 +109,73 @@ module bl_deskew_skew
   assign tree_max   = 4'b1011;
 
   always_ff @(posedge i_clk) begin
-    for (int t = 0; t < TREES; t++) begin
-      for (int i = 0; i < 4; i++) begin
-        level1_r[t][i] <= pick(
-            margin_r[2*i], leaf_ok[t][2*i], margin_r[2*i+1], leaf_ok[t][2*i+1], tree_max[t]
+    if (!i_rst_n) begin
+      level1_r    <= '0;
+      level1_ok_r <= '0;
+      level2_r    <= '0;
+      level2_ok_r <= '0;
+      level3_r    <= '0;
+      level3_ok_r <= '0;
+    end else begin
+      for (int t = 0; t < TREES; t++) begin
+        for (int i = 0; i < 4; i++) begin
+          level1_r[t][i] <= pick(
+              margin_r[2*i], leaf_ok[t][2*i], margin_r[2*i+1], leaf_ok[t][2*i+1], tree_max[t]
+          );
+          level1_ok_r[t][i] <= leaf_ok[t][2*i] | leaf_ok[t][2*i+1];
+        end
+        for (int i = 0; i < 2; i++) begin
+          level2_r[t][i] <= pick(
+              level1_r[t][2*i],
+              level1_ok_r[t][2*i],
+              level1_r[t][2*i+1],
+              level1_ok_r[t][2*i+1],
+              tree_max[t]
+          );
+          level2_ok_r[t][i] <= level1_ok_r[t][2*i] | level1_ok_r[t][2*i+1];
+        end
+        level3_r[t] <= pick(
+            level2_r[t][0], level2_ok_r[t][0], level2_r[t][1], level2_ok_r[t][1], tree_max[t]
         );
-        level1_ok_r[t][i] <= leaf_ok[t][2*i] | leaf_ok[t][2*i+1];
+        level3_ok_r[t] <= level2_ok_r[t][0] | level2_ok_r[t][1];
       end
-      for (int i = 0; i < 2; i++) begin
-        level2_r[t][i] <= pick(
-            level1_r[t][2*i],
-            level1_ok_r[t][2*i],
-            level1_r[t][2*i+1],
-            level1_ok_r[t][2*i+1],
-            tree_max[t]
-        );
-        level2_ok_r[t][i] <= level1_ok_r[t][2*i] | level1_ok_r[t][2*i+1];
-      end
-      level3_r[t] <= pick(
-          level2_r[t][0], level2_ok_r[t][0], level2_r[t][1], level2_ok_r[t][1], tree_max[t]
-      );
-      level3_ok_r[t] <= level2_ok_r[t][0] | level2_ok_r[t][1];
     end
   end
 
   always_ff @(posedge i_clk) begin
-    margin_d_r[0] <= margin_r;
-    locked_d_r[0] <= locked_r;
-    for (int d = 1; d < DELAY; d++) begin
-      margin_d_r[d] <= margin_d_r[d-1];
-      locked_d_r[d] <= locked_d_r[d-1];
+    if (!i_rst_n) begin
+      margin_d_r <= '0;
+      locked_d_r <= '0;
+    end else begin
+      margin_d_r[0] <= margin_r;
+      locked_d_r[0] <= locked_r;
+      for (int d = 1; d < DELAY; d++) begin
+        margin_d_r[d] <= margin_d_r[d-1];
+        locked_d_r[d] <= locked_d_r[d-1];
+      end
     end
   end
 
   // Differences to the earliest paths
   always_ff @(posedge i_clk) begin
-    limit_r       <= i_limit;
-    spread_r      <= level3_r[1] - level3_r[2];
-    members_any_r <= level3_ok_r[1];
-    active_any_r  <= level3_ok_r[3];
-    locked_f_r    <= locked_d_r[DELAY-1];
-    for (int p = 0; p < LEAVES; p++) begin
-      skew_diff_r[p]    <= level3_r[0] - margin_d_r[DELAY-1][p];
-      standby_diff_r[p] <= level3_r[3] - margin_d_r[DELAY-1][p];
+    if (!i_rst_n) begin
+      limit_r        <= '0;
+      spread_r       <= '0;
+      members_any_r  <= '0;
+      active_any_r   <= '0;
+      locked_f_r     <= '0;
+      skew_diff_r    <= '0;
+      standby_diff_r <= '0;
+    end else begin
+      limit_r       <= i_limit;
+      spread_r      <= level3_r[1] - level3_r[2];
+      members_any_r <= level3_ok_r[1];
+      active_any_r  <= level3_ok_r[3];
+      locked_f_r    <= locked_d_r[DELAY-1];
+      for (int p = 0; p < LEAVES; p++) begin
+        skew_diff_r[p]    <= level3_r[0] - margin_d_r[DELAY-1][p];
+        standby_diff_r[p] <= level3_r[3] - margin_d_r[DELAY-1][p];
+      end
     end
   end
 
@@ -178,8 +206,13 @@ module bl_deskew_skew
   // The lock flags move with the skews, so a readout never pairs a path's
   // lock with a tree built from an older lock set.
   always_ff @(posedge i_clk) begin
-    locked_live_r <= locked_f_r;
-    for (int p = 0; p < LEAVES; p++) skew_live_r[p] <= skew_diff_r[p];
+    if (!i_rst_n) begin
+      locked_live_r <= '0;
+      skew_live_r   <= '0;
+    end else begin
+      locked_live_r <= locked_f_r;
+      for (int p = 0; p < LEAVES; p++) skew_live_r[p] <= skew_diff_r[p];
+    end
   end
 
   // The readout is taken as each path writes word 0 of a frame.

@@ -183,7 +183,12 @@ module bl_gmp_demap
   end
 
   always_ff @(posedge i_clk) begin
-    if (setup_tok) begin
+    if (!i_rst_n) begin
+      for (int k = 0; k < NUM_PATHS; k++) begin
+        tab_m_r[0][k]  <= '0;
+        tab_mn_r[0][k] <= '0;
+      end
+    end else if (setup_tok) begin
       tab_m_r[0][0]  <= cm_over ? '0 : jc_use.cm;
       tab_mn_r[0][0] <= cm_over ? -sval_t'(p_use) : cm_minus_p;
       for (int k = 1; k < NUM_PATHS; k++) begin
@@ -214,7 +219,12 @@ module bl_gmp_demap
     end
 
     always_ff @(posedge i_clk) begin
-      if (st_tok_r[s-1]) begin
+      if (!i_rst_n) begin
+        for (int k = 0; k < NUM_PATHS; k++) begin
+          tab_m_r[s][k]  <= '0;
+          tab_mn_r[s][k] <= '0;
+        end
+      end else if (st_tok_r[s-1]) begin
         for (int k = 0; k < NUM_PATHS; k++) begin
           if (k < HALF) begin
             tab_m_r[s][k]  <= tab_m_r[s-1][k];
@@ -248,14 +258,22 @@ module bl_gmp_demap
   end
 
   always_ff @(posedge i_clk) begin
-    dl_first_r[0] <= i_pay_first;
-    dl_data_r[0]  <= i_pay_data;
-    dl_err_r[0]   <= i_pay_err;
-    for (int s = 1; s <= TAB_STAGES; s++) begin
-      dl_first_r[s] <= dl_first_r[s-1];
-      dl_data_r[s]  <= dl_data_r[s-1];
-      dl_err_r[s]   <= dl_err_r[s-1];
+    if (!i_rst_n) begin
+      dl_first_r <= '0;
+      dl_err_r   <= '0;
+    end else begin
+      dl_first_r[0] <= i_pay_first;
+      dl_err_r[0]   <= i_pay_err;
+      for (int s = 1; s <= TAB_STAGES; s++) begin
+        dl_first_r[s] <= dl_first_r[s-1];
+        dl_err_r[s]   <= dl_err_r[s-1];
+      end
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    dl_data_r[0] <= i_pay_data;
+    for (int s = 1; s <= TAB_STAGES; s++) dl_data_r[s] <= dl_data_r[s-1];
   end
 
   // ---------------------------------------------------------------------
@@ -317,12 +335,19 @@ module bl_gmp_demap
   end
 
   always_ff @(posedge i_clk) begin
-    if (row_in) begin
+    if (!i_rst_n) begin
+      mk_first_r <= 1'b0;
+      mk_err_r   <= '0;
+      for (int k = 0; k < NUM_PATHS; k++) mk_val_r[k] <= '0;
+    end else if (row_in) begin
       mk_first_r <= row_first;
       mk_val_r   <= lane_val;
-      mk_data_r  <= dl_data_r[TAB_STAGES];
       mk_err_r   <= dl_err_r[TAB_STAGES];
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (row_in) mk_data_r <= dl_data_r[TAB_STAGES];
   end
 
   // ---------------------------------------------------------------------
@@ -334,14 +359,21 @@ module bl_gmp_demap
   end
 
   always_ff @(posedge i_clk) begin
-    if (mk_valid_r) begin
+    if (!i_rst_n) begin
+      cp_mask_r  <= '0;
+      cp_err_r   <= '0;
+      cp_first_r <= 1'b0;
+    end else if (mk_valid_r) begin
       for (int k = 0; k < NUM_PATHS; k++) begin
         cp_mask_r[k] <= (NA_W'(k) < f_na_r) && (mk_val_r[k] < f_cm_r);
         cp_err_r[k]  <= mk_err_r[k] | f_lost_r;
       end
-      cp_data_r  <= mk_data_r;
       cp_first_r <= mk_first_r;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (mk_valid_r) cp_data_r <= mk_data_r;
   end
 
   // ---------------------------------------------------------------------
@@ -380,10 +412,12 @@ module bl_gmp_demap
   end
 
   always_ff @(posedge i_clk) begin
-    if (cp_valid_r) begin
-      pk_data_r <= cp_pack;
-      pk_err_r  <= cp_pack_err;
-    end
+    if (!i_rst_n) pk_err_r <= '0;
+    else if (cp_valid_r) pk_err_r <= cp_pack_err;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (cp_valid_r) pk_data_r <= cp_pack;
   end
 
   // ---------------------------------------------------------------------
@@ -422,15 +456,26 @@ module bl_gmp_demap
   end
 
   always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      acc_err_r  <= '0;
+      beat_err_r <= '0;
+    end else if (pk_valid_r) begin
+      if (win_total[ACC_W]) begin
+        acc_err_r  <= win_err[2*BEAT_ENTITIES-1:BEAT_ENTITIES];
+        beat_err_r <= win_err[BEAT_ENTITIES-1:0];
+      end else begin
+        acc_err_r <= win_err[BEAT_ENTITIES-1:0];
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
     if (pk_valid_r) begin
       if (win_total[ACC_W]) begin
         acc_data_r  <= win_data[2*BEAT_ENTITIES-1:BEAT_ENTITIES];
-        acc_err_r   <= win_err[2*BEAT_ENTITIES-1:BEAT_ENTITIES];
         beat_data_r <= win_data[BEAT_ENTITIES-1:0];
-        beat_err_r  <= win_err[BEAT_ENTITIES-1:0];
       end else begin
         acc_data_r <= win_data[BEAT_ENTITIES-1:0];
-        acc_err_r  <= win_err[BEAT_ENTITIES-1:0];
       end
     end
   end
@@ -503,7 +548,10 @@ module bl_gmp_demap
   // The frame values move on when the next frame's first row enters, which can be
   // while this row is still in the mask stage, so each row carries its own.
   always_ff @(posedge i_clk) begin
-    if (mk_valid_r) begin
+    if (!i_rst_n) begin
+      chk_row_na_r <= '0;
+      chk_row_cm_r <= '0;
+    end else if (mk_valid_r) begin
       chk_row_na_r <= f_na_r;
       chk_row_cm_r <= f_cm_r;
     end

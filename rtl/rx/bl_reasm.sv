@@ -160,12 +160,19 @@ module bl_reasm
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_row_valid) begin
+    if (!i_rst_n) begin
+      a_seq_r        <= '0;
+      a_word_r       <= '0;
+      a_path_valid_r <= '0;
+    end else if (i_row_valid) begin
       a_seq_r        <= i_row_seq;
       a_word_r       <= i_row_word;
-      a_data_r       <= i_row_data;
       a_path_valid_r <= i_row_path_valid;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_row_valid) a_data_r <= i_row_data;
   end
 
   // A frame is followed from its row 0 for as long as the rows come without a gap in the
@@ -251,7 +258,12 @@ module bl_reasm
   end
 
   always_ff @(posedge i_clk) begin
-    if (at_row0) begin
+    if (!i_rst_n) begin
+      for (int p = 0; p < NUM_PATHS; p++) begin
+        next_jc_r[p] <= '0;
+        prev_jc_r[p] <= '0;
+      end
+    end else if (at_row0) begin
       for (int p = 0; p < NUM_PATHS; p++) begin
         next_jc_r[p] <= oh0[p].jc_new[JC_WIRE_W-1:16];
         prev_jc_r[p] <= next_jc_r[p];
@@ -289,7 +301,14 @@ module bl_reasm
   end
 
   always_ff @(posedge i_clk) begin
-    if (at_row1) begin
+    if (!i_rst_n) begin
+      v0_seq_r <= '0;
+      for (int p = 0; p < NUM_PATHS; p++) begin
+        rep_jc_r[p]  <= '0;
+        req_msg_r[p] <= '0;
+        rsp_msg_r[p] <= '0;
+      end
+    end else if (at_row1) begin
       v0_seq_r <= a_seq_r;
       for (int p = 0; p < NUM_PATHS; p++) begin
         rep_jc_r[p]  <= oh1[p].jc_rep[JC_WIRE_W-1:16];
@@ -447,16 +466,30 @@ module bl_reasm
   end
 
   always_ff @(posedge i_clk) begin
-    b_first_r <= a_word_r == WORD_W'(OH_WORDS);
-    b_seq_r   <= a_seq_r;
-    b_data_r  <= a_data_r;
-    b_ok_r    <= a_path_valid_r & id_ok_r;
-    b_mark_r  <= at_row0 ? (jump_pending_r | ptr_jump) : frame_mark_r;
-    c_mark_r  <= b_mark_r;
-    c_first_r <= b_first_r;
-    c_seq_r   <= b_seq_r;
-    c_data_r  <= b_data_r;
-    c_ok_r    <= b_ok_r;
+    if (!i_rst_n) begin
+      b_first_r <= 1'b0;
+      b_seq_r   <= '0;
+      b_ok_r    <= '0;
+      b_mark_r  <= 1'b0;
+      c_mark_r  <= 1'b0;
+      c_first_r <= 1'b0;
+      c_seq_r   <= '0;
+      c_ok_r    <= '0;
+    end else begin
+      b_first_r <= a_word_r == WORD_W'(OH_WORDS);
+      b_seq_r   <= a_seq_r;
+      b_ok_r    <= a_path_valid_r & id_ok_r;
+      b_mark_r  <= at_row0 ? (jump_pending_r | ptr_jump) : frame_mark_r;
+      c_mark_r  <= b_mark_r;
+      c_first_r <= b_first_r;
+      c_seq_r   <= b_seq_r;
+      c_ok_r    <= b_ok_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    b_data_r <= a_data_r;
+    c_data_r <= b_data_r;
   end
 
   always_comb begin
@@ -490,11 +523,17 @@ module bl_reasm
   end
 
   always_ff @(posedge i_clk) begin
-    if (c_valid_r) begin
-      o_pay_seq  <= c_seq_r;
-      o_pay_data <= merge_data;
-      o_pay_err  <= merge_err;
+    if (!i_rst_n) begin
+      o_pay_seq <= '0;
+      o_pay_err <= '0;
+    end else if (c_valid_r) begin
+      o_pay_seq <= c_seq_r;
+      o_pay_err <= merge_err;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (c_valid_r) o_pay_data <= merge_data;
   end
 
   // ---------------------------------------------------------------------

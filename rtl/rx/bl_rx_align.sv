@@ -105,12 +105,19 @@ module bl_rx_align
   end
 
   always_ff @(posedge i_clk) begin
-    if (in_valid_r) begin
-      cls_data_r      <= in_data_r;
+    if (!i_rst_n) begin
+      cls_cand_r      <= 1'b0;
+      cls_member_ok_r <= 1'b0;
+      cls_seq_r       <= '0;
+    end else if (in_valid_r) begin
       cls_cand_r      <= fas_match & crc_match;
       cls_member_ok_r <= member_match;
       cls_seq_r       <= in_data_r[OH0_SEQ_LSB+:SEQ_W];
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (in_valid_r) cls_data_r <= in_data_r;
   end
 
   // Loss of signal watchdog
@@ -292,11 +299,17 @@ module bl_rx_align
   end
 
   always_ff @(posedge i_clk) begin
-    if (write_nxt) begin
-      o_wr_data <= cls_data_r;
+    if (!i_rst_n) begin
+      o_wr_seq  <= '0;
+      o_wr_word <= '0;
+    end else if (write_nxt) begin
       o_wr_seq  <= seq_nxt;
       o_wr_word <= word_nxt;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (write_nxt) o_wr_data <= cls_data_r;
   end
 
   // Assertions

@@ -258,18 +258,30 @@ module bl_encap_pace_pack
   end
 
   always_ff @(posedge i_clk) begin
-    if (load_next) begin
-      last_m1_r <= i_desc.last_m1;
-      last_words_r <= next_last_words;
-      last_hdr_words_r <= NWORDS_W'(i_desc.last_m1[BYTE_IDX_W-1:2]) + NWORDS_W'(2);
-      last_idle_words_r <= NWORDS_W'(i_desc.last_m1[BYTE_IDX_W-1:2]) + NWORDS_W'(1 + IDLE_UNIT_WORDS);
-      last_both_words_r <= NWORDS_W'(i_desc.last_m1[BYTE_IDX_W-1:2]) + NWORDS_W'(2 + IDLE_UNIT_WORDS);
-      limit_data_r <= LIMIT_W'(ASSEMBLY_WORDS - 1) - LIMIT_W'(i_desc.last_m1[BYTE_IDX_W-1:2]);
-      limit_hdr_r <= LIMIT_W'(ASSEMBLY_WORDS - 2) - LIMIT_W'(i_desc.last_m1[BYTE_IDX_W-1:2]);
-      limit_idle_r      <= LIMIT_W'(ASSEMBLY_WORDS - 1 - IDLE_UNIT_WORDS) -
-                           LIMIT_W'(i_desc.last_m1[BYTE_IDX_W-1:2]);
-      limit_both_r      <= LIMIT_W'(ASSEMBLY_WORDS - 2 - IDLE_UNIT_WORDS) -
-                           LIMIT_W'(i_desc.last_m1[BYTE_IDX_W-1:2]);
+    if (!i_rst_n) begin
+      last_m1_r         <= '0;
+      last_words_r      <= '0;
+      last_hdr_words_r  <= '0;
+      last_idle_words_r <= '0;
+      last_both_words_r <= '0;
+      limit_data_r      <= '0;
+      limit_hdr_r       <= '0;
+      limit_idle_r      <= '0;
+      limit_both_r      <= '0;
+    end else begin
+      if (load_next) begin
+        last_m1_r <= i_desc.last_m1;
+        last_words_r <= next_last_words;
+        last_hdr_words_r <= NWORDS_W'(i_desc.last_m1[BYTE_IDX_W-1:2]) + NWORDS_W'(2);
+        last_idle_words_r <= NWORDS_W'(i_desc.last_m1[BYTE_IDX_W-1:2]) + NWORDS_W'(1 + IDLE_UNIT_WORDS);
+        last_both_words_r <= NWORDS_W'(i_desc.last_m1[BYTE_IDX_W-1:2]) + NWORDS_W'(2 + IDLE_UNIT_WORDS);
+        limit_data_r <= LIMIT_W'(ASSEMBLY_WORDS - 1) - LIMIT_W'(i_desc.last_m1[BYTE_IDX_W-1:2]);
+        limit_hdr_r <= LIMIT_W'(ASSEMBLY_WORDS - 2) - LIMIT_W'(i_desc.last_m1[BYTE_IDX_W-1:2]);
+        limit_idle_r      <= LIMIT_W'(ASSEMBLY_WORDS - 1 - IDLE_UNIT_WORDS) -
+                             LIMIT_W'(i_desc.last_m1[BYTE_IDX_W-1:2]);
+        limit_both_r      <= LIMIT_W'(ASSEMBLY_WORDS - 2 - IDLE_UNIT_WORDS) -
+                             LIMIT_W'(i_desc.last_m1[BYTE_IDX_W-1:2]);
+      end
     end
   end
 
@@ -291,18 +303,35 @@ module bl_encap_pace_pack
   // The stage registers load every cycle and count only with the valid flag,
   // which keeps the late step decision off their enables.
   always_ff @(posedge i_clk) begin
-    s1_has_data_r   <= step_mid | step_last;
-    s1_data_r       <= coarse;
-    s1_start_r      <= place_ptr_r[POS_W-1:0];
-    s1_end_r        <= place_ptr_nxt[POS_W-1:0];
-    s1_data_end_r   <= hdr1_pos;
-    s1_end_ptr_r    <= place_ptr_nxt;
-    s1_hdr1_valid_r <= hdr1_valid;
-    s1_hdr1_word_r  <= hdr1_is_pkt ? i_desc.hdr : IDLE_HDR;
-    s1_hdr1_pos_r   <= hdr1_pos;
-    s1_hdr2_valid_r <= hdr2_valid;
-    s1_pkt_hdr_r    <= i_desc.hdr;
-    s1_hdr2_pos_r   <= hdr2_pos;
+    if (!i_rst_n) begin
+      s1_has_data_r   <= 1'b0;
+      s1_start_r      <= '0;
+      s1_end_r        <= '0;
+      s1_data_end_r   <= '0;
+      s1_end_ptr_r    <= '0;
+      s1_hdr1_valid_r <= 1'b0;
+      s1_hdr1_word_r  <= '0;
+      s1_hdr1_pos_r   <= '0;
+      s1_hdr2_valid_r <= 1'b0;
+      s1_pkt_hdr_r    <= '0;
+      s1_hdr2_pos_r   <= '0;
+    end else begin
+      s1_has_data_r   <= step_mid | step_last;
+      s1_start_r      <= place_ptr_r[POS_W-1:0];
+      s1_end_r        <= place_ptr_nxt[POS_W-1:0];
+      s1_data_end_r   <= hdr1_pos;
+      s1_end_ptr_r    <= place_ptr_nxt;
+      s1_hdr1_valid_r <= hdr1_valid;
+      s1_hdr1_word_r  <= hdr1_is_pkt ? i_desc.hdr : IDLE_HDR;
+      s1_hdr1_pos_r   <= hdr1_pos;
+      s1_hdr2_valid_r <= hdr2_valid;
+      s1_pkt_hdr_r    <= i_desc.hdr;
+      s1_hdr2_pos_r   <= hdr2_pos;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    s1_data_r <= coarse;
   end
 
   // Shifter, second half: rotate by the remaining words and write. Every word

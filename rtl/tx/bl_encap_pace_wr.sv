@@ -90,11 +90,17 @@ module bl_encap_pace_wr
   end
 
   always_ff @(posedge i_clk) begin
-    if (accept) begin
-      in_data_r <= i_ing_tdata;
+    if (!i_rst_n) begin
+      in_keep_r <= '0;
+      in_last_r <= 1'b0;
+    end else if (accept) begin
       in_keep_r <= i_ing_tkeep;
       in_last_r <= i_ing_tlast;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (accept) in_data_r <= i_ing_tdata;
   end
 
   // Beat checks
@@ -186,9 +192,14 @@ module bl_encap_pace_wr
   end
 
   always_ff @(posedge i_clk) begin
-    if (commit_now) begin
-      commit_beats_r   <= pkt_beats_r + 1'b1;
-      commit_last_m1_r <= last_m1;
+    if (!i_rst_n) begin
+      commit_beats_r   <= '0;
+      commit_last_m1_r <= '0;
+    end else begin
+      if (commit_now) begin
+        commit_beats_r   <= pkt_beats_r + 1'b1;
+        commit_last_m1_r <= last_m1;
+      end
     end
   end
 

@@ -218,13 +218,21 @@ module bl_gmp_ctl
   end
 
   always_ff @(posedge i_clk) begin
-    if (step_r[1]) begin
-      part_low_r  <= PART_W'(multiple(sigma_r[2:0])) + {multiple(sigma_r[5:3]), 3'b000};
-      part_mid_r  <= PART_W'(multiple(sigma_r[8:6])) + {multiple(sigma_r[11:9]), 3'b000};
-      part_high_r <= multiple(sigma_r[14:12]);
+    if (!i_rst_n) begin
+      part_low_r  <= '0;
+      part_mid_r  <= '0;
+      part_high_r <= '0;
+      part_sum_r  <= '0;
+      product_r   <= '0;
+    end else begin
+      if (step_r[1]) begin
+        part_low_r  <= PART_W'(multiple(sigma_r[2:0])) + {multiple(sigma_r[5:3]), 3'b000};
+        part_mid_r  <= PART_W'(multiple(sigma_r[8:6])) + {multiple(sigma_r[11:9]), 3'b000};
+        part_high_r <= multiple(sigma_r[14:12]);
+      end
+      if (step_r[2]) part_sum_r <= (PART_W + 1)'(part_low_r >> 6) + (PART_W + 1)'(part_mid_r);
+      if (step_r[3]) product_r <= PROD_W'(part_sum_r >> 6) + PROD_W'(part_high_r);
     end
-    if (step_r[2]) part_sum_r <= (PART_W + 1)'(part_low_r >> 6) + (PART_W + 1)'(part_mid_r);
-    if (step_r[3]) product_r <= PROD_W'(part_sum_r >> 6) + PROD_W'(part_high_r);
   end
 
   // ---------------------------------------------------------------------
@@ -241,15 +249,25 @@ module bl_gmp_ctl
   // The phase counts 1/589,824 of a beat, so eight entities of it are
   // phase / 4,608 sixteenths of an entity; 7/64 x 65/64 stands for 1/9.
   always_ff @(posedge i_clk) begin
-    if (i_frame_start) begin
-      fill_r <= i_gmp_fill;
-      cont_r <= i_cont_valid;
-      phase_top_r <= i_nco_phase[NCO_W-1:9];
+    if (!i_rst_n) begin
+      fill_r      <= '0;
+      cont_r      <= '0;
+      phase_top_r <= '0;
+      phase_x7_r  <= '0;
+      phase16_r   <= '0;
+      fill16_r    <= '0;
+      corr_r      <= '0;
+    end else begin
+      if (i_frame_start) begin
+        fill_r <= i_gmp_fill;
+        cont_r <= i_cont_valid;
+        phase_top_r <= i_nco_phase[NCO_W-1:9];
+      end
+      if (step_r[0]) phase_x7_r <= {phase_top_r, 3'b000} - 14'(phase_top_r);
+      if (step_r[1]) phase16_r <= 7'((15'(phase_x7_r) + 15'(phase_x7_r >> 6)) >> 6);
+      if (step_r[2]) fill16_r <= {1'b0, fill_r, 4'b0000} + FILL16_W'({cont_r, phase16_r});
+      if (step_r[3]) corr_r <= ($signed({1'b0, fill16_r}) - CORR_OFFSET) >>> KP_SHIFT;
     end
-    if (step_r[0]) phase_x7_r <= {phase_top_r, 3'b000} - 14'(phase_top_r);
-    if (step_r[1]) phase16_r <= 7'((15'(phase_x7_r) + 15'(phase_x7_r >> 6)) >> 6);
-    if (step_r[2]) fill16_r <= {1'b0, fill_r, 4'b0000} + FILL16_W'({cont_r, phase16_r});
-    if (step_r[3]) corr_r <= ($signed({1'b0, fill16_r}) - CORR_OFFSET) >>> KP_SHIFT;
   end
 
   // ---------------------------------------------------------------------

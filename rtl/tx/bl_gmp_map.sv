@@ -193,10 +193,15 @@ module bl_gmp_map
   end
 
   always_ff @(posedge i_clk) begin
-    if (queue_pop) queue_r[0] <= queue_r[1];
-    if (i_jc_load) begin
-      if (queue_count_r == 2'd0 || (queue_count_r == 2'd1 && queue_pop)) queue_r[0] <= i_jc;
-      else queue_r[1] <= i_jc;
+    if (!i_rst_n) begin
+      queue_r[0] <= '0;
+      queue_r[1] <= '0;
+    end else begin
+      if (queue_pop) queue_r[0] <= queue_r[1];
+      if (i_jc_load) begin
+        if (queue_count_r == 2'd0 || (queue_count_r == 2'd1 && queue_pop)) queue_r[0] <= i_jc;
+        else queue_r[1] <= i_jc;
+      end
     end
   end
 
@@ -232,7 +237,20 @@ module bl_gmp_map
   end
 
   always_ff @(posedge i_clk) begin
-    if (table_start) begin
+    if (!i_rst_n) begin
+      table_cm_r         <= '0;
+      table_na_r         <= '0;
+      table_p_r          <= '0;
+      table_acc_r        <= '0;
+      table_cm_less_p_r  <= '0;
+      table_cm_less_2p_r <= '0;
+      next_step_r        <= '0;
+      next_step_less_r   <= '0;
+      for (int k = 0; k < NUM_PATHS; k++) begin
+        next_mult_r[k] <= '0;
+        next_less_r[k] <= '0;
+      end
+    end else if (table_start) begin
       table_cm_r  <= head_cm;
       table_na_r  <= head_na;
       table_p_r   <= CM_W'((32'(head_na) << WORD_W) - (32'(head_na) << 1));
@@ -335,7 +353,14 @@ module bl_gmp_map
   end
 
   always_ff @(posedge i_clk) begin
-    if (queue_pop) begin
+    if (!i_rst_n) begin
+      cur_step_r      <= '0;
+      cur_step_less_r <= '0;
+      for (int k = 0; k < NUM_PATHS; k++) begin
+        cur_mult_r[k] <= '0;
+        cur_less_r[k] <= '0;
+      end
+    end else if (queue_pop) begin
       cur_step_r      <= next_step_r;
       cur_step_less_r <= next_step_less_r;
       for (int k = 0; k < NUM_PATHS; k++) begin
@@ -354,7 +379,12 @@ module bl_gmp_map
   end
 
   always_ff @(posedge i_clk) begin
-    if (gen_fire) begin
+    if (!i_rst_n) begin
+      s1_first_r  <= 1'b0;
+      s1_cm_r     <= '0;
+      s1_active_r <= '0;
+      s1_value_r  <= '0;
+    end else if (gen_fire) begin
       s1_first_r <= gen_first;
       s1_cm_r    <= use_cm;
       for (int k = 0; k < NUM_PATHS; k++) begin
@@ -394,7 +424,12 @@ module bl_gmp_map
   end
 
   always_ff @(posedge i_clk) begin
-    if (advance && s1_valid_r) begin
+    if (!i_rst_n) begin
+      s2_first_r  <= 1'b0;
+      s2_data_r   <= '0;
+      s2_prefix_r <= '0;
+      s2_need_r   <= '0;
+    end else if (advance && s1_valid_r) begin
       s2_first_r  <= s1_first_r;
       s2_data_r   <= s1_data;
       s2_prefix_r <= s1_prefix;
@@ -463,8 +498,12 @@ module bl_gmp_map
   // A lane whose entity is missing goes out as stuff. That only happens on
   // underflow, which is counted.
   always_ff @(posedge i_clk) begin
+    if (!i_rst_n) out_first_r <= 1'b0;
+    else if (row_fire) out_first_r <= s2_first_r;
+  end
+
+  always_ff @(posedge i_clk) begin
     if (row_fire) begin
-      out_first_r <= s2_first_r;
       for (int k = 0; k < NUM_PATHS; k++) begin
         if (s2_data_r[k] && ((ALIGN_AW + 1)'(s2_prefix_r[k]) < align_count_r)) begin
           out_data_r[k] <= align_r[align_rd_r+s2_prefix_r[k]];
