@@ -48,6 +48,41 @@ module bl_imux_top
   logic [ SEQ_W-1:0] aligned_seq;
   logic [WORD_W-1:0] aligned_word;
 
+  // Probes of the Cm checker and the rate traces. The flat netlist keeps no
+  // unit ports, so these stay undriven as well. The Cm checker then sees no
+  // frame and fails the run with "no JC was checked".
+  if (1) begin : u_gmp_ctl
+    logic                        i_clk;
+    logic                        i_rst_n;
+    cfg_t                        i_cfg;
+    logic                        i_frame_start;
+    logic        [    SEQ_W-1:0] i_frame_seq;
+    logic                        i_cont_valid;
+    logic        [    NCO_W-1:0] i_nco_phase;
+    logic        [SLOTS_Q_W-1:0] i_slots_q;
+    logic signed [  SLOTS_Q_W:0] i_slot_step_q;
+    logic        [  SLOTS_W-1:0] i_slots_target;
+    logic        [         15:0] i_gmp_fill;
+    logic        [MAX_PATHS-1:0] i_mask_old;
+    logic        [MAX_PATHS-1:0] i_mask_new;
+    logic        [    SEQ_W-1:0] i_switch_seq;
+    logic                        i_switch_armed;
+    jc_t                         o_jc_next;
+  end
+
+  if (1) begin : u_rate_rec
+    localparam logic [2:0] UPD_CLAMP = 3'd6;
+
+    logic            i_rst_n;
+    logic            i_frame;
+    logic [CM_W-1:0] i_frame_cm;
+    logic            i_frame_lost;
+    logic [    15:0] i_fill;
+    logic            o_rd_en;
+    logic [     2:0] upd_r;
+    logic [    63:0] rate_q8_r;
+  end
+
   // Size of the netlist
   localparam int unsigned BUILT_PATHS = 2;
   localparam int unsigned BUILT_SLOTS = 80;

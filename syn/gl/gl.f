@@ -10,5 +10,6 @@ dv/top/bl_tb_client.sv
 dv/top/bl_tb_egress.sv
 dv/top/bl_tb_line.sv
 dv/top/bl_tb_link_mon.sv
+dv/top/bl_tb_cm_check.sv
 +incdir+dv/top
 dv/top/tb_top.sv
