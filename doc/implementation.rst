@@ -404,25 +404,57 @@ The test is ``top_paths_2`` at 2 paths and a 512-word deskew with a path skew
 of 100 cycles (``+skew=100``), because the default skew of 1,600 cycles does
 not fit a 512-word buffer, in RTL or in gates.
 
-``make pnr-top-netlist`` gave 313,809 cells (88,472 registers) and 60 macros,
-with the clock met by 3 ps in the layout estimate. On that netlist the test
-fails. Every control output of both instances is known from the first edge
-after reset until cycle 1,888, and then the egress valid of side B goes
-unknown at cycle 1,889 and that of side A at 1,909. The run ends with
-``TEST FAILED`` (``build/pnr/top/gl.log``).
+The first run of this test failed. Every control output was known from reset
+until cycle 1,888, and then the egress valid of side B went unknown. The cause
+was a set of ``bl_deskew`` registers without a reset (window edges, pacing
+positions, stored offsets and the placement pipeline), whose unknown values
+reached the late and early alarms of each path and from there
+``meas_valid_r``. In RTL the top-level tests start from random values, which
+hides such a register.
 
-We traced side B back through the netlist. The window flags ``o_late`` and
-``o_early`` of both ``bl_deskew_path`` instances are unknown from reset on.
-They are registered every cycle, with no valid flag, from the word position,
-the read pointers and the window bounds, and at least one of these is still
-unknown after reset (which one was not traced). At cycle 1,853 they reach
-``u_deskew.u_ctl.meas_valid_r``, and from there the unknown value passes the
-deskew read, the reassembly (``u_reasm.o_pay_valid`` at 1,866), the demapper,
-the delineation (1,881) and the egress queue. In RTL the top-level tests start
-from random values, which hides this. The case is handed to the designer of
-``bl_deskew``.
+Since then every control register under ``rtl/`` has a synchronous reset:
+flags, valid bits, states, counters, pointers, row addresses and the
+positions, Cm values and masks that decide what a unit does next. Only payload
+words, their error bits in the demapper FIFO, and the contents of FIFOs and
+RAMs are left without one, and each of them is read only under a valid bit or
+count that is reset. Where a payload word shared a clocked block with control
+registers, it was moved to a block of its own.
+
+The table gives the run on commit b8001b4, where ``rtl/`` was last changed.
+
+===============================================  ==============================
+Item                                             Result
+===============================================  ==============================
+``make pnr-top-netlist``                         322,505 cells (88,643
+                                                 registers), 60 macros, clock
+                                                 met by 17 ps in the layout
+                                                 estimate
+Control outputs of both sides, ``top_paths_2``   known from the second edge
+                                                 after reset to the end
+Packets each way and container words             204 sent, 204 good
+``make pnr-gl``                                  ``TEST FAILED`` (the Cm
+                                                 checkers see no frame)
+===============================================  ==============================
+
+``make pnr-gl`` still fails, but not on the design. The top-level testbench
+now checks every JC of ``bl_gmp_ctl`` against the model of the control law,
+on the ports of ``u_gmp_ctl`` of each side, and the flat netlist keeps no such
+ports. ``syn/gl/bl_imux_top.sv`` declares them undriven so that the testbench
+compiles, so both checkers end with "no JC was checked" and the run with
+``TEST FAILED``. The other figures in the table come from the same netlist and
+test with the two checkers and the rate probes left out of copies of the
+testbench files in ``build/``. That run passes. The checkers need a switch in
+the testbench for gate-level runs before ``make pnr-gl`` can pass.
+
+We also ran the synthesis tool's reset check on the netlist. It holds reset
+low for 20 cycles with every other input unknown and counts the register bits
+that stay unknown and feed an output. It found 78,258 bits in 74 registers.
+The ten it names are FIFO and queue storage, the error bits of the demapper
+FIFO and the read bank selects of the RAM wrapper, which has no reset port.
+Each of them is read only under a valid bit or count that is reset.
 
 The testbench of the latency tests reads three deskew signals inside the RTL
-top, which the netlist does not keep. ``syn/gl/bl_imux_top.sv`` declares them
-undriven, so those tests cannot run on gates, while ``top_paths_2`` does not
-read them.
+top, and the rate tests read ports and registers of ``bl_rate_rec``. The
+netlist keeps none of them, so ``syn/gl/bl_imux_top.sv`` declares them
+undriven and those tests cannot run on gates. ``top_paths_2`` reads none of
+them.
