@@ -296,8 +296,11 @@ module tb_top;
       .i_rx_data (rx_data[SIDE_A])
   );
 
+  // The netlist of the gate-level run keeps no unit ports to check Cm at
+`ifndef BL_GATE_LEVEL
   `BL_TB_CM_CHECK(u_cm_a, "Cm of A", u_dut_a.u_gmp_ctl)
   `BL_TB_CM_CHECK(u_cm_b, "Cm of B", u_dut_b.u_gmp_ctl)
+`endif
 
   // Packets of A's client end at B's egress (ab) and in A's own transmit
   // container (tx_ab); likewise the other way
@@ -831,10 +834,12 @@ module tb_top;
     collect("line B to A", u_line_ba.errors, u_line_ba.first_error);
     collect("link A to B", u_mon_ab.errors, u_mon_ab.first_error);
     collect("link B to A", u_mon_ba.errors, u_mon_ba.first_error);
+`ifndef BL_GATE_LEVEL
     u_cm_a.close();
     u_cm_b.close();
     collect(u_cm_a.NAME, u_cm_a.errors, u_cm_a.first_error);
     collect(u_cm_b.NAME, u_cm_b.errors, u_cm_b.first_error);
+`endif
     if (failures == 0) begin
       $display("TEST PASSED: %s", test_name);
     end else begin

@@ -49,8 +49,8 @@ module bl_imux_top
   logic [WORD_W-1:0] aligned_word;
 
   // Probes of the Cm checker and the rate traces. The flat netlist keeps no
-  // unit ports, so these stay undriven as well. The Cm checker then sees no
-  // frame and fails the run with "no JC was checked".
+  // unit ports, so these stay undriven as well, and the testbench leaves the
+  // Cm checker out when BL_GATE_LEVEL is defined.
   if (1) begin : u_gmp_ctl
     logic                        i_clk;
     logic                        i_rst_n;
@@ -71,16 +71,16 @@ module bl_imux_top
   end
 
   if (1) begin : u_rate_rec
-    localparam logic [2:0] UPD_CLAMP = 3'd6;
-
     logic            i_rst_n;
     logic            i_frame;
     logic [CM_W-1:0] i_frame_cm;
     logic            i_frame_lost;
     logic [    15:0] i_fill;
     logic            o_rd_en;
-    logic [     2:0] upd_r;
-    logic [    63:0] rate_q8_r;
+    if (1) begin : probe
+      logic        clamped;
+      logic [63:0] rate;
+    end
   end
 
   // Size of the netlist

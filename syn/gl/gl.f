@@ -1,3 +1,4 @@
++define+BL_GATE_LEVEL
 rtl/bl_pkg.sv
 build/pnr/top/cells.v
 -f dv/models/models.f
