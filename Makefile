@@ -38,7 +38,7 @@ COV_TIMEOUT ?= 3000
 .PHONY: help check-tools lint test elab model mutants mutant-proofs coverage formal clean
 
 help:
-	@echo "make check-tools  every tool of lint, test and elab is on PATH"
+	@echo "make check-tools  every tool of the CI targets is on PATH"
 	@echo "make lint     Verilator -Wall and slang on the builds: $(BUILDS)"
 	@echo "make test     every test of dv/**/tests.list in the simulator"
 	@echo "              TESTS=<globs> picks tests, TEST_JOBS=<n> runs n at once,"
@@ -56,7 +56,7 @@ help:
 	@echo "make clean    remove $(BUILD)/"
 
 check-tools:
-	@status=0; for tool in $(PYTHON) $(VERILATOR) $(SLANG) $(TEAM_TOOLS); do \
+	@status=0; for tool in $(PYTHON) $(VERILATOR) $(VERILATOR)_coverage $(SLANG) sby yosys $(TEAM_TOOLS); do \
 		command -v $$tool >/dev/null || { echo "$$tool is not on PATH"; status=1; }; \
 	done; exit $$status
 

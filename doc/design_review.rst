@@ -393,3 +393,25 @@ the tests named.
      - ``top_r2_1_clock_offset``, ``csr_pm_egr_fill``,
        ``decap_queue_random``
      - passed (highest fill 169 and 172 beats)
+   * - I-16
+     - The synthesized netlist of the layout build, started from unknown
+       values, lost its egress valid to an unknown about 1,900 cycles after
+       reset. Registers without a reset in the deskew (pacing positions,
+       window edges, stored offsets, the placement pipeline's flags) fed the
+       per-path range alarms, and from there the offset measurement and the
+       rows out. Simulation from random values could not show it.
+     - high
+     - Every control register of every unit now has a reset. Payload words
+       and the contents of RAMs, FIFOs and queues stay without one, because
+       a reset valid bit qualifies every use of them.
+     - ``make pnr-gl`` (``top_paths_2`` on the netlist from unknown values)
+     - see the gate-level results in the implementation document
+   * - I-17
+     - The step bound assertion of ``bl_gmp_ctl`` compared each plan with
+       the ``cm_step_max`` of its own cycle, while the plan reads it two
+       cycles earlier. A change of the bound between the two fired the
+       assertion on a correct plan.
+     - low
+     - The assertion reads the bound of the cycle that the plan used.
+     - ``gmp_ctl_law_random_step_max``
+     - passed
