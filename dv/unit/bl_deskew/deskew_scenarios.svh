@@ -536,6 +536,7 @@ task automatic run_active_members();
   int standby;
   int others;
   int extra;
+  int slew_frames;
   early   = 0;
   standby = NUM_PATHS - 1;
   others  = 10 + skew_limit() + 100;
@@ -553,7 +554,10 @@ task automatic run_active_members();
               "the member ahead of the window is not out of range");
   clear_counts();
   line_restore(standby, others + extra);
-  frames(4 + (extra * (cfg.slew_rows + 2) + FRAME_WORDS - 1) / FRAME_WORDS);
+  // Summed into an int first, as in the late-standby test, because Verilator
+  // 5.052 reads cfg.slew_rows too wide when the sum goes straight to a real.
+  slew_frames = 4 + (extra * (cfg.slew_rows + 2) + FRAME_WORDS - 1) / FRAME_WORDS;
+  frames(slew_frames);
   expect_true(in_window[standby], "the standby path was held back by an inactive member");
   expect_true(oor_events[standby] == 0, "the standby path was alarmed");
   for (int p = 1; p < standby; p++)
