@@ -303,12 +303,14 @@ module tb_gmp_ctl_law #(
         i_gmp_fill = 16'(fill);
       end
 
-      // Resets at random points, the sequence included
+      // Resets at random points, the sequence included. A release needs a
+      // rising edge behind it. Under random initialization the clock can fall
+      // at time 0, and a release there left the unit and the checker unreset.
       if (resets_done < resets && cycle >= next_reset) begin
         resets_done++;
         next_reset = cycle + $urandom_range(FRAME_WORDS, 40 * FRAME_WORDS);
         i_rst_n = 1'b0;
-      end else if (i_rst_n === 1'b0 && $urandom_range(0, 3) == 0) begin
+      end else if (i_rst_n === 1'b0 && $urandom_range(0, 3) == 0 && cycle != 0) begin
         i_rst_n = 1'b1;
       end
     end
