@@ -128,9 +128,21 @@ module tb_decap_queue;
 
   // One cycle of input. Two or more beats in a cycle need an open packet
   // in front, since a beat that ends a packet is followed only by a whole one.
+  // Every input takes exactly one nonblocking write per cycle, whole, and an
+  // idle cycle is a call with no beats. A second write to the same vector in
+  // one time step, such as a clear before the next beats, was lost in the
+  // build of Verilator 5.052, and the queue saw no beats after the first.
   task automatic push_cycle(input int unsigned count);
-    push_valid <= '0;
-    push_last  <= '0;
+    logic [IN_BEATS-1:0]             valid;
+    logic [IN_BEATS-1:0][BEAT_W-1:0] data;
+    logic [IN_BEATS-1:0][       7:0] keep;
+    logic [IN_BEATS-1:0]             last;
+    logic [IN_BEATS-1:0]             user;
+    valid = '0;
+    data  = push_data;
+    keep  = push_keep;
+    last  = '0;
+    user  = push_user;
     if (count >= 2 && left_in_packet <= 1) begin
       if (left_in_packet == 0) left_in_packet = 2 + $urandom_range(0, 2);
       else count = 1;
@@ -139,17 +151,21 @@ module tb_decap_queue;
       if (i < int'(count)) begin
         beat_t beat;
         beat = next_beat();
-        push_valid[i] <= 1'b1;
-        push_data[i]  <= beat.data;
-        push_keep[i]  <= beat.keep;
-        push_last[i]  <= beat.last;
-        push_user[i]  <= beat.user;
+        valid[i] = 1'b1;
+        data[i]  = beat.data;
+        keep[i]  = beat.keep;
+        last[i]  = beat.last;
+        user[i]  = beat.user;
         expected.push_back(beat);
         beats_in++;
       end
     end
+    push_valid <= valid;
+    push_data  <= data;
+    push_keep  <= keep;
+    push_last  <= last;
+    push_user  <= user;
     @(posedge clk);
-    push_valid <= '0;
   endtask
 
   // Bursts that fill the head while the RAM is idle, then load that goes
@@ -175,8 +191,9 @@ module tb_decap_queue;
         tokens = tokens - int'(count) * 17;
         push_cycle(count);
       end
-      repeat ($urandom_range(0, 300)) @(posedge clk);
+      repeat ($urandom_range(0, 300)) push_cycle(0);
     end
+    push_cycle(0);
     while (expected.size() != 0) @(posedge clk);
     repeat (8) @(posedge clk);
   endtask
