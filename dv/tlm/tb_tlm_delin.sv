@@ -75,8 +75,12 @@ module tb_tlm_delin;
       building.delete();
     end else if (egr_tvalid) begin
       for (int b = 0; b < int'(KEEP_W); b++) if (egr_tkeep[b]) building.push_back(egr_tdata[8*b+:8]);
+      // A new object for every packet. An initializer on the declaration
+      // runs once in a static block, and then every entry of got is the
+      // same packet.
       if (egr_tlast) begin
-        bl_tlm_pkt pkt = new();
+        bl_tlm_pkt pkt;
+        pkt = new();
         pkt.data = building;
         pkt.err = egr_tuser;
         building.delete();
@@ -138,13 +142,18 @@ module tb_tlm_delin;
     repeat (3) @(posedge clk);
     rst_n <= 1'b1;
     got.delete();
+    // The beat is built in a local and driven whole. Nonblocking writes to
+    // its bytes at the loop index never reached the design when it was built
+    // with Verilator 5.052.
     for (int unsigned beat = 0; beat < fed.size() / BEAT_BYTES; beat++) begin
+      logic [BEAT_W-1:0] data;
       @(posedge clk);
       for (int b = 0; b < int'(BEAT_BYTES); b++) begin
-        beat_data[8*b+:8] <= fed[beat*BEAT_BYTES+b];
+        data[8*b+:8] = fed[beat*BEAT_BYTES+b];
         model.push_byte(fed[beat*BEAT_BYTES+b], 1'b0);
       end
       model.process();
+      beat_data  <= data;
       beat_valid <= 1'b1;
       @(posedge clk);
       beat_valid <= 1'b0;
