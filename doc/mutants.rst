@@ -105,10 +105,33 @@ it agrees. These assertions are proved along with the outputs, so they add
 no assumption. Registers without a reset start from their own power-up
 values in each copy, and are compared only in the cycles that read them.
 
-Both proofs use the default build's parameters (eight paths, 512-word
+M07 and M14 need no such argument, because the mutant's registers follow the
+original's exactly. Their miters are built in the proof script rather than
+in a wrapper: ``expose -dff`` turns every register of both copies into an
+output, ``miter -equiv`` compares all outputs, and ``setundef -init -zero``
+starts both copies from the same state. Induction then closes in one step,
+and since that step holds from any state in which the registers agree, the
+zero start loses nothing. Memories are mapped to registers first, so the
+prefetch FIFO of the encapsulator is compared too.
+
+The M14 copy does not build as it stands. Slang stops on it with::
+
+   bl_csr_pm_mutant.sv:690:28: error: cannot refer to element 16 of 'logic[15:0]' [-Windex-oob]
+   bl_csr_pm_mutant.sv:692:30: error: cannot refer to element 16 of 'logic[15:0][31:0]' [-Windex-oob]
+
+Its proof reads the copy with ``-Wno-error=index-oob``, which keeps both
+lines as warnings. The selects past the vectors then read nothing and write
+nothing, as the language defines, and the extra counter drives no output
+and is removed before the miter is built. Note that the proof is of the
+mutant as the language defines it, and a tool that keeps the error will not
+build the row at all. M07 builds without a warning, since the index of the extra pass is only
+known inside the loop.
+
+All four proofs use the default build's parameters (eight paths, 512-word
 frames) and run with ``smtbmc bitwuzla`` in mode ``prove``, which closed
 M22 in a quarter of the time that yices took. The times are for one proof
-alone on the shared machine under load.
+alone on the shared machine under load, except M07 and M14, which are from
+a run of ``make mutant-proofs`` with two proofs at a time. M07 spends most of its time in the induction step.
 
 .. list-table::
    :header-rows: 1
@@ -135,8 +158,23 @@ alone on the shared machine under load.
        ``tf_r`` never falls below FRAME_WORDS.
      - 1
      - 3 s
+   * - M07
+     - ``bl_encap_pace_pack``, the word rotation loops to ``q <= BEAT_WORDS``
+     - The extra pass writes ``rotated[BEAT_WORDS]``, past the end of the
+       packed array, which is no write. The rotated words are unchanged.
+     - 1
+     - 96 s
+   * - M14
+     - ``bl_csr_pm``, the block counters loop to ``i <= BLOCK_CNTS``
+     - The extra counter reads its event from past the end of ``block_evt``
+       and writes its count past the end of ``block_count``, so it has no
+       input and drives nothing.
+     - 1
+     - 17 s
 
 As a check that the miters can fail, the same set-up was run on M21 and
 M28, which do change their unit's behaviour. Neither passes: the induction
 is undecided, and a bounded run finds registers of the two copies apart at
-step 4 (M21) and step 2 (M28).
+step 4 (M21) and step 2 (M28). The script of M07 and M14 was checked the same
+way on M06 and M13, which tests kill. M06 fails at step 0, and the induction
+of M13 fails, with a bounded run finding the copies apart at step 1.
