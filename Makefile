@@ -32,11 +32,13 @@ LINT_WAIVERS := $(wildcard lint/*.vlt)
 TESTS ?= *
 TEST_JOBS ?= 0
 TEST_TIMEOUT ?= 600
+# The long top-level run takes about 17 minutes in Verilator on a loaded machine
+COV_TIMEOUT ?= 3000
 
-.PHONY: help check-tools lint test elab model mutants coverage formal clean
+.PHONY: help check-tools lint test elab model mutants mutant-proofs coverage formal clean
 
 help:
-	@echo "make check-tools  every tool of lint, test and elab is on PATH"
+	@echo "make check-tools  every tool of the CI targets is on PATH"
 	@echo "make lint     Verilator -Wall and slang on the builds: $(BUILDS)"
 	@echo "make test     every test of dv/**/tests.list in the simulator"
 	@echo "              TESTS=<globs> picks tests, TEST_JOBS=<n> runs n at once,"
@@ -44,7 +46,9 @@ help:
 	@echo "make elab     synthesis design rules on the builds: $(BUILDS)"
 	@echo "make model    the protocol models (not part of CI)"
 	@echo "make coverage line and branch coverage of every test in Verilator, against 90 %"
+	@echo "              COV_TIMEOUT=<s> stops a Verilator test after s seconds (3000)"
 	@echo "make formal   the small-size proofs of formal/*.sby"
+	@echo "make mutant-proofs  the equivalence proofs of formal/mutants/m*.sby, each mutant row against the RTL"
 	@echo "make mutants  the mutant table's rows of the units listed in dv/mutants/ci_units.list"
 	@echo "make synth    synthesis of the default build; synth-units, synth-unit-<u> per unit"
 	@echo "make pnr      layout of the pnr build, unit by unit (make -k pnr); pnr-<u> one unit"
@@ -52,7 +56,7 @@ help:
 	@echo "make clean    remove $(BUILD)/"
 
 check-tools:
-	@status=0; for tool in $(PYTHON) $(VERILATOR) $(SLANG) $(TEAM_TOOLS); do \
+	@status=0; for tool in $(PYTHON) $(VERILATOR) $(VERILATOR)_coverage $(SLANG) sby yosys $(TEAM_TOOLS); do \
 		command -v $$tool >/dev/null || { echo "$$tool is not on PATH"; status=1; }; \
 	done; exit $$status
 
@@ -87,10 +91,14 @@ model:
 formal:
 	bash formal/run_formal.sh
 
+# Mutant rows proved equivalent, each applied to a copy in the build folder
+mutant-proofs:
+	$(PYTHON) formal/mutants/run_proofs.py --out $(BUILD)/mutant_proofs
+
 coverage:
 	@mkdir -p $(BUILD)/coverage
 	status=0; \
-	$(COV_CMD) --tests '$(TESTS)' --jobs $(TEST_JOBS) --timeout $(TEST_TIMEOUT) \
+	$(COV_CMD) --tests '$(TESTS)' --jobs $(TEST_JOBS) --timeout $(COV_TIMEOUT) \
 		--out $(BUILD)/coverage || status=1; \
 	$(PYTHON) scripts/coverage_report.py $(BUILD)/coverage/coverage.info \
 		--results $(BUILD)/coverage/results.txt --sources $(BUILD)/coverage/sources.txt \

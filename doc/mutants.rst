@@ -73,3 +73,108 @@ rewrote their lines, and M31 and M32 were drawn in their place. The open
 survivors point at checks the tests lack: the exact Cm control law, the
 deskew's active-member set, slew-down stop and per-path skew readout, and
 short ramps. No equivalence proof was run for them.
+
+Equivalence proofs
+------------------
+
+Some survivors change no output at all, and no test can catch them. We show
+such a row equivalent with a miter proof: the unit and its mutant copy sit
+side by side on the same free inputs, reset is asserted in the first cycle
+and free after it, and every output of the two must agree in every later
+cycle. ``make mutant-proofs`` runs one proof for each
+``formal/mutants/m*.sby``. The script ``formal/mutants/run_proofs.py`` applies
+the row of that id to a copy of its file under ``build/mutant_proofs/``,
+with the mutant runner's own code and the table's old and new text, and
+renames the copy's module with a ``_mutant`` suffix so that both load into
+one design. A counterexample, an undecided induction, an error or a run over
+240 s fails the target, which ends with ``N passed, N failed``.
+
+We tried eqy first. It cuts both designs at registers of the same name and
+proves each part alone, so it fails where the argument spans registers. On
+M22 it proved 128 of 129 parts but not ``kt_acc_r``, whose reset value
+differs and is hidden only by ``started_r`` and the frame starts. On M27 it
+proved 56 of 58 but not ``rate_q8_r`` and ``step_over_r``, because the cut
+at ``tf_r`` loses the fact that ``tf_r`` is never 0. A miter that only
+compares outputs does not close by induction either, because the induction
+may start from a pair of states that disagree in a register which stays
+hidden for any number of cycles (a frame period that never ends, for
+example). ``abc pdr`` on the plain M27 miter had not finished after ten
+minutes. Each miter therefore also asserts that the registers of the two
+copies agree, and for a register that may differ, the condition under which
+it agrees. These assertions are proved along with the outputs, so they add
+no assumption. Registers without a reset start from their own power-up
+values in each copy, and are compared only in the cycles that read them.
+
+M07 and M14 need no such argument, because the mutant's registers follow the
+original's exactly. Their miters are built in the proof script rather than
+in a wrapper: ``expose -dff`` turns every register of both copies into an
+output, ``miter -equiv`` compares all outputs, and ``setundef -init -zero``
+starts both copies from the same state. Induction then closes in one step,
+and since that step holds from any state in which the registers agree, the
+zero start loses nothing. Memories are mapped to registers first, so the
+prefetch FIFO of the encapsulator is compared too.
+
+The M14 copy does not build as it stands. Slang stops on it with::
+
+   bl_csr_pm_mutant.sv:690:28: error: cannot refer to element 16 of 'logic[15:0]' [-Windex-oob]
+   bl_csr_pm_mutant.sv:692:30: error: cannot refer to element 16 of 'logic[15:0][31:0]' [-Windex-oob]
+
+Its proof reads the copy with ``-Wno-error=index-oob``, which keeps both
+lines as warnings. The selects past the vectors then read nothing and write
+nothing, as the language defines, and the extra counter drives no output
+and is removed before the miter is built. Note that the proof is of the
+mutant as the language defines it, and a tool that keeps the error will not
+build the row at all. M07 builds without a warning, since the index of the extra pass is only
+known inside the loop.
+
+All four proofs use the default build's parameters (eight paths, 512-word
+frames) and run with ``smtbmc bitwuzla`` in mode ``prove``, which closed
+M22 in a quarter of the time that yices took. The times are for one proof
+alone on the shared machine under load, except M07 and M14, which are from
+a run of ``make mutant-proofs`` with two proofs at a time. M07 spends most of its time in the induction step.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 30 44 9 9
+
+   * - Row
+     - Change
+     - Why no output changes
+     - Induction length
+     - Time
+   * - M22
+     - ``bl_gmp_ctl``, ``kt_acc_r`` resets to all ones instead of zero
+     - The accumulator's value from before the first frame start reaches only
+       ``kt_meas_r`` at that start and ``kt_diff_r`` from it. That first
+       measurement is dropped, ``kt_avg_r`` is loaded from the second one, and
+       ``kt_diff_r`` is rewritten from an agreeing measurement before
+       ``kt_init_r`` lets it be used.
+     - 2
+     - 12 s
+   * - M27
+     - ``bl_rate_rec``, ``rate_raw_r <= 0`` instead of ``< 0`` in the DDA clamp
+     - At a raw rate of exactly 0 both arms load a rate of 0 and a step of
+       minus the modulus. They would differ only at a modulus of 0, and
+       ``tf_r`` never falls below FRAME_WORDS.
+     - 1
+     - 3 s
+   * - M07
+     - ``bl_encap_pace_pack``, the word rotation loops to ``q <= BEAT_WORDS``
+     - The extra pass writes ``rotated[BEAT_WORDS]``, past the end of the
+       packed array, which is no write. The rotated words are unchanged.
+     - 1
+     - 96 s
+   * - M14
+     - ``bl_csr_pm``, the block counters loop to ``i <= BLOCK_CNTS``
+     - The extra counter reads its event from past the end of ``block_evt``
+       and writes its count past the end of ``block_count``, so it has no
+       input and drives nothing.
+     - 1
+     - 17 s
+
+As a check that the miters can fail, the same set-up was run on M21 and
+M28, which do change their unit's behaviour. Neither passes: the induction
+is undecided, and a bounded run finds registers of the two copies apart at
+step 4 (M21) and step 2 (M28). The script of M07 and M14 was checked the same
+way on M06 and M13, which tests kill. M06 fails at step 0, and the induction
+of M13 fails, with a bounded run finding the copies apart at step 1.

@@ -1,3 +1,4 @@
++define+BL_GATE_LEVEL
 rtl/bl_pkg.sv
 build/pnr/top/cells.v
 -f dv/models/models.f
@@ -10,5 +11,6 @@ dv/top/bl_tb_client.sv
 dv/top/bl_tb_egress.sv
 dv/top/bl_tb_line.sv
 dv/top/bl_tb_link_mon.sv
+dv/top/bl_tb_cm_check.sv
 +incdir+dv/top
 dv/top/tb_top.sv
