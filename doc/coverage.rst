@@ -319,6 +319,47 @@ hierarchical names, one of them compared with an enum constant of the
 instance, and Verilator 5.052 faulted while elaborating that at frames below
 256 words. A bound probe module now reads them inside the unit.
 
+State of the merged tree
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The figures above were measured on the 217 test lines of the branch that
+brought the suite into Verilator. The suite has since grown to about 300
+lines, and a run of the whole merged suite in Verilator has not completed.
+Every top-level build was killed by the kernel for lack of memory. The cause
+is the size of the elaborated testbench, not the design: ``verilator
+--lint-only`` of ``tb_top`` alone peaks at 24 GB and 2 min 19 s, against 1.5
+GB and 33 s with the test sequences of the resize error-path tests
+(``dv/top/tb_top_resize_errors.svh``) left out. Three of those six sequences
+take it to 6.2 GB and the other three to 11.7 GB, so the growth comes from
+Verilator expanding every task that each sequence calls. The machine has 24
+GB, so ``make coverage`` is not part of CI until the top-level testbench is
+split into builds that each hold a few of these sequences. The runner already
+admits builds against the machine's memory, largest first.
+
+Of the merged suite, these ran in Verilator and failed where the simulator
+passes, and were fixed in their testbenches:
+
+- ``top_r2_1_clock_offset``: Verilator 5.052 commits two nonblocking
+  assignments to one signal from one task in one time step in the wrong
+  order, so the client's valid stayed low after a back-to-back packet. The
+  client now drops valid only when no packet follows. The test has not been
+  rerun in Verilator since, so it stays in ``dv/known_failing.list``.
+- ``tlm_delin_first_confirmation``: per-byte nonblocking writes to the beat
+  never reached the design, and a class handle initialized in its
+  declaration inside a static block was constructed once. The beat is built
+  in a local variable, and the handle is constructed in the block.
+- ``decap_queue_random``: the same fault with two nonblocking writes to one
+  input vector in one time step. Every input now gets one write per cycle.
+- ``deskew_active_members`` and ``deskew_active_members_8paths``: the integer
+  sum passed to a ``real`` argument, as in ``deskew_dr4_late_standby``.
+- ``gmp_ctl_law_rand_init``: from random values the clock fell at time 0 and
+  the testbench released the reset before any rising edge. The release now
+  waits for the first cycle.
+
+``formal_sva_resize`` fails in Verilator on ``a_request_bounded`` and passes
+in the simulator, and ``top_bit_errors`` fails at seeds 8 and 102 in
+Verilator. Both are in ``dv/known_failing.list`` with what is known.
+
 Time
 ~~~~
 

@@ -39,15 +39,16 @@ Judging a run
 A row is killed only by its testbench's own verdict: a failed check, a failed
 assertion or the testbench's cycle watchdog. A build error is no kill, and
 neither is the runner's wall-clock limit. A row that survives needs a new
-test or a proof that it is equivalent. At most two rows may be waived, each
-with its reason, in ``dv/mutants/waivers.tsv``. A survivor that is still
-open is listed with its reason in ``dv/mutants/known_survivors.tsv``; it is
-reported on every run but does not fail ``make mutants``.
+test or a proof that it is equivalent. A row with its own proof in
+``formal/mutants/`` (named after its id) is judged by that proof instead of a
+test. At most two rows may be waived, each with its reason, in
+``dv/mutants/waivers.tsv``. Any other survivor fails ``make mutants``.
 
 Results
 -------
 
-The last full run (``make mutants``) gave these results.
+The 30 rows stand as follows. M02, M09 and M23 left the table because later
+changes rewrote their lines, and M31, M32 and M33 were drawn in their place.
 
 .. list-table::
    :header-rows: 1
@@ -56,23 +57,19 @@ The last full run (``make mutants``) gave these results.
    * - Outcome
      - Rows
      - Rows by id
-   * - Killed
-     - 18
-     - M05, M06, M08, M10, M11, M12, M13, M15, M16, M17, M18, M19, M20, M24,
-       M25, M26, M28, M30
-   * - Waived as equivalent
-     - 2
-     - M07, M14 (``dv/mutants/waivers.tsv``)
-   * - Open survivors
-     - 10
-     - M01, M03, M04, M21, M22, M23, M27, M29, M31, M32
-       (``dv/mutants/known_survivors.tsv``)
+   * - Killed by a test
+     - 25
+     - M01, M03, M04, M05, M06, M08, M10, M11, M12, M13, M15, M16, M17, M18,
+       M19, M20, M21, M24, M25, M26, M28, M29, M30, M31, M33
+   * - Proved equivalent
+     - 4
+     - M07, M14, M22, M27 (``make mutant-proofs``)
+   * - Waived
+     - 1
+     - M32 (``dv/mutants/waivers.tsv``)
 
-M02 and M09 left the table because the deskew and delineation changes
-rewrote their lines, and M31 and M32 were drawn in their place. The open
-survivors point at checks the tests lack: the exact Cm control law, the
-deskew's active-member set, slew-down stop and per-path skew readout, and
-short ramps. No equivalence proof was run for them.
+The kills were checked row by row with the runner while the tests were
+written, and the whole table runs in CI (``make mutants``).
 
 Equivalence proofs
 ------------------

@@ -100,8 +100,6 @@ def main():
     parser.add_argument("--units", default="dv/mutants/ci_units.list",
                         help="units whose rows run; every row with --all")
     parser.add_argument("--waivers", default="dv/mutants/waivers.tsv")
-    parser.add_argument("--known", default="dv/mutants/known_survivors.tsv",
-                        help="open survivors, each with its reason: reported, not failed")
     parser.add_argument("--all", action="store_true")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=900)
@@ -127,11 +125,6 @@ def main():
         with open(args.waivers) as handle:
             for record in csv.DictReader((line for line in handle if not line.startswith("#")), delimiter="\t"):
                 waived[record["id"]] = record["reason"]
-    known = {}
-    if os.path.exists(args.known):
-        with open(args.known) as handle:
-            for record in csv.DictReader((line for line in handle if not line.startswith("#")), delimiter="\t"):
-                known[record["id"]] = record["reason"]
     if len(waived) > 2:
         print("more than two waived mutants")
         return 1
@@ -142,7 +135,6 @@ def main():
     os.makedirs(args.out, exist_ok=True)
     killed = 0
     failed = 0
-    known_open = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         futures = [pool.submit(run_one, row, os.path.abspath(args.out), args.timeout, find)
                    for row in rows]
@@ -155,14 +147,9 @@ def main():
             elif outcome == "survived" and row["id"] in waived:
                 outcome = "survived, waived: " + waived[row["id"]]
                 killed += 1
-            elif outcome == "survived" and row["id"] in known:
-                outcome = "survived, known open issue: " + known[row["id"]]
-                known_open += 1
             else:
                 failed += 1
             print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {outcome}", flush=True)
-    if known_open:
-        print(f"{known_open} known survivors are not counted below")
     print(f"{killed} passed, {failed} failed")
     return 1 if failed else 0
 
