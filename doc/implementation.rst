@@ -365,17 +365,150 @@ hold slack of ``bl_encap_pace`` (9 ps, against the 10 ps that hold repair
 aims at). Timing, routing and DRC come from ``signoff.txt`` and the proof from
 ``equivalence.txt`` of each unit.
 
-Several units were being changed on other branches while these figures were
-taken. After the merge, these must be laid out again with ``make pnr-<unit>``,
-and ``make synth`` and ``make pnr-top-netlist`` must be run again on the whole
-design:
+The figures above were taken while other units were still changing. The
+final RTL (commit 0099cf7, which the later commits leave unchanged under
+``rtl/`` and ``syn/``) was laid out again unit by unit with ``make
+pnr-<unit>``:
 
-* ``bl_gmp_ctl``, ``bl_resize``, ``bl_stripe``, ``bl_deskew``, ``bl_reasm``,
-  ``bl_gmp_demap`` and ``bl_csr_pm``, whose RTL is changing;
-* ``bl_decap``, for its egress queue.
+.. list-table::
+   :header-rows: 1
+   :widths: 18 11 7 9 10 10 9 9 9 8
 
-``bl_encap_pace``, ``bl_gmp_map``, ``bl_rx_align`` and ``bl_rate_rec`` need
-no new run unless ``rtl/common/`` or ``rtl/bl_pkg.sv`` changes in the merge.
+   * - Unit
+     - Instances
+     - Macros
+     - Die (um)
+     - Routed nets
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+     - Proof
+   * - ``bl_csr_pm``
+     - 18,642
+     - 0
+     - 51.8
+     - 8,842
+     - 461.4
+     - 39.8
+     - 1259.2
+     - 26.4
+     - proved
+   * - ``bl_resize``
+     - 6,443
+     - 0
+     - 32.0
+     - 3,143
+     - 562.1
+     - 29.9
+     - 1133.5
+     - 28.6
+     - proved
+   * - ``bl_encap_pace``
+     - 320,303
+     - 8
+     - 294.2
+     - 107,328
+     - 475.9
+     - 48.2
+     - 956.8
+     - 10.5
+     - proved
+   * - ``bl_gmp_ctl``
+     - 6,994
+     - 0
+     - 33.7
+     - 3,439
+     - 410.9
+     - 29.7
+     - 1063.2
+     - 28.7
+     - proved
+   * - ``bl_gmp_map``
+     - 211,913
+     - 16
+     - 276.3
+     - 56,564
+     - 466.3
+     - 53.9
+     - 830.5
+     - 10.1
+     - proved
+   * - ``bl_stripe``
+     - 67,200
+     - 0
+     - 101.4
+     - 29,136
+     - 723.5
+     - 42.9
+     - 930.1
+     - 20.8
+     - proved
+   * - ``bl_rx_align``
+     - 4,549
+     - 0
+     - 27.8
+     - 2,184
+     - 1155.7
+     - 30.6
+     - 1429.7
+     - 31.5
+     - proved
+   * - ``bl_deskew``
+     - 60,963
+     - 2
+     - 140.9
+     - 18,184
+     - 429.6
+     - 54.9
+     - 1081.4
+     - 15.0
+     - proved
+   * - ``bl_reasm``
+     - 14,520
+     - 0
+     - 47.9
+     - 6,602
+     - 1125.7
+     - 24.3
+     - 1470.1
+     - 16.1
+     - proved
+   * - ``bl_gmp_demap``
+     - 235,591
+     - 16
+     - 281.9
+     - 54,611
+     - 104.3
+     - 43.1
+     - 976.5
+     - 10.0
+     - proved
+   * - ``bl_rate_rec``
+     - 3,476
+     - 0
+     - 25.2
+     - 1,619
+     - 441.0
+     - 26.7
+     - 1343.4
+     - 31.8
+     - proved
+   * - ``bl_decap``
+     - 428,187
+     - 18
+     - 329.0
+     - 155,817
+     - 846.7
+     - 49.7
+     - 1308.6
+     - 7.1
+     - proved
+
+Every unit passes: every net is routed, the detailed router leaves no
+violation, TNS is 0 at both corners and each routed netlist is proved equal
+to its RTL. The tightest figures are the WC setup slack of ``bl_gmp_demap``
+(104 ps) and the BC hold slack of ``bl_decap`` (7.1 ps).
 
 Equivalence
 -----------
@@ -420,7 +553,9 @@ RAMs are left without one, and each of them is read only under a valid bit or
 count that is reset. Where a payload word shared a clocked block with control
 registers, it was moved to a block of its own.
 
-The table gives the run on commit b8001b4, where ``rtl/`` was last changed.
+The testbench leaves its Cm checkers out when ``BL_GATE_LEVEL`` is defined,
+as ``syn/gl/gl.f`` does, because the flat netlist keeps none of the unit
+ports that they watch. The run on the final RTL (commit 0099cf7) gave:
 
 ===============================================  ==============================
 Item                                             Result
@@ -431,20 +566,8 @@ Item                                             Result
                                                  estimate
 Control outputs of both sides, ``top_paths_2``   known from the second edge
                                                  after reset to the end
-Packets each way and container words             204 sent, 204 good
-``make pnr-gl``                                  ``TEST FAILED`` (the Cm
-                                                 checkers see no frame)
+``make pnr-gl``                                  ``TEST PASSED``
 ===============================================  ==============================
-
-``make pnr-gl`` still fails, but not on the design. The top-level testbench
-now checks every JC of ``bl_gmp_ctl`` against the model of the control law,
-on the ports of ``u_gmp_ctl`` of each side, and the flat netlist keeps no such
-ports. ``syn/gl/bl_imux_top.sv`` declares them undriven so that the testbench
-compiles, so both checkers end with "no JC was checked" and the run with
-``TEST FAILED``. The other figures in the table come from the same netlist and
-test with the two checkers and the rate probes left out of copies of the
-testbench files in ``build/``. That run passes. The checkers need a switch in
-the testbench for gate-level runs before ``make pnr-gl`` can pass.
 
 We also ran the synthesis tool's reset check on the netlist. It holds reset
 low for 20 cycles with every other input unknown and counts the register bits

@@ -38,12 +38,16 @@ through line models:
   idle units, and delineation at any beat phase.
 - Sigma-delta justification with Cm carried one frame ahead under
   CRC-16-CCITT and voted from two copies on every path, over 1, 2, 4 or 8
-  paths.
+  paths. The Cm control law is specified bit for bit and every JC sent is
+  compared with a model of it.
 - Per-path frame alignment with content-identifier checks, and deskew of up
   to 8 us in minimum- or fixed-latency mode with a reference member.
-- Container rate recovery by a second-order fixed-point loop.
+- Container rate recovery by a second-order fixed-point loop, compared frame
+  by frame with a double-precision model.
 - APB4 registers with shadow and commit, per-path and block counters, skew
-  readout, sticky status and one interrupt; transmit and receive soft resets.
+  readout, the received JC with its sequence number, the egress queue's
+  highest fill, sticky status and one interrupt; transmit and receive soft
+  resets.
 - Hitless resize under traffic: slot ramps at up to one slot per frame and
   path removal and addition through a three-phase handshake with the far end,
   with retries, timeout and abort, one reconfiguration at a time per
@@ -51,22 +55,26 @@ through line models:
 
 ## Building and testing
 
-Every command runs from the repository root. CI runs:
+Every command runs from the repository root. CI (`.ci/run`) runs:
 
 ```
-make lint test elab mutants
+make lint elab test mutants
+make formal mutant-proofs
 ```
+
+It took 15 minutes on an eight-core machine.
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the default, pnr and formal builds |
-| `make test` | every test listed in a `dv/**/tests.list`, in the simulator |
 | `make elab` | the synthesis tool's design rules (no latch, loop, undriven or multiply driven net) on the same builds |
-| `make mutants` | the mutant rows of the units in `dv/mutants/ci_units.list`, each a deliberate test bug applied to a copy |
-| `make formal` | the small-size proofs of `formal/*.sby` (outside CI) |
-| `make coverage` | line and branch coverage of every test in Verilator (outside CI) |
+| `make test` | every test listed in a `dv/**/tests.list`, in the simulator |
+| `make mutants` | the 30 mutant rows, each a deliberate test bug applied to a copy, against its test or its equivalence proof |
+| `make formal` | the small-size proofs of `formal/*.sby` |
+| `make mutant-proofs` | the equivalence proofs of the mutant rows that no test can catch |
+| `make coverage` | every test of the suite again in Verilator, with line, branch and cover-point coverage (outside CI, see the known issues) |
 | `make model` | the resize protocol models (outside CI) |
-| `make synth`, `make pnr` | synthesis of the default build, and layout of the pnr build unit by unit (outside CI) |
+| `make synth`, `make pnr`, `make pnr-gl` | synthesis of the default build, layout of the pnr build unit by unit, and the gate-level test of the synthesized pnr build (outside CI) |
 
 `make test TESTS='ram_*'` runs a subset and `make help` lists the options. The
 builds are named by the file lists `rtl/bl_imux.f` (default, eight paths),
@@ -81,44 +89,64 @@ SDC.
 
 | Figure | Target | Measured | Target by |
 |---|---|---|---|
-| Loss at 8 paths, 80 slots, 64 to 9,216 B, 8 us skew, 2 million cycles | none | none (50,140 packets each way) | `make test TESTS=top_long_8p_80s` |
-| Cm averaged over 1,000 frames against the ideal | within 1 entity | 0.05 entity | `make test TESTS=top_long_8p_80s` |
-| Latency over 20 relocks, fixed-latency mode | identical to 1 word | 2,059 to 2,060 words | `make test TESTS=top_relock20` |
-| Alignment after the last path's lock (line outages) | 4 frames | 80 to 82 cycles; 1,124 cycles with the reference late | `make test TESTS=top_relock20` |
-| Recovered rate against the NumPy loop model | within the stated bound | within 2^-8 entity per frame | `make test TESTS='rate_rec*'` |
-| Steady-state demap FIFO wander | ±32 entities | within ±32 (sampled per frame) | `make test TESTS='rate_rec*'` |
-| Egress under a 100 ppm slower receiver, 64 B packets | no loss | none in 329,000 packets each way | `make test TESTS=top_r2_1_clock_offset` |
-| Resize 80 to 8 to 80 slots at one slot per frame, one path removed and added, under traffic | nothing lost, duplicated or reordered | 2,151 and 3,701 packets, all good | `make test TESTS=top_resize_80_8_80` |
-| Setup slack, default build, slow corner, 2,222 ps | ≥ 0 | +12 ps by synthesis's layout estimate (496,107 cells, 122 macros) | `make synth` |
-| Routed pnr build, per unit, WC setup / BC hold | ≥ 0 | all units positive, run before the egress queue moved to RAM and before the last deskew fixes | `make pnr` |
+| Loss at 8 paths, 80 slots, 64 to 9,216 B, 8 us skew, 2 million cycles | none | none (50,049 packets each way) | `make test TESTS=top_long_8p_80s` |
+| Cm averaged over 1,000 frames against the ideal | within 1 entity | 0.05 entity (3,555.51 against 3,555.56) | `make test TESTS=top_long_8p_80s` |
+| Every JC sent against the model of the control law | equal | equal in every frame of every top-level test and of the `gmp_ctl_law_*` tests | `make test` |
+| Latency over 20 relocks, fixed-latency mode | identical to 1 word | 2,055 to 2,056 words | `make test TESTS=top_relock20` |
+| Alignment after the last path's lock (line outages) | 4 frames | 76 cycles (a frame is 557); 1,120 cycles with the reference late | `make test TESTS=top_relock20` |
+| Recovered rate against the NumPy loop model, every frame, at the top | within the stated bound of 2^-8 entity | equal in every updated frame, both sides, in the long run, the clock offset runs of either sign and the 80-8-80 run | `make test TESTS='top_long_8p_80s top_r2_1_clock_offset top_rate_clock_offset_neg top_resize_80_8_80'` |
+| Steady-state demap FIFO wander | ±32 entities | −4 to +4 (long run), −19 to +18 (clock offsets), −5 to +5 (80-8-80) | the same four tests |
+| Egress with the receiver 100 ppm slower or faster, 64 B packets back to back | no loss | none in 329,270 and 329,264 packets | `make test TESTS='top_r2_1_clock_offset top_rate_clock_offset_neg'` |
+| Egress queue fill in that case | at most 231 beats, the specification's worst case | 171 beats | `make test TESTS=top_r2_1_clock_offset` |
+| Resize 80 to 8 to 80 slots at one slot per frame, one path removed and added, under traffic | nothing lost, duplicated or reordered | 5,270 and 6,809 packets, all good | `make test TESTS=top_resize_80_8_80` |
+| Resize error paths under traffic: lost messages in each phase, silent far end, NACK, commit while busy, both ends at once, each reset in mid-ramp | the outcome the specification gives, nothing lost | all 15 tests pass | `make test TESTS='top_rsz_*'` |
+| Mutant rows | every row killed or proved equivalent, at most two waived | 25 killed, 4 proved equivalent, 1 waived | `make mutants`, `make mutant-proofs` |
+| Small-size proofs | proved, bounded ones with their depth | 12 tasks pass: the mapper's count (depth 44), order (22) and order under stall (20), map to demap (32), the deskew placement (44) and rows (72 and 66), the resize one-request rule without a bound, its answers (32) and switch (38), and the covers; the resize bound is undecided | `make formal` |
+| Line and branch coverage in Verilator | 90 % each | 98.7 % and 96.8 % over the 217 tests of the suite when it was brought into Verilator; the merged suite is not measured (known issues) | `make coverage` |
+| Setup slack, default build, slow corner, 2,222 ps | ≥ 0 | +28 ps by synthesis's layout estimate (497,753 cells, 122 macros), before the reset audit | `make synth` |
+| Decapsulator chain loop (DR-9), plain synthesis report | ≥ 0 | +758 ps (−136 ps before the pipelining) | `make synth` |
+| Routed pnr build, per unit, WC setup and BC hold, every net routed, no DRC, equivalence | ≥ 0, 0, proved | all 12 units pass on the final RTL; tightest WC setup +104 ps (`bl_gmp_demap`), tightest BC hold +7.1 ps (`bl_decap`) | `make pnr` |
+| Synthesized pnr build from unknown values, one top-level test | passes, control outputs known | passes, every control output known from the second edge after reset (322,505 cells, clock met by 17 ps in the estimate) | `make pnr-gl` |
 
-`doc/implementation.rst`, `doc/formal.rst` and `doc/coverage.rst` give the
-details of the last rows and of the proof and coverage runs.
+`doc/coverage.rst`, `doc/formal.rst`, `doc/mutants.rst` and
+`doc/implementation.rst` give the details of the last rows.
 
 ## Known issues
 
 Each line is a test, target or feature that is not met yet, with its reason.
 
-- Coverage and the proofs are not in CI yet. `make coverage` runs every test
-  in Verilator, where the top-level tests stop at the first clock edge: a unit
-  assertion (`a_one_wrap_per_cycle` of the encapsulator) samples the random
-  state from before the first reset edge, because Verilator starts the whole
-  model, testbench included, from random values. On the unit tests alone it
-  last measured 98.3 % of lines and 95.9 % of branches, with cover points of
-  the test plan not reached. `make formal` proves the mapper and
-  mapper-to-demapper properties at bounded depth (`doc/formal.rst`); the
-  deskew proof does not reach an aligned row (`formal/known_failing.list`)
-  and the resize proof is not written.
-- `make mutants`: 18 of 30 rows are killed, two are waived as equivalent,
-  and ten survive and are listed with what each needs in
-  `dv/mutants/known_survivors.tsv`.
-- `deskew_dr4_late_standby` passes in the simulator but not in Verilator;
-  the cause is not found.
-- A word slip on a line without any pause in its valid cadence is only caught
-  at the next frame's row-0 check, so the rest of that frame can pass as
-  valid.
-- The minimum-latency slew down reads an extra row only in a cycle without an
-  arrival, so at r = 1 the latency left by a removed late path is never given
-  back (design review case R2-6 is solved only below the full line rate).
+- Coverage is not in CI, and the merged suite has not been measured in
+  Verilator. The top-level testbench, with the sequences of the resize
+  error-path tests, takes 24 GB in Verilator's elaboration alone (1.5 GB
+  without them), so every top-level coverage build was killed for lack of
+  memory on this 24 GB machine. The testbench must be split into builds that
+  each hold a few of those sequences. The figures in the table come from the
+  217 tests of the suite when it was first brought into Verilator
+  (`doc/coverage.rst`).
+- Three tests pass in the simulator and fail, or are not yet shown to pass,
+  in Verilator, and stand in `dv/known_failing.list`: `top_bit_errors` fails
+  at seeds 8 and 102 (cause not found), `formal_sva_resize` fires
+  `a_request_bounded` (possibly one frame more than the stated bound, not
+  traced), and `top_r2_1_clock_offset` has a testbench fix that has not been
+  rerun in Verilator.
+- `make formal` proves the resize handshake's one-request rule without a
+  bound and its switch on the named sequence number to depth 38, and the
+  deskew rows at a skew of 22 words either way only. The proof that every
+  request ends within the stated bound is undecided
+  (`formal/known_failing.list`).
+- Mutant row M32 of the egress queue is waived: it is believed equivalent
+  and a bounded proof found no difference to step 10, but no induction proof
+  closed.
+- `make synth` of the default build was last run before the reset audit
+  added resets to the control registers, so its +28 ps is of that tree.
+- The minimum-latency slew down reads an extra row only in a cycle without
+  an arrival. At r = 1 there is no such cycle, because the deskew read and
+  the merge run at one word per cycle, so the latency left by a removed late
+  path is not given back at the full line rate (design review case R2-6).
 - After a receive-only restart with 8 us of skew, alignment completes about
-  five frames after the last lock (design review finding DR-10).
+  five frames after the last lock, which the design review shows to be
+  inherent (finding DR-10).
+- The simulator sometimes restarts a run after an internal fault of its own
+  and goes on. Once in about 300 top-level runs on a heavily loaded machine
+  (`top_rsz_both_ends`) the restarted run hung until the test runner's time
+  limit; the same test passes in every other run.
