@@ -338,8 +338,9 @@ the tests named.
        rest of the frame delivered as received, four alignment errors, the
        path invalid at R for the three frames it still writes, and relock.
        The design is unchanged.
-     - a top-level line fault test written from that text
-     - not yet run
+     - ``top_slip_drop_1``, ``top_slip_drop_3``, ``top_slip_repeat_1``,
+       ``top_slip_lone_path``
+     - passed
    * - I-11
      - The skew readout paired a path's lock flag with the earliest-path
        tree of the cycle before, so the first value after a change of the
