@@ -77,6 +77,14 @@ the machine was shared by other runs during the second one.
      - 491
      - 1,547
 
+On the final RTL (commit 0099cf7, after the reset audit) ``make synth`` gave
+509,211 cells (139,693 registers) and 122 macros, with the clock met by 5 ps
+in the layout estimate, in 192 s on a quiet machine. The latest path runs
+from ``u_csr_pm.active_r`` into ``u_deskew.u_ctl.target_r``, and the chain
+loop of the delineation shows +495 ps in the plain report. The resets took
+the estimate from +28 ps to +5 ps, so the deskew's target pointer is the
+first place for another pipeline stage.
+
 The latest path of the estimate after the change runs from
 ``g_rx_align[6].u_rx_align.o_locked`` to ``u_deskew.u_ctl.target_r[24]``, met
 by 28 ps. No path of the default build misses the clock, so no timing

@@ -103,8 +103,8 @@ SDC.
 | Mutant rows | every row killed or proved equivalent, at most two waived | 25 killed, 4 proved equivalent, 1 waived | `make mutants`, `make mutant-proofs` |
 | Small-size proofs | proved, bounded ones with their depth | 12 tasks pass: the mapper's count (depth 44), order (22) and order under stall (20), map to demap (32), the deskew placement (44) and rows (72 and 66), the resize one-request rule without a bound, its answers (32) and switch (38), and the covers; the resize bound is undecided | `make formal` |
 | Line and branch coverage in Verilator | 90 % each | 98.7 % and 96.8 % over the 217 tests of the suite when it was brought into Verilator; the merged suite is not measured (known issues) | `make coverage` |
-| Setup slack, default build, slow corner, 2,222 ps | ≥ 0 | +28 ps by synthesis's layout estimate (497,753 cells, 122 macros), before the reset audit | `make synth` |
-| Decapsulator chain loop (DR-9), plain synthesis report | ≥ 0 | +758 ps (−136 ps before the pipelining) | `make synth` |
+| Setup slack, default build, slow corner, 2,222 ps | ≥ 0 | +5 ps by synthesis's layout estimate (509,211 cells, 122 macros), on the final RTL | `make synth` |
+| Decapsulator chain loop (DR-9), plain synthesis report | ≥ 0 | +495 ps (−136 ps before the pipelining) | `make synth` |
 | Routed pnr build, per unit, WC setup and BC hold, every net routed, no DRC, equivalence | ≥ 0, 0, proved | all 12 units pass on the final RTL; tightest WC setup +104 ps (`bl_gmp_demap`), tightest BC hold +7.1 ps (`bl_decap`) | `make pnr` |
 | Synthesized pnr build from unknown values, one top-level test | passes, control outputs known | passes, every control output known from the second edge after reset (322,505 cells, clock met by 17 ps in the estimate) | `make pnr-gl` |
 
@@ -137,8 +137,11 @@ Each line is a test, target or feature that is not met yet, with its reason.
 - Mutant row M32 of the egress queue is waived: it is believed equivalent
   and a bounded proof found no difference to step 10, but no induction proof
   closed.
-- `make synth` of the default build was last run before the reset audit
-  added resets to the control registers, so its +28 ps is of that tree.
+- The default build meets the clock by only 5 ps in synthesis's layout
+  estimate. The latest path runs from the committed configuration into the
+  deskew's target pointer (`u_deskew.u_ctl.target_r`), and the reset audit
+  took the margin from +28 ps to +5 ps. It needs a pipeline stage before a
+  routed run of the default build can be trusted to close.
 - The minimum-latency slew down reads an extra row only in a cycle without
   an arrival. At r = 1 there is no such cycle, because the deskew read and
   the merge run at one word per cycle, so the latency left by a removed late
