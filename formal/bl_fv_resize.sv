@@ -32,6 +32,11 @@ module bl_fv_resize
   localparam int unsigned EPOCH_W = 4;
   localparam logic [MAX_PATHS-1:0] BUILT = MAX_PATHS'((1 << NUM_PATHS) - 1);
 
+  // The commit check answers 22 cycles after the commit, so it spans two
+  // frame starts when frames are shorter than that
+  localparam int unsigned CHECK_CYCLES = 22;
+  localparam int unsigned CHECK_FRAMES = (CHECK_CYCLES - 1) / FRAME_MIN + 1;
+
   // Ends are indexed e = 0, 1. Direction d runs from the requester of end d
   // to the responder of end 1 - d and back.
 
@@ -305,16 +310,19 @@ module bl_fv_resize
           old_mask_r[d] <= mask_old[d];
           tgt_slots_r[d] <= commit_slots_r[d];
           tgt_mask_r[d] <= MAX_PATHS'(commit_members_r[d]);
-          bound_r[d] <= COUNT_W'(TIMEOUT + 2 * LEAD + 2) + ramp_frames(
+          bound_r[d] <= COUNT_W'(TIMEOUT + 2 * LEAD + CHECK_FRAMES + 1) + ramp_frames(
               slots_of(slots_q[d]), commit_slots_r[d], commit_shift_r[d]
           );
-          frames_open_r[d] <= '0;
           named_r[d] <= 1'b0;
           s_passed_r[d] <= 1'b0;
           handshake_r[d] <= 1'b0;
-        end else if (busy[d] && frame_start[d]) begin
-          frames_open_r[d] <= frames_open_r[d] + 1'b1;
         end
+
+        // Frame starts from the cycle after the commit on, the one that
+        // ends the request included. The count is cleared while idle, so
+        // that a new request never sees the count of the one before.
+        if (!busy[d]) frames_open_r[d] <= '0;
+        else if (frame_start[d]) frames_open_r[d] <= frames_open_r[d] + 1'b1;
 
         if (new_request[d]) begin
           handshake_r[d] <= 1'b1;
@@ -413,8 +421,8 @@ module bl_fv_resize
 `endif
 
 `ifdef FV_CHECK_BOUND
-      // Every request ends within its bound
-      if (busy[0]) assert (frames_open_r[0] <= bound_r[0]);
+      // Every request ends by the frame start of its bound
+      if (busy[0] && busy_r[0]) assert (frames_open_r[0] < bound_r[0]);
 `endif
     end
   end
@@ -432,7 +440,7 @@ module bl_fv_resize
 
   for (genvar d = 0; d < 2; d++) begin : g_check
     property p_request_bounded;
-      @(posedge i_clk) disable iff (!i_rst_n) busy[d] |-> frames_open_r[d] <= bound_r[d];
+      @(posedge i_clk) disable iff (!i_rst_n) busy[d] && busy_r[d] |-> frames_open_r[d] < bound_r[d];
     endproperty
     a_request_bounded :
     assert property (p_request_bounded)

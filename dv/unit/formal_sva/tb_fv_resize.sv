@@ -5,6 +5,7 @@ module tb_fv_resize #(
   import bl_pkg::*;
 
   localparam int unsigned LEAD = 2;
+  localparam int unsigned TIMEOUT = 4;
   localparam int unsigned SLOTS_LIMIT = 3;
   localparam int unsigned FRAME_MIN = 16;
   localparam int unsigned FRAME_MAX = 18;
@@ -27,6 +28,7 @@ module tb_fv_resize #(
       .NUM_PATHS  (NUM_PATHS),
       .FRAME_MIN  (FRAME_MIN),
       .FRAME_MAX  (FRAME_MAX),
+      .TIMEOUT    (TIMEOUT),
       .LEAD       (LEAD),
       .SLOTS_LIMIT(SLOTS_LIMIT)
   ) u_harness (
@@ -56,6 +58,9 @@ module tb_fv_resize #(
   int unsigned min_switches;
   int unsigned min_nacks;
   int unsigned min_timeouts;
+  int unsigned min_at_bound;
+  bit          worst;
+  int unsigned req_frames;
   int unsigned frame_len        [2];
   int unsigned frame_gap        [2];
   int unsigned switches;
@@ -63,6 +68,7 @@ module tb_fv_resize #(
   int unsigned timeouts;
   int unsigned refusals;
   int unsigned arrivals;
+  int unsigned at_bound;
 
   task automatic fail(input string reason);
     $display("TEST FAILED: %s: %s", test_name, reason);
@@ -92,6 +98,9 @@ module tb_fv_resize #(
           refusals <= refusals + 1;
         end
         if (u_harness.s_arrived_r[d]) arrivals <= arrivals + 1;
+        if (u_harness.ended[d] && u_harness.frames_open_r[d] == u_harness.bound_r[d]) begin
+          at_bound <= at_bound + 1;
+        end
       end
     end
   end
@@ -102,7 +111,7 @@ module tb_fv_resize #(
       frame <= '0;
       for (int e = 0; e < 2; e++) begin
         frame_gap[e] = 0;
-        frame_len[e] = $urandom_range(FRAME_MAX, FRAME_MIN);
+        frame_len[e] = worst ? FRAME_MIN : $urandom_range(FRAME_MAX, FRAME_MIN);
       end
     end else begin
       for (int e = 0; e < 2; e++) begin
@@ -111,7 +120,7 @@ module tb_fv_resize #(
         if (frame_gap[e] >= frame_len[e]) begin
           frame[e] <= 1'b1;
           frame_gap[e] = 0;
-          frame_len[e] = $urandom_range(FRAME_MAX, FRAME_MIN);
+          frame_len[e] = worst ? FRAME_MIN : $urandom_range(FRAME_MAX, FRAME_MIN);
         end
       end
     end
@@ -152,6 +161,37 @@ module tb_fv_resize #(
     end
   end
 
+  // Frame starts of end 0 in its REQ phase
+  always @(posedge clk) begin
+    if (!u_harness.asked[0]) req_frames <= 0;
+    else if (u_harness.frame_start[0]) req_frames <= req_frames + 1;
+  end
+
+  // Worst case of end 0: a commit three cycles before a frame start, so
+  // that the 22-cycle check spans two of them, then a grow to three slots
+  // on both paths or a shrink to zero slots that removes a path, at the
+  // slowest slope. End 1 only answers. Its frames reach end 0 on the frame
+  // starts of end 0, and the ACK gets through only on the last frame start
+  // before the timeout.
+  always @(negedge clk) begin
+    if (worst && rst_n) begin
+      commit[0]      = !u_harness.busy[0] && u_harness.gap_r[0] == 5'(FRAME_MIN - 3);
+      commit[1]      = 1'b0;
+      slope_shift[0] = 2'd2;
+      if (u_harness.slots_q[0] == '0) begin
+        slots[0]   = SLOTS_W'(SLOTS_LIMIT);
+        members[0] = '1;
+      end else begin
+        slots[0]   = '0;
+        members[0] = NUM_PATHS'(1);
+      end
+      deliver     = {u_harness.frame_start[0], 1'b0};
+      req_lost    = '0;
+      rsp_lost[0] = 1'b0;
+      rsp_lost[1] = !(u_harness.asked[0] && u_harness.frame_start[0] && req_frames == TIMEOUT - 1);
+    end
+  end
+
   initial begin
     if (!$value$plusargs("test_name=%s", test_name)) test_name = "formal_sva_resize";
     if (!$value$plusargs("cycles=%d", run_cycles)) run_cycles = 200000;
@@ -162,6 +202,8 @@ module tb_fv_resize #(
     if (!$value$plusargs("min_switches=%d", min_switches)) min_switches = 20;
     if (!$value$plusargs("min_nacks=%d", min_nacks)) min_nacks = 0;
     if (!$value$plusargs("min_timeouts=%d", min_timeouts)) min_timeouts = 0;
+    if (!$value$plusargs("min_at_bound=%d", min_at_bound)) min_at_bound = 0;
+    worst           = $test$plusargs("worst");
     watchdog_cycles = run_cycles + 1000;
     cycle           = 0;
     switches        = 0;
@@ -169,6 +211,7 @@ module tb_fv_resize #(
     timeouts        = 0;
     refusals        = 0;
     arrivals        = 0;
+    at_bound        = 0;
     commit          = '0;
     slots           = '0;
     members         = '0;
@@ -182,10 +225,12 @@ module tb_fv_resize #(
     if (u_harness.sva_errors != 0) fail($sformatf("%0d assertion failures", u_harness.sva_errors));
     $display("%0d switches, %0d NACKs, %0d timeouts, %0d refusals, %0d switch frames checked",
              switches, nacks, timeouts, refusals, arrivals);
+    $display("%0d requests ended on the frame start of their bound", at_bound);
     if (switches < min_switches) fail($sformatf("only %0d switches", switches));
     if (arrivals < switches / 2) fail($sformatf("only %0d switch frames checked", arrivals));
     if (nacks < min_nacks) fail($sformatf("only %0d NACKs", nacks));
     if (timeouts < min_timeouts) fail($sformatf("only %0d timeouts", timeouts));
+    if (at_bound < min_at_bound) fail($sformatf("only %0d requests reached their bound", at_bound));
     $display("TEST PASSED: %s", test_name);
     $finish;
   end
