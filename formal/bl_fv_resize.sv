@@ -209,6 +209,7 @@ module bl_fv_resize
   logic [1:0][  SLOTS_W-1:0] commit_slots_r;
   logic [1:0][NUM_PATHS-1:0] commit_members_r;
   logic [1:0][          1:0] commit_shift_r;
+  logic [1:0][          1:0] tgt_shift_r;
   logic [1:0][  SLOTS_W-1:0] old_slots_r;
   logic [1:0][MAX_PATHS-1:0] old_mask_r;
   logic [1:0][  SLOTS_W-1:0] tgt_slots_r;
@@ -310,6 +311,7 @@ module bl_fv_resize
           old_mask_r[d] <= mask_old[d];
           tgt_slots_r[d] <= commit_slots_r[d];
           tgt_mask_r[d] <= MAX_PATHS'(commit_members_r[d]);
+          tgt_shift_r[d] <= commit_shift_r[d];
           bound_r[d] <= COUNT_W'(TIMEOUT + 2 * LEAD + CHECK_FRAMES + 1) + ramp_frames(
               slots_of(slots_q[d]), commit_slots_r[d], commit_shift_r[d]
           );
@@ -350,6 +352,252 @@ module bl_fv_resize
 
         // Requests lost in a row
         if (deliver[d]) req_lost_run_r[d] <= i_req_lost[d] ? req_lost_run_r[d] + 1'b1 : '0;
+      end
+    end
+  end
+
+
+  // Invariants of the bound: the state of each requester, read inside the
+  // unit, against the frames its request has had so far. The proof of the
+  // bound is inductive with them, and simulation checks them on both ends.
+  localparam logic [2:0] ST_IDLE = 3'd0;
+  localparam logic [2:0] ST_CHECK = 3'd1;
+  localparam logic [2:0] ST_REQ = 3'd2;
+  localparam logic [2:0] ST_SWITCH = 3'd3;
+  localparam logic [2:0] ST_RAMP = 3'd4;
+  localparam logic [2:0] ST_REMOVE = 3'd5;
+  localparam logic [2:0] CK_IDLE = 3'd0;
+  localparam logic [2:0] CK_SETTLE = 3'd1;
+  localparam logic [2:0] CK_WAIT = 3'd2;
+  localparam logic [2:0] CK_MUL = 3'd3;
+  localparam logic [2:0] CK_DECIDE = 3'd4;
+
+  // Frame starts up to the one after which S is armed at the latest
+  localparam int unsigned ARM_FRAMES = CHECK_FRAMES + TIMEOUT;
+
+  logic [1:0] live_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) live_r <= '0;
+    else if (live_r != '1) live_r <= live_r + 1'b1;
+  end
+
+  logic [1:0] inv_frame;
+  logic [1:0] inv_phase;
+  logic [1:0] inv_check;
+  logic [1:0] inv_record;
+  logic [1:0] inv_budget;
+  logic [1:0] is_handshake;
+
+  for (genvar d = 0; d < 2; d++) begin : g_inv
+    // Registers of the unit
+    logic [          2:0] state;
+    logic                 started;
+    logic                 armed;
+    logic                 arm_pend;
+    logic                 ramp_on;
+    logic                 up;
+    logic [         15:0] timer;
+    logic [  SLOPE_W-1:0] slope;
+    logic [  SLOPE_W-1:0] step;
+    logic [  SLOTS_W-1:0] cur_slots;
+    logic [  SLOTS_W-1:0] unit_tgt_slots;
+    logic [MAX_PATHS-1:0] cur_mask;
+    logic [MAX_PATHS-1:0] unit_tgt_mask;
+    logic [SLOTS_Q_W-1:0] slots_now;
+    logic [    SEQ_W-1:0] last_seq;
+    logic [          1:0] tf_seen;
+    logic [          2:0] check_state;
+    logic                 check_done;
+
+    // Derived
+    logic [          4:0] elapsed;
+    logic [    SEQ_W-1:0] ahead;
+    logic                 ahead_ok;
+    logic [SLOTS_Q_W-1:0] current_q;
+    logic [SLOTS_Q_W-1:0] target_q;
+    logic [SLOTS_Q_W-1:0] distance;
+    logic [SLOTS_Q_W-1:0] step_full;
+    logic [  COUNT_W-1:0] steps_left;
+    logic [  COUNT_W-1:0] ramp;
+    logic [MAX_PATHS-1:0] switch_mask;
+    logic                 idle_slots;
+    logic                 check_idle;
+    logic                 slope_ok;
+    logic                 request;
+    int                   frames;
+
+    assign state = g_end[d].u_resize.state_r;
+    assign started = g_end[d].u_resize.started_r;
+    assign armed = g_end[d].u_resize.armed_r;
+    assign arm_pend = g_end[d].u_resize.arm_pend_r;
+    assign ramp_on = g_end[d].u_resize.ramp_r;
+    assign up = g_end[d].u_resize.up_r;
+    assign timer = g_end[d].u_resize.timer_r;
+    assign slope = g_end[d].u_resize.slope_r;
+    assign step = g_end[d].u_resize.step_r;
+    assign cur_slots = g_end[d].u_resize.cur_slots_r;
+    assign unit_tgt_slots = g_end[d].u_resize.tgt_slots_r;
+    assign cur_mask = g_end[d].u_resize.cur_mask_r;
+    assign unit_tgt_mask = g_end[d].u_resize.tgt_mask_r;
+    assign slots_now = g_end[d].u_resize.slots_q_r;
+    assign last_seq = g_end[d].u_resize.last_seq_r;
+    assign tf_seen = g_end[d].u_resize.tf_seen_r;
+    assign check_state = g_end[d].u_resize.u_check.state_r;
+    assign check_done = g_end[d].u_resize.u_check.done_r;
+    assign is_handshake[d] = g_end[d].u_resize.handshake_r;
+
+    assign current_q = {cur_slots, SLOT_FRAC_W'(0)};
+    assign target_q = {unit_tgt_slots, SLOT_FRAC_W'(0)};
+    assign distance = (target_q > slots_now) ? target_q - slots_now : slots_now - target_q;
+    assign step_full = (distance < SLOTS_Q_W'(slope)) ? distance : SLOTS_Q_W'(slope);
+    assign steps_left = COUNT_W'((32'(distance) + (32'd255 >> tgt_shift_r[d])) >>
+                                 (4'd8 - 4'(tgt_shift_r[d])));
+    assign ramp = ramp_frames(old_slots_r[d], tgt_slots_r[d], tgt_shift_r[d]);
+    assign switch_mask = ramp_on ? cur_mask | unit_tgt_mask : unit_tgt_mask;
+    assign idle_slots = slots_now == current_q;
+    assign check_idle = check_state == CK_IDLE && !check_done;
+    assign slope_ok = slope inside {SLOPE_W'(64), SLOPE_W'(128), SLOPE_W'(256)};
+    assign ahead = g_end[d].u_resize.switch_seq_r - last_seq;
+    assign ahead_ok = ahead >= SEQ_W'(1) && ahead <= SEQ_W'(LEAD + 1);
+    assign request = is_handshake[d] && busy[d] && busy_r[d];
+    assign frames = int'(frames_open_r[d]);
+
+    // Cycles since the commit, from the progress of the check
+    always_comb begin
+      case (check_state)
+        CK_SETTLE: elapsed = 5'(g_end[d].u_resize.u_check.settle_r) + 5'd1;
+        CK_WAIT:   elapsed = 5'd4;
+        CK_MUL:    elapsed = 5'(g_end[d].u_resize.u_check.iter_r) + 5'd5;
+        CK_DECIDE: elapsed = 5'd21;
+        default:   elapsed = 5'd22;
+      endcase
+    end
+
+    // Frame ticker, arming and bring-up
+    always_comb begin
+      inv_frame[d] = g_end[d].u_resize.start_d_r == start_d_r[d] &&
+          g_end[d].u_resize.lead_r == 4'(LEAD) && g_end[d].u_resize.lead_next_r == 5'(LEAD + 1) &&
+          tf_seen != 2'd3 && 32'(cur_slots) <= SLOTS_LIMIT && 32'(unit_tgt_slots) <= SLOTS_LIMIT;
+      if (tf_seen != '0 && last_seq != frame_seq[d] - 1'b1) inv_frame[d] = 1'b0;
+      if (live_r == '1 && !start_d_r[d] &&
+          g_end[d].u_resize.s_ahead_r != last_seq + SEQ_W'(LEAD + 1)) begin
+        inv_frame[d] = 1'b0;
+      end
+      if (started && tf_seen != 2'd2) inv_frame[d] = 1'b0;
+      if (!started && (is_handshake[d] || cur_slots != '0 || cur_mask != '0)) inv_frame[d] = 1'b0;
+    end
+
+    // Phase of the requester and of its check
+    always_comb begin
+      inv_phase[d] = slope_ok || state == ST_IDLE;
+      case (state)
+        ST_IDLE: begin
+          if (armed || arm_pend || !idle_slots || !check_idle) inv_phase[d] = 1'b0;
+        end
+        ST_CHECK: begin
+          if (armed || !idle_slots) inv_phase[d] = 1'b0;
+          if (is_handshake[d] ? arm_pend || check_idle : !ramp_on) inv_phase[d] = 1'b0;
+        end
+        ST_REQ: begin
+          if (!is_handshake[d] || armed || !idle_slots || !check_idle) inv_phase[d] = 1'b0;
+          if (timer > 16'(TIMEOUT)) inv_phase[d] = 1'b0;
+          if (timer == '0 && !(arm_pend && gap_r[d] <= GAP_W'(2))) inv_phase[d] = 1'b0;
+        end
+        ST_SWITCH: begin
+          if (!armed || arm_pend || !ahead_ok || !idle_slots || !check_idle) inv_phase[d] = 1'b0;
+        end
+        ST_RAMP: begin
+          if (armed || arm_pend || !ramp_on || !check_idle) inv_phase[d] = 1'b0;
+          if (up ? slots_now <= current_q || slots_now >= target_q :
+                   slots_now >= current_q || slots_now <= target_q) begin
+            inv_phase[d] = 1'b0;
+          end
+          if (SLOTS_Q_W'(step) != step_full) inv_phase[d] = 1'b0;
+        end
+        ST_REMOVE: begin
+          if (!is_handshake[d] || slots_now != target_q || !check_idle) inv_phase[d] = 1'b0;
+          if (armed ? arm_pend || !ahead_ok : !arm_pend || gap_r[d] > GAP_W'(2)) begin
+            inv_phase[d] = 1'b0;
+          end
+        end
+        default: inv_phase[d] = 1'b0;
+      endcase
+
+      if (state != ST_IDLE) begin
+        if (ramp_on != (unit_tgt_slots != cur_slots)) inv_phase[d] = 1'b0;
+        if (up != (unit_tgt_slots > cur_slots)) inv_phase[d] = 1'b0;
+        if (!(state inside {ST_CHECK, ST_REQ}) && !started) inv_phase[d] = 1'b0;
+        if (!is_handshake[d] && (cur_slots != '0 || cur_mask != '0)) inv_phase[d] = 1'b0;
+      end
+
+      // Members at S: the union of old and new while a ramp runs
+      if (state inside {ST_CHECK, ST_REQ} && arm_pend &&
+          g_end[d].u_resize.arm_mask_r != switch_mask) begin
+        inv_phase[d] = 1'b0;
+      end
+      if (state == ST_SWITCH && g_end[d].u_resize.mask_new_r != switch_mask) inv_phase[d] = 1'b0;
+      if (state == ST_RAMP && g_end[d].u_resize.mask_old_r != switch_mask) inv_phase[d] = 1'b0;
+
+      // The check itself
+      case (check_state)
+        CK_SETTLE: begin
+          if (g_end[d].u_resize.u_check.settle_r == 2'd3) inv_phase[d] = 1'b0;
+        end
+        CK_WAIT: begin
+          if (g_end[d].u_resize.u_check.iter_r != '0) inv_phase[d] = 1'b0;
+        end
+        CK_MUL: begin
+          if (32'(g_end[d].u_resize.u_check.iter_r) > 15) inv_phase[d] = 1'b0;
+        end
+        CK_IDLE, CK_DECIDE: ;
+        default: inv_phase[d] = 1'b0;
+      endcase
+      if (check_done && check_state != CK_IDLE) inv_phase[d] = 1'b0;
+      if ((check_state inside {CK_MUL, CK_DECIDE} || check_done) && ramp_on && tf_seen != 2'd2) begin
+        inv_phase[d] = 1'b0;
+      end
+    end
+
+    // The check of a handshake spans at most CHECK_FRAMES frame starts
+    always_comb begin
+      inv_check[d] = 1'b1;
+      if (is_handshake[d] && state == ST_CHECK && frames != 0) begin
+        inv_check[d] = frames <= CHECK_FRAMES &&
+            int'(gap_r[d]) + 1 + (frames - 1) * FRAME_MIN <= int'(elapsed);
+      end
+    end
+
+    // The record of the harness is the request that the unit works on
+    always_comb begin
+      inv_record[d] = 1'b1;
+      if (request) begin
+        inv_record[d] = bound_r[d] == COUNT_W'(ARM_FRAMES + 2 * LEAD + 1) + ramp &&
+            unit_tgt_slots == tgt_slots_r[d] && cur_slots == old_slots_r[d] &&
+            slope == SLOPE_W'(256 >> tgt_shift_r[d]);
+      end
+    end
+
+    // Frames spent plus the most that the phase can still take
+    always_comb begin
+      inv_budget[d] = 1'b1;
+      if (request) begin
+        case (state)
+          ST_REQ: begin
+            inv_budget[d] = frames + int'(timer) <= ARM_FRAMES;
+          end
+          ST_SWITCH: begin
+            inv_budget[d] = frames + int'(ahead) <= ARM_FRAMES + LEAD + 1;
+          end
+          ST_RAMP: begin
+            inv_budget[d] = frames + int'(steps_left) <= ARM_FRAMES + LEAD + int'(ramp);
+          end
+          ST_REMOVE: begin
+            if (armed) inv_budget[d] = frames + int'(ahead) <= int'(bound_r[d]);
+            else inv_budget[d] = frames <= ARM_FRAMES + LEAD + int'(ramp);
+          end
+          default: ;
+        endcase
       end
     end
   end
@@ -422,7 +670,12 @@ module bl_fv_resize
 
 `ifdef FV_CHECK_BOUND
       // Every request ends by the frame start of its bound
-      if (busy[0] && busy_r[0]) assert (frames_open_r[0] < bound_r[0]);
+      if (busy[0] && busy_r[0] && is_handshake[0]) assert (frames_open_r[0] < bound_r[0]);
+      assert (inv_frame[0]);
+      assert (inv_phase[0]);
+      assert (inv_check[0]);
+      assert (inv_record[0]);
+      assert (inv_budget[0]);
 `endif
     end
   end
@@ -447,6 +700,19 @@ module bl_fv_resize
     else begin
       sva_errors++;
       $error("request_bounded failed on end %0d", d);
+    end
+
+    property p_bound_invariants;
+      @(posedge i_clk) disable iff (!i_rst_n)
+        inv_frame[d] && inv_phase[d] && inv_check[d] && inv_record[d] && inv_budget[d];
+    endproperty
+    a_bound_invariants :
+    assert property (p_bound_invariants)
+    else begin
+      sva_errors++;
+      $error(
+          "bound_invariants failed on end %0d: frame %0b phase %0b check %0b record %0b budget %0b",
+          d, inv_frame[d], inv_phase[d], inv_check[d], inv_record[d], inv_budget[d]);
     end
 
     property p_request_held;

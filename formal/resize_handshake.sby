@@ -5,6 +5,7 @@ answers
 frame
 cover
 bound
+bound_long
 
 [options]
 held: mode prove
@@ -16,13 +17,17 @@ cover: mode cover
 cover: depth 50
 cover: skip 30
 bound: mode prove
+bound: depth 8
+bound_long: mode prove
+bound_long: depth 8
 
 [engines]
 held: abc pdr
 answers: smtbmc yices
 frame: smtbmc yices
 cover: smtbmc yices
-bound: abc pdr
+bound: smtbmc yices
+bound_long: smtbmc yices
 
 [script]
 held: read_slang -D FORMAL -D SYNTHESIS -D FV_CHECK_HELD --top bl_fv_resize bl_pkg.sv bl_resize_check.sv bl_resize_rsp.sv bl_resize.sv bl_fv_resize.sv
@@ -30,6 +35,7 @@ answers: read_slang -D FORMAL -D SYNTHESIS -D FV_CHECK_ANSWERS -G FRAME_MIN=8 --
 frame: read_slang -D FORMAL -D SYNTHESIS -D FV_CHECK_FRAME -G FRAME_MIN=8 --top bl_fv_resize bl_pkg.sv bl_resize_check.sv bl_resize_rsp.sv bl_resize.sv bl_fv_resize.sv
 cover: read_slang -D FORMAL -D SYNTHESIS -G FRAME_MIN=8 --top bl_fv_resize bl_pkg.sv bl_resize_check.sv bl_resize_rsp.sv bl_resize.sv bl_fv_resize.sv
 bound: read_slang -D FORMAL -D SYNTHESIS -D FV_CHECK_BOUND --top bl_fv_resize bl_pkg.sv bl_resize_check.sv bl_resize_rsp.sv bl_resize.sv bl_fv_resize.sv
+bound_long: read_slang -D FORMAL -D SYNTHESIS -D FV_CHECK_BOUND -G FRAME_MIN=22 -G FRAME_MAX=31 --top bl_fv_resize bl_pkg.sv bl_resize_check.sv bl_resize_rsp.sv bl_resize.sv bl_fv_resize.sv
 prep -top bl_fv_resize
 # The hold-off after a transmit reset and the commit check's verdict are left
 # free. Where the run must reach a handshake soon, so are the bring-up flag and
