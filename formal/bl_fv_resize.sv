@@ -356,10 +356,11 @@ module bl_fv_resize
     end
   end
 
-
   // Invariants of the bound: the state of each requester, read inside the
   // unit, against the frames its request has had so far. The proof of the
   // bound is inductive with them, and simulation checks them on both ends.
+
+  // State codes of the requester and of its check
   localparam logic [2:0] ST_IDLE = 3'd0;
   localparam logic [2:0] ST_CHECK = 3'd1;
   localparam logic [2:0] ST_REQ = 3'd2;

@@ -171,8 +171,8 @@ module tb_fv_resize #(
   // that the 22-cycle check spans two of them, then a grow to three slots
   // on both paths or a shrink to zero slots that removes a path, at the
   // slowest slope. End 1 only answers. Its frames reach end 0 on the frame
-  // starts of end 0, and the ACK gets through only on the last frame start
-  // before the timeout.
+  // starts of end 0, and the ACK gets through only on the frame start that
+  // would time the request out, where the ACK wins.
   always @(negedge clk) begin
     if (worst && rst_n) begin
       commit[0]      = !u_harness.busy[0] && u_harness.gap_r[0] == 5'(FRAME_MIN - 3);
