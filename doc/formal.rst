@@ -27,8 +27,7 @@ failed property, an error, an undecided result or a run that exceeds
 ``FORMAL_TIMEOUT`` seconds (600 by default) counts as a failure, and the
 script then exits non-zero. A task named in ``formal/known_failing.list`` is
 run with a limit of 120 seconds and reported as known, whatever it does,
-and does not fail the run. The list holds one task, the resize bound (see
-`Open proofs`_).
+and does not fail the run. The list is empty at present.
 
 The proofs need SymbiYosys, Yosys with ``read_slang``, Yices and ABC.
 
@@ -83,8 +82,14 @@ ports of both ends are hooked up in the one instantiation inside ``g_end``.
 The harness follows each direction with a few reference registers. A
 transaction is one busy period of the requester (``RSZ_STATUS.BUSY``), and the
 harness records its old slots and members, its target and its bound
-T + 2L + R + 2 frames, where R = 256 × D / slope for a change of D slots.
-Every new REQ opens an epoch, a small count kept in the harness. The messages
+T + 2L + R + C + 1, where R = 256 × D / slope for a change of D slots and C
+is the number of frame starts that the 22-cycle commit check can span at the
+shortest frame (2 for frames of 16 cycles, 1 from 22 cycles on). The harness
+counts the frame starts of the request from the cycle after the commit,
+including the one on which the request ends, and clears the count while the
+requester is idle. The request must have ended by the frame start whose
+number is the bound, so the count must stay below the bound while BUSY is
+high. Every new REQ opens an epoch, a small count kept in the harness. The messages
 in the channel and the far end's record carry the epoch that they belong to,
 so a message of an older request can be told from one of the open request even
 when the 4-bit transaction numbers have wrapped.
@@ -173,9 +178,14 @@ Properties
        in TIMEOUT.
      - As ``answers``.
    * - ``resize_handshake`` task ``bound``
-     - Every request ends (DONE, REFUSED, NACKED or TIMEOUT) within
-       T + 2L + R + 2 of its own frame starts.
-     - The resize harness above.
+     - Every handshake ends (DONE, REFUSED, NACKED or TIMEOUT) by the
+       (T + 2L + R + 3)-th frame start after its commit.
+     - The resize harness above, with frames of 16 to 18 cycles. Proved by
+       induction with the invariants of `Proving the bound`_.
+   * - ``resize_handshake`` task ``bound_long``
+     - The same with the product's bound, T + 2L + R + 2 frame starts.
+     - As ``bound``, with frames of 22 to 31 cycles, so that the commit check
+       spans one frame start.
 
 Every harness holds reset in the first cycle only. The mapper harnesses also
 exclude traces in which the mapper reports an overflow or an underflow of the
@@ -224,7 +234,7 @@ The resize proofs cut these signals of both ends to free values:
      - all
      - Every commit the harness can make passes the checks (at most 3 slots
        on 183/16 slots per member, a slope step of at most one slot on frames
-       of 18 cycles). A free verdict adds refusals.
+       of at most 31 cycles). A free verdict adds refusals.
    * - ``started_r``, the end of the bring-up
      - ``answers``, ``frame``, ``cover``
      - The bring-up and the hold-off would put the first handshake some 500
@@ -239,11 +249,57 @@ The resize proofs cut these signals of both ends to free values:
 Cutting a signal to a free value only adds behavior, so a property that
 holds with the cut holds without it. The ``answers``, ``frame`` and ``cover``
 tasks also run frames of 8 to 18 cycles, which contains the 16 to 18 of the
-other tasks. They are not used for the bound, because a 21-cycle commit check
+other tasks. They are not used for the bound, because the 22-cycle commit check
 can then span three frame starts.
 
 The model check of the resize protocol document (``make model``) covers the
 handshake with transmit and receive resets, which the proofs here leave out.
+
+Proving the bound
+-----------------
+
+No bounded run reaches the end of a long request. The longest one of the
+formal build takes 23 frame starts, some 400 cycles. PDR had not decided the
+property after 9 minutes, nor an earlier, false form of it after 25 minutes
+(see `Simulation of the same properties`_). So the ``bound`` tasks use
+k-induction at depth 8, and the harness asserts a set of invariants beside
+the bound, which are proved with it. The main ones compare the frame starts
+f that a handshake has had with the most that its phase can still take. A is
+the number of frame starts up to the armed switch frame, that one included.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Phase
+     - Invariant
+   * - CHECK
+     - f ≤ C, and the frame starts counted fit, at least 16 cycles apart,
+       into the cycles that the check has run. The harness reads those cycles
+       from the state of the check (3 to settle, 1 to wait, 16 to multiply,
+       1 to decide and 1 with the result).
+   * - REQ
+     - f + ``timer_r`` ≤ T + C, and the timer is at zero only while the
+       arming of S waits, at most two cycles after a frame start.
+   * - SWITCH
+     - f + A ≤ T + C + L + 1, with A from 1 to L + 1.
+   * - RAMP
+     - f + the steps left ≤ T + C + L + R.
+   * - REMOVE
+     - f ≤ T + C + L + R until E is armed, then f + A ≤ the bound.
+
+The others tie the unit's registers to each other and to the harness: the
+lead, the frame number that S is counted from, the target and slope against
+the harness's record of the request, a ramp that lies between the old and the
+new slots with a step of the slope or of the rest, the members armed for S,
+and the progress of the check. The depth of 8 covers the three registered
+stages that work out the next ramp step between frame starts, so these need
+no invariant of their own. The bring-up is not a reconfiguration and is not
+in the proof. Simulation checks its bound with the others.
+
+The invariants are also one concurrent assertion of the harness,
+``a_bound_invariants``, which every resize simulation test checks on both
+ends.
 
 Results
 -------
@@ -335,11 +391,20 @@ the first demapped beat leaves the demap FIFO at about step 27.
      - 64 s. Requests end NACKED at step 30, in DONE after a switch at
        step 33 and in TIMEOUT at step 34.
    * - ``resize_handshake`` ``bound``
-     - abc pdr
+     - smtbmc yices
      - unbounded
-     - undecided
-     - Stopped after 120 s (known failure). A separate run had not decided
-       after 25 minutes.
+     - pass
+     - 17 s, k-induction at depth 8.
+   * - ``resize_handshake`` ``bound_long``
+     - smtbmc yices
+     - unbounded
+     - pass
+     - 17 s, k-induction at depth 8.
+
+The resize rows were measured again after the bound proofs came in, two
+tasks at a time at a load average of 15 to 30: ``held`` 37 s, ``answers``
+146 s, ``frame`` 258 s, ``cover`` 124 s (reached at steps 30, 33 and 34 as
+before) and both bound tasks 17 s. All passed.
 
 As a check that the proofs can fail, a copy of ``bl_gmp_map`` that reads each
 lane's entity one place too far in the realignment buffer was run through the
@@ -355,14 +420,28 @@ assertion in ``formal_sva_resize_clean`` on every handshake, and the
 responder's record on a new request (M30) fails the three resize tests, but
 through the responder's own assertion, not through these checks.
 
+Two copies of ``bl_resize`` were run against the bound. One loads the REQ
+timer with ``resize_timeout`` + 1, the other names S one frame later
+(``lead_next_r`` = lead + 2). The ``bound`` task fails on both: the late S at
+step 3 of the base case, where the lead invariant breaks, and the long timer
+in the induction step, where the timer exceeds T. Both fail in simulation as
+well. The late S breaks ``a_request_bounded`` in all four resize tests, and
+the long timer breaks it in ``formal_sva_resize`` and
+``formal_sva_resize_lossy``, where an ACK can arrive in the extra frame
+(``formal_sva_resize_worst`` delivers the ACK on the T-th frame start, so
+there only ``a_bound_invariants`` fails). The harness with the bound one
+frame shorter, T + 2L + R + 2, fails ``bound`` in the induction step and
+``formal_sva_resize_worst`` on its first shrink.
+
 Open proofs
 -----------
 
-The resize bound is not proved. PDR does not decide it, and a bounded run
-would have to follow one request for T + 2L + R + 2 frames of at least 16
-cycles, some 200 cycles, which is far beyond what these harnesses reach in
-minutes. Simulation checks the bound on every request
-(``formal_sva_resize*``).
+The bound proofs leave out the bring-up, which is not a reconfiguration, and
+its bound is checked in simulation only (``formal_sva_resize*``). The
+product's bound is proved on frames of 22 to 31 cycles (``bound_long``), the
+longest that the harness's frame counter holds, and not on the product's
+frames of some 512 cycles. Nothing in ``bl_resize`` depends on the frame
+length beyond the number of frame starts within the commit check.
 
 The switch frame checks of ``frame`` hold to depth 38. That passes the
 earliest switch frame (step 33) and its arrival at the far end, but no later
@@ -405,6 +484,22 @@ included.
    * - ``formal_sva_resize_lossy``
      - 60 % of the request copies (at most two in a row) and 70 % of the
        answers lost. At least 5 handshakes must end in DONE and 5 in TIMEOUT.
+   * - ``formal_sva_resize_worst``
+     - 50,000 cycles of the longest request at end 0 only: frames of 16
+       cycles, a commit three cycles before a frame start, the ACK let
+       through only on the T-th frame start of REQ, and at slope 64 a grow
+       from 0 to 3 slots on both paths in turn with a shrink to 0 slots that
+       removes a path. At least 20 requests must end on the frame start of
+       their bound.
 
 Every resize test also fails if fewer than half of its switches were followed
 to the far end's frame S.
+
+Each resize test also reports how many requests ended on the frame start of
+their bound. Random draws rarely reach it. In the simulator no request of the
+three random tests did, and in Verilator one request each of
+``formal_sva_resize`` and ``formal_sva_resize_lossy`` did. An earlier harness
+read the count of the request before on the first cycle of a new one, so it
+failed in Verilator on the request after such a worst case and never in the
+simulator. ``formal_sva_resize_worst`` ends all 72 of its shrinks on their
+bound in both.

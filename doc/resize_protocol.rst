@@ -138,7 +138,7 @@ Requester
        hold-off: to CHECK
    * - CHECK
      - last outcome
-     - The check result, some 20 cycles later, or later until two frame
+     - The check result, 22 cycles after the commit, or later until two frame
        starts have been seen: to REQ, to SWITCH for the bring-up, or back to
        IDLE (REFUSED)
    * - REQ
@@ -345,10 +345,47 @@ S is named ``switch_lead`` + 1 frames after the last frame started, with
 until no frame has started in the last two cycles, because the sum is
 registered ahead from the last frame's number. So the schedule is armed before the frame
 start of S − ``switch_lead``, in time for ``bl_gmp_ctl`` to plan JC(S) at the
-frame start of S − 2. A reconfiguration ends within T + 2L + R + 2 transmit
-frames of its commit, with T = ``resize_timeout``, L the lead and R the ramp
-length in frames, ceil(256 × D / slope) for a change of D slots. Two
-settings must hold for the handshake to work as stated:
+frame start of S − 2.
+
+A reconfiguration ends at the latest on the (T + 2L + R + C + 1)-th transmit
+frame start after its commit. T is ``resize_timeout``, L the lead, R the
+ramp length in frames, ceil(256 × D / slope) for a change of D slots, and C
+the number of frame starts that fall within the commit check. The check
+answers 22 cycles after the commit, so C is 1 when frames are 22 cycles or
+longer, which holds for every build with FRAME_WORDS of 32 or more, and 2
+with the 16-word frames of the formal build. The bound is therefore
+T + 2L + R + 2 frame starts in the product and T + 2L + R + 3 in the formal
+build.
+
+The longest case is a shrink that removes a path, whose ACK arrives on the
+frame start that would otherwise time it out. Its frame starts after the
+commit add up as follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Phase
+     - Frame starts
+   * - Commit check
+     - C
+   * - REQ, with the ACK taken on the T-th frame start or in the cycle
+       before it, since the arming then waits for that frame start
+     - T
+   * - Up to S, named from the T-th frame start
+     - L + 1
+   * - Ramp, from S to the last step
+     - R − 1
+   * - Up to the removal frame E, named from the last step
+     - L + 1
+
+For example, with T = 4, L = 2 and a shrink from 3 slots to 0 at a slope of
+64 (R = 12), a request of the formal build ends at the latest on the 23rd
+frame start after its commit. A NACK or a timeout ends within C + T frame
+starts, a change that removes no path ends at its last ramp step, and a
+change with no ramp ends at S.
+
+Two settings must hold for the handshake to work as stated:
 
 * ``resize_timeout`` must be longer than the round trip in frames, so that a
   lossless ACK arrives in time and late answers are gone before a number
