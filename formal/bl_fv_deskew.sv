@@ -152,6 +152,176 @@ module bl_fv_deskew
     end
   end
 
+  // Invariants. Every pair of a path's run goes through the write pipeline into
+  // the RAM in order, so the RAM holds the last pairs of the run up to the
+  // oldest pending write, and every read in flight is of a pair held there.
+  // They make the row checks inductive and hold in every run from reset.
+  localparam int unsigned PAIRS = DESKEW_WORDS / 2;
+  localparam int unsigned ROW_AW = $clog2(PAIRS);
+  localparam int unsigned COUNT_W = ROW_AW + 1;
+  localparam int unsigned PATH_CHECKS = 15;
+  localparam int unsigned CTL_CHECKS = 6;
+
+  function automatic logic [TAG_W-1:0] tag_of(input int unsigned path, input logic [POS_W-1:0] pos);
+    return {1'(path), pos[TAG_W-2:0]};
+  endfunction
+
+  logic [ NUM_PATHS-1:0][PATH_CHECKS-1:0] path_inv;
+  logic [ NUM_PATHS-1:0][      PAIRS-1:0] ram_inv;
+  logic [CTL_CHECKS-1:0]                  ctl_inv;
+
+  // Control side
+  logic                                   placed;
+  logic [     POS_W-1:0]                  ptr;
+  logic [           1:0]                  rq_valid;
+  logic [           1:0][      POS_W-1:0] rq_pos;
+  logic [           1:0][  NUM_PATHS-1:0] rq_flags;
+  logic                                   second;
+  logic                                   read_quiet;
+
+  assign placed     = u_dut.u_ctl.placed_r;
+  assign ptr        = u_dut.u_ctl.ptr_r;
+  assign rq_valid   = u_dut.u_ctl.rq_valid_r;
+  assign rq_pos     = u_dut.u_ctl.rq_pos_r;
+  assign rq_flags   = u_dut.u_ctl.rq_flags_r;
+  assign second     = u_dut.u_ctl.second_r;
+  assign read_quiet = (rq_valid == '0) && !second && !row_valid;
+
+  always_comb begin
+    ctl_inv = '1;
+    ctl_inv[0] = !(placed || u_dut.u_ctl.had_placed_r) ||
+        ((u_dut.u_ctl.ptr_lo_r == ptr + POS_W'(2)) &&
+         (u_dut.u_ctl.ptr_hi_r == ptr + POS_W'(DESKEW_WORDS)));
+    ctl_inv[1] = !ptr[0] && !(rq_valid[0] && rq_valid[1]);
+    ctl_inv[2] = (u_dut.u_ctl.place_r == '0) || !placed;
+    ctl_inv[3] = !last_valid_r || placed || realign_seen_r || evt_realign;
+    ctl_inv[4] = !last_valid_r || realign_seen_r || !placed || !read_quiet ||
+        (ptr == last_pos_r + 1'b1);
+    ctl_inv[5] = (!rq_valid[0] || (ptr == rq_pos[0] + POS_W'(2))) &&
+        (!rq_valid[1] || (ptr == rq_pos[1] + POS_W'(2)));
+  end
+
+  // Each path
+  for (genvar p = 0; p < NUM_PATHS; p++) begin : g_inv
+    logic               hold_valid;
+    logic [  POS_W-1:0] hold_pos;
+    logic [  TAG_W-1:0] hold_tag;
+    logic [  POS_W-1:0] wp;
+    logic [  POS_W-1:0] wp_d;
+    logic [  POS_W-1:0] start;
+    logic [  POS_W-1:0] start_d;
+    logic [ ROW_AW+1:0] run;
+    logic               row_req;
+    logic               row_req_d;
+    logic [ ROW_AW-1:0] row_addr;
+    logic [ ROW_AW-1:0] row_addr_d;
+    logic [  TAG_W-1:0] row_tag_lo;
+    logic [  TAG_W-1:0] row_tag_hi;
+    logic               wr_pend;
+    logic [ ROW_AW-1:0] wr_row;
+    logic [  TAG_W-1:0] wr_tag_lo;
+    logic [  TAG_W-1:0] wr_tag_hi;
+    logic               slot_write;
+    logic               rd_pend;
+    logic [ ROW_AW-1:0] rd_row;
+    logic               rd_issue;
+    logic [  TAG_W-1:0] rd_tag_lo;
+    logic [  TAG_W-1:0] rd_tag_hi;
+    logic [  TAG_W-1:0] high_tag;
+    logic [  POS_W-1:0] next;
+    logic [        1:0] pending;
+    logic [  POS_W-1:0] ram_end;
+    logic [  POS_W-1:0] read_back;
+    logic [COUNT_W-1:0] ram_pairs_r;
+
+    assign hold_valid = u_dut.g_path[p].u_path.hold_valid_r;
+    assign hold_pos   = {u_dut.g_path[p].u_path.hold_pair_r, 1'b0};
+    assign hold_tag   = u_dut.g_path[p].u_path.hold_data_r[TAG_W-1:0];
+    assign wp         = u_dut.g_path[p].u_path.wp_r;
+    assign wp_d       = u_dut.g_path[p].u_path.wp_d_r;
+    assign start      = u_dut.g_path[p].u_path.start_r;
+    assign start_d    = u_dut.g_path[p].u_path.start_d_r;
+    assign run        = u_dut.g_path[p].u_path.run_r;
+    assign row_req    = u_dut.g_path[p].u_path.row_req_r;
+    assign row_req_d  = u_dut.g_path[p].u_path.row_req_d_r;
+    assign row_addr   = u_dut.g_path[p].u_path.row_addr_r;
+    assign row_addr_d = u_dut.g_path[p].u_path.row_addr_d_r;
+    assign row_tag_lo = u_dut.g_path[p].u_path.row_data_r[TAG_W-1:0];
+    assign row_tag_hi = u_dut.g_path[p].u_path.row_data_r[ENTITY_W+:TAG_W];
+    assign wr_pend    = u_dut.g_path[p].u_path.u_buffer.wr_pend_r;
+    assign wr_row     = u_dut.g_path[p].u_path.u_buffer.wr_row_r;
+    assign wr_tag_lo  = u_dut.g_path[p].u_path.u_buffer.wr_data_r[TAG_W-1:0];
+    assign wr_tag_hi  = u_dut.g_path[p].u_path.u_buffer.wr_data_r[ENTITY_W+:TAG_W];
+    assign slot_write = u_dut.g_path[p].u_path.u_buffer.slot_write_r;
+    assign rd_pend    = u_dut.g_path[p].u_path.u_buffer.rd_pend_r;
+    assign rd_row     = u_dut.g_path[p].u_path.u_buffer.rd_row_r;
+    assign rd_issue   = u_dut.g_path[p].u_path.u_buffer.rd_issue_r;
+    assign rd_tag_lo  = u_dut.g_path[p].u_path.u_buffer.u_ram.u_flops.o_rdata[TAG_W-1:0];
+    assign rd_tag_hi  = u_dut.g_path[p].u_path.u_buffer.u_ram.u_flops.o_rdata[ENTITY_W+:TAG_W];
+    assign high_tag   = u_dut.g_path[p].u_path.high_r[TAG_W-1:0];
+    assign next       = pos_r[p];
+    assign pending    = 2'(row_req) + 2'(row_req_d) + 2'(wr_pend);
+    assign ram_end    = wp - {pending, 1'b0};
+    assign read_back  = ram_end - rq_pos[0];
+
+    // Pairs in the RAM since the run began, up to a full buffer
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) ram_pairs_r <= '0;
+      else if (u_dut.g_path[p].u_path.u_buffer.write_now && (ram_pairs_r != COUNT_W'(PAIRS)))
+        ram_pairs_r <= ram_pairs_r + 1'b1;
+    end
+
+    always_comb begin
+      path_inv[p] = '1;
+      // Pairing and run
+      path_inv[p][0] = (ram_pairs_r <= COUNT_W'(PAIRS)) && !run[0] && (run <= DESKEW_WORDS) &&
+          (start == wp - POS_W'(run));
+      path_inv[p][1] = !hold_valid ||
+          (next[0] && (hold_pos == next - 1'b1) && (hold_tag == tag_of(p, hold_pos)));
+      path_inv[p][2] = (run != '0) || ((pending == '0) && (ram_pairs_r == '0));
+      path_inv[p][3] = (run == '0) || ((wp == {next[POS_W-1:1], 1'b0}) && (hold_valid == next[0]));
+      path_inv[p][4] = (run == DESKEW_WORDS) ?
+          (ram_pairs_r + COUNT_W'(pending) >= COUNT_W'(PAIRS)) :
+          (ram_pairs_r == COUNT_W'(run >> 1) - COUNT_W'(pending));
+      // Run state of the cycle before
+      path_inv[p][5] = row_req ? (u_dut.g_path[p].u_path.restarted_r ||
+          ((wp_d == wp - POS_W'(2)) && ((start_d == start) || (start_d == start - POS_W'(2))))) :
+          ((wp_d == wp) && (start_d == start));
+      // Write pipeline
+      path_inv[p][6] = !(row_req && row_req_d) && (!(wr_pend && row_req_d) || slot_write);
+      path_inv[p][7] = !row_req ||
+          ((row_addr == wp[ROW_AW:1] - 1'b1) && (row_tag_lo == tag_of(p, wp - POS_W'(2))) &&
+           (row_tag_hi == tag_of(p, wp - 1'b1)));
+      path_inv[p][8] = !row_req_d ||
+          ((row_addr_d == wp[ROW_AW:1] - 1'b1) && (row_tag_lo == tag_of(p, wp - POS_W'(2))) &&
+           (row_tag_hi == tag_of(p, wp - 1'b1)));
+      path_inv[p][9] = !wr_pend ||
+          ((wr_row == ram_end[ROW_AW:1]) && (wr_tag_lo == tag_of(p, ram_end)) &&
+           (wr_tag_hi == tag_of(p, ram_end + 1'b1)));
+      // Read pipeline
+      path_inv[p][10] = (u_dut.u_ctl.slot_r == slot_write) && (rd_pend == rq_valid[0]) &&
+          (rd_issue == rq_valid[1]);
+      path_inv[p][11] = !rq_valid[0] || (!slot_write && (rd_row == rq_pos[0][ROW_AW:1]));
+      path_inv[p][12] = !(rq_valid[0] && rq_flags[0][p]) ||
+          (!read_back[0] && (read_back != '0) && (read_back <= POS_W'({ram_pairs_r, 1'b0})));
+      path_inv[p][13] = !(rq_valid[1] && rq_flags[1][p]) ||
+          ((rd_tag_lo == tag_of(p, rq_pos[1])) && (rd_tag_hi == tag_of(p, rq_pos[1] + 1'b1)));
+      path_inv[p][14] = !(second && row_path_valid[p]) || (high_tag == tag_of(p, row_pos + 1'b1));
+    end
+
+    // RAM rows
+    for (genvar r = 0; r < PAIRS; r++) begin : g_row
+      logic [ROW_AW-1:0] back;
+      logic [ POS_W-1:0] held_pos;
+      logic [ TAG_W-1:0] held_tag;
+
+      assign back          = ram_end[ROW_AW:1] - 1'b1 - ROW_AW'(r);
+      assign held_pos      = ram_end - POS_W'(2) - {back, 1'b0};
+      assign held_tag      = u_dut.g_path[p].u_path.u_buffer.u_ram.u_flops.mem[r][TAG_W-1:0];
+      assign ram_inv[p][r] = (COUNT_W'(back) >= ram_pairs_r) || (held_tag == tag_of(p, held_pos));
+    end
+  end
+
   // Environment and checks
 `ifdef FORMAL
   logic       fv_init_r = 1'b1;
@@ -172,8 +342,10 @@ module bl_fv_deskew
       if (locked_r[p]) assume (i_locked[p]);
     end
 
+`ifndef FV_ANY_SKEW
     // Skew within the range of the buffer, either way round
     assume ((skew_words <= POS_W'(SKEW_MAX)) || (-skew_words <= POS_W'(SKEW_MAX)));
+`endif
 
 `ifdef FV_QUICK_LOCK
     // Both paths locked from the first cycle in minimum-latency mode, path 0
@@ -202,6 +374,12 @@ module bl_fv_deskew
     end
 `endif
 
+`ifdef FV_FREE_PLACE
+    // The placement's result is cut to a free value, but R is always placed
+    // at a frame start
+    assume (u_dut.u_ctl.place_r_pos[WORD_W-1:0] == '0);
+`endif
+
 `ifdef FV_FULL_RATE
     assume (i_wr_valid == '1);
 `elsif FV_FULL_RATE_CYCLES
@@ -216,6 +394,19 @@ module bl_fv_deskew
       assert (in_order);
     end
   end
+
+`ifdef FV_INVARIANTS
+  always_comb begin
+    if (i_rst_n && !fv_init_r) begin
+      assert (ctl_inv == '1);
+      for (int p = 0; p < NUM_PATHS; p++) begin
+        assert (path_inv[p] == '1);
+        assert (ram_inv[p] == '1);
+      end
+    end
+  end
+`endif
+
 
   // First aligned row, with path 1 behind and with path 1 ahead
   logic [POS_W-1:0] start_diff;
@@ -258,6 +449,39 @@ module bl_fv_deskew
   else begin
     sva_errors++;
     $error("rows_in_order failed");
+  end
+
+  // Invariants of the induction
+  property p_control_invariants;
+    @(posedge i_clk) disable iff (!i_rst_n) ctl_inv == '1;
+  endproperty
+  a_control_invariants :
+  assert property (p_control_invariants)
+  else begin
+    sva_errors++;
+    $error("control_invariants failed: %b", ctl_inv);
+  end
+
+  for (genvar p = 0; p < NUM_PATHS; p++) begin : g_path_checks
+    property p_path_invariants;
+      @(posedge i_clk) disable iff (!i_rst_n) path_inv[p] == '1;
+    endproperty
+    a_path_invariants :
+    assert property (p_path_invariants)
+    else begin
+      sva_errors++;
+      $error("path_invariants failed on path %0d: %b", p, path_inv[p]);
+    end
+
+    property p_ram_invariants;
+      @(posedge i_clk) disable iff (!i_rst_n) ram_inv[p] == '1;
+    endproperty
+    a_ram_invariants :
+    assert property (p_ram_invariants)
+    else begin
+      sva_errors++;
+      $error("ram_invariants failed on path %0d: %b", p, ram_inv[p]);
+    end
   end
 `endif
 

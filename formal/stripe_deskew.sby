@@ -2,8 +2,8 @@
 [tasks]
 place
 cover
-rows_late
-rows_early
+rows
+rows_cover
 
 [options]
 place: mode bmc
@@ -11,23 +11,27 @@ place: depth 44
 cover: mode cover
 cover: depth 75
 cover: skip 50
-rows_late: mode bmc
-rows_late: depth 72
-rows_early: mode bmc
-rows_early: depth 66
+rows: mode prove
+rows: depth 6
+rows_cover: mode cover
+rows_cover: depth 50
 
 [engines]
 place: abc bmc3
 cover: smtbmc yices
-rows_late: abc bmc3
-rows_early: abc bmc3
+rows: smtbmc bitwuzla
+rows_cover: smtbmc yices
 
 [script]
 place: read_slang -D FORMAL -D SYNTHESIS -D FV_RAM_REBUILD -D FV_QUICK_LOCK --top bl_fv_deskew bl_pkg.sv bl_fv_ram_flops.sv bl_ram_sp.sv bl_ram_2slot.sv bl_deskew_path.sv bl_deskew_skew.sv bl_deskew_ctl.sv bl_deskew.sv bl_fv_deskew.sv
 cover: read_slang -D FORMAL -D SYNTHESIS -D FV_RAM_REBUILD -D FV_QUICK_LOCK -D FV_START_EITHER=22 -D FV_FULL_RATE --top bl_fv_deskew bl_pkg.sv bl_fv_ram_flops.sv bl_ram_sp.sv bl_ram_2slot.sv bl_deskew_path.sv bl_deskew_skew.sv bl_deskew_ctl.sv bl_deskew.sv bl_fv_deskew.sv
-rows_late: read_slang -D FORMAL -D SYNTHESIS -D FV_RAM_REBUILD -D FV_QUICK_LOCK -D FV_START_SKEW=22 -D FV_FULL_RATE_CYCLES=56 --top bl_fv_deskew bl_pkg.sv bl_fv_ram_flops.sv bl_ram_sp.sv bl_ram_2slot.sv bl_deskew_path.sv bl_deskew_skew.sv bl_deskew_ctl.sv bl_deskew.sv bl_fv_deskew.sv
-rows_early: read_slang -D FORMAL -D SYNTHESIS -D FV_RAM_REBUILD -D FV_QUICK_LOCK -D FV_START_SKEW=-22 -D FV_FULL_RATE_CYCLES=50 --top bl_fv_deskew bl_pkg.sv bl_fv_ram_flops.sv bl_ram_sp.sv bl_ram_2slot.sv bl_deskew_path.sv bl_deskew_skew.sv bl_deskew_ctl.sv bl_deskew.sv bl_fv_deskew.sv
+rows: read_slang -D FORMAL -D SYNTHESIS -D FV_RAM_REBUILD -D FV_ANY_SKEW -D FV_FREE_PLACE -D FV_INVARIANTS --top bl_fv_deskew bl_pkg.sv bl_fv_ram_flops.sv bl_ram_sp.sv bl_ram_2slot.sv bl_deskew_path.sv bl_deskew_skew.sv bl_deskew_ctl.sv bl_deskew.sv bl_fv_deskew.sv
+rows_cover: read_slang -D FORMAL -D SYNTHESIS -D FV_RAM_REBUILD -D FV_ANY_SKEW -D FV_FREE_PLACE --top bl_fv_deskew bl_pkg.sv bl_fv_ram_flops.sv bl_ram_sp.sv bl_ram_2slot.sv bl_deskew_path.sv bl_deskew_skew.sv bl_deskew_ctl.sv bl_deskew.sv bl_fv_deskew.sv
 prep -top bl_fv_deskew
+# The placement's result and the skew checks that allow a hold are left free
+# for the row proof, so that it holds wherever R is placed.
+rows: cutpoint w:u_dut.u_ctl.place_r_pos w:u_dut.u_ctl.delay_r w:u_dut.u_ctl.place_ok_r w:u_dut.u_skew.o_fit_members w:u_dut.u_skew.o_fit_standby
+rows_cover: cutpoint w:u_dut.u_ctl.place_r_pos w:u_dut.u_ctl.delay_r w:u_dut.u_ctl.place_ok_r w:u_dut.u_skew.o_fit_members w:u_dut.u_skew.o_fit_standby
 memory_map
 opt -fast
 techmap

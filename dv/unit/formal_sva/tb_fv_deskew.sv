@@ -9,7 +9,7 @@ module tb_fv_deskew #(
   localparam int unsigned WORD_W = $clog2(FRAME_WORDS);
   localparam int unsigned POS_W = SEQ_W + WORD_W;
   localparam int unsigned GUARD = 2;
-  localparam int signed SKEW_MAX = DESKEW_WORDS - 2 * GUARD - 6;
+  localparam int signed SKEW_WINDOW = DESKEW_WORDS - 2 * GUARD;
 
   logic                            clk;
   logic                            rst_n;
@@ -41,6 +41,7 @@ module tb_fv_deskew #(
   int unsigned watchdog_cycles;
   int unsigned valid_percent;
   int          skew;
+  int          skew_max;
   int unsigned lock_cycle      [NUM_PATHS];
 
   task automatic fail(input string reason);
@@ -76,8 +77,8 @@ module tb_fv_deskew #(
       end
       diff = int'($signed(POS_W'(u_harness.pos_r[0] - u_harness.pos_r[1]))) +
           int'(want[0] && !wr_valid[0]) - int'(want[1] && !wr_valid[1]);
-      if (diff > SKEW_MAX || diff - skew > 2) want[0] = 1'b0;
-      if (diff < -SKEW_MAX || skew - diff > 2) want[1] = 1'b0;
+      if (diff > skew_max || diff - skew > 2) want[0] = 1'b0;
+      if (diff < -skew_max || skew - diff > 2) want[1] = 1'b0;
       wr_valid <= want;
     end
   end
@@ -87,7 +88,8 @@ module tb_fv_deskew #(
     if (!$value$plusargs("cycles=%d", run_cycles)) run_cycles = 20000;
     if (!$value$plusargs("valid=%d", valid_percent)) valid_percent = 95;
     if (!$value$plusargs("fixed=%d", fixed)) fixed = 1'b0;
-    if (!$value$plusargs("skew=%d", skew)) skew = $urandom_range(2 * SKEW_MAX) - SKEW_MAX;
+    if (!$value$plusargs("skew_max=%d", skew_max)) skew_max = SKEW_WINDOW - 6;
+    if (!$value$plusargs("skew=%d", skew)) skew = $urandom_range(2 * skew_max) - skew_max;
     watchdog_cycles = run_cycles + 1000;
     cycle           = 0;
     rows_all_valid  = 0;
