@@ -13,7 +13,8 @@ Most proofs here are bounded model checks. A bounded proof shows that no trace
 of up to the stated number of cycles from reset breaks a property, and says
 nothing about longer traces, so every depth below is given with the point of
 the traffic that it reaches. The tasks run by PDR (``abc pdr``) are unbounded:
-they hold for traces of any length.
+they hold for traces of any length. So does the deskew's ``rows`` task, which
+is proved by k-induction.
 
 Running the proofs
 ------------------
@@ -130,24 +131,30 @@ Properties
      - Mapper rows go straight into ``bl_gmp_demap`` with their frame's JC,
        with two idle cycles between frames for the overhead words. Rows are
        taken every cycle otherwise, no JC is lost, demap reads are free.
-   * - ``stripe_deskew`` tasks ``place``, ``rows_late`` and ``rows_early``
+   * - ``stripe_deskew`` task ``place``
      - Every word that ``bl_deskew`` passes as valid is the word of that path
        at the read pointer, and rows leave in pointer order except across a
        realignment.
      - ``bl_deskew`` alone with one free writer per path. Each writer writes
        consecutive positions, both paths are locked from the first cycle in
-       minimum-latency mode, guard 2. In ``place`` path 0 starts in a fixed
-       frame at any word and path 1 at any skew within
-       DESKEW_WORDS − 2 × guard − 6 = 22 words of it, and both write at free
-       cadences. In ``rows_late`` path 1 starts 22 words behind path 0, and
-       both write every cycle for the first 56 cycles and at free cadences
-       after. ``rows_early`` is the same with path 1 22 words ahead and free
-       cadences from cycle 50.
+       minimum-latency mode, guard 2. Path 0 starts in a fixed frame at any
+       word and path 1 at any skew within DESKEW_WORDS − 2 × guard − 6 = 22
+       words of it, and both write at free cadences.
+   * - ``stripe_deskew`` task ``rows``
+     - The same two properties at every depth, with the invariants that make
+       them inductive (see `What is cut`_).
+     - The same writers, each from any start and at a free cadence, so the
+       skew has no bound at all. Each path locks at a free cycle and stays
+       locked. The latency mode and ``lat_words`` are free, guard 2. The
+       placement's result is free.
    * - ``stripe_deskew`` task ``cover``
      - A row with both paths valid leaves the deskew, once with path 1 behind
        and once with path 1 ahead.
-     - Both starts of the ``rows`` tasks, with both writers writing every
-       cycle.
+     - Path 0 at word 3 of the frame of ``place``, path 1 22 words behind or
+       ahead of it, both writers writing every cycle.
+   * - ``stripe_deskew`` task ``rows_cover``
+     - The same two rows.
+     - The assumptions and cut points of ``rows``.
    * - ``resize_handshake`` task ``held``
      - One request at a time per direction: while the request channel shows
        REQ the requester is busy, the argument is the committed target and
@@ -190,16 +197,69 @@ it with free writers that write what the aligners would: consecutive
 ``{seq, word}`` positions of one stream, at any skew.
 
 The deskew's first aligned row leaves 60 cycles after reset at this size,
-because the read pointer is placed some 32 words ahead of the latest path and
-waits for it. A bounded proof from a symbolic start does not get that far.
-With the write positions free, both ABC's ``bmc3`` and Yices stall around
-step 45, where the placement's arithmetic on the 20-bit positions comes in,
-and PDR had not converged after 12 minutes. So ``place`` proves the symbolic
-start to depth 44, which covers lock, placement and the wait for every skew
-and cadence, and ``rows_late`` proves the rows themselves from one start, at
-the largest skew with path 1 late, for any cadence once the first rows are
-due. ``rows_early`` repeats this with path 1 early. Skews other than ±22 words
-are covered in simulation only (``formal_sva_deskew_*``).
+because the read pointer R is placed some 32 words ahead of the latest path
+and waits for it. Bounded proofs get little past that point in minutes. With
+the write positions free, both ABC's ``bmc3`` and Yices stall around step 45,
+and PDR had not converged after 12 minutes. With path 0 at one start and only
+the skew free (±22 words, both paths written every cycle up to step 50),
+``bmc3`` reached step 60 in 215 s and then took over two minutes a step. So
+``place`` proves the symbolic start to depth 44, which covers lock, placement
+and the wait for every skew and cadence, and ``rows`` proves the rows by
+k-induction.
+
+The induction assumes the properties in six cycles in a row from any state
+and proves them in the next. The two properties alone are not inductive,
+because a state that no run reaches (a RAM row holding an older word, say)
+passes them for six cycles and fails later. The harness therefore states
+invariants that tie the state to the writers, and ``rows`` proves them
+together with the properties:
+
+* For each path, the held first word of a pair, the run (start, length and
+  write position) and the writes still in the pipeline agree with the
+  writer's position.
+* Each path's RAM holds the last pairs of the run, at most 16, below the
+  oldest pending write. The harness counts the pairs written since the run
+  began, because the design keeps no such count.
+* Each stage of the write pipeline holds its pair for its own row, and a
+  write waits at most one slot.
+* A read in flight is of a pair that the RAM holds, the buffer reads row R in
+  the slot after the request, and the data read is the pair at R.
+* R is even, R + 2 and R + DESKEW_WORDS move with it, R is never placed while
+  it runs, and between realignments every row follows the row before.
+
+A depth of 4 was not enough for the pointer order, and 6 closes. The row
+proof also cuts these signals of ``bl_deskew`` to free values:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Signal
+     - Why it can be freed
+   * - ``u_ctl.place_r_pos``, the position at which R is placed
+     - Assumed to be a frame start, which every placement the design computes
+       is. A free one puts R anywhere, ahead of, among or behind the paths.
+   * - ``u_ctl.delay_r``, the latency D, and ``u_ctl.place_ok_r``, the
+       fixed-latency wait
+     - The pacing and the window edges then take any offset from R, and a
+       placement can be refused and retried.
+   * - ``u_skew.o_fit_members`` and ``u_skew.o_fit_standby``, the skew checks
+     - They only decide holds and alarms. Free values add holds, alarms and
+       realignments.
+
+Each free value only adds behavior, so the properties hold for the placement
+that the design computes, and the placement's arithmetic on 20-bit positions
+stays out of the proof. Because R can be placed anywhere and the writers can
+be any distance apart, ``rows`` covers every skew, not only the window of
+DESKEW_WORDS − 2 × guard = 28 words that the deskew must accept at guard 2,
+and both latency modes. ``rows_cover`` shows that rows with both paths valid
+still leave under these assumptions, and ``cover`` shows it for the placement
+that the design computes.
+
+The row proof leaves out a path that loses lock and a frame whose identifiers
+disagree, which ends a run, because its writers lock once and never break a
+run. The deskew unit tests cover both, and their testbench compares every
+valid word with the word that was sent.
 
 The count and order proofs take a row every cycle, and the stall proof frees
 the lane values, so the rule itself (which lane of which row carries data) is
@@ -256,6 +316,9 @@ from the reset cycle. With rows taken every cycle the mapper's first row
 leaves at about step 10 and its frames end at about steps 23, 37 and 51, and
 the first demapped beat leaves the demap FIFO at about step 27.
 
+The four ``stripe_deskew`` tasks were run again on their own, two at a time
+under a load average of about 25, and their times come from that run.
+
 .. list-table::
    :header-rows: 1
    :widths: 26 14 10 10 40
@@ -291,26 +354,26 @@ the first demapped beat leaves the demap FIFO at about step 27.
      - abc bmc3
      - 44
      - pass
-     - 31 s. Lock, placement and the wait before the first read, for every
+     - 111 s. Lock, placement and the wait before the first read, for every
        skew and cadence. No row leaves this early.
    * - ``stripe_deskew`` ``cover``
      - smtbmc yices
      - 75
      - pass
-     - 123 s. The first row with both paths valid leaves at step 54 with
+     - 173 s. The first row with both paths valid leaves at step 54 with
        path 1 ahead and at step 60 with path 1 behind.
-   * - ``stripe_deskew`` ``rows_late``
-     - abc bmc3
-     - 72
+   * - ``stripe_deskew`` ``rows``
+     - smtbmc bitwuzla
+     - unbounded
      - pass
-     - 168 s. The rows leaving at steps 60 to 72, with free cadences from
-       step 56.
-   * - ``stripe_deskew`` ``rows_early``
-     - abc bmc3
-     - 66
+     - 170 s. k-induction at depth 6, with the base case over the first six
+       cycles from reset.
+   * - ``stripe_deskew`` ``rows_cover``
+     - smtbmc yices
+     - 50
      - pass
-     - 45 s. The rows leaving at steps 54 to 66, with free cadences from
-       step 50.
+     - 156 s. Both rows leave at step 44, and no such row can leave
+       earlier.
    * - ``resize_handshake`` ``held``
      - abc pdr
      - unbounded
@@ -355,6 +418,15 @@ assertion in ``formal_sva_resize_clean`` on every handshake, and the
 responder's record on a new request (M30) fails the three resize tests, but
 through the responder's own assertion, not through these checks.
 
+Two copies of ``bl_deskew_ctl`` fail ``rows``: one reads the row before R
+(``o_rd_row`` one less) and one steps R by four words while its bounds step by
+two. Their base case passes, because no row leaves in the first six cycles,
+and the induction fails after about 150 s, on the read pipeline's
+invariants and on the pointer invariants. In a bounded run from one start
+(path 1 22 words ahead, ``bmc3``) the same copies fail the stale-word check at
+step 55 and the order check at step 57, and in simulation
+``formal_sva_deskew_min`` fails on both.
+
 Open proofs
 -----------
 
@@ -370,6 +442,11 @@ handshake, and the later ones are checked in simulation only, on more than
 four hundred handshakes per test. The model check covers the same property
 for the protocol.
 
+The deskew row proof leaves out a path that loses lock after it locked and a
+frame whose identifiers disagree (see `What is cut`_). A first induction that
+let the paths unlock failed on the control invariants and was not traced
+further.
+
 Simulation of the same properties
 ---------------------------------
 
@@ -379,7 +456,8 @@ assertions, and the testbenches ``tb_fv_map``, ``tb_fv_deskew`` and
 RAMs are used, every entity's tag is compared, the mapper's data lanes are also
 checked against a running remainder (j × Cm) mod P, and the resize checks run
 in both directions on the real units, with no cut point, bring-up and hold-off
-included.
+included. The deskew harness also carries the invariants of ``rows`` as
+concurrent assertions, with the real placement.
 
 .. list-table::
    :header-rows: 1
@@ -396,6 +474,14 @@ included.
        ``_skew_min``, ``_fixed``
      - Deskew at random skews, at ±22 words, with a 60 % write cadence and in
        fixed-latency mode
+   * - ``formal_sva_deskew_window_late``, ``_window_early``
+     - Path 1 28 words behind and ahead, the whole window at guard 2, with
+       every word written. At least a quarter of the rows must have both
+       paths valid, as in every deskew test.
+   * - ``formal_sva_deskew_window_late_jitter``, ``_window_early_jitter``
+     - The same skews with the default 95 % write cadence. The late case
+       fails (``dv/known_failing.list``): path 0 is alarmed out of range for
+       most of the run, although no stale word or order check fires.
    * - ``formal_sva_resize``
      - 200,000 cycles, random commits at both ends, 20 % of the messages lost,
        paths out of lock or window now and then. At least 20 handshakes must

@@ -15,6 +15,7 @@ rows: mode prove
 rows: depth 6
 rows_cover: mode cover
 rows_cover: depth 50
+rows_cover: skip 40
 
 [engines]
 place: abc bmc3
