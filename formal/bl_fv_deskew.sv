@@ -19,7 +19,8 @@ module bl_fv_deskew
     input logic                            i_fixed,
     input logic [          3:0]            i_lat_words,
     input logic [NUM_PATHS-1:0]            i_wr_valid,
-    input logic [NUM_PATHS-1:0]            i_locked
+    input logic [NUM_PATHS-1:0]            i_locked,
+    input logic                            i_realign_req
 );
 
   localparam int unsigned TAG_W = 11;
@@ -106,7 +107,7 @@ module bl_fv_deskew
       .i_locked        (i_locked),
       .i_id_ok         (i_locked),
       .i_members       (cfg.rx_path_enable[NUM_PATHS-1:0]),
-      .i_realign_req   (1'b0),
+      .i_realign_req   (i_realign_req),
       .o_row_valid     (row_valid),
       .o_row_seq       (row_seq),
       .o_row_word      (row_word),
@@ -159,6 +160,7 @@ module bl_fv_deskew
   localparam int unsigned PAIRS = DESKEW_WORDS / 2;
   localparam int unsigned ROW_AW = $clog2(PAIRS);
   localparam int unsigned COUNT_W = ROW_AW + 1;
+  localparam int unsigned RUN_W = ROW_AW + 2;
   localparam int unsigned PATH_CHECKS = 15;
   localparam int unsigned CTL_CHECKS = 6;
 
@@ -174,6 +176,7 @@ module bl_fv_deskew
   logic                                   placed;
   logic [     POS_W-1:0]                  ptr;
   logic [           1:0]                  rq_valid;
+  logic [           1:0]                  rq_live;
   logic [           1:0][      POS_W-1:0] rq_pos;
   logic [           1:0][  NUM_PATHS-1:0] rq_flags;
   logic                                   second;
@@ -182,6 +185,7 @@ module bl_fv_deskew
   assign placed     = u_dut.u_ctl.placed_r;
   assign ptr        = u_dut.u_ctl.ptr_r;
   assign rq_valid   = u_dut.u_ctl.rq_valid_r;
+  assign rq_live    = u_dut.u_ctl.rq_live_r;
   assign rq_pos     = u_dut.u_ctl.rq_pos_r;
   assign rq_flags   = u_dut.u_ctl.rq_flags_r;
   assign second     = u_dut.u_ctl.second_r;
@@ -197,8 +201,8 @@ module bl_fv_deskew
     ctl_inv[3] = !last_valid_r || placed || realign_seen_r || evt_realign;
     ctl_inv[4] = !last_valid_r || realign_seen_r || !placed || !read_quiet ||
         (ptr == last_pos_r + 1'b1);
-    ctl_inv[5] = (!rq_valid[0] || (ptr == rq_pos[0] + POS_W'(2))) &&
-        (!rq_valid[1] || (ptr == rq_pos[1] + POS_W'(2)));
+    ctl_inv[5] = (!rq_valid[0] || !rq_live[0] || (ptr == rq_pos[0] + POS_W'(2))) &&
+        (!rq_valid[1] || !rq_live[1] || (ptr == rq_pos[1] + POS_W'(2)));
   end
 
   // Each path
@@ -210,7 +214,7 @@ module bl_fv_deskew
     logic [  POS_W-1:0] wp_d;
     logic [  POS_W-1:0] start;
     logic [  POS_W-1:0] start_d;
-    logic [ ROW_AW+1:0] run;
+    logic [  RUN_W-1:0] run;
     logic               row_req;
     logic               row_req_d;
     logic [ ROW_AW-1:0] row_addr;
@@ -261,7 +265,7 @@ module bl_fv_deskew
     assign high_tag   = u_dut.g_path[p].u_path.high_r[TAG_W-1:0];
     assign next       = pos_r[p];
     assign pending    = 2'(row_req) + 2'(row_req_d) + 2'(wr_pend);
-    assign ram_end    = wp - {pending, 1'b0};
+    assign ram_end    = wp - POS_W'({pending, 1'b0});
     assign read_back  = ram_end - rq_pos[0];
 
     // Pairs in the RAM since the run began, up to a full buffer
@@ -274,13 +278,13 @@ module bl_fv_deskew
     always_comb begin
       path_inv[p] = '1;
       // Pairing and run
-      path_inv[p][0] = (ram_pairs_r <= COUNT_W'(PAIRS)) && !run[0] && (run <= DESKEW_WORDS) &&
-          (start == wp - POS_W'(run));
+      path_inv[p][0] = (ram_pairs_r <= COUNT_W'(PAIRS)) && !run[0] &&
+          (run <= RUN_W'(DESKEW_WORDS)) && (start == wp - POS_W'(run));
       path_inv[p][1] = !hold_valid ||
           (next[0] && (hold_pos == next - 1'b1) && (hold_tag == tag_of(p, hold_pos)));
       path_inv[p][2] = (run != '0) || ((pending == '0) && (ram_pairs_r == '0));
       path_inv[p][3] = (run == '0) || ((wp == {next[POS_W-1:1], 1'b0}) && (hold_valid == next[0]));
-      path_inv[p][4] = (run == DESKEW_WORDS) ?
+      path_inv[p][4] = (run == RUN_W'(DESKEW_WORDS)) ?
           (ram_pairs_r + COUNT_W'(pending) >= COUNT_W'(PAIRS)) :
           (ram_pairs_r == COUNT_W'(run >> 1) - COUNT_W'(pending));
       // Run state of the cycle before
@@ -316,7 +320,7 @@ module bl_fv_deskew
       logic [ TAG_W-1:0] held_tag;
 
       assign back          = ram_end[ROW_AW:1] - 1'b1 - ROW_AW'(r);
-      assign held_pos      = ram_end - POS_W'(2) - {back, 1'b0};
+      assign held_pos      = ram_end - POS_W'(2) - POS_W'({back, 1'b0});
       assign held_tag      = u_dut.g_path[p].u_path.u_buffer.u_ram.u_flops.mem[r][TAG_W-1:0];
       assign ram_inv[p][r] = (COUNT_W'(back) >= ram_pairs_r) || (held_tag == tag_of(p, held_pos));
     end
@@ -337,14 +341,20 @@ module bl_fv_deskew
       assume (!i_rst_n);
       else assume (i_rst_n);
 
+`ifndef FV_ANY_LOCK
     // Paths lock once and stay locked
     for (int p = 0; p < NUM_PATHS; p++) begin
       if (locked_r[p]) assume (i_locked[p]);
     end
+`endif
 
 `ifndef FV_ANY_SKEW
     // Skew within the range of the buffer, either way round
     assume ((skew_words <= POS_W'(SKEW_MAX)) || (-skew_words <= POS_W'(SKEW_MAX)));
+`endif
+
+`ifndef FV_ANY_REALIGN
+    assume (!i_realign_req);
 `endif
 
 `ifdef FV_QUICK_LOCK
@@ -398,9 +408,9 @@ module bl_fv_deskew
 `ifdef FV_INVARIANTS
   always_comb begin
     if (i_rst_n && !fv_init_r) begin
-      assert (ctl_inv == '1);
+      for (int i = 0; i < CTL_CHECKS; i++) assert (ctl_inv[i]);
       for (int p = 0; p < NUM_PATHS; p++) begin
-        assert (path_inv[p] == '1);
+        for (int i = 0; i < PATH_CHECKS; i++) assert (path_inv[p][i]);
         assert (ram_inv[p] == '1);
       end
     end

@@ -18,6 +18,7 @@ module tb_fv_deskew #(
   logic [          3:0]            lat_words;
   logic [NUM_PATHS-1:0]            wr_valid;
   logic [NUM_PATHS-1:0]            locked;
+  logic                            realign_req;
 
   bl_fv_deskew #(
       .NUM_PATHS   (NUM_PATHS),
@@ -25,13 +26,14 @@ module tb_fv_deskew #(
       .DESKEW_WORDS(DESKEW_WORDS),
       .GUARD       (GUARD)
   ) u_harness (
-      .i_clk      (clk),
-      .i_rst_n    (rst_n),
-      .i_start_pos(start_pos),
-      .i_fixed    (fixed),
-      .i_lat_words(lat_words),
-      .i_wr_valid (wr_valid),
-      .i_locked   (locked)
+      .i_clk        (clk),
+      .i_rst_n      (rst_n),
+      .i_start_pos  (start_pos),
+      .i_fixed      (fixed),
+      .i_lat_words  (lat_words),
+      .i_wr_valid   (wr_valid),
+      .i_locked     (locked),
+      .i_realign_req(realign_req)
   );
 
   string       test_name;
@@ -42,6 +44,7 @@ module tb_fv_deskew #(
   int unsigned valid_percent;
   int          skew;
   int          skew_max;
+  int unsigned realign_every;
   int unsigned lock_cycle      [NUM_PATHS];
 
   task automatic fail(input string reason);
@@ -60,6 +63,12 @@ module tb_fv_deskew #(
     if (rst_n && u_harness.row_valid && (u_harness.row_path_valid == '1)) begin
       rows_all_valid <= rows_all_valid + 1;
     end
+  end
+
+  // Realignment requests from the merge, one every realign_every cycles
+  always @(posedge clk) begin
+    if (!rst_n) realign_req <= 1'b0;
+    else realign_req <= (realign_every != 0) && (cycle % realign_every == realign_every - 1);
   end
 
   // Writers keep their skew inside the range: path 1 trails path 0 by the skew
@@ -88,6 +97,7 @@ module tb_fv_deskew #(
     if (!$value$plusargs("cycles=%d", run_cycles)) run_cycles = 20000;
     if (!$value$plusargs("valid=%d", valid_percent)) valid_percent = 95;
     if (!$value$plusargs("fixed=%d", fixed)) fixed = 1'b0;
+    if (!$value$plusargs("realign_every=%d", realign_every)) realign_every = 0;
     if (!$value$plusargs("skew_max=%d", skew_max)) skew_max = SKEW_WINDOW - 6;
     if (!$value$plusargs("skew=%d", skew)) skew = $urandom_range(2 * skew_max) - skew_max;
     watchdog_cycles = run_cycles + 1000;
