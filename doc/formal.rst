@@ -144,9 +144,9 @@ Properties
      - The same two properties at every depth, with the invariants that make
        them inductive (see `What is cut`_).
      - The same writers, each from any start and at a free cadence, so the
-       skew has no bound at all. Each path locks at a free cycle and stays
-       locked. The latency mode and ``lat_words`` are free, guard 2. The
-       placement's result is free.
+       skew has no bound at all. Each path locks and unlocks at free cycles,
+       and the merge can ask for a realignment in any cycle. The latency mode
+       and ``lat_words`` are free, guard 2. The placement's result is free.
    * - ``stripe_deskew`` task ``cover``
      - A row with both paths valid leaves the deskew, once with path 1 behind
        and once with path 1 ahead.
@@ -227,8 +227,9 @@ together with the properties:
 * R is even, R + 2 and R + DESKEW_WORDS move with it, R is never placed while
   it runs, and between realignments every row follows the row before.
 
-A depth of 4 was not enough for the pointer order, and 6 closes. The row
-proof also cuts these signals of ``bl_deskew`` to free values:
+A read issued in the cycle of a realignment is dropped without moving R, so
+the pointer invariants hold for reads that are still live only. A depth of 4
+was not enough for the pointer order, and 6 closes. The row proof also cuts these signals of ``bl_deskew`` to free values:
 
 .. list-table::
    :header-rows: 1
@@ -252,14 +253,14 @@ that the design computes, and the placement's arithmetic on 20-bit positions
 stays out of the proof. Because R can be placed anywhere and the writers can
 be any distance apart, ``rows`` covers every skew, not only the window of
 DESKEW_WORDS − 2 × guard = 28 words that the deskew must accept at guard 2,
-and both latency modes. ``rows_cover`` shows that rows with both paths valid
+both latency modes and every order of locks, unlocks and realignments. ``rows_cover`` shows that rows with both paths valid
 still leave under these assumptions, and ``cover`` shows it for the placement
 that the design computes.
 
-The row proof leaves out a path that loses lock and a frame whose identifiers
-disagree, which ends a run, because its writers lock once and never break a
-run. The deskew unit tests cover both, and their testbench compares every
-valid word with the word that was sent.
+The row proof leaves out a frame whose identifiers disagree, which ends a
+run, because the harness checks no identifiers and its writers never break a
+run. The deskew unit tests cover it, and their testbench compares every valid
+word with the word that was sent.
 
 The count and order proofs take a row every cycle, and the stall proof frees
 the lane values, so the rule itself (which lane of which row carries data) is
@@ -317,7 +318,7 @@ leaves at about step 10 and its frames end at about steps 23, 37 and 51, and
 the first demapped beat leaves the demap FIFO at about step 27.
 
 The four ``stripe_deskew`` tasks were run again on their own, two at a time
-under a load average of about 25, and their times come from that run.
+under a load average of 20 to 25, and their times come from that run.
 
 .. list-table::
    :header-rows: 1
@@ -354,25 +355,25 @@ under a load average of about 25, and their times come from that run.
      - abc bmc3
      - 44
      - pass
-     - 111 s. Lock, placement and the wait before the first read, for every
+     - 150 s. Lock, placement and the wait before the first read, for every
        skew and cadence. No row leaves this early.
    * - ``stripe_deskew`` ``cover``
      - smtbmc yices
      - 75
      - pass
-     - 173 s. The first row with both paths valid leaves at step 54 with
+     - 207 s. The first row with both paths valid leaves at step 54 with
        path 1 ahead and at step 60 with path 1 behind.
    * - ``stripe_deskew`` ``rows``
      - smtbmc bitwuzla
      - unbounded
      - pass
-     - 170 s. k-induction at depth 6, with the base case over the first six
+     - 177 s. k-induction at depth 6, with the base case over the first six
        cycles from reset.
    * - ``stripe_deskew`` ``rows_cover``
      - smtbmc yices
      - 50
      - pass
-     - 156 s. Both rows leave at step 44, and no such row can leave
+     - 150 s. Both rows leave at step 44, and no such row can leave
        earlier.
    * - ``resize_handshake`` ``held``
      - abc pdr
@@ -421,8 +422,8 @@ through the responder's own assertion, not through these checks.
 Two copies of ``bl_deskew_ctl`` fail ``rows``: one reads the row before R
 (``o_rd_row`` one less) and one steps R by four words while its bounds step by
 two. Their base case passes, because no row leaves in the first six cycles,
-and the induction fails after about 150 s, on the read pipeline's
-invariants and on the pointer invariants. In a bounded run from one start
+and the induction fails after about 90 s, the first on a path invariant and
+the second on a control invariant. In a bounded run from one start
 (path 1 22 words ahead, ``bmc3``) the same copies fail the stale-word check at
 step 55 and the order check at step 57, and in simulation
 ``formal_sva_deskew_min`` fails on both.
@@ -442,10 +443,8 @@ handshake, and the later ones are checked in simulation only, on more than
 four hundred handshakes per test. The model check covers the same property
 for the protocol.
 
-The deskew row proof leaves out a path that loses lock after it locked and a
-frame whose identifiers disagree (see `What is cut`_). A first induction that
-let the paths unlock failed on the control invariants and was not traced
-further.
+The deskew row proof leaves out frames whose identifiers disagree, which end
+a run (see `What is cut`_).
 
 Simulation of the same properties
 ---------------------------------
@@ -474,6 +473,8 @@ concurrent assertions, with the real placement.
        ``_skew_min``, ``_fixed``
      - Deskew at random skews, at ±22 words, with a 60 % write cadence and in
        fixed-latency mode
+   * - ``formal_sva_deskew_realign``
+     - A realignment request from the merge every 3,000 cycles
    * - ``formal_sva_deskew_window_late``, ``_window_early``
      - Path 1 28 words behind and ahead, the whole window at guard 2, with
        every word written. At least a quarter of the rows must have both
