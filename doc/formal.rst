@@ -229,7 +229,8 @@ together with the properties:
 
 A read issued in the cycle of a realignment is dropped without moving R, so
 the pointer invariants hold for reads that are still live only. A depth of 4
-was not enough for the pointer order, and 6 closes. The row proof also cuts these signals of ``bl_deskew`` to free values:
+was not enough for the pointer order, and 6 closes. The row proof also cuts
+these signals of ``bl_deskew`` to free values:
 
 .. list-table::
    :header-rows: 1
@@ -253,9 +254,10 @@ that the design computes, and the placement's arithmetic on 20-bit positions
 stays out of the proof. Because R can be placed anywhere and the writers can
 be any distance apart, ``rows`` covers every skew, not only the window of
 DESKEW_WORDS − 2 × guard = 28 words that the deskew must accept at guard 2,
-both latency modes and every order of locks, unlocks and realignments. ``rows_cover`` shows that rows with both paths valid
-still leave under these assumptions, and ``cover`` shows it for the placement
-that the design computes.
+both latency modes and every order of locks, unlocks and realignments.
+``rows_cover`` shows that rows with both paths valid still leave under these
+assumptions, and ``cover`` shows it for the placement that the design
+computes.
 
 The row proof leaves out a frame whose identifiers disagree, which ends a
 run, because the harness checks no identifiers and its writers never break a
