@@ -2,13 +2,13 @@
 module tb_fv_deskew #(
     parameter int unsigned NUM_PATHS    = 2,
     parameter int unsigned FRAME_WORDS  = 16,
-    parameter int unsigned DESKEW_WORDS = 32
+    parameter int unsigned DESKEW_WORDS = 32,
+    parameter int unsigned GUARD        = 2
 );
   import bl_pkg::*;
 
   localparam int unsigned WORD_W = $clog2(FRAME_WORDS);
   localparam int unsigned POS_W = SEQ_W + WORD_W;
-  localparam int unsigned GUARD = 2;
   localparam int signed SKEW_WINDOW = DESKEW_WORDS - 2 * GUARD;
 
   logic                            clk;
@@ -36,16 +36,23 @@ module tb_fv_deskew #(
       .i_realign_req(realign_req)
   );
 
-  string       test_name;
-  int unsigned run_cycles;
-  int unsigned cycle;
-  int unsigned rows_all_valid;
-  int unsigned watchdog_cycles;
-  int unsigned valid_percent;
-  int          skew;
-  int          skew_max;
-  int unsigned realign_every;
-  int unsigned lock_cycle      [NUM_PATHS];
+  string                            test_name;
+  int unsigned                      run_cycles;
+  int unsigned                      cycle;
+  int unsigned                      rows_all_valid;
+  int unsigned                      watchdog_cycles;
+  int unsigned                      valid_percent;
+  int                               skew;
+  int                               skew_max;
+  int unsigned                      realign_every;
+  int unsigned                      lock_cycle      [NUM_PATHS];
+  string                            expect_mode;
+  int unsigned                      rows_aligned;
+  int unsigned                      rows_short;
+  int unsigned                      flag_errors;
+  int                               diff_min;
+  int                               diff_max;
+  logic        [2:0][NUM_PATHS-1:0] in_window_d;
 
   task automatic fail(input string reason);
     $display("TEST FAILED: %s: %s", test_name, reason);
@@ -62,6 +69,42 @@ module tb_fv_deskew #(
     if (cycle > watchdog_cycles) fail($sformatf("watchdog after %0d cycles", cycle));
     if (rst_n && u_harness.row_valid && (u_harness.row_path_valid == '1)) begin
       rows_all_valid <= rows_all_valid + 1;
+    end
+  end
+
+  // Rows after alignment. A word's valid flag and o_in_window come from the
+  // same window check at the read request, which shows on o_in_window two
+  // cycles before the low word of the row leaves and three before the high.
+  always @(posedge clk) begin
+    logic [NUM_PATHS-1:0] flagged;
+    in_window_d <= {in_window_d[1:0], u_harness.in_window};
+    flagged = u_harness.second ? in_window_d[1] : in_window_d[2];
+    if (rst_n && u_harness.row_valid && u_harness.aligned) begin
+      rows_aligned <= rows_aligned + 1;
+      if (u_harness.row_path_valid != '1) begin
+        rows_short <= rows_short + 1;
+        if (expect_mode == "all" && rows_short < 4) begin
+          $display("row %0h at cycle %0d: path valid %b", u_harness.row_pos, cycle,
+                   u_harness.row_path_valid);
+        end
+      end
+      if (u_harness.row_path_valid != flagged) begin
+        flag_errors <= flag_errors + 1;
+        if (expect_mode == "flagged" && flag_errors < 4) begin
+          $display("row %0h at cycle %0d: path valid %b, in window %b", u_harness.row_pos, cycle,
+                   u_harness.row_path_valid, flagged);
+        end
+      end
+    end
+  end
+
+  // Distance of the two writers as it moves with the cadence
+  always @(posedge clk) begin
+    if (rst_n && (locked == '1)) begin
+      int diff;
+      diff = int'($signed(POS_W'(u_harness.pos_r[0] - u_harness.pos_r[1])));
+      if (diff < diff_min) diff_min <= diff;
+      if (diff > diff_max) diff_max <= diff;
     end
   end
 
@@ -84,8 +127,9 @@ module tb_fv_deskew #(
         want[p] = ($urandom_range(99) < valid_percent);
         if (cycle >= lock_cycle[p]) locked[p] <= 1'b1;
       end
-      diff = int'($signed(POS_W'(u_harness.pos_r[0] - u_harness.pos_r[1]))) +
-          int'(want[0] && !wr_valid[0]) - int'(want[1] && !wr_valid[1]);
+      // The writes of this cycle land a cycle after those already issued
+      diff = int'($signed(POS_W'(u_harness.pos_r[0] - u_harness.pos_r[1]))) + int'(wr_valid[0]) -
+          int'(wr_valid[1]) + int'(want[0]) - int'(want[1]);
       if (diff > skew_max || diff - skew > 2) want[0] = 1'b0;
       if (diff < -skew_max || skew - diff > 2) want[1] = 1'b0;
       wr_valid <= want;
@@ -94,6 +138,7 @@ module tb_fv_deskew #(
 
   initial begin
     if (!$value$plusargs("test_name=%s", test_name)) test_name = "formal_sva_deskew";
+    if (!$value$plusargs("expect=%s", expect_mode)) expect_mode = "some";
     if (!$value$plusargs("cycles=%d", run_cycles)) run_cycles = 20000;
     if (!$value$plusargs("valid=%d", valid_percent)) valid_percent = 95;
     if (!$value$plusargs("fixed=%d", fixed)) fixed = 1'b0;
@@ -103,6 +148,12 @@ module tb_fv_deskew #(
     watchdog_cycles = run_cycles + 1000;
     cycle           = 0;
     rows_all_valid  = 0;
+    rows_aligned    = 0;
+    rows_short      = 0;
+    flag_errors     = 0;
+    diff_min        = 1 << 30;
+    diff_max        = -(1 << 30);
+    in_window_d     = '0;
     if (!$value$plusargs("lat_words=%d", lat_words)) lat_words = 4'($urandom_range(15));
     start_pos[0] = POS_W'($urandom);
     start_pos[1] = start_pos[0] - POS_W'(skew);
@@ -113,7 +164,19 @@ module tb_fv_deskew #(
 
     wait (cycle >= run_cycles);
     if (u_harness.sva_errors != 0) fail($sformatf("%0d assertion failures", u_harness.sva_errors));
-    if (rows_all_valid < run_cycles / 4) begin
+    $display("skew %0d words, moving from %0d to %0d, guard %0d", skew, diff_min, diff_max, GUARD);
+    $display(
+        "%0d rows after alignment, %0d with a path invalid, %0d with a valid flag unlike o_in_window",
+        rows_aligned, rows_short, flag_errors);
+    if (expect_mode == "all") begin
+      // Inside the accepted skew: every word of every row is valid
+      if (rows_aligned < run_cycles / 4) fail($sformatf("only %0d rows", rows_aligned));
+      if (rows_short != 0) fail($sformatf("%0d rows with a path invalid", rows_short));
+    end else if (expect_mode == "flagged") begin
+      // Past it: words may be invalid, but never without the window flag
+      if (rows_aligned < run_cycles / 4) fail($sformatf("only %0d rows", rows_aligned));
+      if (flag_errors != 0) fail($sformatf("%0d rows flagged unlike their words", flag_errors));
+    end else if (rows_all_valid < run_cycles / 4) begin
       fail($sformatf("only %0d rows with every path valid at skew %0d", rows_all_valid, skew));
     end
     $display("skew %0d words, %0d rows with every path valid", skew, rows_all_valid);
