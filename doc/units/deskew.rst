@@ -42,7 +42,9 @@ inside, one 4,065 words later is out and alarmed, and L = 4,081 puts the
 reference itself out.
 
 R reads a pair as soon as Rw, taken from the same word positions as the
-window check, has reached it, so at the read R is Rw or one word below it.
+window check, has reached it, so at the read R is Rw or one word below it
+while the paths write on the same cycles. Under cadence jitter R can run
+ahead of Rw, as described under `Cadence jitter`_.
 Besides the window, the pair at R must really be in the RAM when it is read.
 The buffer write trails the run state by three or four cycles, so the hard
 limits use the run state of the cycle before the check, which is exactly
@@ -50,7 +52,8 @@ what the RAM holds at the read: the pair written (write position at least
 R + 2, ``i_ptr_lo``), not yet overwritten (at most R + DESKEW_WORDS,
 ``i_ptr_hi``), and R at or after the start of that run, confirmed by a lock.
 While R keeps pace these limits hold wherever the window does, at any guard
-of 2 or more, so they only gate validity. An overwritten pair also alarms.
+of 2 or more (J + 2 or more under a cadence jitter of J words), so they only
+gate validity. An overwritten pair also alarms.
 Guards below 2 act as 2.
 
 For example, with 512-word frames, word 37 of frame 1000 is position
@@ -130,7 +133,56 @@ The skews accepted are the same in both modes at any line rate:
        by at most DESKEW_WORDS − ``guard`` − L
 
 This holds down to the 32-word buffer, where a guard of 4 accepts 24 words
-of skew. At r = 1, 8 µs is 3,600 words.
+of skew. At r = 1, 8 µs is 3,600 words. The table assumes that every path
+writes on the same cycles. The next section gives what changes when they
+do not.
+
+Cadence jitter
+--------------
+
+Each line has its own valid cadence, so the distance between two paths'
+write positions moves by a few words while they run, even at a constant
+delay. We call the most it moves the jitter J, and the skew of a path is its
+largest distance to the latest path. In the formal harness's tests the
+writers keep path 1 between s − 2 and s words behind path 0, so J = 2.
+
+Jitter costs room in two places.
+
+#. Reads follow the most advanced estimate of the anchor, and every offset
+   is taken from the word positions of one cycle, so it can be off by up to
+   J from the distance a moment later. R can then run up to J words past
+   Rw. The latest path sits at the guard against Rw, so its pair at R is
+   only sure to be in the RAM when the guard is at least J + 2. With a
+   smaller guard its word is invalid on some rows without an alarm.
+#. In minimum-latency mode, when the latest path is not the pacing path,
+   its margin moves by up to J against the pacing path's Rw, and it dips
+   below the guard soon after alignment. R then holds for it as a late
+   member. Every held slot adds two words to D, and the late flag reaches
+   the decision five cycles after the hold, so the two read slots after
+   the last hold that was needed hold as well. D ends up to 1 + 4 = 5 words
+   above what the latest path needs, and every other path's margin moves up
+   with it, to at most ``guard`` + s + 5. The latency is not given back
+   while the latest path stays less than eight words past the guard, since
+   the slew down waits for every path to be that far in.
+
+In minimum-latency mode a path is therefore inside under jitter when
+
+   s ≤ DESKEW_WORDS − 2 × ``guard`` − 5 and ``guard`` ≥ J + 2.
+
+When the latest path is itself the pacing path, nothing holds and the full
+DESKEW_WORDS − 2 × ``guard`` is accepted, but the guard must still be at
+least J + 2. In fixed-latency mode with the reference pacing R, the limits
+of the table stay as they are, with the same condition on the guard.
+
+For example, at the default size with a guard of 16, a path is inside up to
+4,096 − 32 − 5 = 4,059 words of skew, still far above the 3,600 words of
+8 µs, and the guard covers up to 14 words of jitter. In the formal build
+(32 words) with a guard of 4 and J = 2, path 1 is inside at up to
+32 − 8 − 5 = 19 words behind path 0 (path 0 paces), and path 0 at up to
+24 words behind path 1 (path 0 is then the latest path and paces itself).
+With the guard of 2 of the other harness tests, path 1 at 28 words behind
+is past both limits, and path 0 can be alarmed out of range for most of
+the run.
 
 Offsets
 -------
@@ -317,3 +369,14 @@ Verilator since.
      - A member ahead of the window is out of range, and a standby half the
        window later than the other members is still slewed in with no
        member word lost
+
+The formal harness of the deskew also runs in the simulator with two paths,
+16-word frames and a 32-word buffer, and checks every valid word against
+what was written at R. Two of its tests sit on the jitter limits above with
+a guard of 4 and J = 2, and check that every row after alignment has both
+words valid: ``formal_sva_deskew_jitter_edge_late`` (path 1 up to 19 words
+behind) and ``formal_sva_deskew_jitter_edge_early`` (path 1 up to 24 words
+ahead). ``formal_sva_deskew_window_late_jitter`` puts path 1 up to 28 words
+behind with a guard of 2, past both limits, and checks that every word of a
+row is valid exactly when ``o_in_window`` showed the path inside at its
+read.
