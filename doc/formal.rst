@@ -263,7 +263,7 @@ Each free value only adds behavior, so the properties hold for the placement
 that the design computes, and the placement's arithmetic on 20-bit positions
 stays out of the proof. Because R can be placed anywhere and the writers can
 be any distance apart, ``rows`` covers every skew, not only the window of
-DESKEW_WORDS − 2 × guard = 28 words that the deskew must accept at guard 2,
+DESKEW_WORDS − 2 × guard = 28 words at guard 2,
 both latency modes and every order of locks, unlocks and realignments.
 ``rows_cover`` shows that rows with both paths valid still leave under these
 assumptions, and ``cover`` shows it for the placement that the design

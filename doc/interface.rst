@@ -430,7 +430,8 @@ first real configuration.
      - 7:0
      - ``guard_words``
      - 16
-     - Deskew guard in words, below DESKEW_WORDS / 2
+     - Deskew guard in words, below DESKEW_WORDS / 2, and at least the
+       paths' cadence jitter plus 2 (deskew unit document, "Cadence jitter")
    * -
      -
      - 15:8

@@ -389,7 +389,10 @@ moves backwards. It moves only as follows:
 * In minimum-latency mode, a locked member whose margin is below the guard
   while the skew of all locked members fits the window makes the deskew hold
   R at once, row after row, until the margin reaches the guard. That member's
-  lanes are errored meanwhile.
+  lanes are errored meanwhile. The late flag sees a hold five cycles after
+  it, so up to two more read slots hold and the margin can end up to four
+  words past the guard (the deskew unit document, "Cadence jitter", gives
+  the skew this leaves under jitter).
 * In minimum-latency mode the latency is also slewed down. In a cycle without
   an arrival on the pacing path one extra row is read, at most once in every
   ``slew_rows`` rows, as long as the latest active member keeps its guard.
