@@ -53,6 +53,7 @@ module bl_tb_link_mon
   bl_tb_frame       tx_frames[int];
   bit               have_next;
   int               next_seq;
+  bit               frames_due;       // a frame ended at the last edge
   bit               have_prev;
   jc_t              prev_jc;
   jc_t              prev_jc_new;
@@ -92,6 +93,7 @@ module bl_tb_link_mon
     rx_overhead.delete();
     have_next = 1'b0;
     have_prev = 1'b0;
+    frames_due = 1'b0;
     rx_have_next = 1'b0;
     rx_hold = rx_hold_cycles;
     decap = new();
@@ -110,8 +112,13 @@ module bl_tb_link_mon
   endfunction
 
   always @(posedge i_clk_tx) begin
-    bit any_complete;
-    any_complete = 1'b0;
+    // Frames that ended at the last edge are checked at this one. The line
+    // model flips a word and logs the hit in its own process on the edge the
+    // word moves, and either process may run first, so a frame checked on the
+    // edge of its last word could miss a hit on that word.
+    if (frames_due) process_frames();
+    frames_due = 1'b0;
+
     for (int p = 0; p < NUM_PATHS; p++) begin
       logic [127:0] word;
       bl_tb_frame frame;
@@ -159,10 +166,9 @@ module bl_tb_link_mon
       end
       if (tx_word[p] == FRAME_WORDS) begin
         frame.complete[p] = 1'b1;
-        any_complete = 1'b1;
+        frames_due = 1'b1;
       end
     end
-    if (any_complete) process_frames();
   end
 
   function automatic void process_frames();
