@@ -104,6 +104,8 @@ module bl_deskew_ctl
   pos_t                                  latency_r;
   logic                                  fixed_r;
   logic   [   PATH_W-1:0]                ref_r;
+  logic   [   PATH_W-1:0]                ref_pick;
+  logic   [NUM_PATHS-1:0]                fixed_ref_r;
   logic   [NUM_PATHS-1:0]                enable;
   logic   [NUM_PATHS-1:0]                locked;
   logic   [NUM_PATHS-1:0][          3:0] settle_r;
@@ -119,6 +121,8 @@ module bl_deskew_ctl
   pos_t                                  ptr_hi_r;
   pos_t                                  ptr_spare_r;
   pos_t                                  target_r;
+  pos_t                                  target_up_r;
+  pos_t                                  target_down_r;
   logic                                  slot_r;
   logic   [          2:0]                hold_r;
   logic   [          8:0]                slew_count_r;
@@ -158,14 +162,16 @@ module bl_deskew_ctl
   logic                                  slew_ok;
   logic                                  decide;
   logic                                  do_read;
-  pos_t                                  target_step;
+  logic                                  step_up;
+  logic                                  step_down;
   logic                                  realign;
 
   // Offset measurement
   logic   [NUM_PATHS-1:0]                want_offset;
   logic                                  meas_valid_r;
   logic   [   PATH_W-1:0]                meas_path_r;
-  pos_t                                  meas_diff_r;
+  pos_t                                  meas_pace_word_r;
+  pos_t                                  meas_word_r;
   pos_t                                  meas_pace_offset_r;
 
   // Placement
@@ -213,23 +219,29 @@ module bl_deskew_ctl
   // Configuration in use
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      guard_r   <= pos_t'(GUARD_MIN);
-      win_hi_r  <= pos_t'(DESKEW_WORDS - GUARD_MIN);
-      limit_r   <= '0;
-      latency_r <= '0;
-      fixed_r   <= 1'b0;
-      ref_r     <= '0;
+      guard_r     <= pos_t'(GUARD_MIN);
+      win_hi_r    <= pos_t'(DESKEW_WORDS - GUARD_MIN);
+      limit_r     <= '0;
+      latency_r   <= '0;
+      fixed_r     <= 1'b0;
+      ref_r       <= '0;
+      fixed_ref_r <= '0;
     end else begin
       guard_r   <= (i_cfg.guard_words < 8'(GUARD_MIN)) ? pos_t'(GUARD_MIN) : pos_t'(i_cfg.guard_words);
       win_hi_r <= pos_t'(DESKEW_WORDS) - guard_r;
       limit_r <= win_hi_r - guard_r - pos_t'(2);
       latency_r <= pos_t'({i_cfg.lat_frames, WORD_W'(0)}) + pos_t'(i_cfg.lat_words);
       fixed_r <= i_cfg.deskew_fixed;
-      ref_r <= (32'(i_cfg.ref_member) < NUM_PATHS) ? i_cfg.ref_member[PATH_W-1:0] : '0;
+      ref_r <= ref_pick;
+      for (int p = 0; p < NUM_PATHS; p++) begin
+        fixed_ref_r[p] <= i_cfg.deskew_fixed && (ref_pick == PATH_W'(p));
+      end
     end
   end
 
-  assign enable = i_cfg.rx_path_enable[NUM_PATHS-1:0];
+  assign ref_pick = (32'(i_cfg.ref_member) < NUM_PATHS) ? i_cfg.ref_member[PATH_W-1:0] : '0;
+
+  assign enable   = i_cfg.rx_path_enable[NUM_PATHS-1:0];
 
   // Fields of other units
   logic unused_cfg;
@@ -250,7 +262,7 @@ module bl_deskew_ctl
   // Offsets in use; the reference of the fixed latency has offset zero
   always_comb begin
     for (int p = 0; p < NUM_PATHS; p++) begin
-      if (fixed_r && (PATH_W'(p) == ref_r)) begin
+      if (fixed_ref_r[p]) begin
         offset[p]     = '0;
         has_offset[p] = 1'b1;
       end else begin
@@ -344,13 +356,8 @@ module bl_deskew_ctl
   assign decide    = placed_r & slot_r & (hold_r == '0);
   assign do_read   = decide & due & ~fast_hold & ~(slow_hold & slew_ok);
 
-  always_comb begin
-    target_step = '0;
-    if (decide) begin
-      if (due) target_step = pos_t'(2);
-      else if (slew_down && slew_ok) target_step = '1;
-    end
-  end
+  assign step_up   = decide & due;
+  assign step_down = decide & ~due & slew_down & slew_ok;
 
   // Slot phase, the same as the buffer's alternate slots, so that a read
   // request in a cycle with slot_r high returns exactly two cycles later.
@@ -388,16 +395,30 @@ module bl_deskew_ctl
       target_r     <= place_r_pos + delay_r;
     end else begin
       if (hold_r != '0) hold_r <= hold_r - 3'd1;
-      target_r <= target_r + target_step;
+      if (step_up) target_r <= target_up_r;
+      else if (step_down) target_r <= target_down_r;
       if (do_read) begin
         ptr_r       <= ptr_r + pos_t'(2);
         ptr_lo_r    <= ptr_lo_r + pos_t'(2);
         ptr_hi_r    <= ptr_hi_r + pos_t'(2);
         ptr_spare_r <= ptr_spare_r + pos_t'(2);
         if (slew_count_r[8] == 1'b0) slew_count_r <= slew_count_r + 9'd2;
-      end else if (decide && (target_step == pos_t'(1) || target_step == '1)) begin
+      end else if (step_down) begin
         slew_count_r <= '0;
       end
+    end
+  end
+
+  // Target neighbours, so that the late step decision only picks a register.
+  // They follow target_r a cycle behind, which is enough because a decision
+  // never comes right after another decision, a placement or a realignment.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      target_up_r   <= pos_t'(2);
+      target_down_r <= '1;
+    end else begin
+      target_up_r   <= target_r + pos_t'(2);
+      target_down_r <= target_r - pos_t'(1);
     end
   end
 
@@ -421,11 +442,13 @@ module bl_deskew_ctl
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       meas_path_r        <= '0;
-      meas_diff_r        <= '0;
+      meas_pace_word_r   <= '0;
+      meas_word_r        <= '0;
       meas_pace_offset_r <= '0;
     end else begin
       meas_path_r        <= lowest(want_offset);
-      meas_diff_r        <= i_word_pos[pace] - i_word_pos[lowest(want_offset)];
+      meas_pace_word_r   <= i_word_pos[pace];
+      meas_word_r        <= i_word_pos[lowest(want_offset)];
       meas_pace_offset_r <= offset[pace];
     end
   end
@@ -447,7 +470,8 @@ module bl_deskew_ctl
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) offset_r <= '0;
     else if (place_r == PL_PLACE && place_ok_r) offset_r[anchor_r] <= anchor_offset_r;
-    else if (meas_valid_r) offset_r[meas_path_r] <= meas_diff_r + meas_pace_offset_r;
+    else if (meas_valid_r)
+      offset_r[meas_path_r] <= meas_pace_word_r - meas_word_r + meas_pace_offset_r;
   end
 
   // Alignment start: every enabled path locked, or the timeout after the first
@@ -493,22 +517,30 @@ module bl_deskew_ctl
   end
 
   // Snapshot of margins and run starts, then one path per cycle
-  logic [PATH_W-1:0] scan_index;
-  logic              scan_take;
-  pos_t              scan_margin;
-  pos_t              latest_diff;
-  pos_t              first_diff;
-  pos_t              start_diff;
-  pos_t              common_diff;
-  pos_t              back_diff;
-  pos_t              gap_excess;
-  logic              first_take_r;
-  pos_t              first_gap_r;
-  pos_t              first_start_r;
+  logic [   PATH_W-1:0] scan_index;
+  logic                 scan_take;
+  pos_t                 scan_margin;
+  logic [          4:0] scan_next;
+  logic [NUM_PATHS-1:0] consider_set;
+  logic                 scan_take_r;
+  pos_t                 scan_margin_r;
+  pos_t                 latest_diff;
+  pos_t                 first_diff;
+  pos_t                 start_diff;
+  pos_t                 common_diff;
+  pos_t                 back_diff;
+  pos_t                 gap_excess;
+  logic                 first_take_r;
+  pos_t                 first_gap_r;
+  pos_t                 first_start_r;
 
-  assign scan_index  = scan_r[PATH_W-1:0];
-  assign scan_take   = (32'(scan_r) < NUM_PATHS) && considered_r[scan_index];
-  assign scan_margin = margin_snap_r[scan_index];
+  // The scan reads its path from copies loaded one cycle ahead, to keep the
+  // path mux out of the compare with latest_r.
+  assign scan_index   = scan_r[PATH_W-1:0];
+  assign scan_take    = scan_take_r;
+  assign scan_margin  = scan_margin_r;
+  assign scan_next    = (place_r == PL_SCAN && 32'(scan_r) == NUM_PATHS) ? '0 : scan_r + 1'b1;
+  assign consider_set = ((locked & i_members) != '0) ? (locked & i_members) : locked;
   assign latest_diff = scan_margin - latest_r;
   assign first_diff  = scan_ceil_r - first_r;
   assign start_diff  = place_r_pos - start_snap_r[anchor_r];
@@ -531,6 +563,8 @@ module bl_deskew_ctl
       base_snap_r       <= '0;
       old_ceil_r        <= '0;
       scan_r            <= '0;
+      scan_take_r       <= 1'b0;
+      scan_margin_r     <= '0;
       scan_ceil_valid_r <= 1'b0;
       scan_ceil_r       <= '0;
       first_take_r      <= 1'b0;
@@ -543,18 +577,22 @@ module bl_deskew_ctl
     end else if (place_r == PL_WAIT) begin
       anchor_r          <= anchor_pick;
       anchor_offset_r   <= has_offset[anchor_pick] ? offset[anchor_pick] : '0;
-      considered_r      <= ((locked & i_members) != '0) ? (locked & i_members) : locked;
+      considered_r      <= consider_set;
       margin_snap_r     <= i_margin;
       start_snap_r      <= i_run_start;
       base_snap_r       <= base_d_r;
       old_ceil_r        <= ceil_frame(ptr_r);
       scan_r            <= '0;
+      scan_take_r       <= consider_set[0];
+      scan_margin_r     <= i_margin[0];
       scan_ceil_valid_r <= 1'b0;
       first_take_r      <= 1'b0;
       first_valid_r     <= 1'b0;
       latest_valid_r    <= 1'b0;
     end else if (place_r == PL_SCAN) begin
-      scan_r <= (32'(scan_r) == NUM_PATHS) ? '0 : scan_r + 1'b1;
+      scan_r        <= scan_next;
+      scan_take_r   <= (32'(scan_next) < NUM_PATHS) && considered_r[scan_next[PATH_W-1:0]];
+      scan_margin_r <= margin_snap_r[scan_next[PATH_W-1:0]];
       // Minimum latency is anchored on the latest path, which is the one
       // sure to be inside the window.
       if (scan_take && (!latest_valid_r || latest_diff[POS_W-1])) begin
@@ -568,7 +606,9 @@ module bl_deskew_ctl
     end else if (place_r == PL_FIRST) begin
       // First frame held by every path whose skew to the latest fits the
       // window; a path past the window cannot hold it and is alarmed later.
-      scan_r            <= scan_r + 1'b1;
+      scan_r            <= scan_next;
+      scan_take_r       <= (32'(scan_next) < NUM_PATHS) && considered_r[scan_next[PATH_W-1:0]];
+      scan_margin_r     <= margin_snap_r[scan_next[PATH_W-1:0]];
       first_take_r      <= scan_take;
       first_gap_r       <= scan_margin - latest_r;
       first_start_r     <= start_snap_r[scan_index];
@@ -764,6 +804,21 @@ module bl_deskew_ctl
   endproperty
   a_rows_in_order :
   assert property (p_rows_in_order);
+
+  property p_target_neighbours;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0])
+      decide |-> target_up_r == target_r + pos_t'(2) && target_down_r == target_r - pos_t'(1);
+  endproperty
+  a_target_neighbours :
+  assert property (p_target_neighbours);
+
+  property p_scan_copy;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0])
+      scan_margin_r == margin_snap_r[scan_index] &&
+      scan_take_r == ((32'(scan_r) < NUM_PATHS) && considered_r[scan_index]);
+  endproperty
+  a_scan_copy :
+  assert property (p_scan_copy);
 `endif
 
 endmodule
