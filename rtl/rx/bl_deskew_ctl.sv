@@ -814,8 +814,8 @@ module bl_deskew_ctl
 
   property p_scan_copy;
     @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0])
-      scan_margin_r == margin_snap_r[scan_index] &&
-      scan_take_r == ((32'(scan_r) < NUM_PATHS) && considered_r[scan_index]);
+      scan_take_r == ((32'(scan_r) < NUM_PATHS) && considered_r[scan_index]) &&
+      (32'(scan_index) >= NUM_PATHS || scan_margin_r == margin_snap_r[scan_index]);
   endproperty
   a_scan_copy :
   assert property (p_scan_copy);
