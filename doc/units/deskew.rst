@@ -215,6 +215,26 @@ with the tree, so a value always comes from the lock set that built it. A
 path that has just locked reads 0xFFFF until its next frame. The interface
 document gives the readout as a verifier checks it.
 
+Timing
+------
+
+The read decision in ``bl_deskew_ctl`` depends on the lock flags of the
+aligners and on the path enables in the same cycle, and used to be followed
+by the 25-bit add of the target (R + D) in that cycle. We now keep the target
+plus two and the target less one in registers beside it, so the decision
+only selects one of three registers. The two neighbours are loaded from the
+target in every cycle, which is enough because a decision never follows
+another decision, a placement or a realignment in the next cycle.
+
+Three other paths were cut in the same way. The fixed-latency reference is
+kept as one flag per path, loaded with the configuration, in front of the
+offset adds. The placement scan loads the margin and the member flag of the
+next path one cycle ahead, so its compare with the latest margin starts at a
+register. The offset measurement registers the word positions of the
+pacing path and of the measured path, and forms the offset from them in the
+next cycle, where it was stored before. None of this moves an event by a
+cycle.
+
 Ports
 -----
 
