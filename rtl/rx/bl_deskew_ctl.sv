@@ -197,6 +197,10 @@ module bl_deskew_ctl
   pos_t                                  anchor_sum_r;
   pos_t                                  place_r_pos;
   pos_t                                  place_target_r;
+  pos_t                                  anchor_margin_r;
+  pos_t                                  fixed_target_r;
+  pos_t                                  min_target_r;
+  logic                                  place_fixed_r;
   pos_t                                  min_gap_r;
   pos_t                                  delay_r;
   pos_t                                  old_ceil_r;
@@ -623,27 +627,36 @@ module bl_deskew_ctl
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      anchor_pos_r   <= '0;
-      latest_pos_r   <= '0;
-      anchor_sum_r   <= '0;
-      place_target_r <= '0;
-      min_gap_r      <= '0;
-      delay_r        <= '0;
-      place_r_pos    <= '0;
-      place_ok_r     <= 1'b0;
+      anchor_pos_r    <= '0;
+      latest_pos_r    <= '0;
+      anchor_sum_r    <= '0;
+      place_target_r  <= '0;
+      anchor_margin_r <= '0;
+      fixed_target_r  <= '0;
+      min_target_r    <= '0;
+      place_fixed_r   <= 1'b0;
+      min_gap_r       <= '0;
+      delay_r         <= '0;
+      place_r_pos     <= '0;
+      place_ok_r      <= 1'b0;
+    end else if (place_r == PL_FIRST) begin
+      // anchor_r and the snapshot stand still from here to the placement
+      anchor_margin_r <= margin_snap_r[anchor_r];
     end else if (place_r == PL_CALC) begin
       case (calc_r)
         3'd0: begin
-          anchor_pos_r <= base_snap_r + margin_snap_r[anchor_r];
+          anchor_pos_r <= base_snap_r + anchor_margin_r;
           latest_pos_r <= base_snap_r + latest_r;
         end
         3'd1:    anchor_sum_r <= anchor_pos_r + anchor_offset_r;
         3'd2: begin
-          place_target_r <= fixed_r ? anchor_sum_r - latency_r : latest_pos_r - guard_r;
+          fixed_target_r <= anchor_sum_r - latency_r;
+          min_target_r   <= latest_pos_r - guard_r;
+          place_fixed_r  <= fixed_r;
           min_gap_r      <= anchor_sum_r - latest_pos_r;
         end
         3'd3: begin
-          place_target_r <= place_target_r + pos_t'(PLACE_LEAD);
+          place_target_r <= (place_fixed_r ? fixed_target_r : min_target_r) + pos_t'(PLACE_LEAD);
           delay_r        <= fixed_r ? latency_r : min_gap_r + guard_r;
         end
         3'd4:    place_r_pos <= ceil_frame(place_target_r);
