@@ -8,9 +8,8 @@ with their versions, are listed in ``tools/README.rst``. Every figure below
 comes from the make target named beside it, and the reports are left in
 ``build/synth/`` and ``build/pnr/``.
 
-The figures were taken on branch ``impl`` at commit 4e595c3, the last commit
-that changes ``rtl/``. Later commits on the branch touch only the flow and the
-documents.
+The first figures were taken on branch ``impl`` at commit 4e595c3. Each later
+section names the commit of the RTL behind its own figures.
 
 Constraints
 -----------
@@ -89,6 +88,73 @@ The latest path of the estimate after the change runs from
 ``g_rx_align[6].u_rx_align.o_locked`` to ``u_deskew.u_ctl.target_r[24]``, met
 by 28 ps. No path of the default build misses the clock, so no timing
 exception was needed.
+
+Deskew target pointer
+~~~~~~~~~~~~~~~~~~~~~
+
+On commit 0099cf7 the latest path of the estimate started at the path
+enables of the committed configuration (``u_csr_pm.active_r``) or at the
+lock flags of the aligners, went through the deskew's judging of the paths
+and the choice of the target step, and ended in a 25-bit ripple add into
+``u_deskew.u_ctl.target_r``. Step and add were done in one cycle.
+
+We changed ``bl_deskew_ctl`` in two steps, as "Timing" in the deskew
+document describes. The first (commit 180a371) keeps the target plus two and
+the target less one in registers, so the step only selects a register, and
+also cuts the offset adds, the placement scan and the offset measurement.
+The estimate then named the placement arithmetic
+(``u_deskew.u_ctl.fixed_r`` to ``u_deskew.u_ctl.place_target_r[24]``), so
+the second (commit 6eb1776) loads the anchor's margin ahead of the placement
+and selects the target after both subtracts. Neither step moves any event of
+the deskew by a cycle. The 23 deskew unit tests and the five
+``formal_sva_deskew*`` runs give the same logs before and after, and the
+top-level deskew tests still pass. The first column was synthesized again on
+the shared machine from the same RTL, which gave the figures of 0099cf7 once
+more.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 31 23 23 23
+
+   * - Figure (``make synth``)
+     - 0099cf7
+     - 180a371
+     - 6eb1776
+   * - Cells
+     - 509,211
+     - 506,549
+     - 505,899
+   * - Registers
+     - 139,693
+     - 139,800
+     - 139,876
+   * - Macros
+     - 122
+     - 122
+     - 122
+   * - Setup slack by the layout estimate, slow corner (ps)
+     - +5
+     - +12
+     - +13
+   * - Latest path
+     - ``u_csr_pm.active_r[69]`` to ``u_deskew.u_ctl.target_r[24]``
+     - ``u_deskew.u_ctl.fixed_r`` to ``u_deskew.u_ctl.place_target_r[24]``
+     - ``u_reasm.o_pay_jc_lost`` to ``u_gmp_demap.tab_mn_r[0][0][12]``
+   * - Run time on the shared machine (s)
+     - 283
+     - 488
+     - 1,335
+
+After the second step no deskew path is among the four latest register paths
+of the estimate, the fourth of which is met by 32 ps. The worst slack of the
+whole build still rose only from +5 ps to +13 ps, because the latest paths
+are now in other units: the demapper's table load from ``u_reasm`` (+13 ps
+and +24 ps), the stripe's reference fill (+32 ps) and the stripe's FIFO to
+``o_tx_data`` (+32 ps). The demapper's paths, like the deskew paths before,
+run through ripple adders of the smallest cells, which suggests that
+synthesis gives up for area whatever slack it finds. The worst slack of the
+estimate then stays within a few tens of picoseconds of the clock wherever
+the logic is, and it does not show the margin of a single path.
 
 Decapsulator chain loop
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -517,6 +583,37 @@ Every unit passes: every net is routed, the detailed router leaves no
 violation, TNS is 0 at both corners and each routed netlist is proved equal
 to its RTL. The tightest figures are the WC setup slack of ``bl_gmp_demap``
 (104 ps) and the BC hold slack of ``bl_decap`` (7.1 ps).
+
+After the deskew target pointer change (commit 6eb1776), ``make
+pnr-bl_deskew`` passes again with every net routed, no DRC violation and the
+routed netlist proved equal to its RTL:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - ``bl_deskew``, pnr build
+     - 0099cf7
+     - 6eb1776
+   * - Instances
+     - 60,963
+     - 62,612
+   * - Die (um)
+     - 140.9
+     - 141.7
+   * - Routed nets
+     - 18,184
+     - 18,560
+   * - WC setup / hold (ps)
+     - 429.6 / 54.9
+     - 505.2 / 54.6
+   * - BC setup / hold (ps)
+     - 1081.4 / 15.0
+     - 1127.6 / 15.6
+
+The latest routed path of the unit now runs from the input ``i_locked[1]``,
+which carries the port budget of a quarter period, into
+``u_ctl.ptr_r[23]``. The tightest figures of the pnr build are unchanged.
 
 Equivalence
 -----------

@@ -226,14 +226,21 @@ only selects one of three registers. The two neighbours are loaded from the
 target in every cycle, which is enough because a decision never follows
 another decision, a placement or a realignment in the next cycle.
 
-Three other paths were cut in the same way. The fixed-latency reference is
-kept as one flag per path, loaded with the configuration, in front of the
-offset adds. The placement scan loads the margin and the member flag of the
-next path one cycle ahead, so its compare with the latest margin starts at a
-register. The offset measurement registers the word positions of the
-pacing path and of the measured path, and forms the offset from them in the
-next cycle, where it was stored before. None of this moves an event by a
-cycle.
+Other paths of the control were cut in the same way:
+
+* The fixed-latency reference is kept as one flag per path, loaded with the
+  configuration, in front of the offset adds.
+* The placement scan loads the margin and the member flag of the next path
+  one cycle ahead, so its compare with the latest margin starts at a
+  register.
+* The offset measurement registers the word positions of the pacing path and
+  of the measured path, and forms the offset from them in the next cycle,
+  where it was stored before.
+* The placement loads the anchor's margin while it looks for the first
+  common frame, and works out the fixed- and minimum-latency targets side by
+  side before it picks one and adds the 32 words of lead.
+
+None of this moves an event by a cycle.
 
 Ports
 -----
