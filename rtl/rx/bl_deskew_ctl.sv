@@ -135,6 +135,7 @@ module bl_deskew_ctl
   logic   [NUM_PATHS-1:0]                pace_set;
   logic                                  pace_any;
   logic   [   PATH_W-1:0]                pace;
+  pos_t   [NUM_PATHS-1:0]                lead;
   pos_t   [NUM_PATHS-1:0]                lead_r;
   logic   [NUM_PATHS-1:0]                lead_ok_r;
   pos_t   [NUM_PATHS-1:0]                lead_d_r;
@@ -170,9 +171,8 @@ module bl_deskew_ctl
   logic   [NUM_PATHS-1:0]                want_offset;
   logic                                  meas_valid_r;
   logic   [   PATH_W-1:0]                meas_path_r;
-  pos_t                                  meas_pace_word_r;
+  pos_t                                  meas_lead_r;
   pos_t                                  meas_word_r;
-  pos_t                                  meas_pace_offset_r;
 
   // Placement
   place_e                                place_r;
@@ -288,6 +288,10 @@ module bl_deskew_ctl
   // positions that the window check sees in the same slot, which keeps R
   // within one word of the exact read position Rw and inside the pair that the
   // window is judged on.
+  for (genvar p = 0; p < NUM_PATHS; p++) begin : g_lead
+    assign lead[p] = i_word_pos[p] + offset[p];
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       lead_r      <= '0;
@@ -296,7 +300,7 @@ module bl_deskew_ctl
       lead_d_ok_r <= '0;
     end else begin
       for (int p = 0; p < NUM_PATHS; p++) begin
-        lead_r[p]      <= i_word_pos[p] + offset[p];
+        lead_r[p]      <= lead[p];
         lead_ok_r[p]   <= pace_set[p];
         lead_d_r[p]    <= lead_r[p];
         lead_d_ok_r[p] <= lead_ok_r[p] & pace_set[p];
@@ -445,15 +449,13 @@ module bl_deskew_ctl
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      meas_path_r        <= '0;
-      meas_pace_word_r   <= '0;
-      meas_word_r        <= '0;
-      meas_pace_offset_r <= '0;
+      meas_path_r <= '0;
+      meas_lead_r <= '0;
+      meas_word_r <= '0;
     end else begin
-      meas_path_r        <= lowest(want_offset);
-      meas_pace_word_r   <= i_word_pos[pace];
-      meas_word_r        <= i_word_pos[lowest(want_offset)];
-      meas_pace_offset_r <= offset[pace];
+      meas_path_r <= lowest(want_offset);
+      meas_lead_r <= lead[pace];
+      meas_word_r <= i_word_pos[lowest(want_offset)];
     end
   end
 
@@ -474,8 +476,7 @@ module bl_deskew_ctl
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) offset_r <= '0;
     else if (place_r == PL_PLACE && place_ok_r) offset_r[anchor_r] <= anchor_offset_r;
-    else if (meas_valid_r)
-      offset_r[meas_path_r] <= meas_pace_word_r - meas_word_r + meas_pace_offset_r;
+    else if (meas_valid_r) offset_r[meas_path_r] <= meas_lead_r - meas_word_r;
   end
 
   // Alignment start: every enabled path locked, or the timeout after the first
