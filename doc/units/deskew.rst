@@ -233,9 +233,10 @@ Other paths of the control were cut in the same way:
 * The placement scan loads the margin and the member flag of the next path
   one cycle ahead, so its compare with the latest margin starts at a
   register.
-* The offset measurement registers the word positions of the pacing path and
-  of the measured path, and forms the offset from them in the next cycle,
-  where it was stored before.
+* The offset measurement registers the pacing path's estimate of the
+  anchor's position (its word position plus its offset, the sum that the read
+  pacing uses) and the measured path's word position. Their difference is
+  stored as the offset in the next cycle, as before.
 * The placement loads the anchor's margin while it looks for the first
   common frame, and works out the fixed- and minimum-latency targets side by
   side before it picks one and adds the 32 words of lead.
