@@ -98,15 +98,17 @@ lock flags of the aligners, went through the deskew's judging of the paths
 and the choice of the target step, and ended in a 25-bit ripple add into
 ``u_deskew.u_ctl.target_r``. Step and add were done in one cycle.
 
-We changed ``bl_deskew_ctl`` in two steps, as "Timing" in the deskew
+We changed ``bl_deskew_ctl`` in three steps, as "Timing" in the deskew
 document describes. The first (commit 180a371) keeps the target plus two and
 the target less one in registers, so the step only selects a register, and
 also cuts the offset adds, the placement scan and the offset measurement.
 The estimate then named the placement arithmetic
 (``u_deskew.u_ctl.fixed_r`` to ``u_deskew.u_ctl.place_target_r[24]``), so
 the second (commit 6eb1776) loads the anchor's margin ahead of the placement
-and selects the target after both subtracts. Neither step moves any event of
-the deskew by a cycle. The 23 deskew unit tests and the five
+and selects the target after both subtracts. The third (commit 4efcd86)
+takes the pacing path's sum for the offset measurement from the read pacing,
+so that no stage of the measurement holds two adds. No step moves any event
+of the deskew by a cycle. The 23 deskew unit tests and the five
 ``formal_sva_deskew*`` runs give the same logs before and after, and the
 top-level deskew tests still pass. The first column was synthesized again on
 the shared machine from the same RTL, which gave the figures of 0099cf7 once
@@ -114,21 +116,25 @@ more.
 
 .. list-table::
    :header-rows: 1
-   :widths: 31 23 23 23
+   :widths: 24 19 19 19 19
 
    * - Figure (``make synth``)
      - 0099cf7
      - 180a371
      - 6eb1776
+     - 4efcd86
    * - Cells
      - 509,211
      - 506,549
      - 505,899
+     - 509,131
    * - Registers
      - 139,693
      - 139,800
      - 139,876
+     - 139,847
    * - Macros
+     - 122
      - 122
      - 122
      - 122
@@ -136,25 +142,33 @@ more.
      - +5
      - +12
      - +13
+     - +33
    * - Latest path
      - ``u_csr_pm.active_r[69]`` to ``u_deskew.u_ctl.target_r[24]``
      - ``u_deskew.u_ctl.fixed_r`` to ``u_deskew.u_ctl.place_target_r[24]``
      - ``u_reasm.o_pay_jc_lost`` to ``u_gmp_demap.tab_mn_r[0][0][12]``
+     - ``u_stripe.g_path[4].u_fifo.rd_ptr_r[0]`` to the output
+       ``o_tx_data[513]``
    * - Run time on the shared machine (s)
      - 283
      - 488
      - 1,335
+     - 320
 
-After the second step no deskew path is among the four latest register paths
-of the estimate, the fourth of which is met by 32 ps. The worst slack of the
-whole build still rose only from +5 ps to +13 ps, because the latest paths
-are now in other units: the demapper's table load from ``u_reasm`` (+13 ps
-and +24 ps), the stripe's reference fill (+32 ps) and the stripe's FIFO to
-``o_tx_data`` (+32 ps). The demapper's paths, like the deskew paths before,
-run through ripple adders of the smallest cells, which suggests that
-synthesis gives up for area whatever slack it finds. The worst slack of the
-estimate then stays within a few tens of picoseconds of the clock wherever
-the logic is, and it does not show the margin of a single path.
+On the final RTL the latest path of the estimate runs from a stripe FIFO to
+the output ``o_tx_data``, which carries the port budget of a quarter period.
+The latest path between registers is in the register block
+(``u_csr_pm.g_path[0].g_cnt[8].u_counter.count_r[16]`` to
+``u_csr_pm.prdata_r[31]``, +57 ps), and no deskew path is among the four
+latest register paths of the estimate.
+
+A single run says little about one path. Between the last two columns only
+the offset measurement of the deskew changed, and the worst slack moved by
+20 ps in another unit, because synthesis draws the cells of the whole build
+anew on any change of the text. The paths that it leaves near the clock, in
+the deskew before and in the demapper at 6eb1776, run through ripple adders
+of the smallest cells, which suggests that synthesis gives up for area
+whatever slack it finds.
 
 Decapsulator chain loop
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -584,7 +598,7 @@ violation, TNS is 0 at both corners and each routed netlist is proved equal
 to its RTL. The tightest figures are the WC setup slack of ``bl_gmp_demap``
 (104 ps) and the BC hold slack of ``bl_decap`` (7.1 ps).
 
-After the deskew target pointer change (commit 6eb1776), ``make
+After the deskew target pointer change (commit 4efcd86), ``make
 pnr-bl_deskew`` passes again with every net routed, no DRC violation and the
 routed netlist proved equal to its RTL:
 
@@ -594,26 +608,27 @@ routed netlist proved equal to its RTL:
 
    * - ``bl_deskew``, pnr build
      - 0099cf7
-     - 6eb1776
+     - 4efcd86
    * - Instances
      - 60,963
-     - 62,612
+     - 61,710
    * - Die (um)
      - 140.9
-     - 141.7
+     - 141.4
    * - Routed nets
      - 18,184
-     - 18,560
+     - 18,057
    * - WC setup / hold (ps)
      - 429.6 / 54.9
-     - 505.2 / 54.6
+     - 579.5 / 43.1
    * - BC setup / hold (ps)
      - 1081.4 / 15.0
-     - 1127.6 / 15.6
+     - 1163.7 / 16.5
 
-The latest routed path of the unit now runs from the input ``i_locked[1]``,
+The latest routed path of the unit now runs from the input ``i_wr_word[11]``,
 which carries the port budget of a quarter period, into
-``u_ctl.ptr_r[23]``. The tightest figures of the pnr build are unchanged.
+``g_path[1].u_path.o_word_pos[23]``, outside the control. The tightest
+figures of the pnr build are unchanged.
 
 Equivalence
 -----------
@@ -673,6 +688,11 @@ Control outputs of both sides, ``top_paths_2``   known from the second edge
                                                  after reset to the end
 ``make pnr-gl``                                  ``TEST PASSED``
 ===============================================  ==============================
+
+After the deskew target pointer change (commit 4efcd86), ``make
+pnr-top-netlist`` gave 321,333 cells (88,797 registers) and 60 macros, with
+the clock met by 37 ps in the layout estimate, and ``make pnr-gl`` passed
+again with every control output known from the second edge after reset.
 
 We also ran the synthesis tool's reset check on the netlist. It holds reset
 low for 20 cycles with every other input unknown and counts the register bits
