@@ -267,6 +267,34 @@ with the tree, so a value always comes from the lock set that built it. A
 path that has just locked reads 0xFFFF until its next frame. The interface
 document gives the readout as a verifier checks it.
 
+Timing
+------
+
+The read decision in ``bl_deskew_ctl`` depends on the lock flags of the
+aligners and on the path enables in the same cycle, and used to be followed
+by the 25-bit add of the target (R + D) in that cycle. We now keep the target
+plus two and the target less one in registers beside it, so the decision
+only selects one of three registers. The two neighbours are loaded from the
+target in every cycle, which is enough because a decision never follows
+another decision, a placement or a realignment in the next cycle.
+
+Other paths of the control were cut in the same way:
+
+* The fixed-latency reference is kept as one flag per path, loaded with the
+  configuration, in front of the offset adds.
+* The placement scan loads the margin and the member flag of the next path
+  one cycle ahead, so its compare with the latest margin starts at a
+  register.
+* The offset measurement registers the pacing path's estimate of the
+  anchor's position (its word position plus its offset, the sum that the read
+  pacing uses) and the measured path's word position. Their difference is
+  stored as the offset in the next cycle, as before.
+* The placement loads the anchor's margin while it looks for the first
+  common frame, and works out the fixed- and minimum-latency targets side by
+  side before it picks one and adds the 32 words of lead.
+
+None of this moves an event by a cycle.
+
 Ports
 -----
 
