@@ -37,6 +37,7 @@ module bl_tb_apb #(
   bit              done_slverr;
   bit              access_done;
   int unsigned     wait_states;
+  event            access_ended;
 
   initial begin
     o_psel = 1'b0;
@@ -63,6 +64,7 @@ module bl_tb_apb #(
         access_done = 1'b1;
         accesses++;
         completed++;
+        ->access_ended;
       end else begin
         if (i_pready !== 1'b0) note_error($sformatf("pready is %b at 0x%03h", i_pready, o_paddr));
         wait_states++;
@@ -103,7 +105,9 @@ module bl_tb_apb #(
     longint unsigned ticket;
     pending.push_back('{write: write, addr: addr, wdata: wdata, strb: strb});
     ticket = ++issued;
-    wait (completed >= ticket);
+    // Waiting on the event rather than on the ticket keeps one trigger for
+    // every inlined copy of this task, which Verilator otherwise makes per copy.
+    while (completed < ticket) @(access_ended);
     rdata = done_rdata;
     slverr = done_slverr;
     if ($isunknown(slverr)) note_error($sformatf("pslverr is %b at 0x%03h", slverr, addr));

@@ -856,23 +856,31 @@
   endtask
 
   task automatic run_resize_errors(string name, output bit handled);
+    string phase;
+    int side;
     handled = 1'b1;
+    side = SIDE_A;
     case (name)
-      "top_rsz_lost_req": test_lost_messages("req");
-      "top_rsz_lost_ack": test_lost_messages("ack");
-      "top_rsz_lost_switch": test_lost_messages("switch");
-      "top_rsz_timeout_rx_reset": test_silent_far_end("rx_reset");
-      "top_rsz_timeout_rx_off": test_silent_far_end("rx_off");
-      "top_rsz_nack_not_locked": test_nack_not_locked("los");
-      "top_rsz_nack_not_hunted": test_nack_not_locked("not_hunted");
+      "top_rsz_lost_req", "top_rsz_lost_ack", "top_rsz_lost_switch": begin
+        phase = name.substr(13, name.len() - 1);
+        test_lost_messages(phase);
+      end
+      "top_rsz_timeout_rx_reset", "top_rsz_timeout_rx_off": begin
+        phase = name.substr(16, name.len() - 1);
+        test_silent_far_end(phase);
+      end
+      "top_rsz_nack_not_locked", "top_rsz_nack_not_hunted": begin
+        phase = name == "top_rsz_nack_not_locked" ? "los" : "not_hunted";
+        test_nack_not_locked(phase);
+      end
       "top_rsz_commit_busy": test_commit_busy();
       "top_rsz_both_ends": test_both_ends();
-      "top_rsz_reset_hw_a": test_reset_mid_ramp(SIDE_A, "hw");
-      "top_rsz_reset_tx_a": test_reset_mid_ramp(SIDE_A, "tx");
-      "top_rsz_reset_rx_a": test_reset_mid_ramp(SIDE_A, "rx");
-      "top_rsz_reset_hw_b": test_reset_mid_ramp(SIDE_B, "hw");
-      "top_rsz_reset_tx_b": test_reset_mid_ramp(SIDE_B, "tx");
-      "top_rsz_reset_rx_b": test_reset_mid_ramp(SIDE_B, "rx");
+      "top_rsz_reset_hw_a", "top_rsz_reset_tx_a", "top_rsz_reset_rx_a",
+      "top_rsz_reset_hw_b", "top_rsz_reset_tx_b", "top_rsz_reset_rx_b": begin
+        phase = name.substr(14, 15);
+        if (name.getc(17) == "b") side = SIDE_B;
+        test_reset_mid_ramp(side, phase);
+      end
       default: handled = 1'b0;
     endcase
   endtask
