@@ -100,23 +100,21 @@ class Build:
             return self.ok
 
 
-# Verilator's own peak memory per build, in GB. A top-level build of two
-# instances takes about 13 GB at eight paths, so builds are admitted against
-# the machine's memory rather than by count, or the kernel kills them.
-TOP_BUILD_GB = {1: 4, 2: 5, 4: 8, 8: 14}
-UNIT_BUILD_GB = 2
-RUN_RESERVE_GB = 6
+# Peak memory of one build in GB, Verilator and its two compile jobs together,
+# as measured with make coverage. A top-level build peaks at 2.8 to 3.3 GB at
+# any path count, two thirds of it GCC on the one file that holds the test
+# sequences. A unit build peaks below 1 GB, except the eight-path builds of
+# the merge at up to 2.2 GB. Builds are admitted against the machine's memory
+# rather than by count, so a larger testbench slows the run instead of the
+# kernel killing it.
+TOP_BUILD_GB = 4
+UNIT_BUILD_GB = 2.5
+# Left for the runs, each below 0.1 GB, and for the rest of the machine
+RUN_RESERVE_GB = 3
 
 
-def build_weight(filelist, compile_args):
-    if not filelist.startswith("dv/top"):
-        return UNIT_BUILD_GB
-    paths = 8
-    for arg in compile_args:
-        match = re.match(r"-GNUM_PATHS=(\d+)$", arg)
-        if match:
-            paths = int(match.group(1))
-    return TOP_BUILD_GB.get(paths, TOP_BUILD_GB[8])
+def build_weight(filelist):
+    return TOP_BUILD_GB if filelist.startswith("dv/top") else UNIT_BUILD_GB
 
 
 def memory_gb():
@@ -359,7 +357,9 @@ def main():
     for test in tests:
         compile_args, _ = split_args(test)
         by_build[(test.filelist, test.top, tuple(compile_args))].append(test)
-    order = sorted(by_build, key=lambda k: (not k[0].startswith("dv/top"), -build_weight(k[0], list(k[2])), k))
+    # Among builds of one weight, the one with the most tests goes first
+    order = sorted(by_build, key=lambda k: (not k[0].startswith("dv/top"), -build_weight(k[0]),
+                                            -len(by_build[k]), k))
     results = []
     seconds_of = {}
     lock = threading.Lock()
@@ -375,7 +375,7 @@ def main():
                 label = "KNOWN " if test.name in known else "FAIL  "
                 print(f"{label} {test.name}: {reason}".rstrip(), flush=True)
 
-    budget = MemoryBudget(max(TOP_BUILD_GB[8], memory_gb() - RUN_RESERVE_GB))
+    budget = MemoryBudget(max(TOP_BUILD_GB, memory_gb() - RUN_RESERVE_GB))
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as run_pool:
         run_futures = []
 
@@ -383,7 +383,7 @@ def main():
             build = builds[key]
             first = by_build[key][0]
             if not first.error and (root / first.filelist).is_file():
-                taken = budget.take(build_weight(first.filelist, list(key[2])))
+                taken = budget.take(build_weight(first.filelist))
                 try:
                     build.run(root, bind_files(first.filelist, root, root / options.binds),
                               options.build_timeout)
