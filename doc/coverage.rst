@@ -47,15 +47,15 @@ How the runner builds
 ``scripts/coverage.py`` reads the same test lists and builds each test in
 Verilator with ``--coverage-line --coverage-user --assert``, one build for each file
 list, top and set of ``-G`` parameters and ``+define+`` options, so tests that
-differ only in plusargs share a build. The 217 test lines need 87 builds, four
-of them of the top-level testbench (eight paths, and one, two and four paths).
-Plusargs other than defines are passed to the run, with ``+test_name=<name>``
+differ only in plusargs share a build. The 288 test lines need 99 builds,
+nine of them of the top-level testbench (eight paths, one, two and four
+paths, and five sets of range parameters). Plusargs other than defines are passed to the run, with ``+test_name=<name>``
 and ``+verilator+seed+<seed>``. A test passes on the same rule as in
 ``run_tests.py``. A build error, a failure or a time-out fails the coverage
 run and is listed by name.
 
-The top-level builds start first because they are the longest, and the tests
-of a build start as soon as it is done. Half as many builds as jobs run at
+The top-level builds start first because they are the longest, the one with
+the most tests first, and the tests of a build start as soon as it is done. Half as many builds as jobs run at
 once, each with two compile jobs. Three settings keep the compile short:
 
 - The model is compiled at ``-O1``, and its run-once code at ``-O0``.
@@ -66,12 +66,33 @@ once, each with two compile jobs. Three settings keep the compile short:
   a small unit build, which went from 44 s to 10 s on a loaded machine.
 - The same wrapper compiles any generated file above 4 MB at ``-O0``. In the
   top-level build that is the file holding the testbench's test sequences as
-  one coroutine of about 107,000 lines, which GCC compiled in 115 s at
-  ``-O0`` and in 540 s at ``-O1`` on the same loaded machine. That code
-  mostly waits on clock edges, so the run is no slower.
+  one coroutine, now about 260,000 lines (20 MB), which GCC compiles at
+  ``-O0`` in 103 s and 2.0 GB. That code mostly waits on clock edges, so the
+  run is no slower.
 
 No build uses ``-march=native``. Verilator warnings do not stop a coverage
 build, since ``make lint`` owns them.
+
+Builds are admitted against the machine's memory, largest first, so that a
+larger testbench slows the run rather than having the kernel kill a build.
+The figures in ``scripts/coverage.py`` come from the builds of ``make
+coverage`` below. A top-level build peaks at 2.8 GB to 3.3 GB, Verilator and
+its two compile jobs together, whatever its path count. A unit build peaks
+below 1 GB, except the eight-path builds of ``bl_reasm`` at up to 2.2 GB.
+Every run stays below 0.1 GB. The runner reserves 4 GB for a top-level build
+and 2.5 GB for a unit build, and leaves 3 GB for the runs and the rest of
+the machine, so eight jobs fit in 24 GB.
+
+Verilator inlines every task at each of its call sites, so the test sequences
+of ``tb_top`` become one coroutine that holds a copy of each helper for every
+call. A wait on an expression that reads a task's own variable becomes a
+trigger of its own in every copy. The APB master used to wait on
+``completed >= ticket``, which gave 1,432 triggers, and Verilator's scheduler
+then took 4 GB to elaborate ``tb_top`` without the resize error-path tests
+and up to 24 GB with them. The master now waits on one event per bus and
+checks each response in its own process, and ``verilator --lint-only`` of
+the whole testbench takes 0.34 GB and 48 s. A task of the top-level
+testbench should wait only on module signals and events.
 
 The data of the passing tests is merged with ``verilator_coverage`` and
 written as an LCOV trace (``build/coverage/coverage.info``) for the files
@@ -215,32 +236,31 @@ short, 34 long and 93 holed of 160).
 Results
 -------
 
-We ran every test of the branch in Verilator in two parts, the unit tests and
-the top-level tests, each with one job, on the shared eight-core machine
-while other runs kept its load average between 12 and 60. The times below are
-therefore wall times on a loaded machine. Of the 217 test lines, 215 pass.
-Four of them (``resize_reset_mid``, ``top_paths_1``, ``top_paths_2``,
-``top_paths_4``) were run again after the testbench fixes below. The figures
-merge the 215 passing runs, with no exclusion in force.
+We ran ``make coverage`` on the merged tree with all eight cores, on a
+machine that other work kept at a load average between 15 and 30, so the
+times below are wall times on a loaded machine. All 288 test lines were built
+and run in 99 builds. 287 pass, and ``formal_sva_resize`` fails as listed in
+``dv/known_failing.list``. The figures merge the 287 passing runs, with no
+exclusion in force.
 
 =================  ==================  ==================
 Unit               Lines               Branches
 =================  ==================  ==================
-bl_csr_pm          304/305 (99.7%)     94/95 (98.9%)
-bl_decap           467/471 (99.2%)     138/142 (97.2%)
-bl_deskew          407/410 (99.3%)     181/188 (96.3%)
-bl_encap_pace      266/266 (100%)      156/156 (100%)
-bl_gmp_ctl         125/135 (92.6%)     69/79 (87.3%)
-bl_gmp_demap       275/277 (99.3%)     110/112 (98.2%)
-bl_gmp_map         196/196 (100%)      111/111 (100%)
+bl_csr_pm          314/315 (99.7%)     102/103 (99.0%)
+bl_decap           545/549 (99.3%)     159/163 (97.5%)
+bl_deskew          503/506 (99.4%)     214/220 (97.3%)
+bl_encap_pace      299/299 (100%)      165/165 (100%)
+bl_gmp_ctl         157/165 (95.2%)     83/91 (91.2%)
+bl_gmp_demap       313/315 (99.4%)     131/133 (98.5%)
+bl_gmp_map         230/230 (100%)      120/120 (100%)
 bl_imux_top        37/37 (100%)        3/3 (100%)
 bl_rate_rec        109/118 (92.4%)     64/72 (88.9%)
-bl_reasm           230/230 (100%)      91/91 (100%)
-bl_resize          352/359 (98.1%)     153/160 (95.6%)
-bl_rx_align        157/157 (100%)      53/53 (100%)
+bl_reasm           264/264 (100%)      101/101 (100%)
+bl_resize          377/380 (99.2%)     164/169 (97.0%)
+bl_rx_align        166/166 (100%)      59/59 (100%)
 bl_stripe          112/115 (97.4%)     64/67 (95.5%)
-common             49/50 (98.0%)       34/35 (97.1%)
-Total              3086/3126 (98.7%)   1321/1364 (96.8%)
+common             53/54 (98.1%)       38/39 (97.4%)
+Total              3479/3513 (99.0%)   1467/1505 (97.5%)
 =================  ==================  ==================
 
 Both totals are above 90%, so no exclusion is needed. The branches left are
@@ -253,159 +273,109 @@ reached.
 Cover points
 ~~~~~~~~~~~~
 
-All 71 cover points of the plan were reached. Every top-level event was
-reached, and all but three by a top-level test as well (``build/coverage/cover_points_by_test.txt`` lists the tests):
+All 71 cover points of the plan were reached, and every top-level event was
+reached by a top-level test as well
+(``build/coverage/cover_points_by_test.txt`` lists the tests):
 
 ==============================  ==========================================
 Cover property                  Top-level tests that reached it
 ==============================  ==========================================
-``resize_done``                 ``top_resize_80_8_80`` and others
-``resize_nacked``               none yet, unit tests only
-``resize_timeout``              none yet, unit tests only
-``resize_refused_busy``         ``top_resize_during_add``
-``resize_path_added``           ``top_resize_80_8_80``
+``resize_done``                 ``top_resize_80_8_80`` and 18 others
+``resize_nacked``               ``top_rsz_nack_not_locked``,
+                                ``top_rsz_nack_not_hunted``
+``resize_timeout``              ``top_rsz_timeout_rx_reset``,
+                                ``top_rsz_timeout_rx_off``
+``resize_refused_busy``         ``top_rsz_commit_busy``,
+                                ``top_resize_during_add``, ``top_ramp_refused``,
+                                ``top_ramp_refused_r1``
+``resize_path_added``           ``top_resize_80_8_80``, ``top_rsz_both_ends``
+                                and three others
 ``resize_path_removed``         ``top_remove_most_delayed``,
-                                ``top_resize_80_8_80``
+                                ``top_resize_80_8_80``, ``top_rsz_both_ends``,
+                                ``top_rsz_lost_switch``
 ``deskew_realign_min``          ``top_hw_reset_mid_traffic``,
-                                ``top_tx_soft_reset``
+                                ``top_tx_soft_reset`` and seven others
 ``deskew_realign_fixed``        ``top_relock20``
 ``deskew_out_of_range``         ``top_skew_past_limit``
 ``reasm_jc_lost_both_copies``   ``top_jc_lost``
 ``gmp_ctl_seq_wrap_in_ramp``    ``top_seq_wrap_in_ramp``
 ``encap_drop_short``,           ``top_basic_8p_80s``, ``top_paths_1``,
-``_long``, ``_holed``           ``top_paths_2``
-``decap_queue_half``            none yet, ``decap_burst`` and
-                                ``decap_overflow`` only
+``_long``, ``_holed``           ``top_paths_2``, ``top_paths_4``
+``decap_queue_half``            ``top_r2_1_clock_offset``,
+                                ``top_rate_clock_offset_neg``
 ==============================  ==========================================
-
-The resize error-path tests being written for the top level are expected to
-reach NACKED and TIMEOUT there, and a burst test of the egress at the top level
-the half-full queue.
 
 Tests that differ between the simulators
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Five tests failed in Verilator and passed in the simulator. Three were
-testbench faults, fixed on this branch, and two are in
-``dv/known_failing.list``:
+Every test of the merged tree passes in both simulators, except
+``formal_sva_resize``, which fails in Verilator on ``a_request_bounded`` and
+passes in the simulator. It is in ``dv/known_failing.list`` with what is
+known. ``top_bit_errors`` passed at seed 8 in both Verilator runs of this
+tree, after the APB change described under "How the runner builds", and
+stays in the list until its trace is done.
 
-- ``deskew_dr4_late_standby`` waited 16,330 frames instead of 74 and hit the
-  watchdog. Verilator 5.052 reads the packed field ``cfg.slew_rows`` too wide
-  (together with ``align_timeout``) when an integer sum that holds it is
-  passed straight to the ``real`` argument of ``frames()``. The sum now goes
-  through an ``int`` first. The latency then grows from 42 to 2,078 cycles for
-  2,032 words in both simulators.
-- ``resize_reset_mid`` read the last result in the same edge that takes the
-  result pulse, so it saw the value from before. In the simulator that value
-  was still unknown and the check could not fail. It now reads the result half
-  a cycle later, and passes in both.
-- ``top_paths_4`` stopped at frame 1 because the link monitor's ``started``
-  and ``complete`` masks had no initial value, so the paths above
-  ``NUM_PATHS`` read as random in Verilator (and as unknown in the simulator,
-  where a comparison with them was never true). They now start at zero.
-- ``top_bit_errors`` fails at seed 8: packet 18 from A to B comes out with
-  exactly the payload bit that the line flipped, but it was not marked as hit,
-  so the scoreboard counts it as corrupted. In Verilator seed 102 fails the
-  same way and seeds 101 and 103 pass, while the simulator passes seed 8 and
-  seeds 101 to 106. That points to an ordering between the line model and the
-  link monitor that the simulator does not take, but the cause is not found
-  yet.
-- ``top_r2_1_clock_offset`` delivers no packet at B in the measured window,
-  also with ``+ppm_b=0`` and 20,000 cycles. The cause is not found yet.
+These Verilator 5.052 faults were found on the way, and each testbench was
+rewritten so that both simulators agree:
 
-``rate_rec_2p_f16`` and ``rate_rec_4p_f64`` no longer stop Verilator with an
-internal fault. The testbench read two internal signals of the unit through
-hierarchical names, one of them compared with an enum constant of the
-instance, and Verilator 5.052 faulted while elaborating that at frames below
-256 words. A bound probe module now reads them inside the unit.
+- An integer sum passed straight to a ``real`` argument read the packed field
+  ``cfg.slew_rows`` too wide (``deskew_dr4_late_standby``,
+  ``deskew_active_members``, ``deskew_active_members_8paths``). The sum now
+  goes through an ``int`` first.
+- Two nonblocking assignments to one signal in one time step, from a task,
+  were committed in the wrong order (``top_r2_1_clock_offset``, whose client
+  dropped and raised valid between back-to-back packets, and
+  ``decap_queue_random``). Every such signal now gets one write per cycle.
+- Per-byte nonblocking writes to a beat never reached the design, and a class
+  handle initialized in its declaration inside a static block was constructed
+  once (``tlm_delin_first_confirmation``). The beat is built in a local
+  variable and the handle is constructed in the block.
+- Masks of the link monitor without an initial value read as random for the
+  paths above ``NUM_PATHS`` (``top_paths_4``). They now start at zero.
+- A result read in the same edge that takes its pulse saw the value from
+  before (``resize_reset_mid``). It is now read half a cycle later.
+- From random values the clock fell at time 0, and the testbench released the
+  reset before any rising edge (``gmp_ctl_law_rand_init``). The release now
+  waits for the first cycle.
+- Two internal signals of the rate recovery read through hierarchical names
+  stopped Verilator with an internal fault at frames below 256 words
+  (``rate_rec_2p_f16``, ``rate_rec_4p_f64``). A bound probe module now reads
+  them inside the unit.
 
 State of the merged tree
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-The figures above were measured on the 217 test lines of the branch that
-brought the suite into Verilator. The suite has since grown to about 300
-lines, and a run of the whole merged suite in Verilator has not completed.
-Every top-level build was killed by the kernel for lack of memory. The cause
-is the size of the elaborated testbench, not the design: ``verilator
---lint-only`` of ``tb_top`` alone peaks at 24 GB and 2 min 19 s, against 1.5
-GB and 33 s with the test sequences of the resize error-path tests
-(``dv/top/tb_top_resize_errors.svh``) left out. Three of those six sequences
-take it to 6.2 GB and the other three to 11.7 GB, so the growth comes from
-Verilator expanding every task that each sequence calls. The machine has 24
-GB, so ``make coverage`` is not part of CI until the top-level testbench is
-split into builds that each hold a few of these sequences. The runner already
-admits builds against the machine's memory, largest first.
-
-Of the merged suite, these ran in Verilator and failed where the simulator
-passes, and were fixed in their testbenches:
-
-- ``top_r2_1_clock_offset``: Verilator 5.052 commits two nonblocking
-  assignments to one signal from one task in one time step in the wrong
-  order, so the client's valid stayed low after a back-to-back packet. The
-  client now drops valid only when no packet follows. The test has not been
-  rerun in Verilator since, so it stays in ``dv/known_failing.list``.
-- ``tlm_delin_first_confirmation``: per-byte nonblocking writes to the beat
-  never reached the design, and a class handle initialized in its
-  declaration inside a static block was constructed once. The beat is built
-  in a local variable, and the handle is constructed in the block.
-- ``decap_queue_random``: the same fault with two nonblocking writes to one
-  input vector in one time step. Every input now gets one write per cycle.
-- ``deskew_active_members`` and ``deskew_active_members_8paths``: the integer
-  sum passed to a ``real`` argument, as in ``deskew_dr4_late_standby``.
-- ``gmp_ctl_law_rand_init``: from random values the clock fell at time 0 and
-  the testbench released the reset before any rising edge. The release now
-  waits for the first cycle.
-
-``formal_sva_resize`` fails in Verilator on ``a_request_bounded`` and passes
-in the simulator, and ``top_bit_errors`` fails at seeds 8 and 102 in
-Verilator. Both are in ``dv/known_failing.list`` with what is known.
+``make coverage`` completes on the merged tree and is part of CI, after the
+proofs. Before, every top-level build was killed by the kernel for lack of
+memory, because ``verilator --lint-only`` of ``tb_top`` peaked at 24
+GB. The cause was the APB master's wait on each call's own ticket, described
+under "How the runner builds", and not the design. With the master waiting
+on one event, the top-level testbench builds as one whole again, with every
+test sequence in it, and no build needs a define of its own.
 
 Time
 ~~~~
 
-==========================  ==========  ==========================================
-Step                        Wall time   Conditions
-==========================  ==========  ==========================================
-83 unit builds              3,893 s     one at a time, 10 s to 223 s each
-199 unit test runs          84 s        all together
-Top build, eight paths      935 s       grouped by Verilator, all at ``-O1``, load
-                                        about 50
-Top build, four paths       520 s       grouped, load about 25 (363 s at load 12)
-Top build, one path         195 s       not grouped, large file at ``-O0``, load
-                                        about 12
-Top build, two paths        156 s       the same
-==========================  ==========  ==========================================
-
-Verilator 5.052 concatenates the eight- and four-path models into two files,
-one per build job, so the large-file rule does not apply there and the build
-is two serial compiles. The one- and two-path models are not grouped.
+The run took 2,333 s (39 minutes) on the loaded machine. The 99 builds took
+9,261 s of build time in all, four at a time, and they set the wall time: the
+nine top-level builds took 424 s to 598 s each and ran first, and the 90 unit
+builds took 4,509 s together, the longest being the eight-path merge builds
+(``reasm_8p_f64`` 310 s, ``reasm_heavy_faults`` 269 s, ``reasm_8p`` 239 s).
+The runs took 3,396 s in all, 197 s of it for the 236 unit tests:
 
 =============================  =========
 Top-level test                 Run (s)
 =============================  =========
-top_long_8p_80s                1,007
-top_r2_1_clock_offset          156
-top_relock20                   141
-top_resize_80_8_80             96
-top_seq_wrap_in_ramp           66
-top_basic_8p_80s               31
-top_resize_during_add          30
-top_remove_most_delayed        26
-top_hw_reset_mid_traffic       24
-top_tx_soft_reset              22
-top_path_loss_regain           21
-top_rx_soft_reset              21
-top_jc_lost                    18
-top_paths_1                    13
-top_paths_2                    11
-top_paths_4                    11
-top_skew_past_limit            9
-top_bit_errors                 8
+top_long_8p_80s                693
+top_rate_clock_offset_neg      232
+top_r2_1_clock_offset          166
+top_resize_80_8_80             144
+top_relock20                   120
+top_rsz_reset_tx_a             99
+top_rsz_reset_hw_a             83
+top_rsz_reset_hw_b             83
+top_rsz_reset_tx_b             83
 =============================  =========
 
-The whole ``make coverage`` was not run on eight free cores, because the
-machine was shared. Replaying the runner's schedule (four builds at once, eight
-runs at once) with the times above gives 33 minutes, almost all of it the
-eight-path build followed by ``top_long_8p_80s``. Note that
-``top_long_8p_80s`` took longer than the 600 s that ``make coverage`` passes
-as ``TEST_TIMEOUT``, so on a loaded machine it needs a longer limit.
+The longest chain is the eight-path build followed by ``top_long_8p_80s``,
+1,291 s, so the builds, not the runs, decide how long the flow takes.
