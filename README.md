@@ -60,6 +60,7 @@ Every command runs from the repository root. CI (`.ci/run`) runs:
 ```
 make lint elab test mutants
 make formal mutant-proofs
+make coverage
 ```
 
 It took 15 minutes on an eight-core machine.
@@ -72,7 +73,7 @@ It took 15 minutes on an eight-core machine.
 | `make mutants` | the 30 mutant rows, each a deliberate test bug applied to a copy, against its test or its equivalence proof |
 | `make formal` | the small-size proofs of `formal/*.sby` |
 | `make mutant-proofs` | the equivalence proofs of the mutant rows that no test can catch |
-| `make coverage` | every test of the suite again in Verilator, with line, branch and cover-point coverage (outside CI, see the known issues) |
+| `make coverage` | every test of the suite again in Verilator, with line, branch and cover-point coverage |
 | `make model` | the resize protocol models (outside CI) |
 | `make synth`, `make pnr`, `make pnr-gl` | synthesis of the default build, layout of the pnr build unit by unit, and the gate-level test of the synthesized pnr build (outside CI) |
 
@@ -100,13 +101,14 @@ SDC.
 | Egress queue fill in that case | at most 231 beats, the specification's worst case | 171 beats | `make test TESTS=top_r2_1_clock_offset` |
 | Resize 80 to 8 to 80 slots at one slot per frame, one path removed and added, under traffic | nothing lost, duplicated or reordered | 5,270 and 6,809 packets, all good | `make test TESTS=top_resize_80_8_80` |
 | Resize error paths under traffic: lost messages in each phase, silent far end, NACK, commit while busy, both ends at once, each reset in mid-ramp | the outcome the specification gives, nothing lost | all 15 tests pass | `make test TESTS='top_rsz_*'` |
+| Every resize request ends within the stated bound, T + 2L + R + C + 1 frame starts (C the frame starts during the commit check) | proved, and reached in simulation | proved by k-induction; `formal_sva_resize_worst` ends 72 requests exactly on the bound in both simulators | `make formal`, `make test TESTS='formal_sva_resize*'` |
 | Mutant rows | every row killed or proved equivalent, at most two waived | 25 killed, 4 proved equivalent, 1 waived | `make mutants`, `make mutant-proofs` |
-| Small-size proofs | proved, bounded ones with their depth | 12 tasks pass: the mapper's count (depth 44), order (22) and order under stall (20), map to demap (32), the deskew placement (44) and rows (72 and 66), the resize one-request rule without a bound, its answers (32) and switch (38), and the covers; the resize bound is undecided | `make formal` |
-| Line and branch coverage in Verilator | 90 % each | 98.7 % and 96.8 % over the 217 tests of the suite when it was brought into Verilator; the merged suite is not measured (known issues) | `make coverage` |
-| Setup slack, default build, slow corner, 2,222 ps | ≥ 0 | +5 ps by synthesis's layout estimate (509,211 cells, 122 macros), on the final RTL | `make synth` |
+| Small-size proofs | proved, bounded ones with their depth | 14 tasks pass: the mapper's count (depth 44), order (22) and order under stall (20), map to demap (32), the deskew placement (44), the deskew rows at any skew without a bound (k-induction, depth 6), the resize one-request rule and its bound without a bound on depth (k-induction, depth 8, at frames of 16 to 18 and of 22 to 31 cycles), its answers (32) and switch (38), and the covers | `make formal` |
+| Line and branch coverage in Verilator | 90 % each | 99.0 % of lines and 97.5 % of branches over the 287 passing test lines of the suite, with all 71 cover points of the test plan reached | `make coverage` |
+| Setup slack, default build, slow corner, 2,222 ps | ≥ 0 | +33 ps by synthesis's layout estimate (509,131 cells, 122 macros), on the final RTL; the latest path runs from a stripe FIFO to the port `o_tx_data` under its input-output budget, and the latest register-to-register path has +57 ps | `make synth` |
 | Decapsulator chain loop (DR-9), plain synthesis report | ≥ 0 | +495 ps (−136 ps before the pipelining) | `make synth` |
-| Routed pnr build, per unit, WC setup and BC hold, every net routed, no DRC, equivalence | ≥ 0, 0, proved | all 12 units pass on the final RTL; tightest WC setup +104 ps (`bl_gmp_demap`), tightest BC hold +7.1 ps (`bl_decap`) | `make pnr` |
-| Synthesized pnr build from unknown values, one top-level test | passes, control outputs known | passes, every control output known from the second edge after reset (322,505 cells, clock met by 17 ps in the estimate) | `make pnr-gl` |
+| Routed pnr build, per unit, WC setup and BC hold, every net routed, no DRC, equivalence | ≥ 0, 0, proved | all 12 units pass on the final RTL; tightest WC setup +104 ps (`bl_gmp_demap`), tightest BC hold +7.1 ps (`bl_decap`); `bl_deskew` laid out again after its last change, WC setup +579.5 ps, BC hold +16.5 ps | `make pnr` |
+| Synthesized pnr build from unknown values, one top-level test | passes, control outputs known | passes, every control output known from the second edge after reset (321,333 cells, clock met by 37 ps in the estimate) | `make pnr-gl` |
 
 `doc/coverage.rst`, `doc/formal.rst`, `doc/mutants.rst` and
 `doc/implementation.rst` give the details of the last rows.
@@ -115,37 +117,29 @@ SDC.
 
 Each line is a test, target or feature that is not met yet, with its reason.
 
-- Coverage is not in CI, and the merged suite has not been measured in
-  Verilator. The top-level testbench, with the sequences of the resize
-  error-path tests, takes 24 GB in Verilator's elaboration alone (1.5 GB
-  without them), so every top-level coverage build was killed for lack of
-  memory on this 24 GB machine. The testbench must be split into builds that
-  each hold a few of those sequences. The figures in the table come from the
-  217 tests of the suite when it was first brought into Verilator
-  (`doc/coverage.rst`).
-- Three tests pass in the simulator and fail, or are not yet shown to pass,
-  in Verilator, and stand in `dv/known_failing.list`: `top_bit_errors` fails
-  at seeds 8 and 102 (cause not found), `formal_sva_resize` fires
-  `a_request_bounded` (possibly one frame more than the stated bound, not
-  traced), and `top_r2_1_clock_offset` has a testbench fix that has not been
-  rerun in Verilator.
-- `make formal` proves the resize handshake's one-request rule without a
-  bound and its switch on the named sequence number to depth 38, and the
-  deskew rows at a skew of 22 words either way only. The proof that every
-  request ends within the stated bound is undecided
-  (`formal/known_failing.list`).
 - Mutant row M32 of the egress queue is waived: it is believed equivalent
   and a bounded proof found no difference to step 10, but no induction proof
   closed.
-- The default build meets the clock by only 5 ps in synthesis's layout
-  estimate. The latest path runs from the committed configuration into the
-  deskew's target pointer (`u_deskew.u_ctl.target_r`), and the reset audit
-  took the margin from +28 ps to +5 ps. It needs a pipeline stage before a
-  routed run of the default build can be trusted to close.
+- The default build has not been routed; the requirements ask for its
+  synthesis and timing only. Synthesis's layout estimate meets the clock by
+  33 ps, and it moves by some 20 ps between runs on small RTL changes, so
+  only a routed run could show how much margin the default build keeps.
+- In minimum-latency mode a late member's hold of R overshoots by up to two
+  read slots, because the late flag sees a hold five cycles after it. Under
+  the paths' cadence jitter the skew accepted is therefore
+  DESKEW_WORDS − 2 × guard − 5 words (4,059 at the default size, against
+  the 3,600 words of 8 us), and the guard must be at least the jitter plus
+  2 (deskew unit document, "Cadence jitter").
+- The resize bound is proved at the formal size on frames of 16 to 18 and
+  of 22 to 31 cycles, not on the product's frames of some 512 cycles, and
+  the bring-up, which is not a reconfiguration, is bounded in simulation
+  only.
 - The minimum-latency slew down reads an extra row only in a cycle without
   an arrival. At r = 1 there is no such cycle, because the deskew read and
   the merge run at one word per cycle, so the latency left by a removed late
   path is not given back at the full line rate (design review case R2-6).
+  The architecture never asks for the latency to come back down, so nothing
+  is lost.
 - After a receive-only restart with 8 us of skew, alignment completes about
   five frames after the last lock, which the design review shows to be
   inherent (finding DR-10).
