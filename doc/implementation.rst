@@ -84,7 +84,7 @@ loop of the delineation shows +495 ps in the plain report. The resets took
 the estimate from +28 ps to +5 ps, so the deskew's target pointer is the
 first place for another pipeline stage.
 
-The latest path of the estimate after the change runs from
+Before the reset audit, the latest path of the estimate ran from
 ``g_rx_align[6].u_rx_align.o_locked`` to ``u_deskew.u_ctl.target_r[24]``, met
 by 28 ps. No path of the default build misses the clock, so no timing
 exception was needed.
