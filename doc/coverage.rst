@@ -236,12 +236,12 @@ short, 34 long and 93 holed of 160).
 Results
 -------
 
-We ran ``make coverage`` on the merged tree with all eight cores, on a
-machine that other work kept at a load average between 15 and 30, so the
-times below are wall times on a loaded machine. All 288 test lines were built
-and run in 99 builds. 287 pass, and ``formal_sva_resize`` fails as listed in
-``dv/known_failing.list``. The figures merge the 287 passing runs, with no
-exclusion in force.
+We ran ``make coverage`` on the merged tree with all eight cores, twice from
+an empty build folder: once while other work kept the machine at a load
+average between 15 and 30, and once with little else running. All 288 test
+lines were built and run in 99 builds each time, with the same result. 287
+pass, and ``formal_sva_resize`` fails as listed in ``dv/known_failing.list``.
+The figures merge the 287 passing runs, with no exclusion in force.
 
 =================  ==================  ==================
 Unit               Lines               Branches
@@ -356,26 +356,34 @@ test sequence in it, and no build needs a define of its own.
 Time
 ~~~~
 
-The run took 2,333 s (39 minutes) on the loaded machine. The 99 builds took
-9,261 s of build time in all, four at a time, and they set the wall time: the
-nine top-level builds took 424 s to 598 s each and ran first, and the 90 unit
-builds took 4,509 s together, the longest being the eight-path merge builds
-(``reasm_8p_f64`` 310 s, ``reasm_heavy_faults`` 269 s, ``reasm_8p`` 239 s).
-The runs took 3,396 s in all, 197 s of it for the 236 unit tests:
+From an empty build folder the run took 1,342 s (22 minutes) with little
+else on the machine, and 2,333 s on the loaded machine. The times below are
+from the first. The 99 builds took 5,295 s of build time, four at a time,
+and they set the wall time. The nine top-level builds took 190 s to 404 s
+each and ran first, and the 90 unit builds took 2,661 s together, the longest
+being the eight-path merge builds (``reasm_8p_f64`` 167 s). The runs took
+2,587 s in all, and the longest were these:
 
 =============================  =========
 Top-level test                 Run (s)
 =============================  =========
-top_long_8p_80s                693
-top_rate_clock_offset_neg      232
-top_r2_1_clock_offset          166
-top_resize_80_8_80             144
-top_relock20                   120
-top_rsz_reset_tx_a             99
-top_rsz_reset_hw_a             83
-top_rsz_reset_hw_b             83
-top_rsz_reset_tx_b             83
+top_long_8p_80s                616
+top_rate_clock_offset_neg      183
+top_r2_1_clock_offset          133
+top_resize_80_8_80             107
+top_relock20                   90
+top_rsz_reset_tx_a             73
 =============================  =========
 
 The longest chain is the eight-path build followed by ``top_long_8p_80s``,
-1,291 s, so the builds, not the runs, decide how long the flow takes.
+876 s, so the builds decide how long the flow takes. Every build peaked
+below 3.4 GB, and the machine never used more than 12 GB.
+
+Two ways to shorten it were measured. Compiling the top-level model at
+``-O0`` cut the eight-path build from 339 s to 242 s, but
+``top_rsz_reset_tx_a`` then ran for 465 s instead of 54 s, so the model
+stays at ``-O1``. A second ``make coverage`` over a build folder that was
+kept took 751 s, because Verilator and make found every build up to date
+(104 s of build time in all) and only the runs were left. Verilator writes
+the same C++ for the same sources, so a CI that keeps ``build/coverage/obj``
+between runs only recompiles the builds whose sources changed.
