@@ -76,7 +76,7 @@ build, since ``make lint`` owns them.
 Builds are admitted against the machine's memory, largest first, so that a
 larger testbench slows the run rather than having the kernel kill a build.
 The figures in ``scripts/coverage.py`` come from the builds of ``make
-coverage`` below. A top-level build peaks at 2.8 GB to 3.3 GB, Verilator and
+coverage`` below. A top-level build peaks at 2.8 GB to 3.4 GB, Verilator and
 its two compile jobs together, whatever its path count. A unit build peaks
 below 1 GB, except the eight-path builds of ``bl_reasm`` at up to 2.2 GB.
 Every run stays below 0.1 GB. The runner reserves 4 GB for a top-level build

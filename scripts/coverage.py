@@ -101,7 +101,7 @@ class Build:
 
 
 # Peak memory of one build in GB, Verilator and its two compile jobs together,
-# as measured with make coverage. A top-level build peaks at 2.8 to 3.3 GB at
+# as measured with make coverage. A top-level build peaks at 2.8 to 3.4 GB at
 # any path count, two thirds of it GCC on the one file that holds the test
 # sequences. A unit build peaks below 1 GB, except the eight-path builds of
 # the merge at up to 2.2 GB. Builds are admitted against the machine's memory
