@@ -308,12 +308,17 @@ Cover property                  Top-level tests that reached it
 Tests that differ between the simulators
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Every test of the merged tree passes in both simulators, except
-``formal_sva_resize``, which fails in Verilator on ``a_request_bounded`` and
-passes in the simulator. It is in ``dv/known_failing.list`` with what is
-known. ``top_bit_errors`` passed at seed 8 in both Verilator runs of this
-tree, after the APB change described under "How the runner builds", and
-stays in the list until its trace is done.
+Every test of the merged tree passes in both simulators, and
+``dv/known_failing.list`` is empty. The last two that differed were traced
+to the testbench. ``formal_sva_resize`` fired ``a_request_bounded`` in
+Verilator because the stated bound was one frame short for a commit check
+that spans two frame starts, and the simulator's draws never reached that
+case (the resize protocol document gives the bound, and
+``formal_sva_resize_worst`` now reaches it in both simulators).
+``top_bit_errors`` failed at seeds 8 and 102 because the link monitor checked
+a frame on the edge that moved its last word, while the line model logged
+the hits of that edge in its own process, and Verilator ran the monitor
+first. The monitor now checks a frame one edge later.
 
 These Verilator 5.052 faults were found on the way, and each testbench was
 rewritten so that both simulators agree:

@@ -561,9 +561,13 @@ concurrent assertions, with the real placement.
        every word written. At least a quarter of the rows must have both
        paths valid, as in every deskew test.
    * - ``formal_sva_deskew_window_late_jitter``, ``_window_early_jitter``
-     - The same skews with the default 95 % write cadence. The late case
-       fails (``dv/known_failing.list``): path 0 is alarmed out of range for
-       most of the run, although no stale word or order check fires.
+     - The same skews with the default 95 % write cadence, past the limits
+       that jitter leaves (deskew unit document, "Cadence jitter"). The late
+       case checks that every word's valid flag matches the window flag at
+       its read, and no stale word or order check may fire in either.
+   * - ``formal_sva_deskew_jitter_edge_late``, ``_jitter_edge_early``
+     - Guard 4 and the 95 % cadence at the jitter limits, 19 words behind
+       and 24 ahead. Every row after alignment must have both paths valid.
    * - ``formal_sva_resize``
      - 200,000 cycles, random commits at both ends, 20 % of the messages lost,
        paths out of lock or window now and then. At least 20 handshakes must
