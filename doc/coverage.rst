@@ -47,7 +47,7 @@ How the runner builds
 ``scripts/coverage.py`` reads the same test lists and builds each test in
 Verilator with ``--coverage-line --coverage-user --assert``, one build for each file
 list, top and set of ``-G`` parameters and ``+define+`` options, so tests that
-differ only in plusargs share a build. The 288 test lines need 99 builds,
+differ only in plusargs share a build. The 296 test lines need 100 builds,
 nine of them of the top-level testbench (eight paths, one, two and four
 paths, and five sets of range parameters). Plusargs other than defines are passed to the run, with ``+test_name=<name>``
 and ``+verilator+seed+<seed>``. A test passes on the same rule as in
@@ -236,19 +236,19 @@ short, 34 long and 93 holed of 160).
 Results
 -------
 
-We ran ``make coverage`` on the merged tree with all eight cores, twice from
-an empty build folder: once while other work kept the machine at a load
-average between 15 and 30, and once with little else running. All 288 test
-lines were built and run in 99 builds each time, with the same result. 287
-pass, and ``formal_sva_resize`` fails as listed in ``dv/known_failing.list``.
-The figures merge the 287 passing runs, with no exclusion in force.
+The figures are those of ``make coverage`` in the last run of ``.ci/run``
+from a clean clone of the released tree, with all eight cores. All 296 test
+lines were built and run in 100 builds, and all 296 passed. The figures merge
+every run, with no exclusion in force. An earlier run of the tree before the
+last deskew and formal changes (288 test lines) gave the same totals within
+a few lines.
 
 =================  ==================  ==================
 Unit               Lines               Branches
 =================  ==================  ==================
 bl_csr_pm          314/315 (99.7%)     102/103 (99.0%)
 bl_decap           545/549 (99.3%)     159/163 (97.5%)
-bl_deskew          503/506 (99.4%)     214/220 (97.3%)
+bl_deskew          528/531 (99.4%)     213/219 (97.3%)
 bl_encap_pace      299/299 (100%)      165/165 (100%)
 bl_gmp_ctl         157/165 (95.2%)     83/91 (91.2%)
 bl_gmp_demap       313/315 (99.4%)     131/133 (98.5%)
@@ -260,7 +260,7 @@ bl_resize          377/380 (99.2%)     164/169 (97.0%)
 bl_rx_align        166/166 (100%)      59/59 (100%)
 bl_stripe          112/115 (97.4%)     64/67 (95.5%)
 common             53/54 (98.1%)       38/39 (97.4%)
-Total              3479/3513 (99.0%)   1467/1505 (97.5%)
+Total              3504/3538 (99.0%)   1466/1504 (97.5%)
 =================  ==================  ==================
 
 Both totals are above 90%, so no exclusion is needed. The branches left are
@@ -361,9 +361,16 @@ test sequence in it, and no build needs a define of its own.
 Time
 ~~~~
 
-From an empty build folder the run took 1,342 s (22 minutes) with little
-else on the machine, and 2,333 s on the loaded machine. The times below are
-from the first. The 99 builds took 5,295 s of build time, four at a time,
+In the last run of ``.ci/run`` from a clean clone, ``make coverage`` took
+1,357 s (23 minutes) with nothing else running, and the whole of CI 2,265 s
+(38 minutes), against the half hour that the requirements aim at. The builds
+set that time. Keeping ``build/coverage/obj`` between runs brought a rerun
+to 751 s, with 104 s of build time, because Verilator writes the same C++
+for the same sources, but a clean clone has no such folder.
+
+Before that, on the tree of 288 test lines, the run took 1,342 s from an
+empty build folder with little else on the machine, and 2,333 s on a loaded
+machine. The times below are from the first. The 99 builds took 5,295 s of build time, four at a time,
 and they set the wall time. The nine top-level builds took 190 s to 404 s
 each and ran first, and the 90 unit builds took 2,661 s together, the longest
 being the eight-path merge builds (``reasm_8p_f64`` 167 s). The runs took

@@ -9,6 +9,8 @@ and rebuilds the packets. The whole block runs on one 450 MHz clock, with APB4
 for control, and targets ASAP7. The design borrows ideas from OTN and claims no
 conformance to it.
 
+This is release 1.0 (tag `v1.0`).
+
 ```
  ingress AXIS ─► bl_encap_pace ─► bl_gmp_map ─► bl_stripe ─► 8 × line TX
                       │  ▲              ▲  │             ▲  │
@@ -63,7 +65,7 @@ make formal mutant-proofs
 make coverage
 ```
 
-It took 15 minutes on an eight-core machine.
+It took 38 minutes on an eight-core machine, 23 of them for coverage.
 
 | Target | What it runs |
 |---|---|
@@ -104,7 +106,7 @@ SDC.
 | Every resize request ends within the stated bound, T + 2L + R + C + 1 frame starts (C the frame starts during the commit check) | proved, and reached in simulation | proved by k-induction; `formal_sva_resize_worst` ends 72 requests exactly on the bound in both simulators | `make formal`, `make test TESTS='formal_sva_resize*'` |
 | Mutant rows | every row killed or proved equivalent, at most two waived | 25 killed, 4 proved equivalent, 1 waived | `make mutants`, `make mutant-proofs` |
 | Small-size proofs | proved, bounded ones with their depth | 14 tasks pass: the mapper's count (depth 44), order (22) and order under stall (20), map to demap (32), the deskew placement (44), the deskew rows at any skew without a bound (k-induction, depth 6), the resize one-request rule and its bound without a bound on depth (k-induction, depth 8, at frames of 16 to 18 and of 22 to 31 cycles), its answers (32) and switch (38), and the covers | `make formal` |
-| Line and branch coverage in Verilator | 90 % each | 99.0 % of lines and 97.5 % of branches over the 287 passing test lines of the suite, with all 71 cover points of the test plan reached | `make coverage` |
+| Line and branch coverage in Verilator | 90 % each | 99.0 % of lines (3,504 of 3,538) and 97.5 % of branches (1,466 of 1,504) over all 296 test lines of the suite, every one passing in Verilator, no exclusion, and all 71 cover points of the test plan reached | `make coverage` |
 | Setup slack, default build, slow corner, 2,222 ps | ≥ 0 | +33 ps by synthesis's layout estimate (509,131 cells, 122 macros), on the final RTL; the latest path runs from a stripe FIFO to the port `o_tx_data` under its input-output budget, and the latest register-to-register path has +57 ps | `make synth` |
 | Decapsulator chain loop (DR-9), plain synthesis report | ≥ 0 | +495 ps (−136 ps before the pipelining) | `make synth` |
 | Routed pnr build, per unit, WC setup and BC hold, every net routed, no DRC, equivalence | ≥ 0, 0, proved | all 12 units pass on the final RTL; tightest WC setup +104 ps (`bl_gmp_demap`), tightest BC hold +7.1 ps (`bl_decap`); `bl_deskew` laid out again after its last change, WC setup +579.5 ps, BC hold +16.5 ps | `make pnr` |
@@ -117,6 +119,9 @@ SDC.
 
 Each line is a test, target or feature that is not met yet, with its reason.
 
+- CI takes 38 minutes against the aim of half an hour. Coverage takes 23 of
+  them, nearly all in its 100 Verilator builds, since a clean clone keeps no
+  build folder. A coverage rerun over a kept build folder took 13 minutes.
 - Mutant row M32 of the egress queue is waived: it is believed equivalent
   and a bounded proof found no difference to step 10, but no induction proof
   closed.
