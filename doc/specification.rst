@@ -102,18 +102,26 @@ significant bit of a word.
    * - JC 15:8
      - mask
      - Member mask: bit p set means path p is a member
-   * - JC 7:0
+   * - JC 7
+     - PV
+     - Parity valid: path PIDX is the parity member of this frame
+   * - JC 6:3
      - reserved
      - Zero
+   * - JC 2:0
+     - PIDX
+     - Parity path index, zero when PV is zero
    * - msg 23:20
      - type
-     - 0 none, 1 REQ, 2 SWITCH, 3 ABORT, 4 ACK, 5 NACK
+     - 0 none, 1 REQ, 2 SWITCH, 3 ABORT, 4 ACK, 5 NACK, 6 PREQ
    * - msg 19:16
      - txn
      - Transaction number
    * - msg 15:0
      - arg
-     - REQ: target slots in 15:8 and target mask in 7:0. SWITCH: the
+     - REQ: target slots in 15:8 and target mask in 7:0. PREQ: target
+       parity field (PV, reserved, PIDX as in JC 7:0) in 15:8 and the member
+       mask in force in 7:0. SWITCH: the
        sequence number S. NACK: the reason (1 busy, 2 path not locked,
        3 path outside the deskew window, 4 over capacity, 5 bad request).
        The other types and the transaction numbers are used as the resize
@@ -583,6 +591,147 @@ frame start. An underrun is an assertion
 failure in simulation. In silicon it stops that path's frames at once, so
 the far end unlocks it, and it is counted and alarmed.
 
+Parity member
+-------------
+
+One sending path of a direction can be its parity member. In every payload
+row of a frame whose JC has PV set, path PIDX carries the XOR of the row's
+Na data lanes, stuff entities included. The receiver can then rebuild any one
+data member's word that is missing at the read pointer, so the loss of one
+path anywhere in a frame loses and marks nothing. The parity member costs
+one path of capacity: seven data members and a parity member carry 80 slots
+only for r ≥ 0.9959, that is at r = 1.
+
+Membership
+~~~~~~~~~~
+
+The membership of a direction is the data member mask plus the parity field
+(PV and PIDX). The parity path must be enabled, sending and not a data
+member, and at least one data member must exist, so a build with one path
+has no parity. P, Na, the lane ranks, the capacity check and the
+slots-per-path rule count data members only. The parity field travels in JC
+bits 7:0 under the JC CRC, so both ends change it at the same frame S, as
+they do the mask.
+
+A parity add, a parity removal or a move of the parity to another path is a
+reconfiguration of its own, committed with ``slots`` and ``tx_members``
+unchanged and run through the same three phases with a PREQ in place of the
+REQ. It has no ramp and completes at S. A data member never turns into the
+parity member in one step: it is removed, then added back as parity. Until S
+the future parity path is a standby that sends stuff, and from S a removed
+parity path sends stuff as a standby until software disables it. The parity
+path in force keeps sending whatever its ``tx_path_enable`` bit, like a
+member. A failed data member is removed with parity in force by the ordinary
+shrink and removal, during which its lanes are rebuilt.
+
+The commit is refused at once (``RSZ_REFUSED``), in addition to the cases of
+`Resize and membership`_, when the committed parity field has PV set and
+
+* PIDX is not a built path, or its ``tx_path_enable`` bit is clear
+* PIDX is set in the committed member mask, or that mask is empty,
+
+and when the committed parity field differs from the one in force while
+``slots`` or ``tx_members`` differ from the target in force as well, since
+each reconfiguration changes one of the two. The bring-up after a transmit
+reset takes slots, members and parity together without a handshake, with
+the same checks.
+
+The far end answers a PREQ with NACK BAD_REQ when its reserved bits are not
+zero, when its mask holds a path that is not built, or when PV is set and
+PIDX is not built, is set in the mask or the mask is empty. A PREQ whose
+parity path differs from the receive parity in force (the parity field that
+``RX_JC`` shows) adds that path, which is judged exactly like an added data
+path: enabled in ``RX_PATHS``, locked, and inside the deskew window, or NACK
+NOT_LOCK or NACK WINDOW. A parity removal is not judged. A REQ whose target
+mask holds the receive parity path in force is answered NACK BAD_REQ.
+
+Transmit
+~~~~~~~~
+
+The striping forms the parity word of every payload row as the XOR of the
+row's data lanes and writes it into the parity path's FIFO in the same row
+write as the members. The overhead words of the parity path are those of any
+path: its own MEMBER index, the common SEQ, both JC copies and both message
+channels. The join, underrun and stuck-line rules of `Transmit pacing`_ apply
+to it as to a member.
+
+Receive
+~~~~~~~
+
+The deskew treats the parity path in force as a member for placement, pacing,
+holds, slews, range and the two-frame realignment rule. The merge takes the
+parity field of the JC with which frame n is demapped (the voted JC(n), or
+the previous JC when frame n is JC lost). A data lane is erased in a row
+when its path is invalid at R for that row, for any of the reasons of
+`Deskew`_ and `Short gaps`_ below. Then, in every payload row:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 18 64
+
+   * - Parity word
+     - Erased data lanes
+     - Result
+   * - valid
+     - none
+     - Passed unchanged. A row whose XOR over all data lanes and the parity
+       word is not zero counts in ``PAR_MISMATCH``, because parity cannot
+       locate a bit error.
+   * - valid
+     - one
+     - That lane is rebuilt as the XOR of the parity word and the other data
+       lanes, passed without an error flag and counted in the ``REBUILT``
+       counter of its path.
+   * - valid
+     - two or more
+     - The erased lanes keep their error flags, and the row counts in
+       ``PAR_UNREC``.
+   * - invalid
+     - any
+     - As without parity. A row with an erased data lane counts in
+       ``PAR_UNREC``.
+
+Rows 0 and 1 are overhead and are never rebuilt. The rebuild is one XOR tree
+and a lane select in one added register stage of the merge, so the merged
+rows reach the demapper one cycle later than without it. The JC vote and the
+far-end messages take their copies from every valid path, the parity path
+included.
+
+Short gaps
+~~~~~~~~~~
+
+A gap in a path's valid cadence that is shorter than the loss-of-signal
+watchdog can lose words without an unlock. In lock, a pause of eight cycles
+or more without a valid word within a frame therefore ends the path's run at
+the last word before the pause. The words after it start a new run that is
+provisional and never valid at R. The run is confirmed when the path's next
+word 0 arrives at the position the aligner counts for it, with a good FAS
+and ID CRC, the previous sequence number plus one and the path's own member
+index, and from then on its words, those after the pause included, are valid
+at R like any others. A word 0 candidate off the counted position is handled
+as described under `Alignment`_, and the provisional run is never confirmed.
+A relock starts a new confirmed run. The words of the old run stay valid at
+R up to the last word before the pause. With parity in force the words of a
+provisional run are erased and rebuilt, so the gap is hitless. Without
+parity they leave errored, so the packets that hold them leave marked and
+none leaves with wrong bytes unmarked. When R reads a provisional word
+before the next word 0 has arrived, that word stays erased even when the run
+is confirmed later.
+
+Late members with parity
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+In minimum-latency mode without parity, a late member holds R for as long
+as the skew of the locked members fits the window, as described under
+`Deskew`_. With parity in force, a member (data or parity) whose margin falls
+below the guard may hold R by at most ``guard_words`` rows for each time it
+falls late. The count starts again once its margin is back at the guard.
+Beyond that its lanes are erased and rebuilt, R runs on, and the path goes
+out of range, or unlocks when the loss-of-signal watchdog fires. Cadence
+jitter is therefore still absorbed by a small ratchet of the latency, and a
+dead path costs at most ``guard_words`` words of latency. In fixed-latency
+mode R never holds, with or without parity.
+
 Errors
 ------
 
@@ -618,8 +767,11 @@ interface document.
      - Frame demapped with the previous JC, all entities errored
      - ``JC_LOST``
    * - Member word invalid at R
-     - Its entities errored, packets marked
-     - ``PKT_ERR``
+     - Its entities errored, packets marked, unless rebuilt from parity
+     - ``PKT_ERR``, ``REBUILT``, ``PAR_UNREC``
+   * - Row with parity in force whose XOR is not zero
+     - Passed unchanged
+     - ``PAR_MISMATCH``
    * - Header check failure in lock
      - Return to hunt, units up to the next lock lost
      - ``HEC_ERR``

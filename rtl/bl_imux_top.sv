@@ -68,6 +68,8 @@ module bl_imux_top
   logic        [      SLOTS_W-1:0]               slots_target;
   logic        [    MAX_PATHS-1:0]               mask_old;
   logic        [    MAX_PATHS-1:0]               mask_new;
+  par_t                                          par_old;
+  par_t                                          par_new;
   logic        [        SEQ_W-1:0]               switch_seq;
   logic                                          switch_armed;
   jc_t                                           jc_next;
@@ -114,6 +116,10 @@ module bl_imux_top
   logic        [    NUM_PATHS-1:0]               evt_out_of_range;
   logic                                          evt_realign;
   logic        [    NUM_PATHS-1:0]               rx_members;
+  par_t                                          rx_parity;
+  logic        [    NUM_PATHS-1:0]               evt_rebuilt;
+  logic                                          evt_par_mismatch;
+  logic                                          evt_par_unrec;
   logic                                          realign_req;
   logic                                          pay_valid;
   logic                                          pay_first;
@@ -215,6 +221,8 @@ module bl_imux_top
       .i_gmp_fill    (gmp_fill),
       .i_mask_old    (mask_old),
       .i_mask_new    (mask_new),
+      .i_par_old     (par_old),
+      .i_par_new     (par_new),
       .i_switch_seq  (switch_seq),
       .i_switch_armed(switch_armed),
       .o_jc_next     (jc_next)
@@ -288,11 +296,14 @@ module bl_imux_top
       .i_rx_locked     (path_locked),
       .i_rx_in_window  (path_in_window),
       .i_rx_members    (rx_members),
+      .i_rx_parity     (rx_parity),
       .o_slots_q       (slots_q),
       .o_slot_step_q   (slot_step_q),
       .o_slots_target  (slots_target),
       .o_mask_old      (mask_old),
       .o_mask_new      (mask_new),
+      .o_par_old       (par_old),
+      .o_par_new       (par_new),
       .o_switch_seq    (switch_seq),
       .o_switch_armed  (switch_armed),
       .o_req_msg       (req_msg),
@@ -343,6 +354,7 @@ module bl_imux_top
       .i_locked        (path_locked),
       .i_id_ok         (path_id_ok),
       .i_members       (rx_members),
+      .i_parity        (rx_parity),
       .i_realign_req   (realign_req),
       .o_row_valid     (aligned_valid),
       .o_row_seq       (aligned_seq),
@@ -377,6 +389,7 @@ module bl_imux_top
       .o_pay_jc_lost   (pay_jc_lost),
       .o_pay_jc_seq    (pay_jc_seq),
       .o_members       (rx_members),
+      .o_parity        (rx_parity),
       .o_realign_req   (realign_req),
       .o_far_frame     (far_frame),
       .o_far_req_msg   (far_req_msg),
@@ -385,7 +398,10 @@ module bl_imux_top
       .o_far_rsp_ok    (far_rsp_ok),
       .o_evt_jc_crc_err(evt_jc_crc_err),
       .o_evt_id_bad    (evt_id_bad),
-      .o_evt_jc_lost   (evt_jc_lost)
+      .o_evt_jc_lost   (evt_jc_lost),
+      .o_evt_rebuilt   (evt_rebuilt),
+      .o_evt_par_mismatch(evt_par_mismatch),
+      .o_evt_par_unrec (evt_par_unrec)
   );
 
   // Receive: demapper and demap FIFO
@@ -483,6 +499,9 @@ module bl_imux_top
     rx_evt.pkt_err                      = evt_pkt_err;
     rx_evt.hec_err                      = evt_hec_err;
     rx_evt.egress_overflow              = evt_egress_overflow;
+    rx_evt.rebuilt[NUM_PATHS-1:0]       = evt_rebuilt;
+    rx_evt.par_mismatch                 = evt_par_mismatch;
+    rx_evt.par_unrec                    = evt_par_unrec;
 
     rx_status                           = '0;
     rx_status.locked[NUM_PATHS-1:0]     = path_locked;
@@ -491,6 +510,7 @@ module bl_imux_top
     rx_status.aligned                   = deskew_aligned;
     rx_status.decap_locked              = decap_locked;
     rx_status.rx_members[NUM_PATHS-1:0] = pay_jc.mask[NUM_PATHS-1:0];
+    rx_status.rx_parity                 = pay_jc.par;
     rx_status.rx_cm                     = pay_jc.cm;
 
     skew_words                          = '0;

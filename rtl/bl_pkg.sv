@@ -53,12 +53,23 @@ package bl_pkg;
   } hdr_len_t;
 
   // ---------------------------------------------------------------------
+  // Parity field: valid flag and path index, zero when no parity is in force
+  // ---------------------------------------------------------------------
+  typedef struct packed {
+    logic                  valid;
+    logic [3:0]            rsv;
+    logic [PATH_IDX_W-1:0] idx;
+  } par_t;
+
+  localparam int unsigned PAR_W = $bits(par_t);
+
+  // ---------------------------------------------------------------------
   // Justification control word: 32 bits, then a 16-bit CRC on the wire
   // ---------------------------------------------------------------------
   typedef struct packed {
     logic [CM_W-1:0]      cm;
     logic [MAX_PATHS-1:0] mask;
-    logic [7:0]           rsv;
+    par_t                 par;
   } jc_t;
 
   localparam int unsigned JC_W = $bits(jc_t);
@@ -73,7 +84,8 @@ package bl_pkg;
     MSG_SWITCH = 4'h2,
     MSG_ABORT  = 4'h3,
     MSG_ACK    = 4'h4,
-    MSG_NACK   = 4'h5
+    MSG_NACK   = 4'h5,
+    MSG_PREQ   = 4'h6
   } msg_type_e;
 
   typedef struct packed {
@@ -90,6 +102,12 @@ package bl_pkg;
     logic [7:0]           slots;
     logic [MAX_PATHS-1:0] mask;
   } req_arg_t;
+
+  // PREQ argument: target parity field and the member mask in force
+  typedef struct packed {
+    par_t                 par;
+    logic [MAX_PATHS-1:0] mask;
+  } preq_arg_t;
 
   // NACK reasons
   typedef enum logic [15:0] {
@@ -141,6 +159,7 @@ package bl_pkg;
     logic [SLOPE_W-1:0]          slope;
     logic [MAX_PATHS-1:0]        tx_path_enable;
     logic [MAX_PATHS-1:0]        tx_members;
+    par_t                        tx_parity;
     logic [SLOTS_PER_PATH_W-1:0] slots_per_path;
     logic [11:0]                 cm_step_max;
     logic [15:0]                 resize_timeout;
@@ -196,6 +215,9 @@ package bl_pkg;
     logic                 pkt_err;
     logic                 hec_err;
     logic                 egress_overflow;
+    logic [MAX_PATHS-1:0] rebuilt;
+    logic                 par_mismatch;
+    logic                 par_unrec;
   } rx_evt_t;
 
   typedef struct packed {
@@ -205,6 +227,7 @@ package bl_pkg;
     logic                 aligned;
     logic                 decap_locked;
     logic [MAX_PATHS-1:0] rx_members;
+    par_t                 rx_parity;
     logic [CM_W-1:0]      rx_cm;
   } rx_status_t;
 
@@ -224,6 +247,7 @@ package bl_pkg;
     logic                 far_busy;
     logic [SLOTS_Q_W-1:0] slots_now;
     logic [MAX_PATHS-1:0] tx_members;
+    par_t                 tx_parity;
   } rsz_status_t;
 
   // ---------------------------------------------------------------------
@@ -298,6 +322,16 @@ package bl_pkg;
     if (frame_words >= 256) return frame_words / 2;
     return 128;
   endfunction
+
+  // Path of a parity field as a one-hot mask, empty when no parity is in force
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [MAX_PATHS-1:0] par_onehot(input par_t par);
+    logic [MAX_PATHS-1:0] onehot;
+    onehot = '0;
+    if (par.valid) onehot[par.idx] = 1'b1;
+    return onehot;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic logic [3:0] popcount8(input logic [MAX_PATHS-1:0] mask);
     logic [3:0] count;

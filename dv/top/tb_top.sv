@@ -980,6 +980,8 @@ module tb_top;
   `include "tb_top_rate.svh"
   `include "tb_top_line_faults.svh"
   `include "tb_top_ramps.svh"
+  `include "tb_top_parity.svh"
+  `include "tb_top_parity_rsz.svh"
 
   initial begin
     int unsigned ppm;
@@ -1011,6 +1013,8 @@ module tb_top;
     setup_rate(test_name);
     setup_line_faults(test_name);
     setup_ramps(test_name);
+    setup_parity(test_name);
+    setup_parity_rsz(test_name);
 
     bring_up();
     case (test_name)
@@ -1035,6 +1039,8 @@ module tb_top;
         if (!handled) run_rate(test_name, handled);
         if (!handled) run_line_faults(test_name, handled);
         if (!handled) run_ramps(test_name, handled);
+        if (!handled) run_parity(test_name, handled);
+        if (!handled) run_parity_rsz(test_name, handled);
         if (!handled) test_traffic(1'b1);
       end
     endcase

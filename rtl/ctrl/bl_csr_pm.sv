@@ -112,6 +112,7 @@ module bl_csr_pm
       slope: SLOPE_W'(256),
       tx_path_enable: '0,
       tx_members: '0,
+      tx_parity: '0,
       slots_per_path: SLOTS_PER_PATH_W'(168),
       cm_step_max: 12'd64,
       resize_timeout: 16'd256,

@@ -28,11 +28,14 @@ module bl_resize
     input  logic        [NUM_PATHS-1:0] i_rx_locked,
     input  logic        [NUM_PATHS-1:0] i_rx_in_window,
     input  logic        [NUM_PATHS-1:0] i_rx_members,
+    input  par_t                        i_rx_parity,
     output logic        [SLOTS_Q_W-1:0] o_slots_q,
     output logic signed [  SLOTS_Q_W:0] o_slot_step_q,
     output logic        [  SLOTS_W-1:0] o_slots_target,
     output logic        [MAX_PATHS-1:0] o_mask_old,
     output logic        [MAX_PATHS-1:0] o_mask_new,
+    output par_t                        o_par_old,
+    output par_t                        o_par_new,
     output logic        [    SEQ_W-1:0] o_switch_seq,
     output logic                        o_switch_armed,
     output msg_t                        o_req_msg,
@@ -476,6 +479,10 @@ module bl_resize
   // Outputs
   // ---------------------------------------------------------------------
   assign o_slots_q = slots_q_r;
+  // PLACEHOLDER until the parity reconfiguration lands
+  assign o_par_old = '0;
+  assign o_par_new = '0;
+
   assign o_mask_old = mask_old_r;
   assign o_mask_new = armed_r ? mask_new_r : mask_old_r;
   assign o_switch_seq = switch_seq_r;

@@ -22,6 +22,9 @@ module bl_deskew
     input  logic [NUM_PATHS-1:0]               i_locked,
     input  logic [NUM_PATHS-1:0]               i_id_ok,
     input  logic [NUM_PATHS-1:0]               i_members,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  par_t                               i_parity,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                               i_realign_req,
     output logic                               o_row_valid,
     output logic [    SEQ_W-1:0]               o_row_seq,

@@ -25,6 +25,7 @@ module bl_reasm
     output logic                                         o_pay_jc_lost,
     output logic [              SEQ_W-1:0]               o_pay_jc_seq,
     output logic [          NUM_PATHS-1:0]               o_members,
+    output par_t                                         o_parity,
     output logic                                         o_realign_req,
     output logic                                         o_far_frame,
     output msg_t                                         o_far_req_msg,
@@ -33,7 +34,10 @@ module bl_reasm
     output logic                                         o_far_rsp_ok,
     output logic [          NUM_PATHS-1:0]               o_evt_jc_crc_err,
     output logic [          NUM_PATHS-1:0]               o_evt_id_bad,
-    output logic                                         o_evt_jc_lost
+    output logic                                         o_evt_jc_lost,
+    output logic [          NUM_PATHS-1:0]               o_evt_rebuilt,
+    output logic                                         o_evt_par_mismatch,
+    output logic                                         o_evt_par_unrec
 );
 
   localparam int unsigned WORD_W = $clog2(FRAME_WORDS);
@@ -434,6 +438,12 @@ module bl_reasm
   end
 
   assign o_members = cur_jc_r.mask[NUM_PATHS-1:0];
+
+  // PLACEHOLDER until the rebuild lands
+  assign o_parity = cur_jc_r.par;
+  assign o_evt_rebuilt = '0;
+  assign o_evt_par_mismatch = 1'b0;
+  assign o_evt_par_unrec = 1'b0;
 
   // With an empty mask any path that passes counts, so that a far end that has not yet
   // committed a container does not set off a realignment every other frame.

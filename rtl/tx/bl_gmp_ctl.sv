@@ -30,6 +30,8 @@ module bl_gmp_ctl
     input  logic        [         15:0] i_gmp_fill,
     input  logic        [MAX_PATHS-1:0] i_mask_old,
     input  logic        [MAX_PATHS-1:0] i_mask_new,
+    input  par_t                        i_par_old,
+    input  par_t                        i_par_new,
     input  logic        [    SEQ_W-1:0] i_switch_seq,
     input  logic                        i_switch_armed,
     output jc_t                         o_jc_next
@@ -271,10 +273,11 @@ module bl_gmp_ctl
   end
 
   // ---------------------------------------------------------------------
-  // Member mask and P of frame s+2
+  // Member mask, parity field and P of frame s+2
   // ---------------------------------------------------------------------
   logic                 use_new_r;
   logic [MAX_PATHS-1:0] mask_r;
+  par_t                 par_r;
   logic [          3:0] members_r;
   logic [     CM_W-1:0] p_r;
 
@@ -282,11 +285,13 @@ module bl_gmp_ctl
     if (!i_rst_n) begin
       use_new_r <= 1'b0;
       mask_r    <= '0;
+      par_r     <= '0;
       members_r <= '0;
       p_r       <= '0;
     end else begin
       if (step_r[0]) use_new_r <= i_switch_armed & seq_ge(seq_ahead_r, i_switch_seq);
       if (step_r[1]) mask_r <= (use_new_r ? i_mask_new : i_mask_old) & PATH_MASK;
+      if (step_r[1]) par_r <= use_new_r ? i_par_new : i_par_old;
       if (step_r[2]) members_r <= popcount8(mask_r);
       if (step_r[3]) p_r <= CM_W'((32'(members_r) << WORD_W) - (32'(members_r) << 1));
     end
@@ -357,7 +362,7 @@ module bl_gmp_ctl
       computed_r <= 1'b1;
       jc_r.cm    <= cm_new;
       jc_r.mask  <= mask_r;
-      jc_r.rsv   <= '0;
+      jc_r.par   <= par_r;
     end
   end
 
@@ -367,6 +372,7 @@ module bl_gmp_ctl
     end else begin
       o_jc_next      = '0;
       o_jc_next.mask = i_mask_old & PATH_MASK;
+      o_jc_next.par  = i_par_old;
     end
   end
 
@@ -406,6 +412,13 @@ module bl_gmp_ctl
   endproperty
   a_cm_le_p :
   assert property (p_cm_le_p);
+
+  property p_parity_apart;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
+      !(o_jc_next.par.valid && o_jc_next.mask[o_jc_next.par.idx]);
+  endproperty
+  a_parity_apart :
+  assert property (p_parity_apart);
 
   // The step bound gives way only to Cm <= P. The bound is read at step 3,
   // two cycles before this check, so a change of cm_step_max in between is
