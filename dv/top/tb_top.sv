@@ -436,6 +436,8 @@ module tb_top;
   int unsigned ref_member[SIDES];
   int unsigned latency_words;
   int          seq_preset = -1;
+  // Parity path of both directions at bring-up, or -1 for none
+  int          parity_path = -1;
 
   // Paths on, container at `slots`, committed at once
   task automatic configure(int side);
@@ -443,7 +445,8 @@ module tb_top;
     // (twice the timeout plus 16 frames) short enough for the resize tests
     reg_write(side, REG_TX_RESIZE, 32'd16 | (32'd4 << 16));
     reg_write(side, REG_TX_CONT, 32'(slots) | (32'd256 << 16));
-    reg_write(side, REG_TX_PATHS, 32'(paths) | (32'(members) << 8));
+    reg_write(side, REG_TX_PATHS, 32'(paths) | (32'(members) << 8) |
+              (parity_path >= 0 ? ((32'd1 << 23) | (32'(parity_path) << 16)) : 32'd0));
     reg_write(side, REG_RX_PATHS, 32'(paths) | (32'(deskew_fixed) << 8) | (32'(ref_member[side]) << 16));
     reg_write(side, REG_RX_LATENCY, 32'(latency_words % FRAME_WORDS) | (32'(latency_words / FRAME_WORDS) << 16));
     if (seq_preset >= 0) begin
