@@ -1,1 +1,2 @@
+rtl/rx/bl_reasm_rebuild.sv
 rtl/rx/bl_reasm.sv

@@ -2,7 +2,8 @@
 // the read pointer and row 1 completes the vote of the frame's JC from every good copy,
 // the new copies of the previous frame and this frame's repeat copies. The payload rows
 // wait two cycles so that the vote and the lane order are ready when row 2 reaches the
-// merge, where lane k takes the member of rank k with an error flag for a bad word.
+// merge, where lane k takes the member of rank k with an error flag for a bad word. With a
+// parity member in force, one more stage rebuilds a single erased lane from the parity word.
 module bl_reasm
   import bl_pkg::*;
 #(
@@ -126,6 +127,8 @@ module bl_reasm
   // Frame JC and lane order
   logic [NUM_PATHS-1:0] vote_mask;
   logic [     NA_W-1:0] vote_na;
+  logic [     CM_W-1:0] vote_payload;
+  logic [MAX_PATHS-1:0] vote_par_path;
   logic                 vote_usable;
   logic                 frame_lost;
   logic [   LANE_W-1:0] vote_sel        [NUM_PATHS];
@@ -135,6 +138,7 @@ module bl_reasm
   logic [    SEQ_W-1:0] cur_jc_seq_r;
   logic [     NA_W-1:0] cur_na_r;
   logic [   LANE_W-1:0] lane_sel_r      [NUM_PATHS];
+  logic [MAX_PATHS-1:0] cur_par_path;
   logic [NUM_PATHS-1:0] dead_scope;
   logic                 frame_dead;
   logic                 dead_once_r;
@@ -153,7 +157,11 @@ module bl_reasm
   row_t                 c_data_r;
   logic [NUM_PATHS-1:0] c_ok_r;
   row_t                 merge_data;
-  logic [NUM_PATHS-1:0] merge_err;
+  logic [NUM_PATHS-1:0] merge_erased;
+  logic [NUM_PATHS-1:0] merge_marked;
+  logic [NUM_PATHS-1:0] erased_paths;
+  logic                 par_ok;
+  logic [ ENTITY_W-1:0] par_word;
 
   // ---------------------------------------------------------------------
   // Input register and frame tracking
@@ -397,10 +405,17 @@ module bl_reasm
   // Frame JC, lane order and the realignment watch
   // ---------------------------------------------------------------------
   // A good JC that names a path this end does not have, or a Cm above P, cannot be
-  // demapped; the frame is then treated as lost.
+  // demapped; the frame is then treated as lost. So is a parity path that is also a data
+  // member or comes with an empty mask, which no far end sends and the rebuild cannot use.
   assign vote_mask = v1_jc_r.mask[NUM_PATHS-1:0];
   assign vote_na = count_ones(vote_mask);
-  assign vote_usable = ((v1_jc_r.mask & ~BUILT_PATHS) == '0) && (v1_jc_r.cm <= payload_of(vote_na));
+  assign vote_payload = payload_of(vote_na);
+  assign vote_par_path = par_onehot(v1_jc_r.par);
+  assign vote_usable = ((v1_jc_r.mask & ~BUILT_PATHS) == '0) &&
+                       ((vote_par_path & ~BUILT_PATHS) == '0) &&
+                       ((vote_par_path & v1_jc_r.mask) == '0) &&
+                       !(v1_jc_r.par.valid && v1_jc_r.mask == '0) &&
+                       (v1_jc_r.cm <= vote_payload);
   assign frame_lost = v1_lost_r | ~vote_usable;
 
   always_comb begin
@@ -438,18 +453,16 @@ module bl_reasm
   end
 
   assign o_members = cur_jc_r.mask[NUM_PATHS-1:0];
-
-  // PLACEHOLDER until the rebuild lands
   assign o_parity = cur_jc_r.par;
-  assign o_evt_rebuilt = '0;
-  assign o_evt_par_mismatch = 1'b0;
-  assign o_evt_par_unrec = 1'b0;
+  assign cur_par_path = par_onehot(cur_jc_r.par);
 
-  // With an empty mask any path that passes counts, so that a far end that has not yet
-  // committed a container does not set off a realignment every other frame.
-  assign dead_scope = frame_lost ? ((cur_jc_r.mask[NUM_PATHS-1:0] == '0) ? '1 :
-                                    cur_jc_r.mask[NUM_PATHS-1:0]) :
-                      ((vote_mask == '0) ? '1 : vote_mask);
+  // The parity path keeps a frame alive like a member, because it can stand in for any
+  // one of them. With an empty mask any path that passes counts, so that a far end that
+  // has not yet committed a container does not set off a realignment every other frame.
+  assign dead_scope = frame_lost ?
+      ((cur_jc_r.mask[NUM_PATHS-1:0] == '0) ? '1 :
+       (cur_jc_r.mask[NUM_PATHS-1:0] | cur_par_path[NUM_PATHS-1:0])) :
+      ((vote_mask == '0) ? '1 : (vote_mask | vote_par_path[NUM_PATHS-1:0]));
   assign frame_dead = (id_ok_r & dead_scope) == '0;
 
   always_ff @(posedge i_clk) begin
@@ -463,7 +476,7 @@ module bl_reasm
   end
 
   // ---------------------------------------------------------------------
-  // Payload delay and merge
+  // Payload delay, merge and rebuild
   // ---------------------------------------------------------------------
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -505,46 +518,58 @@ module bl_reasm
   always_comb begin
     for (int k = 0; k < NUM_PATHS; k++) begin
       if (NA_W'(k) < cur_na_r) begin
-        merge_data[k] = c_data_r[lane_sel_r[k]];
-        merge_err[k]  = ~c_ok_r[lane_sel_r[k]] | c_mark_r;
+        merge_data[k]   = c_data_r[lane_sel_r[k]];
+        merge_erased[k] = ~c_ok_r[lane_sel_r[k]];
+        merge_marked[k] = c_mark_r;
       end else begin
-        merge_data[k] = STUFF_ENTITY;
-        merge_err[k]  = 1'b0;
+        merge_data[k]   = STUFF_ENTITY;
+        merge_erased[k] = 1'b0;
+        merge_marked[k] = 1'b0;
       end
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_pay_valid   <= 1'b0;
-      o_pay_first   <= 1'b0;
-      o_pay_jc      <= '0;
-      o_pay_jc_lost <= 1'b0;
-      o_pay_jc_seq  <= '0;
-    end else begin
-      o_pay_valid <= c_valid_r;
-      o_pay_first <= c_valid_r & c_first_r;
-      if (c_valid_r && c_first_r) begin
-        o_pay_jc      <= cur_jc_r;
-        o_pay_jc_lost <= cur_lost_r;
-        o_pay_jc_seq  <= cur_jc_seq_r;
-      end
+  // Parity word and erased members, by physical path
+  always_comb begin
+    par_word = '0;
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      if (cur_par_path[p]) par_word = c_data_r[p];
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      o_pay_seq <= '0;
-      o_pay_err <= '0;
-    end else if (c_valid_r) begin
-      o_pay_seq <= c_seq_r;
-      o_pay_err <= merge_err;
-    end
-  end
+  assign par_ok = (c_ok_r & cur_par_path[NUM_PATHS-1:0]) != '0;
+  assign erased_paths = cur_jc_r.mask[NUM_PATHS-1:0] & ~c_ok_r;
 
-  always_ff @(posedge i_clk) begin
-    if (c_valid_r) o_pay_data <= merge_data;
-  end
+  bl_reasm_rebuild #(
+      .NUM_PATHS(NUM_PATHS)
+  ) u_rebuild (
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_valid           (c_valid_r),
+      .i_first           (c_first_r),
+      .i_seq             (c_seq_r),
+      .i_data            (merge_data),
+      .i_erased          (merge_erased),
+      .i_erased_paths    (erased_paths),
+      .i_marked          (merge_marked),
+      .i_par_on          (cur_jc_r.par.valid),
+      .i_par_ok          (par_ok),
+      .i_par_word        (par_word),
+      .i_jc              (cur_jc_r),
+      .i_jc_lost         (cur_lost_r),
+      .i_jc_seq          (cur_jc_seq_r),
+      .o_pay_valid       (o_pay_valid),
+      .o_pay_first       (o_pay_first),
+      .o_pay_seq         (o_pay_seq),
+      .o_pay_data        (o_pay_data),
+      .o_pay_err         (o_pay_err),
+      .o_pay_jc          (o_pay_jc),
+      .o_pay_jc_lost     (o_pay_jc_lost),
+      .o_pay_jc_seq      (o_pay_jc_seq),
+      .o_evt_rebuilt     (o_evt_rebuilt),
+      .o_evt_par_mismatch(o_evt_par_mismatch),
+      .o_evt_par_unrec   (o_evt_par_unrec)
+  );
 
   // ---------------------------------------------------------------------
   // Assertions
