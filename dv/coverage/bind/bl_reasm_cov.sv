@@ -14,7 +14,11 @@ module bl_reasm_cov #(
     input logic                 o_far_rsp_ok,
     input logic [NUM_PATHS-1:0] o_evt_jc_crc_err,
     input logic [NUM_PATHS-1:0] o_evt_id_bad,
-    input logic                 o_evt_jc_lost
+    input logic                 o_evt_jc_lost,
+    input logic                 o_pay_jc_lost,
+    input logic [NUM_PATHS-1:0] o_evt_rebuilt,
+    input logic                 o_evt_par_mismatch,
+    input logic                 o_evt_par_unrec
 );
   import bl_pkg::SEQ_W;
 
@@ -37,6 +41,15 @@ module bl_reasm_cov #(
   reasm_realign_req: cover property (@(posedge i_clk) disable iff (!counting) o_realign_req);
   reasm_far_req: cover property (@(posedge i_clk) disable iff (!counting) o_far_req_ok);
   reasm_far_rsp: cover property (@(posedge i_clk) disable iff (!counting) o_far_rsp_ok);
+
+  // Parity rebuild
+  reasm_rebuilt: cover property (@(posedge i_clk) disable iff (!counting) |o_evt_rebuilt);
+  reasm_rebuilt_top_path: cover property (@(posedge i_clk) disable iff (!counting)
+      o_evt_rebuilt[NUM_PATHS-1]);
+  reasm_par_mismatch: cover property (@(posedge i_clk) disable iff (!counting) o_evt_par_mismatch);
+  reasm_par_unrec: cover property (@(posedge i_clk) disable iff (!counting) o_evt_par_unrec);
+  reasm_rebuilt_jc_lost: cover property (@(posedge i_clk) disable iff (!counting)
+      |o_evt_rebuilt && o_pay_jc_lost);
 
   // JC lost with copy CRC errors both in the frame before, where the new copies are read at
   // row 0, and in this frame, where the repeat copies are read at row 1. A frame here starts

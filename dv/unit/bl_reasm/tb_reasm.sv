@@ -1,4 +1,5 @@
-// Merge against a model of aligned member frames: identifiers, JC vote, lanes and realignment
+// Merge against a model of aligned member frames: identifiers, JC vote, lanes, parity
+// rebuild and realignment
 module tb_reasm;
   import bl_pkg::*;
   import bl_tlm_pkg::row_t;
@@ -29,6 +30,7 @@ module tb_reasm;
   logic                               pay_jc_lost;
   logic [    SEQ_W-1:0]               pay_jc_seq;
   logic [NUM_PATHS-1:0]               members;
+  par_t                               parity;
   logic                               realign_req;
   logic                               far_frame;
   msg_t                               far_req_msg;
@@ -38,36 +40,43 @@ module tb_reasm;
   logic [NUM_PATHS-1:0]               evt_jc_crc_err;
   logic [NUM_PATHS-1:0]               evt_id_bad;
   logic                               evt_jc_lost;
+  logic [NUM_PATHS-1:0]               evt_rebuilt;
+  logic                               evt_par_mismatch;
+  logic                               evt_par_unrec;
 
   bl_reasm #(
       .NUM_PATHS  (NUM_PATHS),
       .FRAME_WORDS(FRAME_WORDS)
   ) dut (
-      .i_clk           (clk),
-      .i_rst_n         (rst_n),
-      .i_row_valid     (row_valid),
-      .i_row_seq       (row_seq),
-      .i_row_word      (row_word),
-      .i_row_data      (row_data),
-      .i_row_path_valid(row_path_valid),
-      .o_pay_valid     (pay_valid),
-      .o_pay_first     (pay_first),
-      .o_pay_seq       (pay_seq),
-      .o_pay_data      (pay_data),
-      .o_pay_err       (pay_err),
-      .o_pay_jc        (pay_jc),
-      .o_pay_jc_lost   (pay_jc_lost),
-      .o_pay_jc_seq    (pay_jc_seq),
-      .o_members       (members),
-      .o_realign_req   (realign_req),
-      .o_far_frame     (far_frame),
-      .o_far_req_msg   (far_req_msg),
-      .o_far_req_ok    (far_req_ok),
-      .o_far_rsp_msg   (far_rsp_msg),
-      .o_far_rsp_ok    (far_rsp_ok),
-      .o_evt_jc_crc_err(evt_jc_crc_err),
-      .o_evt_id_bad    (evt_id_bad),
-      .o_evt_jc_lost   (evt_jc_lost)
+      .i_clk             (clk),
+      .i_rst_n           (rst_n),
+      .i_row_valid       (row_valid),
+      .i_row_seq         (row_seq),
+      .i_row_word        (row_word),
+      .i_row_data        (row_data),
+      .i_row_path_valid  (row_path_valid),
+      .o_pay_valid       (pay_valid),
+      .o_pay_first       (pay_first),
+      .o_pay_seq         (pay_seq),
+      .o_pay_data        (pay_data),
+      .o_pay_err         (pay_err),
+      .o_pay_jc          (pay_jc),
+      .o_pay_jc_lost     (pay_jc_lost),
+      .o_pay_jc_seq      (pay_jc_seq),
+      .o_members         (members),
+      .o_parity          (parity),
+      .o_realign_req     (realign_req),
+      .o_far_frame       (far_frame),
+      .o_far_req_msg     (far_req_msg),
+      .o_far_req_ok      (far_req_ok),
+      .o_far_rsp_msg     (far_rsp_msg),
+      .o_far_rsp_ok      (far_rsp_ok),
+      .o_evt_jc_crc_err  (evt_jc_crc_err),
+      .o_evt_id_bad      (evt_id_bad),
+      .o_evt_jc_lost     (evt_jc_lost),
+      .o_evt_rebuilt     (evt_rebuilt),
+      .o_evt_par_mismatch(evt_par_mismatch),
+      .o_evt_par_unrec   (evt_par_unrec)
   );
 
   typedef struct {
@@ -78,6 +87,9 @@ module tb_reasm;
     jc_t                                jc;
     logic [SEQ_W-1:0]                   jc_seq;
     bit                                 lost;
+    logic [NUM_PATHS-1:0]               rebuilt;
+    bit                                 mismatch;
+    bit                                 unrec;
   } pay_exp_t;
 
   typedef struct {
@@ -101,6 +113,9 @@ module tb_reasm;
     bit [NUM_PATHS-1:0] msg_bad;
     bit [NUM_PATHS-1:0] msg_other;
     int unsigned        word_invalid_pct;
+    bit [NUM_PATHS-1:0] payload_dead;      // every payload word invalid
+    bit [NUM_PATHS-1:0] payload_flip;      // one bit flipped in every payload word
+    int unsigned        flip_pct;          // payload words with a flipped bit
     int unsigned        cut_after;         // rows sent, FRAME_WORDS for the whole frame
   } fault_t;
 
@@ -112,23 +127,29 @@ module tb_reasm;
   string                       first_error;
   longint unsigned             cycle;
 
-  pay_exp_t                    exp_pay                                             [        $];
-  far_exp_t                    exp_far                                             [        $];
-  int unsigned                 exp_id_bad                                          [NUM_PATHS];
-  int unsigned                 exp_crc_err                                         [NUM_PATHS];
-  int unsigned                 got_id_bad                                          [NUM_PATHS];
-  int unsigned                 got_crc_err                                         [NUM_PATHS];
+  pay_exp_t                    exp_pay                                                [        $];
+  far_exp_t                    exp_far                                                [        $];
+  int unsigned                 exp_id_bad                                             [NUM_PATHS];
+  int unsigned                 exp_crc_err                                            [NUM_PATHS];
+  int unsigned                 got_id_bad                                             [NUM_PATHS];
+  int unsigned                 got_crc_err                                            [NUM_PATHS];
   int unsigned                 exp_lost;
   int unsigned                 got_lost;
   int unsigned                 exp_realign;
   int unsigned                 got_realign;
   int unsigned                 rows_checked;
   int unsigned                 frames_lost_seen;
+  bit                          parity_mode;
+  int unsigned                 got_rebuilt;
+  int unsigned                 got_mismatch;
+  int unsigned                 got_unrec;
+  int unsigned                 exact_rebuilds;
+  int unsigned                 lost_parity_rows;
 
   // Receiver model state
   jc_t                         jc_used;  // JC in force, previous frame's on a loss
   logic            [SEQ_W-1:0] jc_used_seq;  // frame that carried it
-  oh_info_t                    prev_info                                           [       MP];
+  oh_info_t                    prev_info                                              [       MP];
   bit              [   MP-1:0] prev_ok;
   bit                          prev_held;
   // Read pointer continuity: the first frame after a jump is marked errored
@@ -141,8 +162,10 @@ module tb_reasm;
   // Transmitter model state
   logic            [SEQ_W-1:0] tx_seq;
   bit                          hold_empty;
+  bit                          hold_members;  // mask and parity kept, Cm still random
   bl_tlm_pkg::jc_t             jc_now;
   bl_tlm_pkg::jc_t             jc_next;
+  bl_tlm_pkg::jc_t             jc_plan                                                [        $];
 
   task automatic fail(input string what);
     errors++;
@@ -205,14 +228,42 @@ module tb_reasm;
                    e.lost
                    ));
             if (pay_jc_seq !== e.jc_seq)
-              fail($sformatf("frame %0d: JC from frame %0d, expected %0d", e.seq, pay_jc_seq, e.jc_seq));
+              fail($sformatf(
+                   "frame %0d: JC from frame %0d, expected %0d", e.seq, pay_jc_seq, e.jc_seq));
             if (members !== e.jc.mask[NUM_PATHS-1:0])
               fail($sformatf(
                    "frame %0d: members %b, expected %b", e.seq, members, e.jc.mask[NUM_PATHS-1:0]));
+            if (parity !== e.jc.par)
+              fail($sformatf("frame %0d: parity %h, expected %h", e.seq, parity, e.jc.par));
             if (pay_jc_lost) frames_lost_seen++;
           end
+          if (evt_rebuilt !== e.rebuilt || evt_par_mismatch !== e.mismatch ||
+              evt_par_unrec !== e.unrec)
+            fail($sformatf(
+                 "frame %0d row %0d: rebuilt %b mismatch %b unrecoverable %b, expected %b %b %b",
+                 e.seq,
+                 rows_checked,
+                 evt_rebuilt,
+                 evt_par_mismatch,
+                 evt_par_unrec,
+                 e.rebuilt,
+                 e.mismatch,
+                 e.unrec
+                 ));
+          got_rebuilt += $countones(evt_rebuilt);
+          got_mismatch += evt_par_mismatch;
+          got_unrec += evt_par_unrec;
         end
-      end else if (pay_first) fail("first without valid");
+      end else begin
+        if (pay_first) fail("first without valid");
+        if (evt_rebuilt !== '0 || evt_par_mismatch !== 1'b0 || evt_par_unrec !== 1'b0)
+          fail($sformatf(
+               "parity event outside a payload row: rebuilt %b mismatch %b unrecoverable %b",
+               evt_rebuilt,
+               evt_par_mismatch,
+               evt_par_unrec
+               ));
+      end
       if (far_frame) begin
         if (exp_far.size() == 0) fail("far-end frame with none expected");
         else begin
@@ -237,15 +288,44 @@ module tb_reasm;
     end
   end
 
+  // Parity field on a random path outside the mask, or none
+  function automatic logic [7:0] random_par(input logic [7:0] mask);
+    logic [7:0] free;
+    par_t par;
+    free = ~mask & 8'((1 << NUM_PATHS) - 1);
+    par  = '0;
+    if (mask == '0 || free == '0 || $urandom % 4 == 0) return par;
+    do par.idx = PATH_IDX_W'($urandom % NUM_PATHS); while (!free[par.idx]);
+    par.valid = 1'b1;
+    return par;
+  endfunction
+
   function automatic bl_tlm_pkg::jc_t random_jc(input bl_tlm_pkg::jc_t from);
     bl_tlm_pkg::jc_t jc;
     int unsigned p;
     jc = from;
     if (hold_empty) return '0;
+    if (jc_plan.size() != 0) return jc_plan.pop_front();
+    if (hold_members) begin
+      p = bl_tlm_pkg::payload_entities(jc.mask, FRAME_WORDS);
+      jc.cm = (p == 0) ? '0 : 16'($urandom % (p + 1));
+      return jc;
+    end
     if ($urandom % 8 == 0) begin
       do
       jc.mask = 8'($urandom) & 8'((1 << NUM_PATHS) - 1);
       while (jc.mask == '0 && $urandom % 4 != 0);
+      if (parity_mode) jc.rsv = random_par(jc.mask);
+    end else if (parity_mode && $urandom % 8 == 0) begin
+      jc.rsv = random_par(jc.mask);
+    end
+    // a good copy whose parity path is also a data member
+    if (parity_mode && jc.mask != '0 && $urandom % 60 == 0) begin
+      par_t par;
+      par.valid = 1'b1;
+      par.rsv = '0;
+      par.idx = PATH_IDX_W'(bl_tlm_pkg::path_of_rank(jc.mask, 0));
+      jc.rsv = par;
     end
     p = bl_tlm_pkg::payload_entities(jc.mask, FRAME_WORDS);
     jc.cm = (p == 0) ? '0 : 16'($urandom % (p + 1));
@@ -294,6 +374,7 @@ module tb_reasm;
     f.msg_bad = pick(pct);
     f.msg_other = pick(pct / 2);
     f.word_invalid_pct = pct / 4;
+    if (parity_mode) f.flip_pct = pct / 4;
     return f;
   endfunction
 
@@ -308,6 +389,8 @@ module tb_reasm;
     bit              [       MP-1:0] id_ok;
     bit              [       MP-1:0] cur_ok;
     bit              [NUM_PATHS-1:0] word_ok     [FRAME_WORDS];
+    bit              [NUM_PATHS-1:0] flipped     [FRAME_WORDS];
+    par_t                            tx_par;
     bl_tlm_pkg::jc_t                 voted;
     int unsigned                     good_copies;
     bit                              lost;
@@ -325,6 +408,18 @@ module tb_reasm;
     rsp = random_msg();
     for (int p = 0; p < NUM_PATHS; p++)
       bl_tlm_pkg::build_member_frame(p, tx_seq, jc_next, jc_now, req, rsp, rows, words[p]);
+
+    // The parity path of the frame's own JC carries the XOR of the row's lanes. The model
+    // sends stuff on every path outside the mask, so the parity word is filled in here.
+    tx_par = par_t'(jc_now.rsv);
+    if (tx_par.valid && 32'(tx_par.idx) < NUM_PATHS && !jc_now.mask[tx_par.idx]) begin
+      foreach (rows[r]) begin
+        entity_t x;
+        x = '0;
+        for (int k = 0; k < MP; k++) x = x ^ rows[r][k];
+        words[tx_par.idx][r+2] = x;
+      end
+    end
 
     // Faults on the line
     for (int p = 0; p < NUM_PATHS; p++) begin
@@ -359,6 +454,9 @@ module tb_reasm;
         word_ok[w][p] = ($urandom % 100) >= f.word_invalid_pct;
         if (w == 0 && f.row0_invalid[p]) word_ok[w][p] = 1'b0;
         if (w == 1 && f.row1_invalid[p]) word_ok[w][p] = 1'b0;
+        if (w >= 2 && f.payload_dead[p]) word_ok[w][p] = 1'b0;
+        flipped[w][p] = w >= 2 && (f.payload_flip[p] || (f.flip_pct != 0 && ($urandom % 100) < f.flip_pct));
+        if (flipped[w][p]) words[p][w] = flip(words[p][w], 0, ENTITY_W);
       end
     end
 
@@ -385,6 +483,9 @@ module tb_reasm;
               voted.mask, FRAME_WORDS
           )))
         lost = 1'b1;
+      if (!lost && voted.rsv[7] && (32'(voted.rsv[2:0]) >= NUM_PATHS ||
+                                    voted.mask[voted.rsv[2:0]] || voted.mask == '0))
+        lost = 1'b1;
       if (!lost) begin
         jc_used     = jc_t'(voted);
         jc_used_seq = tx_seq;
@@ -408,6 +509,7 @@ module tb_reasm;
       // Realignment watch
       scope = jc_used.mask[NUM_PATHS-1:0];
       if (scope == '0) scope = '1;
+      else if (jc_used.par.valid) scope[jc_used.par.idx] = 1'b1;
       if ((id_ok[NUM_PATHS-1:0] & scope) == '0) begin
         if (dead_once) begin
           exp_realign++;
@@ -418,25 +520,74 @@ module tb_reasm;
       // Payload rows
       jump_mark = ptr_held && !(last_complete && tx_seq == last_sent_seq + 16'd1);
       for (int unsigned r = 0; r < PAY_ROWS && r + 2 < f.cut_after; r++) begin
-        pay_exp_t e;
+        pay_exp_t    e;
         int unsigned na;
+        int          erased_lane;
+        int unsigned erased_count;
+        bit          par_ok;
+        bit          row_flipped;
+        entity_t     syndrome;
         e.seq = tx_seq;
         e.first = (r == 0);
         e.jc = jc_used;
         e.jc_seq = jc_used_seq;
         e.lost = lost;
+        e.rebuilt = '0;
+        e.mismatch = 1'b0;
+        e.unrec = 1'b0;
         na = bl_tlm_pkg::popcount(jc_used.mask);
+        erased_lane = -1;
+        erased_count = 0;
+        row_flipped = 1'b0;
         for (int k = 0; k < NUM_PATHS; k++) begin
           if (k < na) begin
             int p;
             p = bl_tlm_pkg::path_of_rank(jc_used.mask, k);
             e.data[k] = words[p][r+2];
-            e.err[k] = !(word_ok[r+2][p] && id_ok[p]) || jump_mark;
+            e.err[k] = !(word_ok[r+2][p] && id_ok[p]);
+            if (e.err[k]) begin
+              erased_lane = k;
+              erased_count++;
+            end
+            row_flipped |= flipped[r+2][p];
           end else begin
             e.data[k] = '0;
             e.err[k]  = 1'b0;
           end
         end
+
+        // Parity rebuild, from the received words of the parity path and the other lanes
+        if (jc_used.par.valid) begin
+          par_ok = word_ok[r+2][jc_used.par.idx] && id_ok[jc_used.par.idx];
+          row_flipped |= flipped[r+2][jc_used.par.idx];
+          syndrome = words[jc_used.par.idx][r+2];
+          for (int k = 0; k < na; k++) if (!e.err[k]) syndrome = syndrome ^ e.data[k];
+          if (lost) lost_parity_rows++;
+          if (par_ok && erased_count == 0) begin
+            e.mismatch = syndrome != '0;
+          end else if (par_ok && erased_count == 1) begin
+            e.data[erased_lane] = syndrome;
+            e.err[erased_lane] = 1'b0;
+            e.rebuilt[bl_tlm_pkg::path_of_rank(jc_used.mask, erased_lane)] = 1'b1;
+            // With the sender's own lane order and no flipped bit, the rebuilt word must be
+            // the word that was sent
+            if (!row_flipped && jc_used.mask == jc_now.mask && jc_used.par == jc_now.rsv) begin
+              exact_rebuilds++;
+              if (syndrome !== rows[r][erased_lane])
+                fail($sformatf(
+                     "model: frame %0d row %0d lane %0d rebuilt %h, sent %h",
+                     tx_seq,
+                     r,
+                     erased_lane,
+                     syndrome,
+                     rows[r][erased_lane]
+                     ));
+            end
+          end else if (erased_count != 0) begin
+            e.unrec = 1'b1;
+          end
+        end
+        for (int k = 0; k < na; k++) e.err[k] = e.err[k] || jump_mark;
         exp_pay.push_back(e);
       end
     end
@@ -467,8 +618,146 @@ module tb_reasm;
     last_complete = f.cut_after >= FRAME_WORDS;
     last_sent_seq = tx_seq;
 
-    tx_seq = tx_seq + 1'b1;
-    jc_now = jc_next;
+    tx_seq        = tx_seq + 1'b1;
+    jc_now        = jc_next;
+  endtask
+
+  // JC with the given mask and parity path, or no parity when parity_path is negative
+  function automatic bl_tlm_pkg::jc_t make_jc(input logic [7:0] mask, input int parity_path);
+    bl_tlm_pkg::jc_t jc;
+    par_t par;
+    int unsigned p;
+    par = '0;
+    if (parity_path >= 0) begin
+      par.valid = 1'b1;
+      par.idx   = PATH_IDX_W'(parity_path);
+    end
+    jc.mask = mask;
+    jc.rsv = par;
+    p = bl_tlm_pkg::payload_entities(mask, FRAME_WORDS);
+    jc.cm = 16'($urandom % (p + 1));
+    return jc;
+  endfunction
+
+  // Sends the frame that announces jc, so that jc is in force from the frame after it
+  task automatic announce(input bl_tlm_pkg::jc_t jc, input fault_t f);
+    jc_plan.push_back(jc);
+    send_frame(f);
+  endtask
+
+  // Every erasure case of the rebuild with the parity on path q
+  task automatic parity_cases(input int q);
+    logic [7:0] mask;
+    logic [7:0] data;
+    int first;
+    int last;
+    int unsigned na;
+    fault_t f;
+
+    // Every other path is a data member, or a random subset of them
+    data = 8'((1 << NUM_PATHS) - 1) & ~(8'd1 << q);
+    mask = data;
+    if ($urandom % 2 == 0) begin
+      do mask = data & 8'($urandom); while (mask == '0);
+    end
+    na = bl_tlm_pkg::popcount(mask);
+    first = bl_tlm_pkg::path_of_rank(mask, 0);
+    last = bl_tlm_pkg::path_of_rank(mask, na - 1);
+    announce(make_jc(mask, q), no_faults());
+
+    // Clean rows pass, one lost lane in every row is rebuilt, whether its words or its
+    // identifiers fail
+    send_frame(no_faults());
+    f = no_faults();
+    f.payload_dead[first] = 1'b1;
+    send_frame(f);
+    f = no_faults();
+    f.payload_dead[last] = 1'b1;
+    send_frame(f);
+    f = no_faults();
+    f.row0_invalid[last] = 1'b1;
+    send_frame(f);
+    f = no_faults();
+    f.member_bad[first] = 1'b1;
+    send_frame(f);
+
+    // Two lost lanes cannot be rebuilt
+    if (na >= 2) begin
+      f = no_faults();
+      f.payload_dead[first] = 1'b1;
+      f.payload_dead[last] = 1'b1;
+      send_frame(f);
+    end
+
+    // No parity word: one lost lane is unrecoverable, none is no event
+    f = no_faults();
+    f.payload_dead[q] = 1'b1;
+    f.payload_dead[first] = 1'b1;
+    send_frame(f);
+    f = no_faults();
+    f.row0_invalid[q] = 1'b1;
+    send_frame(f);
+
+    // A bit error makes every row a mismatch, on a data lane and on the parity word
+    f = no_faults();
+    f.payload_flip[last] = 1'b1;
+    send_frame(f);
+    f = no_faults();
+    f.payload_flip[q] = 1'b1;
+    send_frame(f);
+
+    // Every data member fails its identifiers for two frames. The parity path alone keeps
+    // the frames alive, so no realignment is asked for.
+    f = no_faults();
+    f.row0_invalid = mask[NUM_PATHS-1:0];
+    repeat (2) send_frame(f);
+
+    // Scattered losses, some rows with one and some with two
+    f = no_faults();
+    f.word_invalid_pct = 100 / (na + 1);
+    send_frame(f);
+  endtask
+
+  // The parity field changes only at a frame boundary, and a JC-lost frame keeps the
+  // parity of the frame before it
+  task automatic parity_changes(input int q);
+    logic [7:0] mask;
+    int first;
+    fault_t f;
+    fault_t dead;
+    bl_tlm_pkg::jc_t jc;
+
+    mask = 8'((1 << NUM_PATHS) - 1) & ~(8'd1 << q);
+    first = bl_tlm_pkg::path_of_rank(mask, 0);
+    dead = no_faults();
+    dead.payload_dead[first] = 1'b1;
+
+    announce(make_jc(mask, q), no_faults());
+    announce(make_jc(mask, -1), dead);  // still rebuilt
+    send_frame(dead);  // flagged, no event
+    announce(make_jc(mask, q), dead);  // flagged
+    send_frame(dead);  // rebuilt again
+
+    // Lost frame with the same parity: rebuilt exactly with the previous JC
+    jc = make_jc(mask, q);
+    f = no_faults();
+    f.new_bad = '1;
+    announce(jc, f);
+    f = dead;
+    f.rep_bad = '1;
+    send_frame(f);
+    send_frame(dead);
+
+    // Lost frame whose own JC drops the parity: the previous parity still rebuilds, from
+    // a path that now sends stuff
+    jc = make_jc(mask, -1);
+    f = no_faults();
+    f.new_bad = '1;
+    announce(jc, f);
+    f = dead;
+    f.rep_bad = '1;
+    send_frame(f);
+    send_frame(dead);  // no parity in force
   endtask
 
   task automatic idle(input int unsigned cycles);
@@ -479,10 +768,10 @@ module tb_reasm;
   endtask
 
   task automatic reset_model();
-    jc_used   = '0;
+    jc_used = '0;
     jc_used_seq = '0;
     prev_held = 1'b0;
-    prev_ok   = '0;
+    prev_ok = '0;
     dead_once = 1'b0;
     exp_pay.delete();
     exp_far.delete();
@@ -520,10 +809,12 @@ module tb_reasm;
     if (!$value$plusargs("frames=%d", frames)) frames = 40;
     if (!$value$plusargs("fault_pct=%d", fault_pct)) fault_pct = 6;
     if (!$value$plusargs("gap_pct=%d", gap_pct)) gap_pct = 10;
+    parity_mode = $test$plusargs("parity") && NUM_PATHS > 1;
 
     cycle = 0;
     errors = 0;
     hold_empty = 1'b0;
+    hold_members = 1'b0;
     rst_n = 1'b0;
     row_valid = 1'b0;
     row_seq = '0;
@@ -549,6 +840,16 @@ module tb_reasm;
 
     // Random faults
     repeat (frames) send_frame(random_faults(fault_pct));
+
+    // Parity on every path in turn, then changes of the parity field
+    if (parity_mode) begin
+      hold_members = 1'b1;
+      for (int q = 0; q < NUM_PATHS; q++) parity_cases(q);
+      parity_changes(NUM_PATHS - 1);
+      parity_changes(0);
+      hold_members = 1'b0;
+      repeat (frames / 2) send_frame(random_faults(fault_pct));
+    end
 
     // Both copies corrupted on every path
     f = no_faults();
@@ -648,7 +949,22 @@ module tb_reasm;
     check_counts("after reset");
 
     if (frames_lost_seen == 0) fail("no JC-lost frame was seen");
+    if (parity_mode) begin
+      if (got_rebuilt == 0 || got_mismatch == 0 || got_unrec == 0)
+        fail("a parity event kind was never seen");
+      if (exact_rebuilds == 0) fail("no rebuilt word was compared with the word sent");
+      if (lost_parity_rows == 0) fail("no JC-lost frame had parity in force");
+    end
     $display("%s: %0d payload rows, %0d lost frames", test_name, rows_checked, frames_lost_seen);
+    if (parity_mode)
+      $display(
+          "%s: %0d rebuilt words (%0d compared with the word sent), %0d mismatch rows, %0d unrecoverable rows",
+          test_name,
+          got_rebuilt,
+          exact_rebuilds,
+          got_mismatch,
+          got_unrec
+      );
     if (errors == 0) $display("TEST PASSED: %s", test_name);
     else begin
       $display("TEST FAILED: %s: %s", test_name, first_error);
