@@ -50,7 +50,9 @@ Membership schedule (``bl_resize`` to ``bl_gmp_ctl``)
    high, frames with sequence number at or after ``o_switch_seq`` (modulo
    2^16) use ``o_mask_new``. ``bl_resize`` arms the switch at least
    ``switch_lead`` frames before ``o_switch_seq`` and moves ``mask_new`` into
-   ``mask_old`` after that frame has started.
+   ``mask_old`` after that frame has started. ``o_par_old`` and ``o_par_new``
+   carry the parity field in the same way, and a reconfiguration changes
+   either the mask or the parity field, never both.
 
 JC schedule (``bl_gmp_ctl`` to ``bl_stripe`` to ``bl_gmp_map``)
    ``bl_stripe`` samples ``o_jc_next`` in the cycle it asserts
@@ -62,7 +64,8 @@ JC schedule (``bl_gmp_ctl`` to ``bl_stripe`` to ``bl_gmp_map``)
    ``bl_gmp_map`` once, in frame order, with ``o_map_jc_load``: the first
    frame's JC in the first cycle after reset and JC(s+1) at the frame start
    of ``s``. ``bl_gmp_map`` keeps a queue of two and takes the next entry at
-   the first payload row of each frame.
+   the first payload row of each frame. The parity field of JC(s) tells
+   ``bl_stripe`` which path carries the XOR of each payload row of frame s.
 
 Rows (``bl_gmp_map`` to ``bl_stripe``)
    A valid and ready handshake. A row moves when ``o_row_valid`` and
@@ -111,7 +114,16 @@ Payload rows (``bl_reasm`` to ``bl_gmp_demap``)
    JC. ``o_pay_jc`` is stable for the whole frame. ``o_pay_jc_seq`` changes
    with ``o_pay_jc`` and is the sequence number of the frame whose vote gave
    it. A frame's first row may follow the last row of the frame before in the
-   next cycle, with another member count.
+   next cycle, with another member count. The lanes have already passed the
+   parity rebuild, so a rebuilt lane carries no error flag.
+
+Parity in force (``bl_reasm`` to ``bl_deskew`` and ``bl_resize``)
+   ``o_parity`` is the parity field of the JC with which the frame now being
+   merged is demapped, at the same timing as ``o_members``. The deskew counts
+   the parity path as a member, and the responder judges a parity request
+   against it. ``o_evt_rebuilt[p]`` pulses once per payload word of path p
+   that was rebuilt, and ``o_evt_par_mismatch`` and ``o_evt_par_unrec`` once
+   per payload row of their kind.
 
 Container out (``bl_gmp_demap`` to ``bl_decap``)
    ``i_rd_en`` from ``bl_rate_rec`` pops one beat. ``o_beat_valid`` follows a

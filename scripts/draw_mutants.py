@@ -52,12 +52,28 @@ def logic_lines(path):
     return lines
 
 
+def added_lines(path, since):
+    """Line numbers of path that were added or changed after revision since."""
+    diff = subprocess.run(["git", "diff", "-U0", since, "--", path], capture_output=True,
+                          text=True, check=True).stdout
+    numbers = set()
+    for match in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.MULTILINE):
+        first, length = int(match.group(1)), int(match.group(2) or "1")
+        numbers.update(range(first, first + length))
+    if not diff and subprocess.run(["git", "cat-file", "-e", f"{since}:{path}"],
+                                   capture_output=True).returncode != 0:
+        with open(path) as handle:
+            numbers.update(range(1, len(handle.read().splitlines()) + 1))
+    return numbers
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     parser.add_argument("--unit", action="append", required=True,
                         help="UNIT=COUNT=TEST, files from rtl/*/UNIT*.sv")
     parser.add_argument("--seed", default="bolan-imux-mutants")
+    parser.add_argument("--since", help="draw only from lines added after this git revision")
     args = parser.parse_args()
 
     rows = []
@@ -79,7 +95,10 @@ def main():
             for name in sorted(files):
                 if name.startswith(unit) and name.endswith(".sv"):
                     path = os.path.join(root, name)
+                    fresh = added_lines(path, args.since) if args.since else None
                     for number, text in logic_lines(path):
+                        if fresh is not None and number not in fresh:
+                            continue
                         kind = "control" if CONTROL_WORDS.search(text.split("//")[0]) else "data"
                         candidates[kind].append(f"{path}:{number}")
         want = {"control": (count + 1) // 2, "data": count // 2}
