@@ -60,7 +60,7 @@ Address map
    * - 0x004
      - ``VERSION``
      - RO
-     - ``[15:8]`` major 1, ``[7:0]`` minor 0
+     - ``[15:8]`` major 1, ``[7:0]`` minor 1
    * - 0x008
      - ``BUILD``
      - RO
@@ -80,7 +80,7 @@ Address map
    * - 0x024
      - ``RX_JC``
      - RO
-     - Voted Cm and member mask of the receive direction
+     - Voted Cm, member mask and parity field of the receive direction
    * - 0x028
      - ``RSZ_STATUS``
      - RO
@@ -121,6 +121,14 @@ Address map
      - ``EGR_FILL_MAX``
      - RO
      - Highest fill of the egress queue
+   * - 0x050
+     - ``PATH_IRQ_STATUS2``
+     - W1C
+     - Per-path sticky events, third group
+   * - 0x054
+     - ``PATH_IRQ_ENABLE2``
+     - RW
+     - Interrupt enables for ``PATH_IRQ_STATUS2``
    * - 0x100 to 0x124
      - shadow configuration
      - RW
@@ -129,14 +137,14 @@ Address map
      - active configuration
      - RO
      - The same ten registers as used by the datapath
-   * - 0x200 to 0x23C
+   * - 0x200 to 0x244
      - block counters
      - RO
-     - Sixteen 32-bit counters
+     - Eighteen 32-bit counters
    * - 0x400 + 0x40 × p
      - path p block
      - RO
-     - Skew and nine 32-bit counters of path p
+     - Skew and ten 32-bit counters of path p
 
 Everything else up to 0xFFF is unmapped and left free for later registers.
 
@@ -234,6 +242,11 @@ of the read. Fields of paths at or above NUM_PATHS read zero.
    * - 23:16
      - ``RX_MEMBERS``
      - Member mask of the frame being demapped
+   * - 31:24
+     - ``RX_PARITY``
+     - Parity field of the frame being demapped, PV in bit 31 and PIDX in
+       bits 26:24 as in JC bits 7:0. It reads zero while no parity is in
+       force.
 
 .. list-table:: ``RX_JC_SEQ`` (0x048)
    :header-rows: 1
@@ -247,24 +260,25 @@ of the read. Fields of paths at or above NUM_PATHS read zero.
      - Sequence number of the frame that carried the JC returned by the
        last read of ``RX_JC``
 
-The demapper takes the voted JC of a frame when that frame's first payload
-row reaches it, and ``RX_CM``, ``RX_MEMBERS`` and the sequence number all
-change in that one cycle. The sequence number is that of the frame whose JC
-is shown, so it is the frame being demapped unless that frame was JC lost.
-A lost frame is demapped with the previous frame's JC and leaves all three
-values as they were. After a reset or a receive reset all three read zero
+The demapper takes the voted JC of a frame when that frame's first payload row
+reaches it, and ``RX_CM``, ``RX_MEMBERS``, ``RX_PARITY`` and the sequence
+number all change in that one cycle. The sequence number is that of the frame
+whose JC is shown, so it is the frame being demapped unless that frame was JC
+lost. A lost frame is demapped with the previous frame's JC and leaves all
+four values as they were. After a reset or a receive reset all four read zero
 until the first frame is demapped.
 
-A read of ``RX_JC`` returns the Cm and mask held in its setup cycle and keeps
-the sequence number of that same cycle for ``RX_JC_SEQ``. Software reads
-``RX_JC`` first and ``RX_JC_SEQ`` after it. A new JC that arrives in the
-setup cycle of the ``RX_JC`` read or later shows in the next ``RX_JC`` read,
-and ``RX_JC_SEQ`` keeps naming the frame of the read before until then. For
-example, a read of ``RX_JC`` that returns Cm 3,865 and mask 0xFF, followed by
-a read of ``RX_JC_SEQ`` that returns 0x1234, means that frame 0x1234 carried
-JC Cm 3,865 with all eight members, even when frame 0x1235 has been demapped
-between the two reads. ``RX_JC_SEQ`` reads zero until the first ``RX_JC``
-read after ``i_rst_n``, and the soft resets do not clear it.
+A read of ``RX_JC`` returns the Cm, mask and parity field held in its setup
+cycle and keeps the sequence number of that same cycle for ``RX_JC_SEQ``.
+Software reads ``RX_JC`` first and ``RX_JC_SEQ`` after it. A new JC that
+arrives in the setup cycle of the ``RX_JC`` read or later shows in the next
+``RX_JC`` read, and ``RX_JC_SEQ`` keeps naming the frame of the read before
+until then. For example, a read of ``RX_JC`` that returns Cm 3,865 and mask
+0xFF, followed by a read of ``RX_JC_SEQ`` that returns 0x1234, means that
+frame 0x1234 carried JC Cm 3,865 with all eight members, even when frame
+0x1235 has been demapped between the two reads. ``RX_JC_SEQ`` reads zero until
+the first ``RX_JC`` read after ``i_rst_n``, and the soft resets do not clear
+it.
 
 .. list-table:: ``EGR_FILL_MAX`` (0x04C)
    :header-rows: 1
@@ -304,6 +318,11 @@ fill it sees trails the queue by one cycle.
    * - 15:8
      - ``TX_MEMBERS``
      - Transmit member mask in force
+   * - 23:16
+     - ``TX_PARITY``
+     - Transmit parity field in force, PV in bit 23 and PIDX in bits 18:16.
+       It changes at the switch frame S of a parity reconfiguration, as
+       ``TX_MEMBERS`` does at the S of a member change.
 
 .. list-table:: ``RSZ_SLOTS`` (0x02C)
    :header-rows: 1
@@ -362,7 +381,20 @@ first real configuration.
      - 15:8
      - ``tx_members``
      - 0
-     - Target transmit member mask
+     - Target transmit data member mask
+   * -
+     -
+     - 18:16
+     - ``tx_parity.idx``
+     - 0
+     - ``PAR_IDX``, target parity path. It is stored as written, also for a
+       path that is not built, and bits 22:19 are reserved.
+   * -
+     -
+     - 23
+     - ``tx_parity.valid``
+     - 0
+     - ``PAR_EN``, a parity member is in the target
    * - 0x108
      - ``TX_CAPACITY``
      - 7:0
@@ -473,23 +505,42 @@ raises the out-of-range alarm.
 
 Apart from the first commit after a transmit reset, which starts the
 container without a handshake, a commit changes the transmit container only
-through the resize handshake. When the committed ``slots`` or ``tx_members`` differ from the target in
-force, the commit is a reconfiguration request and is checked and answered as
-described in the specification and in the resize protocol note. The result
-appears in ``RSZ_STATUS.RESULT``, in the sticky bits and in the counters. A
-refused request leaves the old configuration running, while the active
-registers keep the refused values until the next commit. Every other field
-takes effect in the cycle of ``cmd.commit``.
+through the resize handshake. The target in force is the slots, member mask
+and parity field of the last accepted request (or of the bring-up). When the
+committed ``slots``, ``tx_members`` or parity field (``PAR_EN`` and
+``PAR_IDX``) differ from that target, the commit is a reconfiguration
+request and is checked and answered as described in the specification and
+in the resize protocol note. A change of the parity field alone is a parity
+reconfiguration, which the far end is asked for with a PREQ and which
+completes at the switch frame without a ramp. A commit that changes the
+parity field together with ``slots`` or ``tx_members`` is refused, because
+each reconfiguration changes one of the two. The parity field with
+``PAR_EN`` set is also refused when ``PAR_IDX`` is not a built path, is not
+enabled in ``tx_path_enable``, is set in ``tx_members``, or when
+``tx_members`` is empty. The bring-up takes slots, members and parity
+together with the same checks. For example, with members 0x0F in force and
+no parity, software first commits ``TX_PATHS`` = 0x0084_0F1F (path 4
+enabled and named parity, members unchanged), and once that has completed it
+can resize the slots in a later commit.
+
+The result appears in ``RSZ_STATUS.RESULT``, in the sticky bits and in the
+counters. A refusal of the parity member shows exactly like any other
+(``RESULT`` 3, ``RSZ_REFUSED``). A refused request leaves the old
+configuration running, while the active registers keep the refused values
+until the next commit. Every other field takes effect in the cycle of
+``cmd.commit``.
 
 For twice ``resize_timeout`` plus 16 frames after a transmit reset, every
-commit that changes slots or members is refused, apart from the bring-up,
-so that an answer from before the reset cannot complete a new request. Both
-ends should use the same ``resize_timeout``, and it must exceed the round
-trip of a message in frames. The resize protocol note gives the reasons.
+commit that changes slots, members or the parity field is refused, apart from
+the bring-up, so that an answer from before the reset cannot complete a new
+request. Both ends should use the same ``resize_timeout``, and it must exceed
+the round trip of a message in frames. The resize protocol note gives the
+reasons.
 
-A path whose bit is set in the member mask in force keeps sending, whatever
-its ``tx_path_enable`` bit, until a reconfiguration removes it. Software
-removes a member before it disables the path.
+A path whose bit is set in the member mask in force, or that is the parity
+path in force, keeps sending, whatever its ``tx_path_enable`` bit, until a
+reconfiguration removes it. Software removes a member or the parity before it
+disables the path.
 
 Sticky events and the interrupt
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -561,6 +612,14 @@ enable.
    * - 16
      - ``RSZ_TIMEOUT``
      - A request timed out and was aborted
+   * - 17
+     - ``PAR_MISMATCH``
+     - A row with parity in force and no erased data lane failed its parity
+       check
+   * - 18
+     - ``PAR_UNREC``
+     - A row with parity in force had an erased data lane that could not be
+       rebuilt
 
 Per-path sticky bits are grouped by cause, eight bits per cause, bit p of the
 group for path p.
@@ -604,6 +663,19 @@ group for path p.
    * - 31:24
      - ``ALIGN_ERR``
      - A frame in lock failed the alignment pattern or the identifier CRC
+
+.. list-table:: ``PATH_IRQ_STATUS2`` (0x050), ``PATH_IRQ_ENABLE2`` (0x054)
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - Bits
+     - Field
+     - Set when, for path p
+   * - 7:0
+     - ``REBUILT``
+     - A payload word of path p was rebuilt from parity
+
+Bits 31:8 of both registers are reserved.
 
 Counters
 ~~~~~~~~
@@ -672,6 +744,14 @@ twice between reads. The soft resets do not touch the counters.
    * - 0x23C
      - ``RSZ_TIMEOUT``
      - Requests aborted on timeout
+   * - 0x240
+     - ``PAR_MISMATCH``
+     - Payload rows with parity in force and no erased data lane whose XOR
+       over the data lanes and the parity word is not zero
+   * - 0x244
+     - ``PAR_UNREC``
+     - Payload rows with parity in force that kept an erased data lane, with
+       two or more data lanes erased or the parity word invalid
 
 .. list-table:: Path p block at 0x400 + 0x40 × p
    :header-rows: 1
@@ -716,8 +796,11 @@ twice between reads. The soft resets do not touch the counters.
    * - 0x24
      - ``TX_STUCK``
      - Times the path was dropped from sending as stuck
+   * - 0x28
+     - ``REBUILT``
+     - Payload words of path p rebuilt from parity, one per row
 
-Offsets 0x28 to 0x3C of each path block are reserved and read as zero
+Offsets 0x2C to 0x3C of each path block are reserved and read as zero
 without an error.
 
 ``SKEW`` compares write positions, the ``{seq, word}`` position of the
@@ -937,14 +1020,15 @@ beats of one packet may have gaps between them. Every beat but the last has
 ``o_egr_tkeep`` set from byte 0 up to the packet's last byte, and bytes
 outside ``o_egr_tkeep`` carry no meaning.
 
-``o_egr_tuser`` is high on the last beat of an errored packet and low on
-every other beat. A packet is errored when any of its bytes came from an
-entity marked errored (an invalid member word, a JC-lost frame, a frame cut by a realignment or a demap FIFO overflow), or when some
-of its beats were lost to an egress queue overflow. Such a packet still ends
-with ``o_egr_tlast``, but its length can differ from the packet that was
+``o_egr_tuser`` is high on the last beat of an errored packet and low on every
+other beat. A packet is errored when any of its bytes came from an entity
+marked errored (an invalid member word that was not rebuilt from parity, a
+JC-lost frame, a frame cut by a realignment or a demap FIFO overflow), or when
+some of its beats were lost to an egress queue overflow. Such a packet still
+ends with ``o_egr_tlast``, but its length can differ from the packet that was
 sent. A client must not use an errored packet. Loss of delineation happens
-only at a header position, so it cuts no packet: the units up to the next
-lock are lost and counted in ``HEC_ERR``.
+only at a header position, so it cuts no packet: the units up to the next lock
+are lost and counted in ``HEC_ERR``.
 
 Line transmit
 ~~~~~~~~~~~~~
@@ -960,12 +1044,12 @@ first, in the layout given in the specification. The line may hold
 from cycle to cycle, only over time.
 
 A path sends frames while its ``tx_path_enable`` bit is set or it is a member
-in force. An enabled path joins at a frame start and keeps
-``o_tx_valid[p]`` low until its FIFO holds as much as the running paths,
-so that it sends the same frame as the others from word 0. A path whose
-enable is cleared while it is not a member stops after the last word of the
-frame it is sending. A path that is not sending keeps ``o_tx_valid[p]``
-low.
+or the parity path in force. An enabled path joins at a frame start and keeps
+``o_tx_valid[p]`` low until its FIFO holds as much as the running paths, so
+that it sends the same frame as the others from word 0. A path whose enable is
+cleared while it is neither a member nor the parity path stops after the last
+word of the frame it is sending. A path that is not sending keeps
+``o_tx_valid[p]`` low.
 
 A path whose FIFO stays full while another sending path's FIFO has fallen to
 its low-water mark is dropped from sending at once, raises ``TX_STUCK`` and
@@ -1043,11 +1127,22 @@ These are the cases where two requests meet on one register, counter or
 resource, with their outcome.
 
 Commit during an open reconfiguration
-   The commit always copies the whole shadow set. If ``slots`` or
-   ``tx_members`` differ from the target in force, the request is refused
-   (``RSZ_REFUSED``) and the open reconfiguration runs on unchanged,
-   including its slope. A commit that keeps the target is not a request.
-   ``RSZ_STATUS.RESULT`` shows the refusal while ``BUSY`` stays high.
+   The commit always copies the whole shadow set. If ``slots``,
+   ``tx_members`` or the parity field differ from the target in force, the
+   request is refused (``RSZ_REFUSED``) and the open reconfiguration runs on
+   unchanged, including its slope. A commit that keeps the target is not a
+   request. ``RSZ_STATUS.RESULT`` shows the refusal while ``BUSY`` stays
+   high.
+
+Commit during an open parity reconfiguration
+   The same rule holds while a parity add, removal or move is open. A commit
+   that changes the slots, the members or the parity field again is refused
+   and the open request runs on to its switch frame.
+
+Commit changing the parity field and the slots or members
+   The request is refused at once (``RSZ_REFUSED``), whether or not another
+   reconfiguration is open. Software commits the two changes one after the
+   other and waits for the first to complete.
 
 This end's request while the far end's request is open
    The two directions are independent and the order is free. Each end
