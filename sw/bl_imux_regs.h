@@ -11,7 +11,7 @@
 #define BL_IMUX_VERSION_MINOR_MASK      0x000000FFu
 #define BL_IMUX_VERSION_MAJOR_SHIFT     8u
 #define BL_IMUX_VERSION_MAJOR_MASK      0x0000FF00u
-#define BL_IMUX_VERSION_RESET           0x00000100u
+#define BL_IMUX_VERSION_RESET           0x00000101u
 
 #define BL_IMUX_BUILD                   0x008u
 #define BL_IMUX_BUILD_NUM_PATHS_SHIFT   0u
@@ -48,6 +48,8 @@
 #define BL_IMUX_RX_JC_CM_MASK           0x0000FFFFu
 #define BL_IMUX_RX_JC_MEMBERS_SHIFT     16u
 #define BL_IMUX_RX_JC_MEMBERS_MASK      0x00FF0000u
+#define BL_IMUX_RX_JC_PARITY_SHIFT      24u
+#define BL_IMUX_RX_JC_PARITY_MASK       0xFF000000u
 
 /* Frame of the Cm and mask returned by the last RX_JC read */
 #define BL_IMUX_RX_JC_SEQ               0x048u
@@ -68,6 +70,12 @@
 #define BL_IMUX_RSZ_STATUS_FAR_BUSY     0x00000020u
 #define BL_IMUX_RSZ_STATUS_TX_MEMBERS_SHIFT 8u
 #define BL_IMUX_RSZ_STATUS_TX_MEMBERS_MASK 0x0000FF00u
+#define BL_IMUX_RSZ_STATUS_TX_PARITY_SHIFT 16u
+#define BL_IMUX_RSZ_STATUS_TX_PARITY_MASK 0x00FF0000u
+
+/* Parity field as it reads in RX_JC and RSZ_STATUS once shifted down: PV in bit 7, PIDX in 2:0 */
+#define BL_IMUX_PARITY_VALID            0x80u
+#define BL_IMUX_PARITY_IDX_MASK         0x07u
 
 #define BL_IMUX_RSZ_RESULT_IDLE         0u
 #define BL_IMUX_RSZ_RESULT_BUSY         1u
@@ -102,7 +110,9 @@
 #define BL_IMUX_IRQ_RSZ_REFUSED         0x00004000u
 #define BL_IMUX_IRQ_RSZ_NACKED          0x00008000u
 #define BL_IMUX_IRQ_RSZ_TIMEOUT         0x00010000u
-#define BL_IMUX_IRQ_ALL                 0x0001FFFFu
+#define BL_IMUX_IRQ_PAR_MISMATCH        0x00020000u
+#define BL_IMUX_IRQ_PAR_UNREC           0x00040000u
+#define BL_IMUX_IRQ_ALL                 0x0007FFFFu
 
 /* Per-path sticky events: one byte per cause, bit p of the byte for path p */
 #define BL_IMUX_PATH_IRQ_STATUS0        0x038u
@@ -118,6 +128,10 @@
 #define BL_IMUX_PATH_IRQ1_TX_UNDERRUN_SHIFT 8u
 #define BL_IMUX_PATH_IRQ1_TX_STUCK_SHIFT 16u
 #define BL_IMUX_PATH_IRQ1_ALIGN_ERR_SHIFT 24u
+
+#define BL_IMUX_PATH_IRQ_STATUS2        0x050u
+#define BL_IMUX_PATH_IRQ_ENABLE2        0x054u
+#define BL_IMUX_PATH_IRQ2_REBUILT_SHIFT 0u
 
 #define BL_IMUX_PATH_IRQ_BIT(cause_shift, p) (1u << ((cause_shift) + (p)))
 
@@ -137,6 +151,9 @@
 #define BL_IMUX_TX_PATHS_ENABLE_MASK    0x000000FFu
 #define BL_IMUX_TX_PATHS_MEMBERS_SHIFT  8u
 #define BL_IMUX_TX_PATHS_MEMBERS_MASK   0x0000FF00u
+#define BL_IMUX_TX_PATHS_PAR_IDX_SHIFT  16u
+#define BL_IMUX_TX_PATHS_PAR_IDX_MASK   0x00070000u
+#define BL_IMUX_TX_PATHS_PAR_EN         0x00800000u
 #define BL_IMUX_TX_PATHS_RESET          0x00000000u
 
 #define BL_IMUX_TX_CAPACITY             0x108u
@@ -211,6 +228,8 @@
 #define BL_IMUX_CNT_RSZ_REFUSED         0x234u
 #define BL_IMUX_CNT_RSZ_NACKED          0x238u
 #define BL_IMUX_CNT_RSZ_TIMEOUT         0x23Cu
+#define BL_IMUX_CNT_PAR_MISMATCH        0x240u
+#define BL_IMUX_CNT_PAR_UNREC           0x244u
 
 /* Path p block: skew and counters of path p, p below NUM_PATHS */
 #define BL_IMUX_PATH_BASE               0x400u
@@ -229,5 +248,6 @@
 #define BL_IMUX_PATH_OUT_OF_RANGE       0x1Cu
 #define BL_IMUX_PATH_TX_UNDERRUN        0x20u
 #define BL_IMUX_PATH_TX_STUCK           0x24u
+#define BL_IMUX_PATH_REBUILT            0x28u
 
 #endif
