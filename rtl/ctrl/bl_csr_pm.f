@@ -1,2 +1,3 @@
 rtl/ctrl/bl_csr_pm_counter.sv
+rtl/ctrl/bl_csr_pm_apb.sv
 rtl/ctrl/bl_csr_pm.sv

@@ -1,8 +1,8 @@
-// Register block of Bolan-IMUX. The APB4 slave decodes the address in the setup phase and
-// registers the read data and the error, so the access phase is served from flops with no
-// wait state. Software writes a shadow configuration that a commit copies to the active set
-// at one edge, and the block also keeps the event counters, the sticky bits behind the level
-// interrupt and the two datapath resets, made from the reset pin and the soft reset bits.
+// Register block of Bolan-IMUX. The APB front end decodes each access and serves the read
+// data from flops, and this module holds what it reads and writes. Software writes a shadow
+// configuration that a commit copies to the active set at one edge, and the block also keeps
+// the event counters, the sticky bits behind the level interrupt and the two datapath resets,
+// made from the reset pin and the soft reset bits.
 module bl_csr_pm
   import bl_pkg::*;
 #(
@@ -43,34 +43,6 @@ module bl_csr_pm
   localparam int unsigned DATA_W = 32;
   localparam logic [MAX_PATHS-1:0] PATH_MASK = MAX_PATHS'((1 << NUM_PATHS) - 1);
 
-  // Register addresses
-  localparam logic [APB_ADDR_W-1:0] ADDR_ID = 12'h000;
-  localparam logic [APB_ADDR_W-1:0] ADDR_VERSION = 12'h004;
-  localparam logic [APB_ADDR_W-1:0] ADDR_BUILD = 12'h008;
-  localparam logic [APB_ADDR_W-1:0] ADDR_CTRL = 12'h010;
-  localparam logic [APB_ADDR_W-1:0] ADDR_CMD = 12'h014;
-  localparam logic [APB_ADDR_W-1:0] ADDR_RX_STATUS = 12'h020;
-  localparam logic [APB_ADDR_W-1:0] ADDR_RX_JC = 12'h024;
-  localparam logic [APB_ADDR_W-1:0] ADDR_RSZ_STATUS = 12'h028;
-  localparam logic [APB_ADDR_W-1:0] ADDR_RSZ_SLOTS = 12'h02C;
-  localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_STATUS = 12'h030;
-  localparam logic [APB_ADDR_W-1:0] ADDR_IRQ_ENABLE = 12'h034;
-  localparam logic [APB_ADDR_W-1:0] ADDR_PATH_IRQ_STATUS0 = 12'h038;
-  localparam logic [APB_ADDR_W-1:0] ADDR_PATH_IRQ_ENABLE0 = 12'h03C;
-  localparam logic [APB_ADDR_W-1:0] ADDR_PATH_IRQ_STATUS1 = 12'h040;
-  localparam logic [APB_ADDR_W-1:0] ADDR_PATH_IRQ_ENABLE1 = 12'h044;
-  localparam logic [APB_ADDR_W-1:0] ADDR_RX_JC_SEQ = 12'h048;
-  localparam logic [APB_ADDR_W-1:0] ADDR_EGR_FILL_MAX = 12'h04C;
-  localparam logic [APB_ADDR_W-1:0] ADDR_SHADOW = 12'h100;
-  localparam logic [APB_ADDR_W-1:0] ADDR_ACTIVE = 12'h180;
-  localparam logic [APB_ADDR_W-1:0] ADDR_BLOCK_CNT = 12'h200;
-  localparam logic [APB_ADDR_W-1:0] ADDR_PATH = 12'h400;
-
-  // Identification
-  localparam logic [DATA_W-1:0] BLOCK_ID = 32'h424C_494D;
-  localparam logic [7:0] VERSION_MAJOR = 8'd1;
-  localparam logic [7:0] VERSION_MINOR = 8'd0;
-
   // CTRL and CMD bits
   localparam int unsigned CTRL_TX_SRST = 0;
   localparam int unsigned CTRL_RX_SRST = 1;
@@ -98,6 +70,8 @@ module bl_csr_pm
   // Configuration field positions (fields not listed start at bit 0)
   localparam int unsigned SLOPE_LSB = 16;
   localparam int unsigned TX_MEMBERS_LSB = 8;
+  localparam int unsigned PAR_IDX_LSB = 16;
+  localparam int unsigned PAR_EN_BIT = 23;
   localparam int unsigned CM_STEP_MAX_LSB = 16;
   localparam int unsigned SWITCH_LEAD_LSB = 16;
   localparam int unsigned DESKEW_FIXED_BIT = 8;
@@ -131,17 +105,6 @@ module bl_csr_pm
       rr_ki_shift: 4'd8
   };
 
-  // Status register fields
-  localparam int unsigned IN_WINDOW_LSB = 8;
-  localparam int unsigned PATH_VALID_LSB = 16;
-  localparam int unsigned ALIGNED_BIT = 24;
-  localparam int unsigned DECAP_LOCKED_BIT = 25;
-  localparam int unsigned RX_MEMBERS_LSB = 16;
-  localparam int unsigned RSZ_BUSY_BIT = 4;
-  localparam int unsigned RSZ_FAR_BUSY_BIT = 5;
-  localparam int unsigned RSZ_MEMBERS_LSB = 8;
-  localparam int unsigned BUILD_SLOTS_LSB = 8;
-
   // Block sticky bits
   localparam int unsigned IRQ_PKT_DROP = 0;
   localparam int unsigned IRQ_GMP_OVF = 1;
@@ -160,11 +123,15 @@ module bl_csr_pm
   localparam int unsigned IRQ_RSZ_REFUSED = 14;
   localparam int unsigned IRQ_RSZ_NACKED = 15;
   localparam int unsigned IRQ_RSZ_TIMEOUT = 16;
-  localparam int unsigned IRQ_BITS = 17;
+  localparam int unsigned IRQ_PAR_MISMATCH = 17;
+  localparam int unsigned IRQ_PAR_UNREC = 18;
+  localparam int unsigned IRQ_BITS = 19;
 
-  // Per-path sticky groups, four causes of eight paths each
-  localparam int unsigned PATH_GROUPS = 2;
-  localparam logic [DATA_W-1:0] PATH_IRQ_MASK = {4{PATH_MASK}};
+  // Per-path sticky groups of eight paths each, four causes in the first two and one in the last
+  localparam int unsigned PATH_GROUPS = 3;
+  localparam logic [PATH_GROUPS-1:0][DATA_W-1:0] PATH_IRQ_MASK = {
+    DATA_W'(PATH_MASK), {4{PATH_MASK}}, {4{PATH_MASK}}
+  };
 
   // Block counters, in address order
   localparam int unsigned CNT_PKT_IN = 0;
@@ -183,8 +150,9 @@ module bl_csr_pm
   localparam int unsigned CNT_RSZ_REFUSED = 13;
   localparam int unsigned CNT_RSZ_NACKED = 14;
   localparam int unsigned CNT_RSZ_TIMEOUT = 15;
-  localparam int unsigned BLOCK_CNTS = 16;
-  localparam int unsigned BLOCK_CNT_INDEX_W = 4;
+  localparam int unsigned CNT_PAR_MISMATCH = 16;
+  localparam int unsigned CNT_PAR_UNREC = 17;
+  localparam int unsigned BLOCK_CNTS = 18;
 
   // Path block: skew at word 0, then the counters in address order
   localparam int unsigned PCNT_FRAMES_RX = 0;
@@ -196,9 +164,8 @@ module bl_csr_pm
   localparam int unsigned PCNT_OUT_OF_RANGE = 6;
   localparam int unsigned PCNT_TX_UNDERRUN = 7;
   localparam int unsigned PCNT_TX_STUCK = 8;
-  localparam int unsigned PATH_CNTS = 9;
-  localparam int unsigned PATH_WORD_W = 4;
-  localparam logic [SKEW_W-1:0] SKEW_UNLOCKED = '1;
+  localparam int unsigned PCNT_REBUILT = 9;
+  localparam int unsigned PATH_CNTS = 10;
 
   // Configuration register view of cfg_t
   function automatic logic [DATA_W-1:0] cfg_read(input cfg_t cfg,
@@ -213,6 +180,8 @@ module bl_csr_pm
       CFG_TX_PATHS: begin
         value[MAX_PATHS-1:0] = cfg.tx_path_enable;
         value[TX_MEMBERS_LSB+:MAX_PATHS] = cfg.tx_members;
+        value[PAR_IDX_LSB+:PATH_IDX_W] = cfg.tx_parity.idx;
+        value[PAR_EN_BIT] = cfg.tx_parity.valid;
       end
       CFG_TX_CAPACITY: begin
         value[SLOTS_PER_PATH_W-1:0] = cfg.slots_per_path;
@@ -259,6 +228,11 @@ module bl_csr_pm
       CFG_TX_PATHS: begin
         result.tx_path_enable = value[MAX_PATHS-1:0] & PATH_MASK;
         result.tx_members = value[TX_MEMBERS_LSB+:MAX_PATHS] & PATH_MASK;
+        result.tx_parity = '{
+            valid: value[PAR_EN_BIT],
+            rsv: '0,
+            idx: value[PAR_IDX_LSB+:PATH_IDX_W]
+        };
       end
       CFG_TX_CAPACITY: begin
         result.slots_per_path = value[SLOTS_PER_PATH_W-1:0];
@@ -293,234 +267,113 @@ module bl_csr_pm
     return result;
   endfunction
 
-  // APB state
-  logic                                                   pready_r;
-  logic [           DATA_W-1:0]                           prdata_r;
-  logic                                                   pslverr_r;
-  logic                                                   capture;
-  logic                                                   transfer;
-  logic                                                   write_access;
-  logic [           DATA_W-1:0]                           byte_mask;
-  logic                                                   sel_rx_jc;
-  logic [            SEQ_W-1:0]                           rx_jc_seq_r;
-  logic [       EGR_FILL_W-1:0]                           egr_fill_max_r;
-
-  // Address decode
-  logic                                                   mapped;
-  logic                                                   writable;
-  logic [           DATA_W-1:0]                           rd_value;
-  logic                                                   sel_ctrl;
-  logic                                                   sel_cmd;
-  logic                                                   sel_irq_status;
-  logic                                                   sel_irq_enable;
-  logic [      PATH_GROUPS-1:0]                           sel_path_status;
-  logic [      PATH_GROUPS-1:0]                           sel_path_enable;
-  logic                                                   sel_shadow;
-  logic [      CFG_INDEX_W-1:0]                           cfg_index;
-  logic [BLOCK_CNT_INDEX_W-1:0]                           block_cnt_index;
-  logic [       PATH_IDX_W-1:0]                           path_index;
-  logic [      PATH_WORD_W-1:0]                           path_word;
+  // Front end
+  logic                                             write_access;
+  logic [     DATA_W-1:0]                           byte_mask;
+  logic [CFG_INDEX_W-1:0]                           cfg_index;
+  logic                                             sel_ctrl;
+  logic                                             sel_cmd;
+  logic                                             sel_shadow;
+  logic                                             sel_irq_status;
+  logic                                             sel_irq_enable;
+  logic [PATH_GROUPS-1:0]                           sel_path_status;
+  logic [PATH_GROUPS-1:0]                           sel_path_enable;
 
   // Registers
-  logic [           CTRL_W-1:0]                           ctrl_r;
-  logic [           CTRL_W-1:0]                           ctrl_nxt;
-  logic [            CMD_W-1:0]                           cmd_bits;
-  cmd_t                                                   cmd_r;
-  logic                                                   cnt_clear;
-  cfg_t                                                   shadow_r;
-  logic [           DATA_W-1:0]                           shadow_value;
-  cfg_t                                                   active_r;
-  logic                                                   tx_rst_n_r;
-  logic                                                   rx_rst_n_r;
+  logic [     CTRL_W-1:0]                           ctrl_r;
+  logic [     CTRL_W-1:0]                           ctrl_nxt;
+  logic [      CMD_W-1:0]                           cmd_bits;
+  cmd_t                                             cmd_r;
+  logic                                             cnt_clear;
+  cfg_t                                             shadow_r;
+  logic [     DATA_W-1:0]                           shadow_view;
+  logic [     DATA_W-1:0]                           shadow_value;
+  cfg_t                                             active_r;
+  logic [     DATA_W-1:0]                           active_view;
+  logic                                             tx_rst_n_r;
+  logic                                             rx_rst_n_r;
+  logic [ EGR_FILL_W-1:0]                           egr_fill_max_r;
 
   // Sticky bits and interrupt
-  logic [         IRQ_BITS-1:0]                           irq_status_r;
-  logic [         IRQ_BITS-1:0]                           irq_enable_r;
-  logic [         IRQ_BITS-1:0]                           irq_set;
-  logic [         IRQ_BITS-1:0]                           irq_clear;
-  logic [         IRQ_BITS-1:0]                           irq_status_nxt;
-  logic [      PATH_GROUPS-1:0][   DATA_W-1:0]            path_status_r;
-  logic [      PATH_GROUPS-1:0][   DATA_W-1:0]            path_enable_r;
-  logic [      PATH_GROUPS-1:0][   DATA_W-1:0]            path_set;
-  logic [      PATH_GROUPS-1:0][   DATA_W-1:0]            path_clear;
-  logic [      PATH_GROUPS-1:0][   DATA_W-1:0]            path_status_nxt;
-  logic [        MAX_PATHS-1:0]                           locked_r;
-  logic                                                   aligned_r;
-  logic                                                   decap_locked_r;
-  logic [        MAX_PATHS-1:0]                           lock_lost;
-  logic                                                   rsz_done;
-  logic                                                   rsz_refused;
-  logic                                                   rsz_nacked;
-  logic                                                   rsz_timeout;
+  logic [   IRQ_BITS-1:0]                           irq_status_r;
+  logic [   IRQ_BITS-1:0]                           irq_enable_r;
+  logic [   IRQ_BITS-1:0]                           irq_set;
+  logic [   IRQ_BITS-1:0]                           irq_clear;
+  logic [   IRQ_BITS-1:0]                           irq_status_nxt;
+  logic [PATH_GROUPS-1:0][   DATA_W-1:0]            path_status_r;
+  logic [PATH_GROUPS-1:0][   DATA_W-1:0]            path_enable_r;
+  logic [PATH_GROUPS-1:0][   DATA_W-1:0]            path_set;
+  logic [PATH_GROUPS-1:0][   DATA_W-1:0]            path_clear;
+  logic [PATH_GROUPS-1:0][   DATA_W-1:0]            path_status_nxt;
+  logic [  MAX_PATHS-1:0]                           locked_r;
+  logic                                             aligned_r;
+  logic                                             decap_locked_r;
+  logic [  MAX_PATHS-1:0]                           lock_lost;
+  logic                                             rsz_done;
+  logic                                             rsz_refused;
+  logic                                             rsz_nacked;
+  logic                                             rsz_timeout;
 
   // Counters
-  logic [       BLOCK_CNTS-1:0]                           block_evt;
-  logic [       BLOCK_CNTS-1:0][    CNT_W-1:0]            block_count;
-  logic [        NUM_PATHS-1:0][PATH_CNTS-1:0]            path_evt;
-  logic [        NUM_PATHS-1:0][PATH_CNTS-1:0][CNT_W-1:0] path_count;
-  logic [        NUM_PATHS-1:0][   SKEW_W-1:0]            skew_value;
+  logic [ BLOCK_CNTS-1:0]                           block_evt;
+  logic [ BLOCK_CNTS-1:0][    CNT_W-1:0]            block_count;
+  logic [  NUM_PATHS-1:0][PATH_CNTS-1:0]            path_evt;
+  logic [  NUM_PATHS-1:0][PATH_CNTS-1:0][CNT_W-1:0] path_count;
 
   // Inputs without use
-  logic                                                   unused_inputs;
-  assign unused_inputs = ^{i_pprot, i_paddr[1:0], i_skew};
+  logic                                             unused_inputs;
+  assign unused_inputs = ^i_pprot;
 
-  // APB phases
-  // An access phase that meets o_pready low, which only happens in the first cycle after the
-  // reset, is decoded again so that its read data is ready when o_pready rises.
-  assign capture = i_psel && (!i_penable || !pready_r);
-  assign transfer = i_psel && i_penable && pready_r;
-  assign write_access = transfer && i_pwrite;
+  // APB front end
+  assign shadow_view   = cfg_read(shadow_r, cfg_index);
+  assign active_view   = cfg_read(active_r, cfg_index);
 
-  for (genvar b = 0; b < DATA_W / 8; b++) begin : g_byte_mask
-    assign byte_mask[8*b+:8] = {8{i_pstrb[b]}};
-  end
-
-  // Status and skew views
-  for (genvar p = 0; p < NUM_PATHS; p++) begin : g_skew
-    assign skew_value[p] = i_rx_status.locked[p] ? i_skew[p] : SKEW_UNLOCKED;
-  end
-
-  // Address decode and read mux
-  always_comb begin
-    mapped          = 1'b0;
-    writable        = 1'b0;
-    rd_value        = '0;
-    sel_ctrl        = 1'b0;
-    sel_cmd         = 1'b0;
-    sel_irq_status  = 1'b0;
-    sel_irq_enable  = 1'b0;
-    sel_path_status = '0;
-    sel_path_enable = '0;
-    sel_shadow      = 1'b0;
-    sel_rx_jc       = 1'b0;
-    cfg_index       = i_paddr[CFG_INDEX_W+1:2];
-    block_cnt_index = i_paddr[BLOCK_CNT_INDEX_W+1:2];
-    path_index      = i_paddr[PATH_IDX_W+5:6];
-    path_word       = i_paddr[PATH_WORD_W+1:2];
-
-    if (i_paddr[APB_ADDR_W-1:8] == '0) begin
-      mapped = 1'b1;
-      case (i_paddr[7:2])
-        ADDR_ID[7:2]: rd_value = BLOCK_ID;
-        ADDR_VERSION[7:2]: rd_value[15:0] = {VERSION_MAJOR, VERSION_MINOR};
-        ADDR_BUILD[7:2]: begin
-          rd_value[3:0] = 4'(NUM_PATHS);
-          rd_value[BUILD_SLOTS_LSB+:SLOTS_W] = SLOTS_W'(MAX_SLOTS);
-        end
-        ADDR_CTRL[7:2]: begin
-          writable = 1'b1;
-          sel_ctrl = 1'b1;
-          rd_value[CTRL_W-1:0] = ctrl_r;
-        end
-        ADDR_CMD[7:2]: begin
-          writable = 1'b1;
-          sel_cmd  = 1'b1;
-        end
-        ADDR_RX_STATUS[7:2]: begin
-          rd_value[MAX_PATHS-1:0] = i_rx_status.locked & PATH_MASK;
-          rd_value[IN_WINDOW_LSB+:MAX_PATHS] = i_rx_status.in_window & PATH_MASK;
-          rd_value[PATH_VALID_LSB+:MAX_PATHS] = i_rx_status.path_valid & PATH_MASK;
-          rd_value[ALIGNED_BIT] = i_rx_status.aligned;
-          rd_value[DECAP_LOCKED_BIT] = i_rx_status.decap_locked;
-        end
-        ADDR_RX_JC[7:2]: begin
-          sel_rx_jc = 1'b1;
-          rd_value[CM_W-1:0] = i_rx_status.rx_cm;
-          rd_value[RX_MEMBERS_LSB+:MAX_PATHS] = i_rx_status.rx_members & PATH_MASK;
-        end
-        ADDR_RSZ_STATUS[7:2]: begin
-          rd_value[$bits(rsz_result_e)-1:0] = i_rsz_status.result;
-          rd_value[RSZ_BUSY_BIT] = i_rsz_status.busy;
-          rd_value[RSZ_FAR_BUSY_BIT] = i_rsz_status.far_busy;
-          rd_value[RSZ_MEMBERS_LSB+:MAX_PATHS] = i_rsz_status.tx_members & PATH_MASK;
-        end
-        ADDR_RSZ_SLOTS[7:2]: rd_value[SLOTS_Q_W-1:0] = i_rsz_status.slots_now;
-        ADDR_IRQ_STATUS[7:2]: begin
-          writable = 1'b1;
-          sel_irq_status = 1'b1;
-          rd_value[IRQ_BITS-1:0] = irq_status_r;
-        end
-        ADDR_IRQ_ENABLE[7:2]: begin
-          writable = 1'b1;
-          sel_irq_enable = 1'b1;
-          rd_value[IRQ_BITS-1:0] = irq_enable_r;
-        end
-        ADDR_PATH_IRQ_STATUS0[7:2]: begin
-          writable = 1'b1;
-          sel_path_status[0] = 1'b1;
-          rd_value = path_status_r[0];
-        end
-        ADDR_PATH_IRQ_ENABLE0[7:2]: begin
-          writable = 1'b1;
-          sel_path_enable[0] = 1'b1;
-          rd_value = path_enable_r[0];
-        end
-        ADDR_PATH_IRQ_STATUS1[7:2]: begin
-          writable = 1'b1;
-          sel_path_status[1] = 1'b1;
-          rd_value = path_status_r[1];
-        end
-        ADDR_PATH_IRQ_ENABLE1[7:2]: begin
-          writable = 1'b1;
-          sel_path_enable[1] = 1'b1;
-          rd_value = path_enable_r[1];
-        end
-        ADDR_RX_JC_SEQ[7:2]: rd_value[SEQ_W-1:0] = rx_jc_seq_r;
-        ADDR_EGR_FILL_MAX[7:2]: rd_value[EGR_FILL_W-1:0] = egr_fill_max_r;
-        default: mapped = 1'b0;
-      endcase
-    end else if (i_paddr[APB_ADDR_W-1:7] == ADDR_SHADOW[APB_ADDR_W-1:7]) begin
-      if (32'(cfg_index) < CFG_REGS) begin
-        mapped     = 1'b1;
-        writable   = 1'b1;
-        sel_shadow = 1'b1;
-        rd_value   = cfg_read(shadow_r, cfg_index);
-      end
-    end else if (i_paddr[APB_ADDR_W-1:7] == ADDR_ACTIVE[APB_ADDR_W-1:7]) begin
-      if (32'(cfg_index) < CFG_REGS) begin
-        mapped   = 1'b1;
-        rd_value = cfg_read(active_r, cfg_index);
-      end
-    end else if (i_paddr[APB_ADDR_W-1:6] == ADDR_BLOCK_CNT[APB_ADDR_W-1:6]) begin
-      mapped   = 1'b1;
-      rd_value = block_count[block_cnt_index];
-    end else if (i_paddr[APB_ADDR_W-1:9] == ADDR_PATH[APB_ADDR_W-1:9]) begin
-      // Reserved words of a present path block read zero without an error
-      for (int p = 0; p < NUM_PATHS; p++) begin
-        if (32'(path_index) == p) begin
-          mapped = 1'b1;
-          if (path_word == '0) rd_value[SKEW_W-1:0] = skew_value[p];
-          for (int k = 0; k < PATH_CNTS; k++) begin
-            if (32'(path_word) == k + 1) rd_value = path_count[p][k];
-          end
-        end
-      end
-    end
-  end
-
-  // Read data and error, registered in the setup phase
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      pready_r  <= 1'b0;
-      prdata_r  <= '0;
-      pslverr_r <= 1'b0;
-    end else begin
-      pready_r  <= 1'b1;
-      prdata_r  <= (capture && !i_pwrite) ? rd_value : '0;
-      pslverr_r <= capture && (!mapped || (i_pwrite && !writable));
-    end
-  end
-
-  // A read of RX_JC keeps the sequence number that goes with its Cm and mask, so that
-  // RX_JC_SEQ read afterwards names the same frame.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) rx_jc_seq_r <= '0;
-    else if (capture && !i_pwrite && sel_rx_jc) rx_jc_seq_r <= i_rx_jc_seq;
-  end
-
-  assign o_pready  = pready_r;
-  assign o_prdata  = prdata_r;
-  assign o_pslverr = pslverr_r;
+  bl_csr_pm_apb #(
+      .NUM_PATHS  (NUM_PATHS),
+      .MAX_SLOTS  (MAX_SLOTS),
+      .CTRL_W     (CTRL_W),
+      .CFG_REGS   (CFG_REGS),
+      .CFG_INDEX_W(CFG_INDEX_W),
+      .IRQ_BITS   (IRQ_BITS),
+      .PATH_GROUPS(PATH_GROUPS),
+      .BLOCK_CNTS (BLOCK_CNTS),
+      .PATH_CNTS  (PATH_CNTS)
+  ) u_apb (
+      .i_clk            (i_clk),
+      .i_rst_n          (i_rst_n),
+      .i_psel           (i_psel),
+      .i_penable        (i_penable),
+      .i_pwrite         (i_pwrite),
+      .i_paddr          (i_paddr),
+      .i_pstrb          (i_pstrb),
+      .o_prdata         (o_prdata),
+      .o_pready         (o_pready),
+      .o_pslverr        (o_pslverr),
+      .o_write          (write_access),
+      .o_byte_mask      (byte_mask),
+      .o_cfg_index      (cfg_index),
+      .o_sel_ctrl       (sel_ctrl),
+      .o_sel_cmd        (sel_cmd),
+      .o_sel_shadow     (sel_shadow),
+      .o_sel_irq_status (sel_irq_status),
+      .o_sel_irq_enable (sel_irq_enable),
+      .o_sel_path_status(sel_path_status),
+      .o_sel_path_enable(sel_path_enable),
+      .i_ctrl           (ctrl_r),
+      .i_shadow_value   (shadow_view),
+      .i_active_value   (active_view),
+      .i_irq_status     (irq_status_r),
+      .i_irq_enable     (irq_enable_r),
+      .i_path_status    (path_status_r),
+      .i_path_enable    (path_enable_r),
+      .i_block_count    (block_count),
+      .i_path_count     (path_count),
+      .i_egr_fill_max   (egr_fill_max_r),
+      .i_rx_status      (i_rx_status),
+      .i_rx_jc_seq      (i_rx_jc_seq),
+      .i_rsz_status     (i_rsz_status),
+      .i_skew           (i_skew)
+  );
 
   // Control and commands
   assign cmd_bits  = (write_access && sel_cmd && i_pstrb[0]) ? i_pwdata[CMD_W-1:0] : '0;
@@ -566,7 +419,7 @@ module bl_csr_pm
   assign o_rx_rst_n   = rx_rst_n_r;
 
   // Shadow and active configuration
-  assign shadow_value = (cfg_read(shadow_r, cfg_index) & ~byte_mask) | (i_pwdata & byte_mask);
+  assign shadow_value = (shadow_view & ~byte_mask) | (i_pwdata & byte_mask);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -607,12 +460,15 @@ module bl_csr_pm
     irq_set[IRQ_RSZ_REFUSED] = rsz_refused;
     irq_set[IRQ_RSZ_NACKED] = rsz_nacked;
     irq_set[IRQ_RSZ_TIMEOUT] = rsz_timeout;
+    irq_set[IRQ_PAR_MISMATCH] = i_rx_evt.par_mismatch;
+    irq_set[IRQ_PAR_UNREC] = i_rx_evt.par_unrec;
 
     path_set[0] = {i_rx_evt.out_of_range, i_rx_evt.los, i_rx_evt.id_mismatch, lock_lost};
     path_set[1] = {
       i_rx_evt.align_err, i_tx_evt.tx_stuck, i_tx_evt.tx_underrun, i_rx_evt.jc_crc_err
     };
-    for (int g = 0; g < PATH_GROUPS; g++) path_set[g] = path_set[g] & PATH_IRQ_MASK;
+    path_set[2] = DATA_W'(i_rx_evt.rebuilt);
+    for (int g = 0; g < PATH_GROUPS; g++) path_set[g] = path_set[g] & PATH_IRQ_MASK[g];
   end
 
   // Write-1-to-clear
@@ -653,35 +509,36 @@ module bl_csr_pm
       for (int g = 0; g < PATH_GROUPS; g++) begin
         if (write_access && sel_path_enable[g]) begin
           path_enable_r[g] <= ((path_enable_r[g] & ~byte_mask) | (i_pwdata & byte_mask))
-              & PATH_IRQ_MASK;
+              & PATH_IRQ_MASK[g];
         end
       end
     end
   end
 
   // Level interrupt, gates only
-  assign o_irq = |(irq_status_r & irq_enable_r) || |(path_status_r[0] & path_enable_r[0])
-      || |(path_status_r[1] & path_enable_r[1]);
+  assign o_irq = |(irq_status_r & irq_enable_r) || |(path_status_r & path_enable_r);
 
   // Block counters
   always_comb begin
-    block_evt                  = '0;
-    block_evt[CNT_PKT_IN]      = i_tx_evt.pkt_in;
-    block_evt[CNT_PKT_OUT]     = i_rx_evt.pkt_out;
-    block_evt[CNT_PKT_DROP]    = i_tx_evt.pkt_drop;
-    block_evt[CNT_PKT_ERR]     = i_rx_evt.pkt_err;
-    block_evt[CNT_HEC_ERR]     = i_rx_evt.hec_err;
-    block_evt[CNT_JC_LOST]     = i_rx_evt.jc_lost;
-    block_evt[CNT_GMP_OVF]     = i_tx_evt.gmp_overflow;
-    block_evt[CNT_GMP_UNF]     = i_tx_evt.gmp_underflow;
-    block_evt[CNT_DEMAP_OVF]   = i_rx_evt.demap_overflow;
-    block_evt[CNT_DEMAP_UNF]   = i_rx_evt.demap_underflow;
-    block_evt[CNT_EGR_OVF]     = i_rx_evt.egress_overflow;
-    block_evt[CNT_REALIGN]     = i_rx_evt.realign;
-    block_evt[CNT_RSZ_DONE]    = rsz_done;
-    block_evt[CNT_RSZ_REFUSED] = rsz_refused;
-    block_evt[CNT_RSZ_NACKED]  = rsz_nacked;
-    block_evt[CNT_RSZ_TIMEOUT] = rsz_timeout;
+    block_evt                   = '0;
+    block_evt[CNT_PKT_IN]       = i_tx_evt.pkt_in;
+    block_evt[CNT_PKT_OUT]      = i_rx_evt.pkt_out;
+    block_evt[CNT_PKT_DROP]     = i_tx_evt.pkt_drop;
+    block_evt[CNT_PKT_ERR]      = i_rx_evt.pkt_err;
+    block_evt[CNT_HEC_ERR]      = i_rx_evt.hec_err;
+    block_evt[CNT_JC_LOST]      = i_rx_evt.jc_lost;
+    block_evt[CNT_GMP_OVF]      = i_tx_evt.gmp_overflow;
+    block_evt[CNT_GMP_UNF]      = i_tx_evt.gmp_underflow;
+    block_evt[CNT_DEMAP_OVF]    = i_rx_evt.demap_overflow;
+    block_evt[CNT_DEMAP_UNF]    = i_rx_evt.demap_underflow;
+    block_evt[CNT_EGR_OVF]      = i_rx_evt.egress_overflow;
+    block_evt[CNT_REALIGN]      = i_rx_evt.realign;
+    block_evt[CNT_RSZ_DONE]     = rsz_done;
+    block_evt[CNT_RSZ_REFUSED]  = rsz_refused;
+    block_evt[CNT_RSZ_NACKED]   = rsz_nacked;
+    block_evt[CNT_RSZ_TIMEOUT]  = rsz_timeout;
+    block_evt[CNT_PAR_MISMATCH] = i_rx_evt.par_mismatch;
+    block_evt[CNT_PAR_UNREC]    = i_rx_evt.par_unrec;
   end
 
   for (genvar i = 0; i < BLOCK_CNTS; i++) begin : g_block_cnt
@@ -707,6 +564,7 @@ module bl_csr_pm
       path_evt[p][PCNT_OUT_OF_RANGE] = i_rx_evt.out_of_range[p];
       path_evt[p][PCNT_TX_UNDERRUN]  = i_tx_evt.tx_underrun[p];
       path_evt[p][PCNT_TX_STUCK]     = i_tx_evt.tx_stuck[p];
+      path_evt[p][PCNT_REBUILT]      = i_rx_evt.rebuilt[p];
     end
   end
 
@@ -750,12 +608,6 @@ module bl_csr_pm
     cfg_prev         <= o_cfg;
   end
 
-  property p_penable_in_select;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) i_penable |-> i_psel;
-  endproperty
-  a_penable_in_select :
-  assert property (p_penable_in_select);
-
   // After a setup phase or a wait state the access phase follows with the same request
   property p_access_follows;
     @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) (i_psel && !(i_penable && o_pready))
@@ -763,25 +615,6 @@ module bl_csr_pm
   endproperty
   a_access_follows :
   assert property (p_access_follows);
-
-  property p_pready_after_reset;
-    @(posedge i_clk) !i_rst_n |=> !o_pready;
-  endproperty
-  a_pready_after_reset :
-  assert property (p_pready_after_reset);
-
-  property p_pready_otherwise;
-    @(posedge i_clk) i_rst_n |=> o_pready;
-  endproperty
-  a_pready_otherwise :
-  assert property (p_pready_otherwise);
-
-  property p_quiet_outside_access;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
-      !(i_psel && i_penable) |-> o_prdata == '0 && !o_pslverr;
-  endproperty
-  a_quiet_outside_access :
-  assert property (p_quiet_outside_access);
 
   property p_commit_copies;
     @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) o_cmd.commit |-> o_cfg == shadow_prev;
@@ -823,8 +656,7 @@ module bl_csr_pm
 
   property p_absent_paths_quiet;
     @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
-      (path_status_r[0] & ~PATH_IRQ_MASK) == '0
-        && (path_status_r[1] & ~PATH_IRQ_MASK) == '0
+      (path_status_r & ~PATH_IRQ_MASK) == '0
         && (o_cfg.tx_path_enable & ~PATH_MASK) == '0
         && (o_cfg.tx_members & ~PATH_MASK) == '0
         && (o_cfg.rx_path_enable & ~PATH_MASK) == '0;

@@ -9,13 +9,17 @@ module tb_csr_pm
 
   localparam int unsigned WATCHDOG_CYCLES = RANDOM_CYCLES + 200000;
   localparam int unsigned CFG_REGS = 10;
-  localparam int unsigned BLOCK_CNTS = 16;
-  localparam int unsigned PATH_CNTS = 9;
-  localparam int unsigned GROUPS = 3;
+  localparam int unsigned BLOCK_CNTS = 18;
+  localparam int unsigned PATH_CNTS = 10;
+  localparam int unsigned GROUPS = 4;
   localparam int unsigned CNT_RSZ_DONE = 12;
+  localparam int unsigned CNT_PAR_MISMATCH = 16;
+  localparam int unsigned PCNT_REBUILT = 9;
   localparam logic [7:0] PATHS = 8'((1 << NUM_PATHS) - 1);
   localparam logic [31:0] PATHS4 = {4{PATHS}};
-  localparam logic [31:0] BLOCK_IRQ_MASK = 32'h0001_FFFF;
+  localparam logic [31:0] PATHS1 = {24'h0, PATHS};
+  localparam logic [31:0] BLOCK_IRQ_MASK = 32'h0007_FFFF;
+  localparam logic [31:0] VERSION_VALUE = 32'h0000_0101;
 
   // Register classes of the map
   typedef enum int {
@@ -192,6 +196,14 @@ module tb_csr_pm
       end
       'h048:   return K_RX_JC_SEQ;
       'h04C:   return K_EGR_FILL_MAX;
+      'h050: begin
+        index = 3;
+        return K_STICKY;
+      end
+      'h054: begin
+        index = 3;
+        return K_ENABLE;
+      end
       default: ;
     endcase
     if (word >= 'h100 && word <= 'h124) begin
@@ -202,7 +214,7 @@ module tb_csr_pm
       index = (word - 'h180) / 4;
       return K_ACTIVE;
     end
-    if (word >= 'h200 && word <= 'h23C) begin
+    if (word >= 'h200 && word <= 'h244) begin
       index = (word - 'h200) / 4;
       return K_BLOCK_CNT;
     end
@@ -210,7 +222,7 @@ module tb_csr_pm
       offset = (word - 'h400) % 'h40;
       index  = (word - 'h400) / 'h40;
       if (offset == 0) return K_SKEW;
-      if (offset <= 'h24) begin
+      if (offset <= 'h28) begin
         index = index * PATH_CNTS + offset / 4 - 1;
         return K_PATH_CNT;
       end
@@ -227,7 +239,7 @@ module tb_csr_pm
   function automatic logic [31:0] cfg_mask(input int index);
     case (index)
       0: return 32'h01FF_007F;
-      1: return {16'h0, PATHS, PATHS};
+      1: return 32'h0087_0000 | {16'h0, PATHS, PATHS};
       2: return 32'h0FFF_00FF;
       3: return 32'h000F_FFFF;
       4: return 32'h0000_FFFF;
@@ -258,6 +270,7 @@ module tb_csr_pm
     value.slope          = regs[0][24:16];
     value.tx_path_enable = regs[1][7:0];
     value.tx_members     = regs[1][15:8];
+    value.tx_parity      = '{valid: regs[1][23], rsv: 4'h0, idx: regs[1][18:16]};
     value.slots_per_path = regs[2][7:0];
     value.cm_step_max    = regs[2][27:16];
     value.resize_timeout = regs[3][15:0];
@@ -311,10 +324,11 @@ module tb_csr_pm
         "LOS",
         "OUT_OF_RANGE",
         "TX_UNDERRUN",
-        "TX_STUCK"
+        "TX_STUCK",
+        "REBUILT"
     };
     add_reg('h000, "ID", ACC_RO, 32'h424C_494D, '0);
-    add_reg('h004, "VERSION", ACC_RO, 32'h0000_0100, '0);
+    add_reg('h004, "VERSION", ACC_RO, VERSION_VALUE, '0);
     add_reg('h008, "BUILD", ACC_RO, 32'(NUM_PATHS) | (32'(MAX_SLOTS) << 8), '0);
     add_reg('h010, "CTRL", ACC_RW, '0, 32'h3);
     add_reg('h014, "CMD", ACC_WO, '0, 32'hF);
@@ -330,6 +344,8 @@ module tb_csr_pm
     add_reg('h044, "PATH_IRQ_ENABLE1", ACC_RW, '0, PATHS4);
     add_reg('h048, "RX_JC_SEQ", ACC_RO, '0, '0);
     add_reg('h04C, "EGR_FILL_MAX", ACC_RO, '0, '0);
+    add_reg('h050, "PATH_IRQ_STATUS2", ACC_W1C, '0, PATHS1);
+    add_reg('h054, "PATH_IRQ_ENABLE2", ACC_RW, '0, PATHS1);
     for (int i = 0; i < int'(CFG_REGS); i++) begin
       add_reg(12'('h100 + 4 * i), {"shadow ", cfg_names[i]}, ACC_RW, cfg_reset(i), cfg_mask(i));
       add_reg(12'('h180 + 4 * i), {"active ", cfg_names[i]}, ACC_RO, cfg_reset(i), '0);
@@ -343,7 +359,7 @@ module tb_csr_pm
         add_reg(12'('h404 + 'h40 * p + 4 * k), $sformatf("%s %0d", path_names[k], p), ACC_RO, '0,
                 '0);
       end
-      for (int offset = 'h28; offset <= 'h3C; offset += 4) begin
+      for (int offset = 'h2C; offset <= 'h3C; offset += 4) begin
         add_reg(12'('h400 + 'h40 * p + offset), $sformatf("reserved %0d+%0h", p, offset), ACC_RO,
                 '0, '0);
       end
@@ -408,7 +424,11 @@ module tb_csr_pm
   endfunction
 
   function automatic logic [31:0] group_mask(input int group);
-    return (group == 0) ? BLOCK_IRQ_MASK : PATHS4;
+    case (group)
+      0: return BLOCK_IRQ_MASK;
+      3: return PATHS1;
+      default: return PATHS4;
+    endcase
   endfunction
 
   function automatic logic [31:0] model_value(input kind_e kind, input int index);
@@ -416,7 +436,7 @@ module tb_csr_pm
     value = '0;
     case (kind)
       K_ID: value = 32'h424C_494D;
-      K_VERSION: value = 32'h0000_0100;
+      K_VERSION: value = VERSION_VALUE;
       K_BUILD: value = 32'(NUM_PATHS) | (32'(MAX_SLOTS) << 8);
       K_CTRL: value = 32'(m_ctrl);
       K_RX_STATUS: begin
@@ -429,6 +449,7 @@ module tb_csr_pm
       K_RX_JC: begin
         value[15:0]  = rx_status.rx_cm;
         value[23:16] = rx_status.rx_members & PATHS;
+        value[31:24] = rx_status.rx_parity;
       end
       K_RX_JC_SEQ: value[15:0] = m_jc_seq;
       K_EGR_FILL_MAX: value[8:0] = m_egr_fill_max;
@@ -437,6 +458,7 @@ module tb_csr_pm
         value[4]    = rsz_status.busy;
         value[5]    = rsz_status.far_busy;
         value[15:8] = rsz_status.tx_members & PATHS;
+        value[23:16] = rsz_status.tx_parity;
       end
       K_RSZ_SLOTS: value[14:0] = rsz_status.slots_now;
       K_STICKY: value = m_sticky[index];
@@ -466,6 +488,8 @@ module tb_csr_pm
     nacked  = rsz_status.result_pulse && rsz_status.result == RSZ_NACKED;
     timeout = rsz_status.result_pulse && rsz_status.result == RSZ_TIMEOUT;
     return {
+      rx_evt.par_unrec,
+      rx_evt.par_mismatch,
       timeout,
       nacked,
       refused,
@@ -487,6 +511,7 @@ module tb_csr_pm
 
   function automatic logic [PATH_CNTS-1:0] path_events(input int p);
     return {
+      rx_evt.rebuilt[p],
       tx_evt.tx_stuck[p],
       tx_evt.tx_underrun[p],
       rx_evt.out_of_range[p],
@@ -518,9 +543,12 @@ module tb_csr_pm
     set[0][11] = !m_aligned_prev && rx_status.aligned;
     set[0][12] = m_decap_prev && !rx_status.decap_locked;
     set[0][16:13] = blocks[15:12];
+    set[0][17] = rx_evt.par_mismatch;
+    set[0][18] = rx_evt.par_unrec;
     lock_lost = m_locked_prev & ~rx_status.locked;
     set[1] = {rx_evt.out_of_range, rx_evt.los, rx_evt.id_mismatch, lock_lost} & PATHS4;
     set[2] = {rx_evt.align_err, tx_evt.tx_stuck, tx_evt.tx_underrun, rx_evt.jc_crc_err} & PATHS4;
+    set[3] = 32'(rx_evt.rebuilt) & PATHS1;
   endfunction
 
   function automatic void model_step();
@@ -799,6 +827,8 @@ module tb_csr_pm
         directed_rsz_status.result_pulse = 1'b1;
         directed_rsz_status.result = rsz_result_e'(index - 12 + int'(RSZ_DONE));
       end
+      16: directed_rx_evt.par_mismatch = 1'b1;
+      17: directed_rx_evt.par_unrec = 1'b1;
       default: fail($sformatf("no block event %0d", index));
     endcase
   endtask
@@ -814,6 +844,7 @@ module tb_csr_pm
       6: directed_rx_evt.out_of_range[p] = 1'b1;
       7: directed_tx_evt.tx_underrun[p] = 1'b1;
       8: directed_tx_evt.tx_stuck[p] = 1'b1;
+      9: directed_rx_evt.rebuilt[p] = 1'b1;
       default: fail($sformatf("no path event %0d", index));
     endcase
   endtask
@@ -821,12 +852,14 @@ module tb_csr_pm
   // Random events and status levels in every cycle while background is set
   always @(posedge clk) begin
     if (background) begin
-      logic        [63:0] bits;
+      logic        [95:0] bits;
       rx_status_t         status;
       rsz_status_t        rsz;
-      bits = {$urandom, $urandom} & {$urandom, $urandom} & {$urandom, $urandom};
+      bits = {$urandom, $urandom, $urandom} & {$urandom, $urandom, $urandom}
+          & {$urandom, $urandom, $urandom};
       random_tx_evt <= tx_evt_t'(bits[$bits(tx_evt_t)-1:0]);
-      bits = {$urandom, $urandom} & {$urandom, $urandom} & {$urandom, $urandom};
+      bits = {$urandom, $urandom, $urandom} & {$urandom, $urandom, $urandom}
+          & {$urandom, $urandom, $urandom};
       random_rx_evt <= rx_evt_t'(bits[$bits(rx_evt_t)-1:0]);
       status = random_rx_status;
       if ($urandom_range(15) == 0) status.locked = status.locked ^ (8'(1) << $urandom_range(7));
@@ -837,6 +870,7 @@ module tb_csr_pm
         status.path_valid = 8'($urandom);
         status.rx_members = 8'($urandom);
         status.rx_cm      = 16'($urandom);
+        status.rx_parity  = par_t'($urandom);
         random_rx_jc_seq <= 16'($urandom);
       end
       // The queue fill moves by a few beats a cycle and only now and then far
@@ -851,6 +885,7 @@ module tb_csr_pm
         rsz.far_busy   = 1'($urandom);
         rsz.slots_now  = 15'($urandom);
         rsz.tx_members = 8'($urandom);
+        rsz.tx_parity  = par_t'($urandom);
       end
       random_rsz_status <= rsz;
       if ($urandom_range(7) == 0) random_skew[$urandom_range(MAX_PATHS-1)] <= 16'($urandom);
@@ -884,13 +919,16 @@ module tb_csr_pm
         'h00C,
         'h018,
         'h01C,
-        'h050,
+        'h058,
+        'h05C,
         'h0FC,
         'h128,
         'h17C,
         'h1A8,
         'h1FC,
-        'h240,
+        'h248,
+        'h27C,
+        'h280,
         'h3FC,
         'h600,
         'hFFC
@@ -921,7 +959,10 @@ module tb_csr_pm
       directed_rx_status.rx_cm = 16'($urandom);
       directed_rx_status.rx_members = 8'($urandom);
       directed_rx_jc_seq = 16'($urandom);
-      jc_value = {8'h00, directed_rx_status.rx_members & PATHS, directed_rx_status.rx_cm};
+      directed_rx_status.rx_parity = (i % 2 == 0) ? par_t'($urandom) : '0;
+      jc_value = {
+        directed_rx_status.rx_parity, directed_rx_status.rx_members & PATHS, directed_rx_status.rx_cm
+      };
       idle(1 + i % 3);
       check_reg('h024, jc_value, "RX_JC");
       check_reg('h048, 32'(directed_rx_jc_seq), "RX_JC_SEQ after its RX_JC read");
@@ -1068,7 +1109,9 @@ module tb_csr_pm
   function automatic logic [31:0] regs_to_cfg_reg(input cfg_t value, input int index);
     case (index)
       0: return 32'(value.slots) | (32'(value.slope) << 16);
-      1: return 32'(value.tx_path_enable) | (32'(value.tx_members) << 8);
+      1:
+      return 32'(value.tx_path_enable) | (32'(value.tx_members) << 8) |
+          (32'(value.tx_parity.idx) << 16) | (32'(value.tx_parity.valid) << 23);
       2: return 32'(value.slots_per_path) | (32'(value.cm_step_max) << 16);
       3: return 32'(value.resize_timeout) | (32'(value.switch_lead) << 16);
       4: return 32'(value.seq_preset);
@@ -1204,7 +1247,7 @@ module tb_csr_pm
     write_reg('h034, '1);
 
     // Each block event sets its bit and raises o_irq in the next cycle
-    for (int b = 0; b < 17; b++) begin
+    for (int b = 0; b < 19; b++) begin
       case (b)
         10: begin
           directed_rx_status.aligned = 1'b1;
@@ -1220,6 +1263,7 @@ module tb_csr_pm
           directed_rx_status.decap_locked = 1'b0;
         end
         13, 14, 15, 16: block_event(CNT_RSZ_DONE + b - 13);
+        17, 18: block_event(CNT_PAR_MISMATCH + b - 17);
         default: block_event(STICKY_COUNTER[b]);
       endcase
       tick();
@@ -1285,7 +1329,9 @@ module tb_csr_pm
     // Per-path causes, including paths that are absent
     write_reg('h03C, '1);
     write_reg('h044, '1);
+    write_reg('h054, '1);
     check_reg('h03C, PATHS4, "PATH_IRQ_ENABLE0");
+    check_reg('h054, PATHS1, "PATH_IRQ_ENABLE2");
     for (int p = 0; p < int'(MAX_PATHS); p++) begin
       directed_rx_status.locked[p] = 1'b1;
       tick();
@@ -1297,6 +1343,7 @@ module tb_csr_pm
       directed_tx_evt.tx_underrun[p] = 1'b1;
       directed_tx_evt.tx_stuck[p] = 1'b1;
       directed_rx_evt.align_err[p] = 1'b1;
+      directed_rx_evt.rebuilt[p] = 1'b1;
       tick();
       clear_events();
       tick();
@@ -1304,12 +1351,119 @@ module tb_csr_pm
       data = (p < int'(NUM_PATHS)) ? {4{8'(1) << p}} : '0;
       check_reg('h038, data, $sformatf("PATH_IRQ_STATUS0 for path %0d", p));
       check_reg('h040, data, $sformatf("PATH_IRQ_STATUS1 for path %0d", p));
+      check_reg('h050, data & 32'hFF, $sformatf("PATH_IRQ_STATUS2 for path %0d", p));
       write_reg('h038, '1);
       write_reg('h040, '1);
       idle(1);
+      expect_irq(p < int'(NUM_PATHS), $sformatf("with only REBUILT of path %0d pending", p));
+      write_reg('h050, '1);
+      idle(1);
       expect_irq(1'b0, $sformatf("after clearing path %0d", p));
     end
+
+    // REBUILT alone, gated by its own enable and kept by an event in its clearing cycle
+    write_reg('h03C, '0);
+    write_reg('h044, '0);
+    write_reg('h054, '0);
+    directed_rx_evt.rebuilt = '1;
+    tick();
+    clear_events();
+    tick();
+    expect_irq(1'b0, "with REBUILT pending and its enables off");
+    check_reg('h050, PATHS1, "PATH_IRQ_STATUS2 after REBUILT on every path");
+    write_reg('h054, 32'h1);
+    tick();
+    expect_irq(1'b1, "with REBUILT of path 0 enabled");
+    apb_setup(1'b1, 'h050, '1, 4'h1);
+    tick();
+    directed_rx_evt.rebuilt[0] = 1'b1;
+    apb_finish(data, err, waits);
+    clear_events();
+    check_reg('h050, 32'h1, "PATH_IRQ_STATUS2 cleared in the cycle of a REBUILT event");
+    write_reg('h050, '1, 4'hE);
+    check_reg('h050, 32'h1, "PATH_IRQ_STATUS2 after a clear with byte 0 masked");
+    write_reg('h050, 32'h1);
+    tick();
+    expect_irq(1'b0, "after REBUILT of path 0 was cleared");
     if (n_w1c_with_event == 0) fail("no clear met its event");
+  endtask
+
+  // Parity member fields, counters and holes, with values built from the field positions
+  // of the register map
+  task automatic scenario_parity();
+    logic [31:0] expected;
+    logic [31:0] data;
+    int          events;
+    int          last_path;
+    hw_reset(2);
+    last_path = int'(NUM_PATHS) - 1;
+    check_reg('h004, (32'd1 << 8) | 32'd1, "VERSION");
+
+    // PAR_EN and PAR_IDX through the shadow, the commit and the active copy
+    expected = 32'(PATHS) | (32'(PATHS & 8'h0F) << 8) | (32'(last_path) << 16) | (32'd1 << 23);
+    write_reg('h104, expected | 32'h0078_0000);
+    check_reg('h104, expected, "shadow TX_PATHS with the reserved bits 22:19 written");
+    check_reg('h184, '0, "active TX_PATHS before the commit");
+    write_reg('h014, 32'h1);
+    tick();
+    if (s_cfg.tx_parity !== par_t'({1'b1, 4'h0, 3'(last_path)})) begin
+      fail($sformatf("o_cfg.tx_parity %h after the commit", s_cfg.tx_parity));
+    end
+    check_reg('h184, expected, "active TX_PATHS after the commit");
+    write_reg('h184, '1, 4'hF, 1'b1);
+    write_reg('h104, 32'h0007_0000, 4'h4);
+    expected = (expected & ~32'h0087_0000) | 32'h0007_0000;
+    check_reg('h104, expected, "shadow TX_PATHS with PAR_IDX 7 and PAR_EN clear");
+    write_reg('h014, 32'h1);
+    tick();
+    if (s_cfg.tx_parity !== par_t'({1'b0, 4'h0, 3'd7})) begin
+      fail($sformatf("o_cfg.tx_parity %h with PAR_IDX of a path that may be absent",
+                     s_cfg.tx_parity));
+    end
+
+    // Parity fields of the receive JC and of the resize status
+    directed_rx_status.rx_parity = par_t'({1'b1, 4'h0, 3'd5});
+    directed_rx_status.rx_members = 8'h0F;
+    directed_rx_status.rx_cm = 16'd3865;
+    directed_rsz_status.tx_parity = par_t'({1'b1, 4'h0, 3'd2});
+    directed_rsz_status.tx_members = 8'h03;
+    idle(1);
+    check_reg('h024, (32'h85 << 24) | (32'(8'h0F & PATHS) << 16) | 32'd3865, "RX_JC");
+    check_reg('h028, (32'h82 << 16) | (32'(8'h03 & PATHS) << 8), "RSZ_STATUS");
+    directed_rx_status.rx_parity = '0;
+    directed_rsz_status.tx_parity = '0;
+    idle(1);
+    check_reg('h024, (32'(8'h0F & PATHS) << 16) | 32'd3865, "RX_JC without parity");
+    check_reg('h028, 32'(8'h03 & PATHS) << 8, "RSZ_STATUS without parity");
+
+    // New counters at 0x240, 0x244 and path offset 0x28
+    events = $urandom_range(2, 9);
+    pulse_events(events, 1'b0, 0, CNT_PAR_MISMATCH);
+    pulse_events(events + 1, 1'b0, 0, CNT_PAR_MISMATCH + 1);
+    for (int p = 0; p < int'(NUM_PATHS); p++) pulse_events(p + 1, 1'b1, p, PCNT_REBUILT);
+    idle(2);
+    check_reg('h240, 32'(events), "PAR_MISMATCH counter");
+    check_reg('h244, 32'(events + 1), "PAR_UNREC counter");
+    for (int p = 0; p < int'(NUM_PATHS); p++) begin
+      check_reg(12'('h428 + 'h40 * p), 32'(p + 1), $sformatf("REBUILT counter of path %0d", p));
+      check_reg(12'('h42C + 'h40 * p), '0, $sformatf("reserved word 0x2C of path %0d", p));
+      write_reg(12'('h428 + 'h40 * p), '1, 4'hF, 1'b1);
+    end
+    check_reg('h030, (32'd1 << 17) | (32'd1 << 18), "IRQ_STATUS after the parity events");
+    check_reg('h050, PATHS1, "PATH_IRQ_STATUS2 after the REBUILT events");
+    write_reg('h240, '1, 4'hF, 1'b1);
+    write_reg('h014, 32'h8);
+    check_reg('h240, '0, "PAR_MISMATCH after a counter clear");
+    check_reg('h244, '0, "PAR_UNREC after a counter clear");
+    check_reg(12'('h428 + 'h40 * last_path), '0, "REBUILT after a counter clear");
+
+    // Holes after the new registers
+    check_reg('h058, '0, "hole after PATH_IRQ_ENABLE2", 1'b1);
+    write_reg('h058, '1, 4'hF, 1'b1);
+    check_reg('h248, '0, "hole after the block counters", 1'b1);
+    write_reg('h248, '1, 4'hF, 1'b1);
+    read_reg('h244, data);
+    if (data !== '0) fail("PAR_UNREC moved on the refused writes");
   endtask
 
   task automatic scenario_soft_reset();
@@ -1459,13 +1613,14 @@ module tb_csr_pm
     write_reg('h034, '1);
     write_reg('h03C, '1);
     write_reg('h044, '1);
+    write_reg('h054, '1);
     while (cycle < int'(RANDOM_CYCLES)) begin
       pick = $urandom_range(99);
       if (pick < 55) addr = reg_table[$urandom_range(reg_table.size()-1)].addr;
       else if (pick < 65) addr = random_unmapped();
       else if (pick < 80) addr = 'h014;
       else if (pick < 85) addr = 'h010;
-      else if (pick < 95) addr = 12'($urandom_range('h030, 'h047));
+      else if (pick < 95) addr = 12'($urandom_range('h030, 'h05B));
       else addr = 12'($urandom);
       addr[1:0] = 2'($urandom);
       wdata = 32'($urandom);
@@ -1542,6 +1697,7 @@ module tb_csr_pm
       "counters": scenario_counters();
       "sticky_irq": scenario_sticky_irq();
       "soft_reset": scenario_soft_reset();
+      "parity": scenario_parity();
       "hw_reset": scenario_hw_reset();
       "random": scenario_random();
       default: fail($sformatf("no scenario '%s'", scenario));
