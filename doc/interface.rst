@@ -244,9 +244,9 @@ of the read. Fields of paths at or above NUM_PATHS read zero.
      - Member mask of the frame being demapped
    * - 31:24
      - ``RX_PARITY``
-     - Parity field of the frame being demapped, PV in bit 31 and PIDX in
-       bits 26:24 as in JC bits 7:0. It reads zero while no parity is in
-       force.
+     - Parity field of the frame being demapped, bit for bit as in JC bits
+       7:0 (PV in bit 31, PIDX in bits 26:24). It reads zero while no parity
+       is in force.
 
 .. list-table:: ``RX_JC_SEQ`` (0x048)
    :header-rows: 1
