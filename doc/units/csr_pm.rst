@@ -9,16 +9,27 @@ levels of every unit and turns them into counters, sticky bits and the level
 interrupt. Everything runs on ``i_clk`` and is reset by ``i_rst_n`` alone, so
 the soft resets never touch a register.
 
-The unit is two files. ``bl_csr_pm.sv`` holds the APB decode, the registers,
-the sticky bits and the resets, and ``bl_csr_pm_counter.sv`` is one
-saturating counter, instantiated 16 times for the block counters and nine
+The unit is three files. ``bl_csr_pm_apb.sv`` is the APB front end, with the
+address decode, the read mux of every register and status view, the read
+data and error flops and the ``RX_JC_SEQ`` copy. ``bl_csr_pm.sv`` instantiates
+it and holds the registers themselves: configuration, commands, resets,
+sticky bits, enables and the counters. ``bl_csr_pm_counter.sv`` is one
+saturating counter, instantiated 18 times for the block counters and ten
 times per path.
+
+The cut between the first two follows the direction of the data. The front
+end only reads the register file, as packed ports (the counters, the sticky
+and enable words, and the shadow and active views of the addressed
+configuration register), and hands back a write strobe with one select line
+per writable register, the byte mask and the configuration index. Every
+flop written by software therefore sits in ``bl_csr_pm.sv``, and every flop
+that only serves a read sits in the front end.
 
 APB access
 ----------
 
-We decode the address in the setup phase and register both the read data and
-the error flag, so ``o_prdata`` and ``o_pslverr`` come straight from flops in
+The front end decodes the address in the setup phase and registers both the
+read data and the error flag, so ``o_prdata`` and ``o_pslverr`` come straight from flops in
 the access phase and no input reaches an APB output in the same cycle. A read
 therefore returns the register as it was in the setup cycle. Writes are
 decoded again from the held address in the access phase and take effect at
@@ -43,7 +54,10 @@ The shadow and active sets are both stored as ``cfg_t``, and two small
 functions convert between that struct and the ten 32-bit register views.
 A shadow write merges the strobed bytes into the current register view, so
 reserved bits and the bits of absent paths drop out when the view is turned
-back into fields. ``CMD.COMMIT`` copies the whole shadow struct into the
+back into fields. The parity field of ``TX_PATHS`` is kept as ``tx_parity``
+with its reserved bits at zero. ``PAR_IDX`` is stored as written, even for a
+path that is not built, because the resize control must see such a commit
+to refuse it. ``CMD.COMMIT`` copies the whole shadow struct into the
 active one at the edge that ends the write, and ``o_cmd.commit`` is a flop set
 at the same edge. In the cycle of the pulse the active set therefore already
 holds the new values, and a ``SEQ_LOAD`` or ``REALIGN`` written together with
@@ -114,12 +128,16 @@ of the access phase itself arrives one cycle later and leaves the counter at 1.
    * - ``RSZ_DONE``, ``RSZ_REFUSED``, ``RSZ_NACKED``, ``RSZ_TIMEOUT``
      - ``rsz_status.result_pulse`` with ``rsz_status.result`` at the matching
        value (2, 3, 4 or 5)
+   * - ``PAR_MISMATCH``, ``PAR_UNREC``
+     - ``rx_evt.par_mismatch``, ``rx_evt.par_unrec``
    * - Path p ``FRAMES_RX``, ``ALIGN_ERR``, ``ID_MISMATCH``, ``JC_CRC_ERR``,
        ``LOS``, ``OUT_OF_RANGE``
      - Bit p of ``rx_evt.frame_rx``, ``align_err``, ``id_mismatch``,
        ``jc_crc_err``, ``los``, ``out_of_range``
    * - Path p ``FRAMES_TX``, ``TX_UNDERRUN``, ``TX_STUCK``
      - Bit p of ``tx_evt.frame_tx``, ``tx_underrun``, ``tx_stuck``
+   * - Path p ``REBUILT``
+     - Bit p of ``rx_evt.rebuilt``
 
 Note that ``rx_evt.id_mismatch`` is the OR of the receive-side and read-side
 disagreements in the top level, so a frame that disagrees at both in the same
@@ -137,6 +155,11 @@ drops a lock or the alignment sets them, as the register map asks. The resize
 bits use the same decode of ``result_pulse`` as the counters, so an idle or
 busy result sets nothing.
 
+The parity events set ``PAR_MISMATCH`` and ``PAR_UNREC`` (bits 17 and 18 of
+``IRQ_STATUS``) and ``rx_evt.rebuilt`` sets the ``REBUILT`` byte of
+``PATH_IRQ_STATUS2``. That register is a third per-path group with one cause,
+so its bits 31:8 are masked like the bits of absent paths.
+
 A write-1-to-clear removes the strobed bits before the cycle's events are
 ORed in, so an event in the cycle of its clear keeps its bit. ``o_irq`` is the
 OR of every sticky bit ANDed with its enable, built from flops by gates only.
@@ -148,9 +171,11 @@ zero.
 Receive JC
 ----------
 
-``RX_JC`` reads the Cm and mask of ``rx_status``, and ``i_rx_jc_seq`` is the
-sequence number of the frame that carried them. All three come from registers
-of the merge that change in the same cycle. A read of ``RX_JC`` copies
+``RX_JC`` reads the Cm, mask and parity field of ``rx_status``, and
+``i_rx_jc_seq`` is the sequence number of the frame that carried them. All
+four come from registers of the merge that change in the same cycle. The
+parity field is shown whole, as it came in JC bits 7:0, and so is the
+``tx_parity`` of ``rsz_status`` in ``RSZ_STATUS``. A read of ``RX_JC`` copies
 ``i_rx_jc_seq`` in its setup cycle, the cycle whose Cm and mask it returns,
 and ``RX_JC_SEQ`` returns that copy. The copy is reset by ``i_rst_n`` only.
 
@@ -166,7 +191,7 @@ Skew readout
 ------------
 
 The ``SKEW`` word of path p is ``i_skew[p]`` while ``rx_status.locked[p]`` is
-high and 0xFFFF otherwise. We force the unlocked value here so that the
+high and 0xFFFF otherwise. The front end forces the unlocked value so that the
 register reads as specified whatever the deskew leaves on its output for an
 unlocked path.
 
@@ -184,13 +209,15 @@ routed.
    * - Figure
      - Result
    * - Cells
-     - 18,585, of which 3,441 are flops
+     - 20,046, of which 3,824 are flops (18,154 and 3,466 for the unit
+       before the parity registers, in the same run)
    * - Timing at 2,222 ps
-     - Met by the synthesis estimate with 1 ps to spare. Synthesis reports
-       about 1,140 ps to spare before it trades slack for area.
+     - Met by the synthesis estimate of the layout with 1 ps to spare. The
+       slack by ideal clocks and fan-out wires before any repair is −290 ps
+       (−267 ps before the parity registers), which sizing and repair close.
    * - Latest path
-     - ``i_paddr`` through the read mux to the read data flop, with a quarter
-       of the period taken by the input delay
+     - ``i_paddr`` through the read mux of the front end to its read data
+       flop, with a quarter of the period taken by the input delay
 
 Verification
 ------------
@@ -225,7 +252,8 @@ default size and at two paths.
        cycle of a read, clears meeting events, soft resets
    * - ``csr_pm_sticky_irq``, ``_p4``
      - Every sticky bit and the interrupt timing, clear in the cycle of the
-       event, strobed clears, enables, per-path causes and absent paths
+       event, strobed clears, enables, per-path causes and absent paths,
+       ``REBUILT`` alone behind its own enable
    * - ``csr_pm_soft_reset``
      - Both soft resets with their cycle timing, accesses during them and in
        the first cycle after each one ends
@@ -235,6 +263,11 @@ default size and at two paths.
    * - ``csr_pm_egr_fill``
      - ``EGR_FILL_MAX`` over peaks, a counter clear, a refused write and the
        soft resets
+   * - ``csr_pm_parity``, ``_p2``
+     - ``PAR_EN`` and ``PAR_IDX`` through shadow, commit and active copy with
+       the reserved bits written, the parity fields of ``RX_JC`` and
+       ``RSZ_STATUS``, the counters at 0x240, 0x244 and path offset 0x28, and
+       the holes at 0x058 and 0x248
    * - ``csr_pm_hw_reset``
      - Reset in an idle cycle, in the setup phase of a read and a write (one
        wait state) and in the access phase, access right after the reset
