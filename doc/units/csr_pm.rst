@@ -29,11 +29,11 @@ APB access
 ----------
 
 The front end decodes the address in the setup phase and registers both the
-read data and the error flag, so ``o_prdata`` and ``o_pslverr`` come straight from flops in
-the access phase and no input reaches an APB output in the same cycle. A read
-therefore returns the register as it was in the setup cycle. Writes are
-decoded again from the held address in the access phase and take effect at
-the edge that ends it. Outside an access phase both flops are zero.
+read data and the error flag, so ``o_prdata`` and ``o_pslverr`` come straight
+from flops in the access phase and no input reaches an APB output in the same
+cycle. A read therefore returns the register as it was in the setup cycle.
+Writes are decoded again from the held address in the access phase and take
+effect at the edge that ends it. Outside an access phase both flops are zero.
 
 ``o_pready`` is a flop that is low in the first cycle after every cycle with
 ``i_rst_n`` low and high otherwise. The only wait state of the block is an
