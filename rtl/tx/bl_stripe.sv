@@ -1,9 +1,10 @@
 // Member-frame striper. It counts words and frames, builds the two overhead
 // words of every path, and writes each payload row into the transmit FIFOs of
-// all sending paths at once, lane k to the member of rank k. A path that is
-// enabled joins at a frame start and only raises valid once its FIFO holds as
-// much as the running paths. A path that stalls the others or underruns is
-// dropped until software disables it.
+// all sending paths at once, lane k to the member of rank k and the XOR of the
+// data lanes to the parity path. A path that is enabled joins at a frame start
+// and only raises valid once its FIFO holds as much as the running paths. A
+// path that stalls the others or underruns is dropped until software disables
+// it.
 module bl_stripe
   import bl_pkg::*;
   import bl_stripe_pkg::*;
@@ -120,22 +121,41 @@ module bl_stripe
   // Lane of each path in the current frame
   // ---------------------------------------------------------------------
   logic [NUM_PATHS-1:0]             member_r;
+  logic [NUM_PATHS-1:0]             parity_r;
+  logic [NUM_PATHS-1:0]             lane_used_r;
   logic [NUM_PATHS-1:0][RANK_W-1:0] rank_r;
 
   // The payload of a frame starts two writes after its JC is taken, so the
   // lane map can follow one cycle behind.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      member_r <= '0;
-      rank_r   <= '0;
+      member_r    <= '0;
+      parity_r    <= '0;
+      lane_used_r <= '0;
+      rank_r      <= '0;
     end else begin
+      logic [RANK_W:0] lanes;
+      lanes = '0;
       for (int p = 0; p < NUM_PATHS; p++) begin
         logic [RANK_W-1:0] rank;
         rank = '0;
         for (int q = 0; q < p; q++) if (jc_cur_r.mask[q]) rank = rank + 1'b1;
         member_r[p] <= jc_cur_r.mask[p];
+        parity_r[p] <= jc_cur_r.par.valid & (32'(jc_cur_r.par.idx) == p);
         rank_r[p]   <= rank;
+        lanes = lanes + jc_cur_r.mask[p];
       end
+      for (int k = 0; k < NUM_PATHS; k++) lane_used_r[k] <= (32'(lanes) > k);
+    end
+  end
+
+  // Parity word of the row
+  logic [ENTITY_W-1:0] parity_word;
+
+  always_comb begin
+    parity_word = '0;
+    for (int k = 0; k < NUM_PATHS; k++) begin
+      if (lane_used_r[k]) parity_word = parity_word ^ i_row_data[k];
     end
   end
 
@@ -160,6 +180,7 @@ module bl_stripe
       if (is_oh0) word_data[p] = oh0;
       else if (is_oh1) word_data[p] = oh1;
       else if (member_r[p]) word_data[p] = i_row_data[rank_r[p]];
+      else if (parity_r[p]) word_data[p] = parity_word;
       else word_data[p] = STUFF_ENTITY;
     end
   end
@@ -186,8 +207,8 @@ module bl_stripe
   logic        [NUM_PATHS-1:0]              enable;
   logic        [NUM_PATHS-1:0]              frame_begun;
 
-  // A member in force keeps sending whatever its enable bit
-  assign enable = i_cfg.tx_path_enable[NUM_PATHS-1:0] | member_r;
+  // A member or the parity path in force keeps sending whatever its enable bit
+  assign enable = i_cfg.tx_path_enable[NUM_PATHS-1:0] | member_r | parity_r;
 
   always_comb begin
     for (int p = 0; p < NUM_PATHS; p++) begin
@@ -332,6 +353,24 @@ module bl_stripe
   a_row_first_in_step :
   assert property (p_row_first_in_step);
 
+  // The parity path is a built path and never a data member
+  property p_parity_apart;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
+      jc_cur_r.par.valid |-> (32'(jc_cur_r.par.idx) < NUM_PATHS && !jc_cur_r.mask[jc_cur_r.par.idx]);
+  endproperty
+  a_parity_apart :
+  assert property (p_parity_apart);
+
+  // Reference parity of the row, from the JC rather than the lane map
+  logic [ENTITY_W-1:0] parity_ref;
+
+  always_comb begin
+    parity_ref = '0;
+    for (int k = 0; k < NUM_PATHS; k++) begin
+      if (k < $countones(jc_cur_r.mask)) parity_ref = parity_ref ^ i_row_data[k];
+    end
+  end
+
   // A member FIFO never runs dry in service. The underrun test builds with
   // BL_STRIPE_UNDERRUN_TEST to check the drop instead.
 `ifndef BL_STRIPE_UNDERRUN_TEST
@@ -355,6 +394,12 @@ module bl_stripe
     a_join_at_frame_start :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
       (state_r[p] == PATH_WAIT && fifo_push[p]) |-> is_oh0);
+
+    // The parity path writes the XOR of the row's data lanes
+    a_parity_word :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
+      (fifo_push[p] && is_payload && jc_cur_r.par.valid && 32'(jc_cur_r.par.idx) == p) |->
+        (word_data[p] == parity_ref));
   end
 `endif
 

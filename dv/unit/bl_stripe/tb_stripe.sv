@@ -78,6 +78,10 @@ module tb_stripe #(
   logic        [MAX_PATHS-1:0] enable_start;
   logic        [MAX_PATHS-1:0] mask_old;
   logic        [MAX_PATHS-1:0] mask_new;
+  par_t                        par_field;
+  int unsigned                 par_from;
+  int unsigned                 par_until;
+  int unsigned                 par_hold_percent;
   int unsigned                 watchdog_cycles;
 
   // Frame records, indexed by frame number since reset
@@ -113,6 +117,7 @@ module tb_stripe #(
   int unsigned                 joins               [NUM_PATHS];
   int unsigned                 stuff_words;
   int unsigned                 lane_words;
+  int unsigned                 parity_words        [NUM_PATHS];
 
   // Join behind a draining path
   int unsigned                 stall_left;
@@ -149,14 +154,39 @@ module tb_stripe #(
     return SEQ_W'(f);
   endfunction
 
+  // Parity field of frame f
+  function automatic par_t scheduled_par(int unsigned f);
+    if (f >= par_from && f < par_until) return par_field;
+    return '0;
+  endfunction
+
+  // Path p carries the parity to the end of the run
+  function automatic bit parity_held(int p);
+    return par_field.valid && int'(par_field.idx) == p && par_until > frames + 8;
+  endfunction
+
+  // Path p carries the parity only for a while
+  function automatic bit parity_removed(int p);
+    return par_field.valid && int'(par_field.idx) == p && par_until <= frames + 8;
+  endfunction
+
   function automatic jc_t make_jc(int unsigned f);
     jc_t value;
     int unsigned p;
     value = '0;
     case (mode)
       "switch": value.mask = bl_pkg::seq_ge(plain_seq(f), switch_seq) ? mask_new : mask_old;
+      // Every path takes the parity for two frames, over random members
+      "parity_sweep": begin
+        value.par.valid = 1'b1;
+        value.par.idx   = PATH_IDX_W'((f / 2) % NUM_PATHS);
+        do begin
+          value.mask = MAX_PATHS'($urandom) & PATH_MASK & ~par_onehot(value.par);
+        end while (value.mask == '0);
+      end
       default:  value.mask = mask_old;
     endcase
+    if (mode != "parity_sweep") value.par = scheduled_par(f);
     p = bl_tlm_pkg::payload_entities(value.mask, FRAME_WORDS);
     value.cm = (f < 2) ? '0 : CM_W'($urandom_range(p));
     return value;
@@ -193,6 +223,7 @@ module tb_stripe #(
     join_max_gap    = 0;
     for (int p = 0; p < NUM_PATHS; p++) begin
       rx_open[p] = 0;
+      parity_words[p] = 0;
       rx_frames[p] = 0;
       rx_words[p] = 0;
       frame_events[p] = 0;
@@ -204,11 +235,27 @@ module tb_stripe #(
     rsp_msg = make_msg();
   endtask
 
+  // Path p carries the parity of frame f
+  function automatic bit parity_of(int p, int f);
+    return jc_of[f].par.valid && int'(jc_of[f].par.idx) == p;
+  endfunction
+
+  // Parity word of payload row r of frame f, from the lanes the mapper model drives
+  function automatic logic [ENTITY_W-1:0] parity_entity(int unsigned f, int unsigned r);
+    logic [ENTITY_W-1:0] sum;
+    sum = '0;
+    for (int unsigned k = 0; k < bl_tlm_pkg::popcount(jc_of[f].mask); k++) begin
+      sum ^= lane_entity(f, r, k);
+    end
+    return sum;
+  endfunction
+
   // Word w of frame f on path p, from the reference model
   function automatic logic [ENTITY_W-1:0] expected_word(int p, int f, int unsigned w);
     bl_tlm_pkg::row_t    rows [$];
     bl_tlm_pkg::entity_t words[$];
     bl_tlm_pkg::row_t    row;
+    if (w >= OH_WORDS && parity_of(p, f)) return parity_entity(f, w - OH_WORDS);
     // The frame is built with just the one row that word w needs
     if (w >= OH_WORDS) begin
       row = '0;
@@ -253,7 +300,8 @@ module tb_stripe #(
            ));
     end
     if (rx_word[p] >= OH_WORDS) begin
-      if (want == STUFF_ENTITY) stuff_words++;
+      if (parity_of(p, rx_frame[p])) parity_words[p]++;
+      else if (want == STUFF_ENTITY) stuff_words++;
       else lane_words++;
     end
     rx_word[p]++;
@@ -451,10 +499,12 @@ module tb_stripe #(
       // Line cadences at one long-term rate: a held cycle only delays the
       // word, which the line makes up in its spare cycles
       for (int p = 0; p < NUM_PATHS; p++) begin
+        int unsigned hold;
+        hold = (par_field.valid && int'(par_field.idx) == p) ? par_hold_percent : hold_percent;
         tx_ready[p] = 1'b0;
         if (!line_dead[p]) begin
           line_phase[p] += rate;
-          if (line_phase[p] >= RATE_DEN && $urandom_range(99) >= hold_percent) begin
+          if (line_phase[p] >= RATE_DEN && $urandom_range(99) >= hold) begin
             tx_ready[p] = 1'b1;
             line_phase[p] -= RATE_DEN;
           end
@@ -550,6 +600,10 @@ module tb_stripe #(
     if (!$value$plusargs("enable=%h", enable_start)) enable_start = PATH_MASK;
     if (!$value$plusargs("mask_old=%h", mask_old)) mask_old = PATH_MASK;
     if (!$value$plusargs("mask_new=%h", mask_new)) mask_new = PATH_MASK;
+    if (!$value$plusargs("par=%h", par_field)) par_field = '0;
+    if (!$value$plusargs("par_from=%d", par_from)) par_from = 0;
+    if (!$value$plusargs("par_until=%d", par_until)) par_until = '1;
+    if (!$value$plusargs("par_hold=%d", par_hold_percent)) par_hold_percent = hold_percent;
     enable_start &= PATH_MASK;
     mask_old &= PATH_MASK;
     mask_new &= PATH_MASK;
@@ -560,6 +614,12 @@ module tb_stripe #(
     if (hold_percent > 0 && longint'(rate) * 100 >= longint'(100 - hold_percent) * RATE_DEN)
       fail($sformatf(
            "rate %0d with %0d %% holds leaves the line no room to catch up", rate, hold_percent));
+    if (par_hold_percent > 0 && longint'(rate) * 100 >= longint'(100 - par_hold_percent) * RATE_DEN)
+      fail($sformatf(
+           "rate %0d with %0d %% holds leaves the parity line no room to catch up",
+           rate,
+           par_hold_percent
+           ));
     watchdog_cycles = (frames + 6) * FRAME_WORDS * RATE_DEN / rate * 2 + 5000;
 
     cfg = '0;
@@ -602,7 +662,8 @@ module tb_stripe #(
                "path %0d: %0d frame events for %0d frames", p, frame_events[p], rx_frames[p]));
       end
       if (mode != "underrun" && underruns[p] != 0) fail($sformatf("path %0d underran", p));
-      if (mode != "stuck" && stucks[p] != 0) fail($sformatf("path %0d was dropped as stuck", p));
+      if ((mode != "stuck" || p != int'(event_path)) && stucks[p] != 0)
+        fail($sformatf("path %0d was dropped as stuck", p));
     end
 
     case (mode)
@@ -612,10 +673,11 @@ module tb_stripe #(
       "stuck": begin
         if (stucks[event_path] != 1)
           fail($sformatf("stuck path %0d alarmed %0d times", event_path, stucks[event_path]));
-        // A dropped member stays out until a reconfiguration removes it
-        if (mask_old[event_path]) begin
+        // A dropped member or parity path stays out until a reconfiguration
+        // removes it
+        if (mask_old[event_path] || parity_held(event_path)) begin
           if (joins[event_path] != 1)
-            fail($sformatf("stuck member %0d joined %0d times", event_path, joins[event_path]));
+            fail($sformatf("stuck path %0d joined %0d times", event_path, joins[event_path]));
         end else begin
           if (joins[event_path] != 2)
             fail($sformatf("stuck path %0d joined %0d times", event_path, joins[event_path]));
@@ -624,10 +686,21 @@ module tb_stripe #(
         end
       end
       "disable":
-      if (mask_old[event_path]) begin
-        // A member in force keeps sending whatever its enable bit
+      if (mask_old[event_path] || parity_held(event_path)) begin
+        // A member or parity path in force keeps sending whatever its enable bit
         if (rx_frames[event_path] < frames - 2)
-          fail($sformatf("member %0d stopped after its enable was cleared", event_path));
+          fail($sformatf("path %0d in force stopped after its enable was cleared", event_path));
+      end else if (parity_removed(event_path)) begin
+        // Disabled while it carried the parity: it sends the frame in which
+        // the parity is gone, as a standby, and stops after it
+        if (tx_valid[event_path]) fail("removed parity path still sends");
+        if (rx_frames[event_path] != par_until + 1 || rx_word[event_path] != 0)
+          fail($sformatf(
+               "removed parity path stopped at frame %0d word %0d, expected after frame %0d",
+               rx_frame[event_path],
+               rx_word[event_path],
+               par_until
+               ));
       end else begin
         if (tx_valid[event_path]) fail("disabled path still sends");
         if (rx_word[event_path] != 0)
@@ -686,15 +759,21 @@ module tb_stripe #(
       default: ;
     endcase
     if (mode != "underrun" && lane_words == 0) fail("no payload word checked");
+    if (par_field.valid && par_from < frames && parity_words[par_field.idx] == 0)
+      fail($sformatf("no parity word checked on path %0d", par_field.idx));
+    if (mode == "parity_sweep")
+      for (int p = 0; p < NUM_PATHS; p++)
+        if (parity_words[p] == 0) fail($sformatf("path %0d never sent a parity word", p));
 
     $display("%0d frames started, %0d payload words and %0d stuff words checked", frames_started,
              lane_words, stuff_words);
     for (int p = 0; p < NUM_PATHS; p++)
       $display(
-          "path %0d: %0d frames, %0d words, %0d frame events, %0d joins, %0d underruns, %0d stuck",
+          "path %0d: %0d frames, %0d words, %0d parity words, %0d frame events, %0d joins, %0d underruns, %0d stuck",
           p,
           rx_frames[p],
           rx_words[p],
+          parity_words[p],
           frame_events[p],
           joins[p],
           underruns[p],
