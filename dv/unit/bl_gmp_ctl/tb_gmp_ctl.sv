@@ -26,6 +26,8 @@ module tb_gmp_ctl #(
   logic        [         15:0] gmp_fill;
   logic        [MAX_PATHS-1:0] mask_old;
   logic        [MAX_PATHS-1:0] mask_new;
+  par_t                        par_old;
+  par_t                        par_new;
   logic        [    SEQ_W-1:0] switch_seq;
   logic                        switch_armed;
   jc_t                         jc_next;
@@ -47,6 +49,8 @@ module tb_gmp_ctl #(
       .i_gmp_fill    (gmp_fill),
       .i_mask_old    (mask_old),
       .i_mask_new    (mask_new),
+      .i_par_old     (par_old),
+      .i_par_new     (par_new),
       .i_switch_seq  (switch_seq),
       .i_switch_armed(switch_armed),
       .o_jc_next     (jc_next)
@@ -65,6 +69,8 @@ module tb_gmp_ctl #(
   int unsigned                     average_frames;
   int unsigned                     switch_frame;
   logic            [MAX_PATHS-1:0] switch_mask;
+  par_t                            switch_par;
+  int unsigned                     parity_frames;
   int unsigned                     watchdog_cycles;
 
   // Models
@@ -108,7 +114,17 @@ module tb_gmp_ctl #(
   // Member mask of frame n by the schedule
   function automatic logic [MAX_PATHS-1:0] scheduled_mask(int unsigned n);
     if (mode == "member" && n >= switch_frame) return switch_mask;
+    if (mode == "parity") return PATH_MASK & ~par_onehot(switch_par);
     return PATH_MASK;
+  endfunction
+
+  // Parity field of frame n by the schedule: with the mask in the member
+  // mode, and for parity_frames frames from the switch in the parity mode
+  function automatic par_t scheduled_par(int unsigned n);
+    if (mode == "member" && n >= switch_frame) return switch_par;
+    if (mode == "parity" && n >= switch_frame && n < switch_frame + parity_frames)
+      return switch_par;
+    return '0;
   endfunction
 
   // Checks when a frame starts: JC(frame + 1) is taken as the stripe does
@@ -125,6 +141,9 @@ module tb_gmp_ctl #(
     if (frame >= 2 && taken.mask !== scheduled_mask(frame + 1))
       fail($sformatf(
            "JC(%0d) mask %h, schedule %h", frame + 1, taken.mask, scheduled_mask(frame + 1)));
+    if (frame >= 2 && taken.par !== scheduled_par(frame + 1))
+      fail($sformatf(
+           "JC(%0d) parity %h, schedule %h", frame + 1, taken.par, scheduled_par(frame + 1)));
     if (taken.cm > p) fail($sformatf("JC(%0d): cm %0d above P %0d", frame + 1, taken.cm, p));
     step = int'(taken.cm) - int'(jc_of[frame].cm);
     if (step < 0) step = -step;
@@ -228,12 +247,27 @@ module tb_gmp_ctl #(
         if (frame == 2) ramp_to(40);
         if (frame == switch_frame - 6) begin
           mask_new = switch_mask;
+          par_new = switch_par;
           switch_seq = SEQ_W'(switch_frame);
           switch_armed = 1'b1;
         end
         if (frame == switch_frame) fill_checked = 0;
         if (frame == switch_frame + 1) begin
           mask_old = mask_new;
+          par_old = par_new;
+          switch_armed = 1'b0;
+        end
+      end
+      // Parity added, then removed, with the members unchanged
+      "parity": begin
+        if (frame == 2) ramp_to(steady_slots);
+        if (frame == switch_frame - 6 || frame == switch_frame + parity_frames - 6) begin
+          par_new = par_old.valid ? '0 : switch_par;
+          switch_seq = SEQ_W'((frame == switch_frame - 6) ? switch_frame : switch_frame + parity_frames);
+          switch_armed = 1'b1;
+        end
+        if (frame == switch_frame + 1 || frame == switch_frame + parity_frames + 1) begin
+          par_old = par_new;
           switch_armed = 1'b0;
         end
       end
@@ -275,6 +309,7 @@ module tb_gmp_ctl #(
   bit                              law_armed;
   logic            [    SEQ_W-1:0] law_switch;
   logic            [MAX_PATHS-1:0] law_mask;
+  par_t                            law_par;
   jc_t                             law_jc;
   int                              law_checked;
   int                              law_sigma          [int];
@@ -343,6 +378,7 @@ module tb_gmp_ctl #(
     law_jc = '0;
     law_jc.cm = CM_W'(bounded);
     law_jc.mask = law_mask;
+    law_jc.par = law_par;
   endtask
 
   always @(posedge clk) begin
@@ -392,17 +428,20 @@ module tb_gmp_ctl #(
         2: begin
           use_new  = law_armed && law_seq_ge(law_seq + 2, law_switch);
           law_mask = (use_new ? mask_new : mask_old) & PATH_MASK;
+          law_par  = use_new ? par_new : par_old;
         end
         4: law_compute(cfg.cm_step_max);
         7: begin
           if (jc_next !== law_jc)
             fail($sformatf(
-                 "JC(%0d) is cm %0d mask %h, the control law gives cm %0d mask %h",
+                 "JC(%0d) is cm %0d mask %h parity %h, the control law gives cm %0d mask %h parity %h",
                  law_seq + 2,
                  jc_next.cm,
                  jc_next.mask,
+                 jc_next.par,
                  law_jc.cm,
-                 law_jc.mask
+                 law_jc.mask,
+                 law_jc.par
                  ));
           law_checked++;
           law_cycle = -1;
@@ -499,6 +538,8 @@ module tb_gmp_ctl #(
     if (!$value$plusargs("average_frames=%d", average_frames)) average_frames = 1000;
     if (!$value$plusargs("switch_frame=%d", switch_frame)) switch_frame = 150;
     if (!$value$plusargs("switch_mask=%h", switch_mask)) switch_mask = MAX_PATHS'(3);
+    if (!$value$plusargs("switch_par=%h", switch_par)) switch_par = '0;
+    if (!$value$plusargs("parity_frames=%d", parity_frames)) parity_frames = 20;
     // A line that holds its ready must still be able to make up the words
     if (hold_percent > 0 && longint'(rate) * 100 >= longint'(100 - hold_percent) * RATE_DEN)
       fail($sformatf(
@@ -519,8 +560,10 @@ module tb_gmp_ctl #(
     law_checked = 0;
     prediction_checked = 0;
     gmp_fill = '0;
-    mask_old = PATH_MASK;
-    mask_new = PATH_MASK;
+    mask_old = scheduled_mask(0);
+    mask_new = mask_old;
+    par_old = '0;
+    par_new = '0;
     switch_seq = '0;
     switch_armed = 1'b0;
     nco_acc = 0;
@@ -532,7 +575,7 @@ module tb_gmp_ctl #(
     repeat (4) @(posedge clk);
     @(negedge clk);
     rst_n = 1'b1;
-    if (jc_next.cm !== '0 || jc_next.mask !== PATH_MASK)
+    if (jc_next.cm !== '0 || jc_next.mask !== mask_old || jc_next.par !== par_old)
       fail($sformatf("JC out of reset %h", jc_next));
     jc_of.push_back(jc_next);
 
@@ -551,6 +594,11 @@ module tb_gmp_ctl #(
     end
     if (mode == "member" && jc_of[switch_frame].mask !== switch_mask)
       fail("no member change at the named frame");
+    if (mode == "parity" && (jc_of[switch_frame].par !== switch_par ||
+                             jc_of[switch_frame-1].par !== '0 ||
+                             jc_of[switch_frame+parity_frames].par !== '0 ||
+                             jc_of[switch_frame+parity_frames-1].par !== switch_par))
+      fail("parity not added and removed at the named frames");
     if (mode != "member" && !fill_checked) fail("the GMP fill never reached its target");
     if (fill_checked) $display("GMP fill between %0d and %0d entities", fill_min, fill_max);
     $display("largest Cm step %0d", max_step);

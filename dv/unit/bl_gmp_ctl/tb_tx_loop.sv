@@ -20,6 +20,7 @@ module tb_tx_loop #(
   logic        [SLOTS_Q_W-1:0]               slots_q;
   logic signed [  SLOTS_Q_W:0]               slot_step_q;
   logic        [MAX_PATHS-1:0]               mask_old;
+  par_t                                      par_field;
   jc_t                                       jc_next;
   logic                                      map_jc_load;
   jc_t                                       map_jc;
@@ -58,6 +59,8 @@ module tb_tx_loop #(
       .i_gmp_fill    (gmp_fill),
       .i_mask_old    (mask_old),
       .i_mask_new    (mask_old),
+      .i_par_old     (par_field),
+      .i_par_new     (par_field),
       .i_switch_seq  ('0),
       .i_switch_armed(1'b0),
       .o_jc_next     (jc_next)
@@ -132,6 +135,7 @@ module tb_tx_loop #(
   int unsigned                        slots_target;
   bit                                 ramp_pending;
   longint unsigned                    checked;
+  longint unsigned                    parity_checked;
   int unsigned                        last_cm;
   int unsigned                        max_step;
   int unsigned                        min_fill;
@@ -174,7 +178,28 @@ module tb_tx_loop #(
             "frame %0d: path %0d on sequence %0d, path 0 on %0d", frames_out, p, other.seq, info.seq
             ));
     end
-    jc   = jc_t'(info.jc_rep);
+    jc = jc_t'(info.jc_rep);
+    if (jc.par !== par_field)
+      fail($sformatf("frame %0d: JC parity %h, driven %h", frames_out, jc.par, par_field));
+
+    // The parity path carries the XOR of the member words of every row
+    if (jc.par.valid) begin
+      for (int w = OH_WORDS; w < FRAME_WORDS; w++) begin
+        logic [ENTITY_W-1:0] sum;
+        sum = '0;
+        for (int p = 0; p < NUM_PATHS; p++) if (jc.mask[p]) sum ^= frame[p][w];
+        if (frame[jc.par.idx][w] !== sum)
+          fail($sformatf(
+               "frame %0d word %0d: parity %h, members give %h",
+               frames_out,
+               w,
+               frame[jc.par.idx][w],
+               sum
+               ));
+        parity_checked++;
+      end
+    end
+
     step = (jc.cm > last_cm) ? jc.cm - last_cm : last_cm - jc.cm;
     if (step > cfg.cm_step_max)
       fail($sformatf("frame %0d: Cm moves from %0d to %0d", frames_out, last_cm, jc.cm));
@@ -289,6 +314,7 @@ module tb_tx_loop #(
     if (!$value$plusargs("hold=%d", hold_percent)) hold_percent = 4;
     if (!$value$plusargs("high=%d", slots_high)) slots_high = 80;
     if (!$value$plusargs("low=%d", slots_low)) slots_low = 8;
+    if (!$value$plusargs("par=%h", par_field)) par_field = '0;
     // A line that holds its ready must still be able to make up the words
     if (hold_percent > 0 && longint'(rate) * 100 >= longint'(100 - hold_percent) * RATE_DEN)
       fail($sformatf(
@@ -301,7 +327,7 @@ module tb_tx_loop #(
     cmd = '0;
     req_msg = '0;
     rsp_msg = '0;
-    mask_old = PATH_MASK;
+    mask_old = PATH_MASK & ~par_onehot(par_field);
     slots_q = '0;
     slot_step_q = '0;
     cont_valid = 1'b0;
@@ -320,9 +346,11 @@ module tb_tx_loop #(
     wait (frames_out >= frames);
     @(negedge clk);
     if (checked == 0) fail("no data checked");
+    if (par_field.valid && parity_checked == 0) fail("no parity word checked");
     $display(
         "%0d frames, %0d container entities checked, fill %0d to %0d after start-up, largest Cm step %0d",
         frames_out, checked, min_fill, max_fill, max_step);
+    $display("%0d parity words checked", parity_checked);
     $display("TEST PASSED: %s", test_name);
     $finish;
   end

@@ -24,6 +24,8 @@ module tb_gmp_ctl_law #(
   logic        [         15:0] i_gmp_fill;
   logic        [MAX_PATHS-1:0] i_mask_old;
   logic        [MAX_PATHS-1:0] i_mask_new;
+  par_t                        i_par_old;
+  par_t                        i_par_new;
   logic        [    SEQ_W-1:0] i_switch_seq;
   logic                        i_switch_armed;
   jc_t                         o_jc_next;
@@ -32,6 +34,15 @@ module tb_gmp_ctl_law #(
       .NUM_PATHS  (NUM_PATHS),
       .FRAME_WORDS(FRAME_WORDS)
   ) dut (.*);
+
+  // The checker's model predates the parity field, so it is given the JC
+  // without it, and the parity is checked on its own below.
+  jc_t jc_without_parity;
+
+  always_comb begin
+    jc_without_parity     = o_jc_next;
+    jc_without_parity.par = '0;
+  end
 
   bl_tb_cm_check #(
       .NAME       ("JC"),
@@ -53,7 +64,7 @@ module tb_gmp_ctl_law #(
       .i_mask_new    (i_mask_new),
       .i_switch_seq  (i_switch_seq),
       .i_switch_armed(i_switch_armed),
-      .i_jc_next     (o_jc_next)
+      .i_jc_next     (jc_without_parity)
   );
 
   // Knobs
@@ -94,6 +105,7 @@ module tb_gmp_ctl_law #(
   int unsigned     arm_cycle;
   logic [SEQ_W-1:0] arm_seq;
   logic [MAX_PATHS-1:0] arm_mask;
+  par_t            arm_par;
   int              arm_target;
   int unsigned     settle_cycle;
   bit              switch_started;
@@ -125,11 +137,25 @@ module tb_gmp_ctl_law #(
     ramping = i_slot_step_q != 0;
   endtask
 
-  // A reconfiguration to `slots` on `mask` at the current slope. With the
-  // schedule, S is named lead + 1 frames ahead and the first step shows from
-  // the arming on; without it, the step shows in the cycle after the next
-  // frame start and the mask does not change.
-  task automatic reconfigure(int unsigned slots, logic [MAX_PATHS-1:0] mask, int unsigned lead);
+  // A parity field that could be committed with `mask`: none, or a built
+  // path outside the mask
+  function automatic par_t random_par(logic [MAX_PATHS-1:0] mask);
+    par_t par;
+    par = '0;
+    if ((BUILT & ~mask) == '0 || $urandom_range(0, 3) == 0) return par;
+    do begin
+      par.idx = PATH_IDX_W'($urandom_range(0, NUM_PATHS - 1));
+    end while (mask[par.idx] || !BUILT[par.idx]);
+    par.valid = 1'b1;
+    return par;
+  endfunction
+
+  // A reconfiguration to `slots` on `mask` and `par` at the current slope.
+  // With the schedule, S is named lead + 1 frames ahead and the first step
+  // shows from the arming on; without it, the step shows in the cycle after
+  // the next frame start and the mask and parity do not change.
+  task automatic reconfigure(int unsigned slots, logic [MAX_PATHS-1:0] mask, par_t par,
+                             int unsigned lead);
     target_q = int'(slots) << SLOT_FRAC_W;
     ramps_started++;
     if (scheduled) begin
@@ -137,6 +163,7 @@ module tb_gmp_ctl_law #(
       arm_cycle = $urandom_range(2, FRAME_WORDS / 4);
       arm_seq = SEQ_W'(i_frame_seq + lead + 1);
       arm_mask = mask;
+      arm_par = par;
       arm_target = int'(slots);
     end else begin
       ramping = 1'b1;
@@ -161,26 +188,30 @@ module tb_gmp_ctl_law #(
     if (++quiet_frames < 5) return;
     quiet_frames = 0;
     slope = 256;
-    case (action++ % 7)
-      0: reconfigure(action < 7 ? 10 * NUM_PATHS : $urandom_range(1, 10 * NUM_PATHS), BUILT, 3);
+    case (action++ % 8)
+      0: reconfigure(action < 8 ? 10 * NUM_PATHS : $urandom_range(1, 10 * NUM_PATHS), BUILT, '0, 3);
       // one slot, a single step that is both the first and the last
-      1: reconfigure(i_slots_target > 1 ? i_slots_target - 1 : i_slots_target + 1, BUILT, 2);
-      2: reconfigure(i_slots_target < 10 * NUM_PATHS ? i_slots_target + 1 : i_slots_target - 1, BUILT, 4);
+      1: reconfigure(i_slots_target > 1 ? i_slots_target - 1 : i_slots_target + 1, BUILT, '0, 2);
+      2: reconfigure(i_slots_target < 10 * NUM_PATHS ? i_slots_target + 1 : i_slots_target - 1, BUILT, '0, 4);
       3: begin
         // a few slots at a slope whose last step is short
         slope = $urandom_range(40, 255);
         reconfigure(i_slots_target > 4 ? i_slots_target - $urandom_range(1, 4) : i_slots_target + $urandom_range(1, 4),
-                    BUILT, $urandom_range(2, 5));
+                    BUILT, '0, $urandom_range(2, 5));
       end
       // members only, so that P of the new mask may be below Cm
       4: if (scheduled) begin
         do mask = MAX_PATHS'($urandom) & BUILT; while (mask == 0);
-        reconfigure(i_slots_target, mask, 3);
+        reconfigure(i_slots_target, mask, random_par(mask), 3);
       end
+      // the parity alone, added, moved or removed
+      5: if (scheduled) reconfigure(i_slots_target, i_mask_old, random_par(i_mask_old), 3);
       // the full container onto one path, so that P of the new mask wins
-      5: if (mode == "members" && scheduled)
-        reconfigure(10 * NUM_PATHS, MAX_PATHS'(1) << $urandom_range(0, NUM_PATHS - 1), 2);
-      6: if (scheduled) reconfigure(i_slots_target, BUILT, 3);
+      6: if (mode == "members" && scheduled) begin
+        mask = MAX_PATHS'(1) << $urandom_range(0, NUM_PATHS - 1);
+        reconfigure(10 * NUM_PATHS, mask, random_par(mask), 2);
+      end
+      7: if (scheduled) reconfigure(i_slots_target, BUILT, '0, 3);
       default: ;
     endcase
   endtask
@@ -204,8 +235,12 @@ module tb_gmp_ctl_law #(
       i_switch_seq = SEQ_W'(i_frame_seq + $urandom_range(0, 8) - 4);
       if ($urandom_range(0, 7) == 0) i_switch_seq = SEQ_W'($urandom);
       i_mask_new = MAX_PATHS'($urandom);
+      i_par_new = random_par(i_mask_new);
     end
-    if (away && $urandom_range(0, FRAME_WORDS / 4) == 0) i_mask_old = MAX_PATHS'($urandom);
+    if (away && $urandom_range(0, FRAME_WORDS / 4) == 0) begin
+      i_mask_old = MAX_PATHS'($urandom);
+      i_par_old  = random_par(i_mask_old);
+    end
     if (step_max_changes && away && $urandom_range(0, FRAME_WORDS / 2) == 0)
       i_cfg.cm_step_max = 12'($urandom_range(1, 128));
   endtask
@@ -241,6 +276,7 @@ module tb_gmp_ctl_law #(
         i_switch_armed = 1'b1;
         i_switch_seq = arm_seq;
         i_mask_new = arm_mask;
+        i_par_new = arm_par;
         i_slots_target = SLOTS_W'(arm_target);
         i_cfg.slots = SLOTS_W'(arm_target);
         i_slot_step_q = (SLOTS_Q_W + 1)'(next_step(int'(i_slots_q)));
@@ -248,6 +284,7 @@ module tb_gmp_ctl_law #(
       if (i_switch_armed && !arm_pending && settle_cycle != 0 && cycle == start_cycle + settle_cycle) begin
         i_switch_armed = 1'b0;
         i_mask_old = i_mask_new;
+        i_par_old = i_par_new;
         settle_cycle = 0;
       end
 
@@ -316,6 +353,78 @@ module tb_gmp_ctl_law #(
     end
   end
 
+  // Parity field of JC(s+2) by the switch rule of the mask: the schedule is
+  // read in cycle 1, both fields in cycle 2, and the plan is out in cycle 7.
+  // Until the first plan after a reset the output follows i_par_old.
+  bit               par_seen_reset;
+  bit               par_planning;
+  bit               par_have_plan;
+  int unsigned      par_since_start;
+  logic [SEQ_W-1:0] par_seq;
+  bit               par_armed;
+  logic [SEQ_W-1:0] par_switch;
+  par_t             par_sampled;
+  par_t             par_expected;
+  par_t             par_last_plan;
+  longint unsigned  par_checked;
+  longint unsigned  par_valid_plans;
+  longint unsigned  par_changes;
+  int unsigned      par_errors;
+  string            par_first_error;
+
+  function automatic bit seq_reached(logic [SEQ_W-1:0] a, logic [SEQ_W-1:0] b);
+    logic [SEQ_W-1:0] diff;
+    diff = a - b;
+    return diff < (1 << (SEQ_W - 1));
+  endfunction
+
+  always @(posedge i_clk) begin
+    par_t want;
+    if (i_rst_n !== 1'b1) begin
+      par_seen_reset = par_seen_reset || i_rst_n === 1'b0;
+      par_planning   = 1'b0;
+      par_have_plan  = 1'b0;
+    end else if (par_seen_reset) begin
+      if (i_frame_start === 1'b1) begin
+        par_planning = 1'b1;
+        par_since_start = 0;
+        par_seq = i_frame_seq;
+      end else begin
+        par_since_start++;
+      end
+
+      if (par_planning) begin
+        case (par_since_start)
+          1: begin
+            par_armed  = i_switch_armed;
+            par_switch = i_switch_seq;
+          end
+          2: par_sampled = (par_armed && seq_reached(par_seq + 2'd2, par_switch)) ? i_par_new : i_par_old;
+          7: begin
+            if (par_have_plan && par_sampled != par_expected) par_changes++;
+            par_expected  = par_sampled;
+            par_planning  = 1'b0;
+            par_have_plan = 1'b1;
+            par_checked++;
+            par_valid_plans += longint'(par_sampled.valid);
+          end
+          default: ;
+        endcase
+      end
+
+      want = par_have_plan ? par_expected : i_par_old;
+      if (o_jc_next.par !== want) begin
+        par_errors++;
+        if (par_first_error == "" && !par_have_plan)
+          par_first_error = $sformatf("cycle %0d, before the first plan: JC parity %h, expected %h", cycle,
+                                      o_jc_next.par, want);
+        else if (par_first_error == "")
+          par_first_error = $sformatf("cycle %0d, %0d after frame %0d: JC parity %h, expected %h", cycle,
+                                      par_since_start, par_seq, o_jc_next.par, want);
+      end
+    end
+  end
+
   initial begin
     int unsigned seq_start;
     if (!$value$plusargs("test_name=%s", test_name)) test_name = "gmp_ctl_law";
@@ -349,6 +458,8 @@ module tb_gmp_ctl_law #(
     i_gmp_fill = '0;
     i_mask_old = BUILT;
     i_mask_new = BUILT;
+    i_par_old = '0;
+    i_par_new = '0;
     i_switch_seq = '0;
     i_switch_armed = 1'b0;
     line_phase = $urandom_range(RATE_DEN - 1);
@@ -364,7 +475,12 @@ module tb_gmp_ctl_law #(
     $display("%0d JC checked, %0d wrong, %0d reconfigurations, %0d resets", u_check.frames_checked,
              u_check.frames_wrong, ramps_started, resets_done);
     $display("%s", u_check.model.branches());
+    $display("%0d parity fields checked, %0d valid, %0d changes", par_checked, par_valid_plans, par_changes);
     if (u_check.errors != 0) fail($sformatf("%0d mismatches, first: %s", u_check.errors, u_check.first_error));
+    if (par_errors != 0) fail($sformatf("%0d parity mismatches, first: %s", par_errors, par_first_error));
+    if (par_checked + 10 < frames) fail($sformatf("only %0d parity fields checked", par_checked));
+    if (NUM_PATHS > 1 && (mode == "members" || mode == "random") && par_changes == 0)
+      fail("the parity field never changed");
     if (u_check.frames_checked + 10 < frames) fail($sformatf("only %0d JC checked", u_check.frames_checked));
     if (resets_done < resets) fail($sformatf("%0d of %0d resets done", resets_done, resets));
     if (mode != "random" && ramps_started == 0) fail("no reconfiguration ran");
