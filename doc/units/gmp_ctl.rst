@@ -7,8 +7,8 @@ cycles after the frame start of frame s it computes JC(s+2), and
 frame s+1. Cm predicts the container entities that the NCO will produce over
 frame s+2 from the slots that frame will have and the averaged frame period,
 adds one eighth of the GMP buffer fill error, and is then held within the
-step bound and within P of frame s+2. The member mask of JC(s+2) comes from
-the membership schedule of ``bl_resize``.
+step bound and within P of frame s+2. The member mask and the parity field
+of JC(s+2) come from the membership schedule of ``bl_resize``.
 
 Everything below is exact. It is written so that a per-frame model of the
 unit can be built from the ports alone, and every division is a floor
@@ -73,6 +73,10 @@ the sequence of one frame always ends before the next frame starts.
      - 8
      - 2
      - Member masks before and from S
+   * - ``i_par_old``, ``i_par_new``
+     - 8
+     - 2
+     - Parity fields (PV, reserved, PIDX) before and from S
    * - ``i_cfg.cm_step_max``
      - 12
      - 4
@@ -211,11 +215,17 @@ Member mask and P
 
    u     = i_switch_armed and (s + 2 − S) mod 2^16 < 2^15     (cycle 1)
    mask  = (u ? i_mask_new : i_mask_old) and the NUM_PATHS built paths  (cycle 2)
+   par   = u ? i_par_new : i_par_old                            (cycle 2)
    P     = popcount(mask) × (FRAME_WORDS − 2)
 
-JC(s+2) is {Cm(s+2), mask, 0}. Out of reset, and until the first sequence
-after the reset has ended, ``o_jc_next`` is Cm 0 with the mask
-``i_mask_old`` of the current cycle (built paths only).
+JC(s+2) is {Cm(s+2), mask, par}. The parity field thus switches at the same
+frame S as the mask, and it is passed on as it comes, because ``bl_resize``
+refuses a parity path that is not built. P counts data members only. Out of
+reset, and until the first sequence after the reset has ended,
+``o_jc_next`` is Cm 0 with the mask ``i_mask_old`` (built paths only) and
+the parity field ``i_par_old`` of the current cycle. The assertion
+``a_parity_apart`` fails when ``o_jc_next`` names one of its data members as
+the parity path.
 
 Example
 ~~~~~~~
@@ -290,7 +300,7 @@ cycle 7, which fits FRAME_WORDS / 2 for every legal frame size.
      - σ (the three cases of n side by side), 7 × floor(φ / 512), M − A,
        switch decision u
    * - 2
-     - three partial-product rows, φ16, A updated, mask
+     - three partial-product rows, φ16, A updated, mask and parity field
    * - 3
      - rows summed, W, 3×, 5× and 7× kt refreshed, member count
    * - 4
@@ -361,10 +371,10 @@ rate r with random holds, and a GMP fill that takes Cm(n) evenly over the
 payload rows of frame n. It also carries a model of the control law written
 from this note alone. The model reads the ports in the cycles given in
 `Ports and sampling`_ and compares its JC(s+2) with ``o_jc_next`` in cycle 7
-of every frame, bit for bit. On top of that the testbench takes JC as
-``bl_stripe`` does and checks every frame that JC did not change after half
-a frame, that the mask follows the schedule, that Cm ≤ P and that the step
-bound holds (or Cm = P). It fails the test if the fill leaves 64 to 1,984
+of every frame, bit for bit, the parity field included. On top of that the
+testbench takes JC as ``bl_stripe`` does and checks every frame that JC did
+not change after half a frame, that the mask and the parity field follow the
+schedule, that Cm ≤ P and that the step bound holds (or Cm = P). It fails the test if the fill leaves 64 to 1,984
 entities. The ideal Cm comes from the reference model's ``ideal_cm`` with
 the frame period measured by the testbench.
 
@@ -418,6 +428,13 @@ that the σ of every frame equals the slots that frame s+2 then has.
    * - gmp_ctl_schedule_jitter
      - as above with 10 % line holds
      - every prediction exact, fill 994 to 1,081
+   * - gmp_ctl_parity
+     - seven members, parity on path 7 added at frame 100 and removed at
+       frame 120, 40 slots
+     - parity field switches at both frames
+   * - gmp_ctl_parity_2p_16
+     - 2 paths, 16-word frames, parity on path 0 from frame 300 to 400
+     - as above
 
 Every test above also passes the bit-exact comparison with the model, in
 every frame.
@@ -427,8 +444,10 @@ through the real ``bl_gmp_map`` and ``bl_stripe``. Its container is numbered
 entities from an NCO model, and the lines run at one rate with random phases
 and holds. Every frame is rebuilt from the words on the lines with the
 reference model's ``merge_rows`` and ``demap_frame`` and compared with the
-container, entity by entity. Any GMP overflow or underflow, transmit underrun
-or stuck alarm fails the test.
+container, entity by entity. With a parity path, every payload word of that
+path must equal the XOR of the member words of its row, and the parity field
+of every JC must be the one driven. Any GMP overflow or underflow, transmit
+underrun or stuck alarm fails the test.
 
 .. list-table::
    :header-rows: 1
@@ -445,5 +464,20 @@ or stuck alarm fails the test.
    * - gmp_loop_2p_16
      - 2 paths, 16-word frames, 16 and 4 slots
      - 3,000 frames in order
+   * - gmp_loop_8p_parity
+     - 7 members and the parity on path 7, 0 to 64 to 8 to 64 slots,
+       r = 0.92
+     - 270 frames in order, fill 914 to 1,128, every parity word equal
+   * - gmp_loop_4p_64_parity
+     - 3 members and the parity on path 1, 64-word frames, 24 and 4 slots
+     - 1,000 frames in order, every parity word equal
 
-All 15 tests pass with ``make test TESTS='gmp_ctl* gmp_loop*'``.
+The unit is also driven through its ports alone by
+``dv/unit/bl_gmp_ctl_law/tb_gmp_ctl_law.sv``, where every JC is compared with
+the reference model of the control law. That model has no parity field, so
+the testbench checks the parity field on its own against the switch rule
+above, in every cycle, while reconfigurations add, move and remove the
+parity with the members.
+
+All 32 tests, the 13 ``gmp_ctl_law_*`` tests included, pass with
+``make test TESTS='gmp_ctl* gmp_loop*'``.

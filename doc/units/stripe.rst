@@ -4,7 +4,8 @@ Striper (bl_stripe)
 ``bl_stripe`` builds the member frames. It counts the words of each frame,
 writes the two overhead words of every path, and then writes each payload
 row from ``bl_gmp_map`` into the transmit FIFOs of all sending paths in the
-same cycle, lane k to the member of rank k. Each line pulls its own FIFO
+same cycle, lane k to the member of rank k and the XOR of the data lanes to
+the parity path, when the frame has one. Each line pulls its own FIFO
 with its ready. A word is written only when every path that takes writes has
 room, so the fullest FIFO paces the frames and all paths carry the same frame
 at the same word.
@@ -28,25 +29,27 @@ number.
      - JC(s) with its CRC, request message and response message with their
        CRCs, sampled when word 1 is written
    * - 2 to FRAME_WORDS − 1
-     - lane of rank k for the member of rank k in the mask of JC(s), stuff on
-       a standby path
+     - lane of rank k for the member of rank k in the mask of JC(s), the
+       parity word on the parity path of JC(s), stuff on a standby path
 
 JC(s+1) is ``i_jc_next`` in the cycle of the frame start of s. The same value
 goes to ``bl_gmp_map`` with ``o_map_jc_load`` in that cycle, and the first
 frame's JC goes there in the first cycle after reset. Word 1 repeats the JC
 that word 0 carried one frame earlier, so membership changes exactly where
 JC(s) changes its mask. The lane map is taken from JC(s) one cycle after the
-frame start, which is in time because two overhead words come first.
+frame start, which is in time because two overhead words come first. The
+parity field is taken from JC(s) in the same cycle.
 
 The sequence number counts up from 0 after reset and wraps at 2^16. A
 ``seq_preset_load`` command loads ``cfg.seq_preset`` into the next frame
 start. A command in the cycle of a frame start therefore leaves that frame
 alone and numbers the one after it.
 
-A path whose bit is set in the JC mask but whose ``tx_path_enable`` bit is
-clear is still given its lane, and its words are dropped. The far end sees
-that member as lost. A path that is enabled but not in the mask is a standby
-path and sends frames with stuff payload.
+A member in force sends whatever its ``tx_path_enable`` bit. A member that
+was not sending when its JC was taken joins at the next frame start like an
+added path, so the far end misses its first frames. A path that is enabled
+but neither a member nor the parity path is a standby path and sends frames
+with stuff payload.
 
 Path states
 -----------
@@ -119,6 +122,43 @@ builds with ``BL_STRIPE_UNDERRUN_TEST`` to check the drop instead.
 ``o_evt_frame_tx[p]`` pulses when the line takes word 0 of a frame, so a
 frame that is cut later still counts as started.
 
+Parity path
+-----------
+
+When JC(s) has PV set, path PIDX is the parity path of frame s. In every
+payload row it carries the XOR of the row's Na data lanes, where Na is the
+number of members in the mask of JC(s). Stuff entities are included, because
+they are ordinary lanes to the XOR, and the mapper's lanes Na and above are
+left out. For example, with the mask 0x0B (paths 0, 1 and 3, so Na = 3) and
+PIDX 2, a row puts lane 0 on path 0, lane 1 on path 1, lane 2 on path 3 and
+the XOR of lanes 0, 1 and 2 on path 2. The overhead words of the parity path
+are those of any path, with its own MEMBER index.
+
+The parity word is formed in the row stage from the mapper's registered row,
+with one XOR tree of three levels for eight lanes, and is written to the
+parity FIFO in the same write as the members' words. It sits beside the lane
+multiplexer of the members, so the stage stays at a few gate levels, and the
+path from the FIFOs to ``o_tx_data`` is the same as without parity.
+
+The parity path follows the rules of any sending path, with these points
+to note:
+
+* The parity path in force sends whatever its ``tx_path_enable`` bit, like
+  a member in force. Because its enable is held, a parity path in force
+  that is dropped for underrun or as stuck stays out until a reconfiguration
+  removes the parity from it.
+* Before the frame S that adds it, the future parity path is a standby and
+  sends stuff. A commit is refused when that path is not enabled, so in
+  normal use it is already running when S comes.
+* From the frame S that removes or moves the parity, the old parity path is
+  a standby and sends stuff until software disables it. If its enable is
+  already clear, it sends frame S and stops after it.
+
+Two assertions cover the parity. ``a_parity_apart`` fails when the parity
+path of the current JC is not a built path or is one of its data members.
+``a_parity_word`` compares every payload word written to the parity FIFO
+with an XOR of the row that it forms from the JC, not from the lane map.
+
 Verification
 ------------
 
@@ -128,9 +168,11 @@ member count), ``bl_gmp_ctl`` (JC(s+2) at a random cycle in the first half
 of frame s) and ``bl_resize`` (new messages at each frame start), and runs
 each line at one long-term rate with a random phase and random held cycles.
 Every word taken by a line is compared with the reference model's
-``build_member_frame``, and a path must start every stream with word 0 of a
-known frame. It also checks the mapper hand-off of each JC, the sequence
-numbers, and the frame, underrun and stuck events.
+``build_member_frame``, except the payload words of a parity path, which the
+testbench compares with its own XOR of the lanes it drove for that row.
+A path must start every stream with word 0 of a known frame. The testbench
+also checks the mapper hand-off of each JC, the sequence numbers, and the
+frame, underrun and stuck events.
 
 .. list-table::
    :header-rows: 1
@@ -174,5 +216,26 @@ numbers, and the frame, underrun and stuck events.
        fill (within 4 words), and its frames then stay aligned with theirs
    * - stripe_rand_init
      - random initial state
+   * - stripe_parity_8p
+     - seven members and the parity on path 7
+   * - stripe_parity_sweep_8p, 4p, 2p_16, 8p_16
+     - every path takes the parity for two frames in turn, over random
+       members
+   * - stripe_parity_on_off, stripe_parity_on_off_2p_16
+     - the parity is added at one frame and removed at a later one, and the
+       path sends stuff before and after
+   * - stripe_parity_removed
+     - the parity path is disabled while in force and stops after the frame
+       that removes the parity
+   * - stripe_parity_disable
+     - the parity path is disabled and keeps sending
+   * - stripe_parity_ready, stripe_parity_ready_4p_16
+     - the parity line holds its ready in 25 % of its cycles, the others in
+       4 %, at r = 0.7
+   * - stripe_parity_stuck, stripe_parity_stuck_4p_16
+     - the parity line stops pulling, is dropped once and alarmed, stays
+       out, and the others never underrun
+   * - stripe_parity_join, stripe_parity_join_2p_16
+     - a path joins under traffic and takes the parity a few frames later
 
-All 28 pass with ``make test TESTS='stripe*'``.
+All 43 pass with ``make test TESTS='stripe*'``.
