@@ -2,8 +2,10 @@
 // committed target, checks it, asks the far end with REQ and, on ACK, names
 // the switch frame S. From S the slots ramp at the committed slope, added
 // paths join at S and removed paths leave at a second switch frame after the
-// ramp. The responder answers the far end's requests from this end's receive
-// state. One message per frame goes each way in the overhead.
+// ramp. A change of the parity field alone goes the same way with PREQ in
+// place of REQ, has no ramp and ends at S. The responder answers the far
+// end's requests from this end's receive state. One message per frame goes
+// each way in the overhead.
 module bl_resize
   import bl_pkg::*;
 #(
@@ -132,6 +134,9 @@ module bl_resize
   logic        [MAX_PATHS-1:0] cur_mask_r;
   logic        [  SLOTS_W-1:0] tgt_slots_r;
   logic        [MAX_PATHS-1:0] tgt_mask_r;
+  par_t                        cur_par_r;
+  par_t                        tgt_par_r;
+  logic                        parity_r;
   logic        [  SLOPE_W-1:0] slope_r;
   logic                        ramp_r;
   logic                        up_r;
@@ -145,6 +150,9 @@ module bl_resize
   logic        [MAX_PATHS-1:0] arm_mask_r;
   logic        [MAX_PATHS-1:0] mask_old_r;
   logic        [MAX_PATHS-1:0] mask_new_r;
+  par_t                        arm_par_r;
+  par_t                        par_old_r;
+  par_t                        par_new_r;
   rsz_result_e                 result_r;
   logic                        result_pulse_r;
 
@@ -161,10 +169,14 @@ module bl_resize
   // Commit and check
   logic        [  SLOTS_W-1:0] commit_slots;
   logic        [MAX_PATHS-1:0] commit_mask;
+  par_t                        commit_par;
   logic        [  SLOTS_W-1:0] force_slots;
   logic        [MAX_PATHS-1:0] force_mask;
+  par_t                        force_par;
   logic                        commit;
   logic                        commit_changes;
+  logic                        par_mixed;
+  logic        [         15:0] req_arg;
   logic                        check_start;
   logic                        check_done;
   logic                        check_pass;
@@ -182,20 +194,35 @@ module bl_resize
   assign tgt_q = {tgt_slots_r, SLOT_FRAC_W'(0)};
 
   always_comb begin
-    commit_slots   = i_cfg.slots;
-    commit_mask    = i_cfg.tx_members;
-    force_slots    = (state_r == RQ_IDLE) ? cur_slots_r : tgt_slots_r;
-    force_mask     = (state_r == RQ_IDLE) ? cur_mask_r : tgt_mask_r;
-    commit         = i_cmd.commit;
-    commit_changes = commit_slots != force_slots || commit_mask != force_mask;
+    commit_slots = i_cfg.slots;
+    commit_mask  = i_cfg.tx_members;
+    force_slots  = (state_r == RQ_IDLE) ? cur_slots_r : tgt_slots_r;
+    force_mask   = (state_r == RQ_IDLE) ? cur_mask_r : tgt_mask_r;
+    force_par    = (state_r == RQ_IDLE) ? cur_par_r : tgt_par_r;
+    commit       = i_cmd.commit;
+
+    // A parity field without PV is taken as all zero, as the JC carries it
+    commit_par   = '0;
+    if (i_cfg.tx_parity.valid) begin
+      commit_par.valid = 1'b1;
+      commit_par.idx   = i_cfg.tx_parity.idx;
+    end
+
+    commit_changes = commit_slots != force_slots || commit_mask != force_mask ||
+                     commit_par != force_par;
+
+    // Parity and slots or members in one commit; the bring-up takes all three
+    par_mixed = started_r && commit_par != cur_par_r &&
+                (commit_slots != cur_slots_r || commit_mask != cur_mask_r);
 
     // The first commit with slots above zero starts the container
     if (!started_r) check_start = commit && state_r == RQ_IDLE && commit_slots != '0;
     else check_start = commit && commit_changes && state_r == RQ_IDLE && !holding_r;
 
     rsp_take = i_rx_frame && i_rx_rsp_ok;
+    req_arg = parity_r ? {tgt_par_r, cur_mask_r} : {1'b0, tgt_slots_r, tgt_mask_r};
     ack_good = rsp_take && i_rx_rsp_msg.mtype == MSG_ACK && i_rx_rsp_msg.txn == txn_r &&
-               i_rx_rsp_msg.arg == {1'b0, tgt_slots_r, tgt_mask_r};
+               i_rx_rsp_msg.arg == req_arg;
     nack_good = rsp_take && i_rx_rsp_msg.mtype == MSG_NACK && i_rx_rsp_msg.txn == txn_r;
 
     // An arming waits until no frame has started for two cycles, so that
@@ -220,6 +247,8 @@ module bl_resize
       .i_start         (check_start),
       .i_slots         (check_start ? commit_slots : tgt_slots_r),
       .i_mask          (check_start ? commit_mask : tgt_mask_r),
+      .i_par           (check_start ? commit_par : tgt_par_r),
+      .i_par_mixed     (par_mixed),
       .i_enable        (i_cfg.tx_path_enable),
       .i_slots_per_path(i_cfg.slots_per_path),
       .i_slope         (check_start ? i_cfg.slope : slope_r),
@@ -242,6 +271,9 @@ module bl_resize
       cur_mask_r     <= '0;
       tgt_slots_r    <= '0;
       tgt_mask_r     <= '0;
+      cur_par_r      <= '0;
+      tgt_par_r      <= '0;
+      parity_r       <= 1'b0;
       slope_r        <= '0;
       ramp_r         <= 1'b0;
       up_r           <= 1'b0;
@@ -255,6 +287,9 @@ module bl_resize
       arm_mask_r     <= '0;
       mask_old_r     <= '0;
       mask_new_r     <= '0;
+      arm_par_r      <= '0;
+      par_old_r      <= '0;
+      par_new_r      <= '0;
       result_r       <= RSZ_IDLE;
       result_pulse_r <= 1'b0;
       slots_q_r      <= '0;
@@ -272,6 +307,7 @@ module bl_resize
       if (arm_now) begin
         switch_seq_r <= s_ahead_r;
         mask_new_r   <= arm_mask_r;
+        par_new_r    <= arm_par_r;
         armed_r      <= 1'b1;
         arm_pend_r   <= 1'b0;
       end
@@ -281,6 +317,8 @@ module bl_resize
           if (check_start) begin
             tgt_slots_r <= commit_slots;
             tgt_mask_r  <= commit_mask;
+            tgt_par_r   <= commit_par;
+            parity_r    <= started_r && commit_par != cur_par_r;
             slope_r     <= i_cfg.slope;
             ramp_r      <= commit_slots != cur_slots_r;
             up_r        <= commit_slots > cur_slots_r;
@@ -305,6 +343,7 @@ module bl_resize
               started_r  <= 1'b1;
               arm_pend_r <= 1'b1;
               arm_mask_r <= tgt_mask_r;
+              arm_par_r  <= tgt_par_r;
             end else begin
               txn_r   <= txn_r + 1'b1;
               timer_r <= i_cfg.resize_timeout;
@@ -324,6 +363,7 @@ module bl_resize
             if (ack_good) begin
               arm_pend_r <= 1'b1;
               arm_mask_r <= mask_at_switch;
+              arm_par_r  <= tgt_par_r;
             end else if (nack_good) begin
               last_r         <= LAST_ABORT;
               result_r       <= RSZ_NACKED;
@@ -342,6 +382,7 @@ module bl_resize
         RQ_SWITCH: begin
           if (at_switch) begin
             mask_old_r <= mask_new_r;
+            par_old_r  <= par_new_r;
             armed_r    <= 1'b0;
             if (ramp_r) begin
               slots_q_r <= after_r;
@@ -352,10 +393,12 @@ module bl_resize
             end else if (mask_new_r != tgt_mask_r) begin
               arm_pend_r <= 1'b1;
               arm_mask_r <= tgt_mask_r;
+              arm_par_r  <= tgt_par_r;
               state_r    <= RQ_REMOVE;
             end else begin
               cur_slots_r    <= tgt_slots_r;
               cur_mask_r     <= tgt_mask_r;
+              cur_par_r      <= tgt_par_r;
               result_r       <= RSZ_DONE;
               result_pulse_r <= handshake_r;
               state_r        <= RQ_IDLE;
@@ -374,10 +417,12 @@ module bl_resize
               if (mask_old_r != tgt_mask_r) begin
                 arm_pend_r <= 1'b1;
                 arm_mask_r <= tgt_mask_r;
+                arm_par_r  <= tgt_par_r;
                 state_r    <= RQ_REMOVE;
               end else begin
                 cur_slots_r    <= tgt_slots_r;
                 cur_mask_r     <= tgt_mask_r;
+                cur_par_r      <= tgt_par_r;
                 result_r       <= RSZ_DONE;
                 result_pulse_r <= handshake_r;
                 state_r        <= RQ_IDLE;
@@ -391,9 +436,11 @@ module bl_resize
         RQ_REMOVE: begin
           if (at_switch) begin
             mask_old_r     <= mask_new_r;
+            par_old_r      <= par_new_r;
             armed_r        <= 1'b0;
             cur_slots_r    <= tgt_slots_r;
             cur_mask_r     <= tgt_mask_r;
+            cur_par_r      <= tgt_par_r;
             result_r       <= RSZ_DONE;
             result_pulse_r <= handshake_r;
             state_r        <= RQ_IDLE;
@@ -430,9 +477,9 @@ module bl_resize
   always_comb begin
     o_req_msg = '0;
     if (handshake_r && state_r == RQ_REQ) begin
-      o_req_msg.mtype = MSG_REQ;
+      o_req_msg.mtype = parity_r ? MSG_PREQ : MSG_REQ;
       o_req_msg.txn   = txn_r;
-      o_req_msg.arg   = {1'b0, tgt_slots_r, tgt_mask_r};
+      o_req_msg.arg   = req_arg;
     end else if (handshake_r && (state_r == RQ_SWITCH || state_r == RQ_RAMP ||
                                  state_r == RQ_REMOVE)) begin
       o_req_msg.mtype = MSG_SWITCH;
@@ -469,6 +516,7 @@ module bl_resize
       .i_in_window   (i_rx_in_window),
       .i_expected    (i_cfg.rx_path_enable[NUM_PATHS-1:0]),
       .i_members     (i_rx_members),
+      .i_parity      (i_rx_parity),
       .o_rsp_msg     (o_rsp_msg),
       .o_open        (far_open),
       .o_switch_known(far_switch_known),
@@ -479,12 +527,10 @@ module bl_resize
   // Outputs
   // ---------------------------------------------------------------------
   assign o_slots_q = slots_q_r;
-  // PLACEHOLDER until the parity reconfiguration lands
-  assign o_par_old = '0;
-  assign o_par_new = '0;
-
   assign o_mask_old = mask_old_r;
   assign o_mask_new = armed_r ? mask_new_r : mask_old_r;
+  assign o_par_old = par_old_r;
+  assign o_par_new = armed_r ? par_new_r : par_old_r;
   assign o_switch_seq = switch_seq_r;
   assign o_switch_armed = armed_r;
 
@@ -513,6 +559,7 @@ module bl_resize
     o_status.far_busy     = far_open;
     o_status.slots_now    = slots_q_r;
     o_status.tx_members   = mask_old_r;
+    o_status.tx_parity    = par_old_r;
   end
 
   // ---------------------------------------------------------------------
@@ -558,7 +605,7 @@ module bl_resize
     @(posedge i_clk) disable iff (!i_tx_rst_n || !reset_seen_r[1]) open_now && $past(
         open_now
     ) |-> $stable(
-        {tgt_slots_r, tgt_mask_r, slope_r}
+        {tgt_slots_r, tgt_mask_r, tgt_par_r, parity_r, slope_r}
     );
   endproperty
   a_target_held :
@@ -623,10 +670,10 @@ module bl_resize
   a_switch_lead :
   assert property (p_switch_lead);
 
-  // The masks change only right after frame S has started
+  // The masks and the parity change only right after frame S has started
   property p_mask_at_switch;
     @(posedge i_clk) disable iff (!i_tx_rst_n || !reset_seen_r[1]) !$stable(
-        mask_old_r
+        {mask_old_r, par_old_r}
     ) |-> $past(
         at_switch
     );
@@ -639,7 +686,7 @@ module bl_resize
     @(posedge i_clk) disable iff (!i_tx_rst_n || !reset_seen_r[1]) state_r == RQ_REQ && $past(
         state_r
     ) == RQ_REQ |-> $stable(
-        mask_old_r
+        {mask_old_r, par_old_r}
     ) && $stable(
         slots_q_r
     ) && !armed_r;
@@ -660,6 +707,26 @@ module bl_resize
   endproperty
   a_mask_built :
   assert property (p_mask_built);
+
+  // A parity change moves no slots and no members
+  property p_parity_alone;
+    @(posedge i_clk) disable iff (!i_tx_rst_n || !reset_seen_r[0])
+      parity_r && state_r != RQ_IDLE && state_r != RQ_CHECK |->
+      !ramp_r && tgt_slots_r == cur_slots_r && tgt_mask_r == cur_mask_r;
+  endproperty
+  a_parity_alone :
+  assert property (p_parity_alone);
+
+  // The parity path in force is a built path and never a data member
+  logic [MAX_PATHS-1:0] par_path_old;
+  assign par_path_old = par_onehot(par_old_r);
+
+  property p_parity_apart;
+    @(posedge i_clk) disable iff (!i_tx_rst_n || !reset_seen_r[0])
+      (par_path_old & (mask_old_r | ~BUILT)) == '0;
+  endproperty
+  a_parity_apart :
+  assert property (p_parity_apart);
 `endif
 
 endmodule

@@ -1,4 +1,4 @@
-// Commit checks of a reconfiguration request: limits, capacity and slope.
+// Commit checks of a reconfiguration request: limits, parity, capacity and slope.
 // The two products (member count x slots per path, 25 x slope x T_f) are
 // formed by shift and add over a few cycles, since a commit needs no speed.
 module bl_resize_check
@@ -13,6 +13,8 @@ module bl_resize_check
     input  logic                        i_start,
     input  logic [         SLOTS_W-1:0] i_slots,
     input  logic [       MAX_PATHS-1:0] i_mask,
+    input  par_t                        i_par,
+    input  logic                        i_par_mixed,
     input  logic [       MAX_PATHS-1:0] i_enable,
     input  logic [SLOTS_PER_PATH_W-1:0] i_slots_per_path,
     input  logic [         SLOPE_W-1:0] i_slope,
@@ -68,14 +70,22 @@ module bl_resize_check
   logic                           slope_ok;
 
   // Limits that need no arithmetic
-  function automatic logic plain_ok(
-      input logic [SLOTS_W-1:0] slots, input logic [MAX_PATHS-1:0] mask,
-      input logic [MAX_PATHS-1:0] enable, input logic [SLOPE_W-1:0] slope, input logic ramp);
-    logic ok;
+  function automatic logic plain_ok(input logic [SLOTS_W-1:0] slots,
+                                    input logic [MAX_PATHS-1:0] mask, input par_t par,
+                                    input logic par_mixed, input logic [MAX_PATHS-1:0] enable,
+                                    input logic [SLOPE_W-1:0] slope, input logic ramp);
+    logic                 ok;
+    logic [MAX_PATHS-1:0] par_path;
+    par_path = par_onehot(par);
     ok = 32'(slots) <= MAX_SLOTS;
     if (slots != '0 && mask == '0) ok = 1'b0;
     if ((mask & ~BUILT) != '0 || (mask & ~enable) != '0) ok = 1'b0;
     if (ramp && (slope == '0 || 32'(slope) > SLOPE_ONE)) ok = 1'b0;
+
+    // Parity path: built, enabled and not a data member, beside at least one
+    if (par.valid && ((par_path & ~BUILT) != '0 || (par_path & ~enable) != '0)) ok = 1'b0;
+    if (par.valid && ((par_path & mask) != '0 || mask == '0)) ok = 1'b0;
+    if (par_mixed) ok = 1'b0;
     return ok;
   endfunction
 
@@ -112,7 +122,7 @@ module bl_resize_check
       case (state_r)
         CK_IDLE: begin
           if (i_start) begin
-            plain_ok_r <= plain_ok(i_slots, i_mask, i_enable, i_slope, i_ramp);
+            plain_ok_r <= plain_ok(i_slots, i_mask, i_par, i_par_mixed, i_enable, i_slope, i_ramp);
             settle_r   <= '0;
             state_r    <= CK_SETTLE;
           end

@@ -1,7 +1,8 @@
 // Responder of the resize handshake: answers the far end's requests for its
-// transmit direction. A REQ is judged once, on the paths it adds to our
-// receive members, and the answer is repeated every frame until the request
-// channel shows the outcome, a newer request, or nothing for too long.
+// transmit direction. A REQ or PREQ is judged once, on the paths it adds to
+// our receive members or as our receive parity, and the answer is repeated
+// every frame until the request channel shows the outcome, a newer request,
+// or nothing for too long.
 module bl_resize_rsp
   import bl_pkg::*;
 #(
@@ -18,6 +19,7 @@ module bl_resize_rsp
     input  logic [NUM_PATHS-1:0] i_in_window,
     input  logic [NUM_PATHS-1:0] i_expected,
     input  logic [NUM_PATHS-1:0] i_members,
+    input  par_t                 i_parity,
     output msg_t                 o_rsp_msg,
     output logic                 o_open,
     output logic                 o_switch_known,
@@ -42,6 +44,7 @@ module bl_resize_rsp
   logic                         have_r;
   logic         [          3:0] txn_r;
   logic         [         15:0] arg_r;
+  logic                         preq_r;
   logic                         ack_r;
   nack_reason_e                 reason_r;
   outcome_e                     outcome_r;
@@ -49,11 +52,22 @@ module bl_resize_rsp
   logic         [  TIMER_W-1:0] timer_r;
 
   req_arg_t                     req_arg;
+  preq_arg_t                    preq_arg;
   logic         [MAX_PATHS-1:0] locked_all;
   logic         [MAX_PATHS-1:0] window_all;
+  logic         [MAX_PATHS-1:0] rx_par_path;
+  logic         [MAX_PATHS-1:0] par_path;
+  logic         [NUM_PATHS-1:0] par_added;
+  logic                         is_preq;
   logic                         req_bad;
   logic                         req_not_locked;
   logic                         req_not_in_window;
+  logic                         preq_bad;
+  logic                         preq_not_locked;
+  logic                         preq_not_in_window;
+  logic                         bad;
+  logic                         not_locked;
+  logic                         not_in_window;
   logic                         take;
   logic                         same_open;
   logic                         news;
@@ -65,15 +79,34 @@ module bl_resize_rsp
     locked_all[NUM_PATHS-1:0] = (i_locked & i_expected) | i_members;
     window_all[NUM_PATHS-1:0] = i_in_window | i_members;
 
+    rx_par_path = par_onehot(i_parity);
+
+    // REQ: the target may not take our receive parity path as a data member
     req_arg = req_arg_t'(i_req_msg.arg);
     req_bad = 32'(req_arg.slots) > MAX_SLOTS || (req_arg.mask & ~BUILT) != '0 ||
-              (req_arg.slots != '0 && req_arg.mask == '0);
+              (req_arg.slots != '0 && req_arg.mask == '0) || (req_arg.mask & rx_par_path) != '0;
     req_not_locked = (req_arg.mask & ~locked_all) != '0;
     req_not_in_window = (req_arg.mask & ~window_all) != '0;
 
+    // PREQ: a new parity path is judged like an added data path, a removal
+    // is not judged at all
+    preq_arg = preq_arg_t'(i_req_msg.arg);
+    par_path = par_onehot(preq_arg.par);
+    preq_bad = preq_arg.par.rsv != '0 || (preq_arg.mask & ~BUILT) != '0 ||
+               (par_path & ~BUILT) != '0 || (par_path & preq_arg.mask) != '0 ||
+               (preq_arg.par.valid && preq_arg.mask == '0);
+    par_added = (par_path == rx_par_path) ? '0 : par_path[NUM_PATHS-1:0];
+    preq_not_locked = (par_added & ~(i_locked & i_expected)) != '0;
+    preq_not_in_window = (par_added & ~i_in_window) != '0;
+
+    is_preq = i_req_msg.mtype == MSG_PREQ;
+    bad = is_preq ? preq_bad : req_bad;
+    not_locked = is_preq ? preq_not_locked : req_not_locked;
+    not_in_window = is_preq ? preq_not_in_window : req_not_in_window;
+
     take = i_rx_frame && i_req_ok;
-    same_open = open_r && i_req_msg.txn == txn_r && i_req_msg.arg == arg_r;
-    news = take && i_req_msg.mtype == MSG_REQ;
+    same_open = open_r && i_req_msg.txn == txn_r && i_req_msg.arg == arg_r && is_preq == preq_r;
+    news = take && (i_req_msg.mtype == MSG_REQ || is_preq);
   end
 
   // Record of the far end's transaction
@@ -83,6 +116,7 @@ module bl_resize_rsp
       have_r    <= 1'b0;
       txn_r     <= '0;
       arg_r     <= '0;
+      preq_r    <= 1'b0;
       ack_r     <= 1'b0;
       reason_r  <= NACK_BAD_REQ;
       outcome_r <= OUT_UNKNOWN;
@@ -111,16 +145,17 @@ module bl_resize_rsp
             end
           end
 
-          MSG_REQ: begin
+          MSG_REQ, MSG_PREQ: begin
             if (!same_open) begin
               open_r    <= 1'b1;
               have_r    <= 1'b1;
               txn_r     <= i_req_msg.txn;
               arg_r     <= i_req_msg.arg;
+              preq_r    <= is_preq;
               outcome_r <= OUT_UNKNOWN;
-              ack_r     <= !(req_bad || req_not_locked || req_not_in_window);
-              if (req_bad) reason_r <= NACK_BAD_REQ;
-              else if (req_not_locked) reason_r <= NACK_NOT_LOCK;
+              ack_r     <= !(bad || not_locked || not_in_window);
+              if (bad) reason_r <= NACK_BAD_REQ;
+              else if (not_locked) reason_r <= NACK_NOT_LOCK;
               else reason_r <= NACK_WINDOW;
             end
           end
