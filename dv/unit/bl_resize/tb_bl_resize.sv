@@ -30,11 +30,14 @@ module tb_bl_resize;
   logic        [NUM_PATHS-1:0] locked      [2];
   logic        [NUM_PATHS-1:0] in_window   [2];
   logic        [NUM_PATHS-1:0] rx_members  [2];
+  par_t                        rx_parity   [2];
   logic        [SLOTS_Q_W-1:0] slots_q     [2];
   logic signed [  SLOTS_Q_W:0] slot_step_q [2];
   logic        [  SLOTS_W-1:0] slots_target[2];
   logic        [MAX_PATHS-1:0] mask_old    [2];
   logic        [MAX_PATHS-1:0] mask_new    [2];
+  par_t                        par_old     [2];
+  par_t                        par_new     [2];
   logic        [    SEQ_W-1:0] switch_seq  [2];
   logic                        switch_armed[2];
   msg_t                        req_msg     [2];
@@ -45,6 +48,7 @@ module tb_bl_resize;
   logic                        far_known   [2];
   logic        [    SEQ_W-1:0] far_seq     [2];
   logic        [          3:0] far_txn     [2];
+  logic        [         15:0] far_arg     [2];
 
   for (genvar e = 0; e < 2; e++) begin : g_end
     bl_resize #(
@@ -66,11 +70,14 @@ module tb_bl_resize;
         .i_rx_locked     (locked[e]),
         .i_rx_in_window  (in_window[e]),
         .i_rx_members    (rx_members[e]),
+        .i_rx_parity     (rx_parity[e]),
         .o_slots_q       (slots_q[e]),
         .o_slot_step_q   (slot_step_q[e]),
         .o_slots_target  (slots_target[e]),
         .o_mask_old      (mask_old[e]),
         .o_mask_new      (mask_new[e]),
+        .o_par_old       (par_old[e]),
+        .o_par_new       (par_new[e]),
         .o_switch_seq    (switch_seq[e]),
         .o_switch_armed  (switch_armed[e]),
         .o_req_msg       (req_msg[e]),
@@ -81,6 +88,7 @@ module tb_bl_resize;
     assign far_known[e] = u_dut.u_rsp.o_switch_known;
     assign far_seq[e]   = u_dut.u_rsp.o_switch_seq;
     assign far_txn[e]   = u_dut.u_rsp.txn_r;
+    assign far_arg[e]   = u_dut.u_rsp.arg_r;
   end
 
   // ---------------------------------------------------------------------
@@ -103,7 +111,12 @@ module tb_bl_resize;
   int drop_req_hi[2];  // numbers are corrupted on delivery
   bit drop_rsp[2];  // every response message from e is corrupted
   int delivered_seq[2];  // sequence number of the last frame delivered from e
+  bit forge_on[2];  // frames from e carry forge_msg on the request channel
+  msg_t forge_msg[2];
+  bit hold_rx[2];  // the receive members and parity of e are set by the test
   bit strict_agreement;
+  bit model_commits;  // results are checked against the commit rules
+  bit taken_model[2];
   int unsigned checks;
 
   typedef struct {
@@ -112,6 +125,7 @@ module tb_bl_resize;
     logic [MSG_WIRE_W-1:0] req;
     logic [MSG_WIRE_W-1:0] rsp;
     logic [MAX_PATHS-1:0]  mask;
+    par_t                  par;
     bit                    lost;
   } flight_t;
 
@@ -176,9 +190,10 @@ module tb_bl_resize;
         fl.due  = cycle + latency[e];
         fl.seq  = send_seq_r;
         fl.lost = chance(loss_permille[e]);
-        fl.req  = msg_encode(req_msg[e]);
+        fl.req  = msg_encode(forge_on[e] ? forge_msg[e] : req_msg[e]);
         fl.rsp  = msg_encode(rsp_msg[e]);
         fl.mask = mask_old[e];
+        fl.par  = par_old[e];
         if (chance(corrupt_permille[e])) fl.req[$urandom%MSG_WIRE_W] ^= 1'b1;
         if (chance(corrupt_permille[e])) fl.rsp[$urandom%MSG_WIRE_W] ^= 1'b1;
         in_flight[e].push_back(fl);
@@ -187,8 +202,11 @@ module tb_bl_resize;
       rx_frame[F]  <= 1'b0;
       rx_req_ok[F] <= 1'b0;
       rx_rsp_ok[F] <= 1'b0;
-      // The receive members follow the JC of the frames that arrive
-      if (!rx_rst_n[F]) rx_members[F] <= '0;
+      // The receive members and parity follow the JC of the frames that arrive
+      if (!rx_rst_n[F] && !hold_rx[F]) begin
+        rx_members[F] <= '0;
+        rx_parity[F]  <= '0;
+      end
       if (in_flight[e].size() > 0 && in_flight[e][0].due <= cycle) begin
         fl = in_flight[e].pop_front();
         delivered_seq[e] <= int'(fl.seq);
@@ -198,8 +216,11 @@ module tb_bl_resize;
         if (fl.lost) begin
           agreement_check(e, fl.seq, 1'b0, 1'b1);
         end else if (rx_rst_n[F]) begin
-          rx_frame[F]   <= 1'b1;
-          rx_members[F] <= fl.mask[NUM_PATHS-1:0];
+          rx_frame[F] <= 1'b1;
+          if (!hold_rx[F]) begin
+            rx_members[F] <= fl.mask[NUM_PATHS-1:0];
+            rx_parity[F]  <= fl.par;
+          end
           rx_req_msg[F] <= msg_t'(fl.req[MSG_WIRE_W-1:16]);
           rx_req_ok[F]  <= msg_crc_ok(fl.req);
           rx_rsp_msg[F] <= msg_t'(fl.rsp[MSG_WIRE_W-1:16]);
@@ -217,9 +238,11 @@ module tb_bl_resize;
   // What the testbench committed, per end
   logic        [  SLOTS_W-1:0] want_slots   [2];
   logic        [MAX_PATHS-1:0] want_mask    [2];
+  par_t                        want_par     [2];
   logic        [  SLOPE_W-1:0] want_slope   [2];
   logic        [  SLOTS_W-1:0] agreed_slots [2];
   logic        [MAX_PATHS-1:0] agreed_mask  [2];
+  par_t                        agreed_par   [2];
   bit                          open         [2];
   bit                          handshake    [2];
   int unsigned                 open_frame   [2];
@@ -252,6 +275,7 @@ module tb_bl_resize;
   for (genvar e = 0; e < 2; e++) begin : g_check
     logic        [SLOTS_Q_W-1:0] slots_prev;
     logic        [MAX_PATHS-1:0] mask_prev;
+    par_t                        par_prev;
     logic                        armed_prev;
     logic        [    SEQ_W-1:0] s_prev;
     logic                        start_prev;
@@ -267,6 +291,7 @@ module tb_bl_resize;
         step_known   <= 1'b0;
         slots_prev   <= '0;
         mask_prev    <= '0;
+        par_prev     <= '0;
         armed_prev   <= 1'b0;
         start_prev   <= 1'b0;
         req_prev     <= '0;
@@ -275,6 +300,7 @@ module tb_bl_resize;
         seq_prev   <= frame_seq[e];
         slots_prev <= slots_q[e];
         mask_prev  <= mask_old[e];
+        par_prev   <= par_old[e];
         armed_prev <= switch_armed[e];
         s_prev     <= switch_seq[e];
         req_prev   <= req_msg[e];
@@ -358,10 +384,21 @@ module tb_bl_resize;
             slots_q[e] != {want_slots[e], 8'h00})
           fail($sformatf("end %0d: a path removed before the ramp ended", e));
 
-        // The member mask changes only at the armed frame, armed the lead ahead
-        if (mask_old[e] != mask_prev) begin
+        // The parity in force is what the status shows, and the armed one
+        // is the target
+        if (status[e].tx_parity != par_old[e] || status[e].tx_members != mask_old[e])
+          fail($sformatf("end %0d: status shows %h, %h in force", e, status[e].tx_members,
+                         status[e].tx_parity));
+        if (!switch_armed[e] && par_new[e] != par_old[e])
+          fail($sformatf("end %0d: parity %h announced while nothing is armed", e, par_new[e]));
+        if (switch_armed[e] && open[e] && par_new[e] != want_par[e])
+          fail($sformatf("end %0d: parity %h armed, the target is %h", e, par_new[e], want_par[e]));
+
+        // The member mask and the parity change only at the armed frame,
+        // armed the lead ahead
+        if (mask_old[e] != mask_prev || par_old[e] != par_prev) begin
           if (!start_prev || !armed_prev || seq_prev != s_prev)
-            fail($sformatf("end %0d: member mask changed outside the switch frame", e));
+            fail($sformatf("end %0d: members or parity changed outside the switch frame", e));
           if (armed_starts < lead_of(e) + 1)
             fail($sformatf("end %0d: switch armed only %0d frame starts ahead", e, armed_starts));
           if (handshake[e] && named[e][req_prev.txn] && s_prev == named_s[e][req_prev.txn])
@@ -378,9 +415,25 @@ module tb_bl_resize;
           loss_run[e]                <= 0;
           gap[e]                     <= 1'b0;
         end
-        if (req_msg[e].mtype == MSG_REQ && req_msg[e] != req_prev) begin
+        if (req_msg[e].mtype inside {MSG_REQ, MSG_PREQ} && req_msg[e] != req_prev) begin
           named[e][req_msg[e].txn]   <= 1'b0;
           aborted[e][req_msg[e].txn] <= 1'b0;
+        end
+
+        // A parity change alone asks with PREQ, every other change with REQ
+        if (req_msg[e].mtype inside {MSG_REQ, MSG_PREQ} && req_msg[e] != req_prev) begin
+          if (want_par[e] != agreed_par[e]) begin
+            if (req_msg[e].mtype != MSG_PREQ || req_msg[e].arg != {want_par[e], agreed_mask[e]} ||
+                want_slots[e] != agreed_slots[e] || want_mask[e] != agreed_mask[e])
+              fail($sformatf("end %0d: %s %h asked for parity %h on members %h", e,
+                             req_msg[e].mtype.name(), req_msg[e].arg, want_par[e],
+                             agreed_mask[e]));
+          end else if (req_msg[e].mtype != MSG_REQ ||
+                       req_msg[e].arg != {1'b0, want_slots[e], want_mask[e]}) begin
+            fail($sformatf("end %0d: %s %h asked for %0d slots on %h", e,
+                           req_msg[e].mtype.name(), req_msg[e].arg, want_slots[e], want_mask[e]));
+          end
+          checks <= checks + 1;
         end
         if (req_msg[e].mtype == MSG_ABORT && req_msg[e] != req_prev) begin
           if (named[e][req_msg[e].txn])
@@ -397,22 +450,31 @@ module tb_bl_resize;
         last_result[e] <= status[e].result;
         outcome_count[e][status[e].result] <= outcome_count[e][status[e].result] + 1;
         if (status[e].result == RSZ_DONE) begin
-          if (mask_old[e] != want_mask[e] || slots_q[e] != {want_slots[e], 8'h00})
+          if (mask_old[e] != want_mask[e] || slots_q[e] != {want_slots[e], 8'h00} ||
+              par_old[e] != want_par[e])
             fail($sformatf(
-                 "end %0d: done with %h, %0d slots; target %h, %0d",
+                 "end %0d: done with %h, %0d slots, parity %h; target %h, %0d, %h",
                  e,
                  mask_old[e],
                  slots_q[e] >> 8,
+                 par_old[e],
                  want_mask[e],
-                 want_slots[e]
+                 want_slots[e],
+                 want_par[e]
                  ));
           agreed_slots[e] <= want_slots[e];
           agreed_mask[e]  <= want_mask[e];
+          agreed_par[e]   <= want_par[e];
         end else if (status[e].result != RSZ_REFUSED || !status[e].busy) begin
-          if (mask_old[e] != agreed_mask[e] || slots_q[e] != {agreed_slots[e], 8'h00})
+          if (mask_old[e] != agreed_mask[e] || slots_q[e] != {agreed_slots[e], 8'h00} ||
+              par_old[e] != agreed_par[e])
             fail($sformatf(
                  "end %0d: result %s changed the configuration", e, status[e].result.name()));
         end
+        if (model_commits && open[e] && !status[e].busy &&
+            taken_model[e] != (status[e].result != RSZ_REFUSED))
+          fail($sformatf("end %0d: result %s, the commit rules say %s", e,
+                         status[e].result.name(), taken_model[e] ? "taken" : "refused"));
         if (status[e].result != RSZ_REFUSED || !status[e].busy) begin
           if (open[e] && frames[e] - open_frame[e] > open_bound[e])
             fail($sformatf(
@@ -612,9 +674,12 @@ module tb_bl_resize;
     cfg[e].tx_members = mask;
     cfg[e].slope      = SLOPE_W'(slope);
     cmd[e].commit     = 1'b1;
-    if (!status[e].busy && (SLOTS_W'(slots) != agreed_slots[e] || mask != agreed_mask[e])) begin
+    if (!status[e].busy && (SLOTS_W'(slots) != agreed_slots[e] || mask != agreed_mask[e] ||
+                            par_norm(cfg[e].tx_parity) != agreed_par[e])) begin
       want_slots[e] = SLOTS_W'(slots);
       want_mask[e] = mask;
+      want_par[e] = par_norm(cfg[e].tx_parity);
+      taken_model[e] = commit_taken(e, slots, mask, cfg[e].tx_parity, slope);
       want_slope[e] = SLOPE_W'(slope);
       open[e] = 1'b1;
       handshake[e] = agreed_slots[e] != 0 || agreed_mask[e] != 0;
@@ -656,10 +721,13 @@ module tb_bl_resize;
         fail($sformatf("end %0d: the bring-up did not end", e));
     end
     if (results[e] != seen) fail($sformatf("end %0d: the bring-up raised a result event", e));
-    if (mask_old[e] != mask || slots_q[e] != {SLOTS_W'(slots), 8'h00})
-      fail($sformatf("end %0d: bring-up ended at %h, %0d slots", e, mask_old[e], slots_q[e] >> 8));
+    if (mask_old[e] != mask || slots_q[e] != {SLOTS_W'(slots), 8'h00} ||
+        par_old[e] != par_norm(cfg[e].tx_parity))
+      fail($sformatf("end %0d: bring-up ended at %h, %0d slots, parity %h", e, mask_old[e],
+                     slots_q[e] >> 8, par_old[e]));
     agreed_slots[e] = SLOTS_W'(slots);
     agreed_mask[e]  = mask;
+    agreed_par[e]   = par_norm(cfg[e].tx_parity);
     open[e]         = 1'b0;
   endtask
 
@@ -676,6 +744,7 @@ module tb_bl_resize;
     tx_rst_n[e]     = 1'b1;
     agreed_slots[e] = '0;
     agreed_mask[e]  = '0;
+    agreed_par[e]   = '0;
     open[e]         = 1'b0;
     switch_at[e]    = -1;
     for (int t = 0; t < 16; t++) begin
@@ -701,6 +770,85 @@ module tb_bl_resize;
     int unsigned slots;
     slots = popcount8(mask) * cfg[0].slots_per_path / 16;
     return (slots > MAX_SLOTS) ? MAX_SLOTS : slots;
+  endfunction
+
+
+  // ---------------------------------------------------------------------
+  // Parity rules as the testbench reads them
+  // ---------------------------------------------------------------------
+  // The parity field as the JC carries it: all zero without PV
+  function automatic par_t par_norm(input par_t par);
+    par_t result;
+    result = '0;
+    if (par.valid) begin
+      result.valid = 1'b1;
+      result.idx   = par.idx;
+    end
+    return result;
+  endfunction
+
+  function automatic par_t parity(input int unsigned p);
+    par_t result;
+    result       = '0;
+    result.valid = 1'b1;
+    result.idx   = PATH_IDX_W'(p);
+    return result;
+  endfunction
+
+  // A commit of end e that is taken, on the rules of the commit checks. The
+  // slope check needs no model at the periods used with it.
+  function automatic bit commit_taken(input int e, input int unsigned slots,
+                                      input logic [MAX_PATHS-1:0] mask, input par_t par,
+                                      input int unsigned slope);
+    bit ok;
+    bit started;
+    par_t target;
+    target = par_norm(par);
+    started = agreed_slots[e] != 0 || agreed_mask[e] != 0;
+    ok = slots <= MAX_SLOTS;
+    if (slots > 0 && mask == 0) ok = 0;
+    if ((mask & ~BUILT) != 0 || (mask & ~cfg[e].tx_path_enable) != 0) ok = 0;
+    if (16 * slots > popcount8(mask) * cfg[e].slots_per_path) ok = 0;
+    if (slots != agreed_slots[e] && (slope == 0 || slope > 256)) ok = 0;
+    if (target.valid) begin
+      if (target.idx >= NUM_PATHS) ok = 0;
+      else if (!cfg[e].tx_path_enable[target.idx] || mask[target.idx]) ok = 0;
+      if (mask == 0) ok = 0;
+    end
+    if (started && target != agreed_par[e] &&
+        (slots != agreed_slots[e] || mask != agreed_mask[e]))
+      ok = 0;
+    return ok;
+  endfunction
+
+  // The far end's answer to a REQ or PREQ: 0 for ACK, or the NACK reason
+  function automatic int unsigned judge(input msg_t m, input logic [NUM_PATHS-1:0] members,
+                                        input par_t rx_par, input logic [MAX_PATHS-1:0] enable,
+                                        input logic [NUM_PATHS-1:0] lock,
+                                        input logic [NUM_PATHS-1:0] window);
+    logic [MAX_PATHS-1:0] mask;
+    logic [MAX_PATHS-1:0] judged;
+    int unsigned          high;
+    int unsigned          idx;
+    mask   = m.arg[7:0];
+    high   = m.arg[15:8];
+    judged = '0;
+    for (int p = NUM_PATHS; p < MAX_PATHS; p++) if (mask[p]) return NACK_BAD_REQ;
+    if (m.mtype == MSG_REQ) begin
+      if (high > MAX_SLOTS || (high != 0 && mask == 0)) return NACK_BAD_REQ;
+      if (rx_par.valid && mask[rx_par.idx]) return NACK_BAD_REQ;
+      for (int p = 0; p < NUM_PATHS; p++) judged[p] = mask[p] && !members[p];
+    end else begin
+      idx = high % 8;
+      if ((high / 8) % 16 != 0) return NACK_BAD_REQ;
+      if (high >= 128) begin
+        if (idx >= NUM_PATHS || mask[idx] || mask == 0) return NACK_BAD_REQ;
+        if (!(rx_par.valid && rx_par.idx == idx)) judged[idx] = 1'b1;
+      end
+    end
+    for (int p = 0; p < NUM_PATHS; p++) if (judged[p] && (!enable[p] || !lock[p])) return NACK_NOT_LOCK;
+    for (int p = 0; p < NUM_PATHS; p++) if (judged[p] && !window[p]) return NACK_WINDOW;
+    return 0;
   endfunction
 
   // ---------------------------------------------------------------------
@@ -1243,6 +1391,7 @@ module tb_bl_resize;
     tx_rst_n[0]       = 1'b1;
     agreed_slots[0]   = '0;
     agreed_mask[0]    = '0;
+    agreed_par[0]     = '0;
     open[0]           = 1'b0;
     switch_at[0]      = -1;
     // Commit in the first cycle out of reset
@@ -1252,6 +1401,7 @@ module tb_bl_resize;
     cmd[0].commit     = 1'b1;
     want_slots[0]     = 5;
     want_mask[0]      = path(0);
+    want_par[0]       = '0;
     want_slope[0]     = 256;
     @(negedge clk);
     cmd[0].commit = 1'b0;
@@ -1284,6 +1434,369 @@ module tb_bl_resize;
   endtask
 
   // ---------------------------------------------------------------------
+  // Parity scenarios
+  // ---------------------------------------------------------------------
+  // Waits for the next result of end e and returns it
+  task automatic next_result(input int e, input int unsigned max_frames,
+                             output rsz_result_e result);
+    int unsigned seen;
+    int unsigned start;
+    seen  = results[e];
+    start = frames[e];
+    while (results[e] == seen) begin
+      @(posedge clk);
+      if (frames[e] - start > max_frames)
+        fail($sformatf("end %0d: no result within %0d frames", e, max_frames));
+    end
+    result = last_result[e];
+  endtask
+
+  // A target that the far end takes: committed again after a timeout, since
+  // the channel may lose every copy of an answer
+  task automatic commit_until_done(input int e, input int unsigned slots,
+                                   input logic [MAX_PATHS-1:0] mask, input par_t par);
+    rsz_result_e result;
+    for (int attempt = 0; attempt < 6; attempt++) begin
+      cfg[e].tx_parity = par;
+      // The first three request copies of the attempt are lost
+      drop_req_lo[e] = int'(frame_seq[e]) + 1;
+      drop_req_hi[e] = int'(frame_seq[e]) + 3;
+      commit(e, slots, mask, 256);
+      next_result(e, open_bound[e] + 2, result);
+      drop_req_lo[e] = -1;
+      drop_req_hi[e] = -1;
+      if (result == RSZ_DONE) return;
+      if (result != RSZ_TIMEOUT) fail($sformatf("end %0d: result %s", e, result.name()));
+      wait_frames(e, 2);
+    end
+    fail($sformatf("end %0d: six attempts timed out", e));
+  endtask
+
+  // The far end's receive parity follows the JC of the frames it receives
+  task automatic expect_far_parity(input int e);
+    wait_frames(e, lead_of(e) + 6);
+    if (rx_parity[1-e] != par_old[e])
+      fail($sformatf("end %0d receives parity %h, end %0d sends %h", 1 - e, rx_parity[1-e], e,
+                     par_old[e]));
+    checks = checks + 1;
+  endtask
+
+  // A parity add, a slot resize and a path add with parity in force, a move
+  // and a removal of the parity, over a lossy channel
+  task automatic run_parity();
+    logic [MAX_PATHS-1:0] two;
+    if (NUM_PATHS < 4) fail("the parity run needs four paths");
+    two = path(0) | path(1);
+    bring_up(0, 8, two, 256);
+    bring_up(1, 8, two, 256);
+    wait_hold(0);
+    for (int e = 0; e < 2; e++) begin
+      loss_permille[e]    = 100;
+      corrupt_permille[e] = 100;
+    end
+    model_commits = 1'b1;
+
+    commit_until_done(0, 8, two, parity(2));
+    expect_far_parity(0);
+    commit_until_done(0, 12, two, parity(2));
+    expect_far_parity(0);
+    commit_until_done(0, 12, two, parity(3));
+    expect_far_parity(0);
+    commit_until_done(0, 16, two | path(2), parity(3));
+    expect_far_parity(0);
+    commit_until_done(0, 16, two | path(2), '0);
+    expect_far_parity(0);
+    commit_until_done(0, 16, two | path(2), parity(3));
+    commit_until_done(0, 8, two, parity(3));
+    expect_far_parity(0);
+    if (mask_old[0] != two || par_old[0] != parity(3)) fail("the last removal did not land");
+  endtask
+
+  // A slot resize committed while a parity add is open is refused, and the
+  // add runs on
+  task automatic run_parity_busy();
+    logic [MAX_PATHS-1:0] two;
+    two = path(0) | path(1);
+    bring_up(0, 8, two, 256);
+    bring_up(1, 8, two, 256);
+    wait_hold(0);
+    model_commits = 1'b1;
+    cfg[0].tx_parity = parity(NUM_PATHS - 1);
+    commit(0, 8, two, 256);
+    wait_frames(0, 1);
+    if (!status[0].busy || req_msg[0].mtype != MSG_PREQ) fail("no PREQ open");
+    commit(0, 12, two, 256);
+    expect_result(0, RSZ_REFUSED, 2);
+    if (!status[0].busy) fail("the refusal ended the parity add");
+    expect_result(0, RSZ_DONE, open_bound[0] + 2);
+    if (par_old[0] != parity(NUM_PATHS - 1) || slots_q[0] != 16'h0800)
+      fail("the parity add did not land");
+    commit(0, 12, two, 256);
+    expect_result(0, RSZ_DONE, open_bound[0] + 2);
+    if (par_old[0] != parity(NUM_PATHS - 1)) fail("the slot resize lost the parity");
+  endtask
+
+  // Commits one target and expects what the rules give for it
+  task automatic commit_judged(input int e, input int unsigned slots,
+                               input logic [MAX_PATHS-1:0] mask, input par_t par);
+    bit taken;
+    cfg[e].tx_parity = par;
+    taken = commit_taken(e, slots, mask, par, 256);
+    commit(e, slots, mask, 256);
+    expect_result(e, taken ? RSZ_DONE : RSZ_REFUSED, open_bound[e] + 2);
+    if (!taken && (mask_old[e] != agreed_mask[e] || par_old[e] != agreed_par[e]))
+      fail("a refusal changed the configuration");
+  endtask
+
+  // Every parity refusal at commit, and the parity fields that are taken
+  task automatic run_parity_limits();
+    logic [MAX_PATHS-1:0] base;
+    int unsigned taken;
+    int unsigned last;
+    last = NUM_PATHS - 1;
+    base = (NUM_PATHS > 2) ? path(0) | path(1) : path(0);
+    bring_up(0, 4, base, 256);
+    bring_up(1, 4, base, 256);
+    wait_hold(0);
+    model_commits = 1'b1;
+
+    // Each parity path with the slots and members in force, then back
+    taken = 0;
+    for (int p = 0; p < MAX_PATHS; p++) begin
+      commit_judged(0, 4, base, parity(p));
+      if (par_old[0] == parity(p)) begin
+        taken++;
+        commit_judged(0, 4, base, '0);
+      end
+    end
+    if (taken != ((NUM_PATHS > 2) ? NUM_PATHS - 2 : NUM_PATHS - 1))
+      fail($sformatf("%0d parity paths taken", taken));
+
+    // A parity path that is not enabled, and one on a member
+    cfg[0].tx_path_enable = BUILT & ~path(last);
+    commit_judged(0, 4, base, parity(last));
+    cfg[0].tx_path_enable = BUILT;
+    commit_judged(0, 4, base, parity(0));
+
+    // Parity with a slot or member change, or with no members at all
+    commit_judged(0, 5, base, parity(last));
+    if (NUM_PATHS > 2) commit_judged(0, 4, base | path(2), parity(last));
+    commit_judged(0, 0, '0, parity(last));
+    commit_judged(0, 5, base, '0);
+
+    // A slot change and a member change with parity in force keep it
+    if (NUM_PATHS > 2) begin
+      commit_judged(0, 5, base, parity(last));
+      commit_judged(0, 6, base, parity(last));
+      commit_judged(0, 6, base | path(last), parity(last));
+      commit_judged(0, 6, base | path(2), parity(last));
+      if (par_old[0] != parity(last)) fail("parity lost on a change of slots or members");
+    end
+  endtask
+
+  // Bring-up with parity: refused on a member, a disabled path or no
+  // member, then taken with the slots and members, without a message
+  task automatic run_parity_bringup();
+    logic [MAX_PATHS-1:0] two;
+    int unsigned last;
+    last = NUM_PATHS - 1;
+    two = path(0) | path(1);
+    model_commits = 1'b1;
+    commit_judged(0, 6, two, parity(0));
+    cfg[0].tx_path_enable = BUILT & ~path(last);
+    commit_judged(0, 6, two, parity(last));
+    cfg[0].tx_path_enable = BUILT;
+    commit_judged(0, 6, '0, parity(last));
+    if (status[0].result != RSZ_REFUSED || mask_old[0] != '0 || par_old[0] != '0)
+      fail("a refused bring-up started the container");
+    if (NUM_PATHS < 4) return;
+
+    fork
+      begin
+        cfg[0].tx_parity = parity(last);
+        bring_up(0, 6, two, 96);
+      end
+      begin
+        cfg[1].tx_parity = parity(2);
+        bring_up(1, 5, path(0), 256);
+      end
+      begin
+        repeat (1500) begin
+          @(posedge clk);
+          if (req_msg[0].mtype != MSG_NONE || req_msg[1].mtype != MSG_NONE)
+            fail("a message was sent during the bring-up");
+        end
+      end
+    join
+    expect_far_parity(0);
+    expect_far_parity(1);
+    wait_hold(0);
+    commit_judged(0, 6, two, parity(2));
+    expect_far_parity(0);
+  endtask
+
+  // Requests of end 0 that end 1 answers, with the answer from the rules
+  task automatic commit_answered(input logic [MAX_PATHS-1:0] mask, input par_t par);
+    msg_t m;
+    int unsigned want;
+    nack_reason_e reason;
+    m = '0;
+    if (par_norm(par) != agreed_par[0]) begin
+      m.mtype = MSG_PREQ;
+      m.arg   = {par_norm(par), agreed_mask[0]};
+    end else begin
+      m.mtype = MSG_REQ;
+      m.arg   = {1'b0, agreed_slots[0], mask};
+    end
+    want = judge(m, rx_members[1], rx_parity[1], cfg[1].rx_path_enable, locked[1], in_window[1]);
+    cfg[0].tx_parity = par;
+    commit(0, agreed_slots[0], mask, 256);
+    if (want == 0) begin
+      expect_result(0, RSZ_DONE, open_bound[0] + 2);
+      return;
+    end
+    reason = NACK_BUSY;
+    fork
+      expect_result(0, RSZ_NACKED, cfg[0].resize_timeout + 2);
+      begin
+        while (!(rsp_msg[1].mtype == MSG_NACK)) @(posedge clk);
+        reason = nack_reason_e'(rsp_msg[1].arg);
+      end
+    join
+    if (reason != want) fail($sformatf("NACK reason %s, expected %0d", reason.name(), want));
+    wait_frames(0, 8);
+  endtask
+
+  // A forged request from end 0, answered by end 1 as the rules give
+  int unsigned forge_txn;
+  int unsigned answers[6];
+
+  task automatic forge_check(input msg_t m);
+    int unsigned want;
+    int unsigned start;
+    want = judge(m, rx_members[1], rx_parity[1], cfg[1].rx_path_enable, locked[1], in_window[1]);
+    @(negedge clk);
+    forge_msg[0] = m;
+    forge_on[0]  = 1'b1;
+    start = frames[0];
+    while (!(status[1].far_busy && far_txn[1] == m.txn && far_arg[1] == m.arg)) begin
+      @(posedge clk);
+      if (frames[0] - start > 12) fail($sformatf("no answer to %s %h", m.mtype.name(), m.arg));
+    end
+    if (want == 0 ? rsp_msg[1].mtype != MSG_ACK || rsp_msg[1].arg != m.arg :
+        rsp_msg[1].mtype != MSG_NACK || rsp_msg[1].arg != 16'(want))
+      fail($sformatf(
+           "%s %h on members %h, parity %h, locked %h, window %h: answer %s %h, expected %0d",
+           m.mtype.name(),
+           m.arg,
+           rx_members[1],
+           rx_parity[1],
+           locked[1],
+           in_window[1],
+           rsp_msg[1].mtype.name(),
+           rsp_msg[1].arg,
+           want
+           ));
+    answers[want]++;
+    checks = checks + 1;
+  endtask
+
+  function automatic msg_t forged(input msg_type_e kind, input logic [7:0] high,
+                                  input logic [MAX_PATHS-1:0] mask);
+    msg_t m;
+    m.mtype   = kind;
+    m.txn     = 4'(forge_txn);
+    m.arg     = {high, mask};
+    forge_txn = forge_txn + 1;
+    return m;
+  endfunction
+
+  // Far-end answers to PREQ: NACKs for an added parity path that is not
+  // hunted, not locked or out of window, ACK for a removal whatever its
+  // path, then forged requests that our requester never sends
+  task automatic run_parity_nack();
+    logic [MAX_PATHS-1:0] two;
+    int unsigned last;
+    par_t bad_rsv;
+    two  = path(0) | path(1);
+    last = NUM_PATHS - 1;
+    bring_up(0, 8, two, 256);
+    bring_up(1, 8, two, 256);
+    wait_hold(0);
+    model_commits = 1'b1;
+
+    locked[1][2] = 1'b0;
+    commit_answered(two, parity(2));
+    locked[1][2] = 1'b1;
+    cfg[1].rx_path_enable = BUILT & ~path(2);
+    commit_answered(two, parity(2));
+    cfg[1].rx_path_enable = BUILT;
+    in_window[1][2] = 1'b0;
+    commit_answered(two, parity(2));
+    in_window[1][2] = 1'b1;
+    commit_answered(two, parity(2));
+    expect_far_parity(0);
+    in_window[1][last] = 1'b0;
+    commit_answered(two, parity(last));
+    in_window[1][last] = 1'b1;
+    locked[1][2] = 1'b0;
+    in_window[1][2] = 1'b0;
+    commit_answered(two, '0);
+    if (par_old[0] != '0) fail("the parity removal did not land");
+    locked[1]    = '1;
+    in_window[1] = '1;
+
+    // Forged requests on a receive side that the test sets
+    hold_rx[1]    = 1'b1;
+    rx_members[1] = NUM_PATHS'(two);
+    rx_parity[1]  = '0;
+    forge_txn     = 1;
+    bad_rsv       = parity(2);
+    bad_rsv.rsv   = 4'b0100;
+    forge_check(forged(MSG_PREQ, bad_rsv, two));
+    forge_check(forged(MSG_PREQ, parity(2), two | 8'h80));
+    forge_check(forged(MSG_PREQ, parity(NUM_PATHS % 8), two));
+    forge_check(forged(MSG_PREQ, parity(1), two));
+    forge_check(forged(MSG_PREQ, parity(2), '0));
+    forge_check(forged(MSG_PREQ, '0, '0));
+    locked[1][2] = 1'b0;
+    forge_check(forged(MSG_PREQ, parity(2), two));
+    rx_parity[1] = parity(2);
+    forge_check(forged(MSG_PREQ, parity(2), two));
+    forge_check(forged(MSG_PREQ, '0, two));
+    forge_check(forged(MSG_REQ, 8'd8, two | path(2)));
+    forge_check(forged(MSG_REQ, 8'd8, two | path(3)));
+    locked[1][2] = 1'b1;
+    if (answers[NACK_BAD_REQ] < 5) fail("the forged requests were not refused");
+
+    // Random requests against random receive states
+    for (int n = 0; n < 400; n++) begin
+      logic [7:0] high;
+      logic [MAX_PATHS-1:0] mask;
+      msg_type_e kind;
+      rx_members[1] = NUM_PATHS'($urandom);
+      rx_parity[1] = chance(600) ? parity($urandom % NUM_PATHS) : '0;
+      locked[1] = NUM_PATHS'($urandom) | NUM_PATHS'($urandom);
+      in_window[1] = NUM_PATHS'($urandom) | NUM_PATHS'($urandom);
+      cfg[1].rx_path_enable = BUILT & (MAX_PATHS'($urandom) | MAX_PATHS'($urandom));
+      mask = MAX_PATHS'($urandom) & (chance(900) ? BUILT : '1);
+      if (chance(100)) mask = '0;
+      kind = chance(500) ? MSG_PREQ : MSG_REQ;
+      if (kind == MSG_PREQ) begin
+        high = chance(850) ? parity($urandom % (chance(900) ? NUM_PATHS : 8)) : '0;
+        if (chance(80)) high[6:3] = 4'($urandom);
+      end else begin
+        high = 8'($urandom % (MAX_SLOTS + 3));
+      end
+      forge_check(forged(kind, high, mask));
+    end
+    $display("answers: %0d ACK, %0d NOT_LOCK, %0d WINDOW, %0d BAD_REQ", answers[0],
+             answers[NACK_NOT_LOCK], answers[NACK_WINDOW], answers[NACK_BAD_REQ]);
+    if (answers[0] == 0 || answers[NACK_NOT_LOCK] == 0 || answers[NACK_WINDOW] == 0)
+      fail("the random requests missed an answer");
+  endtask
+
+  // ---------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------
   initial begin
@@ -1293,6 +1806,8 @@ module tb_bl_resize;
     if (!$value$plusargs("count=%d", count)) count = 60;
     if (!$value$plusargs("watchdog=%d", watchdog_cycles)) watchdog_cycles = 400_000;
     strict_agreement = 1'b1;
+    model_commits = 1'b0;
+    for (int r = 0; r < 6; r++) answers[r] = 0;
 
     cycle = 0;
     checks = 0;
@@ -1321,9 +1836,15 @@ module tb_bl_resize;
       locked[e]             = '1;
       in_window[e]          = '1;
       rx_members[e]         = '0;
+      rx_parity[e]          = '0;
+      forge_on[e]           = 1'b0;
+      forge_msg[e]          = '0;
+      hold_rx[e]            = 1'b0;
       traj_on[e]            = 1'b0;
       agreed_slots[e]       = '0;
       agreed_mask[e]        = '0;
+      agreed_par[e]         = '0;
+      want_par[e]           = '0;
       want_slope[e]         = '0;
       open[e]               = 1'b0;
       results[e]            = 0;
@@ -1362,6 +1883,11 @@ module tb_bl_resize;
       "reset_mid": run_reset_mid();
       "ramp_exact": run_ramp_exact();
       "judge_added": run_judge_added();
+      "parity": run_parity();
+      "parity_busy": run_parity_busy();
+      "parity_limits": run_parity_limits();
+      "parity_bringup": run_parity_bringup();
+      "parity_nack": run_parity_nack();
       "random": begin
         int unsigned loss;
         int unsigned corrupt;
