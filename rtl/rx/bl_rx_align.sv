@@ -21,6 +21,8 @@ module bl_rx_align
     output logic [  ENTITY_W-1:0] o_wr_data,
     output logic [     SEQ_W-1:0] o_wr_seq,
     output logic [    WORD_W-1:0] o_wr_word,
+    output logic                  o_wr_gap,
+    output logic                  o_wr_confirm,
     output logic                  o_locked,
     output logic                  o_id_ok,
     output logic                  o_los,
@@ -47,6 +49,7 @@ module bl_rx_align
   // Overhead classification
   logic                  cls_valid_r;
   logic   [ENTITY_W-1:0] cls_data_r;
+  logic                  cls_gap_r;
   logic                  cls_cand_r;
   logic                  cls_member_ok_r;
   logic   [   SEQ_W-1:0] cls_seq_r;
@@ -72,6 +75,7 @@ module bl_rx_align
   logic                  agree_r;
   logic                  agree_nxt;
   logic                  write_nxt;
+  logic                  confirm_nxt;
   logic                  evt_frame_nxt;
   logic                  evt_align_err_nxt;
   logic                  evt_id_mismatch_nxt;
@@ -83,6 +87,8 @@ module bl_rx_align
   logic                  los_r;
   logic                  los_now;
   logic                  gap_seen_r;
+  logic                  pause_r;
+  logic                  in_gap_r;
 
   // Input register
   always_ff @(posedge i_clk) begin
@@ -92,6 +98,19 @@ module bl_rx_align
 
   always_ff @(posedge i_clk) begin
     if (i_rx_valid) in_data_r <= i_rx_data;
+  end
+
+  // First word after a pause of SLIP_GAP cycles
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_enable) begin
+      pause_r  <= 1'b0;
+      in_gap_r <= 1'b0;
+    end else if (i_rx_valid) begin
+      pause_r  <= 1'b0;
+      in_gap_r <= pause_r;
+    end else if (quiet_r == SLIP_GAP - 10'd1) begin
+      pause_r <= 1'b1;
+    end
   end
 
   // Overhead classification
@@ -109,10 +128,12 @@ module bl_rx_align
       cls_cand_r      <= 1'b0;
       cls_member_ok_r <= 1'b0;
       cls_seq_r       <= '0;
+      cls_gap_r       <= 1'b0;
     end else if (in_valid_r) begin
       cls_cand_r      <= fas_match & crc_match;
       cls_member_ok_r <= member_match;
       cls_seq_r       <= in_data_r[OH0_SEQ_LSB+:SEQ_W];
+      cls_gap_r       <= in_gap_r;
     end
   end
 
@@ -157,6 +178,7 @@ module bl_rx_align
     disagree_nxt        = disagree_r;
     agree_nxt           = agree_r;
     write_nxt           = 1'b0;
+    confirm_nxt         = 1'b0;
     evt_frame_nxt       = 1'b0;
     evt_align_err_nxt   = 1'b0;
     evt_id_mismatch_nxt = 1'b0;
@@ -211,6 +233,7 @@ module bl_rx_align
                 write_nxt = 1'b0;
               end
             end else if (cls_member_ok_r && seq_in_order) begin
+              confirm_nxt   = 1'b1;
               evt_frame_nxt = 1'b1;
               seq_nxt       = cls_seq_r;
               expect_nxt    = cls_seq_r + 1'b1;
@@ -279,6 +302,8 @@ module bl_rx_align
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_enable) begin
       o_wr_valid        <= 1'b0;
+      o_wr_gap          <= 1'b0;
+      o_wr_confirm      <= 1'b0;
       o_locked          <= 1'b0;
       o_id_ok           <= 1'b0;
       o_los             <= 1'b0;
@@ -288,6 +313,8 @@ module bl_rx_align
       o_evt_los         <= 1'b0;
     end else begin
       o_wr_valid        <= write_nxt;
+      o_wr_gap          <= write_nxt && (state_r == ST_LOCK) && cls_gap_r;
+      o_wr_confirm      <= write_nxt && confirm_nxt;
       o_locked          <= (state_nxt == ST_LOCK);
       o_id_ok           <= (state_nxt == ST_LOCK) && agree_nxt;
       o_los             <= los_r | los_now;
@@ -364,6 +391,19 @@ module bl_rx_align
   endproperty
   a_los_unlocks :
   assert property (p_los_unlocks);
+
+  property p_gap_in_lock;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
+      (o_wr_gap || o_wr_confirm) |-> o_wr_valid && o_locked;
+  endproperty
+  a_gap_in_lock :
+  assert property (p_gap_in_lock);
+
+  property p_confirm_at_word0;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) o_wr_confirm |-> o_wr_word == '0;
+  endproperty
+  a_confirm_at_word0 :
+  assert property (p_confirm_at_word0);
 
   property p_one_frame_verdict;
     @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) !(o_evt_align_err && o_evt_frame);
