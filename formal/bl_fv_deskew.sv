@@ -104,9 +104,12 @@ module bl_fv_deskew
       .i_wr_data       (wr_data),
       .i_wr_seq        (wr_seq),
       .i_wr_word       (wr_word),
+      .i_wr_gap        ('0),
+      .i_wr_confirm    ('0),
       .i_locked        (i_locked),
       .i_id_ok         (i_locked),
       .i_members       (cfg.rx_path_enable[NUM_PATHS-1:0]),
+      .i_parity        ('0),
       .i_realign_req   (i_realign_req),
       .o_row_valid     (row_valid),
       .o_row_seq       (row_seq),
@@ -161,7 +164,7 @@ module bl_fv_deskew
   localparam int unsigned ROW_AW = $clog2(PAIRS);
   localparam int unsigned COUNT_W = ROW_AW + 1;
   localparam int unsigned RUN_W = ROW_AW + 2;
-  localparam int unsigned PATH_CHECKS = 15;
+  localparam int unsigned PATH_CHECKS = 16;
   localparam int unsigned CTL_CHECKS = 6;
 
   function automatic logic [TAG_W-1:0] tag_of(input int unsigned path, input logic [POS_W-1:0] pos);
@@ -197,7 +200,7 @@ module bl_fv_deskew
         ((u_dut.u_ctl.ptr_lo_r == ptr + POS_W'(2)) &&
          (u_dut.u_ctl.ptr_hi_r == ptr + POS_W'(DESKEW_WORDS)));
     ctl_inv[1] = !ptr[0] && !(rq_valid[0] && rq_valid[1]);
-    ctl_inv[2] = (u_dut.u_ctl.place_r == '0) || !placed;
+    ctl_inv[2] = (u_dut.u_ctl.u_place.place_r == '0) || !placed;
     ctl_inv[3] = !last_valid_r || placed || realign_seen_r || evt_realign;
     ctl_inv[4] = !last_valid_r || realign_seen_r || !placed || !read_quiet ||
         (ptr == last_pos_r + 1'b1);
@@ -311,6 +314,8 @@ module bl_fv_deskew
       path_inv[p][13] = !(rq_valid[1] && rq_flags[1][p]) ||
           ((rd_tag_lo == tag_of(p, rq_pos[1])) && (rd_tag_hi == tag_of(p, rq_pos[1] + 1'b1)));
       path_inv[p][14] = !(second && row_path_valid[p]) || (high_tag == tag_of(p, row_pos + 1'b1));
+      // No pause reaches the writers, so no run is provisional and none is kept
+      path_inv[p][15] = !u_dut.g_path[p].u_path.prev_valid_r && !u_dut.g_path[p].u_path.provisional_r;
     end
 
     // RAM rows
@@ -387,7 +392,7 @@ module bl_fv_deskew
 `ifdef FV_FREE_PLACE
     // The placement's result is cut to a free value, but R is always placed
     // at a frame start
-    assume (u_dut.u_ctl.place_r_pos[WORD_W-1:0] == '0);
+    assume (u_dut.u_ctl.u_place.place_r_pos[WORD_W-1:0] == '0);
 `endif
 
 `ifdef FV_FULL_RATE

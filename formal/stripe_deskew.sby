@@ -24,15 +24,15 @@ rows: smtbmc bitwuzla
 rows_cover: smtbmc yices
 
 [script]
-place: read_slang -D FORMAL -D SYNTHESIS -D FV_RAM_REBUILD -D FV_QUICK_LOCK --top bl_fv_deskew bl_pkg.sv bl_fv_ram_flops.sv bl_ram_sp.sv bl_ram_2slot.sv bl_deskew_path.sv bl_deskew_skew.sv bl_deskew_ctl.sv bl_deskew.sv bl_fv_deskew.sv
-cover: read_slang -D FORMAL -D SYNTHESIS -D FV_RAM_REBUILD -D FV_QUICK_LOCK -D FV_START_EITHER=22 -D FV_FULL_RATE --top bl_fv_deskew bl_pkg.sv bl_fv_ram_flops.sv bl_ram_sp.sv bl_ram_2slot.sv bl_deskew_path.sv bl_deskew_skew.sv bl_deskew_ctl.sv bl_deskew.sv bl_fv_deskew.sv
-rows: read_slang -D FORMAL -D SYNTHESIS -D FV_RAM_REBUILD -D FV_ANY_SKEW -D FV_ANY_LOCK -D FV_ANY_REALIGN -D FV_FREE_PLACE -D FV_INVARIANTS --top bl_fv_deskew bl_pkg.sv bl_fv_ram_flops.sv bl_ram_sp.sv bl_ram_2slot.sv bl_deskew_path.sv bl_deskew_skew.sv bl_deskew_ctl.sv bl_deskew.sv bl_fv_deskew.sv
-rows_cover: read_slang -D FORMAL -D SYNTHESIS -D FV_RAM_REBUILD -D FV_ANY_SKEW -D FV_ANY_LOCK -D FV_ANY_REALIGN -D FV_FREE_PLACE --top bl_fv_deskew bl_pkg.sv bl_fv_ram_flops.sv bl_ram_sp.sv bl_ram_2slot.sv bl_deskew_path.sv bl_deskew_skew.sv bl_deskew_ctl.sv bl_deskew.sv bl_fv_deskew.sv
+place: read_slang -D FORMAL -D SYNTHESIS -D FV_RAM_REBUILD -D FV_QUICK_LOCK --top bl_fv_deskew bl_pkg.sv bl_fv_ram_flops.sv bl_ram_sp.sv bl_ram_2slot.sv bl_deskew_path.sv bl_deskew_skew.sv bl_deskew_place.sv bl_deskew_ctl.sv bl_deskew.sv bl_fv_deskew.sv
+cover: read_slang -D FORMAL -D SYNTHESIS -D FV_RAM_REBUILD -D FV_QUICK_LOCK -D FV_START_EITHER=22 -D FV_FULL_RATE --top bl_fv_deskew bl_pkg.sv bl_fv_ram_flops.sv bl_ram_sp.sv bl_ram_2slot.sv bl_deskew_path.sv bl_deskew_skew.sv bl_deskew_place.sv bl_deskew_ctl.sv bl_deskew.sv bl_fv_deskew.sv
+rows: read_slang -D FORMAL -D SYNTHESIS -D FV_RAM_REBUILD -D FV_ANY_SKEW -D FV_ANY_LOCK -D FV_ANY_REALIGN -D FV_FREE_PLACE -D FV_INVARIANTS --top bl_fv_deskew bl_pkg.sv bl_fv_ram_flops.sv bl_ram_sp.sv bl_ram_2slot.sv bl_deskew_path.sv bl_deskew_skew.sv bl_deskew_place.sv bl_deskew_ctl.sv bl_deskew.sv bl_fv_deskew.sv
+rows_cover: read_slang -D FORMAL -D SYNTHESIS -D FV_RAM_REBUILD -D FV_ANY_SKEW -D FV_ANY_LOCK -D FV_ANY_REALIGN -D FV_FREE_PLACE --top bl_fv_deskew bl_pkg.sv bl_fv_ram_flops.sv bl_ram_sp.sv bl_ram_2slot.sv bl_deskew_path.sv bl_deskew_skew.sv bl_deskew_place.sv bl_deskew_ctl.sv bl_deskew.sv bl_fv_deskew.sv
 prep -top bl_fv_deskew
 # The placement's result and the skew checks that allow a hold are left free
 # for the row proof, so that it holds wherever R is placed.
-rows: cutpoint w:u_dut.u_ctl.place_r_pos w:u_dut.u_ctl.delay_r w:u_dut.u_ctl.place_ok_r w:u_dut.u_skew.o_fit_members w:u_dut.u_skew.o_fit_standby
-rows_cover: cutpoint w:u_dut.u_ctl.place_r_pos w:u_dut.u_ctl.delay_r w:u_dut.u_ctl.place_ok_r w:u_dut.u_skew.o_fit_members w:u_dut.u_skew.o_fit_standby
+rows: cutpoint w:u_dut.u_ctl.u_place.place_r_pos w:u_dut.u_ctl.u_place.delay_r w:u_dut.u_ctl.u_place.place_ok_r w:u_dut.u_skew.o_fit_members w:u_dut.u_skew.o_fit_standby
+rows_cover: cutpoint w:u_dut.u_ctl.u_place.place_r_pos w:u_dut.u_ctl.u_place.delay_r w:u_dut.u_ctl.u_place.place_ok_r w:u_dut.u_skew.o_fit_members w:u_dut.u_skew.o_fit_standby
 memory_map
 opt -fast
 techmap
@@ -45,6 +45,7 @@ rtl/common/bl_ram_sp.sv
 rtl/common/bl_ram_2slot.sv
 rtl/rx/bl_deskew_path.sv
 rtl/rx/bl_deskew_skew.sv
+rtl/rx/bl_deskew_place.sv
 rtl/rx/bl_deskew_ctl.sv
 rtl/rx/bl_deskew.sv
 formal/bl_fv_deskew.sv

@@ -97,6 +97,8 @@ module bl_imux_top
   logic        [    NUM_PATHS-1:0][ENTITY_W-1:0] wr_data;
   logic        [    NUM_PATHS-1:0][   SEQ_W-1:0] wr_seq;
   logic        [    NUM_PATHS-1:0][  WORD_W-1:0] wr_word;
+  logic        [    NUM_PATHS-1:0]               wr_gap;
+  logic        [    NUM_PATHS-1:0]               wr_confirm;
   logic        [    NUM_PATHS-1:0]               path_locked;
   logic        [    NUM_PATHS-1:0]               path_id_ok;
   logic        [    NUM_PATHS-1:0]               evt_frame_rx;
@@ -327,6 +329,8 @@ module bl_imux_top
         .o_wr_data        (wr_data[p]),
         .o_wr_seq         (wr_seq[p]),
         .o_wr_word        (wr_word[p]),
+        .o_wr_gap         (wr_gap[p]),
+        .o_wr_confirm     (wr_confirm[p]),
         .o_locked         (path_locked[p]),
         .o_id_ok          (path_id_ok[p]),
         .o_los            (),
@@ -351,6 +355,8 @@ module bl_imux_top
       .i_wr_data       (wr_data),
       .i_wr_seq        (wr_seq),
       .i_wr_word       (wr_word),
+      .i_wr_gap        (wr_gap),
+      .i_wr_confirm    (wr_confirm),
       .i_locked        (path_locked),
       .i_id_ok         (path_id_ok),
       .i_members       (rx_members),

@@ -2,7 +2,8 @@
 // buffer at {seq, word}, and one read pointer R reads the same address of every
 // path, so the rows that leave hold the words that were sent together. A word
 // is passed as valid only while its path's write position is inside the window
-// around R, which holds at any buffer size, down to a single frame.
+// around R, which holds at any buffer size, down to a single frame. The parity
+// path in force counts as a member everywhere in the deskew.
 module bl_deskew
   import bl_pkg::*;
 #(
@@ -19,12 +20,12 @@ module bl_deskew
     input  logic [NUM_PATHS-1:0][ENTITY_W-1:0] i_wr_data,
     input  logic [NUM_PATHS-1:0][   SEQ_W-1:0] i_wr_seq,
     input  logic [NUM_PATHS-1:0][  WORD_W-1:0] i_wr_word,
+    input  logic [NUM_PATHS-1:0]               i_wr_gap,
+    input  logic [NUM_PATHS-1:0]               i_wr_confirm,
     input  logic [NUM_PATHS-1:0]               i_locked,
     input  logic [NUM_PATHS-1:0]               i_id_ok,
     input  logic [NUM_PATHS-1:0]               i_members,
-    /* verilator lint_off UNUSEDSIGNAL */
     input  par_t                               i_parity,
-    /* verilator lint_on UNUSEDSIGNAL */
     input  logic                               i_realign_req,
     output logic                               o_row_valid,
     output logic [    SEQ_W-1:0]               o_row_seq,
@@ -46,6 +47,9 @@ module bl_deskew
   logic [NUM_PATHS-1:0][POS_W-1:0] run_start;
   logic [NUM_PATHS-1:0]            frame_tick;
   logic [NUM_PATHS-1:0]            path_valid;
+  logic [NUM_PATHS-1:0]            path_valid_high;
+  logic [NUM_PATHS-1:0]            parity_mask_r;
+  logic [NUM_PATHS-1:0]            members;
   logic [NUM_PATHS-1:0]            late;
   logic [NUM_PATHS-1:0]            early;
   logic [NUM_PATHS-1:0]            spare;
@@ -67,6 +71,21 @@ module bl_deskew
   logic                            fit_members;
   logic [NUM_PATHS-1:0]            fit_standby;
 
+  // Members with the parity path. The parity mask is registered to keep its
+  // decoder out of the read decision, so it takes effect a cycle after the mask.
+  logic unused_parity;
+
+  assign unused_parity = ^i_parity.rsv;
+
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      if (!i_rst_n) parity_mask_r[p] <= 1'b0;
+      else parity_mask_r[p] <= i_parity.valid && (32'(i_parity.idx) == p);
+    end
+  end
+
+  assign members = i_members | parity_mask_r;
+
   // Per-path buffers
   for (genvar p = 0; p < NUM_PATHS; p++) begin : g_path
     bl_deskew_path #(
@@ -80,6 +99,8 @@ module bl_deskew
         .i_wr_data   (i_wr_data[p]),
         .i_wr_seq    (i_wr_seq[p]),
         .i_wr_word   (i_wr_word[p]),
+        .i_wr_gap    (i_wr_gap[p]),
+        .i_wr_confirm(i_wr_confirm[p]),
         .i_locked    (i_locked[p]),
         .i_id_ok     (i_id_ok[p]),
         .i_ptr       (ptr),
@@ -98,6 +119,7 @@ module bl_deskew
         .o_run_start (run_start[p]),
         .o_frame_tick(frame_tick[p]),
         .o_valid     (path_valid[p]),
+        .o_valid_high(path_valid_high[p]),
         .o_late      (late[p]),
         .o_early     (early[p]),
         .o_spare     (spare[p])
@@ -116,7 +138,7 @@ module bl_deskew
       .i_base       (base),
       .i_limit      (limit),
       .i_locked     (lock_set),
-      .i_members    (i_members),
+      .i_members    (members),
       .i_active     (active),
       .o_margin     (margin),
       .o_skew       (o_skew),
@@ -136,12 +158,14 @@ module bl_deskew
       .i_cmd           (i_cmd),
       .i_locked        (i_locked),
       .i_id_ok         (i_id_ok),
-      .i_members       (i_members),
+      .i_members       (members),
+      .i_parity_on     (parity_mask_r != '0),
       .i_realign_req   (i_realign_req),
       .i_wr_pos        (wr_pos),
       .i_word_pos      (word_pos),
       .i_run_start     (run_start),
       .i_valid         (path_valid),
+      .i_valid_high    (path_valid_high),
       .i_late          (late),
       .i_early         (early),
       .i_spare         (spare),

@@ -1,8 +1,8 @@
-// Read pointer control of the deskew. It places the common read pointer R when
-// the paths have locked, in minimum- or fixed-latency mode, and then reads one
-// pair of rows whenever the pacing path has written two more words than the
-// latency asks for. Slews stretch or shorten the latency one row at a time, a
-// late member holds R outright, and a lost anchor or a command places R anew.
+// Read pointer control of the deskew. Once bl_deskew_place has placed the
+// common read pointer R, it reads one pair of rows whenever the pacing path has
+// written two more words than the latency asks for. Slews stretch or shorten
+// the latency one row at a time, a late member holds R (for a limited number of
+// rows while parity is in force), and a lost anchor or a command places R anew.
 module bl_deskew_ctl
   import bl_pkg::*;
 #(
@@ -21,12 +21,14 @@ module bl_deskew_ctl
     input  logic [NUM_PATHS-1:0]            i_locked,
     input  logic [NUM_PATHS-1:0]            i_id_ok,
     input  logic [NUM_PATHS-1:0]            i_members,
+    input  logic                            i_parity_on,
     input  logic                            i_realign_req,
     // path state
     input  logic [NUM_PATHS-1:0][POS_W-1:0] i_wr_pos,
     input  logic [NUM_PATHS-1:0][POS_W-1:0] i_word_pos,
     input  logic [NUM_PATHS-1:0][POS_W-1:0] i_run_start,
     input  logic [NUM_PATHS-1:0]            i_valid,
+    input  logic [NUM_PATHS-1:0]            i_valid_high,
     input  logic [NUM_PATHS-1:0]            i_late,
     input  logic [NUM_PATHS-1:0]            i_early,
     input  logic [NUM_PATHS-1:0]            i_spare,
@@ -61,34 +63,12 @@ module bl_deskew_ctl
     output logic                            o_evt_realign
 );
 
-  localparam int unsigned DESKEW_AW = $clog2(DESKEW_WORDS);
   localparam int unsigned GUARD_MIN = 2;
   localparam int unsigned SPARE_WORDS = 8;
   localparam int unsigned HOLD_CYCLES = 7;
   localparam int unsigned SETTLE_CYCLES = 15;
-  localparam int unsigned TIMEOUT_W = 8 + WORD_W;
-  // R is placed this many words past the computed target, rounded up to a
-  // frame, because the target is taken from positions that are some twenty
-  // cycles old by then and a pointer behind its target never catches up at
-  // one word per cycle.
-  localparam int unsigned PLACE_LEAD = 32;
 
   typedef logic [POS_W-1:0] pos_t;
-
-  typedef enum logic [2:0] {
-    PL_WAIT,
-    PL_SCAN,
-    PL_FIRST,
-    PL_CALC,
-    PL_PLACE
-  } place_e;
-
-  function automatic pos_t ceil_frame(input pos_t pos);
-    pos_t up;
-    up = pos + pos_t'(FRAME_WORDS - 1);
-    up[WORD_W-1:0] = '0;
-    return up;
-  endfunction
 
   function automatic logic [PATH_W-1:0] lowest(input logic [NUM_PATHS-1:0] set);
     lowest = '0;
@@ -167,6 +147,20 @@ module bl_deskew_ctl
   logic                                  step_down;
   logic                                  realign;
 
+  // Capped hold
+  logic   [NUM_PATHS-1:0]                late_member;
+  logic   [NUM_PATHS-1:0][          7:0] hold_left_r;
+  logic   [NUM_PATHS-1:0]                may_hold_r;
+  logic                                  held;
+
+  // Placement
+  logic                                  place;
+  pos_t                                  place_pos;
+  pos_t                                  place_delay;
+  logic   [   PATH_W-1:0]                anchor;
+  pos_t                                  anchor_offset;
+  pos_t                                  base;
+
   // Offset measurement
   logic   [NUM_PATHS-1:0]                want_offset;
   logic                                  meas_valid_r;
@@ -174,48 +168,13 @@ module bl_deskew_ctl
   pos_t                                  meas_lead_r;
   pos_t                                  meas_word_r;
 
-  // Placement
-  place_e                                place_r;
-  logic   [   PATH_W-1:0]                anchor_r;
-  pos_t                                  anchor_offset_r;
-  logic   [NUM_PATHS-1:0]                considered_r;
-  pos_t   [NUM_PATHS-1:0]                margin_snap_r;
-  pos_t   [NUM_PATHS-1:0]                start_snap_r;
-  pos_t                                  base_r;
-  pos_t                                  base_snap_r;
-  pos_t                                  base_d_r;
-  logic                                  latest_valid_r;
-  logic   [          4:0]                scan_r;
-  logic                                  scan_ceil_valid_r;
-  pos_t                                  scan_ceil_r;
-  pos_t                                  latest_r;
-  logic                                  first_valid_r;
-  pos_t                                  first_r;
-  logic   [          2:0]                calc_r;
-  pos_t                                  anchor_pos_r;
-  pos_t                                  latest_pos_r;
-  pos_t                                  anchor_sum_r;
-  pos_t                                  place_r_pos;
-  pos_t                                  place_target_r;
-  pos_t                                  anchor_margin_r;
-  pos_t                                  fixed_target_r;
-  pos_t                                  min_target_r;
-  logic                                  place_fixed_r;
-  pos_t                                  min_gap_r;
-  pos_t                                  delay_r;
-  pos_t                                  old_ceil_r;
-  logic                                  place_ok_r;
-  logic   [TIMEOUT_W-1:0]                timeout_r;
-  logic                                  timeout_hit;
-  logic                                  start_align;
-  logic   [NUM_PATHS-1:0]                anchor_set;
-  logic   [   PATH_W-1:0]                anchor_pick;
-
   // Read pipeline
   logic   [          1:0]                rq_valid_r;
   logic   [          1:0]                rq_live_r;
   pos_t   [          1:0]                rq_pos_r;
   logic   [          1:0][NUM_PATHS-1:0] rq_flags_r;
+  logic   [          1:0][NUM_PATHS-1:0] rq_flags_high_r;
+  logic   [NUM_PATHS-1:0]                flags_high_r;
   logic   [          1:0][NUM_PATHS-1:0] rq_oor_r;
   logic                                  second_r;
   pos_t                                  out_pos_r;
@@ -356,8 +315,9 @@ module bl_deskew_ctl
     end
   end
 
-  assign good      = judged & ~oor_r;
-  assign fast_hold = ~fixed_r & i_fit_members & |(judged & i_members & i_late);
+  assign good        = judged & ~oor_r;
+  assign late_member = judged & i_members & i_late;
+  assign fast_hold   = ~fixed_r & i_fit_members & |(late_member & (may_hold_r | ~{NUM_PATHS{i_parity_on}}));
   assign slow_hold = ~fixed_r & |(judged & ~i_members & i_late & i_fit_standby);
   assign slew_down = ~fixed_r & (|good) & ((good & ~i_spare) == '0);
   assign slew_ok   = (slew_count_r >= 9'(i_cfg.slew_rows));
@@ -366,6 +326,22 @@ module bl_deskew_ctl
 
   assign step_up   = decide & due;
   assign step_down = decide & ~due & slew_down & slew_ok;
+  assign held      = decide & due & fast_hold;
+
+  // With parity in force a late member holds R by at most guard_words words
+  // each time it falls late, a held slot counting two. The allowance is
+  // refilled once its margin is back at the guard.
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      if (!i_rst_n || !late_member[p]) begin
+        hold_left_r[p] <= guard_r[7:0];
+        may_hold_r[p]  <= 1'b1;
+      end else if (held && may_hold_r[p]) begin
+        hold_left_r[p] <= hold_left_r[p] - 8'd2;
+        may_hold_r[p]  <= (hold_left_r[p] >= 8'd4);
+      end
+    end
+  end
 
   // Slot phase, the same as the buffer's alternate slots, so that a read
   // request in a cycle with slot_r high returns exactly two cycles later.
@@ -392,15 +368,15 @@ module bl_deskew_ctl
     end else if (realign) begin
       placed_r     <= 1'b0;
       had_placed_r <= 1'b1;
-    end else if (place_r == PL_PLACE && place_ok_r) begin
+    end else if (place) begin
       placed_r     <= 1'b1;
       hold_r       <= 3'(HOLD_CYCLES);
       slew_count_r <= '0;
-      ptr_r        <= place_r_pos;
-      ptr_lo_r     <= place_r_pos + pos_t'(GUARD_MIN);
-      ptr_hi_r     <= place_r_pos + pos_t'(DESKEW_WORDS);
-      ptr_spare_r  <= place_r_pos + guard_r + pos_t'(SPARE_WORDS);
-      target_r     <= place_r_pos + delay_r;
+      ptr_r        <= place_pos;
+      ptr_lo_r     <= place_pos + pos_t'(GUARD_MIN);
+      ptr_hi_r     <= place_pos + pos_t'(DESKEW_WORDS);
+      ptr_spare_r  <= place_pos + guard_r + pos_t'(SPARE_WORDS);
+      target_r     <= place_pos + place_delay;
     end else begin
       if (hold_r != '0) hold_r <= hold_r - 3'd1;
       if (step_up) target_r <= target_up_r;
@@ -462,9 +438,9 @@ module bl_deskew_ctl
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       has_offset_r <= '0;
-    end else if (place_r == PL_PLACE && place_ok_r) begin
+    end else if (place) begin
       has_offset_r           <= '0;
-      has_offset_r[anchor_r] <= 1'b1;
+      has_offset_r[anchor] <= 1'b1;
     end else begin
       for (int p = 0; p < NUM_PATHS; p++) begin
         if (!locked[p] || oor_r[p]) has_offset_r[p] <= 1'b0;
@@ -475,207 +451,44 @@ module bl_deskew_ctl
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) offset_r <= '0;
-    else if (place_r == PL_PLACE && place_ok_r) offset_r[anchor_r] <= anchor_offset_r;
+    else if (place) offset_r[anchor] <= anchor_offset;
     else if (meas_valid_r) offset_r[meas_path_r] <= meas_lead_r - meas_word_r;
   end
 
-  // Alignment start: every enabled path locked, or the timeout after the first
-  // lock. Fixed latency also needs the reference or a path with an offset.
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || placed_r || (locked == '0)) timeout_r <= '0;
-    else if (!timeout_hit) timeout_r <= timeout_r + 1'b1;
-  end
-
-  assign timeout_hit = (timeout_r >= {i_cfg.align_timeout, WORD_W'(0)});
-  assign anchor_set = fixed_r ? (locked & has_offset) : locked;
-  assign anchor_pick = anchor_set[ref_r] ? ref_r : lowest(anchor_set);
-  assign start_align = (locked != '0) && ((locked & ~settled) == '0) &&
-                       (((enable & ~locked) == '0) || timeout_hit) && (anchor_set != '0);
-
-  // Base of the skew measurement: R once placed, else a locked path
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) base_r <= '0;
-    else base_r <= placed_r ? ptr_r : i_wr_pos[lowest(locked)];
-  end
-
   // Placement
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || realign) begin
-      place_r <= PL_WAIT;
-      calc_r  <= '0;
-    end else begin
-      case (place_r)
-        PL_WAIT:  if (!placed_r && start_align) place_r <= PL_SCAN;
-        PL_SCAN:  if (32'(scan_r) == NUM_PATHS) place_r <= PL_FIRST;
-        PL_FIRST: if (32'(scan_r) == NUM_PATHS + 3) place_r <= PL_CALC;
-        PL_CALC: begin
-          calc_r <= calc_r + 3'd1;
-          if (calc_r == 3'd6) place_r <= PL_PLACE;
-        end
-        PL_PLACE: begin
-          place_r <= PL_WAIT;
-          calc_r  <= '0;
-        end
-        default:  place_r <= PL_WAIT;
-      endcase
-    end
-  end
-
-  // Snapshot of margins and run starts, then one path per cycle
-  logic [   PATH_W-1:0] scan_index;
-  logic                 scan_take;
-  pos_t                 scan_margin;
-  logic [          4:0] scan_next;
-  logic [NUM_PATHS-1:0] consider_set;
-  logic                 scan_take_r;
-  pos_t                 scan_margin_r;
-  pos_t                 latest_diff;
-  pos_t                 first_diff;
-  pos_t                 start_diff;
-  pos_t                 common_diff;
-  pos_t                 back_diff;
-  pos_t                 gap_excess;
-  logic                 first_take_r;
-  pos_t                 first_gap_r;
-  pos_t                 first_start_r;
-
-  // The scan reads its path from copies loaded one cycle ahead, to keep the
-  // path mux out of the compare with latest_r.
-  assign scan_index   = scan_r[PATH_W-1:0];
-  assign scan_take    = scan_take_r;
-  assign scan_margin  = scan_margin_r;
-  assign scan_next    = (place_r == PL_SCAN && 32'(scan_r) == NUM_PATHS) ? '0 : scan_r + 1'b1;
-  assign consider_set = ((locked & i_members) != '0) ? (locked & i_members) : locked;
-  assign latest_diff = scan_margin - latest_r;
-  assign first_diff  = scan_ceil_r - first_r;
-  assign start_diff  = place_r_pos - start_snap_r[anchor_r];
-  assign common_diff = first_r - place_r_pos;
-  assign back_diff   = place_r_pos - old_ceil_r;
-  assign gap_excess  = limit_r - first_gap_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) base_d_r <= '0;
-    else base_d_r <= base_r;
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      anchor_r          <= '0;
-      anchor_offset_r   <= '0;
-      considered_r      <= '0;
-      margin_snap_r     <= '0;
-      start_snap_r      <= '0;
-      base_snap_r       <= '0;
-      old_ceil_r        <= '0;
-      scan_r            <= '0;
-      scan_take_r       <= 1'b0;
-      scan_margin_r     <= '0;
-      scan_ceil_valid_r <= 1'b0;
-      scan_ceil_r       <= '0;
-      first_take_r      <= 1'b0;
-      first_gap_r       <= '0;
-      first_start_r     <= '0;
-      first_valid_r     <= 1'b0;
-      first_r           <= '0;
-      latest_valid_r    <= 1'b0;
-      latest_r          <= '0;
-    end else if (place_r == PL_WAIT) begin
-      anchor_r          <= anchor_pick;
-      anchor_offset_r   <= has_offset[anchor_pick] ? offset[anchor_pick] : '0;
-      considered_r      <= consider_set;
-      margin_snap_r     <= i_margin;
-      start_snap_r      <= i_run_start;
-      base_snap_r       <= base_d_r;
-      old_ceil_r        <= ceil_frame(ptr_r);
-      scan_r            <= '0;
-      scan_take_r       <= consider_set[0];
-      scan_margin_r     <= i_margin[0];
-      scan_ceil_valid_r <= 1'b0;
-      first_take_r      <= 1'b0;
-      first_valid_r     <= 1'b0;
-      latest_valid_r    <= 1'b0;
-    end else if (place_r == PL_SCAN) begin
-      scan_r        <= scan_next;
-      scan_take_r   <= (32'(scan_next) < NUM_PATHS) && considered_r[scan_next[PATH_W-1:0]];
-      scan_margin_r <= margin_snap_r[scan_next[PATH_W-1:0]];
-      // Minimum latency is anchored on the latest path, which is the one
-      // sure to be inside the window.
-      if (scan_take && (!latest_valid_r || latest_diff[POS_W-1])) begin
-        latest_valid_r <= 1'b1;
-        latest_r       <= scan_margin;
-        if (!fixed_r) begin
-          anchor_r        <= scan_index;
-          anchor_offset_r <= has_offset[scan_index] ? offset[scan_index] : '0;
-        end
-      end
-    end else if (place_r == PL_FIRST) begin
-      // First frame held by every path whose skew to the latest fits the
-      // window; a path past the window cannot hold it and is alarmed later.
-      scan_r            <= scan_next;
-      scan_take_r       <= (32'(scan_next) < NUM_PATHS) && considered_r[scan_next[PATH_W-1:0]];
-      scan_margin_r     <= margin_snap_r[scan_next[PATH_W-1:0]];
-      first_take_r      <= scan_take;
-      first_gap_r       <= scan_margin - latest_r;
-      first_start_r     <= start_snap_r[scan_index];
-      scan_ceil_valid_r <= first_take_r & ~gap_excess[POS_W-1];
-      scan_ceil_r       <= ceil_frame(first_start_r);
-      if (scan_ceil_valid_r && (!first_valid_r || !first_diff[POS_W-1])) begin
-        first_valid_r <= 1'b1;
-        first_r       <= scan_ceil_r;
-      end
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      anchor_pos_r    <= '0;
-      latest_pos_r    <= '0;
-      anchor_sum_r    <= '0;
-      place_target_r  <= '0;
-      anchor_margin_r <= '0;
-      fixed_target_r  <= '0;
-      min_target_r    <= '0;
-      place_fixed_r   <= 1'b0;
-      min_gap_r       <= '0;
-      delay_r         <= '0;
-      place_r_pos     <= '0;
-      place_ok_r      <= 1'b0;
-    end else if (place_r == PL_FIRST) begin
-      // anchor_r and the snapshot stand still from here to the placement
-      anchor_margin_r <= margin_snap_r[anchor_r];
-    end else if (place_r == PL_CALC) begin
-      case (calc_r)
-        3'd0: begin
-          anchor_pos_r <= base_snap_r + anchor_margin_r;
-          latest_pos_r <= base_snap_r + latest_r;
-        end
-        3'd1:    anchor_sum_r <= anchor_pos_r + anchor_offset_r;
-        3'd2: begin
-          fixed_target_r <= anchor_sum_r - latency_r;
-          min_target_r   <= latest_pos_r - guard_r;
-          place_fixed_r  <= fixed_r;
-          min_gap_r      <= anchor_sum_r - latest_pos_r;
-        end
-        3'd3: begin
-          place_target_r <= (place_fixed_r ? fixed_target_r : min_target_r) + pos_t'(PLACE_LEAD);
-          delay_r        <= fixed_r ? latency_r : min_gap_r + guard_r;
-        end
-        3'd4:    place_r_pos <= ceil_frame(place_target_r);
-        3'd5: begin
-          // Fixed latency waits until the anchor holds the frame at R. Minimum
-          // latency starts no earlier than the first frame every path holds.
-          place_ok_r <= ~(fixed_r & start_diff[POS_W-1]);
-          if (!fixed_r && first_valid_r && !common_diff[POS_W-1]) place_r_pos <= first_r;
-        end
-        3'd6: begin
-          // R never moves back over rows already delivered.
-          if (had_placed_r && back_diff[POS_W-1] && (&back_diff[POS_W-1:DESKEW_AW+1]))
-            place_r_pos <= old_ceil_r;
-        end
-        default: ;
-      endcase
-    end
-  end
+  bl_deskew_place #(
+      .NUM_PATHS   (NUM_PATHS),
+      .FRAME_WORDS (FRAME_WORDS),
+      .DESKEW_WORDS(DESKEW_WORDS)
+  ) u_place (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_align_timeout(i_cfg.align_timeout),
+      .i_fixed        (fixed_r),
+      .i_ref          (ref_r),
+      .i_guard        (guard_r),
+      .i_limit        (limit_r),
+      .i_latency      (latency_r),
+      .i_enable       (enable),
+      .i_locked       (locked),
+      .i_settled      (settled),
+      .i_members      (i_members),
+      .i_wr_pos       (i_wr_pos),
+      .i_run_start    (i_run_start),
+      .i_margin       (i_margin),
+      .i_offset       (offset),
+      .i_has_offset   (has_offset),
+      .i_placed       (placed_r),
+      .i_had_placed   (had_placed_r),
+      .i_realign      (realign),
+      .i_ptr          (ptr_r),
+      .o_place        (place),
+      .o_place_pos    (place_pos),
+      .o_delay        (place_delay),
+      .o_anchor       (anchor),
+      .o_anchor_offset(anchor_offset),
+      .o_base         (base)
+  );
 
   // Read requests and the row pipeline
   assign o_rd_req = do_read;
@@ -701,21 +514,28 @@ module bl_deskew_ctl
     if (!i_rst_n) begin
       rq_pos_r         <= '0;
       rq_flags_r       <= '0;
+      rq_flags_high_r  <= '0;
       rq_oor_r         <= '0;
+      flags_high_r     <= '0;
       out_pos_r        <= '0;
       o_row_path_valid <= '0;
     end else begin
-      rq_pos_r[0]   <= ptr_r;
-      rq_flags_r[0] <= i_valid & enable & ~oor_r;
-      rq_oor_r[0]   <= oor_r & locked;
-      rq_pos_r[1]   <= rq_pos_r[0];
-      rq_flags_r[1] <= rq_flags_r[0];
-      rq_oor_r[1]   <= rq_oor_r[0];
+      rq_pos_r[0]        <= ptr_r;
+      rq_flags_r[0]      <= i_valid & enable & ~oor_r;
+      rq_flags_high_r[0] <= i_valid_high;
+      rq_oor_r[0]        <= oor_r & locked;
+      rq_pos_r[1]        <= rq_pos_r[0];
+      rq_flags_r[1]      <= rq_flags_r[0];
+      rq_flags_high_r[1] <= rq_flags_high_r[0];
+      rq_oor_r[1]        <= rq_oor_r[0];
       if (rq_valid_r[1]) begin
         out_pos_r        <= rq_pos_r[1];
         o_row_path_valid <= rq_flags_r[1];
+        flags_high_r     <= rq_flags_high_r[1];
       end else if (second_r) begin
-        out_pos_r <= out_pos_r | pos_t'(1);
+        // The high word of a pair can end a kept range, so it has its own flag.
+        out_pos_r        <= out_pos_r | pos_t'(1);
+        o_row_path_valid <= o_row_path_valid & flags_high_r;
       end
     end
   end
@@ -729,7 +549,7 @@ module bl_deskew_ctl
     if (!i_rst_n || realign) begin
       aligned_r   <= 1'b0;
       first_row_r <= 1'b0;
-    end else if (place_r == PL_PLACE && place_ok_r) begin
+    end else if (place) begin
       first_row_r <= 1'b1;
     end else if (first_row_r && o_row_valid) begin
       aligned_r   <= 1'b1;
@@ -756,7 +576,7 @@ module bl_deskew_ctl
   assign o_ptr_spare = ptr_spare_r;
   assign o_win_lo    = edge_lo_r;
   assign o_win_hi    = edge_hi_r;
-  assign o_base      = base_r;
+  assign o_base      = base;
   assign o_limit     = limit_r;
   assign o_lock_set  = locked;
   assign o_active    = good & i_members;
@@ -826,13 +646,6 @@ module bl_deskew_ctl
   a_target_neighbours :
   assert property (p_target_neighbours);
 
-  property p_scan_copy;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0])
-      scan_take_r == ((32'(scan_r) < NUM_PATHS) && considered_r[scan_index]) &&
-      (32'(scan_index) >= NUM_PATHS || scan_margin_r == margin_snap_r[scan_index]);
-  endproperty
-  a_scan_copy :
-  assert property (p_scan_copy);
 `endif
 
 endmodule

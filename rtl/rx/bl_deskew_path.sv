@@ -1,9 +1,10 @@
 // Write side and buffer of one deskew path. Words from the aligner are paired
 // and written as one row at {seq, word} modulo DESKEW_WORDS, and the path keeps
 // its write position Wp and the start of its current unbroken run of writes.
-// Every cycle it compares them with the common read pointers, so the control
-// knows for the next row whether this path's pair is present, overwritten or
-// outside the window.
+// A pause in lock ends the run and starts a provisional one, and we keep the
+// range of the run before it. Every cycle the path compares all of this with
+// the common read pointers, so the control knows for the next row whether each
+// word of this path's pair is present, overwritten or outside the window.
 module bl_deskew_path
   import bl_pkg::*;
 #(
@@ -22,6 +23,8 @@ module bl_deskew_path
     input  logic [ENTITY_W-1:0] i_wr_data,
     input  logic [   SEQ_W-1:0] i_wr_seq,
     input  logic [  WORD_W-1:0] i_wr_word,
+    input  logic                i_wr_gap,
+    input  logic                i_wr_confirm,
     input  logic                i_locked,
     input  logic                i_id_ok,
     // read pointers: R, R + 2, R + DESKEW_WORDS, R + guard + spare
@@ -44,6 +47,7 @@ module bl_deskew_path
     output logic [   POS_W-1:0] o_run_start,
     output logic                o_frame_tick,
     output logic                o_valid,
+    output logic                o_valid_high,
     output logic                o_late,
     output logic                o_early,
     output logic                o_spare
@@ -57,6 +61,8 @@ module bl_deskew_path
   logic [     POS_W-2:0] hold_pair_r;
   logic                  hold_break_r;
   logic                  hold_locked_r;
+  logic                  hold_gap_r;
+  logic                  hold_confirm_r;
   logic [     POS_W-1:0] in_pos;
   logic                  in_break;
   logic                  pair_done;
@@ -65,12 +71,25 @@ module bl_deskew_path
   logic                  pair_break;
   logic                  pair_locked;
   logic                  pair_joins;
+  logic                  pair_first;
+  logic                  pause_low;
+  logic                  pause_high;
+  logic                  pause_confirmed;
+  logic [     POS_W-1:0] prev_behind;
 
   // Run state
   logic [     POS_W-1:0] wp_r;
   logic [     POS_W-1:0] start_r;
   logic [     RUN_W-1:0] run_r;
   logic                  confirmed_r;
+  logic                  provisional_r;
+  logic                  follows_r;
+
+  // Range of the run that a pause ended, kept valid
+  logic                  prev_valid_r;
+  logic [     POS_W-1:0] prev_start_r;
+  logic [     POS_W-1:0] prev_end_r;
+  logic [     POS_W-1:0] prev_end_high_r;
 
   // Run state as the buffer holds it at the read
   logic [     POS_W-1:0] wp_d_r;
@@ -96,6 +115,12 @@ module bl_deskew_path
   logic [     POS_W-1:0] diff_run;
   logic [     POS_W-1:0] diff_run_d;
   logic [     POS_W-1:0] diff_spare;
+  logic [     POS_W-1:0] diff_prev_start;
+  logic [     POS_W-1:0] diff_prev_end;
+  logic [     POS_W-1:0] diff_prev_end_high;
+  logic                  window_ok;
+  logic                  run_ok;
+  logic                  prev_ok;
   logic [     POS_W-1:0] diff_win_lo;
   logic [     POS_W-1:0] diff_win_hi;
   logic [     POS_W-1:0] word_pos_d1_r;
@@ -115,13 +140,17 @@ module bl_deskew_path
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      hold_pair_r   <= '0;
-      hold_break_r  <= 1'b0;
-      hold_locked_r <= 1'b0;
+      hold_pair_r    <= '0;
+      hold_break_r   <= 1'b0;
+      hold_locked_r  <= 1'b0;
+      hold_gap_r     <= 1'b0;
+      hold_confirm_r <= 1'b0;
     end else if (i_wr_valid && !in_pos[0]) begin
-      hold_pair_r   <= in_pos[POS_W-1:1];
-      hold_break_r  <= in_break;
-      hold_locked_r <= i_locked;
+      hold_pair_r    <= in_pos[POS_W-1:1];
+      hold_break_r   <= in_break;
+      hold_locked_r  <= i_locked;
+      hold_gap_r     <= i_wr_gap;
+      hold_confirm_r <= i_wr_confirm;
     end
   end
 
@@ -136,29 +165,83 @@ module bl_deskew_path
   assign pair_locked = i_locked | hold_locked_r;
   assign pair_joins  = (pair_pos == wp_r);
 
+  // Pause before the pair or between its words, and word 0 of a frame
+  assign pair_first      = (in_pos[WORD_W-1:1] == '0);
+  assign pause_low       = hold_gap_r;
+  assign pause_high      = i_wr_gap & ~hold_gap_r;
+  assign pause_confirmed = pause_low & pair_first & hold_confirm_r;
+  assign prev_behind     = pair_pos - prev_end_r;
+
   // Run state. A pair from a disabled frame ends the run, and any pair that
   // does not follow the last one starts a new run.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wp_r        <= '0;
-      start_r     <= '0;
-      run_r       <= '0;
-      confirmed_r <= 1'b0;
+      wp_r          <= '0;
+      start_r       <= '0;
+      run_r         <= '0;
+      confirmed_r   <= 1'b0;
+      provisional_r <= 1'b0;
+      follows_r     <= 1'b0;
     end else if (pair_done) begin
       wp_r <= pair_end;
       if (pair_break) begin
-        start_r     <= pair_end;
-        run_r       <= '0;
-        confirmed_r <= 1'b0;
-      end else if (!pair_joins) begin
-        start_r     <= pair_pos;
-        run_r       <= RUN_W'(2);
-        confirmed_r <= pair_locked;
+        start_r       <= pair_end;
+        run_r         <= '0;
+        confirmed_r   <= 1'b0;
+        provisional_r <= 1'b0;
+        follows_r     <= 1'b0;
+      end else if (!pair_joins || (provisional_r && !pair_locked)) begin
+        start_r       <= pair_pos;
+        run_r         <= RUN_W'(2);
+        confirmed_r   <= pair_locked & ~provisional_r;
+        provisional_r <= 1'b0;
+        follows_r     <= 1'b0;
+      end else if (pause_low || pause_high) begin
+        // The words after a pause wait for the next word 0 of the path.
+        start_r       <= pair_pos;
+        run_r         <= RUN_W'(2);
+        confirmed_r   <= pause_confirmed;
+        provisional_r <= ~pause_confirmed;
+        follows_r     <= confirmed_r;
+      end else if (provisional_r && pair_first && !hold_confirm_r) begin
+        // A word 0 that does not confirm leaves the words before it out for good.
+        start_r   <= pair_pos;
+        run_r     <= RUN_W'(2);
+        follows_r <= 1'b0;
       end else begin
         // Once the run fills the buffer its start follows the overwrites.
         if (run_r != RUN_FULL) run_r <= run_r + RUN_W'(2);
         else start_r <= start_r + POS_W'(2);
-        confirmed_r <= confirmed_r | pair_locked;
+        if (provisional_r) begin
+          confirmed_r   <= pair_first;
+          provisional_r <= ~pair_first;
+        end else begin
+          confirmed_r <= confirmed_r | pair_locked;
+        end
+      end
+    end
+  end
+
+  // Kept range. A pause ends a confirmed run at the last word before it, and
+  // a run that followed the kept range on from it extends that range. A break
+  // of a confirmed run drops it, as it drops the run, and so does a new run
+  // that starts inside or behind it.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      prev_valid_r    <= 1'b0;
+      prev_start_r    <= '0;
+      prev_end_r      <= '0;
+      prev_end_high_r <= '0;
+    end else if (pair_done) begin
+      if (pair_break) begin
+        if (confirmed_r) prev_valid_r <= 1'b0;
+      end else if (!pair_joins) begin
+        if (prev_behind[POS_W-1]) prev_valid_r <= 1'b0;
+      end else if ((pause_low || pause_high) && confirmed_r) begin
+        prev_valid_r    <= 1'b1;
+        prev_start_r    <= (follows_r && run_r != RUN_FULL) ? prev_start_r : start_r;
+        prev_end_r      <= pause_low ? pair_pos : pair_end;
+        prev_end_high_r <= pair_pos;
       end
     end
   end
@@ -244,6 +327,9 @@ module bl_deskew_path
   assign diff_run   = i_ptr - start_r;
   assign diff_run_d = i_ptr - start_d_r;
   assign diff_spare = wp_r - i_ptr_spare;
+  assign diff_prev_start = i_ptr - prev_start_r;
+  assign diff_prev_end = i_ptr - prev_end_r;
+  assign diff_prev_end_high = i_ptr - prev_end_high_r;
 
   // Window check on the word position of the same cycle as the edges
   always_ff @(posedge i_clk) begin
@@ -262,20 +348,27 @@ module bl_deskew_path
   // The window decides range and validity. The hard limits say whether the
   // pair at R is really in the RAM when it is read. While R keeps pace they
   // hold wherever the window does, so they only gate validity, except that an
-  // overwritten pair also alarms.
+  // overwritten pair also alarms. A word at R is then valid in the confirmed
+  // run or in the kept range, which can end between the two words of a pair.
+  assign window_ok = i_enable & ~diff_lo[POS_W-1] & ~diff_hi[POS_W-1] & ~diff_win_lo[POS_W-1] &
+                     ~diff_win_hi[POS_W-1];
+  assign run_ok = confirmed_r & confirmed_d_r & ~diff_run_d[POS_W-1] &
+                  ~(restarted_r & diff_run[POS_W-1]);
+  assign prev_ok = prev_valid_r & ~diff_prev_start[POS_W-1];
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      o_valid <= 1'b0;
-      o_late  <= 1'b0;
-      o_early <= 1'b0;
-      o_spare <= 1'b0;
+      o_valid      <= 1'b0;
+      o_valid_high <= 1'b0;
+      o_late       <= 1'b0;
+      o_early      <= 1'b0;
+      o_spare      <= 1'b0;
     end else begin
-      o_late <= diff_win_lo[POS_W-1];
-      o_early <= diff_hi[POS_W-1] | diff_win_hi[POS_W-1];
-      o_spare <= ~diff_spare[POS_W-1];
-      o_valid <= i_enable & confirmed_r & confirmed_d_r & ~diff_lo[POS_W-1] & ~diff_hi[POS_W-1] &
-                 ~diff_win_lo[POS_W-1] & ~diff_win_hi[POS_W-1] & ~diff_run_d[POS_W-1] &
-                 ~(restarted_r & diff_run[POS_W-1]);
+      o_late       <= diff_win_lo[POS_W-1];
+      o_early      <= diff_hi[POS_W-1] | diff_win_hi[POS_W-1];
+      o_spare      <= ~diff_spare[POS_W-1];
+      o_valid      <= window_ok & (run_ok | (prev_ok & diff_prev_end[POS_W-1]));
+      o_valid_high <= window_ok & (run_ok | (prev_ok & diff_prev_end_high[POS_W-1]));
     end
   end
 
@@ -318,6 +411,18 @@ module bl_deskew_path
   endproperty
   a_run_bounded :
   assert property (p_run_bounded);
+
+  property p_provisional_unconfirmed;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) provisional_r |-> !confirmed_r;
+  endproperty
+  a_provisional_unconfirmed :
+  assert property (p_provisional_unconfirmed);
+
+  property p_high_valid_covers_low;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) o_valid_high |-> o_valid;
+  endproperty
+  a_high_valid_covers_low :
+  assert property (p_high_valid_covers_low);
 `endif
 
 endmodule

@@ -22,6 +22,8 @@ module tb_deskew;
   logic [NUM_PATHS-1:0][ENTITY_W-1:0] wr_data;
   logic [NUM_PATHS-1:0][SEQ_W-1:0] wr_seq;
   logic [NUM_PATHS-1:0][WORD_W-1:0] wr_word;
+  logic [NUM_PATHS-1:0] wr_gap;
+  logic [NUM_PATHS-1:0] wr_confirm;
   logic [NUM_PATHS-1:0] locked;
   logic [NUM_PATHS-1:0] id_ok;
   logic [NUM_PATHS-1:0] los;
@@ -30,6 +32,7 @@ module tb_deskew;
   logic [NUM_PATHS-1:0] evt_id_mismatch;
   logic [NUM_PATHS-1:0] evt_los;
   logic [NUM_PATHS-1:0] members;
+  par_t parity;
   logic realign_req;
   logic row_valid;
   logic [SEQ_W-1:0] row_seq;
@@ -60,6 +63,8 @@ module tb_deskew;
         .o_wr_data        (wr_data[p]),
         .o_wr_seq         (wr_seq[p]),
         .o_wr_word        (wr_word[p]),
+        .o_wr_gap         (wr_gap[p]),
+        .o_wr_confirm     (wr_confirm[p]),
         .o_locked         (locked[p]),
         .o_id_ok          (id_ok[p]),
         .o_los            (los[p]),
@@ -83,9 +88,12 @@ module tb_deskew;
       .i_wr_data       (wr_data),
       .i_wr_seq        (wr_seq),
       .i_wr_word       (wr_word),
+      .i_wr_gap        (wr_gap),
+      .i_wr_confirm    (wr_confirm),
       .i_locked        (locked),
       .i_id_ok         (id_ok),
       .i_members       (members),
+      .i_parity        (parity),
       .i_realign_req   (realign_req),
       .o_row_valid     (row_valid),
       .o_row_seq       (row_seq),
@@ -468,6 +476,7 @@ module tb_deskew;
     cfg.los_cycles = 10'd64;
     if (DESKEW_WORDS <= 64) cfg.guard_words = 8'd4;
     members = '0;
+    parity = '0;
     for (int p = 0; p < NUM_PATHS; p++) begin
       delay[p] = 10;
       line_up[p] = 1'b1;
