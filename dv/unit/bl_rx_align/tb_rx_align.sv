@@ -17,6 +17,8 @@ module tb_rx_align;
   logic [ENTITY_W-1:0] wr_data;
   logic [   SEQ_W-1:0] wr_seq;
   logic [  WORD_W-1:0] wr_word;
+  logic                wr_gap;
+  logic                wr_confirm;
   logic                locked;
   logic                id_ok;
   logic                los;
@@ -41,6 +43,8 @@ module tb_rx_align;
       .o_wr_data        (wr_data),
       .o_wr_seq         (wr_seq),
       .o_wr_word        (wr_word),
+      .o_wr_gap         (wr_gap),
+      .o_wr_confirm     (wr_confirm),
       .o_locked         (locked),
       .o_id_ok          (id_ok),
       .o_los            (los),
@@ -70,6 +74,9 @@ module tb_rx_align;
   int lock_falls = 0;
   int last_lock_cycle = -1;
   bit check_locked_data = 1'b1;
+  int gap_writes = 0;
+  int confirm_writes = 0;
+  int gap_errors = 0;
 
   function automatic logic [ENTITY_W-1:0] overhead(input logic [SEQ_W-1:0] seq,
                                                    input logic [7:0] member);
@@ -170,7 +177,33 @@ module tb_rx_align;
     end
   end
 
+  // Pause flags. A word that follows eight or more idle cycles on the line is
+  // written three cycles later, and carries the flag when the path was locked
+  // before it. A confirmed word 0 must be a good overhead word of this path.
+  int idle_run = 0;
+  logic [2:0] line_gap_d = '0;
   logic locked_q = 1'b0;
+
+  always @(posedge clk) begin
+    line_gap_d <= {line_gap_d[1:0], rx_valid && idle_run >= 8};
+    if (rx_valid) idle_run = 0;
+    else idle_run++;
+    if (rst_n) begin
+      if (wr_gap) gap_writes++;
+      if (wr_confirm) confirm_writes++;
+      if (wr_gap !== (wr_valid && locked_q && line_gap_d[2])) begin
+        gap_errors++;
+        $display("ERROR at cycle %0d: pause flag %0b on write {%0d,%0d}", cycle, wr_gap, wr_seq,
+                 wr_word);
+      end
+      if (wr_confirm && !(wr_valid && locked && wr_word == '0 &&
+                          wr_data == overhead(wr_seq, 8'(PATH)))) begin
+        gap_errors++;
+        $display("ERROR at cycle %0d: word {%0d,%0d} confirmed", cycle, wr_seq, wr_word);
+      end
+    end
+  end
+
   always @(posedge clk) begin
     locked_q <= locked;
     if (locked && !locked_q) begin
@@ -429,6 +462,79 @@ module tb_rx_align;
     expect_true(locked && id_ok, "no lock on the restarted stream");
   endtask
 
+  // Pauses in lock. A pause without loss is flagged and the next word 0
+  // confirms. A pause that loses words is flagged, the early word 0 disables
+  // the path, and nothing is confirmed until the path has locked again.
+  task automatic run_gap();
+    logic [SEQ_W-1:0] seq = 16'd900;
+    int half;
+    int gaps_before;
+    int confirms_before;
+    int rises_before;
+    half = FRAME_WORDS / 2 + 1;
+    gap_percent = 0;
+    frames(4, seq);
+    quiet(4);
+    expect_true(locked && id_ok, "no lock");
+
+    // Seven idle cycles are no pause
+    gaps_before = gap_writes;
+    confirms_before = confirm_writes;
+    for (int w = 0; w < half; w++) send(seq, w, w == 0 ? overhead(seq, 8'(PATH)) : payload(seq, w));
+    quiet(7);
+    for (int w = half; w < FRAME_WORDS; w++) send(seq, w, payload(seq, w));
+    seq++;
+    frames(1, seq);
+    quiet(4);
+    expect_true(gap_writes == gaps_before, "seven idle cycles flagged as a pause");
+    expect_true(confirm_writes == confirms_before + 2,
+                $sformatf("%0d confirmed frames for 2", confirm_writes - confirms_before));
+
+    // A pause of twelve cycles, no word lost
+    gaps_before = gap_writes;
+    confirms_before = confirm_writes;
+    for (int w = 0; w < half; w++) send(seq, w, w == 0 ? overhead(seq, 8'(PATH)) : payload(seq, w));
+    quiet(12);
+    for (int w = half; w < FRAME_WORDS; w++) send(seq, w, payload(seq, w));
+    seq++;
+    frames(2, seq);
+    quiet(4);
+    expect_true(gap_writes == gaps_before + 1, "pause without loss not flagged once");
+    expect_true(confirm_writes == confirms_before + 3,
+                $sformatf("%0d confirmed frames for 3", confirm_writes - confirms_before));
+    expect_true(locked && id_ok && align_err_evt == 0, "pause without loss disturbed the lock");
+
+    // A pause of twelve cycles that loses five words
+    gaps_before = gap_writes;
+    confirms_before = confirm_writes;
+    rises_before = lock_rises;
+    for (int w = 0; w < half; w++) send(seq, w, w == 0 ? overhead(seq, 8'(PATH)) : payload(seq, w));
+    quiet(12);
+    check_locked_data = 1'b0;
+    for (int w = half + 5; w < FRAME_WORDS; w++) send(seq, w, payload(seq, w));
+    seq++;
+    send(seq, 0, overhead(seq, 8'(PATH)));
+    quiet(4);
+    expect_true(locked && !id_ok, "the early word 0 after the loss did not disable the path");
+    expect_true(gap_writes == gaps_before + 1, "pause with loss not flagged once");
+    for (int w = 1; w < FRAME_WORDS; w++) send(seq, w, payload(seq, w));
+    seq++;
+    while (lock_rises == rises_before) begin
+      send_frame(seq, 8'(PATH), 1'b0, -1, '0);
+      seq++;
+      if (seq > 16'd960) fail("no relock after the loss");
+    end
+    expect_true(confirm_writes == confirms_before + 1,
+                "a frame after the pause was confirmed before the relock");
+    check_locked_data = 1'b1;
+    frames(2, seq);
+    quiet(4);
+    expect_true(locked && id_ok, "not locked after the loss");
+    expect_true(confirm_writes == confirms_before + 3,
+                $sformatf("%0d confirmed frames with the relock for 3",
+                          confirm_writes - confirms_before));
+  endtask
+
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "rx_align_lock";
     start_up();
@@ -440,9 +546,11 @@ module tb_rx_align;
       "rx_align_member": run_member();
       "rx_align_slip": run_slip();
       "rx_align_los": run_los();
+      "rx_align_gap": run_gap();
       default: fail("unknown test");
     endcase
     if (wrong_locked_writes != 0) errors++;
+    errors += gap_errors;
     if (errors != 0) fail($sformatf("%0d errors", errors));
     $display("TEST PASSED: %s", test_name);
     $finish;
