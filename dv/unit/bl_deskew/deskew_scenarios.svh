@@ -568,6 +568,164 @@ task automatic run_active_members();
   expect_true(invalid_rows[standby] == 0, "the standby path is not valid after the slew");
 endtask
 
+// Short pauses in the middle of a frame, no word lost. Path 1 sits about 140
+// words ahead of R, so R reads the start of its provisional run before the
+// next word 0 and the end after it. Path 2 is the earliest path, and its run
+// is confirmed before R gets there.
+task automatic run_gap_confirm();
+  rate_num = 15;
+  rate_den = 16;
+  members  = all_paths();
+  delay[0] = 3010;
+  delay[1] = 2880;
+  delay[2] = 10;
+  delay[3] = 2970;
+  start(all_paths());
+  wait_aligned(40);
+  frames(1);
+  clear_counts();
+  // Path 1 pauses between the words of a pair, path 2 before a pair
+  arm_pause(1, {tx_seq + 16'd2, WORD_W'(FRAME_WORDS / 2 + 1)}, 12, 0);
+  arm_pause(2, {tx_seq + 16'd3, WORD_W'(FRAME_WORDS / 2)}, 12, 0);
+  frames(14);
+  for (int p = 1; p <= 2; p++) begin
+    expect_true(confirm_time[p] >= 0, $sformatf("path %0d never saw its next word 0", p));
+    expect_true(gap_bad[p] == 0, $sformatf("path %0d: %0d provisional words misjudged", p,
+                                           gap_bad[p]));
+    expect_true(old_invalid[p] == 0 && old_valid[p] > 0,
+                $sformatf("path %0d: %0d words before the pause invalid", p, old_invalid[p]));
+    expect_true(late_valid[p] > 0, $sformatf("path %0d: no confirmed word valid", p));
+  end
+  expect_true(early_invalid[1] > 0, "path 1: no provisional word was read before its word 0");
+  expect_true(invalid_rows[1] <= early_invalid[1] + 2 * CONFIRM_SLACK,
+              $sformatf("path 1: %0d invalid rows for %0d provisional", invalid_rows[1],
+                        early_invalid[1]));
+  expect_true(early_invalid[2] == 0 && invalid_rows[2] == 0, "path 2 lost words");
+  expect_true(invalid_rows[0] == 0 && invalid_rows[3] == 0, "a path without a pause lost words");
+  expect_true(realigns == 0, "realigned");
+  $display("pause without loss: path 1 %0d invalid, %0d valid after its word 0; path 2 %0d valid",
+           early_invalid[1], late_valid[1], late_valid[2]);
+endtask
+
+// The same pauses, but five words are lost in each. The paths stay invalid
+// from the pause until they lock again, and the two frames before the pause
+// stay valid, also on path 2, which R reads long after the pause.
+task automatic run_gap_lost();
+  rate_num = 15;
+  rate_den = 16;
+  members  = all_paths();
+  delay[0] = 3010;
+  delay[1] = 2880;
+  delay[2] = 10;
+  delay[3] = 2970;
+  start(all_paths());
+  wait_aligned(40);
+  frames(1);
+  clear_counts();
+  arm_pause(1, {tx_seq + 16'd2, WORD_W'(FRAME_WORDS / 2 + 1)}, 12, 5);
+  arm_pause(2, {tx_seq + 16'd3, WORD_W'(FRAME_WORDS / 2)}, 12, 5);
+  frames(16);
+  for (int p = 1; p <= 2; p++) begin
+    expect_true(gap_bad[p] == 0, $sformatf("path %0d: %0d words after the loss valid", p,
+                                           gap_bad[p]));
+    expect_true(early_invalid[p] >= 4 * FRAME_WORDS,
+                $sformatf("path %0d: only %0d words after the loss checked", p,
+                          early_invalid[p]));
+    expect_true(old_invalid[p] == 0 && old_valid[p] > 0,
+                $sformatf("path %0d: %0d words before the pause invalid", p, old_invalid[p]));
+  end
+  expect_true(invalid_rows[0] == 0 && invalid_rows[3] == 0, "a path without a pause lost words");
+  clear_counts();
+  frames(2);
+  expect_true(all_valid(all_paths()), "a path is not valid again after its relock");
+  expect_true(realigns == 0, "realigned");
+endtask
+
+// The parity path is the latest path. It counts as a member, so R is placed
+// by it and it is valid from the first frame. With every data member down it
+// paces R alone and no realignment happens.
+task automatic run_parity_member();
+  int par;
+  par = NUM_PATHS - 1;
+  rate_num = 15;
+  rate_den = 16;
+  members = all_paths();
+  members[par] = 1'b0;
+  parity.valid = 1'b1;
+  parity.idx = 3'(par);
+  for (int p = 0; p < NUM_PATHS; p++) delay[p] = 10 + 20 * p;
+  delay[par] = 1500;
+  start(all_paths());
+  wait_aligned(40);
+  clear_counts();
+  frames(3);
+  expect_true(all_valid(all_paths()), "a path was invalid with the parity path placed as member");
+  expect_true(in_window[par] && oor_events[par] == 0, "the parity path is not in the window");
+  expect_true(latency >= delay[par], $sformatf("latency %0d below the parity path's delay %0d",
+                                               latency, delay[par]));
+  // Data members down, the parity path alone
+  outage(members, '0);
+  clear_counts();
+  frames(3);
+  expect_true(rows > 2 * FRAME_WORDS, "R stopped with only the parity path locked");
+  expect_true(invalid_rows[par] == 0, "the parity path lost words alone");
+  for (int p = 0; p < NUM_PATHS; p++) if (p != par) line_restore(p, delay[p]);
+  frames(6);
+  clear_counts();
+  frames(2);
+  expect_true(all_valid(all_paths()), "the data members are not valid after they came back");
+  expect_true(realigns == 0, $sformatf("%0d realignments", realigns));
+endtask
+
+// A member goes dead without losing lock until the watchdog fires. With
+// parity in force R holds for it by guard_words words at most and then runs
+// on. Without parity R holds until the path unlocks.
+task automatic run_dead_member(input bit with_parity);
+  int dead;
+  int lat_before;
+  int grown;
+  int cap;
+  dead = 1;
+  rate_num = 15;
+  rate_den = 16;
+  cfg.los_cycles = 10'd1000;
+  members = all_paths();
+  if (with_parity) begin
+    members[NUM_PATHS-1] = 1'b0;
+    parity.valid = 1'b1;
+    parity.idx = 3'(NUM_PATHS - 1);
+  end
+  for (int p = 0; p < NUM_PATHS; p++) delay[p] = 10 + 3 * p;
+  start(all_paths());
+  wait_aligned(40);
+  frames(2);
+  lat_before = latency;
+  clear_counts();
+  latency_max = 0;
+  track_latency = 1'b1;
+  line_down(dead);
+  cycles(int'(cfg.los_cycles) + 200);
+  track_latency = 1'b0;
+  grown = latency_max - lat_before;
+  // A held slot adds two words, each 16/15 cycles at this rate
+  cap = (guard_used() * rate_den + rate_num - 1) / rate_num;
+  for (int p = 0; p < NUM_PATHS; p++) begin
+    if (p != dead) expect_true(invalid_rows[p] == 0, $sformatf("path %0d lost words", p));
+  end
+  expect_true(evt_los[dead] || !locked[dead], "the dead path is still locked");
+  if (with_parity) begin
+    expect_true(grown >= cap - 3 && grown <= cap + 3,
+                $sformatf("latency grew by %0d cycles, cap %0d", grown, cap));
+    expect_true(invalid_rows[dead] > int'(cfg.los_cycles) / 2,
+                "R did not run on past the dead path");
+  end else begin
+    expect_true(grown >= int'(cfg.los_cycles) / 2,
+                $sformatf("latency grew by %0d cycles only, R did not hold", grown));
+  end
+  expect_true(oor_events[dead] == 0, "the dead path was alarmed before it unlocked");
+  $display("dead member: latency %0d, grew by %0d cycles (cap %0d)", lat_before, grown, cap);
+endtask
+
 task automatic run_scenario(input string name);
   case (name)
     "deskew_random": run_random();
@@ -584,6 +742,11 @@ task automatic run_scenario(input string name);
     "deskew_skew_readout", "deskew_skew_readout_8paths": run_skew_readout();
     "deskew_active_members", "deskew_active_members_8paths": run_active_members();
     "deskew_window_edge_4096", "deskew_window_edge_512", "deskew_window_edge_32": run_window_edge();
+    "deskew_gap_confirm": run_gap_confirm();
+    "deskew_gap_lost": run_gap_lost();
+    "deskew_parity_member": run_parity_member();
+    "deskew_parity_capped_hold": run_dead_member(1'b1);
+    "deskew_released_hold": run_dead_member(1'b0);
     default: fail("unknown test");
   endcase
 endtask

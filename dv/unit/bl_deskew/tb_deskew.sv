@@ -194,15 +194,108 @@ module tb_deskew;
     end
   end
 
+  // Pauses and slow lines. A pause is armed for one {seq, word} of a path: when
+  // that word is next on the line, lose_words words are dropped and the line
+  // stays quiet for pause_cycles. A slow line delivers one word every other
+  // cycle at most.
+  bit   pause_armed[NUM_PATHS];
+  pos_t pause_pos[NUM_PATHS];
+  int   pause_cycles[NUM_PATHS];
+  int   lose_words[NUM_PATHS];
+  int   quiet_until[NUM_PATHS];
+  bit   slow_line[NUM_PATHS];
+  int   confirm_time[NUM_PATHS];
+  bit   gap_set[NUM_PATHS];
+  bit   gap_lossy[NUM_PATHS];
+  pos_t gap_pos[NUM_PATHS];
+  pos_t gap_end[NUM_PATHS];
+
+  function automatic pos_t entry_pos(input longint entry);
+    return {entry[31:16], WORD_W'(entry[15:4])};
+  endfunction
+
   always @(posedge clk) begin
     for (int p = 0; p < NUM_PATHS; p++) begin
       rx_valid[p] <= 1'b0;
-      if (ring_count(p) > 0 && int'(ring[p][ring_head[p]%RING][63:32]) <= now) begin
+      if (pause_armed[p] && ring_count(p) > 0 && entry_pos(ring[p][ring_head[p]%RING]) ==
+          pause_pos[p]) begin
+        pause_armed[p] = 1'b0;
+        ring_head[p] += lose_words[p];
+        quiet_until[p] = now + pause_cycles[p];
+      end
+      if (now >= quiet_until[p] && !(slow_line[p] && now[0]) && ring_count(p) > 0 &&
+          int'(ring[p][ring_head[p]%RING][63:32]) <= now) begin
         longint entry;
         entry = ring[p][ring_head[p]%RING];
         ring_head[p]++;
         rx_valid[p] <= 1'b1;
         rx_data[p]  <= tx_data(p, entry[31:16], int'(entry[15:4]), entry[3:0]);
+        if (gap_set[p] && entry_pos(entry) == gap_end[p] && confirm_time[p] < 0)
+          confirm_time[p] = now;
+      end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // Short gaps. The words from a pause to the end of its frame are provisional.
+  // Read before the next word 0 reached the line they must be invalid, and
+  // read well after it valid. With words lost they stay invalid, and we check
+  // the frames up to five after the pause. The two frames before the pause
+  // stay valid wherever they are read.
+  // ---------------------------------------------------------------------
+  localparam int unsigned CONFIRM_SLACK = 16;
+
+  int   gap_bad[NUM_PATHS];
+  int   old_valid[NUM_PATHS];
+  int   old_invalid[NUM_PATHS];
+  int   early_invalid[NUM_PATHS];
+  int   late_valid[NUM_PATHS];
+
+  function automatic pos_t frame_of(input pos_t pos, input int frames_after);
+    pos_t start;
+    start = pos;
+    start[WORD_W-1:0] = '0;
+    return start + pos_t'(frames_after * FRAME_WORDS);
+  endfunction
+
+  task automatic arm_pause(input int path, input pos_t pos, input int length, input int lost);
+    pause_pos[path]    = pos;
+    pause_cycles[path] = length;
+    lose_words[path]   = lost;
+    pause_armed[path]  = 1'b1;
+    gap_set[path]      = 1'b1;
+    gap_lossy[path]    = (lost != 0);
+    gap_pos[path]      = pos;
+    gap_end[path]      = frame_of(pos, (lost != 0) ? 5 : 1);
+    confirm_time[path] = -1;
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n && row_valid) begin
+      pos_t row;
+      pos_t from_gap;
+      pos_t to_end;
+      pos_t before_gap;
+      row = {row_seq, row_word};
+      for (int p = 0; p < NUM_PATHS; p++) begin
+        if (gap_set[p]) begin
+          from_gap   = row - gap_pos[p];
+          to_end     = gap_end[p] - row;
+          before_gap = gap_pos[p] - row;
+          if (!from_gap[POS_W-1] && !to_end[POS_W-1] && to_end != '0) begin
+            if (gap_lossy[p] || confirm_time[p] < 0 || now < confirm_time[p]) begin
+              if (row_path_valid[p]) gap_bad[p]++;
+              else early_invalid[p]++;
+            end else if (now > confirm_time[p] + CONFIRM_SLACK) begin
+              if (!row_path_valid[p]) gap_bad[p]++;
+              else late_valid[p]++;
+            end
+          end else if (!before_gap[POS_W-1] && before_gap != '0 &&
+                       int'(before_gap) <= 2 * FRAME_WORDS) begin
+            if (row_path_valid[p]) old_valid[p]++;
+            else old_invalid[p]++;
+          end
+        end
       end
     end
   end
@@ -229,7 +322,7 @@ module tb_deskew;
           empty_frames = 0;
         end
       end
-      if ((row_path_valid & members) != '0) frame_had_member = 1'b1;
+      if ((row_path_valid & (members | parity_mask())) != '0) frame_had_member = 1'b1;
     end
   end
 
@@ -444,6 +537,13 @@ module tb_deskew;
     have_prev = 1'b0;
   endtask
 
+  function automatic logic [NUM_PATHS-1:0] parity_mask();
+    logic [NUM_PATHS-1:0] mask;
+    mask = '0;
+    if (parity.valid) mask[parity.idx] = 1'b1;
+    return mask;
+  endfunction
+
   function automatic int guard_used();
     return (cfg.guard_words < 2) ? 2 : int'(cfg.guard_words);
   endfunction
@@ -482,6 +582,16 @@ module tb_deskew;
       line_up[p] = 1'b1;
       ring_head[p] = 0;
       ring_tail[p] = 0;
+      pause_armed[p] = 1'b0;
+      quiet_until[p] = 0;
+      slow_line[p] = 1'b0;
+      gap_set[p] = 1'b0;
+      confirm_time[p] = -1;
+      gap_bad[p] = 0;
+      old_valid[p] = 0;
+      old_invalid[p] = 0;
+      early_invalid[p] = 0;
+      late_valid[p] = 0;
       valid_words[p] = 0;
       invalid_rows[p] = 0;
       oor_events[p] = 0;
