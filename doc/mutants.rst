@@ -113,8 +113,8 @@ prefetch FIFO of the encapsulator is compared too.
 
 The M14 copy does not build as it stands. Slang stops on it with::
 
-   bl_csr_pm_mutant.sv:690:28: error: cannot refer to element 16 of 'logic[15:0]' [-Windex-oob]
-   bl_csr_pm_mutant.sv:692:30: error: cannot refer to element 16 of 'logic[15:0][31:0]' [-Windex-oob]
+   bl_csr_pm_mutant.sv:548:28: error: cannot refer to element 18 of 'logic[17:0]' [-Windex-oob]
+   bl_csr_pm_mutant.sv:550:30: error: cannot refer to element 18 of 'logic[17:0][31:0]' [-Windex-oob]
 
 Its proof reads the copy with ``-Wno-error=index-oob``, which keeps both
 lines as warnings. The selects past the vectors then read nothing and write
