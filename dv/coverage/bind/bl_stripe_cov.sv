@@ -4,6 +4,7 @@ module bl_stripe_cov #(
 ) (
     input logic                     i_clk,
     input logic                     i_rst_n,
+    input bl_pkg::jc_t              i_jc_next,
     input logic                     o_frame_start,
     input logic [bl_pkg::SEQ_W-1:0] o_frame_seq,
     input logic [    NUM_PATHS-1:0] o_tx_valid,
@@ -39,6 +40,17 @@ module bl_stripe_cov #(
   end
   stripe_seq_wrap: cover property (@(posedge i_clk) disable iff (!counting)
       o_frame_start && top_half_r && !o_frame_seq[SEQ_W-1]);
+
+  // Parity added and removed
+  logic parity_taken_r;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) parity_taken_r <= 1'b0;
+    else if (o_frame_start) parity_taken_r <= i_jc_next.par.valid;
+  end
+  stripe_parity_added: cover property (@(posedge i_clk) disable iff (!counting)
+      o_frame_start && i_jc_next.par.valid && !parity_taken_r);
+  stripe_parity_removed: cover property (@(posedge i_clk) disable iff (!counting)
+      o_frame_start && !i_jc_next.par.valid && parity_taken_r);
 endmodule
 
 bind bl_stripe bl_stripe_cov #(.NUM_PATHS(NUM_PATHS)) u_stripe_cov (.*);
