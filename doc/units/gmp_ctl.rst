@@ -374,9 +374,10 @@ from this note alone. The model reads the ports in the cycles given in
 of every frame, bit for bit, the parity field included. On top of that the
 testbench takes JC as ``bl_stripe`` does and checks every frame that JC did
 not change after half a frame, that the mask and the parity field follow the
-schedule, that Cm ≤ P and that the step bound holds (or Cm = P). It fails the test if the fill leaves 64 to 1,984
-entities. The ideal Cm comes from the reference model's ``ideal_cm`` with
-the frame period measured by the testbench.
+schedule, that Cm ≤ P and that the step bound holds (or Cm = P). It fails
+the test if the fill leaves 64 to 1,984 entities. The ideal Cm comes from
+the reference model's ``ideal_cm`` with the frame period measured by the
+testbench.
 
 The ramp modes move the slots without a schedule, as the worst case of
 `Ramps`_. The schedule mode drives the ramp as ``bl_resize`` does: the
