@@ -123,12 +123,16 @@ module bl_reasm
   logic [    SEQ_W-1:0] v1_seq_r;
   jc_t                  v1_jc_r;
   logic                 v1_lost_r;
+  jc_t                  voted_jc;
+  logic [MAX_PATHS-1:0] voted_par_path;
+  logic                 voted_par_bad;
+  logic                 v1_par_bad_r;
 
   // Frame JC and lane order
   logic [NUM_PATHS-1:0] vote_mask;
   logic [     NA_W-1:0] vote_na;
   logic [     CM_W-1:0] vote_payload;
-  logic [MAX_PATHS-1:0] vote_par_path;
+  logic [NUM_PATHS-1:0] vote_par_path;
   logic                 vote_usable;
   logic                 frame_lost;
   logic [   LANE_W-1:0] vote_sel        [NUM_PATHS];
@@ -362,18 +366,29 @@ module bl_reasm
     end
   end
 
+  // A parity path that this end lacks, that is also a data member, or that comes with an
+  // empty mask makes the JC unusable. No far end sends one, and the rebuild could not use
+  // it. The check is made here because the next stage is the longest of the unit.
+  assign voted_jc = jc_t'(vote_ones);
+  assign voted_par_path = par_onehot(voted_jc.par);
+  assign voted_par_bad = ((voted_par_path & ~BUILT_PATHS) != '0) ||
+                        ((voted_par_path & voted_jc.mask) != '0) ||
+                        (voted_jc.par.valid && voted_jc.mask == '0);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      v1_valid_r <= 1'b0;
-      v1_seq_r   <= '0;
-      v1_jc_r    <= '0;
-      v1_lost_r  <= 1'b0;
+      v1_valid_r   <= 1'b0;
+      v1_seq_r     <= '0;
+      v1_jc_r      <= '0;
+      v1_lost_r    <= 1'b0;
+      v1_par_bad_r <= 1'b0;
     end else begin
       v1_valid_r <= v0_valid_r;
       if (v0_valid_r) begin
-        v1_seq_r  <= v0_seq_r;
-        v1_jc_r   <= jc_t'(vote_ones);
-        v1_lost_r <= (copy_good == '0) || ((vote_ones & vote_zeros) != '0);
+        v1_seq_r     <= v0_seq_r;
+        v1_jc_r      <= voted_jc;
+        v1_lost_r    <= (copy_good == '0) || ((vote_ones & vote_zeros) != '0);
+        v1_par_bad_r <= voted_par_bad;
       end
     end
   end
@@ -405,18 +420,18 @@ module bl_reasm
   // Frame JC, lane order and the realignment watch
   // ---------------------------------------------------------------------
   // A good JC that names a path this end does not have, or a Cm above P, cannot be
-  // demapped; the frame is then treated as lost. So is a parity path that is also a data
-  // member or comes with an empty mask, which no far end sends and the rebuild cannot use.
+  // demapped; the frame is then treated as lost.
   assign vote_mask = v1_jc_r.mask[NUM_PATHS-1:0];
   assign vote_na = count_ones(vote_mask);
   assign vote_payload = payload_of(vote_na);
-  assign vote_par_path = par_onehot(v1_jc_r.par);
-  assign vote_usable = ((v1_jc_r.mask & ~BUILT_PATHS) == '0) &&
-                       ((vote_par_path & ~BUILT_PATHS) == '0) &&
-                       ((vote_par_path & v1_jc_r.mask) == '0) &&
-                       !(v1_jc_r.par.valid && v1_jc_r.mask == '0) &&
-                       (v1_jc_r.cm <= vote_payload);
-  assign frame_lost = v1_lost_r | ~vote_usable;
+  assign vote_usable = ((v1_jc_r.mask & ~BUILT_PATHS) == '0) && (v1_jc_r.cm <= vote_payload);
+  assign frame_lost = v1_lost_r | v1_par_bad_r | ~vote_usable;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      vote_par_path[p] = v1_jc_r.par.valid && (32'(v1_jc_r.par.idx) == p);
+    end
+  end
 
   always_comb begin
     for (int k = 0; k < NUM_PATHS; k++) begin
@@ -462,7 +477,7 @@ module bl_reasm
   assign dead_scope = frame_lost ?
       ((cur_jc_r.mask[NUM_PATHS-1:0] == '0) ? '1 :
        (cur_jc_r.mask[NUM_PATHS-1:0] | cur_par_path[NUM_PATHS-1:0])) :
-      ((vote_mask == '0) ? '1 : (vote_mask | vote_par_path[NUM_PATHS-1:0]));
+      ((vote_mask == '0) ? '1 : (vote_mask | vote_par_path));
   assign frame_dead = (id_ok_r & dead_scope) == '0;
 
   always_ff @(posedge i_clk) begin
