@@ -6,8 +6,10 @@ at most, with every path's word and a valid flag per path. From rows 0 and 1 of 
 it reads the overhead of every path, checks each path's identifiers against R and votes the
 frame's JC. It then merges the payload rows so that lane k holds the member of rank k of
 the voted mask, flags the lanes whose word cannot be trusted, and hands the frame's JC to
-the demapper with the first payload row. It also passes the far end's resize messages on
-once per frame and asks the deskew to realign when the members have gone.
+the demapper with the first payload row. When the JC names a parity member, one more stage
+rebuilds a single missing lane of each payload row from the parity word. It also passes the
+far end's resize messages on once per frame and asks the deskew to realign when the members
+have gone.
 
 Identifier check
 ----------------
@@ -24,7 +26,7 @@ JC vote
 
 Frame n carries JC(n + 1) as its new copy in word 0 and JC(n) as its repeat copy in word 1.
 The vote of JC(n) takes every good copy among the paths that passed the identifier check,
-members and standby paths alike:
+members, the parity path and standby paths alike:
 
 * the new copies read at row 0 of frame n − 1, kept for one frame and used only if the
   next row 0 is frame n,
@@ -34,10 +36,12 @@ A copy is good when its CRC matches. Good copies that disagree make the frame JC
 so does the absence of any good copy. We
 vote bitwise: the OR of all good copies and the OR of their complements may not share a
 set bit, and the OR is the vote. A voted JC that names a path this end has not built, or
-whose Cm exceeds the P of its mask, cannot be demapped and is treated as lost as well. A
-lost frame keeps the previous frame's JC and mask and is reported with
-``o_pay_jc_lost``. Every copy that fails its CRC on a path that passed its identifiers
-pulses ``o_evt_jc_crc_err``, so a path can count two per frame.
+whose Cm exceeds the P of its mask, cannot be demapped and is treated as lost as well. We
+also treat a JC as lost when PV is set and PIDX is a data member of its own mask or the mask
+is empty. No far end sends such a JC, and the rebuild could not use it. A lost frame keeps
+the previous frame's JC, mask and parity field and is reported with ``o_pay_jc_lost``.
+Every copy that fails its CRC on a path that passed its identifiers pulses
+``o_evt_jc_crc_err``, so a path can count two per frame.
 
 For example, if every repeat copy of frame n is hit but the new copies of frame n − 1 were
 good, JC(n) is voted from those alone. If in addition all new copies of frame n − 1 were
@@ -55,18 +59,24 @@ Timing
    * - t
      - row 1 of frame n in the input register: repeat copy and message CRCs
    * - t + 1
-     - bitwise vote of the new and repeat copies, choice of the far-end messages
+     - bitwise vote of the new and repeat copies, check of its parity field, choice of the
+       far-end messages
    * - t + 2
-     - usability of the voted JC, lane order table, realignment watch, ``o_members``
+     - usability of the voted JC, lane order table, realignment watch, ``o_members``,
+       ``o_parity``
    * - t + 3
-     - row 2 of frame n merged at the earliest
+     - row 2 of frame n merged at the earliest, with its parity word and erased lanes
    * - t + 4
-     - row 2 of frame n on ``o_pay_*`` with ``o_pay_first`` and the frame's JC
+     - XOR tree and lane select of the rebuild
+   * - t + 5
+     - row 2 of frame n on ``o_pay_*`` with ``o_pay_first``, the frame's JC and the parity
+       events
 
 The payload rows wait two registers so that the lane order is ready when row 2 reaches the
-merge, which makes the payload latency four cycles from ``i_row_valid`` to
-``o_pay_valid``. Rows leave in the order and with the gaps they came in. A frame is followed
-from its row 0 for as long as the pointer advances without a gap. Rows of a frame entered
+merge, and the rebuild adds one more, which makes the payload latency five cycles from
+``i_row_valid`` to ``o_pay_valid``. The stage is there with or without parity in force.
+Rows leave in the order and with the gaps they came in. A frame is followed from its row 0
+for as long as the pointer advances without a gap. Rows of a frame entered
 part-way, as after a realignment that does not land on row 0, are dropped, because the
 demapper counts its rows from the first payload row.
 
@@ -81,6 +91,56 @@ names the frame whose vote gave that JC, which is an earlier frame after a loss.
 register block reads its Cm, mask and sequence number from these outputs, so a read
 never mixes two frames.
 
+Parity rebuild
+--------------
+
+The parity field in force comes from the same JC as the mask, so ``o_parity`` changes with
+``o_members``. While PV is set, path PIDX carries the XOR of every data lane of the row,
+stuff lanes included. A data lane is erased when its word would carry an error flag without
+parity, that is when the word is invalid at R or its path failed the identifier check of the
+frame. The parity word is usable under the same two conditions on path PIDX. Each payload
+row then ends in exactly one of the following cases.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 18 66
+
+   * - Parity word
+     - Erased lanes
+     - Result
+   * - usable
+     - none
+     - Lanes pass unchanged. A non-zero XOR over the data lanes and the parity word pulses
+       ``o_evt_par_mismatch``.
+   * - usable
+     - one
+     - The lane takes the XOR of the parity word and the other data lanes and leaves
+       without an error flag. ``o_evt_rebuilt`` pulses for the path of that lane.
+   * - usable
+     - two or more
+     - The erased lanes keep their flags and ``o_evt_par_unrec`` pulses.
+   * - not usable
+     - one or more
+     - The erased lanes keep their flags and ``o_evt_par_unrec`` pulses.
+
+Rows with PV clear, rows with neither an erased lane nor a usable parity word, and the
+overhead rows pulse nothing. The events come with the row on ``o_pay_valid``, so every event
+belongs to one payload row and a row has at most one of them. A frame marked after a
+pointer jump keeps its flags on every data lane, rebuilt or not.
+
+For example, take data members 0, 2 and 3 with the parity on path 1. If path 2 loses a word
+at R, lane 1 of that row is the XOR of the words of paths 0, 3 and 1, its flag is clear, and
+``o_evt_rebuilt[2]`` pulses. If path 1 loses the same word as well, lane 1 keeps its flag
+and the row pulses ``o_evt_par_unrec``.
+
+The rebuild works on registered rows, after the merge. The merge stage picks the parity
+word by the path index and forms the erased set twice, in lane order for the select and by
+physical path for the events. The number of erased paths is judged from the physical set
+with an OR scan rather than a count, so no carry chain sits in front of the register. The
+rebuild stage is then one XOR tree over nine words, in which erased lanes count as zero,
+and a two-way select per lane. With exactly one lane erased the tree gives that lane's word,
+and with none it gives the row's syndrome for the mismatch check.
+
 Far-end messages and realignment
 --------------------------------
 
@@ -89,8 +149,9 @@ response channels each carry the message of the lowest-indexed path that passed 
 identifier check, has a valid row-1 word and whose copy of that channel passed its CRC.
 The ok flag is low when no path qualifies.
 
-A frame is dead when no path of its mask passed the identifier check. Two dead frames in a
-row pulse ``o_realign_req`` for one cycle, and the count starts again. While the mask is
+A frame is dead when no path of its mask passed the identifier check, the parity path
+counting as one of the mask because it can stand in for any single member. Two dead frames
+in a row pulse ``o_realign_req`` for one cycle, and the count starts again. While the mask is
 empty, as before the far end commits a container, any path counts, so healthy standby
 frames do not set off a realignment every other frame.
 
@@ -120,9 +181,9 @@ Ports
      - out
      - JC in force for the frame, whether the vote lost it, and the frame that
        carried it
-   * - ``o_members``
+   * - ``o_members``, ``o_parity``
      - out
-     - Mask of the JC in force, from the cycle after the vote
+     - Mask and parity field of the JC in force, from the cycle after the vote
    * - ``o_realign_req``
      - out
      - One-cycle pulse after two dead frames
@@ -133,13 +194,19 @@ Ports
    * - ``o_evt_id_bad``, ``o_evt_jc_crc_err``, ``o_evt_jc_lost``
      - out
      - Identifier failure of a valid word, JC copy CRC error, lost frame
+   * - ``o_evt_rebuilt``, ``o_evt_par_mismatch``, ``o_evt_par_unrec``
+     - out
+     - Word of path p rebuilt, mismatch row, unrecoverable row, with the payload row
 
 Assertions
 ----------
 
 The unit checks that the vote of a frame is in force when its first payload row is merged,
 that the frame's JC holds between first rows, that a JC in force always fits its own P, and
-that no frame yields more payload rows than FRAME_WORDS − 2.
+that no frame yields more payload rows than FRAME_WORDS − 2. The rebuild stage checks that a
+rebuilt row leaves with its lanes and parity word XORing to zero, that a rebuilt lane leaves
+unflagged unless its frame is marked, that no event comes without a payload row, that at
+most one path is rebuilt per row and that a row has at most one kind of event.
 
 Tests
 -----
@@ -158,6 +225,19 @@ and ``o_members``, and every far-end message are compared, and the event counts 
 and the realignment requests are compared at the end. Each test also resets the unit in
 mid-frame and runs again from its first cycle out of reset.
 
+The parity tests put the parity member on every path index in turn, with every other path
+or a random subset as data members, and fill its payload words with the XOR of the sent
+rows. The model rebuilds from the received words on its own and predicts ``o_parity`` and
+every row's events. Directed frames lose one member's payload words or its identifiers
+(rebuilt in every row), two members (unrecoverable), the parity path and one member
+(unrecoverable), and the parity path alone (no event). Others flip a bit in every word of a
+data lane or of the parity path (a mismatch in every row) and kill all data members for two
+frames, which must not set off a realignment. Further frames switch the parity off and on
+at a frame boundary and make a frame JC lost, once under the same parity and once when its
+own JC drops the parity, so that the previous parity field has to be used. Where the model
+knows the sent word, each rebuilt word is also compared with it. Random frames add bit
+flips and parity changes to the faults above.
+
 .. list-table::
    :header-rows: 1
    :widths: 24 56 20
@@ -170,19 +250,31 @@ mid-frame and runs again from its first cycle out of reset.
      - 35,154
    * - reasm_8p_f64
      - 8 paths, 64-word frames
-     - 7,988
+     - 7,987
    * - reasm_4p
      - 4 paths, 32-word frames
-     - 3,860
+     - 3,859
    * - reasm_2p_f16
      - 2 paths, 16-word frames (the formal size)
-     - 3,480
+     - 3,479
    * - reasm_1p
      - 1 path, 16-word frames
-     - 2,080
+     - 2,079
    * - reasm_heavy_faults
      - 8 paths, faults at 25 %, gaps at 30 %
-     - 5,060
+     - 5,059
    * - reasm_rand_init
      - random initial state of the unit
-     - 2,663
+     - 2,662
+   * - reasm_par_2p
+     - 2 paths (1 + 1 parity), 16-word frames
+     - 3,451
+   * - reasm_par_4p
+     - 4 paths (up to 3 + 1 parity), 32-word frames
+     - 7,342
+   * - reasm_par_8p
+     - 8 paths (up to 7 + 1 parity), 64-word frames
+     - 16,916
+
+The tests that do not use parity pass the same rows as before the rebuild stage, except one
+row fewer in the mid-frame reset, which catches one more row in the pipeline.
