@@ -364,6 +364,216 @@ The invariants are also one concurrent assertion of the harness,
 ``a_bound_invariants``, which every resize simulation test checks on both
 ends.
 
+Parity rebuild
+--------------
+
+With a parity member in force, ``bl_reasm`` rebuilds one erased data lane of
+a payload row from the parity word and the other lanes, in one register
+stage after the merge. We prove that at four paths and 16-word frames, the
+smallest size at which three data members and a parity path fit. The deskew
+is not in this proof. Its rows are covered by the ``rows`` task above, so the
+harness drives the merge's row inputs directly.
+
+``formal/bl_fv_rebuild.sv`` is a miter. Two copies of ``bl_reasm`` take the
+same rows in the same cycles. The first sees every path valid in every row,
+and the second sees ``i_row_path_valid`` low for at most one path in a row.
+Their merged rows must be the same.
+
+The harness writes the rows as a far end would. Row 0 of every path carries
+the FAS, the sequence number, the path's own MEMBER index, the ID CRC and the
+new copy of the next frame's JC, and row 1 carries the repeat copy of the
+frame's own JC, so both copies agree. Each payload row carries free words on
+the data members and on the paths outside the membership, and the parity path
+carries the XOR of the data members' words. The JC of each frame is free
+under these rules:
+
+* the mask is not empty and holds built paths only, and Cm fits the payload
+  of the mask
+* with PV set, PIDX is any of the four paths outside the mask
+* with PV clear, the parity field is zero.
+
+The JC is drawn at every row 0 for the frame after, so parity can appear,
+move to another path or go at any frame boundary, always through the JC as
+the specification has it. Rows come at a free cadence, and the read pointer
+can jump anywhere at any row, as a realignment makes it.
+
+Erasures
+~~~~~~~~
+
+Any one of the four paths can be erased in a row, the parity path and paths
+outside the mask included. Rows 0 and 1 are never rebuilt, so we handle them
+as the merge does:
+
+* A path erased in row 0 fails its identifier check, and the merge then
+  treats its words as erased in every payload row of that frame. The harness
+  counts it as the erased path of the whole frame: no other path can be
+  erased in that frame's payload rows. Row 0 can have a path erased only when
+  the frame's JC has PV set.
+* A path erased in row 1 only loses its repeat JC copy and its messages, so
+  row 1 can have one path erased in any frame.
+* A payload row can have a path erased only when the frame's JC has PV set.
+  Without parity an erased lane leaves flagged, as it must, and the two
+  copies then differ on purpose.
+
+Every frame keeps at least three good copies of its JC, so the vote never
+loses a frame here. A frame that is JC lost is demapped with the previous
+JC and every entity marked, and the proof does not cover the rebuild then.
+
+Properties
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Assertion
+     - Holds when
+   * - ``same_control``
+     - ``o_pay_valid`` and ``o_pay_first`` of both copies are equal in every
+       cycle.
+   * - ``same_row``
+     - On a merged row, ``o_pay_data`` and ``o_pay_err`` of both copies are
+       equal. An erased data lane must come back with the word that was sent
+       and without an error flag, unless the frame is marked after a jump,
+       and then it must be marked like the others.
+   * - ``no_par_event``
+     - Neither copy pulses ``o_evt_par_mismatch`` or ``o_evt_par_unrec``,
+       and the copy without erasures pulses no ``o_evt_rebuilt``.
+
+What is cut
+~~~~~~~~~~~
+
+With the whole overhead check and whole words in the proof, the bounded run
+stalled on the first merged row (step 8) for more than ten minutes, under
+smtbmc with Yices and with ``abc bmc3`` alike. The solver had to show that a
+16-bit CRC recomputed on the registered row equals the one the harness wrote,
+through the input register's hold multiplexer, for every copy and
+identifier. So the proof cuts three signals in both copies and assumes them
+true on every valid path, which is what the real checks give on the rows
+that the harness writes:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Signal
+     - Assumed
+   * - ``id_pass``, the identifier check of row 0
+     - equal to ``a_path_valid_r``
+   * - ``new_crc_ok``, the CRC check of the new JC copies
+     - all ones
+   * - ``rep_crc_ok``, the CRC check of the repeat copies
+     - all ones
+
+The checks themselves are covered by the unit tests of ``bl_reasm`` and by
+the simulation below, which keeps them.
+
+With the checks cut and all 128 bits free, ``abc bmc3`` still stalled at
+the same step. So the payload words keep only their low 8 bits free
+(``FV_DATA_BITS``) and the others zero, and the run then passes a step in
+seconds. Every bit of an entity goes through the same lane select and the
+same XOR, which are written on whole words, so 8 bits show a wrong lane or a
+lane missing from the tree as well as 128. The overhead rows keep all their
+bits.
+
+Runs
+~~~~
+
+The proof is bounded. Steps count cycles from the reset cycle, and with a row
+in every cycle, row 0 of the first frame enters at step 1 and its first
+payload row leaves the merge at step 8.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 16 10 54
+
+   * - Task
+     - Engine
+     - Depth
+     - Reach
+   * - ``equal``
+     - abc bmc3
+     - 38
+     - A row in every cycle, no jump. Two whole frames, each with its own
+       free JC, so the second frame's parity can sit on another path or be
+       switched on or off. Its last payload row leaves at step 37.
+   * - ``cadence``
+     - abc bmc3
+     - 13
+     - Free cadence and jumps. The first merged rows after reset, up to
+       step 12, with any gaps between the overhead rows and the payload.
+   * - ``cover``
+     - smtbmc yices
+     - 40
+     - A rebuilt word with three data members and the parity on each of the
+       four paths (step 8), and a rebuilt word in a merged frame whose parity
+       path is not that of the frame before (step 24).
+
+The three tasks were run at once on the merged ``bl_reasm``, on the shared
+machine at a load average of 45 to 55:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 16 64
+
+   * - Task
+     - Result
+     - Time
+   * - ``equal``
+     - pass
+     - 366 s
+   * - ``cadence``
+     - pass
+     - 264 s. One more step took over three minutes on its own, so the task
+       stops there.
+   * - ``cover``
+     - pass
+     - 36 s
+
+The proof is bounded only. PDR (``abc pdr``) on the ``equal`` setup ran for
+20 minutes without a result. An induction proof would need invariants that
+tie the vote, the lane order and each pipeline stage of both copies to the
+rows that the harness sent, and the harness does not state them yet.
+
+Planted faults
+~~~~~~~~~~~~~~
+
+Two copies of ``bl_reasm_rebuild`` were run in the build folder, not in the
+product. One puts the rebuilt word on the lane after the erased one, and the
+other leaves lane 1 out of the XOR tree. ``equal`` fails on both at step 8,
+the first merged row after reset, in 41 s and 36 s. On the second fault,
+``no_par_event`` fails as well, because the copy without erasures then
+counts a mismatch. Both fail ``formal_sva_rebuild`` and
+``formal_sva_rebuild_held`` in simulation.
+
+Leaving lane 3 out of the tree is not a fault at four paths. With a parity
+path there are at most three data members, so lane 3 always carries the
+stuff entity, which is zero. The same holds for lane 7 at eight paths.
+
+Simulation
+~~~~~~~~~~
+
+``dv/unit/formal_sva/tb_fv_rebuild.sv`` drives the harness with random rows
+of full 128-bit words, with the identifier and CRC checks in place, and the
+three properties are concurrent assertions there, with one more that checks
+that the stimulus keeps the rules above.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Test
+     - Case
+   * - ``formal_sva_rebuild``
+     - 50,000 cycles, a new random JC every frame (parity in 85 % of them),
+       rows in 90 % of the cycles, a jump in 0.2 % of the rows and a path
+       erased in 60 % of the rows. At least 1,000 words must be rebuilt,
+       with the parity on each of the four paths.
+   * - ``formal_sva_rebuild_held``
+     - Three data members and the parity on a random path for the whole
+       run, a row in every cycle, no jump, a path erased in 80 % of the
+       rows.
+
 Results
 -------
 
