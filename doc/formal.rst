@@ -470,11 +470,11 @@ the simulation below, which keeps them.
 
 With the checks cut and all 128 bits free, ``abc bmc3`` still stalled at
 the same step. So the payload words keep only their low 8 bits free
-(``FV_DATA_BITS``) and the others zero, and the run then passes a step in
-seconds. Every bit of an entity goes through the same lane select and the
-same XOR, which are written on whole words, so 8 bits show a wrong lane or a
-lane missing from the tree as well as 128. The overhead rows keep all their
-bits.
+(``FV_DATA_BITS``) and the others zero, and the run then reaches depth 38
+in about six minutes. Every bit of an entity goes through the same lane
+select and the same XOR, which are written on whole words, so 8 bits show a
+wrong lane or a lane missing from the tree as well as 128. The overhead rows
+keep all their bits.
 
 Runs
 ~~~~
