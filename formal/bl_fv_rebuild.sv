@@ -1,6 +1,4 @@
-// Rebuild miter: two bl_reasm take the same rows, one with every path valid and one with
-// at most one path erased in each row. Every payload row carries the XOR of its data lanes
-// on the parity path of its frame, so both must merge the same rows.
+// Rebuild miter: one erased path per row must leave the merged rows of bl_reasm unchanged
 module bl_fv_rebuild
   import bl_pkg::*;
 #(
@@ -98,9 +96,9 @@ module bl_fv_rebuild
   // Erasures. A path erased in row 0 fails its identifier check, so it stays erased for
   // the rest of the frame and no other path can be erased in that frame's payload rows.
   logic [NUM_PATHS-1:0] erased_row0_r;
-  logic [NUM_PATHS-1:0] erased_valid;
+  logic [NUM_PATHS-1:0] erased_path_valid;
 
-  assign erased_valid = ~i_erase;
+  assign erased_path_valid = ~i_erase;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) erased_row0_r <= '0;
@@ -125,7 +123,7 @@ module bl_fv_rebuild
   assign erase_ok = !i_row_valid || (i_erase == '0) ||
       (((i_erase & (i_erase - 1'b1)) == '0) && (at_row1 ||
       (at_row0 && jc_next_r.par.valid) ||
-      (!at_row0 && !at_row1 && jc_cur_r.par.valid &&
+      (at_payload && jc_cur_r.par.valid &&
        ((erased_row0_r == '0) || (i_erase == erased_row0_r)))));
 
   // Design
@@ -151,7 +149,7 @@ module bl_fv_rebuild
         .i_row_seq         (row_seq),
         .i_row_word        (row_word),
         .i_row_data        (row_data),
-        .i_row_path_valid  ((u == 0) ? '1 : erased_valid),
+        .i_row_path_valid  ((u == 0) ? '1 : erased_path_valid),
         .o_pay_valid       (pay_valid[u]),
         .o_pay_first       (pay_first[u]),
         .o_pay_seq         (pay_seq[u]),
