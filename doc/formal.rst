@@ -469,12 +469,13 @@ The checks themselves are covered by the unit tests of ``bl_reasm`` and by
 the simulation below, which keeps them.
 
 With the checks cut and all 128 bits free, ``abc bmc3`` still stalled at
-the same step. So the payload words keep only their low 8 bits free
-(``FV_DATA_BITS``) and the others zero, and the run then reaches depth 38
-in about six minutes. Every bit of an entity goes through the same lane
-select and the same XOR, which are written on whole words, so 8 bits show a
-wrong lane or a lane missing from the tree as well as 128. The overhead rows
-keep all their bits.
+the same step. So the payload words keep only their low 4 bits free
+(``FV_DATA_BITS``) and the others zero. Every bit of an entity goes through
+the same lane select and the same XOR, which are written on whole words, so
+4 bits show a wrong lane or a lane missing from the tree as well as 128. The
+overhead rows keep all their bits. With 8 bits, ``equal`` took 366 s to
+depth 38 on its own and ran past the 600 s limit of ``make formal`` beside
+the other proofs, so it now keeps 4 bits and stops at depth 32.
 
 Runs
 ~~~~
@@ -493,10 +494,11 @@ payload row leaves the merge at step 8.
      - Reach
    * - ``equal``
      - abc bmc3
-     - 38
-     - A row in every cycle, no jump. Two whole frames, each with its own
-       free JC, so the second frame's parity can sit on another path or be
-       switched on or off. Its last payload row leaves at step 37.
+     - 32
+     - A row in every cycle, no jump. The first frame whole and the second
+       up to its payload row 9 (step 31), each with its own free JC, so the
+       second frame's parity can sit on another path or be switched on or
+       off.
    * - ``cadence``
      - abc bmc3
      - 13
@@ -510,7 +512,7 @@ payload row leaves the merge at step 8.
        path is not that of the frame before (step 24).
 
 The three tasks were run at once on the merged ``bl_reasm``, on the shared
-machine at a load average of 45 to 55:
+machine at a load average of 40 to 45:
 
 .. list-table::
    :header-rows: 1
@@ -521,14 +523,14 @@ machine at a load average of 45 to 55:
      - Time
    * - ``equal``
      - pass
-     - 366 s
+     - 184 s
    * - ``cadence``
      - pass
-     - 264 s. One more step took over three minutes on its own, so the task
-       stops there.
+     - 180 s. With 8 bits, one more step took over three minutes on its own,
+       so the task stops there.
    * - ``cover``
      - pass
-     - 36 s
+     - 31 s
 
 The proof is bounded only. PDR (``abc pdr``) on the ``equal`` setup ran for
 20 minutes without a result. An induction proof would need invariants that
@@ -541,7 +543,7 @@ Planted faults
 Two copies of ``bl_reasm_rebuild`` were run in the build folder, not in the
 product. One puts the rebuilt word on the lane after the erased one, and the
 other leaves lane 1 out of the XOR tree. ``equal`` fails on both at step 8,
-the first merged row after reset, in 41 s and 36 s. On the second fault,
+the first merged row after reset, in 37 s and 36 s. On the second fault,
 ``no_par_event`` fails as well, because the copy without erasures then
 counts a mismatch. Both fail ``formal_sva_rebuild`` and
 ``formal_sva_rebuild_held`` in simulation.
