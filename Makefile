@@ -34,6 +34,8 @@ TEST_JOBS ?= 0
 TEST_TIMEOUT ?= 600
 # The long top-level run takes about 17 minutes in Verilator on a loaded machine
 COV_TIMEOUT ?= 3000
+# GB that the coverage builds may hold at once, 0 for the machine's memory less 3
+COV_MEMORY ?= 0
 
 .PHONY: help check-tools lint test elab model mutants mutant-proofs coverage formal clean
 
@@ -46,7 +48,8 @@ help:
 	@echo "make elab     synthesis design rules on the builds: $(BUILDS)"
 	@echo "make model    the protocol models (not part of CI)"
 	@echo "make coverage line and branch coverage of every test in Verilator, against 90 %"
-	@echo "              COV_TIMEOUT=<s> stops a Verilator test after s seconds (3000)"
+	@echo "              COV_TIMEOUT=<s> stops a Verilator test after s seconds (3000),"
+	@echo "              COV_MEMORY=<GB> caps the memory of the builds at once"
 	@echo "make formal   the small-size proofs of formal/*.sby"
 	@echo "make mutant-proofs  the equivalence proofs of formal/mutants/m*.sby, each mutant row against the RTL"
 	@echo "make mutants  the mutant table's rows of the units listed in dv/mutants/ci_units.list"
@@ -99,7 +102,7 @@ coverage:
 	@mkdir -p $(BUILD)/coverage
 	status=0; \
 	$(COV_CMD) --tests '$(TESTS)' --jobs $(TEST_JOBS) --timeout $(COV_TIMEOUT) \
-		--out $(BUILD)/coverage || status=1; \
+		--memory $(COV_MEMORY) --out $(BUILD)/coverage || status=1; \
 	$(PYTHON) scripts/coverage_report.py $(BUILD)/coverage/coverage.info \
 		--results $(BUILD)/coverage/results.txt --sources $(BUILD)/coverage/sources.txt \
 		--user-points $(BUILD)/coverage/cover_points.txt || status=1; \

@@ -23,14 +23,27 @@ from run_tests import read_known, read_lists, verdict  # noqa: E402
 VERILATOR = os.environ.get("VERILATOR", "verilator")
 VERILATOR_COVERAGE = os.environ.get("VERILATOR_COVERAGE", "verilator_coverage")
 
-# Warnings do not stop a coverage build: the lint step owns them. The model is
-# compiled at -O1 and its run-once code at -O0, because the compile takes far
-# longer than most tests run. Verilator's runtime goes through coverage_cc.py,
-# which compiles it once at -O2 for every build.
+# Warnings do not stop a coverage build: the lint step owns them. The model's
+# run-once code is compiled at -O0, because the compile takes far longer than
+# most tests run. Verilator's runtime goes through coverage_cc.py, which
+# compiles it once at -O2 for every build.
 COMPILER_WRAPPER = Path(__file__).resolve().parent / "coverage_cc.py"
 BUILD_OPTIONS = ["--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
-                 "--x-initial", "unique", "-Wno-fatal", "--build-jobs", "2",
-                 "-MAKEFLAGS", f"OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O2 OBJCACHE={COMPILER_WRAPPER}"]
+                 "--x-initial", "unique", "-Wno-fatal", "--build-jobs", "2"]
+
+
+def make_flags(model_opt):
+    return ["-MAKEFLAGS", f"OPT_FAST={model_opt} OPT_SLOW=-O0 OPT_GLOBAL=-O2 "
+            f"OBJCACHE={COMPILER_WRAPPER}"]
+
+
+# A unit model compiles at -O0 in 10 to 45 % less CPU time than at -O1, but
+# its runs take four to ten times as long. The compile is paid once per build
+# and the run once per test, so only unit builds of a few test lines use -O0.
+# Top-level tests run for minutes, and their model keeps -O1.
+FAST_MODEL_OPT = "-O1"
+CHEAP_MODEL_OPT = "-O0"
+CHEAP_MODEL_TESTS = 4
 
 # A test line with --random-init starts every register from random values.
 # Verilator has no per-module form, so the whole model starts random.
@@ -64,14 +77,17 @@ class Build:
         digest = hashlib.sha1(key.encode()).hexdigest()[:10]
         self.dir = out / "obj" / f"{top}_{digest}"
         self.exe = self.dir / f"V{top}"
+        self.model_opt = FAST_MODEL_OPT
         self.lock = threading.Lock()
         self.done = False
         self.ok = False
         self.reason = ""
         self.seconds = 0.0
+        self.cpu_seconds = 0.0
 
     def command(self, extra_files):
-        return ([VERILATOR] + BUILD_OPTIONS + ["--top-module", self.top, "-Mdir", str(self.dir)]
+        return ([VERILATOR] + BUILD_OPTIONS + make_flags(self.model_opt)
+                + ["--top-module", self.top, "-Mdir", str(self.dir)]
                 + self.compile_args + ["-f", self.filelist] + extra_files)
 
     def run(self, root, extra_files, timeout):
@@ -85,7 +101,7 @@ class Build:
             with open(log_path, "w") as log:
                 log.write("# " + shlex.join(command) + "\n")
                 log.flush()
-                code = run_process(command, root, log, timeout)
+                code, self.cpu_seconds = run_process(command, root, log, timeout)
             self.seconds = time.monotonic() - start
             self.done = True
             if code is None:
@@ -147,18 +163,26 @@ class MemoryBudget:
 
 
 def run_process(command, root, log, timeout):
+    """Exit code (None after a time-out) and CPU seconds of the process and its children."""
     try:
         process = subprocess.Popen(command, cwd=root, stdout=log, stderr=subprocess.STDOUT,
                                    stdin=subprocess.DEVNULL, start_new_session=True)
     except OSError as error:
         log.write(f"cannot start: {error}\n")
-        return 127
-    try:
-        return process.wait(timeout=timeout)
-    except subprocess.TimeoutExpired:
-        os.killpg(process.pid, signal.SIGKILL)
-        process.wait()
-        return None
+        return 127, 0.0
+    # wait4 rather than wait, for the CPU time of the whole process tree
+    deadline = time.monotonic() + timeout
+    while True:
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            process.returncode = os.waitstatus_to_exitcode(status)
+            return process.returncode, usage.ru_utime + usage.ru_stime
+        if time.monotonic() > deadline:
+            os.killpg(process.pid, signal.SIGKILL)
+            _, _, usage = os.wait4(process.pid, 0)
+            process.returncode = -signal.SIGKILL
+            return None, usage.ru_utime + usage.ru_stime
+        time.sleep(0.2)
 
 
 def files_of(filelist, root, seen=None):
@@ -198,12 +222,13 @@ def run_test(test, build, options, root):
     if data.exists():
         data.unlink()
     if test.error:
-        return test, False, f"{test.origin}: {test.error}", 0.0
+        return test, False, f"{test.origin}: {test.error}", 0.0, 0.0
     if not (root / test.filelist).is_file():
-        return test, False, f"file list {test.filelist} is missing", 0.0
+        return test, False, f"file list {test.filelist} is missing", 0.0, 0.0
     extra = bind_files(test.filelist, root, root / options.binds)
     if not build.run(root, extra, options.build_timeout):
-        return test, False, build.reason + f" ({os.path.relpath(build.dir / 'build.log', root)})", 0.0
+        reason = build.reason + f" ({os.path.relpath(build.dir / 'build.log', root)})"
+        return test, False, reason, 0.0, 0.0
 
     _, run_args = split_args(test)
     command = [str(build.exe), f"+test_name={test.name}", f"+verilator+seed+{test.seed}",
@@ -215,15 +240,15 @@ def run_test(test, build, options, root):
     with open(log_path, "w") as log:
         log.write("# " + shlex.join(command) + "\n")
         log.flush()
-        code = run_process(command, root, log, options.timeout)
+        code, cpu = run_process(command, root, log, options.timeout)
     seconds = time.monotonic() - start
     where = os.path.relpath(log_path, root)
     if code is None:
-        return test, False, f"no end after {options.timeout} s {where}", seconds
+        return test, False, f"no end after {options.timeout} s {where}", seconds, cpu
     passed, reason = verdict(code, log_path.read_text(errors="replace"))
     if passed and not data.is_file():
         passed, reason = False, "wrote no coverage data"
-    return test, passed, "" if passed else f"{reason} {where}", seconds
+    return test, passed, "" if passed else f"{reason} {where}", seconds, cpu
 
 
 def parse_points(path):
@@ -316,6 +341,8 @@ def main():
     parser.add_argument("--jobs", type=int, default=0, help="parallel builds and runs (default: all cores)")
     parser.add_argument("--timeout", type=int, default=600, help="wall-clock seconds per test run")
     parser.add_argument("--build-timeout", type=int, default=3600, help="wall-clock seconds per build")
+    parser.add_argument("--memory", type=float, default=0,
+                        help="GB that builds may take at once (default: the machine's less 3)")
     parser.add_argument("--out", default="build/coverage")
     parser.add_argument("--binds", default="dv/coverage/bind", help="folder of <unit>_cov.sv binds")
     parser.add_argument("--known", default="dv/known_failing.list")
@@ -341,13 +368,20 @@ def main():
                   "sources.txt", "times.txt", "cover_points_by_test.txt"):
         (out / stale).unlink(missing_ok=True)
 
-    # One build per file list, top, parameters and defines
+    # One build per file list, top, parameters and defines. The model's -O level
+    # follows the number of test lines of the build in the whole suite, so a
+    # subset builds it as the full run does.
     builds = {}
+    lines_of = defaultdict(int)
+    for test in read_lists(root):
+        lines_of[(test.filelist, test.top, tuple(split_args(test)[0]))] += 1
     for test in tests:
         compile_args, _ = split_args(test)
         key = (test.filelist, test.top, tuple(compile_args))
         if key not in builds:
             builds[key] = Build(test.filelist, test.top, compile_args, out)
+            if not test.filelist.startswith("dv/top") and lines_of[key] <= CHEAP_MODEL_TESTS:
+                builds[key].model_opt = CHEAP_MODEL_OPT
 
     # Builds run in parallel, and the tests of a build start as soon as it is done.
     # Top-level builds go first because they are the longest.
@@ -362,20 +396,22 @@ def main():
                                             -len(by_build[k]), k))
     results = []
     seconds_of = {}
+    cpu_of = {}
     lock = threading.Lock()
 
     def report(future):
-        test, passed, reason, seconds = future.result()
+        test, passed, reason, seconds, cpu = future.result()
         with lock:
             results.append((test, passed, reason))
             seconds_of[test.name] = seconds
+            cpu_of[test.name] = cpu
             if passed:
                 print(f"PASS   {test.name} ({seconds:.1f} s)", flush=True)
             else:
                 label = "KNOWN " if test.name in known else "FAIL  "
                 print(f"{label} {test.name}: {reason}".rstrip(), flush=True)
 
-    budget = MemoryBudget(max(TOP_BUILD_GB, memory_gb() - RUN_RESERVE_GB))
+    budget = MemoryBudget(max(TOP_BUILD_GB, options.memory or memory_gb() - RUN_RESERVE_GB))
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as run_pool:
         run_futures = []
 
@@ -408,7 +444,7 @@ def main():
         with open(out / "merge.log", "w") as log:
             log.write("# " + shlex.join(command) + "\n")
             log.flush()
-            if run_process(command, root, log, 600) != 0 or not merged.is_file():
+            if run_process(command, root, log, 600)[0] != 0 or not merged.is_file():
                 print(f"the coverage merge failed, see {out / 'merge.log'}")
                 status = 1
     if merged.is_file() and status == 0:
@@ -430,14 +466,16 @@ def main():
         for test, passed, reason in sorted(results, key=lambda r: r[0].name):
             listing.write(f"{test.name} {'passed' if passed else 'failed'} {reason}".rstrip() + "\n")
 
-    # Build and run times, and the tests that reached each cover point
+    # Build and run times (wall and CPU seconds), and the tests that reached each cover point
     with open(out / "times.txt", "w") as listing:
         for key, build in sorted(builds.items(), key=lambda item: -item[1].seconds):
             names = " ".join(t.name for t in by_build[key])
             settings = " ".join(build.compile_args) or "-"
-            listing.write(f"build {build.seconds:8.1f} {build.dir.name} {settings} : {names}\n")
+            listing.write(f"build {build.seconds:8.1f} {build.cpu_seconds:8.1f} {build.dir.name} "
+                          f"{build.model_opt} {settings} : {names}\n")
         for test, _, _ in sorted(results, key=lambda r: -seconds_of.get(r[0].name, 0.0)):
-            listing.write(f"run   {seconds_of.get(test.name, 0.0):8.1f} {test.name}\n")
+            listing.write(f"run   {seconds_of.get(test.name, 0.0):8.1f} "
+                          f"{cpu_of.get(test.name, 0.0):8.1f} {test.name}\n")
     reached_by = defaultdict(list)
     for test, passed, _ in sorted(results, key=lambda r: r[0].name):
         if not passed:
@@ -451,8 +489,9 @@ def main():
             listing.write(f"{label}: {' '.join(reached_by[label])}\n")
 
     build_seconds = sum(b.seconds for b in builds.values())
-    print(f"{len(builds)} builds ({build_seconds:.0f} s of build time), "
-          f"wall time {time.monotonic() - start:.0f} s")
+    build_cpu = sum(b.cpu_seconds for b in builds.values())
+    print(f"{len(builds)} builds ({build_seconds:.0f} s of build time, {build_cpu:.0f} s of CPU), "
+          f"runs {sum(cpu_of.values()):.0f} s of CPU, wall time {time.monotonic() - start:.0f} s")
     known_failed = [t for t, passed, _ in results if not passed and t.name in known]
     failed = [(t, r) for t, passed, r in results if not passed and t.name not in known]
     for test in sorted(known_failed, key=lambda t: t.name):
