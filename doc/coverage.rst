@@ -27,7 +27,8 @@ File                           Content
                                and line
 ``cover_points_by_test.txt``   the passing tests that reached each cover
                                property
-``times.txt``                  seconds of every build and every run
+``times.txt``                  wall-clock and CPU seconds of every build and
+                               every run
 ``run/<test>/``                the log and coverage data of one run
 ``obj/<build>/``               one build, with its ``build.log``
 ``obj/runtime/``               Verilator's runtime objects, shared by the
@@ -58,7 +59,11 @@ The top-level builds start first because they are the longest, the one with
 the most tests first, and the tests of a build start as soon as it is done. Half as many builds as jobs run at
 once, each with two compile jobs. Three settings keep the compile short:
 
-- The model is compiled at ``-O1``, and its run-once code at ``-O0``.
+- The model of a top-level build, or of a unit build with more than four
+  test lines, is compiled at ``-O1``, and the model of any other build at
+  ``-O0``. The run-once code is compiled at ``-O0`` in every build. The
+  number of test lines is counted in the whole suite, so a subset builds
+  each model as the full run does, and ``times.txt`` names the level.
 - Every build sends its compiles through ``scripts/coverage_cc.py``, set as
   Verilator's ``OBJCACHE``. It compiles Verilator's own runtime (the same
   for every build, since the options are the same) once at ``-O2`` and copies
@@ -399,3 +404,71 @@ kept took 751 s, because Verilator and make found every build up to date
 (104 s of build time in all) and only the runs were left. Verilator writes
 the same C++ for the same sources, so a CI that keeps ``build/coverage/obj``
 between runs only recompiles the builds whose sources changed.
+
+Coverage beside the other checks
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``.ci/run`` now starts ``make coverage`` first, in the background, and runs
+lint, elaboration, the tests, the mutants and the proofs beside it, in their
+old order. The coverage log is printed when it ends, and CI fails if any step
+failed. The steps before coverage leave most cores idle for minutes at a
+time, because lint and elaboration run one job and the proofs four, while
+the coverage builds can use any core that is free. Coverage's builds are held
+to 12 GB (``COV_MEMORY=12``), so three top-level builds run at once instead
+of four. A top-level test in the simulator peaked at 0.62 GB, so eight of
+them, the proofs and the coverage builds fit in the machine's 24 GB.
+
+We did not run the whole of CI on the shared machine, so the gain is an
+estimate from the clean-clone run above: 908 s for the steps before coverage
+and 1,357 s for coverage, one after the other, with coverage keeping the
+eight cores busy. Side by side, CI takes at least the longest coverage chain
+(876 s) and at least the CPU time of all steps spread over eight cores. If
+the steps before coverage kept four cores busy on average, that is
+(1,357 × 8 + 908 × 4) / 8 = 1,811 s, 30 minutes instead of 38.
+
+Model optimization of unit builds
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A unit model compiles faster at ``-O0``, but its runs then take four to eleven
+times as long. We built the same unit builds at both levels and counted CPU
+time, user and system, of Verilator and its compiles together. The runner
+now writes these CPU seconds to ``times.txt`` beside the wall-clock times,
+which say little on a machine shared at a load average of 40 to 90.
+
+=================================  =====  =================  =================
+Build                              Lines  ``-O1``, build     ``-O0``, build
+                                          and runs (s)       and runs (s)
+=================================  =====  =================  =================
+``tb_reasm``, 8 paths, 64 words    1      435 + 0.1          152 + 0.5
+``tb_fv_rebuild``                  2      84 + 1             41 + 11
+``tb_deskew``, default             18     84 + 4             74 + 20
+``tb_bl_resize``, default          26     119 + 3            107 + 11
+=================================  =====  =================  =================
+
+A build with many test lines gains little or loses, so only unit builds of
+up to four test lines use ``-O0``. That is 78 of the 92 unit builds, with 114
+test lines.
+
+On a subset of 13 unit builds and 27 tests (``reasm_*`` and the
+``formal_sva_*`` tests of the map, deskew and resize harnesses, four jobs),
+the whole runner took 843 s of CPU time with this rule (``/usr/bin/time``,
+at a load average of 27 to 41), against 1,752 s with every model at ``-O1``
+(load 40 to 90). The merged coverage trace of the subset was the same, line
+for line and count for count, and the tests drew the same random values.
+
+Two other changes were measured and left out:
+
+- Coverage off in the testbench, through a Verilator configuration file with
+  ``coverage_off`` for every folder of the file list outside ``rtl/``. The
+  four-path top-level model shrank from 49.4 MB to 46.9 MB of C++, but the
+  subset above at ``-O1`` took 1,805 s of CPU time instead of 1,752 s, which
+  is within the spread of the machine. It also changed the order of the
+  random draws, as a new seed would (``formal_sva_resize`` ended 138
+  handshakes NACKED instead of 135).
+- Fewer builds. No test line forces a build of its own through a per-test
+  option, and ``--random-init`` only adds a plusarg in Verilator. Of the 101
+  builds, two could be saved by testbench changes: ``GUARD`` of
+  ``tb_fv_deskew`` only sets ``cfg.guard_words`` and could be a plusarg, and
+  ``tb_fv_map`` could always build its demapper and choose it by plusarg.
+  The other parameters set the size of the design, and
+  ``BL_STRIPE_UNDERRUN_TEST`` is a define of the RTL.
