@@ -511,8 +511,9 @@ payload row leaves the merge at step 8.
        four paths (step 8), and a rebuilt word in a merged frame whose parity
        path is not that of the frame before (step 24).
 
-The three tasks were run at once on the merged ``bl_reasm``, on the shared
-machine at a load average of 40 to 45:
+These times are from ``make formal`` on the merged ``bl_reasm``, four tasks
+at a time on the shared machine at a load average of 15 to 40. The three
+tasks run at once on their own took 184 s, 180 s and 31 s.
 
 .. list-table::
    :header-rows: 1
@@ -523,14 +524,14 @@ machine at a load average of 40 to 45:
      - Time
    * - ``equal``
      - pass
-     - 184 s
+     - 453 s
    * - ``cadence``
      - pass
-     - 180 s. With 8 bits, one more step took over three minutes on its own,
+     - 371 s. With 8 bits, one more step took over three minutes on its own,
        so the task stops there.
    * - ``cover``
      - pass
-     - 31 s
+     - 50 s
 
 The proof is bounded only. PDR (``abc pdr``) on the ``equal`` setup ran for
 20 minutes without a result. An induction proof would need invariants that
