@@ -90,9 +90,18 @@ Path states
    * - DROP
      - no
      - low
-     - OFF when disabled
+     - PARK when its ``tx_path_enable`` bit is clear
+   * - PARK
+     - no
+     - low
+     - WAIT when its ``tx_path_enable`` bit is set
 
-The FIFO of a path is held in reset in OFF and DROP, so a dropped path loses
+DROP and PARK read the ``tx_path_enable`` bit itself, not the enable that a
+member or the parity path in force holds high, so a dropped member or parity
+path also comes back only when software clears and sets its bit. It then
+joins at a frame start like any other path.
+
+The FIFO of a path is held in reset in OFF, DROP and PARK, so a dropped path loses
 the rest of its frame at once. A joining path is released once its FIFO holds
 as much as the fullest running path, or when full if none runs, so it starts
 with word 0 of a frame and with the same margin as the others. A path
@@ -144,9 +153,8 @@ The parity path follows the rules of any sending path, with these points
 to note:
 
 * The parity path in force sends whatever its ``tx_path_enable`` bit, like
-  a member in force. Because its enable is held, a parity path in force
-  that is dropped for underrun or as stuck stays out until a reconfiguration
-  removes the parity from it.
+  a member in force. When it is dropped for underrun or as stuck, it comes
+  back like any dropped path once software clears and sets its bit.
 * Before the frame S that adds it, the future parity path is a standby and
   sends stuff. A commit is refused when that path is not enabled, so in
   normal use it is already running when S comes.

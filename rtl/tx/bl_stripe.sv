@@ -272,7 +272,11 @@ module bl_stripe
           else if (enable[p]) state_r[p] <= PATH_RUN;
           else state_r[p] <= frame_end ? PATH_DRAIN : PATH_STOP;
           PATH_DRAIN: if (fifo_empty[p]) state_r[p] <= PATH_OFF;
-          default: if (!enable[p]) state_r[p] <= PATH_OFF;
+
+          // A dropped path waits for software to clear and set its own enable
+          // bit. A member's enable is forced high, so the bit is read raw here.
+          PATH_DROP: if (!i_cfg.tx_path_enable[p]) state_r[p] <= PATH_PARK;
+          PATH_PARK: if (i_cfg.tx_path_enable[p]) state_r[p] <= PATH_WAIT;
         endcase
       end
     end

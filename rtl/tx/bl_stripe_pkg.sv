@@ -9,7 +9,8 @@ package bl_stripe_pkg;
     PATH_RUN   = 3'd3,
     PATH_STOP  = 3'd4,
     PATH_DRAIN = 3'd5,
-    PATH_DROP  = 3'd6
+    PATH_DROP  = 3'd6,
+    PATH_PARK  = 3'd7
   } path_state_e;
 
 endpackage

@@ -673,17 +673,12 @@ module tb_stripe #(
       "stuck": begin
         if (stucks[event_path] != 1)
           fail($sformatf("stuck path %0d alarmed %0d times", event_path, stucks[event_path]));
-        // A dropped member or parity path stays out until a reconfiguration
-        // removes it
-        if (mask_old[event_path] || parity_held(event_path)) begin
-          if (joins[event_path] != 1)
-            fail($sformatf("stuck path %0d joined %0d times", event_path, joins[event_path]));
-        end else begin
-          if (joins[event_path] != 2)
-            fail($sformatf("stuck path %0d joined %0d times", event_path, joins[event_path]));
-          if (rx_frames[event_path] < 2)
-            fail("stuck path sent no frame after it was enabled again");
-        end
+        // Every dropped path, a member or the parity path in force too, comes
+        // back once its enable bit is cleared and set again
+        if (joins[event_path] != 2)
+          fail($sformatf("stuck path %0d joined %0d times", event_path, joins[event_path]));
+        if (rx_frames[event_path] < 2)
+          fail("stuck path sent no frame after it was enabled again");
       end
       "disable":
       if (mask_old[event_path] || parity_held(event_path)) begin
