@@ -5,6 +5,8 @@ module bl_resize_cov (
     input bl_pkg::cmd_t                        i_cmd,
     input logic         [bl_pkg::SLOTS_Q_W-1:0] o_slots_q,
     input logic         [bl_pkg::MAX_PATHS-1:0] o_mask_old,
+    input bl_pkg::par_t                        o_par_old,
+    input bl_pkg::msg_t                        o_req_msg,
     input bl_pkg::rsz_status_t                 o_status
 );
   import bl_pkg::*;
@@ -47,6 +49,20 @@ module bl_resize_cov (
       mask_prev_r != '0 && (o_mask_old & ~mask_prev_r) != '0 && o_slots_q != '0);
   resize_path_removed: cover property (@(posedge i_clk) disable iff (!counting)
       o_mask_old != '0 && (mask_prev_r & ~o_mask_old) != '0 && o_slots_q != '0);
+
+  // Parity in force added, removed or moved by a PREQ
+  par_t par_prev_r;
+
+  always_ff @(posedge i_clk) par_prev_r <= o_par_old;
+
+  resize_preq_sent: cover property (@(posedge i_clk) disable iff (!counting)
+      o_req_msg.mtype == MSG_PREQ);
+  resize_parity_added: cover property (@(posedge i_clk) disable iff (!counting)
+      !par_prev_r.valid && o_par_old.valid && o_slots_q != '0);
+  resize_parity_removed: cover property (@(posedge i_clk) disable iff (!counting)
+      par_prev_r.valid && !o_par_old.valid);
+  resize_parity_moved: cover property (@(posedge i_clk) disable iff (!counting)
+      par_prev_r.valid && o_par_old.valid && par_prev_r.idx != o_par_old.idx);
 endmodule
 
 bind bl_resize bl_resize_cov u_resize_cov (.*);

@@ -387,8 +387,9 @@ module tb_bl_resize;
         // The parity in force is what the status shows, and the armed one
         // is the target
         if (status[e].tx_parity != par_old[e] || status[e].tx_members != mask_old[e])
-          fail($sformatf("end %0d: status shows %h, %h in force", e, status[e].tx_members,
-                         status[e].tx_parity));
+          fail($sformatf(
+               "end %0d: status shows %h, %h in force", e, status[e].tx_members, status[e].tx_parity
+               ));
         if (!switch_armed[e] && par_new[e] != par_old[e])
           fail($sformatf("end %0d: parity %h announced while nothing is armed", e, par_new[e]));
         if (switch_armed[e] && open[e] && par_new[e] != want_par[e])
@@ -425,13 +426,24 @@ module tb_bl_resize;
           if (want_par[e] != agreed_par[e]) begin
             if (req_msg[e].mtype != MSG_PREQ || req_msg[e].arg != {want_par[e], agreed_mask[e]} ||
                 want_slots[e] != agreed_slots[e] || want_mask[e] != agreed_mask[e])
-              fail($sformatf("end %0d: %s %h asked for parity %h on members %h", e,
-                             req_msg[e].mtype.name(), req_msg[e].arg, want_par[e],
-                             agreed_mask[e]));
+              fail($sformatf(
+                   "end %0d: %s %h asked for parity %h on members %h",
+                   e,
+                   req_msg[e].mtype.name(),
+                   req_msg[e].arg,
+                   want_par[e],
+                   agreed_mask[e]
+                   ));
           end else if (req_msg[e].mtype != MSG_REQ ||
                        req_msg[e].arg != {1'b0, want_slots[e], want_mask[e]}) begin
-            fail($sformatf("end %0d: %s %h asked for %0d slots on %h", e,
-                           req_msg[e].mtype.name(), req_msg[e].arg, want_slots[e], want_mask[e]));
+            fail($sformatf(
+                 "end %0d: %s %h asked for %0d slots on %h",
+                 e,
+                 req_msg[e].mtype.name(),
+                 req_msg[e].arg,
+                 want_slots[e],
+                 want_mask[e]
+                 ));
           end
           checks <= checks + 1;
         end
@@ -473,8 +485,12 @@ module tb_bl_resize;
         end
         if (model_commits && open[e] && !status[e].busy &&
             taken_model[e] != (status[e].result != RSZ_REFUSED))
-          fail($sformatf("end %0d: result %s, the commit rules say %s", e,
-                         status[e].result.name(), taken_model[e] ? "taken" : "refused"));
+          fail($sformatf(
+               "end %0d: result %s, the commit rules say %s",
+               e,
+               status[e].result.name(),
+               taken_model[e] ? "taken" : "refused"
+               ));
         if (status[e].result != RSZ_REFUSED || !status[e].busy) begin
           if (open[e] && frames[e] - open_frame[e] > open_bound[e])
             fail($sformatf(
@@ -667,6 +683,7 @@ module tb_bl_resize;
   // A commit of a new target; the bound is the timeout, two leads and the ramp
   task automatic commit(input int e, input int unsigned slots, input logic [MAX_PATHS-1:0] mask,
                         input int unsigned slope);
+    par_t par;
     // Not in the cycle of a result, so that the result is judged by its own target
     @(negedge clk);
     while (status[e].result_pulse) @(negedge clk);
@@ -674,11 +691,12 @@ module tb_bl_resize;
     cfg[e].tx_members = mask;
     cfg[e].slope      = SLOPE_W'(slope);
     cmd[e].commit     = 1'b1;
+    par               = par_norm(cfg[e].tx_parity);
     if (!status[e].busy && (SLOTS_W'(slots) != agreed_slots[e] || mask != agreed_mask[e] ||
-                            par_norm(cfg[e].tx_parity) != agreed_par[e])) begin
+                            par != agreed_par[e])) begin
       want_slots[e] = SLOTS_W'(slots);
       want_mask[e] = mask;
-      want_par[e] = par_norm(cfg[e].tx_parity);
+      want_par[e] = par;
       taken_model[e] = commit_taken(e, slots, mask, cfg[e].tx_parity, slope);
       want_slope[e] = SLOPE_W'(slope);
       open[e] = 1'b1;
@@ -712,6 +730,7 @@ module tb_bl_resize;
                           input int unsigned slope);
     int unsigned start;
     int unsigned seen;
+    par_t        par;
     seen = results[e];
     commit(e, slots, mask, slope);
     start = frames[e];
@@ -721,13 +740,18 @@ module tb_bl_resize;
         fail($sformatf("end %0d: the bring-up did not end", e));
     end
     if (results[e] != seen) fail($sformatf("end %0d: the bring-up raised a result event", e));
-    if (mask_old[e] != mask || slots_q[e] != {SLOTS_W'(slots), 8'h00} ||
-        par_old[e] != par_norm(cfg[e].tx_parity))
-      fail($sformatf("end %0d: bring-up ended at %h, %0d slots, parity %h", e, mask_old[e],
-                     slots_q[e] >> 8, par_old[e]));
+    par = par_norm(cfg[e].tx_parity);
+    if (mask_old[e] != mask || slots_q[e] != {SLOTS_W'(slots), 8'h00} || par_old[e] != par)
+      fail($sformatf(
+           "end %0d: bring-up ended at %h, %0d slots, parity %h",
+           e,
+           mask_old[e],
+           slots_q[e] >> 8,
+           par_old[e]
+           ));
     agreed_slots[e] = SLOTS_W'(slots);
     agreed_mask[e]  = mask;
-    agreed_par[e]   = par_norm(cfg[e].tx_parity);
+    agreed_par[e]   = par;
     open[e]         = 1'b0;
   endtask
 
@@ -800,8 +824,8 @@ module tb_bl_resize;
   function automatic bit commit_taken(input int e, input int unsigned slots,
                                       input logic [MAX_PATHS-1:0] mask, input par_t par,
                                       input int unsigned slope);
-    bit ok;
-    bit started;
+    bit   ok;
+    bit   started;
     par_t target;
     target = par_norm(par);
     started = agreed_slots[e] != 0 || agreed_mask[e] != 0;
@@ -815,8 +839,7 @@ module tb_bl_resize;
       else if (!cfg[e].tx_path_enable[target.idx] || mask[target.idx]) ok = 0;
       if (mask == 0) ok = 0;
     end
-    if (started && target != agreed_par[e] &&
-        (slots != agreed_slots[e] || mask != agreed_mask[e]))
+    if (started && target != agreed_par[e] && (slots != agreed_slots[e] || mask != agreed_mask[e]))
       ok = 0;
     return ok;
   endfunction
@@ -826,10 +849,10 @@ module tb_bl_resize;
                                         input par_t rx_par, input logic [MAX_PATHS-1:0] enable,
                                         input logic [NUM_PATHS-1:0] lock,
                                         input logic [NUM_PATHS-1:0] window);
-    logic [MAX_PATHS-1:0] mask;
-    logic [MAX_PATHS-1:0] judged;
-    int unsigned          high;
-    int unsigned          idx;
+    logic        [MAX_PATHS-1:0] mask;
+    logic        [MAX_PATHS-1:0] judged;
+    int unsigned                 high;
+    int unsigned                 idx;
     mask   = m.arg[7:0];
     high   = m.arg[15:8];
     judged = '0;
@@ -846,8 +869,12 @@ module tb_bl_resize;
         if (!(rx_par.valid && rx_par.idx == idx)) judged[idx] = 1'b1;
       end
     end
-    for (int p = 0; p < NUM_PATHS; p++) if (judged[p] && (!enable[p] || !lock[p])) return NACK_NOT_LOCK;
-    for (int p = 0; p < NUM_PATHS; p++) if (judged[p] && !window[p]) return NACK_WINDOW;
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      if (judged[p] && (!enable[p] || !lock[p])) return NACK_NOT_LOCK;
+    end
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      if (judged[p] && !window[p]) return NACK_WINDOW;
+    end
     return 0;
   endfunction
 
@@ -1459,8 +1486,8 @@ module tb_bl_resize;
     for (int attempt = 0; attempt < 6; attempt++) begin
       cfg[e].tx_parity = par;
       // The first three request copies of the attempt are lost
-      drop_req_lo[e] = int'(frame_seq[e]) + 1;
-      drop_req_hi[e] = int'(frame_seq[e]) + 3;
+      drop_req_lo[e]   = int'(frame_seq[e]) + 1;
+      drop_req_hi[e]   = int'(frame_seq[e]) + 3;
       commit(e, slots, mask, 256);
       next_result(e, open_bound[e] + 2, result);
       drop_req_lo[e] = -1;
@@ -1476,8 +1503,8 @@ module tb_bl_resize;
   task automatic expect_far_parity(input int e);
     wait_frames(e, lead_of(e) + 6);
     if (rx_parity[1-e] != par_old[e])
-      fail($sformatf("end %0d receives parity %h, end %0d sends %h", 1 - e, rx_parity[1-e], e,
-                     par_old[e]));
+      fail($sformatf(
+           "end %0d receives parity %h, end %0d sends %h", 1 - e, rx_parity[1-e], e, par_old[e]));
     checks = checks + 1;
   endtask
 
@@ -1677,7 +1704,7 @@ module tb_bl_resize;
     want = judge(m, rx_members[1], rx_parity[1], cfg[1].rx_path_enable, locked[1], in_window[1]);
     @(negedge clk);
     forge_msg[0] = m;
-    forge_on[0]  = 1'b1;
+    forge_on[0] = 1'b1;
     start = frames[0];
     while (!(status[1].far_busy && far_txn[1] == m.txn && far_arg[1] == m.arg)) begin
       @(posedge clk);
@@ -1725,7 +1752,7 @@ module tb_bl_resize;
     wait_hold(0);
     model_commits = 1'b1;
 
-    locked[1][2] = 1'b0;
+    locked[1][2]  = 1'b0;
     commit_answered(two, parity(2));
     locked[1][2] = 1'b1;
     cfg[1].rx_path_enable = BUILT & ~path(2);
@@ -1743,8 +1770,8 @@ module tb_bl_resize;
     in_window[1][2] = 1'b0;
     commit_answered(two, '0);
     if (par_old[0] != '0) fail("the parity removal did not land");
-    locked[1]    = '1;
-    in_window[1] = '1;
+    locked[1]     = '1;
+    in_window[1]  = '1;
 
     // Forged requests on a receive side that the test sets
     hold_rx[1]    = 1'b1;
@@ -1809,7 +1836,7 @@ module tb_bl_resize;
     model_commits = 1'b0;
     for (int r = 0; r < 6; r++) answers[r] = 0;
 
-    cycle = 0;
+    cycle  = 0;
     checks = 0;
     for (int e = 0; e < 2; e++) begin
       tx_rst_n[e]           = 1'b0;
