@@ -134,7 +134,6 @@ module bl_resize
   logic        [MAX_PATHS-1:0] cur_mask_r;
   logic        [  SLOTS_W-1:0] tgt_slots_r;
   logic        [MAX_PATHS-1:0] tgt_mask_r;
-  par_t                        cur_par_r;
   par_t                        tgt_par_r;
   logic                        parity_r;
   logic        [  SLOPE_W-1:0] slope_r;
@@ -198,7 +197,7 @@ module bl_resize
     commit_mask  = i_cfg.tx_members;
     force_slots  = (state_r == RQ_IDLE) ? cur_slots_r : tgt_slots_r;
     force_mask   = (state_r == RQ_IDLE) ? cur_mask_r : tgt_mask_r;
-    force_par    = (state_r == RQ_IDLE) ? cur_par_r : tgt_par_r;
+    force_par    = (state_r == RQ_IDLE) ? par_old_r : tgt_par_r;
     commit       = i_cmd.commit;
 
     // A parity field without PV is taken as all zero, as the JC carries it
@@ -212,7 +211,7 @@ module bl_resize
                      commit_par != force_par;
 
     // Parity and slots or members in one commit; the bring-up takes all three
-    par_mixed = started_r && commit_par != cur_par_r &&
+    par_mixed = started_r && commit_par != par_old_r &&
                 (commit_slots != cur_slots_r || commit_mask != cur_mask_r);
 
     // The first commit with slots above zero starts the container
@@ -220,7 +219,7 @@ module bl_resize
     else check_start = commit && commit_changes && state_r == RQ_IDLE && !holding_r;
 
     rsp_take = i_rx_frame && i_rx_rsp_ok;
-    req_arg = parity_r ? {tgt_par_r, cur_mask_r} : {1'b0, tgt_slots_r, tgt_mask_r};
+    req_arg = parity_r ? {tgt_par_r, mask_old_r} : {1'b0, tgt_slots_r, tgt_mask_r};
     ack_good = rsp_take && i_rx_rsp_msg.mtype == MSG_ACK && i_rx_rsp_msg.txn == txn_r &&
                i_rx_rsp_msg.arg == req_arg;
     nack_good = rsp_take && i_rx_rsp_msg.mtype == MSG_NACK && i_rx_rsp_msg.txn == txn_r;
@@ -271,7 +270,6 @@ module bl_resize
       cur_mask_r     <= '0;
       tgt_slots_r    <= '0;
       tgt_mask_r     <= '0;
-      cur_par_r      <= '0;
       tgt_par_r      <= '0;
       parity_r       <= 1'b0;
       slope_r        <= '0;
@@ -318,7 +316,7 @@ module bl_resize
             tgt_slots_r <= commit_slots;
             tgt_mask_r  <= commit_mask;
             tgt_par_r   <= commit_par;
-            parity_r    <= started_r && commit_par != cur_par_r;
+            parity_r    <= started_r && commit_par != par_old_r;
             slope_r     <= i_cfg.slope;
             ramp_r      <= commit_slots != cur_slots_r;
             up_r        <= commit_slots > cur_slots_r;
@@ -398,7 +396,6 @@ module bl_resize
             end else begin
               cur_slots_r    <= tgt_slots_r;
               cur_mask_r     <= tgt_mask_r;
-              cur_par_r      <= tgt_par_r;
               result_r       <= RSZ_DONE;
               result_pulse_r <= handshake_r;
               state_r        <= RQ_IDLE;
@@ -422,7 +419,6 @@ module bl_resize
               end else begin
                 cur_slots_r    <= tgt_slots_r;
                 cur_mask_r     <= tgt_mask_r;
-                cur_par_r      <= tgt_par_r;
                 result_r       <= RSZ_DONE;
                 result_pulse_r <= handshake_r;
                 state_r        <= RQ_IDLE;
@@ -440,7 +436,6 @@ module bl_resize
             armed_r        <= 1'b0;
             cur_slots_r    <= tgt_slots_r;
             cur_mask_r     <= tgt_mask_r;
-            cur_par_r      <= tgt_par_r;
             result_r       <= RSZ_DONE;
             result_pulse_r <= handshake_r;
             state_r        <= RQ_IDLE;
