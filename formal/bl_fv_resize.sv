@@ -19,6 +19,7 @@ module bl_fv_resize
     input logic [1:0]                i_commit,
     input logic [1:0][  SLOTS_W-1:0] i_slots,
     input logic [1:0][NUM_PATHS-1:0] i_members,
+    input par_t [1:0]                i_parity,
     input logic [1:0][          1:0] i_slope_shift,
     input logic [1:0]                i_deliver,
     input logic [1:0]                i_req_lost,
@@ -78,6 +79,7 @@ module bl_fv_resize
       cfg[e]                = '0;
       cfg[e].slots          = i_slots[e];
       cfg[e].tx_members     = MAX_PATHS'(i_members[e]);
+      cfg[e].tx_parity      = i_parity[e];
       cfg[e].slope          = SLOPE_W'(256 >> i_slope_shift[e]);
       cfg[e].tx_path_enable = BUILT;
       cfg[e].rx_path_enable = BUILT;
@@ -107,6 +109,7 @@ module bl_fv_resize
   msg_t        [1:0]                rsp_msg;
   logic        [1:0][SLOTS_Q_W-1:0] slots_q;
   logic        [1:0][MAX_PATHS-1:0] mask_old;
+  par_t        [1:0]                par_old;
   logic        [1:0][    SEQ_W-1:0] switch_seq;
   logic        [1:0]                switch_armed;
   rsz_status_t [1:0]                status;
@@ -163,11 +166,14 @@ module bl_fv_resize
         .i_rx_locked     (i_locked[e]),
         .i_rx_in_window  (i_in_window[e]),
         .i_rx_members    (mask_old[1-e][NUM_PATHS-1:0]),
+        .i_rx_parity     (par_old[1-e]),
         .o_slots_q       (slots_q[e]),
         .o_slots_target  (),
         .o_slot_step_q   (),
         .o_mask_old      (mask_old[e]),
         .o_mask_new      (),
+        .o_par_old       (par_old[e]),
+        .o_par_new       (),
         .o_switch_seq    (switch_seq[e]),
         .o_switch_armed  (switch_armed[e]),
         .o_req_msg       (req_msg[e]),
@@ -182,6 +188,7 @@ module bl_fv_resize
   logic [1:0][SEQ_W-1:0] far_switch_seq;
   logic [1:0][      3:0] far_txn;
   logic [1:0][     15:0] far_arg;
+  logic [1:0]            far_preq;
 
   assign far_open[0]         = g_end[0].u_resize.u_rsp.o_open;
   assign far_open[1]         = g_end[1].u_resize.u_rsp.o_open;
@@ -193,9 +200,11 @@ module bl_fv_resize
   assign far_txn[1]          = g_end[1].u_resize.u_rsp.txn_r;
   assign far_arg[0]          = g_end[0].u_resize.u_rsp.arg_r;
   assign far_arg[1]          = g_end[1].u_resize.u_rsp.arg_r;
+  assign far_preq[0]         = g_end[0].u_resize.u_rsp.preq_r;
+  assign far_preq[1]         = g_end[1].u_resize.u_rsp.preq_r;
 
   // Reference of each direction. A transaction is one busy period of the
-  // requester, and every REQ opens a new epoch. Messages in the channel and
+  // requester, and every REQ or PREQ opens a new epoch. Messages in the channel and
   // the far end's record carry the epoch they belong to, so that a message
   // of an older request can be told from one of the open request even when
   // the transaction numbers have wrapped.
@@ -208,6 +217,11 @@ module bl_fv_resize
   logic [1:0][          3:0] txn_r;
   logic [1:0][  SLOTS_W-1:0] commit_slots_r;
   logic [1:0][NUM_PATHS-1:0] commit_members_r;
+  par_t [1:0]                commit_par_r;
+  par_t [1:0]                old_par_r;
+  par_t [1:0]                tgt_par_r;
+  logic [1:0]                parity_req_r;
+  msg_t [1:0]                req_expected;
   logic [1:0][          1:0] commit_shift_r;
   logic [1:0][          1:0] tgt_shift_r;
   logic [1:0][  SLOTS_W-1:0] old_slots_r;
@@ -239,6 +253,17 @@ module bl_fv_resize
     return slots[SLOTS_Q_W-1:SLOT_FRAC_W];
   endfunction
 
+  // The parity field as the unit takes it: all zero without PV
+  function automatic par_t par_norm(input par_t par);
+    par_t result;
+    result = '0;
+    if (par.valid) begin
+      result.valid = 1'b1;
+      result.idx   = par.idx;
+    end
+    return result;
+  endfunction
+
   // Ramp length in frames, ceil(256 x D / slope), with slope = 256 >> shift
   function automatic logic [COUNT_W-1:0] ramp_frames(
       input logic [SLOTS_W-1:0] from, input logic [SLOTS_W-1:0] to, input logic [1:0] shift);
@@ -251,7 +276,7 @@ module bl_fv_resize
     for (int d = 0; d < 2; d++) begin
       busy[d] = status[d].busy;
       opened[d] = busy[d] && !busy_r[d];
-      asked[d] = req_msg[d].mtype == MSG_REQ;
+      asked[d] = req_msg[d].mtype inside {MSG_REQ, MSG_PREQ};
       new_request[d] = asked[d] && !asked_r[d];
       epoch_now[d] = epoch_r[d] + EPOCH_W'(new_request[d]);
       ended[d] = status[d].result_pulse && busy_r[d] && !busy[d];
@@ -266,12 +291,26 @@ module bl_fv_resize
            rx_rsp_msg[d].mtype == MSG_NACK);
 
       // Requests of end d that the responder of end 1 - d takes
-      far_takes_req[d] = rx_frame[1-d] && rx_req_ok[1-d] && rx_req_msg[1-d].mtype == MSG_REQ &&
+      far_takes_req[d] = rx_frame[1-d] && rx_req_ok[1-d] &&
+          rx_req_msg[1-d].mtype inside {MSG_REQ, MSG_PREQ} &&
           !(far_open[1-d] && far_txn[1-d] == rx_req_msg[1-d].txn &&
-            far_arg[1-d] == rx_req_msg[1-d].arg);
+            far_arg[1-d] == rx_req_msg[1-d].arg &&
+            far_preq[1-d] == (rx_req_msg[1-d].mtype == MSG_PREQ));
       far_takes_switch[d] = rx_frame[1-d] && rx_req_ok[1-d] &&
           rx_req_msg[1-d].mtype == MSG_SWITCH && far_open[1-d] &&
           far_txn[1-d] == rx_req_msg[1-d].txn;
+
+      // The request of the open transaction: PREQ for a change of the
+      // parity alone, with the members in force
+      req_expected[d] = '0;
+      req_expected[d].txn = txn_r[d];
+      if (tgt_par_r[d] != old_par_r[d]) begin
+        req_expected[d].mtype = MSG_PREQ;
+        req_expected[d].arg   = {tgt_par_r[d], old_mask_r[d]};
+      end else begin
+        req_expected[d].mtype = MSG_REQ;
+        req_expected[d].arg   = {1'b0, tgt_slots_r[d], tgt_mask_r[d]};
+      end
     end
   end
 
@@ -279,6 +318,7 @@ module bl_fv_resize
     for (int d = 0; d < 2; d++) begin
       commit_slots_r[d]   <= i_slots[d];
       commit_members_r[d] <= i_members[d];
+      commit_par_r[d]     <= par_norm(i_parity[d]);
       commit_shift_r[d]   <= i_slope_shift[d];
     end
   end
@@ -300,6 +340,7 @@ module bl_fv_resize
         flight_at_s_r[d]      <= 1'b0;
         s_arrived_r[d]        <= 1'b0;
         req_lost_run_r[d]     <= '0;
+        parity_req_r[d]       <= 1'b0;
       end else begin
         busy_r[d]  <= busy[d];
         asked_r[d] <= asked[d];
@@ -311,6 +352,8 @@ module bl_fv_resize
           old_mask_r[d] <= mask_old[d];
           tgt_slots_r[d] <= commit_slots_r[d];
           tgt_mask_r[d] <= MAX_PATHS'(commit_members_r[d]);
+          old_par_r[d] <= par_old[d];
+          tgt_par_r[d] <= commit_par_r[d];
           tgt_shift_r[d] <= commit_shift_r[d];
           bound_r[d] <= COUNT_W'(TIMEOUT + 2 * LEAD + CHECK_FRAMES + 1) + ramp_frames(
               slots_of(slots_q[d]), commit_slots_r[d], commit_shift_r[d]
@@ -327,8 +370,9 @@ module bl_fv_resize
         else if (frame_start[d]) frames_open_r[d] <= frames_open_r[d] + 1'b1;
 
         if (new_request[d]) begin
-          handshake_r[d] <= 1'b1;
-          txn_r[d]       <= req_msg[d].txn;
+          handshake_r[d]  <= 1'b1;
+          txn_r[d]        <= req_msg[d].txn;
+          parity_req_r[d] <= req_msg[d].mtype == MSG_PREQ;
         end
 
         // Switch frame named by this end
@@ -626,8 +670,10 @@ module bl_fv_resize
       if (gap_r[e] < GAP_W'(FRAME_MIN)) assume (!frame_start[e]);
       if (gap_r[e] >= GAP_W'(FRAME_MAX)) assume (frame_start[e]);
 
-      // Small targets, so that the ramps stay short
+      // Small targets, so that the ramps stay short, and parity fields of
+      // the form the registers give, on a built path
       assume (32'(i_slots[e]) <= SLOTS_LIMIT);
+      assume (i_parity[e].rsv == '0 && 32'(i_parity[e].idx) < NUM_PATHS);
       assume (i_slope_shift[e] != 2'd3);
 
       // At most REQ_LOSSES request copies lost in a row
@@ -643,7 +689,8 @@ module bl_fv_resize
       // One request at a time: its number and target stay put
       if (asked[0]) begin
         assert (busy[0]);
-        assert (req_msg[0].arg == {1'b0, tgt_slots_r[0], tgt_mask_r[0]});
+        assert (req_msg[0].mtype == req_expected[0].mtype);
+        assert (req_msg[0].arg == req_expected[0].arg);
         if (asked_r[0]) assert (req_msg[0].txn == txn_r[0]);
       end
       if (aborted[0]) assert (!named_r[0]);
@@ -658,6 +705,7 @@ module bl_fv_resize
       if (aborted[0]) begin
         assert (slots_q[0] == {old_slots_r[0], SLOT_FRAC_W'(0)});
         assert (mask_old[0] == old_mask_r[0]);
+        assert (par_old[0] == old_par_r[0]);
         assert (!switch_armed[0]);
       end
 `endif
@@ -685,6 +733,7 @@ module bl_fv_resize
   always_comb begin
     if (i_rst_n && !fv_init_r) begin
       cover (ended[0] && handshake_r[0] && status[0].result == RSZ_DONE);
+      cover (ended[0] && parity_req_r[0] && status[0].result == RSZ_DONE);
       cover (ended[0] && status[0].result == RSZ_NACKED);
       cover (ended[0] && status[0].result == RSZ_TIMEOUT);
     end
@@ -718,8 +767,8 @@ module bl_fv_resize
 
     property p_request_held;
       @(posedge i_clk) disable iff (!i_rst_n) asked[d] |->
-        busy[d] && (req_msg[d].arg == {1'b0, tgt_slots_r[d], tgt_mask_r[d]}) &&
-        (!asked_r[d] || req_msg[d].txn == txn_r[d]);
+        busy[d] && req_msg[d].mtype == req_expected[d].mtype &&
+        req_msg[d].arg == req_expected[d].arg && (!asked_r[d] || req_msg[d].txn == txn_r[d]);
     endproperty
     a_request_held :
     assert property (p_request_held)
@@ -774,7 +823,7 @@ module bl_fv_resize
     property p_abort_keeps_config;
       @(posedge i_clk) disable iff (!i_rst_n) aborted[d] |->
         !named_r[d] && (slots_q[d] == {old_slots_r[d], SLOT_FRAC_W'(0)}) &&
-        (mask_old[d] == old_mask_r[d]) && !switch_armed[d];
+        (mask_old[d] == old_mask_r[d]) && (par_old[d] == old_par_r[d]) && !switch_armed[d];
     endproperty
     a_abort_keeps_config :
     assert property (p_abort_keeps_config)

@@ -17,6 +17,7 @@ module tb_fv_resize #(
   logic [1:0]                commit;
   logic [1:0][  SLOTS_W-1:0] slots;
   logic [1:0][NUM_PATHS-1:0] members;
+  par_t [1:0]                parity;
   logic [1:0][          1:0] slope_shift;
   logic [1:0]                deliver;
   logic [1:0]                req_lost;
@@ -39,6 +40,7 @@ module tb_fv_resize #(
       .i_commit     (commit),
       .i_slots      (slots),
       .i_members    (members),
+      .i_parity     (parity),
       .i_slope_shift(slope_shift),
       .i_deliver    (deliver),
       .i_req_lost   (req_lost),
@@ -59,11 +61,13 @@ module tb_fv_resize #(
   int unsigned min_nacks;
   int unsigned min_timeouts;
   int unsigned min_at_bound;
+  int unsigned min_parity_switches;
   bit          worst;
   int unsigned req_frames;
-  int unsigned frame_len        [2];
-  int unsigned frame_gap        [2];
+  int unsigned frame_len           [2];
+  int unsigned frame_gap           [2];
   int unsigned switches;
+  int unsigned parity_switches;
   int unsigned nacks;
   int unsigned timeouts;
   int unsigned refusals;
@@ -89,6 +93,7 @@ module tb_fv_resize #(
         if (u_harness.ended[d] && u_harness.handshake_r[d] &&
             u_harness.status[d].result == RSZ_DONE) begin
           switches <= switches + 1;
+          if (u_harness.parity_req_r[d]) parity_switches <= parity_switches + 1;
         end
         if (u_harness.ended[d] && u_harness.status[d].result == RSZ_NACKED) nacks <= nacks + 1;
         if (u_harness.ended[d] && u_harness.status[d].result == RSZ_TIMEOUT) begin
@@ -138,10 +143,22 @@ module tb_fv_resize #(
     end else begin
       for (int e = 0; e < 2; e++) begin
         commit[e] <= ($urandom_range(999) < commit_per_mille);
-        slots[e] <= SLOTS_W'($urandom_range(SLOTS_LIMIT));
-        members[e] <= NUM_PATHS'($urandom_range((1 << NUM_PATHS) - 1, 1));
         slope_shift[e] <= 2'($urandom_range(2));
-        deliver[e] <= ($urandom_range(99) < 30);
+
+        // Now and then a new parity field with the slots and members in
+        // force, otherwise the parity in force with a new size
+        if ($urandom_range(99) < 15) begin
+          parity[e]       <= '0;
+          parity[e].valid <= 1'($urandom_range(1));
+          parity[e].idx   <= PATH_IDX_W'($urandom_range(NUM_PATHS - 1));
+          slots[e]        <= u_harness.slots_q[e][SLOTS_Q_W-1:SLOT_FRAC_W];
+          members[e]      <= u_harness.mask_old[e][NUM_PATHS-1:0];
+        end else begin
+          parity[e]  <= u_harness.par_old[e];
+          slots[e]   <= SLOTS_W'($urandom_range(SLOTS_LIMIT));
+          members[e] <= NUM_PATHS'($urandom_range((1 << NUM_PATHS) - 1, 1));
+        end
+        deliver[e]  <= ($urandom_range(99) < 30);
         req_lost[e] <= ($urandom_range(99) < req_loss_percent);
         rsp_lost[e] <= ($urandom_range(99) < rsp_loss_percent);
         if ($urandom_range(63) == 0) begin
@@ -178,6 +195,7 @@ module tb_fv_resize #(
       commit[0]      = !u_harness.busy[0] && u_harness.gap_r[0] == 5'(FRAME_MIN - 3);
       commit[1]      = 1'b0;
       slope_shift[0] = 2'd2;
+      parity[0]      = u_harness.par_old[0];
       if (u_harness.slots_q[0] == '0) begin
         slots[0]   = SLOTS_W'(SLOTS_LIMIT);
         members[0] = '1;
@@ -207,6 +225,7 @@ module tb_fv_resize #(
     watchdog_cycles = run_cycles + 1000;
     cycle           = 0;
     switches        = 0;
+    parity_switches = 0;
     nacks           = 0;
     timeouts        = 0;
     refusals        = 0;
@@ -215,8 +234,11 @@ module tb_fv_resize #(
     commit          = '0;
     slots           = '0;
     members         = '0;
+    parity          = '0;
     slope_shift     = '0;
     for (int e = 0; e < 2; e++) seq_start[e] = SEQ_W'($urandom);
+    if (!$value$plusargs("min_parity_switches=%d", min_parity_switches))
+      min_parity_switches = worst ? 0 : 5;
     rst_n = 1'b0;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -226,11 +248,14 @@ module tb_fv_resize #(
     $display("%0d switches, %0d NACKs, %0d timeouts, %0d refusals, %0d switch frames checked",
              switches, nacks, timeouts, refusals, arrivals);
     $display("%0d requests ended on the frame start of their bound", at_bound);
+    $display("%0d parity changes switched", parity_switches);
     if (switches < min_switches) fail($sformatf("only %0d switches", switches));
     if (arrivals < switches / 2) fail($sformatf("only %0d switch frames checked", arrivals));
     if (nacks < min_nacks) fail($sformatf("only %0d NACKs", nacks));
     if (timeouts < min_timeouts) fail($sformatf("only %0d timeouts", timeouts));
     if (at_bound < min_at_bound) fail($sformatf("only %0d requests reached their bound", at_bound));
+    if (parity_switches < min_parity_switches)
+      fail($sformatf("only %0d parity changes switched", parity_switches));
     $display("TEST PASSED: %s", test_name);
     $finish;
   end
