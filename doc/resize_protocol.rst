@@ -2,10 +2,10 @@ Resize protocol
 ===============
 
 Each end of a link runs two halves of ``bl_resize``. The requester changes
-this end's own transmit container (its slots and its member paths) and asks
-the far end first. The responder answers the far end's requests from the
-state of this end's receive side. The two directions are independent, and
-each has at most one reconfiguration open at a time.
+this end's own transmit container (its slots, its member paths and its parity
+path) and asks the far end first. The responder answers the far end's
+requests from the state of this end's receive side. The two directions are
+independent, and each has at most one reconfiguration open at a time.
 
 The halves talk through two message channels in word 1 of every member
 frame. The request channel carries this end's REQ, SWITCH and ABORT, and the
@@ -37,6 +37,10 @@ a 16-bit argument.
      - request
      - Target slots in bits 15:8 and target member mask in bits 7:0
        (``req_arg_t``). Asks the far end whether it can follow.
+   * - PREQ
+     - request
+     - Target parity field in bits 15:8 and the member mask in force in bits
+       7:0 (``preq_arg_t``). Asks the same for a change of the parity alone.
    * - SWITCH
      - request
      - The switch frame S, a transmit sequence number. The far end said
@@ -46,7 +50,7 @@ a 16-bit argument.
      - 0. The transaction ended without a change (NACK or timeout).
    * - ACK
      - response
-     - The REQ argument, echoed. The far end can follow this target.
+     - The REQ or PREQ argument, echoed. The far end can follow this target.
    * - NACK
      - response
      - The reason (``nack_reason_e``), see below.
@@ -87,6 +91,44 @@ deskew window. Software commits 48 slots on paths 0 to 4 with a slope of 256
 
 The far end's responder closes transaction 7 when it sees SWITCH(7) (or
 ABORT(7)), and then sends NONE.
+
+Parity changes
+~~~~~~~~~~~~~~
+
+The parity field (``par_t``: PV, four reserved zero bits, PIDX) is part of
+the target, next to the slots and the members. A commit that changes only the
+parity field is a parity reconfiguration. It runs through the same three
+phases with PREQ in place of REQ, has no ramp and completes at S. Every other
+reconfiguration keeps the parity in force, so a slot resize or a path change
+shows the same field on ``o_par_old`` and ``o_par_new`` throughout. A
+committed field without PV is taken as all zero, the form the JC carries.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 74
+
+   * - Port
+     - Meaning
+   * - ``o_par_old``
+     - Parity field in force, changing at the frame start of S
+   * - ``o_par_new``
+     - Target parity field while S is armed, else the field in force, like
+       ``o_mask_new``
+   * - ``o_status.tx_parity``
+     - Parity field in force (``RSZ_STATUS.TX_PARITY``)
+   * - ``i_rx_parity``
+     - Receive parity in force, from the merge, used by the responder
+
+For example, with paths 0 and 1 as members and path 2 enabled as a standby,
+software sets ``PAR_EN`` and ``PAR_IDX`` = 2 and commits with the slots and
+members unchanged. The requester opens transaction 8 and sends PREQ(8,
+0x8203). The far end judges path 2 alone, answers ACK(8, 0x8203), and the
+requester names S as for any request. ``o_par_new`` shows 0x82 from the
+arming, and from the frame start of S ``o_par_old`` and ``RSZ_STATUS`` show
+0x82 too, JC(S) carries it, and the result is DONE. A later commit that
+clears ``PAR_EN`` removes the parity in the same way with PREQ(9, 0x0003),
+and one with ``PAR_IDX`` = 3 moves it with PREQ(9, 0x8303). A NACK, a timeout
+or a refusal leaves the field in force as it was.
 
 Ordering of a change
 ~~~~~~~~~~~~~~~~~~~~
@@ -142,7 +184,7 @@ Requester
        starts have been seen: to REQ, to SWITCH for the bring-up, or back to
        IDLE (REFUSED)
    * - REQ
-     - REQ
+     - REQ or PREQ
      - ACK with matching number and echo: to SWITCH. NACK with matching
        number: IDLE (NACKED). The ``resize_timeout``-th frame start: IDLE
        (TIMEOUT). An ACK and the timeout in one cycle: the ACK wins.
@@ -163,14 +205,14 @@ Bring-up
 ~~~~~~~~
 
 After the transmit reset the container is at zero slots with an empty member
-mask. The first commit with slots above zero is checked as usual, and then
-applied without a handshake: the requester arms S at once with the committed
-mask and ramps from zero at S. The request channel stays at NONE, so the far
-end sees no transaction. Commits with zero slots before it do nothing. The
-bring-up ends with ``RESULT`` at DONE but raises no event, so it is not
-counted in ``RSZ_DONE``, since it starts the container rather than
-reconfiguring it. A bring-up that fails its checks shows REFUSED with its
-event, like any refusal.
+mask and no parity. The first commit with slots above zero is checked as
+usual, and then applied without a handshake: the requester arms S at once
+with the committed mask and parity field and ramps from zero at S. The
+request channel stays at NONE, so the far end sees no transaction. Commits
+with zero slots before it do nothing. The bring-up ends with ``RESULT`` at
+DONE but raises no event, so it is not counted in ``RSZ_DONE``, since it
+starts the container rather than reconfiguring it. A bring-up that fails its
+checks shows REFUSED with its event, like any refusal.
 
 Hold-off after a transmit reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -187,7 +229,8 @@ Responder
 ---------
 
 The responder keeps one record: the far end's open transaction number, its
-REQ argument, the answer, and after the close the outcome and S.
+request type (REQ or PREQ) and argument, the answer, and after the close the
+outcome and S.
 
 .. list-table::
    :header-rows: 1
@@ -195,9 +238,9 @@ REQ argument, the answer, and after the close the outcome and S.
 
    * - Received
      - Action
-   * - REQ, same number and argument as the open record
+   * - REQ or PREQ, same number, type and argument as the open record
      - Repeat the answer and restart the give-up count
-   * - REQ, otherwise
+   * - REQ or PREQ, otherwise
      - Judge it (see `Judging a request`_) and open a new record (an
        open one is dropped)
    * - SWITCH of the open number
@@ -221,10 +264,11 @@ S. ``RSZ_STATUS.FAR_BUSY`` is high while a record is open.
 Judging a request
 ~~~~~~~~~~~~~~~~~
 
-A REQ is judged in the cycle it is taken, on the paths it adds. We call
-``i_rx_members`` the receive member mask of this end (the mask of the JC in
-force at the merge), ``i_cfg.rx_path_enable`` the paths this end hunts
-(``RX_PATHS``), and the added paths
+A REQ or PREQ is judged in the cycle it is taken, on the paths it adds. We
+call ``i_rx_members`` the receive member mask of this end (the mask of the JC
+in force at the merge), ``i_rx_parity`` the receive parity in force (the
+parity field that ``RX_JC`` shows), ``i_cfg.rx_path_enable`` the paths this
+end hunts (``RX_PATHS``), and the added paths of a REQ
 
 .. code-block:: text
 
@@ -238,8 +282,9 @@ The answer is the first that applies:
 
    * - Condition
      - Answer
-   * - Slots above MAX_SLOTS, a mask bit at or above NUM_PATHS, or slots
-       above zero with an empty mask
+   * - Slots above MAX_SLOTS, a mask bit at or above NUM_PATHS, slots
+       above zero with an empty mask, or a mask that holds the path of
+       ``i_rx_parity``
      - NACK BAD_REQ
    * - An added path that is not in ``rx_path_enable`` or not locked
        (``i_rx_locked``)
@@ -263,12 +308,40 @@ For example, with receive members 0x0F and ``rx_path_enable`` = 0x1F, a
 REQ for mask 0x1E adds path 4 only. It is answered ACK if path 4 is locked
 and in its window, even while path 0, which it removes, is unlocked.
 
+A PREQ adds at most one path, its parity path, and only when PV is set and
+that path differs from the one of ``i_rx_parity`` (or ``i_rx_parity`` has no
+PV). The added parity path is judged exactly like an added data path. The
+mask of a PREQ is the requester's member mask in force and is not judged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 70 30
+
+   * - Condition
+     - Answer
+   * - Reserved bits of the parity field set, a mask bit at or above
+       NUM_PATHS, or PV set with PIDX at or above NUM_PATHS, PIDX in the
+       mask, or an empty mask
+     - NACK BAD_REQ
+   * - An added parity path that is not in ``rx_path_enable`` or not locked
+     - NACK NOT_LOCK
+   * - An added parity path that is locked but not inside the read window
+     - NACK WINDOW
+   * - Otherwise, a parity removal and a PREQ for the parity in force
+       included
+     - ACK
+
+For example, with receive parity 0x82 (path 2), a PREQ for 0x83 moves the
+parity to path 3 and is judged on path 3 alone. A PREQ for 0x00 removes it
+and is answered ACK even while path 2 is unlocked, so a failed parity path
+can always be taken out.
+
 Commit checks
 -------------
 
-A commit whose ``slots`` or ``tx_members`` differ from the target in force
-(the open target while busy) is a request. It is refused at once, with
-result REFUSED and no message, when:
+A commit whose ``slots``, ``tx_members`` or ``tx_parity`` differ from the
+target in force (the open target while busy) is a request. It is refused at
+once, with result REFUSED and no message, when:
 
 * a reconfiguration is open (BUSY stays high and the open one runs on)
 * the hold-off after a transmit reset runs
@@ -277,6 +350,18 @@ result REFUSED and no message, when:
 * 16 × ``slots`` exceeds the member count × ``slots_per_path``
 * a ramp is needed and the slope is zero, above 256, or fails the slope
   check below
+* PV is set and PIDX is not built, not in ``tx_path_enable``, or set in
+  ``tx_members``, or ``tx_members`` is empty
+* the parity field differs from the one in force while ``slots`` or
+  ``tx_members`` differ from the target in force as well (not for the
+  bring-up, which takes all three together)
+
+The member count of the capacity check counts data members only, so the
+parity path costs one path of capacity. A build with one path refuses every
+parity field with PV set. The parity rules hold for a commit that keeps the
+parity in force too, so a slot resize is refused while the parity path has
+its ``tx_path_enable`` bit clear, and a path add is refused when its mask
+holds the parity path.
 
 The slope check refuses 25 × slope × T_f > (``cm_step_max`` − 8) × 288 × 256,
 which is the Cm change per frame, slope/256 × 25/288 × T_f, against
@@ -324,7 +409,7 @@ Results
    * - BUSY
      - A request is being checked or is open
    * - DONE
-     - The target is in force (slots and members)
+     - The target is in force (slots, members and parity)
    * - REFUSED
      - Refused at commit, nothing changed. With BUSY high, the open
        reconfiguration runs on
@@ -438,11 +523,44 @@ responder, exchanging frames that carry one request-channel and one
 response-channel message. A frame in flight can lose either message (a
 corrupted copy fails its CRC and counts as lost). The ends run at their own
 pace, one end at most one frame ahead of the other, with one frame in flight
-each way. Three configurations (1 slot on path 0, 3 slots on paths 0 and 1,
-2 slots on path 1, two slots per path, one slot per frame) give growth with
-an add, a shrink with a removal after a two-frame ramp, and pure member
-swaps. The responder's lock judgement is a free choice at each new REQ. The
-run script is ``model/run_models.sh`` (``make model``).
+each way. Five configurations at two slots per path and one slot per frame
+give growth with an add, a shrink with a removal after a two-frame ramp, pure
+member swaps, a parity add and removal through PREQ, and a slot resize with
+the parity in force:
+
+.. list-table:: Model configurations
+   :header-rows: 1
+
+   * - Configuration
+     - Slots
+     - Members
+     - Parity
+   * - 0
+     - 1
+     - path 0
+     - none
+   * - 1
+     - 3
+     - paths 0 and 1
+     - none
+   * - 2
+     - 2
+     - path 1
+     - none
+   * - 3
+     - 1
+     - path 0
+     - path 1
+   * - 4
+     - 2
+     - path 0
+     - path 1
+
+Software commits any configuration that the commit checks would pass, so a
+change between 3 or 4 and 1 or 2, which changes the parity and the members
+together, is never committed. The responder's lock judgement is a free
+choice at each new REQ or PREQ, except that a parity removal is always
+answered ACK. The run script is ``model/run_models.sh`` (``make model``).
 
 .. list-table:: Model sizes
    :header-rows: 1
@@ -484,6 +602,8 @@ The invariants, watched on direction 0 (requester of end 0, responder of end
   by a frame counter in the model.
 * The members in force always carry the slots in force, and a removal is
   armed only for a shrink.
+* The parity path is never a data member, an abort leaves the parity in
+  force, and a PREQ moves neither the slots nor the members.
 
 .. list-table:: Runs (this machine, 8 threads)
    :header-rows: 1
@@ -518,7 +638,7 @@ check direction 0 with end 1's requester idle, which loses nothing for the
 invariants because the requester and responder of one direction never read
 the other direction's state, and frame losses are free per message anyway.
 The model leaves out the ramp arithmetic and the commit checks (a fixed
-three-entry table stands in), the sequence preset, rates more than one frame
+five-entry table stands in), the sequence preset, rates more than one frame
 apart, and paths that lose lock after the ACK. Each counterexample it found
 is written down in ``dv/tests/cases/resize_model_cases.txt`` and replayed by
 a directed test.
@@ -547,6 +667,10 @@ What we decided
   requester, so the responder has nothing to be busy with.
 * A shrink removes its paths at a second armed frame after the ramp, and a
   change of members only switches all of them at S.
+* A parity change has a request of its own and never travels with a change
+  of slots or members. It needs no ramp and no removal frame, and the far
+  end judges one path at most. PREQ carries the members in force, so the far
+  end can refuse a parity path that is also a data member.
 
 Tests
 -----
@@ -558,9 +682,10 @@ bit of either message, and delivers after a latency. Its checks hold in
 every test: the slots move only by the step that ``o_slot_step_q`` showed
 in the cycle after the previous frame start (the first step only when that
 frame start is S), a step is the slope or the last step onto the target, the
-target shown is the one committed,
-the mask changes only at the armed frame with the lead, added paths are in
-before the ramp moves and removed ones stay until it ends, each result
+target shown is the one committed, the mask and the parity change only at
+the armed frame with the lead, a parity change alone is asked with PREQ and
+every other with REQ, added paths are in before the ramp moves and removed
+ones stay until it ends, each result
 matches the target or leaves the configuration alone, each reconfiguration
 ends within its bound, the far end knows S when frame S arrives (unless more
 than the lead of copies in a row were lost), and never believes a switch that
@@ -612,3 +737,22 @@ was aborted.
    * - ``resize_rsp_reset``, ``resize_loss_run``, ``resize_tx_reset_stale``,
        ``resize_stale_answer``, ``resize_wrap_record``
      - The model's counterexamples 1 to 5
+   * - ``resize_parity`` (and 8 paths)
+     - A parity add, a slot resize and a path add with parity in force, a
+       move, a removal and a shrink with parity, each over a channel that
+       loses the first three request copies and 10 % of frames
+   * - ``resize_parity_busy``
+     - A slot resize committed while a parity add is open is refused, the
+       add runs on
+   * - ``resize_parity_limits`` (and 8, 2, 1 paths)
+     - Every parity field on every path, and each parity refusal at commit,
+       each result compared with the testbench's own reading of the rules
+   * - ``resize_parity_bringup``
+     - Bring-ups refused for their parity, then one with parity and no
+       message, followed by the far end's receive parity
+   * - ``resize_parity_nack`` (and 8 paths)
+     - NACK NOT_LOCK and WINDOW for an added parity path and ACK for a
+       removal of an unlocked one, then forged PREQ and REQ copies (reserved
+       bits, paths not built, parity in the mask, empty mask, REQ on the
+       receive parity path) and 400 random ones, each answer compared with
+       the testbench's own judgement
