@@ -12,10 +12,17 @@ only while its path's write position is inside a window around R, and that
 holds at any buffer size, down to the one-frame buffer of the layout build
 and the 32-word formal build.
 
-The unit is split in three. ``bl_deskew_path`` (one per path) pairs the
-words, writes the buffer and compares its write position with R.
-``bl_deskew_ctl`` places R, paces it, slews the latency and realigns.
+The unit is split in four. ``bl_deskew_path`` (one per path) pairs the
+words, writes the buffer, keeps its runs and compares its write position
+with R. ``bl_deskew_place`` places R, and ``bl_deskew_ctl``, which holds
+the placement as a submodule, paces R, holds and slews it and realigns.
 ``bl_deskew_skew`` measures the paths against each other.
+
+The parity path in force (``i_parity``) counts as a member everywhere in the
+deskew: in the placement, the holds, the member skew check, the active set
+and the alarms. Its one-hot mask is registered beside ``i_members``, so a
+change of ``i_parity`` takes effect one cycle later than a change of the
+mask.
 
 Positions and the window
 ------------------------
@@ -69,6 +76,44 @@ half pair (a relock between the two words) is never written. Provisional
 writes from the aligner's presync count in the run, but the run is only
 confirmed by a write made in lock, so a chain that never locks leaves nothing
 valid.
+
+Pauses
+~~~~~~
+
+A line can lose words in a pause that is shorter than the loss-of-signal
+time, and the aligner then counts the words after the pause at the wrong
+positions until its next word 0 check. In lock the aligner flags the first
+word after a pause of eight cycles or more (``i_wr_gap``) and every word 0
+that arrives at its counted position and agrees (``i_wr_confirm``). A pause
+ends the run at the last word before it. The words after it start a
+provisional run, which is never valid at R, and the path's next word 0 pair
+decides:
+
+* If word 0 is confirmed, the provisional run becomes a confirmed run that
+  starts at the pause, and its words are valid like any others.
+* If not, the words before that pair stay out for good, and the run stays
+  provisional from the pair on, waiting for the next word 0.
+
+A break or a new run ends a provisional run as it ends any other, so after a
+loss (an early word 0 that breaks the run, bad frames, then hunt) the path
+is invalid until it has locked again. A provisional word that R reads before
+the confirmation stays invalid, because validity is decided at the read.
+
+We keep the range of the run that a pause ended, and its words stay valid
+at R. The range can end between the two words of a pair, so the path gives
+the control one valid flag for each word of the pair at R. The range is
+dropped when a confirmed run breaks (as the run itself is) and when a new run
+starts behind its end. A confirmed run that followed on from the range, as
+after a confirmed pause, extends it at the next pause, unless the run has
+filled the buffer by then.
+
+For example, take a path that is 140 words ahead of R and pauses for twelve
+cycles between words 256 and 257 of frame s, losing nothing. Words up to 256
+stay valid. R reads words 257 to about 370 of frame s before word 0 of frame
+s + 1 arrives, so they leave invalid, and the rest of the frame is read after
+the confirmation and leaves valid. Had five words been lost, word 0 of frame
+s + 1 would arrive five words early and break the run, and the path would be
+invalid from word 257 of frame s until its relock, some five frames later.
 
 Alignment
 ---------
@@ -212,6 +257,8 @@ locked for 16 cycles.
    * - Later member, minimum latency, members' skew fits
      - R holds at once, each held slot adding two words to D, until the
        member's margin reaches the guard. Its lanes are invalid meanwhile.
+       With parity in force it holds by at most ``guard_words`` words each
+       time the member falls late
    * - Later member, skew does not fit
      - Out of range
    * - Later standby, minimum latency, every active member stays inside at
@@ -229,6 +276,19 @@ Lateness only counts once rows leave, because R waits ahead of every path
 after it is placed. An out-of-range path is judged again at every slot and
 comes back when its margin does. ``o_evt_oor[p]`` pulses once for every frame
 read while path p is locked and out of range.
+
+With parity in force a late member can hold R only by ``guard_words`` words
+each time it falls late, because parity rebuilds its lanes and a dead line
+should not stall the link until its loss of signal. Every member keeps an
+allowance, which is set to the guard while the member is not late. Each held
+slot takes two words from every late member, and a member with fewer than
+two words left no longer holds R. R then runs on and the member's words are
+invalid at R. The member comes back when its margin reaches the guard again,
+which also refills its allowance, or it goes out of range when the members'
+skew no longer fits, or it unlocks when its watchdog fires. A dead member
+therefore costs at most ``guard_words`` words of latency, and the jitter of
+a live one is still absorbed, since its margin returns to the guard after a
+hold or two. Without parity the hold is not limited.
 
 In minimum-latency mode the latency is also slewed down. In a read slot with
 no pair due, D drops by one, at most once in every
@@ -295,6 +355,11 @@ Other paths of the control were cut in the same way:
 
 None of this moves an event by a cycle.
 
+The parity work adds little to the decision. The parity mask is a register,
+the allowance of the capped hold is an 8-bit count with its compare in a
+register beside it, and the kept range of a path adds three compares with R
+in parallel to the existing ones, ahead of the same valid register.
+
 Ports
 -----
 
@@ -313,9 +378,15 @@ Ports
    * - ``i_wr_*``, ``i_locked``, ``i_id_ok``
      - in
      - Write streams and states from the aligners
+   * - ``i_wr_gap``, ``i_wr_confirm``
+     - in
+     - Per path: first word after a pause, and a word 0 that confirms
    * - ``i_members``
      - in
-     - Member mask from the merge
+     - Data member mask from the merge
+   * - ``i_parity``
+     - in
+     - Receive parity field in force, from the merge
    * - ``i_realign_req``
      - in
      - Merge request to realign
@@ -339,8 +410,9 @@ Tests
 -----
 
 ``dv/unit/bl_deskew/tb_deskew.sv`` runs the aligners and the deskew behind a
-transmit model and per-path delay lines with outages, and stands in for the
-merge's realign rule. Every valid word is compared with what was sent at its
+transmit model and per-path delay lines with outages, pauses and lost words,
+and stands in for the merge's realign rule (with the parity path counted as
+a member). Every valid word is compared with what was sent at its
 ``{seq, word}``, and rows must follow one another without a gap. All tests
 below pass in the simulator. In Verilator every scenario was run at the
 default size before the window was judged on word positions, and all
@@ -397,6 +469,27 @@ Verilator since.
      - A member ahead of the window is out of range, and a standby half the
        window later than the other members is still slewed in with no
        member word lost
+   * - ``deskew_gap_confirm``
+     - Pauses of 12 cycles without loss on a path 140 words ahead of R
+       (between the words of a pair) and on the earliest path (before a
+       pair). Provisional words read before the next word 0 are invalid,
+       those read after it valid, the two frames before each pause valid, no
+       other path loses a word
+   * - ``deskew_gap_lost``
+     - The same pauses with five words lost: invalid from the pause until
+       the relock, the two frames before each pause valid, every path valid
+       again after the relock
+   * - ``deskew_parity_member``
+     - The parity path 1,490 cycles behind the data members is placed as a
+       member and valid from the first frame, then paces R alone with every
+       data member down, with no realignment
+   * - ``deskew_parity_capped_hold``
+     - A data member goes dead with parity in force (``los_cycles`` 1,000):
+       the latency grows by 19 cycles for a cap of 16 words (18 cycles at
+       r = 15/16), then R runs on and the member's words are invalid
+   * - ``deskew_released_hold``
+     - The same without parity: R holds until the watchdog, and the latency
+       grows by 987 cycles
 
 The formal harness of the deskew also runs in the simulator with two paths,
 16-word frames and a 32-word buffer, and checks every valid word against
@@ -407,4 +500,6 @@ behind) and ``formal_sva_deskew_jitter_edge_early`` (path 1 up to 24 words
 ahead). ``formal_sva_deskew_window_late_jitter`` puts path 1 up to 28 words
 behind with a guard of 2, past both limits, and checks that every word of a
 row is valid exactly when ``o_in_window`` showed the path inside at its
-read.
+read. The harness has no pauses and no parity, so its invariants state that
+no run is provisional and no range is kept, and the pause rules are checked
+by the unit tests above only.

@@ -19,6 +19,8 @@ second classifies it: the FAS matches (bits 127:96), the ID CRC over bits
 with a good FAS and a good CRC is a *candidate*. The third stage runs the
 state machine and drives the write stream, so ``o_wr_*``, ``o_locked`` and
 ``o_id_ok`` always belong to the same word, three cycles after it arrived.
+The pause flag is taken beside the first register, so it travels with its
+word.
 
 States
 ------
@@ -76,9 +78,29 @@ none written before them, is passed on as valid. After a far-end restart the
 first frame with the new numbers disagrees, the second is accepted, and the
 write position jumps, which the deskew sees as a new run.
 
-Words lost without a loss of signal (a slip inside a frame) are not
-detected until the next word 0. The line never drops words that way, and the
-merge checks every frame's word 0 again at read time.
+Words lost without a pause (a slip inside a frame) are not detected until
+the next word 0. The line never drops words that way, and the merge checks
+every frame's word 0 again at read time.
+
+Pauses
+------
+
+A line that loses words without losing the signal goes quiet for a while
+first. So in lock we flag the first word written after eight or more cycles
+without ``i_rx_valid`` (``o_wr_gap``), and every word 0 that arrives at its
+counted position with a good FAS and ID CRC, the expected sequence number and
+our member index (``o_wr_confirm``, the "good and in order" row above). The
+aligner itself carries on as before. It is the deskew that ends the path's
+run at the pause and holds the words after it as provisional until the next
+word 0 confirms them.
+
+For example, with 512-word frames, a pause of twelve cycles after word 200
+of frame 40 flags word 201. If nothing was lost, word 0 of frame 41 arrives
+at its counted position and is confirmed. If five words were lost, the real
+word 0 of frame 41 arrives as counted word 507. That is a candidate off the
+frame position after a pause, so ``o_evt_align_err`` pulses and ``o_id_ok``
+falls, and no word 0 is confirmed until the path has gone through hunt and
+locked again. Seven quiet cycles flag nothing.
 
 Ports
 -----
@@ -105,6 +127,12 @@ Ports
    * - ``o_wr_valid``, ``o_wr_data``, ``o_wr_seq``, ``o_wr_word``
      - out
      - Word and its position, from the first candidate on
+   * - ``o_wr_gap``
+     - out
+     - In lock, the word is the first after a pause of eight cycles or more
+   * - ``o_wr_confirm``
+     - out
+     - The word is a word 0 in lock that agrees and is in order
    * - ``o_locked``
      - out
      - Path in lock
@@ -126,8 +154,11 @@ Tests
 
 ``dv/unit/bl_rx_align/tb_rx_align.sv`` drives one path with frames built from
 the specification's overhead layout and checks every word written in lock
-against what was sent at that ``{seq, word}``. Each test was run in the
-simulator and in Verilator (``--binary --timing --assert``), and all pass.
+against what was sent at that ``{seq, word}``. In every test the pause flag
+of each write is compared with the idle cycles that the testbench put on the
+line before that word, and a confirmed word must be this path's overhead
+word. Each test was run in the simulator and in Verilator (``--binary
+--timing --assert``), and all pass.
 
 .. list-table::
    :header-rows: 1
@@ -156,3 +187,8 @@ simulator and in Verilator (``--binary --timing --assert``), and all pass.
    * - ``rx_align_los``
      - A gap one cycle short of ``los_cycles`` does nothing, the full gap
        unlocks in the cycle it ends, a disabled path writes nothing
+   * - ``rx_align_gap``
+     - Seven quiet cycles are no pause. Twelve without loss flag one word,
+       and every word 0 is confirmed. Twelve with five words lost flag one
+       word, disable the path at the early word 0, and nothing is confirmed
+       until the relock
