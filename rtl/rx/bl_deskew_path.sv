@@ -76,6 +76,8 @@ module bl_deskew_path
   logic                  pause_high;
   logic                  pause_confirmed;
   logic [     POS_W-1:0] prev_behind;
+  logic                  prev_long;
+  logic [     POS_W-1:0] prev_floor;
 
   // Run state
   logic [     POS_W-1:0] wp_r;
@@ -171,6 +173,8 @@ module bl_deskew_path
   assign pause_high      = i_wr_gap & ~hold_gap_r;
   assign pause_confirmed = pause_low & pair_first & hold_confirm_r;
   assign prev_behind     = pair_pos - prev_end_r;
+  assign prev_long       = (start_r - prev_start_r) >= POS_W'(DESKEW_WORDS);
+  assign prev_floor      = pair_pos - POS_W'(DESKEW_WORDS);
 
   // Run state. A pair from a disabled frame ends the run, and any pair that
   // does not follow the last one starts a new run.
@@ -194,7 +198,7 @@ module bl_deskew_path
         start_r       <= pair_pos;
         run_r         <= RUN_W'(2);
         confirmed_r   <= pair_locked & ~provisional_r;
-        provisional_r <= 1'b0;
+        provisional_r <= provisional_r & pair_locked;
         follows_r     <= 1'b0;
       end else if (pause_low || pause_high) begin
         // The words after a pause wait for the next word 0 of the path.
@@ -225,7 +229,9 @@ module bl_deskew_path
   // Kept range. A pause ends a confirmed run at the last word before it, and
   // a run that followed the kept range on from it extends that range. A break
   // of a confirmed run drops it, as it drops the run, and so does a new run
-  // that starts inside or behind it.
+  // that starts inside or behind it. An extended range keeps at most the last
+  // DESKEW_WORDS words, which are all the buffer can still hold, so that it
+  // never spans half the position space, where the compares with R would wrap.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       prev_valid_r    <= 1'b0;
@@ -239,7 +245,8 @@ module bl_deskew_path
         if (prev_behind[POS_W-1]) prev_valid_r <= 1'b0;
       end else if ((pause_low || pause_high) && confirmed_r) begin
         prev_valid_r    <= 1'b1;
-        prev_start_r    <= (follows_r && run_r != RUN_FULL) ? prev_start_r : start_r;
+        if (!follows_r) prev_start_r <= start_r;
+        else if (prev_long) prev_start_r <= prev_floor;
         prev_end_r      <= pause_low ? pair_pos : pair_end;
         prev_end_high_r <= pair_pos;
       end

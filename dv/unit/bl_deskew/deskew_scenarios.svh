@@ -570,8 +570,9 @@ endtask
 
 // Short pauses in the middle of a frame, no word lost. Path 1 sits about 140
 // words ahead of R, so R reads the start of its provisional run before the
-// next word 0 and the end after it. Path 2 is the earliest path, and its run
-// is confirmed before R gets there.
+// next word 0 and the end after it. Path 2 is the earliest path and pauses
+// twice, two frames apart. Its runs are confirmed before R gets there, and the
+// words before each pause stay valid.
 task automatic run_gap_confirm();
   rate_num = 15;
   rate_den = 16;
@@ -587,15 +588,18 @@ task automatic run_gap_confirm();
   // Path 1 pauses between the words of a pair, path 2 before a pair
   arm_pause(1, {tx_seq + 16'd2, WORD_W'(FRAME_WORDS / 2 + 1)}, 12, 0);
   arm_pause(2, {tx_seq + 16'd3, WORD_W'(FRAME_WORDS / 2)}, 12, 0);
+  // A second pause extends the kept range of path 2 over the first
+  arm_pause(2, {tx_seq + 16'd5, WORD_W'(FRAME_WORDS / 4 + 1)}, 12, 0);
   frames(14);
   for (int p = 1; p <= 2; p++) begin
-    expect_true(confirm_time[p] >= 0, $sformatf("path %0d never saw its next word 0", p));
+    expect_true(confirm_time[p][0] >= 0, $sformatf("path %0d never saw its next word 0", p));
     expect_true(gap_bad[p] == 0, $sformatf("path %0d: %0d provisional words misjudged", p,
                                            gap_bad[p]));
     expect_true(old_invalid[p] == 0 && old_valid[p] > 0,
                 $sformatf("path %0d: %0d words before the pause invalid", p, old_invalid[p]));
     expect_true(late_valid[p] > 0, $sformatf("path %0d: no confirmed word valid", p));
   end
+  expect_true(confirm_time[2][1] >= 0, "path 2 never saw the word 0 after its second pause");
   expect_true(early_invalid[1] > 0, "path 1: no provisional word was read before its word 0");
   expect_true(invalid_rows[1] <= early_invalid[1] + 2 * CONFIRM_SLACK,
               $sformatf("path 1: %0d invalid rows for %0d provisional", invalid_rows[1],

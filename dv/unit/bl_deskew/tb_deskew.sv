@@ -196,19 +196,21 @@ module tb_deskew;
 
   // Pauses and slow lines. A pause is armed for one {seq, word} of a path: when
   // that word is next on the line, lose_words words are dropped and the line
-  // stays quiet for pause_cycles. A slow line delivers one word every other
-  // cycle at most.
-  bit   pause_armed[NUM_PATHS];
-  pos_t pause_pos[NUM_PATHS];
-  int   pause_cycles[NUM_PATHS];
-  int   lose_words[NUM_PATHS];
+  // stays quiet for pause_cycles. A path takes up to GAPS pauses. A slow line
+  // delivers one word every other cycle at most.
+  localparam int unsigned GAPS = 2;
+
+  bit   pause_armed[NUM_PATHS][GAPS];
+  pos_t pause_pos[NUM_PATHS][GAPS];
+  int   pause_cycles[NUM_PATHS][GAPS];
+  int   lose_words[NUM_PATHS][GAPS];
   int   quiet_until[NUM_PATHS];
   bit   slow_line[NUM_PATHS];
-  int   confirm_time[NUM_PATHS];
-  bit   gap_set[NUM_PATHS];
-  bit   gap_lossy[NUM_PATHS];
-  pos_t gap_pos[NUM_PATHS];
-  pos_t gap_end[NUM_PATHS];
+  int   confirm_time[NUM_PATHS][GAPS];
+  bit   gap_set[NUM_PATHS][GAPS];
+  bit   gap_lossy[NUM_PATHS][GAPS];
+  pos_t gap_pos[NUM_PATHS][GAPS];
+  pos_t gap_end[NUM_PATHS][GAPS];
 
   function automatic pos_t entry_pos(input longint entry);
     return {entry[31:16], WORD_W'(entry[15:4])};
@@ -217,11 +219,13 @@ module tb_deskew;
   always @(posedge clk) begin
     for (int p = 0; p < NUM_PATHS; p++) begin
       rx_valid[p] <= 1'b0;
-      if (pause_armed[p] && ring_count(p) > 0 && entry_pos(ring[p][ring_head[p]%RING]) ==
-          pause_pos[p]) begin
-        pause_armed[p] = 1'b0;
-        ring_head[p] += lose_words[p];
-        quiet_until[p] = now + pause_cycles[p];
+      for (int g = 0; g < GAPS; g++) begin
+        if (pause_armed[p][g] && ring_count(p) > 0 && entry_pos(ring[p][ring_head[p]%RING]) ==
+            pause_pos[p][g]) begin
+          pause_armed[p][g] = 1'b0;
+          ring_head[p] += lose_words[p][g];
+          quiet_until[p] = now + pause_cycles[p][g];
+        end
       end
       if (now >= quiet_until[p] && !(slow_line[p] && now[0]) && ring_count(p) > 0 &&
           int'(ring[p][ring_head[p]%RING][63:32]) <= now) begin
@@ -230,8 +234,10 @@ module tb_deskew;
         ring_head[p]++;
         rx_valid[p] <= 1'b1;
         rx_data[p]  <= tx_data(p, entry[31:16], int'(entry[15:4]), entry[3:0]);
-        if (gap_set[p] && entry_pos(entry) == gap_end[p] && confirm_time[p] < 0)
-          confirm_time[p] = now;
+        for (int g = 0; g < GAPS; g++) begin
+          if (gap_set[p][g] && entry_pos(entry) == gap_end[p][g] && confirm_time[p][g] < 0)
+            confirm_time[p][g] = now;
+        end
       end
     end
   end
@@ -259,15 +265,21 @@ module tb_deskew;
   endfunction
 
   task automatic arm_pause(input int path, input pos_t pos, input int length, input int lost);
-    pause_pos[path]    = pos;
-    pause_cycles[path] = length;
-    lose_words[path]   = lost;
-    pause_armed[path]  = 1'b1;
-    gap_set[path]      = 1'b1;
-    gap_lossy[path]    = (lost != 0);
-    gap_pos[path]      = pos;
-    gap_end[path]      = frame_of(pos, (lost != 0) ? 5 : 1);
-    confirm_time[path] = -1;
+    int g;
+    g = 0;
+    while (gap_set[path][g]) begin
+      g++;
+      if (g == GAPS) fail("too many pauses on one path");
+    end
+    pause_pos[path][g]    = pos;
+    pause_cycles[path][g] = length;
+    lose_words[path][g]   = lost;
+    pause_armed[path][g]  = 1'b1;
+    gap_set[path][g]      = 1'b1;
+    gap_lossy[path][g]    = (lost != 0);
+    gap_pos[path][g]      = pos;
+    gap_end[path][g]      = frame_of(pos, (lost != 0) ? 5 : 1);
+    confirm_time[path][g] = -1;
   endtask
 
   always @(posedge clk) begin
@@ -278,23 +290,33 @@ module tb_deskew;
       pos_t before_gap;
       row = {row_seq, row_word};
       for (int p = 0; p < NUM_PATHS; p++) begin
-        if (gap_set[p]) begin
-          from_gap   = row - gap_pos[p];
-          to_end     = gap_end[p] - row;
-          before_gap = gap_pos[p] - row;
-          if (!from_gap[POS_W-1] && !to_end[POS_W-1] && to_end != '0) begin
-            if (gap_lossy[p] || confirm_time[p] < 0 || now < confirm_time[p]) begin
-              if (row_path_valid[p]) gap_bad[p]++;
-              else early_invalid[p]++;
-            end else if (now > confirm_time[p] + CONFIRM_SLACK) begin
-              if (!row_path_valid[p]) gap_bad[p]++;
-              else late_valid[p]++;
-            end
-          end else if (!before_gap[POS_W-1] && before_gap != '0 &&
-                       int'(before_gap) <= 2 * FRAME_WORDS) begin
-            if (row_path_valid[p]) old_valid[p]++;
-            else old_invalid[p]++;
+        int  region;
+        bit  old;
+        region = -1;
+        old = 1'b0;
+        for (int g = 0; g < GAPS; g++) begin
+          if (gap_set[p][g]) begin
+            from_gap   = row - gap_pos[p][g];
+            to_end     = gap_end[p][g] - row;
+            before_gap = gap_pos[p][g] - row;
+            if (!from_gap[POS_W-1] && !to_end[POS_W-1] && to_end != '0) region = g;
+            else if (!before_gap[POS_W-1] && before_gap != '0 &&
+                     int'(before_gap) <= 2 * FRAME_WORDS)
+              old = 1'b1;
           end
+        end
+        if (region >= 0) begin
+          if (gap_lossy[p][region] || confirm_time[p][region] < 0 ||
+              now < confirm_time[p][region]) begin
+            if (row_path_valid[p]) gap_bad[p]++;
+            else early_invalid[p]++;
+          end else if (now > confirm_time[p][region] + CONFIRM_SLACK) begin
+            if (!row_path_valid[p]) gap_bad[p]++;
+            else late_valid[p]++;
+          end
+        end else if (old) begin
+          if (row_path_valid[p]) old_valid[p]++;
+          else old_invalid[p]++;
         end
       end
     end
@@ -582,11 +604,13 @@ module tb_deskew;
       line_up[p] = 1'b1;
       ring_head[p] = 0;
       ring_tail[p] = 0;
-      pause_armed[p] = 1'b0;
       quiet_until[p] = 0;
       slow_line[p] = 1'b0;
-      gap_set[p] = 1'b0;
-      confirm_time[p] = -1;
+      for (int g = 0; g < GAPS; g++) begin
+        pause_armed[p][g] = 1'b0;
+        gap_set[p][g] = 1'b0;
+        confirm_time[p][g] = -1;
+      end
       gap_bad[p] = 0;
       old_valid[p] = 0;
       old_invalid[p] = 0;
