@@ -49,6 +49,7 @@ module bl_deskew
   logic [NUM_PATHS-1:0]            path_valid;
   logic [NUM_PATHS-1:0]            path_valid_high;
   logic [NUM_PATHS-1:0]            parity_mask_r;
+  logic                            parity_on_r;
   logic [NUM_PATHS-1:0]            members;
   logic [NUM_PATHS-1:0]            late;
   logic [NUM_PATHS-1:0]            early;
@@ -82,6 +83,11 @@ module bl_deskew
       if (!i_rst_n) parity_mask_r[p] <= 1'b0;
       else parity_mask_r[p] <= i_parity.valid && (32'(i_parity.idx) == p);
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) parity_on_r <= 1'b0;
+    else parity_on_r <= i_parity.valid && (32'(i_parity.idx) < NUM_PATHS);
   end
 
   assign members = i_members | parity_mask_r;
@@ -159,7 +165,7 @@ module bl_deskew
       .i_locked        (i_locked),
       .i_id_ok         (i_id_ok),
       .i_members       (members),
-      .i_parity_on     (parity_mask_r != '0),
+      .i_parity_on     (parity_on_r),
       .i_realign_req   (i_realign_req),
       .i_wr_pos        (wr_pos),
       .i_word_pos      (word_pos),

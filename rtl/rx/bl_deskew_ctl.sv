@@ -317,7 +317,7 @@ module bl_deskew_ctl
 
   assign good        = judged & ~oor_r;
   assign late_member = judged & i_members & i_late;
-  assign fast_hold   = ~fixed_r & i_fit_members & |(late_member & (may_hold_r | ~{NUM_PATHS{i_parity_on}}));
+  assign fast_hold   = ~fixed_r & i_fit_members & |(late_member & may_hold_r);
   assign slow_hold = ~fixed_r & |(judged & ~i_members & i_late & i_fit_standby);
   assign slew_down = ~fixed_r & (|good) & ((good & ~i_spare) == '0);
   assign slew_ok   = (slew_count_r >= 9'(i_cfg.slew_rows));
@@ -330,10 +330,11 @@ module bl_deskew_ctl
 
   // With parity in force a late member holds R by at most guard_words words
   // each time it falls late, a held slot counting two. The allowance is
-  // refilled once its margin is back at the guard.
+  // refilled once its margin is back at the guard, and without parity it is
+  // never used up, which keeps the parity flag out of the read decision.
   always_ff @(posedge i_clk) begin
     for (int p = 0; p < NUM_PATHS; p++) begin
-      if (!i_rst_n || !late_member[p]) begin
+      if (!i_rst_n || !late_member[p] || !i_parity_on) begin
         hold_left_r[p] <= guard_r[7:0];
         may_hold_r[p]  <= 1'b1;
       end else if (held && may_hold_r[p]) begin
