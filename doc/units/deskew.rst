@@ -355,10 +355,12 @@ Other paths of the control were cut in the same way:
 
 None of this moves an event by a cycle.
 
-The parity work adds little to the decision. The parity mask is a register,
-the allowance of the capped hold is an 8-bit count with its compare in a
-register beside it, and the kept range of a path adds three compares with R
-in parallel to the existing ones, ahead of the same valid register.
+The parity work adds little to the decision. The parity mask is a register
+that is ORed into the member mask. The capped hold adds one AND per path,
+with a registered flag (the allowance is not used up), and the 8-bit
+allowance count and the parity flag stay in the cycle before. The kept range
+of a path adds three compares with R in parallel to the existing ones, ahead
+of the same valid register.
 
 Ports
 -----
