@@ -1,8 +1,9 @@
 // Deskew harness: bl_deskew fed by a free writer per path. Each path writes
 // consecutive {seq, word} positions from a free start, at its own free cadence,
-// and every word carries its path index and position. A word that leaves valid
-// must be the word of that path at the read pointer, and rows leave in pointer
-// order except across a realignment.
+// and every word carries its path index and position. With FREE_GAPS the
+// writers also flag pauses and confirmed word 0s freely. A word that leaves
+// valid must be the word of that path at the read pointer, and rows leave in
+// pointer order except across a realignment.
 module bl_fv_deskew
   import bl_pkg::*;
 #(
@@ -10,6 +11,7 @@ module bl_fv_deskew
     parameter  int unsigned FRAME_WORDS  = 16,
     parameter  int unsigned DESKEW_WORDS = 32,
     parameter  int unsigned GUARD        = 2,
+    parameter  bit          FREE_GAPS    = 1'b0,
     localparam int unsigned WORD_W       = $clog2(FRAME_WORDS),
     localparam int unsigned POS_W        = SEQ_W + WORD_W
 ) (
@@ -20,6 +22,8 @@ module bl_fv_deskew
     input logic [          3:0]            i_lat_words,
     input logic [NUM_PATHS-1:0]            i_wr_valid,
     input logic [NUM_PATHS-1:0]            i_locked,
+    input logic [NUM_PATHS-1:0]            i_gap,
+    input logic [NUM_PATHS-1:0]            i_confirm,
     input logic                            i_realign_req
 );
 
@@ -58,6 +62,8 @@ module bl_fv_deskew
   logic [NUM_PATHS-1:0][ENTITY_W-1:0] wr_data;
   logic [NUM_PATHS-1:0][   SEQ_W-1:0] wr_seq;
   logic [NUM_PATHS-1:0][  WORD_W-1:0] wr_word;
+  logic [NUM_PATHS-1:0]               wr_gap;
+  logic [NUM_PATHS-1:0]               wr_confirm;
 
   always_ff @(posedge i_clk) begin
     for (int p = 0; p < NUM_PATHS; p++) begin
@@ -76,6 +82,9 @@ module bl_fv_deskew
       wr_data[p]              = '0;
       wr_data[p][TAG_W-1:0]   = {1'(p), pos_r[p][TAG_W-2:0]};
       {wr_seq[p], wr_word[p]} = pos_r[p];
+      // As from the aligner: pauses in lock, confirmations at word 0
+      wr_gap[p]     = FREE_GAPS && i_gap[p] && i_locked[p];
+      wr_confirm[p] = FREE_GAPS && i_confirm[p] && i_locked[p] && (wr_word[p] == '0);
     end
   end
 
@@ -104,8 +113,8 @@ module bl_fv_deskew
       .i_wr_data       (wr_data),
       .i_wr_seq        (wr_seq),
       .i_wr_word       (wr_word),
-      .i_wr_gap        ('0),
-      .i_wr_confirm    ('0),
+      .i_wr_gap        (wr_gap),
+      .i_wr_confirm    (wr_confirm),
       .i_locked        (i_locked),
       .i_id_ok         (i_locked),
       .i_members       (cfg.rx_path_enable[NUM_PATHS-1:0]),
@@ -240,6 +249,8 @@ module bl_fv_deskew
     logic [  POS_W-1:0] ram_end;
     logic [  POS_W-1:0] read_back;
     logic [COUNT_W-1:0] ram_pairs_r;
+    logic [  POS_W-1:0] held_back;
+    logic               ram_full;
 
     assign hold_valid = u_dut.g_path[p].u_path.hold_valid_r;
     assign hold_pos   = {u_dut.g_path[p].u_path.hold_pair_r, 1'b0};
@@ -270,6 +281,8 @@ module bl_fv_deskew
     assign pending    = 2'(row_req) + 2'(row_req_d) + 2'(wr_pend);
     assign ram_end    = wp - POS_W'({pending, 1'b0});
     assign read_back  = ram_end - rq_pos[0];
+    assign held_back  = POS_W'({ram_pairs_r, 1'b0}) + POS_W'({pending, 1'b0});
+    assign ram_full   = (ram_pairs_r == COUNT_W'(PAIRS));
 
     // Pairs in the RAM since the run began, up to a full buffer
     always_ff @(posedge i_clk) begin
@@ -287,13 +300,24 @@ module bl_fv_deskew
           (next[0] && (hold_pos == next - 1'b1) && (hold_tag == tag_of(p, hold_pos)));
       path_inv[p][2] = (run != '0) || ((pending == '0) && (ram_pairs_r == '0));
       path_inv[p][3] = (run == '0) || ((wp == {next[POS_W-1:1], 1'b0}) && (hold_valid == next[0]));
-      path_inv[p][4] = (run == RUN_W'(DESKEW_WORDS)) ?
-          (ram_pairs_r + COUNT_W'(pending) >= COUNT_W'(PAIRS)) :
-          (ram_pairs_r == COUNT_W'(run >> 1) - COUNT_W'(pending));
-      // Run state of the cycle before
-      path_inv[p][5] = row_req ? (u_dut.g_path[p].u_path.restarted_r ||
-          ((wp_d == wp - POS_W'(2)) && ((start_d == start) || (start_d == start - POS_W'(2))))) :
-          ((wp_d == wp) && (start_d == start));
+      // A pause starts a new run, so with pauses the RAM holds at least the run.
+      // The run starts of this cycle and the one before, and the start of the
+      // kept range, are then only known to be inside what the RAM holds.
+      if (!FREE_GAPS) begin
+        path_inv[p][4] = (run == RUN_W'(DESKEW_WORDS)) ?
+            (ram_pairs_r + COUNT_W'(pending) >= COUNT_W'(PAIRS)) :
+            (ram_pairs_r == COUNT_W'(run >> 1) - COUNT_W'(pending));
+        path_inv[p][5] = row_req ? (u_dut.g_path[p].u_path.restarted_r ||
+            ((wp_d == wp - POS_W'(2)) && ((start_d == start) || (start_d == start - POS_W'(2))))) :
+            ((wp_d == wp) && (start_d == start));
+      end else begin
+        path_inv[p][4] = (run == RUN_W'(DESKEW_WORDS)) ?
+            (ram_pairs_r + COUNT_W'(pending) >= COUNT_W'(PAIRS)) :
+            (POS_W'(run) <= held_back);
+        path_inv[p][5] = row_req ? (u_dut.g_path[p].u_path.restarted_r ||
+            ((wp_d == wp - POS_W'(2)) && (ram_full || (wp - start_d <= held_back)))) :
+            ((wp_d == wp) && (start_d == start));
+      end
       // Write pipeline
       path_inv[p][6] = !(row_req && row_req_d) && (!(wr_pend && row_req_d) || slot_write);
       path_inv[p][7] = !row_req ||
@@ -314,8 +338,11 @@ module bl_fv_deskew
       path_inv[p][13] = !(rq_valid[1] && rq_flags[1][p]) ||
           ((rd_tag_lo == tag_of(p, rq_pos[1])) && (rd_tag_hi == tag_of(p, rq_pos[1] + 1'b1)));
       path_inv[p][14] = !(second && row_path_valid[p]) || (high_tag == tag_of(p, row_pos + 1'b1));
-      // No pause reaches the writers, so no run is provisional and none is kept
-      path_inv[p][15] = !u_dut.g_path[p].u_path.prev_valid_r && !u_dut.g_path[p].u_path.provisional_r;
+      // Without pauses no run is provisional and none is kept
+      path_inv[p][15] = FREE_GAPS ?
+          (!u_dut.g_path[p].u_path.prev_valid_r || ram_full ||
+           (wp - u_dut.g_path[p].u_path.prev_start_r <= held_back)) :
+          (!u_dut.g_path[p].u_path.prev_valid_r && !u_dut.g_path[p].u_path.provisional_r);
     end
 
     // RAM rows

@@ -4,6 +4,7 @@ place
 cover
 rows
 rows_cover
+gaps
 
 [options]
 place: mode bmc
@@ -13,6 +14,8 @@ cover: depth 75
 cover: skip 50
 rows: mode prove
 rows: depth 6
+gaps: mode prove
+gaps: depth 6
 rows_cover: mode cover
 rows_cover: depth 50
 rows_cover: skip 40
@@ -21,17 +24,21 @@ rows_cover: skip 40
 place: abc bmc3
 cover: smtbmc yices
 rows: smtbmc bitwuzla
+gaps: smtbmc bitwuzla
 rows_cover: smtbmc yices
 
 [script]
 place: read_slang -D FORMAL -D SYNTHESIS -D FV_RAM_REBUILD -D FV_QUICK_LOCK --top bl_fv_deskew bl_pkg.sv bl_fv_ram_flops.sv bl_ram_sp.sv bl_ram_2slot.sv bl_deskew_path.sv bl_deskew_skew.sv bl_deskew_place.sv bl_deskew_ctl.sv bl_deskew.sv bl_fv_deskew.sv
 cover: read_slang -D FORMAL -D SYNTHESIS -D FV_RAM_REBUILD -D FV_QUICK_LOCK -D FV_START_EITHER=22 -D FV_FULL_RATE --top bl_fv_deskew bl_pkg.sv bl_fv_ram_flops.sv bl_ram_sp.sv bl_ram_2slot.sv bl_deskew_path.sv bl_deskew_skew.sv bl_deskew_place.sv bl_deskew_ctl.sv bl_deskew.sv bl_fv_deskew.sv
 rows: read_slang -D FORMAL -D SYNTHESIS -D FV_RAM_REBUILD -D FV_ANY_SKEW -D FV_ANY_LOCK -D FV_ANY_REALIGN -D FV_FREE_PLACE -D FV_INVARIANTS --top bl_fv_deskew bl_pkg.sv bl_fv_ram_flops.sv bl_ram_sp.sv bl_ram_2slot.sv bl_deskew_path.sv bl_deskew_skew.sv bl_deskew_place.sv bl_deskew_ctl.sv bl_deskew.sv bl_fv_deskew.sv
+gaps: read_slang -G FREE_GAPS=1 -D FORMAL -D SYNTHESIS -D FV_RAM_REBUILD -D FV_ANY_SKEW -D FV_ANY_LOCK -D FV_ANY_REALIGN -D FV_FREE_PLACE -D FV_INVARIANTS --top bl_fv_deskew bl_pkg.sv bl_fv_ram_flops.sv bl_ram_sp.sv bl_ram_2slot.sv bl_deskew_path.sv bl_deskew_skew.sv bl_deskew_place.sv bl_deskew_ctl.sv bl_deskew.sv bl_fv_deskew.sv
 rows_cover: read_slang -D FORMAL -D SYNTHESIS -D FV_RAM_REBUILD -D FV_ANY_SKEW -D FV_ANY_LOCK -D FV_ANY_REALIGN -D FV_FREE_PLACE --top bl_fv_deskew bl_pkg.sv bl_fv_ram_flops.sv bl_ram_sp.sv bl_ram_2slot.sv bl_deskew_path.sv bl_deskew_skew.sv bl_deskew_place.sv bl_deskew_ctl.sv bl_deskew.sv bl_fv_deskew.sv
 prep -top bl_fv_deskew
 # The placement's result and the skew checks that allow a hold are left free
-# for the row proof, so that it holds wherever R is placed.
+# for the row proofs, so that they hold wherever R is placed. The gaps task
+# adds free pauses and confirmations to the writers.
 rows: cutpoint w:u_dut.u_ctl.u_place.place_r_pos w:u_dut.u_ctl.u_place.delay_r w:u_dut.u_ctl.u_place.place_ok_r w:u_dut.u_skew.o_fit_members w:u_dut.u_skew.o_fit_standby
+gaps: cutpoint w:u_dut.u_ctl.u_place.place_r_pos w:u_dut.u_ctl.u_place.delay_r w:u_dut.u_ctl.u_place.place_ok_r w:u_dut.u_skew.o_fit_members w:u_dut.u_skew.o_fit_standby
 rows_cover: cutpoint w:u_dut.u_ctl.u_place.place_r_pos w:u_dut.u_ctl.u_place.delay_r w:u_dut.u_ctl.u_place.place_ok_r w:u_dut.u_skew.o_fit_members w:u_dut.u_skew.o_fit_standby
 memory_map
 opt -fast

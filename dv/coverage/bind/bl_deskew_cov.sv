@@ -7,6 +7,8 @@ module bl_deskew_cov #(
     input bl_pkg::cfg_t              i_cfg,
     input logic      [NUM_PATHS-1:0] i_locked,
     input logic      [NUM_PATHS-1:0] i_members,
+    input bl_pkg::par_t              i_parity,
+    input logic      [NUM_PATHS-1:0] i_wr_gap,
     input logic                      o_row_valid,
     input logic      [NUM_PATHS-1:0] o_row_path_valid,
     input logic                      o_aligned,
@@ -42,6 +44,19 @@ module bl_deskew_cov #(
       o_evt_realign && i_cfg.deskew_fixed);
   deskew_member_invalid: cover property (@(posedge i_clk) disable iff (!counting)
       o_aligned && o_row_valid && ((members & ~o_row_path_valid) != '0));
+  deskew_pause: cover property (@(posedge i_clk) disable iff (!counting)
+      o_aligned && ((i_wr_gap & i_locked) != '0));
+
+  // Rows with the parity path valid
+  logic parity_valid;
+  always_comb begin
+    parity_valid = 1'b0;
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      if (i_parity.valid && 32'(i_parity.idx) == p && o_row_path_valid[p]) parity_valid = 1'b1;
+    end
+  end
+  deskew_parity_row: cover property (@(posedge i_clk) disable iff (!counting)
+      o_aligned && o_row_valid && parity_valid);
 endmodule
 
 bind bl_deskew bl_deskew_cov #(.NUM_PATHS(NUM_PATHS)) u_deskew_cov (.*);

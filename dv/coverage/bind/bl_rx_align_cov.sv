@@ -5,6 +5,8 @@ module bl_rx_align_cov (
     input logic                    o_locked,
     input logic                    o_evt_frame,
     input logic [bl_pkg::SEQ_W-1:0] o_wr_seq,
+    input logic                    o_wr_gap,
+    input logic                    o_wr_confirm,
     input logic                    o_evt_align_err,
     input logic                    o_evt_id_mismatch,
     input logic                    o_evt_los
@@ -29,6 +31,9 @@ module bl_rx_align_cov (
   rx_align_align_err: cover property (@(posedge i_clk) disable iff (!counting) o_evt_align_err);
   rx_align_id_mismatch: cover property (@(posedge i_clk) disable iff (!counting) o_evt_id_mismatch);
   rx_align_los: cover property (@(posedge i_clk) disable iff (!counting) o_evt_los);
+  rx_align_pause: cover property (@(posedge i_clk) disable iff (!counting) o_wr_gap);
+  rx_align_pause_confirmed: cover property (@(posedge i_clk) disable iff (!counting)
+      o_wr_gap ##[1:$] o_wr_confirm);
 
   // Sequence wrap in lock
   logic top_half_r;

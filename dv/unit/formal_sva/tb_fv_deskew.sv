@@ -3,7 +3,8 @@ module tb_fv_deskew #(
     parameter int unsigned NUM_PATHS    = 2,
     parameter int unsigned FRAME_WORDS  = 16,
     parameter int unsigned DESKEW_WORDS = 32,
-    parameter int unsigned GUARD        = 2
+    parameter int unsigned GUARD        = 2,
+    parameter bit          FREE_GAPS    = 1'b0
 );
   import bl_pkg::*;
 
@@ -18,13 +19,16 @@ module tb_fv_deskew #(
   logic [          3:0]            lat_words;
   logic [NUM_PATHS-1:0]            wr_valid;
   logic [NUM_PATHS-1:0]            locked;
+  logic [NUM_PATHS-1:0]            gap;
+  logic [NUM_PATHS-1:0]            confirm;
   logic                            realign_req;
 
   bl_fv_deskew #(
       .NUM_PATHS   (NUM_PATHS),
       .FRAME_WORDS (FRAME_WORDS),
       .DESKEW_WORDS(DESKEW_WORDS),
-      .GUARD       (GUARD)
+      .GUARD       (GUARD),
+      .FREE_GAPS   (FREE_GAPS)
   ) u_harness (
       .i_clk        (clk),
       .i_rst_n      (rst_n),
@@ -33,6 +37,8 @@ module tb_fv_deskew #(
       .i_lat_words  (lat_words),
       .i_wr_valid   (wr_valid),
       .i_locked     (locked),
+      .i_gap        (gap),
+      .i_confirm    (confirm),
       .i_realign_req(realign_req)
   );
 
@@ -45,6 +51,7 @@ module tb_fv_deskew #(
   int                               skew;
   int                               skew_max;
   int unsigned                      realign_every;
+  int unsigned                      gap_permille;
   int unsigned                      lock_cycle      [NUM_PATHS];
   string                            expect_mode;
   int unsigned                      rows_aligned;
@@ -108,6 +115,14 @@ module tb_fv_deskew #(
     end
   end
 
+  // Pause flags at random, and three word 0s in four confirmed
+  always @(posedge clk) begin
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      gap[p]     <= rst_n && ($urandom_range(999) < gap_permille);
+      confirm[p] <= rst_n && ($urandom_range(3) != 0);
+    end
+  end
+
   // Realignment requests from the merge, one every realign_every cycles
   always @(posedge clk) begin
     if (!rst_n) realign_req <= 1'b0;
@@ -143,6 +158,7 @@ module tb_fv_deskew #(
     if (!$value$plusargs("valid=%d", valid_percent)) valid_percent = 95;
     if (!$value$plusargs("fixed=%d", fixed)) fixed = 1'b0;
     if (!$value$plusargs("realign_every=%d", realign_every)) realign_every = 0;
+    if (!$value$plusargs("gaps=%d", gap_permille)) gap_permille = 0;
     if (!$value$plusargs("skew_max=%d", skew_max)) skew_max = SKEW_WINDOW - 6;
     if (!$value$plusargs("skew=%d", skew)) skew = $urandom_range(2 * skew_max) - skew_max;
     watchdog_cycles = run_cycles + 1000;
