@@ -340,8 +340,11 @@ module bl_fv_deskew
       path_inv[p][14] = !(second && row_path_valid[p]) || (high_tag == tag_of(p, row_pos + 1'b1));
       // Without pauses no run is provisional and none is kept
       path_inv[p][15] = FREE_GAPS ?
-          (!u_dut.g_path[p].u_path.prev_valid_r || ram_full ||
-           (wp - u_dut.g_path[p].u_path.prev_start_r <= held_back)) :
+          ((!u_dut.g_path[p].u_path.follows_r || u_dut.g_path[p].u_path.prev_valid_r) &&
+           (!u_dut.g_path[p].u_path.prev_valid_r || ((run != '0) && (ram_full ||
+            ((wp - u_dut.g_path[p].u_path.prev_start_r <= held_back) &&
+             (!u_dut.g_path[p].u_path.follows_r ||
+              (wp - u_dut.g_path[p].u_path.prev_start_r >= POS_W'(run)))))))) :
           (!u_dut.g_path[p].u_path.prev_valid_r && !u_dut.g_path[p].u_path.provisional_r);
     end
 

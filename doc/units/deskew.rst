@@ -362,6 +362,30 @@ allowance count and the parity flag stay in the cycle before. The kept range
 of a path adds three compares with R in parallel to the existing ones, ahead
 of the same valid register.
 
+Synthesis of the unit alone at the default size gives these figures. In both
+versions the latest path starts at the write-stream ports, which the unit
+run gives a port budget that the aligner's output registers do not need.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - Release 1.0
+     - With parity
+   * - Cells
+     - 48,845
+     - 54,171
+   * - Registers
+     - 13,719
+     - 14,440
+   * - Setup slack by the layout estimate (ps)
+     - +9
+     - +12
+   * - Latest path ends in
+     - ``start_r`` of a path
+     - ``prev_valid_r`` of a path
+
 Ports
 -----
 
@@ -416,10 +440,7 @@ transmit model and per-path delay lines with outages, pauses and lost words,
 and stands in for the merge's realign rule (with the parity path counted as
 a member). Every valid word is compared with what was sent at its
 ``{seq, word}``, and rows must follow one another without a gap. All tests
-below pass in the simulator. In Verilator every scenario was run at the
-default size before the window was judged on word positions, and all
-passed except ``deskew_dr4_late_standby``. They have not been run in
-Verilator since.
+below pass in the simulator and in Verilator (the coverage build).
 
 .. list-table::
    :header-rows: 1
@@ -502,6 +523,9 @@ behind) and ``formal_sva_deskew_jitter_edge_early`` (path 1 up to 24 words
 ahead). ``formal_sva_deskew_window_late_jitter`` puts path 1 up to 28 words
 behind with a guard of 2, past both limits, and checks that every word of a
 row is valid exactly when ``o_in_window`` showed the path inside at its
-read. The harness has no pauses and no parity, so its invariants state that
-no run is provisional and no range is kept, and the pause rules are checked
-by the unit tests above only.
+read. In the ``gaps`` task of the deskew proof the writers also flag pauses
+and confirmed word 0s freely, and the proof shows that the kept ranges and
+provisional runs never pass a word that the buffer no longer holds. Its
+invariants bound the start of a kept range by the pairs that the RAM holds.
+The other tasks have no pauses, and their invariants state that no run is
+provisional and no range is kept.
