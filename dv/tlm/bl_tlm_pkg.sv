@@ -21,10 +21,13 @@ package bl_tlm_pkg;
   typedef bit [MAX_PATHS-1:0] lane_err_t;
   typedef lane_err_t lane_err_q[$];
 
+  // JC bits 7:0 are the parity field {PV, four reserved zeros, PIDX}
+  typedef bl_pkg::par_t par_t;
+
   typedef struct packed {
     logic [15:0] cm;
     logic [7:0]  mask;
-    logic [7:0]  rsv;
+    par_t        par;
   } jc_t;
 
   typedef struct packed {
@@ -104,6 +107,21 @@ package bl_tlm_pkg;
       end
     end
     return -1;
+  endfunction
+
+  function automatic par_t parity_field(bit valid, int unsigned path);
+    par_t par = '0;
+    par.valid = valid;
+    if (valid) par.idx = 3'(path);
+    return par;
+  endfunction
+
+  // Parity path of a frame, or -1 when the JC names none. A PIDX that is
+  // also a data member cannot be a parity path, so it gives -1 as well.
+  function automatic int parity_path(jc_t jc);
+    if (jc.par.valid !== 1'b1 || $isunknown(jc.par.idx)) return -1;
+    if (jc.mask[jc.par.idx] === 1'b1) return -1;
+    return int'(jc.par.idx);
   endfunction
 
   // ---------------------------------------------------------------------
@@ -457,18 +475,28 @@ package bl_tlm_pkg;
     return {jc_wire(jc_rep), msg_wire(req), msg_wire(rsp)};
   endfunction
 
+  // XOR of the first `lanes` lanes of a row, stuff included
+  function automatic entity_t row_parity(row_t row, int unsigned lanes);
+    entity_t word = '0;
+    for (int unsigned lane = 0; lane < lanes && lane < MAX_PATHS; lane++) word ^= row[lane];
+    return word;
+  endfunction
+
   // Frame n of path `path`: overhead with JC(n+1) new and JC(n) repeat, then
-  // the lane of its rank in jc_rep.mask, or stuff on a standby path
+  // the lane of its rank in jc_rep.mask, the row parity on the parity path,
+  // or stuff on a standby path
   function automatic void build_member_frame(input int unsigned path, input logic [15:0] seq,
                                              input jc_t jc_new, input jc_t jc_rep,
                                              input msg_t req, input msg_t rsp,
                                              const ref row_t rows[$], ref entity_t words[$]);
     int lane = -1;
+    bit parity = parity_path(jc_rep) == int'(path);
+    int unsigned na = popcount(jc_rep.mask);
     words.delete();
     words.push_back(overhead0(seq, path, jc_new));
     words.push_back(overhead1(jc_rep, req, rsp));
     if (jc_rep.mask[path] === 1'b1) lane = popcount(jc_rep.mask & ((8'd1 << path) - 8'd1));
-    foreach (rows[r]) words.push_back(lane >= 0 ? rows[r][lane] : STUFF);
+    foreach (rows[r]) words.push_back(lane >= 0 ? rows[r][lane] : (parity ? row_parity(rows[r], na) : STUFF));
   endfunction
 
   // Which paths send, frame by frame. The enable of a sending path counts
@@ -561,6 +589,95 @@ package bl_tlm_pkg;
     end
   endfunction
 
+  // Rebuild counters of one receive direction
+  class bl_tlm_par_counts;
+    longint unsigned rebuilt[MAX_PATHS];
+    longint unsigned mismatch;
+    longint unsigned unrec;
+    longint unsigned rows;  // payload rows with parity in force
+
+    function void clear();
+      foreach (rebuilt[p]) rebuilt[p] = 0;
+      mismatch = 0;
+      unrec = 0;
+      rows = 0;
+    endfunction
+
+    function longint unsigned rebuilt_total();
+      longint unsigned sum = 0;
+      foreach (rebuilt[p]) sum += rebuilt[p];
+      return sum;
+    endfunction
+
+    function string sprint();
+      string text = "REBUILT";
+      foreach (rebuilt[p]) text = {text, $sformatf(" %0d", rebuilt[p])};
+      return $sformatf("%s, PAR_MISMATCH %0d, PAR_UNREC %0d over %0d rows", text, mismatch, unrec, rows);
+    endfunction
+  endclass
+
+  // One payload row at the merge. `lanes` holds the data lanes in rank order
+  // as read, `erased` the lanes whose path is invalid at R. With a valid
+  // parity word and one erased lane that lane is rebuilt and its flag
+  // cleared. Returns the rebuilt lane, or -1.
+  function automatic int rebuild_row(ref row_t lanes, ref lane_err_t erased, input int unsigned na,
+                                     input bit parity_in_force, input entity_t parity_word,
+                                     input bit parity_erased, input bl_tlm_par_counts counts);
+    int unsigned missing = 0;
+    int lane_missing = -1;
+    if (!parity_in_force) return -1;
+    for (int unsigned lane = 0; lane < na; lane++) begin
+      if (erased[lane]) begin
+        missing++;
+        lane_missing = lane;
+      end
+    end
+    if (counts != null) counts.rows++;
+    if (parity_erased) begin
+      if (missing > 0 && counts != null) counts.unrec++;
+      return -1;
+    end
+    if (missing == 0) begin
+      if ((row_parity(lanes, na) ^ parity_word) != '0 && counts != null) counts.mismatch++;
+      return -1;
+    end
+    if (missing > 1) begin
+      if (counts != null) counts.unrec++;
+      return -1;
+    end
+    lanes[lane_missing] = '0;
+    lanes[lane_missing] = row_parity(lanes, na) ^ parity_word;
+    erased[lane_missing] = 1'b0;
+    return lane_missing;
+  endfunction
+
+  // Merge with the parity rebuild. `erased` gives, for each payload row, the
+  // paths invalid at R (by path index). The payload rows and their lane
+  // error flags come out in rank order, and the counters of the rebuild go
+  // to `counts`.
+  function automatic void merge_rebuild(input entity_q words[MAX_PATHS], input bit [MAX_PATHS-1:0] erased[$],
+                                        input jc_t jc, input int unsigned frame_words, ref row_t rows[$],
+                                        ref lane_err_t row_err[$], input bl_tlm_par_counts counts);
+    int unsigned na = popcount(jc.mask);
+    int parity = parity_path(jc);
+    for (int unsigned r = 0; r < frame_words - 2; r++) begin
+      row_t row = '0;
+      lane_err_t err = '0;
+      bit [MAX_PATHS-1:0] bad = r < erased.size() ? erased[r] : '0;
+      int lane_rebuilt;
+      for (int unsigned lane = 0; lane < na; lane++) begin
+        int path = path_of_rank(jc.mask, lane);
+        row[lane] = words[path][2+r];
+        err[lane] = bad[path];
+      end
+      lane_rebuilt = rebuild_row(row, err, na, parity >= 0, parity >= 0 ? words[parity][2+r] : '0,
+                                 parity >= 0 && bad[parity], counts);
+      if (lane_rebuilt >= 0 && counts != null) counts.rebuilt[path_of_rank(jc.mask, lane_rebuilt)]++;
+      rows.push_back(row);
+      row_err.push_back(err);
+    end
+  endfunction
+
   // Ideal Cm for a slot count and a frame period in cycles (5 Gb/s is 25/288
   // entities per cycle at 450 MHz)
   function automatic real ideal_cm(real slots, real frame_cycles);
@@ -590,6 +707,10 @@ package bl_tlm_pkg;
     logic [7:0]         mask_old;
     logic [7:0]         mask_new;
     logic [11:0]        cm_step_max;
+    // Two-state, so that a checker that does not sample the parity ports
+    // expects no parity rather than an unknown one
+    bit [7:0]           par_old;
+    bit [7:0]           par_new;
   } gmp_ctl_in_t;
 
   function automatic longint floor_div(longint a, longint b);
@@ -654,8 +775,8 @@ package bl_tlm_pkg;
     endfunction
 
     // o_jc_next from the reset until the first plan is out
-    function jc_t reset_jc(logic [7:0] mask_old);
-      return '{cm: 16'd0, mask: mask_old & built(), rsv: 8'd0};
+    function jc_t reset_jc(logic [7:0] mask_old, par_t par_old = '0);
+      return '{cm: 16'd0, mask: mask_old & built(), par: par_old};
     endfunction
 
     function jc_t plan(gmp_ctl_in_t in);
@@ -665,6 +786,7 @@ package bl_tlm_pkg;
       longint low;
       longint high;
       logic [7:0] mask;
+      par_t par;
 
       // frame period and its average; this frame uses A from before its update
       measured = GMP_K * longint'(in.period < GMP_PERIOD_CAP ? in.period : GMP_PERIOD_CAP);
@@ -699,9 +821,10 @@ package bl_tlm_pkg;
       bounded = raw < low ? low : (raw > high ? high : raw);
 
       mask = ((in.switch_armed && seq_reached(in.seq + 16'd2, in.switch_seq)) ? in.mask_new : in.mask_old) & built();
+      par = (in.switch_armed && seq_reached(in.seq + 16'd2, in.switch_seq)) ? in.par_new : in.par_old;
       payload = longint'(payload_entities(mask, frame_words));
       cm_last = bounded > payload ? payload : (bounded < 0 ? 0 : bounded);
-      jc = '{cm: 16'(cm_last), mask: mask, rsv: 8'd0};
+      jc = '{cm: 16'(cm_last), mask: mask, par: par};
 
       plans++;
       with_steps[steps]++;

@@ -42,6 +42,8 @@ module tb_tlm_selftest;
   msg_t            rsp_sched[$];
   entity_q         frames[$][MAX_PATHS];
   logic [15:0]     seq_base;
+  int              parity_at = -1;       // parity path of the frames built, or -1
+  bit [MAX_PATHS-1:0] row_erase[longint]; // paths erased in one payload row, by {frame, row}
 
   function automatic bl_tlm_pkt random_packet(int unsigned id);
     bl_tlm_pkt pkt = new();
@@ -93,15 +95,16 @@ module tb_tlm_selftest;
     while (left > 0) begin
       jc_t jc;
       int unsigned p;
-      jc.mask = random_mask(0);
-      jc.rsv = '0;
+      do jc.mask = random_mask(0) & ~8'(parity_at >= 0 ? 1 << parity_at : 0);
+      while (jc.mask == 0);
+      jc.par = parity_field(parity_at >= 0, parity_at >= 0 ? parity_at : 0);
       p = payload_entities(jc.mask, FRAME_WORDS);
       jc.cm = 16'($urandom_range(p / 2, p));
       if (jc.cm > left) jc.cm = 16'(left);
       left -= jc.cm;
       jc_sched.push_back(jc);
     end
-    jc_sched.push_back('{cm: 16'd0, mask: jc_sched[$].mask, rsv: 8'd0});
+    jc_sched.push_back('{cm: 16'd0, mask: jc_sched[$].mask, par: jc_sched[$].par});
 
     foreach (jc_sched[n]) begin
       row_t rows[$];
@@ -121,7 +124,7 @@ module tb_tlm_selftest;
       check(under == 0, $sformatf("frame %0d: mapper underflow %0d", n, under));
       check(rows.size() == FRAME_WORDS - 2, "row count");
 
-      sending.push_back(jc_sched[n].mask | random_mask(1));
+      sending.push_back(jc_sched[n].mask | random_mask(1) | 8'(parity_at >= 0 ? 1 << parity_at : 0));
       req = '{mtype: 4'($urandom_range(5)), txn: 4'($urandom), arg: 16'($urandom)};
       rsp = '{mtype: 4'($urandom_range(5)), txn: 4'($urandom), arg: 16'($urandom)};
       req_sched.push_back(req);
@@ -136,9 +139,11 @@ module tb_tlm_selftest;
   endtask
 
   // Member frames back to a container with error flags. Path-level faults are
-  // applied by the caller on the frames before this runs.
+  // applied by the caller on the frames before this runs: lane_bad erases a
+  // path for a whole frame, row_erase for single payload rows.
   task automatic receive(input bit [MAX_PATHS-1:0] lane_bad[$], ref entity_t rx_entities[$],
-                         ref bit rx_err[$], output int unsigned lost_frames);
+                         ref bit rx_err[$], output int unsigned lost_frames,
+                         input bl_tlm_par_counts counts = null);
     oh_info_t prev[MAX_PATHS];
     bit [MAX_PATHS-1:0] prev_ok = '0;
     jc_t last_jc = '0;
@@ -151,6 +156,7 @@ module tb_tlm_selftest;
       bit jc_good;
       row_t rows[$];
       lane_err_t row_err[$];
+      bit [MAX_PATHS-1:0] erased[$];
       for (int p = 0; p < MAX_PATHS; p++) begin
         cur[p] = '0;
         if (!sending[n][p]) continue;
@@ -171,14 +177,20 @@ module tb_tlm_selftest;
         check(jc == jc_sched[n], $sformatf("frame %0d: voted JC %h, sent %h", n, jc, jc_sched[n]));
       end
 
-      merge_rows(frames[n], jc, FRAME_WORDS, rows);
-      foreach (rows[r]) begin
-        lane_err_t err = '0;
-        for (int lane = 0; lane < MAX_PATHS; lane++) begin
-          int path = path_of_rank(jc.mask, lane);
-          if (path >= 0 && lane_bad[n][path]) err[lane] = 1'b1;
-        end
-        row_err.push_back(err);
+      for (int unsigned r = 0; r < FRAME_WORDS - 2; r++) begin
+        longint unsigned key = longint'(n) * FRAME_WORDS + r;
+        erased.push_back(lane_bad[n] | (row_erase.exists(key) ? row_erase[key] : '0));
+      end
+      merge_rebuild(frames[n], erased, jc, FRAME_WORDS, rows, row_err, counts);
+      if (parity_path(jc) < 0) begin
+        // without parity the plain merge must give the same rows
+        row_t plain[$];
+        merge_rows(frames[n], jc, FRAME_WORDS, plain);
+        foreach (plain[r])
+          if (plain[r] !== rows[r]) begin
+            check(0, $sformatf("frame %0d row %0d: merge with and without the rebuild differ", n, r));
+            break;
+          end
       end
       demap_frame(rows, row_err, jc, !jc_good, FRAME_WORDS, rx_entities, rx_err);
       last_jc = jc;
@@ -207,7 +219,7 @@ module tb_tlm_selftest;
     begin
       entity_t src[$];
       row_t rows[$];
-      jc_t jc = '{cm: 16'd5, mask: 8'h05, rsv: 8'h00};
+      jc_t jc = '{cm: 16'd5, mask: 8'h05, par: '0};
       for (int c = 0; c < 5; c++) src.push_back(entity_t'(c + 1));
       void'(map_frame(src, jc, 8, rows));
       check(rows.size() == 6 && rows[1][0] == 1 && rows[2][0] == 2 && rows[3][1] == 3 && rows[4][1] == 4 &&
@@ -318,6 +330,196 @@ module tb_tlm_selftest;
     end
   endtask
 
+
+  // Received container against the sent one: entities and flags
+  task automatic compare_entities(string what, const ref entity_t rx_entities[$], const ref bit rx_err[$],
+                                  output int unsigned flagged, output int unsigned wrong);
+    flagged = 0;
+    wrong = 0;
+    check(rx_entities.size() == entities.size(), $sformatf("%s: %0d entities back, %0d sent", what,
+                                                           rx_entities.size(), entities.size()));
+    foreach (entities[i]) begin
+      if (i >= rx_entities.size()) break;
+      if (rx_err[i]) flagged++;
+      else if (rx_entities[i] !== entities[i]) wrong++;
+    end
+  endtask
+
+  // Data member lanes and parity words of the frames as built: every payload
+  // row of the parity path is the XOR of the member lanes
+  task automatic check_parity_words();
+    foreach (frames[n]) begin
+      jc_t jc = jc_sched[n];
+      int parity = parity_path(jc);
+      check(parity == parity_at, $sformatf("frame %0d: parity path %0d, %0d expected", n, parity, parity_at));
+      if (parity < 0) continue;
+      for (int unsigned w = 2; w < FRAME_WORDS; w++) begin
+        entity_t sum = frames[n][parity][w];
+        for (int p = 0; p < MAX_PATHS; p++) if (jc.mask[p]) sum ^= frames[n][p][w];
+        if (sum != '0) begin
+          check(0, $sformatf("frame %0d word %0d: parity word does not cancel the members", n, w));
+          return;
+        end
+      end
+    end
+  endtask
+
+  // Parity member: one lane erased anywhere is rebuilt, two are not, and
+  // bit errors show as mismatch rows
+  task automatic test_parity();
+    bit [MAX_PATHS-1:0] lane_bad[$];
+    entity_t rx_entities[$];
+    bit rx_err[$];
+    byte_t rx_bytes[$];
+    bit rx_byte_err[$];
+    int unsigned lost_frames;
+    int unsigned flagged;
+    int unsigned wrong;
+    bl_tlm_scoreboard board;
+    bl_tlm_par_counts counts = new();
+    longint unsigned expect_rebuilt[MAX_PATHS];
+    longint unsigned expect_unrec;
+    longint unsigned expect_mismatch;
+    longint unsigned rows_total;
+    int victim;
+    int second;
+    int start;
+    int length;
+
+    if (NUM_PATHS < 2) return;
+    parity_at = $urandom_range(0, NUM_PATHS - 1);
+    build_container();
+    build_frames();
+    check_parity_words();
+    rows_total = longint'(frames.size()) * (FRAME_WORDS - 2);
+    repeat (frames.size()) lane_bad.push_back('0);
+    row_erase.delete();
+
+    // clean
+    receive(lane_bad, rx_entities, rx_err, lost_frames, counts);
+    compare_entities("parity clean", rx_entities, rx_err, flagged, wrong);
+    check(flagged == 0 && wrong == 0 && lost_frames == 0, "parity clean: entities flagged or wrong");
+    check(counts.rows == rows_total && counts.rebuilt_total() == 0 && counts.mismatch == 0 && counts.unrec == 0,
+          $sformatf("parity clean: %s, %0d rows", counts.sprint(), rows_total));
+
+    // One path dark from a random row for a few frames, its words garbage.
+    // Every payload row it is a data member in is rebuilt, none of the
+    // others; rows where it is a standby or the parity count nothing.
+    victim = $urandom_range(0, NUM_PATHS - 1);
+    start = $urandom_range(0, (frames.size() - 1) * (FRAME_WORDS - 2));
+    length = $urandom_range(FRAME_WORDS, 3 * FRAME_WORDS);
+    foreach (expect_rebuilt[p]) expect_rebuilt[p] = 0;
+    for (int i = start; i < start + length && i < rows_total; i++) begin
+      int n = i / (FRAME_WORDS - 2);
+      int r = i % (FRAME_WORDS - 2);
+      row_erase[longint'(n) * FRAME_WORDS + r] = 8'(1 << victim);
+      frames[n][victim][2+r] = {4{$urandom}};
+      if (jc_sched[n].mask[victim]) expect_rebuilt[victim]++;
+    end
+    counts.clear();
+    rx_entities.delete();
+    rx_err.delete();
+    receive(lane_bad, rx_entities, rx_err, lost_frames, counts);
+    compare_entities("one path dark", rx_entities, rx_err, flagged, wrong);
+    check(flagged == 0 && wrong == 0, $sformatf("one path dark: %0d entities flagged, %0d wrong", flagged, wrong));
+    check(counts.rebuilt[victim] == expect_rebuilt[victim] && counts.rebuilt_total() == expect_rebuilt[victim] &&
+          counts.mismatch == 0 && counts.unrec == 0,
+          $sformatf("one path dark (path %0d, %0d rows expected rebuilt): %s", victim, expect_rebuilt[victim],
+                    counts.sprint()));
+    entities_to_bytes(rx_entities, rx_err, rx_bytes, rx_byte_err);
+    check_decap("parity, one path dark", rx_bytes, rx_byte_err, 0, 1, 0, 0, board);
+    check(board.good == PACKETS && board.marked == 0, "one path dark: a packet was lost or marked");
+
+    // A second path dark over part of the same rows: those rows cannot be
+    // rebuilt. Where either is the parity path the other is simply flagged.
+    do second = $urandom_range(0, NUM_PATHS - 1);
+    while (second == victim);
+    expect_unrec = 0;
+    foreach (expect_rebuilt[p]) expect_rebuilt[p] = 0;
+    for (int i = start + length / 2; i < start + length + FRAME_WORDS && i < rows_total; i++) begin
+      int n = i / (FRAME_WORDS - 2);
+      int r = i % (FRAME_WORDS - 2);
+      longint unsigned key = longint'(n) * FRAME_WORDS + r;
+      row_erase[key] = (row_erase.exists(key) ? row_erase[key] : '0) | 8'(1 << second);
+      frames[n][second][2+r] = {4{$urandom}};
+    end
+    foreach (row_erase[key]) begin
+      int n = int'(key / FRAME_WORDS);
+      bit [MAX_PATHS-1:0] members = jc_sched[n].mask & row_erase[key];
+      if (popcount(members) == 0) continue;
+      if (row_erase[key][parity_at] || popcount(members) > 1) expect_unrec++;
+      else expect_rebuilt[path_of_rank(members, 0)]++;
+    end
+    counts.clear();
+    rx_entities.delete();
+    rx_err.delete();
+    rx_bytes.delete();
+    rx_byte_err.delete();
+    receive(lane_bad, rx_entities, rx_err, lost_frames, counts);
+    compare_entities("two paths dark", rx_entities, rx_err, flagged, wrong);
+    check(wrong == 0, $sformatf("two paths dark: %0d entities wrong and not flagged", wrong));
+    check(counts.unrec == expect_unrec && counts.mismatch == 0, $sformatf("two paths dark: %s, %0d unrecoverable expected",
+                                                                          counts.sprint(), expect_unrec));
+    foreach (expect_rebuilt[p])
+      check(counts.rebuilt[p] == expect_rebuilt[p], $sformatf("two paths dark: path %0d rebuilt %0d, %0d expected", p,
+                                                              counts.rebuilt[p], expect_rebuilt[p]));
+    check(expect_unrec == 0 || flagged > 0, "two paths dark: rows lost to parity and nothing flagged");
+    $display("parity on path %0d, paths %0d and %0d dark: %s, %0d entities flagged", parity_at, victim, second,
+             counts.sprint(), flagged);
+    entities_to_bytes(rx_entities, rx_err, rx_bytes, rx_byte_err);
+    check_decap("parity, two paths dark", rx_bytes, rx_byte_err, 0, 1, 0, 1, board);
+
+    // Bit errors in payload words of members and of the parity path, with
+    // no lane erased. A row counts when its flips do not cancel.
+    build_frames();
+    row_erase.delete();
+    begin
+      logic [127:0] flips[longint];  // XOR of the flips of one row, by {frame, row}
+      expect_mismatch = 0;
+      repeat (3 * frames.size()) begin
+        int n = $urandom_range(0, frames.size() - 1);
+        int r = $urandom_range(0, FRAME_WORDS - 3);
+        int path = $urandom_range(0, NUM_PATHS - 1);
+        int bit_index = $urandom_range(0, 127);
+        longint unsigned key = longint'(n) * FRAME_WORDS + r;
+        if (!sending[n][path] || !(jc_sched[n].mask[path] || path == parity_at)) continue;
+        frames[n][path][2+r][bit_index] ^= 1'b1;
+        if (!flips.exists(key)) flips[key] = '0;
+        flips[key][bit_index] ^= 1'b1;
+        // now and then the same bit of another member in the same row, which
+        // parity cannot see
+        if ($urandom_range(3) == 0) begin
+          int other = path_of_rank(jc_sched[n].mask, $urandom_range(0, popcount(jc_sched[n].mask) - 1));
+          if (other != path) begin
+            frames[n][other][2+r][bit_index] ^= 1'b1;
+            flips[key][bit_index] ^= 1'b1;
+          end
+        end
+      end
+      foreach (flips[key]) expect_mismatch += longint'(flips[key] != '0);
+    end
+    counts.clear();
+    rx_entities.delete();
+    rx_err.delete();
+    receive(lane_bad, rx_entities, rx_err, lost_frames, counts);
+    check(counts.mismatch == expect_mismatch && counts.unrec == 0 && counts.rebuilt_total() == 0,
+          $sformatf("bit errors: %s, %0d mismatch rows expected", counts.sprint(), expect_mismatch));
+    check(expect_mismatch > 0, "bit errors: no row was hit");
+    $display("parity bit errors: %s", counts.sprint());
+
+    // The same frames with the parity dropped from the JC count nothing
+    parity_at = -1;
+    build_frames();
+    check_parity_words();
+    counts.clear();
+    rx_entities.delete();
+    rx_err.delete();
+    receive(lane_bad, rx_entities, rx_err, lost_frames, counts);
+    check(counts.rows == 0 && counts.mismatch == 0 && counts.unrec == 0 && counts.rebuilt_total() == 0,
+          $sformatf("no parity: %s", counts.sprint()));
+    row_erase.delete();
+  endtask
+
   initial begin
     bit [MAX_PATHS-1:0] lane_bad[$];
     entity_t rx_entities[$];
@@ -424,6 +626,9 @@ module tb_tlm_selftest;
     check(board.marked + board.lost > 0, "JC lost frame touched no packet");
     @(posedge clk);
 
+    test_parity();
+    @(posedge clk);
+
     // Disagreeing good copies are a loss, one good copy is enough
     begin
       oh_info_t prev[MAX_PATHS];
@@ -431,8 +636,8 @@ module tb_tlm_selftest;
       jc_t jc;
       jc_t other;
       int unsigned copies;
-      jc = '{cm: 16'd100, mask: 8'h03, rsv: 8'h00};
-      other = '{cm: 16'd101, mask: 8'h03, rsv: 8'h00};
+      jc = '{cm: 16'd100, mask: 8'h03, par: parity_field(1, 2)};
+      other = '{cm: 16'd101, mask: 8'h03, par: parity_field(1, 2)};
       for (int p = 0; p < MAX_PATHS; p++) begin
         prev[p] = parse_overhead(overhead0(16'd7, p, jc), overhead1(jc, '0, '0));
         cur[p] = parse_overhead(overhead0(16'd8, p, other), overhead1(jc, '0, '0));
