@@ -20,6 +20,7 @@ module bl_tb_line
   typedef struct {
     logic [127:0] data;
     realtime      due;
+    int unsigned  min_gap;  // receive cycles without valid that must come before this word
   } flight_t;
 
   // Settings, written by the test
@@ -44,12 +45,28 @@ module bl_tb_line
   int unsigned   msg_hit_frames;        // frames hit from msg_hit_seq on
   bit            msg_hit_req = 1'b1;    // request channel, word 1 bits 79:40
   bit            msg_hit_rsp = 1'b1;    // response channel, word 1 bits 39:0
+  int            loss_path = -1;        // path that loses every word pulled from word loss_word of frame loss_seq
+  int            loss_seq = -1;
+  int unsigned   loss_word = 2;
+  int unsigned   loss_words = 512;      // words lost from there on
+  int            gap_path = -1;         // path that drops gap_words words from word gap_word of frame gap_seq
+  int            gap_seq = -1;
+  int unsigned   gap_word = 2;
+  int unsigned   gap_words;             // zero for a pause that loses nothing
+  int unsigned   gap_cycles;            // receive cycles without valid before the word after the gap
+  int unsigned   jitter_cycles[NUM_PATHS];  // extra delay of each word, up to this many cycles
   bl_tb_hit_log  hits;
 
   // Results
   longint unsigned words_moved[NUM_PATHS];
   longint unsigned words_lost[NUM_PATHS];
   longint unsigned words_slipped;
+  longint unsigned loss_words_left;
+  longint unsigned loss_payload_lost;   // payload words lost to the last loss window
+  longint unsigned loss_started;        // transmit cycle of its first lost word
+  longint unsigned gap_dropped;
+  longint unsigned gaps_done;
+  longint unsigned tx_cycle;
   int unsigned     errors;
   string           first_error;
 
@@ -68,6 +85,10 @@ module bl_tb_line
   int            pay_hit_word[NUM_PATHS];
   int            pay_hit_bit[NUM_PATHS];
   int unsigned   slip_drop_left;
+  int unsigned   gap_drop_left;
+  int            gap_last_path = -1;
+  int unsigned   gap_pending_cycles;
+  int unsigned   rx_idle[NUM_PATHS];
 
   logic [NUM_PATHS-1:0] last_valid;
   logic [NUM_PATHS-1:0] last_ready;
@@ -124,8 +145,14 @@ module bl_tb_line
     end
   endfunction
 
+  function automatic realtime due_time(int p);
+    int unsigned jitter = jitter_cycles[p] > 0 ? $urandom_range(0, jitter_cycles[p]) : 0;
+    return $realtime + (delay_cycles[p] + jitter) * tx_period;
+  endfunction
+
   // Transmit side: ready cadence, word capture, bit errors
   always @(posedge i_clk_tx) begin
+    tx_cycle++;
     for (int p = 0; p < NUM_PATHS; p++) begin
       logic [127:0] word;
       if (i_tx_rst !== 1'b1 && $isunknown(i_tx_valid[p])) note_error($sformatf("path %0d: tx valid is X", p));
@@ -183,7 +210,10 @@ module bl_tb_line
         end
         if (tracked[p] && int'(word_index[p]) == pay_hit_word[p]) begin
           word[pay_hit_bit[p]] = ~word[pay_hit_bit[p]];
-          if (hits != null) hits.add(HIT_PAYLOAD, frame_seq[p], p, word_index[p]);
+          if (hits != null) begin
+            hits.add(HIT_PAYLOAD, frame_seq[p], p, word_index[p]);
+            hits.add_flip(frame_seq[p], p, word_index[p], pay_hit_bit[p]);
+          end
         end
 
         // A slip leaves no pause in valid: a drop leaves a gap of one cycle
@@ -194,17 +224,43 @@ module bl_tb_line
           if (word_index[p] == slip_word) begin
             if (slip_words > 0) slip_drop_left = slip_words;
             repeat (slip_words < 0 ? -slip_words : 0) begin
-              flight[p].push_back('{data: word, due: $realtime + delay_cycles[p] * tx_period});
+              flight[p].push_back('{data: word, due: due_time(p), min_gap: 0});
               words_slipped++;
             end
           end
           if (hits != null) hits.add(HIT_PAYLOAD, frame_seq[p], p, word_index[p]);
         end
+        // loss window and short gap, both timed by the frame position
+        if (p == loss_path && tracked[p] && loss_words_left == 0 && frame_seq[p] == 16'(loss_seq) &&
+            word_index[p] == loss_word) begin
+          loss_words_left = loss_words;
+          loss_payload_lost = 0;
+          loss_started = tx_cycle;
+        end
+        if (p == gap_path && tracked[p] && frame_seq[p] == 16'(gap_seq) && word_index[p] == gap_word) begin
+          gap_drop_left = gap_words;
+          gap_pending_cycles = gap_cycles;
+          gap_last_path = p;
+          gap_path = -1;
+          gaps_done++;
+        end
+
         if (los[p]) words_lost[p]++;
-        else if (p == slip_path && slip_drop_left > 0) begin
+        else if (p == loss_path && loss_words_left > 0) begin
+          words_lost[p]++;
+          if (!tracked[p] || word_index[p] >= 2) loss_payload_lost++;
+          if (--loss_words_left == 0) loss_path = -1;
+        end else if (p == slip_path && slip_drop_left > 0) begin
           slip_drop_left--;
           words_slipped++;
-        end else flight[p].push_back('{data: word, due: $realtime + delay_cycles[p] * tx_period});
+        end else if (gap_drop_left > 0 && p == gap_last_path) begin
+          gap_drop_left--;
+          gap_dropped++;
+          words_lost[p]++;
+        end else begin
+          flight[p].push_back('{data: word, due: due_time(p), min_gap: p == gap_last_path ? gap_pending_cycles : 0});
+          if (p == gap_last_path) gap_pending_cycles = 0;
+        end
       end
 
       // next cycle's ready
@@ -227,13 +283,15 @@ module bl_tb_line
       rx_acc[p] += rx_rate_num;
       slot = rx_acc[p] >= rx_rate_den;
       if (slot) rx_acc[p] -= rx_rate_den;
-      if (slot && flight[p].size() > 0 && flight[p][0].due <= $realtime) begin
+      if (slot && flight[p].size() > 0 && flight[p][0].due <= $realtime && flight[p][0].min_gap <= rx_idle[p]) begin
         head = flight[p].pop_front();
         o_rx_valid[p] <= 1'b1;
         o_rx_data[p] <= head.data;
+        rx_idle[p] = 0;
       end else begin
         o_rx_valid[p] <= 1'b0;
         o_rx_data[p] <= {4{$urandom}};
+        rx_idle[p]++;
       end
     end
   end

@@ -41,6 +41,8 @@ module bl_tb_link_mon
   longint unsigned  frames_voted;
   longint unsigned  frames_jc_lost;
   longint unsigned  frames_cut;
+  longint unsigned  frames_parity;    // frames with a parity path, its words checked
+  bl_tlm_par_counts predicted = new();  // rebuild counters that the bit errors logged in `hits` give
   int unsigned      errors;
   string            first_error;
 
@@ -199,7 +201,7 @@ module bl_tb_link_mon
       end
       info = parse_overhead(frame.words[first][0], frame.words[first][1]);
       jc = info.jc_rep;
-      if ((jc.mask & ~frame.complete) != 0 || frame.started != frame.complete) begin
+      if (((jc.mask | sending_parity(jc)) & ~frame.complete) != 0 || frame.started != frame.complete) begin
         if (!late) return;
         if (!allow_cut)
           note_error($sformatf("frame %0d: members %b, started %b, complete %b", next_seq, jc.mask, frame.started,
@@ -216,6 +218,59 @@ module bl_tb_link_mon
     end
   endfunction
 
+  function automatic logic [NUM_PATHS-1:0] sending_parity(jc_t jc);
+    int parity = parity_path(jc);
+    return parity >= 0 && parity < int'(NUM_PATHS) ? NUM_PATHS'(1) << parity : '0;
+  endfunction
+
+  // Parity field of JC bits 7:0
+  function automatic void check_parity_field(logic [15:0] seq, jc_t jc);
+    if (jc.par.rsv !== 4'h0) note_error($sformatf("frame %0d: JC reserved bits 6:3 are %b", seq, jc.par.rsv));
+    if (jc.par.valid === 1'b1) begin
+      if (int'(jc.par.idx) >= int'(NUM_PATHS))
+        note_error($sformatf("frame %0d: parity path %0d does not exist", seq, jc.par.idx));
+      if (jc.mask[jc.par.idx] !== 1'b0)
+        note_error($sformatf("frame %0d: parity path %0d is also in the member mask %b", seq, jc.par.idx, jc.mask));
+      if (jc.mask == '0) note_error($sformatf("frame %0d: parity path %0d with no data member", seq, jc.par.idx));
+    end else if (jc.par !== '0) begin
+      note_error($sformatf("frame %0d: parity field %h without PV", seq, jc.par));
+    end
+  endfunction
+
+  // What the receiver's rebuild makes of the bit errors that the line put
+  // into this frame. Parity is linear, so the rebuild of the flipped bits
+  // alone gives the counters and, for a rebuilt lane, the bits it ends up
+  // wrong by. An identifier hit makes the path invalid at R for the frame.
+  // Returns, per payload row, the rank of a lane rebuilt wrong, or -1.
+  function automatic void predict_rebuild(logic [15:0] seq, bl_tb_frame frame, jc_t jc, ref int damaged[$]);
+    int parity = parity_path(jc);
+    int unsigned na = popcount(jc.mask);
+    bit parity_erased;
+    damaged.delete();
+    if (hits == null) return;
+    parity_erased = parity >= 0 && hits.id_hit_in(seq, parity);
+    for (int unsigned r = 0; r < FRAME_WORDS - 2; r++) begin
+      row_t lanes = '0;
+      lane_err_t erased = '0;
+      int lane;
+      for (int unsigned k = 0; k < na; k++) begin
+        int path = path_of_rank(jc.mask, k);
+        lanes[k] = hits.flip_of(seq, path, 2 + r);
+        erased[k] = hits.id_hit_in(seq, path);
+      end
+      lane = rebuild_row(lanes, erased, na, parity >= 0, parity >= 0 ? hits.flip_of(seq, parity, 2 + r) : '0,
+                         parity_erased, predicted);
+      if (lane >= 0) predicted.rebuilt[path_of_rank(jc.mask, lane)]++;
+      damaged.push_back(lane >= 0 && lanes[lane] != '0 ? lane : -1);
+    end
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      if (!frame.complete[p]) continue;
+      if (hits.id_hit.exists(bl_tb_hit_log::key(seq, p, 0))) hits.id_hit.delete(bl_tb_hit_log::key(seq, p, 0));
+      for (int w = 2; w < FRAME_WORDS; w++)
+        if (hits.flips.exists(bl_tb_hit_log::key(seq, p, w))) hits.flips.delete(bl_tb_hit_log::key(seq, p, w));
+    end
+  endfunction
+
   // Overhead of every sending path, the JC rules, the mask and the stuff,
   // then the data entities into the rebuilt container
   function automatic void check_frame(logic [15:0] seq, bl_tb_frame frame);
@@ -228,6 +283,8 @@ module bl_tb_link_mon
     int unsigned p_ent;
     int unsigned data_count = 0;
     bit found = 0;
+    int parity;
+    int damaged[$];
 
     for (int p = 0; p < NUM_PATHS; p++) begin
       if (!frame.complete[p]) continue;
@@ -252,7 +309,8 @@ module bl_tb_link_mon
     if (have_prev && jc !== prev_jc_new)
       note_error($sformatf("frame %0d: repeat copy %h differs from the new copy %h of the frame before", seq, jc,
                            prev_jc_new));
-    if (jc.rsv !== 8'h00) note_error($sformatf("frame %0d: JC reserved bits %h", seq, jc.rsv));
+    check_parity_field(seq, jc);
+    check_parity_field(seq + 16'd1, jc_new);
     if (NUM_PATHS < MAX_PATHS && (jc.mask >> NUM_PATHS) != 0)
       note_error($sformatf("frame %0d: member mask %b names a path that does not exist", seq, jc.mask));
     na = popcount(jc.mask);
@@ -264,6 +322,26 @@ module bl_tb_link_mon
         note_error($sformatf("frame %0d: Cm moved from %0d to %0d, more than %0d", seq, prev_jc.cm, jc.cm,
                              cm_step_max));
     end
+
+    // parity words: XOR of the data lanes of their row, stuff included
+    parity = parity_path(jc);
+    if (parity >= 0 && parity < int'(NUM_PATHS)) begin
+      if (!frame.complete[parity]) begin
+        if (!allow_cut) note_error($sformatf("frame %0d: parity path %0d sent no whole frame", seq, parity));
+      end else begin
+        for (int unsigned r = 0; r < FRAME_WORDS - 2; r++) begin
+          logic [127:0] sum = frame.words[parity][2+r];
+          for (int unsigned k = 0; k < na; k++) sum ^= frame.words[path_of_rank(jc.mask, k)][2+r];
+          if (sum !== '0) begin
+            note_error($sformatf("frame %0d: parity word %0d on path %0d is not the XOR of the members, off by %h",
+                                 seq, 2 + r, parity, sum));
+            break;
+          end
+        end
+        frames_parity++;
+      end
+    end
+    predict_rebuild(seq, frame, jc, damaged);
 
     // payload in entity order
     for (int unsigned j = 1; j <= p_ent; j++) begin
@@ -277,6 +355,7 @@ module bl_tb_link_mon
         hit = 1;
         hits.payload.delete(key);
       end
+      if (row < damaged.size() && damaged[row] == int'(lane)) hit = 1;
       if (is_data(j, jc.cm, p_ent)) begin
         decap.push_entity(word, 1'b0, hit);
         data_count++;
@@ -285,7 +364,7 @@ module bl_tb_link_mon
       end
     end
     for (int p = 0; p < NUM_PATHS; p++) begin
-      if (!frame.complete[p] || jc.mask[p]) continue;
+      if (!frame.complete[p] || jc.mask[p] || p == parity) continue;
       for (int w = 2; w < FRAME_WORDS; w++) begin
         if (frame.words[p][w] !== STUFF) begin
           note_error($sformatf("frame %0d: standby path %0d word %0d carries %h", seq, p, w, frame.words[p][w]));
@@ -325,8 +404,8 @@ module bl_tb_link_mon
   function automatic string recent_list();
     string text = "";
     for (int i = recent_jc.size() > 8 ? recent_jc.size() - 8 : 0; i < recent_jc.size(); i++)
-      text = {text, $sformatf(" %0d/%h@%0d", recent_jc[i].cm, recent_jc[i].mask, recent_seq[i])};
-    return {"last Cm/mask@frame sent:", text};
+      text = {text, $sformatf(" %0d/%h/%h@%0d", recent_jc[i].cm, recent_jc[i].mask, recent_jc[i].par, recent_seq[i])};
+    return {"last Cm/mask/parity@frame sent:", text};
   endfunction
 
   // A JC that the receiver may show: one of the last frames sent

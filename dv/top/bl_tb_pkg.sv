@@ -17,6 +17,9 @@ package bl_tb_pkg;
   localparam logic [11:0] REG_PATH_IRQ_ENABLE0 = 12'h03C;
   localparam logic [11:0] REG_PATH_IRQ_STATUS1 = 12'h040;
   localparam logic [11:0] REG_PATH_IRQ_ENABLE1 = 12'h044;
+  localparam logic [11:0] REG_RX_JC_SEQ = 12'h048;
+  localparam logic [11:0] REG_PATH_IRQ_STATUS2 = 12'h050;
+  localparam logic [11:0] REG_PATH_IRQ_ENABLE2 = 12'h054;
 
   localparam logic [11:0] REG_TX_CONT = 12'h100;
   localparam logic [11:0] REG_TX_PATHS = 12'h104;
@@ -46,6 +49,8 @@ package bl_tb_pkg;
   localparam logic [11:0] CNT_RSZ_REFUSED = 12'h234;
   localparam logic [11:0] CNT_RSZ_NACKED = 12'h238;
   localparam logic [11:0] CNT_RSZ_TIMEOUT = 12'h23C;
+  localparam logic [11:0] CNT_PAR_MISMATCH = 12'h240;
+  localparam logic [11:0] CNT_PAR_UNREC = 12'h244;
 
   localparam logic [11:0] PATH_BASE = 12'h400;
   localparam logic [11:0] PATH_STRIDE = 12'h040;
@@ -59,8 +64,10 @@ package bl_tb_pkg;
   localparam logic [11:0] PATH_OUT_OF_RANGE = 12'h1C;
   localparam logic [11:0] PATH_TX_UNDERRUN = 12'h20;
   localparam logic [11:0] PATH_TX_STUCK = 12'h24;
+  localparam logic [11:0] PATH_REBUILT = 12'h28;
 
   localparam logic [31:0] ID_VALUE = 32'h424C_494D;
+  localparam logic [31:0] VERSION_VALUE = 32'h0000_0101;
 
   // Fields
   localparam int unsigned CTRL_TX_SRST = 0;
@@ -76,6 +83,11 @@ package bl_tb_pkg;
   localparam int unsigned IRQ_HEC_ERR = 7;
   localparam int unsigned IRQ_JC_LOST = 8;
   localparam int unsigned IRQ_ALIGN_LOST = 10;
+  localparam int unsigned IRQ_REALIGN = 9;
+  localparam int unsigned IRQ_PAR_MISMATCH = 17;
+  localparam int unsigned IRQ_PAR_UNREC = 18;
+  localparam int unsigned TX_PATHS_PAR_IDX = 16;
+  localparam int unsigned TX_PATHS_PAR_EN = 23;
   localparam int unsigned PATH_IRQ_LOCK_LOST = 0;
   localparam int unsigned PATH_IRQ_LOS = 16;
 
@@ -85,20 +97,21 @@ package bl_tb_pkg;
 
   // Block counters checked at the end of every test, with the events that must
   // not happen in a clean run
-  localparam int unsigned CLEAN_COUNTERS = 7;
+  localparam int unsigned CLEAN_COUNTERS = 9;
   localparam logic [11:0] CLEAN_COUNTER_ADDR[CLEAN_COUNTERS] = '{
-      CNT_HEC_ERR, CNT_JC_LOST, CNT_GMP_OVF, CNT_GMP_UNF, CNT_DEMAP_OVF, CNT_DEMAP_UNF, CNT_EGR_OVF
+      CNT_HEC_ERR, CNT_JC_LOST, CNT_GMP_OVF, CNT_GMP_UNF, CNT_DEMAP_OVF, CNT_DEMAP_UNF, CNT_EGR_OVF,
+      CNT_PAR_MISMATCH, CNT_PAR_UNREC
   };
   localparam string CLEAN_COUNTER_NAME[CLEAN_COUNTERS] = '{
-      "HEC_ERR", "JC_LOST", "GMP_OVF", "GMP_UNF", "DEMAP_OVF", "DEMAP_UNF", "EGR_OVF"
+      "HEC_ERR", "JC_LOST", "GMP_OVF", "GMP_UNF", "DEMAP_OVF", "DEMAP_UNF", "EGR_OVF", "PAR_MISMATCH", "PAR_UNREC"
   };
-  localparam int unsigned CLEAN_PATH_COUNTERS = 7;
+  localparam int unsigned CLEAN_PATH_COUNTERS = 8;
   localparam logic [11:0] CLEAN_PATH_COUNTER_OFFSET[CLEAN_PATH_COUNTERS] = '{
       PATH_ALIGN_ERR, PATH_ID_MISMATCH, PATH_JC_CRC_ERR, PATH_LOS, PATH_OUT_OF_RANGE, PATH_TX_UNDERRUN,
-      PATH_TX_STUCK
+      PATH_TX_STUCK, PATH_REBUILT
   };
   localparam string CLEAN_PATH_COUNTER_NAME[CLEAN_PATH_COUNTERS] = '{
-      "ALIGN_ERR", "ID_MISMATCH", "JC_CRC_ERR", "LOS", "OUT_OF_RANGE", "TX_UNDERRUN", "TX_STUCK"
+      "ALIGN_ERR", "ID_MISMATCH", "JC_CRC_ERR", "LOS", "OUT_OF_RANGE", "TX_UNDERRUN", "TX_STUCK", "REBUILT"
   };
 
   // Bit errors that a line model put on purpose, by overhead field
@@ -115,6 +128,9 @@ package bl_tb_pkg;
   class bl_tb_hit_log;
     // payload words hit, keyed by {seq, path, word}
     bit          payload[longint unsigned];
+    // bits flipped in a payload word, and frames whose word 0 was hit, by the same key
+    logic [127:0] flips[longint unsigned];
+    bit          id_hit[longint unsigned];
     int unsigned count[bl_pkg::MAX_PATHS][5];
 
     static function longint unsigned key(logic [15:0] seq, int unsigned path, int unsigned word);
@@ -124,6 +140,23 @@ package bl_tb_pkg;
     function void add(hit_field_e field, logic [15:0] seq, int unsigned path, int unsigned word);
       count[path][field]++;
       if (field == HIT_PAYLOAD) payload[key(seq, path, word)] = 1'b1;
+      if (field == HIT_ID) id_hit[key(seq, path, 0)] = 1'b1;
+    endfunction
+
+    // One bit flipped in a payload word, on top of add()
+    function void add_flip(logic [15:0] seq, int unsigned path, int unsigned word, int unsigned bit_index);
+      longint unsigned at = key(seq, path, word);
+      if (!flips.exists(at)) flips[at] = '0;
+      flips[at][bit_index] ^= 1'b1;
+    endfunction
+
+    function logic [127:0] flip_of(logic [15:0] seq, int unsigned path, int unsigned word);
+      longint unsigned at = key(seq, path, word);
+      return flips.exists(at) ? flips[at] : '0;
+    endfunction
+
+    function bit id_hit_in(logic [15:0] seq, int unsigned path);
+      return id_hit.exists(key(seq, path, 0));
     endfunction
 
     function int unsigned total(hit_field_e field);
@@ -134,6 +167,8 @@ package bl_tb_pkg;
 
     function void clear();
       payload.delete();
+      flips.delete();
+      id_hit.delete();
       foreach (count[p, f]) count[p][f] = 0;
     endfunction
   endclass

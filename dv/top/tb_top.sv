@@ -425,6 +425,8 @@ module tb_top;
     logic [31:0] data;
     reg_read(side, REG_ID, data);
     if (data !== ID_VALUE) fail($sformatf("%s: ID reads %h", side_name(side), data));
+    reg_read(side, REG_VERSION, data);
+    if (data !== VERSION_VALUE) fail($sformatf("%s: VERSION reads %h", side_name(side), data));
     reg_read(side, REG_BUILD, data);
     if (data[3:0] !== 4'(NUM_PATHS) || data[14:8] !== 7'(MAX_SLOTS))
       fail($sformatf("%s: BUILD reads %h", side_name(side), data));
@@ -438,6 +440,8 @@ module tb_top;
   int          seq_preset = -1;
   // Parity path of both directions at bring-up, or -1 for none
   int          parity_path = -1;
+  // TX_CAPACITY slots_per_path in 1/16 slot when the test sets it, or -1
+  int          slots_per_path = -1;
 
   // Paths on, container at `slots`, committed at once
   task automatic configure(int side);
@@ -445,6 +449,7 @@ module tb_top;
     // (twice the timeout plus 16 frames) short enough for the resize tests
     reg_write(side, REG_TX_RESIZE, 32'd16 | (32'd4 << 16));
     reg_write(side, REG_TX_CONT, 32'(slots) | (32'd256 << 16));
+    if (slots_per_path >= 0) reg_write(side, REG_TX_CAPACITY, 32'(slots_per_path) | (32'd64 << 16));
     reg_write(side, REG_TX_PATHS, 32'(paths) | (32'(members) << 8) |
               (parity_path >= 0 ? ((32'd1 << 23) | (32'(parity_path) << 16)) : 32'd0));
     reg_write(side, REG_RX_PATHS, 32'(paths) | (32'(deskew_fixed) << 8) | (32'(ref_member[side]) << 16));
@@ -581,14 +586,14 @@ module tb_top;
     reg_read(side, REG_RX_JC, data);
     reg_read(side, RegRxJcSeq, seq_data);
     if (!status[RX_STATUS_ALIGNED]) return;
-    jc = '{cm: data[15:0], mask: data[23:16], rsv: 8'h00};
+    jc = '{cm: data[15:0], mask: data[23:16], par: data[31:24]};
     seq = seq_data[15:0];
     if (seq_data[31:16] !== 16'h0000) fail($sformatf("%s: RX_JC_SEQ reads %h", side_name(side), seq_data));
     jc_samples++;
     known = (side == SIDE_B) ? u_mon_ab.recently_sent_in(jc, seq) : u_mon_ba.recently_sent_in(jc, seq);
     if (!known)
-      fail($sformatf("%s: RX_JC reads Cm %0d members %b of frame %0d, not sent as that frame's JC (%s)",
-                     side_name(side), jc.cm, jc.mask, seq,
+      fail($sformatf("%s: RX_JC reads Cm %0d members %b parity %h of frame %0d, not sent as that frame's JC (%s)",
+                     side_name(side), jc.cm, jc.mask, jc.par, seq,
                      side == SIDE_B ? u_mon_ab.recent_list() : u_mon_ba.recent_list()));
   endtask
 
