@@ -19,12 +19,15 @@ module bl_tb_cm_check
     input logic        [         15:0] i_gmp_fill,
     input logic        [MAX_PATHS-1:0] i_mask_old,
     input logic        [MAX_PATHS-1:0] i_mask_new,
+    input par_t                        i_par_old,
+    input par_t                        i_par_new,
     input logic        [    SEQ_W-1:0] i_switch_seq,
     input logic                        i_switch_armed,
     input jc_t                         i_jc_next
 );
   import bl_tlm_pkg::gmp_ctl_in_t;
   import bl_tlm_pkg::bl_tlm_gmp_ctl;
+  import bl_tlm_pkg::seq_reached;
 
   localparam int unsigned PLAN_CYCLES = 7;
   localparam int unsigned REPORTED = 10;
@@ -48,6 +51,8 @@ module bl_tb_cm_check
   gmp_ctl_in_t     inputs;
   gmp_ctl_in_t     planned_from;
   jc_t             expected;
+  par_t            par_old;
+  par_t            par_new;
 
   function automatic void note_error(string what);
     errors++;
@@ -56,7 +61,24 @@ module bl_tb_cm_check
   endfunction
 
   function automatic string jc_text(jc_t jc);
-    return $sformatf("Cm %0d mask %b", jc.cm, jc.mask);
+    return $sformatf("Cm %0d mask %b parity %h", jc.cm, jc.mask, jc.par);
+  endfunction
+
+  // The JC carries PIDX only with PV set, and never the reserved bits
+  function automatic par_t par_on_wire(par_t par);
+    return par.valid ? '{valid: 1'b1, rsv: 4'h0, idx: par.idx} : '0;
+  endfunction
+
+  // The parity field switches at S exactly as the mask does
+  function automatic par_t par_of_plan(gmp_ctl_in_t in, par_t old_field, par_t new_field);
+    return par_on_wire((in.switch_armed && seq_reached(in.seq + 16'd2, in.switch_seq)) ? new_field : old_field);
+  endfunction
+
+  function automatic jc_t reset_jc_of(logic [MAX_PATHS-1:0] mask_old, par_t old_field);
+    jc_t jc;
+    jc = model.reset_jc(mask_old);
+    jc.par = par_on_wire(old_field);
+    return jc;
   endfunction
 
   function automatic string inputs_text(gmp_ctl_in_t in);
@@ -114,10 +136,13 @@ module bl_tb_cm_check
           2: begin
             inputs.mask_old = i_mask_old;
             inputs.mask_new = i_mask_new;
+            par_old = i_par_old;
+            par_new = i_par_new;
           end
           4: inputs.cm_step_max = i_cm_step_max;
           PLAN_CYCLES: begin
             expected = model.plan(inputs);
+            expected.par = par_of_plan(inputs, par_old, par_new);
             planned_from = inputs;
             planning = 1'b0;
             have_plan = 1'b1;
@@ -130,9 +155,9 @@ module bl_tb_cm_check
 
       // The output in this cycle
       if (!have_plan) begin
-        if (i_jc_next !== model.reset_jc(i_mask_old))
+        if (i_jc_next !== reset_jc_of(i_mask_old, i_par_old))
           note_error($sformatf("before the first plan JC is %s, %s expected", jc_text(i_jc_next),
-                               jc_text(model.reset_jc(i_mask_old))));
+                               jc_text(reset_jc_of(i_mask_old, i_par_old))));
       end else if (i_jc_next !== expected && !plan_wrong) begin
         plan_wrong = 1'b1;
         frames_wrong++;
@@ -165,6 +190,8 @@ endmodule
       .i_gmp_fill    (UNIT.i_gmp_fill), \
       .i_mask_old    (UNIT.i_mask_old), \
       .i_mask_new    (UNIT.i_mask_new), \
+      .i_par_old     (UNIT.i_par_old), \
+      .i_par_new     (UNIT.i_par_new), \
       .i_switch_seq  (UNIT.i_switch_seq), \
       .i_switch_armed(UNIT.i_switch_armed), \
       .i_jc_next     (UNIT.o_jc_next) \
