@@ -44,6 +44,9 @@ module bl_tb_line
   int unsigned   msg_hit_frames;        // frames hit from msg_hit_seq on
   bit            msg_hit_req = 1'b1;    // request channel, word 1 bits 79:40
   bit            msg_hit_rsp = 1'b1;    // response channel, word 1 bits 39:0
+  int            msg_put_seq = -1;      // first frame whose request channel carries msg_put on every path
+  int unsigned   msg_put_frames;        // frames given msg_put from msg_put_seq on
+  msg_t          msg_put;               // sent with a good CRC in place of the sender's own
   bl_tb_hit_log  hits;
 
   // Results
@@ -169,6 +172,9 @@ module bl_tb_line
             if (hits != null) hits.add(HIT_JC_REP, frame_seq[p], p, 1);
           end
         end
+        if (tracked[p] && word_index[p] == 1 && msg_put_seq >= 0 &&
+            16'(frame_seq[p] - 16'(msg_put_seq)) < 16'(msg_put_frames))
+          word[79:40] = msg_wire(msg_put);
         // one bit of each chosen channel, so that the message fails its CRC
         if (tracked[p] && word_index[p] == 1 && msg_hit_seq >= 0 &&
             16'(frame_seq[p] - 16'(msg_hit_seq)) < 16'(msg_hit_frames)) begin
