@@ -55,6 +55,9 @@ module bl_tb_line
   int unsigned   gap_words;             // zero for a pause that loses nothing
   int unsigned   gap_cycles;            // receive cycles without valid before the word after the gap
   int unsigned   jitter_cycles[NUM_PATHS];  // extra delay of each word, up to this many cycles
+  int            msg_put_seq = -1;      // first frame whose request channel carries msg_put on every path
+  int unsigned   msg_put_frames;        // frames given msg_put from msg_put_seq on
+  msg_t          msg_put;               // sent with a good CRC in place of the sender's own
   bl_tb_hit_log  hits;
 
   // Results
@@ -196,6 +199,9 @@ module bl_tb_line
             if (hits != null) hits.add(HIT_JC_REP, frame_seq[p], p, 1);
           end
         end
+        if (tracked[p] && word_index[p] == 1 && msg_put_seq >= 0 &&
+            16'(frame_seq[p] - 16'(msg_put_seq)) < 16'(msg_put_frames))
+          word[79:40] = msg_wire(msg_put);
         // one bit of each chosen channel, so that the message fails its CRC
         if (tracked[p] && word_index[p] == 1 && msg_hit_seq >= 0 &&
             16'(frame_seq[p] - 16'(msg_hit_seq)) < 16'(msg_hit_frames)) begin
