@@ -6,6 +6,7 @@
   int unsigned par_gap_words_max = 40;
   int unsigned par_jitter = 8;
   int unsigned par_guard = 16;
+  int unsigned par_los_cycles = 256;
 
   function automatic bit is_par_test(string name);
     return name inside {"top_par_loss_8p_min", "top_par_loss_8p_fixed", "top_par_loss_4p_min", "top_par_loss_4p_fixed",
@@ -20,8 +21,11 @@
     return 0;
   endfunction
 
+  // A dark pacing path holds R until its loss of signal, while the other
+  // paths keep writing, so the 32-word buffer also needs a short watchdog
   task automatic par_write_guard(int side);
     reg_write(side, REG_RX_DESKEW, 32'(par_guard) | (32'd16 << 8) | (32'd16 << 16));
+    reg_write(side, REG_RX_LOS, 32'(par_los_cycles));
   endtask
 
   task automatic setup_parity(string name);
@@ -51,6 +55,7 @@
     // bring-up commit
     if (DESKEW_WORDS <= 2 * 16) begin
       par_guard = DESKEW_WORDS / 8;
+      par_los_cycles = 12;
       fork
         begin
           wait (rst_n_a === 1'b1);
@@ -161,7 +166,7 @@
     expect_counter(SIDE_B, CNT_JC_LOST, 0, "JC_LOST");
     expect_counter(SIDE_B, CNT_HEC_ERR, 0, "HEC_ERR");
     read_counter(SIDE_B, path_reg(path, PATH_LOS), value);
-    if (words > 256 && value != 1) fail($sformatf("B: %s: LOS of path %0d reads %0d, 1 expected", what, path, value));
+    if (words > par_los_cycles && value != 1) fail($sformatf("B: %s: LOS of path %0d reads %0d, 1 expected", what, path, value));
     for (int p = 0; p < NUM_PATHS; p++) begin
       if (p == int'(path)) continue;
       for (int i = 0; i < CLEAN_PATH_COUNTERS; i++)
