@@ -7,6 +7,7 @@
   int unsigned par_jitter = 8;
   int unsigned par_guard = 16;
   int unsigned par_los_cycles = 256;
+  int          par_latency_start = -1;
 
   function automatic bit is_par_test(string name);
     return name inside {"top_par_loss_8p_min", "top_par_loss_8p_fixed", "top_par_loss_4p_min", "top_par_loss_4p_fixed",
@@ -96,7 +97,18 @@
     read_counter(SIDE_B, CNT_PAR_UNREC, seen.unrec);
   endtask
 
-  // Polls B until path p is locked and valid at R again, with B aligned
+  // Counters of path p at B, for the log
+  task automatic show_path(int unsigned path, string what);
+    longint unsigned value[5];
+    logic [11:0] offset[5] = '{PATH_SKEW, PATH_ALIGN_ERR, PATH_ID_MISMATCH, PATH_OUT_OF_RANGE, PATH_LOS};
+    foreach (offset[i]) read_counter(SIDE_B, path_reg(path, offset[i]), value[i]);
+    $display("cycle %0d: %s: B path %0d (line delay %0d): SKEW %0d ALIGN_ERR %0d ID_MISMATCH %0d OUT_OF_RANGE %0d LOS %0d",
+             cycle, what, path, u_line_ab.delay_cycles[path], value[0], value[1], value[2], value[3], value[4]);
+  endtask
+
+  // Polls B until path p is locked and valid at R again, with B aligned.
+  // A path that does not come back ends the test, because every later
+  // check would only repeat it.
   task automatic wait_path_back(int unsigned path, string what);
     logic [31:0] status;
     int unsigned waited = 0;
@@ -104,8 +116,17 @@
       reg_read(SIDE_B, REG_RX_STATUS, status);
       if (status[path] && status[16+path] && status[RX_STATUS_ALIGNED] && status[RX_STATUS_DECAP_LOCKED]) break;
       if (waited > up_timeout) begin
+        longint unsigned out_of_range;
+        int latency;
         fail($sformatf("B: %s: path %0d not back after %0d cycles, RX_STATUS %h", what, path, waited, status));
-        break;
+        for (int p = 0; p < NUM_PATHS; p++) show_path(p, what);
+        // a locked path outside the window must at least be alarmed
+        read_counter(SIDE_B, path_reg(path, PATH_OUT_OF_RANGE), out_of_range);
+        if (status[path] && !status[8+path] && out_of_range == 0)
+          fail($sformatf("B: %s: path %0d locked and outside the window, OUT_OF_RANGE reads 0", what, path));
+        measure_latency(4, latency);
+        $display("cycle %0d: latency at B %0d words, %0d at the start of the test", cycle, latency, par_latency_start);
+        finish();
       end
       wait_cycles(SIDE_B, 64);
       waited += 66;
@@ -278,7 +299,8 @@
   endtask
 
   // The line of one data member of A stops pulling. A drops the path as
-  // stuck, B rebuilds its lanes until it is enabled again and relocks.
+  // stuck and B rebuilds its lanes, which is checked before the path is
+  // enabled again and relocks.
   task automatic test_par_tx_stuck();
     int unsigned victim;
     int unsigned waited = 0;
@@ -306,21 +328,7 @@
     $display("cycle %0d: A dropped path %0d as stuck", cycle, victim);
     wait_cycles(SIDE_A, u_line_ab.max_delay() + 6 * frame_cycles);
 
-    // back: the line pulls again and the enable is cleared and set
-    u_line_ab.hold_ready[victim] = 1'b0;
-    reg_write(SIDE_A, REG_TX_PATHS, 32'(paths & ~(8'd1 << victim)) | (32'(members) << 8) |
-              (32'd1 << TX_PATHS_PAR_EN) | (32'(parity_path) << TX_PATHS_PAR_IDX));
-    reg_write(SIDE_A, REG_CMD, 32'd1 << CMD_COMMIT);
-    wait_cycles(SIDE_A, 2 * frame_cycles);
-    reg_write(SIDE_A, REG_TX_PATHS, 32'(paths) | (32'(members) << 8) | (32'd1 << TX_PATHS_PAR_EN) |
-              (32'(parity_path) << TX_PATHS_PAR_IDX));
-    reg_write(SIDE_A, REG_CMD, 32'd1 << CMD_COMMIT);
-    $display("cycle %0d: path %0d of A enabled again", cycle, victim);
-    wait_path_back(victim, "stuck line");
-    wait_cycles(SIDE_B, 2 * frame_cycles);
-    u_line_ab.allow_stop = 1'b0;
-    u_mon_ab.allow_cut = 1'b0;
-
+    // while it is out
     read_par_counters(seen);
     $display("cycle %0d: B reads %s", cycle, seen.sprint());
     for (int p = 0; p < NUM_PATHS; p++) begin
@@ -333,6 +341,30 @@
       fail($sformatf("B: REBUILT of the stuck path %0d reads %0d", victim, seen.rebuilt[victim]));
     if (seen.unrec != 0 || seen.mismatch != 0) fail($sformatf("B: with path %0d stuck, %s", victim, seen.sprint()));
     expect_counter(SIDE_B, CNT_REALIGN, 0, "REALIGN");
+    expect_counter(SIDE_B, CNT_PKT_ERR, 0, "PKT_ERR");
+    par_expect_no_marks("stuck line");
+
+    // back: the line pulls again and the enable is cleared and set
+    u_line_ab.hold_ready[victim] = 1'b0;
+    reg_write(SIDE_A, REG_TX_PATHS, 32'(paths & ~(8'd1 << victim)) | (32'(members) << 8) |
+              (32'd1 << TX_PATHS_PAR_EN) | (32'(parity_path) << TX_PATHS_PAR_IDX));
+    reg_write(SIDE_A, REG_CMD, 32'd1 << CMD_COMMIT);
+    wait_cycles(SIDE_A, 2 * frame_cycles);
+    reg_write(SIDE_A, REG_TX_PATHS, 32'(paths) | (32'(members) << 8) | (32'd1 << TX_PATHS_PAR_EN) |
+              (32'(parity_path) << TX_PATHS_PAR_IDX));
+    reg_write(SIDE_A, REG_CMD, 32'd1 << CMD_COMMIT);
+    $display("cycle %0d: path %0d of A enabled again, %0d words moved on it so far", cycle, victim,
+             u_line_ab.words_moved[victim]);
+    fork
+      begin
+        wait_cycles(SIDE_A, 10 * frame_cycles);
+        $display("cycle %0d: %0d words moved on path %0d of A", cycle, u_line_ab.words_moved[victim], victim);
+      end
+    join_none
+    wait_path_back(victim, "stuck line");
+    wait_cycles(SIDE_B, 2 * frame_cycles);
+    u_line_ab.allow_stop = 1'b0;
+    u_mon_ab.allow_cut = 1'b0;
     par_expect_no_marks("stuck line");
     recover("after the stuck line");
     jc_watch = 1'b0;
@@ -353,7 +385,11 @@
     bl_tlm_par_counts seen;
     longint unsigned least = 0;
     logic [NUM_PATHS-1:0] hit_paths = '0;
+    int latency_before;
+    int latency_after;
     par_warm_up();
+    measure_latency(4, latency_before);
+    par_latency_start = latency_before;
     clear_counters();
     marked_before = u_egress_b.marked;
     if (par_no_parity) sb_ab.unprotect();
@@ -381,12 +417,15 @@
         end
       end
       wait_cycles(SIDE_A, u_line_ab.max_delay() + 4 * frame_cycles);
+      show_path(path, "after the gap");
       least += u_line_ab.gap_dropped - dropped_before;
       hit_paths[path] = 1'b1;
       gap_paths.push_back(path);
     end
     foreach (gap_paths[i]) wait_path_back(gap_paths[i], "after the gaps");
     wait_cycles(SIDE_B, 2 * frame_cycles);
+    measure_latency(4, latency_after);
+    $display("latency at B %0d words before the gaps, %0d after", latency_before, latency_after);
     read_par_counters(seen);
     $display("cycle %0d: B reads %s, %0d words dropped", cycle, seen.sprint(), least);
 
