@@ -612,7 +612,8 @@ package bl_tlm_pkg;
     function string sprint();
       string text = "REBUILT";
       foreach (rebuilt[p]) text = {text, $sformatf(" %0d", rebuilt[p])};
-      return $sformatf("%s, PAR_MISMATCH %0d, PAR_UNREC %0d over %0d rows", text, mismatch, unrec, rows);
+      return $sformatf("%s, PAR_MISMATCH %0d, PAR_UNREC %0d%s", text, mismatch, unrec,
+                       rows != 0 ? $sformatf(" over %0d rows", rows) : "");
     endfunction
   endclass
 

@@ -112,9 +112,16 @@
   task automatic wait_path_back(int unsigned path, string what);
     logic [31:0] status;
     int unsigned waited = 0;
+    longint unsigned unlocked_at = 0;
+    longint unsigned locked_at = 0;
     forever begin
       reg_read(SIDE_B, REG_RX_STATUS, status);
       if (status[path] && status[16+path] && status[RX_STATUS_ALIGNED] && status[RX_STATUS_DECAP_LOCKED]) break;
+      if (!status[path] && unlocked_at == 0) unlocked_at = cycle;
+      if (status[path] && unlocked_at != 0 && locked_at == 0) begin
+        locked_at = cycle;
+        $display("cycle %0d: B: %s: path %0d locked again, RX_STATUS %h", cycle, what, path, status);
+      end
       if (waited > up_timeout) begin
         longint unsigned out_of_range;
         int latency;
