@@ -356,6 +356,16 @@
     reg_write(SIDE_A, REG_TX_PATHS, 32'(paths & ~(8'd1 << victim)) | (32'(members) << 8) |
               (32'd1 << TX_PATHS_PAR_EN) | (32'(parity_path) << TX_PATHS_PAR_IDX));
     reg_write(SIDE_A, REG_CMD, 32'd1 << CMD_COMMIT);
+    wait_cycles(SIDE_A, 8);
+    begin
+      logic [31:0] active;
+      logic [31:0] status;
+      reg_read(SIDE_A, REG_TX_PATHS + ACTIVE_OFFSET, active);
+      reg_read(SIDE_A, REG_RSZ_STATUS, status);
+      $display("cycle %0d: A: active TX_PATHS %h, RSZ_STATUS %h with path %0d disabled", cycle, active, status, victim);
+      if (active[7:0] !== (paths & ~(8'd1 << victim)) || status[2:0] == 3'd3)
+        fail($sformatf("A: the commit that disables path %0d gave TX_PATHS %h, RSZ_STATUS %h", victim, active, status));
+    end
     wait_cycles(SIDE_A, 2 * frame_cycles);
     reg_write(SIDE_A, REG_TX_PATHS, 32'(paths) | (32'(members) << 8) | (32'd1 << TX_PATHS_PAR_EN) |
               (32'(parity_path) << TX_PATHS_PAR_IDX));
