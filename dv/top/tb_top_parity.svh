@@ -415,8 +415,14 @@
     for (int i = 0; i < GAPS; i++) begin
       int unsigned path;
       int unsigned waited = 0;
-      do path = $urandom_range(0, NUM_PATHS - 1);
-      while (int'(path) == parity_path);
+      // The first gap is on the latest path, whose margin to R is the guard,
+      // whatever the simulator's random choices; the others are on random
+      // data members
+      if (i == 0) path = latest_path(u_line_ab.delay_cycles);
+      else begin
+        do path = $urandom_range(0, NUM_PATHS - 1);
+        while (int'(path) == parity_path);
+      end
       dropped_before = u_line_ab.gap_dropped;
       u_line_ab.gap_words = pause ? 0 : $urandom_range(8, par_gap_words_max);
       u_line_ab.gap_cycles = pause ? $urandom_range(8, 200) : $urandom_range(8, u_line_ab.gap_words);
@@ -435,7 +441,7 @@
       end
       wait_cycles(SIDE_A, u_line_ab.max_delay() + 4 * frame_cycles);
       show_path(path, "after the gap");
-      least += u_line_ab.gap_dropped - dropped_before;
+      if (int'(path) != parity_path) least += u_line_ab.gap_dropped - dropped_before;
       hit_paths[path] = 1'b1;
       gap_paths.push_back(path);
     end
