@@ -9,6 +9,8 @@
   localparam logic [11:0] PRZ_CNT_PAR_MISMATCH = 12'h240;
   localparam logic [11:0] PRZ_CNT_PAR_UNREC = 12'h244;
   localparam logic [11:0] PRZ_PATH_REBUILT = 12'h28;
+  localparam int unsigned PRZ_IRQ_PAR_MISMATCH = 17;
+  localparam int unsigned PRZ_IRQ_PAR_UNREC = 18;
 
   // Membership of A's direction as the test drives it, for the checks
   int unsigned prz_slots;
@@ -193,6 +195,14 @@
     expect_far_idle(SIDE_B, what);
     expect_rsz_counters(SIDE_A, prz_done, prz_refused, prz_nacked, prz_timeout);
     check_resize_irq(SIDE_A, IRQ_RSZ_DONE, what);
+    expect_rows_repaired(what);
+  endtask
+
+  // Since the last counter clear no row of B had a parity mismatch or an
+  // erasure beyond repair
+  task automatic expect_rows_repaired(string what);
+    expect_counter(SIDE_B, PRZ_CNT_PAR_UNREC, 0, {"PAR_UNREC after ", what});
+    expect_counter(SIDE_B, PRZ_CNT_PAR_MISMATCH, 0, {"PAR_MISMATCH after ", what});
   endtask
 
   // A slot or member change of A with the parity field kept
@@ -207,6 +217,7 @@
     expect_rx_parity(SIDE_B, prz_members, prz_parity, what);
     expect_rsz_counters(SIDE_A, prz_done, prz_refused, prz_nacked, prz_timeout);
     check_resize_irq(SIDE_A, IRQ_RSZ_DONE, what);
+    expect_rows_repaired(what);
   endtask
 
   // A parity request of A that the far end refuses
@@ -265,6 +276,25 @@
     expect_counter(SIDE_B, PRZ_CNT_PAR_UNREC, 0, {"PAR_UNREC after ", what});
     expect_counter(SIDE_B, PRZ_CNT_PAR_MISMATCH, 0, {"PAR_MISMATCH after ", what});
     expect_counter(SIDE_B, CNT_PKT_ERR, 0, {"PKT_ERR after ", what});
+    reg_read(SIDE_B, REG_IRQ_STATUS, sticky);
+    if (sticky[PRZ_IRQ_PAR_MISMATCH] || sticky[PRZ_IRQ_PAR_UNREC])
+      fail($sformatf("B: %s: IRQ_STATUS %h shows a parity mismatch or an unrecoverable row", what, sticky));
+  endtask
+
+  // Nothing rebuilt and every parity row consistent in the clean traffic at
+  // the end, in both directions
+  task automatic final_parity_counters(string what);
+    longint unsigned value;
+    for (int side = 0; side < SIDES; side++) begin
+      expect_counter(side, PRZ_CNT_PAR_UNREC, 0, {"PAR_UNREC in the final traffic of ", what});
+      expect_counter(side, PRZ_CNT_PAR_MISMATCH, 0, {"PAR_MISMATCH in the final traffic of ", what});
+      for (int p = 0; p < NUM_PATHS; p++) begin
+        read_counter(side, path_reg(p, PRZ_PATH_REBUILT), value);
+        if (value != 0)
+          fail($sformatf("%s: %s: REBUILT of path %0d reads %0d in the final traffic", side_name(side), what, p,
+                         value));
+      end
+    end
   endtask
 
   // The paths in `lost` of A to B go dark for `frames` frames and come back.
@@ -347,6 +377,7 @@
     expect_rx_parity(SIDE_A, members, 8'h00, "B's direction untouched");
     expect_rsz_counters(SIDE_B, 0, 0, 0, 0);
     final_phase("parity add and removal");
+    final_parity_counters("parity add and removal");
   endtask
 
   // Parity moved from one standby-free path to another in one request. The
@@ -366,6 +397,7 @@
                "the old parity path and a data member lost");
     expect_rsz_counters(SIDE_B, 0, 0, 0, 0);
     final_phase("parity move");
+    final_parity_counters("parity move");
   endtask
 
   // A slot resize committed while a parity add is open is refused, and the
@@ -404,6 +436,7 @@
     membership_change(prz_slots + 4, prz_members, "resize after the parity add");
     expect_rsz_counters(SIDE_B, 0, 0, 0, 0);
     final_phase("resize refused during a parity add");
+    final_parity_counters("resize refused during a parity add");
   endtask
 
   // A data member's line fails for good while parity is in force. Its lanes
@@ -437,6 +470,7 @@
     wait_rx_locked(SIDE_B, paths, paths, "after the line came back");
     expect_rsz_counters(SIDE_B, 0, 0, 0, 0);
     final_phase("failed data member removed with parity");
+    final_parity_counters("failed data member removed with parity");
   endtask
 
   // Every refusal at commit of a parity field that a build with more than
@@ -467,6 +501,7 @@
     expect_parity_refused(prz_slots + 2, prz_members, parity_field(spare - 1), paths, "parity move and slots");
     expect_rsz_counters(SIDE_B, 0, 0, 0, 0);
     final_phase("parity refusals");
+    final_parity_counters("parity refusals");
   endtask
 
   // A build of fewer than eight paths: a parity path that is not built is
@@ -488,6 +523,7 @@
 
     parity_change(parity_field(NUM_PATHS - 1), "parity add on the last path");
     final_phase("unbuilt parity paths");
+    final_parity_counters("unbuilt parity paths");
   endtask
 
   // One path: every parity field with PV set is refused, whichever index
@@ -497,6 +533,7 @@
       expect_parity_refused(prz_slots, prz_members, parity_field(p), paths, $sformatf("parity on path %0d", p));
     expect_rsz_counters(SIDE_B, 0, 0, 0, 0);
     final_phase("parity in a one-path build");
+    final_parity_counters("parity in a one-path build");
   endtask
 
   // Bring-ups after a transmit reset with a bad parity field are refused and
@@ -536,6 +573,7 @@
     lose_paths(8'd1 << 2, 8'd1 << 2, 6, "a data member lost after the bring-up");
     expect_rsz_counters(SIDE_B, 0, 0, 0, 0);
     final_phase("bring-up with a parity field");
+    final_parity_counters("bring-up with a parity field");
   endtask
 
   // Requests on the line that the far end must refuse as malformed, with a
@@ -566,6 +604,7 @@
     check_resize_irq(SIDE_A, '0, "injected requests");
     check_resize_irq(SIDE_B, '0, "injected requests");
     final_phase("bad parity requests");
+    final_parity_counters("bad parity requests");
   endtask
 
   // An added parity path that the far end does not hunt, then one whose line
@@ -592,6 +631,7 @@
     parity_change(field, "parity add once the path is back");
     expect_rsz_counters(SIDE_B, 0, 0, 0, 0);
     final_phase("parity add NACKed for lock");
+    final_parity_counters("parity add NACKed for lock");
   endtask
 
   // An added parity path locked behind B's fixed-latency window: NACK
@@ -614,6 +654,7 @@
     parity_change(field, "parity add inside the window");
     expect_rsz_counters(SIDE_B, 0, 0, 0, 0);
     final_phase("parity add NACKed for the window");
+    final_parity_counters("parity add NACKed for the window");
   endtask
 
   // Every request copy of A lost until the parity add times out, then the
@@ -656,6 +697,7 @@
     parity_change(field, "parity add after the timeout");
     expect_rsz_counters(SIDE_B, 0, 0, 0, 0);
     final_phase("parity add timed out");
+    final_parity_counters("parity add timed out");
   endtask
 
   // -----------------------------------------------------------------------
