@@ -648,8 +648,14 @@
 
     parity_nacked(field, PRZ_NACK_WINDOW, "parity add on a path out of the window");
 
+    // The line goes dark while its delay shrinks, so that the path relocks
+    // at the new delay instead of catching up in a burst
+    u_line_ab.los[added] = 1'b1;
+    wait_cycles(SIDE_A, u_line_ab.delay_cycles[added] + 2 * frame_cycles);
+    wait_rx_locked(SIDE_B, paths & ~(8'd1 << added), paths & ~(8'd1 << added), "path dark");
     u_line_ab.delay_cycles[added] = u_line_ab.delay_cycles[0] + 100;
-    $display("cycle %0d: path %0d of A to B moved inside the window", cycle, added);
+    u_line_ab.los[added] = 1'b0;
+    $display("cycle %0d: path %0d of A to B back inside the window", cycle, added);
     wait_rx_locked(SIDE_B, paths, paths, "path in the window");
     parity_change(field, "parity add inside the window");
     expect_rsz_counters(SIDE_B, 0, 0, 0, 0);
