@@ -27,7 +27,6 @@ module bl_tb_cm_check
 );
   import bl_tlm_pkg::gmp_ctl_in_t;
   import bl_tlm_pkg::bl_tlm_gmp_ctl;
-  import bl_tlm_pkg::seq_reached;
 
   localparam int unsigned PLAN_CYCLES = 7;
   localparam int unsigned REPORTED = 10;
@@ -51,8 +50,6 @@ module bl_tb_cm_check
   gmp_ctl_in_t     inputs;
   gmp_ctl_in_t     planned_from;
   jc_t             expected;
-  par_t            par_old;
-  par_t            par_new;
 
   function automatic void note_error(string what);
     errors++;
@@ -69,22 +66,18 @@ module bl_tb_cm_check
     return par.valid ? '{valid: 1'b1, rsv: 4'h0, idx: par.idx} : '0;
   endfunction
 
-  // The parity field switches at S exactly as the mask does
-  function automatic par_t par_of_plan(gmp_ctl_in_t in, par_t old_field, par_t new_field);
-    return par_on_wire((in.switch_armed && seq_reached(in.seq + 16'd2, in.switch_seq)) ? new_field : old_field);
-  endfunction
-
   function automatic jc_t reset_jc_of(logic [MAX_PATHS-1:0] mask_old, par_t old_field);
     jc_t jc;
-    jc = model.reset_jc(mask_old);
-    jc.par = par_on_wire(old_field);
+    jc = model.reset_jc(mask_old, old_field);
+    jc.par = par_on_wire(jc.par);
     return jc;
   endfunction
 
   function automatic string inputs_text(gmp_ctl_in_t in);
     return $sformatf({"period %0d fill %0d c %0d phase %0d Q %0d D %0d G %0d armed %0d S %0d old %b new %b ",
-                      "m %0d"}, in.period, in.fill, in.cont_valid, in.nco_phase, in.slots_q, in.slot_step_q,
-                     in.slots_target, in.switch_armed, in.switch_seq, in.mask_old, in.mask_new, in.cm_step_max);
+                      "parity old %h new %h m %0d"}, in.period, in.fill, in.cont_valid, in.nco_phase, in.slots_q,
+                     in.slot_step_q, in.slots_target, in.switch_armed, in.switch_seq, in.mask_old, in.mask_new,
+                     in.par_old, in.par_new, in.cm_step_max);
   endfunction
 
   // End of the run: a checker that saw no plan has checked nothing
@@ -136,13 +129,13 @@ module bl_tb_cm_check
           2: begin
             inputs.mask_old = i_mask_old;
             inputs.mask_new = i_mask_new;
-            par_old = i_par_old;
-            par_new = i_par_new;
+            inputs.par_old = i_par_old;
+            inputs.par_new = i_par_new;
           end
           4: inputs.cm_step_max = i_cm_step_max;
           PLAN_CYCLES: begin
             expected = model.plan(inputs);
-            expected.par = par_of_plan(inputs, par_old, par_new);
+            expected.par = par_on_wire(expected.par);
             planned_from = inputs;
             planning = 1'b0;
             have_plan = 1'b1;

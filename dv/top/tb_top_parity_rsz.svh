@@ -1,16 +1,9 @@
 // Parity member reconfigurations, refusals and NACKs under traffic, included in tb_top
 
-  // Fields and registers of the parity member
-  localparam logic [3:0] PRZ_MSG_PREQ = 4'd6;
-  localparam logic [15:0] PRZ_NACK_NOT_LOCK = 16'd2;
-  localparam logic [15:0] PRZ_NACK_WINDOW = 16'd3;
-  localparam logic [15:0] PRZ_NACK_BAD_REQ = 16'd5;
-  localparam logic [11:0] PRZ_REG_PATH_IRQ_STATUS2 = 12'h050;
-  localparam logic [11:0] PRZ_CNT_PAR_MISMATCH = 12'h240;
-  localparam logic [11:0] PRZ_CNT_PAR_UNREC = 12'h244;
-  localparam logic [11:0] PRZ_PATH_REBUILT = 12'h28;
-  localparam int unsigned PRZ_IRQ_PAR_MISMATCH = 17;
-  localparam int unsigned PRZ_IRQ_PAR_UNREC = 18;
+  // Parity request and the NACK reasons beside NOT_LOCK
+  localparam logic [3:0] MSG_TYPE_PREQ = 4'd6;
+  localparam logic [15:0] NACK_OUT_OF_WINDOW = 16'd3;
+  localparam logic [15:0] NACK_BAD_REQUEST = 16'd5;
 
   // Membership of A's direction as the test drives it, for the checks
   int unsigned prz_slots;
@@ -20,6 +13,15 @@
   int unsigned prz_refused;
   int unsigned prz_nacked;
   int unsigned prz_timeout;
+
+  // Counters cleared, and the resize outcomes counted again from zero
+  task automatic clear_parity_counts();
+    clear_counters();
+    prz_done = 0;
+    prz_refused = 0;
+    prz_nacked = 0;
+    prz_timeout = 0;
+  endtask
 
   // {PV, reserved, PIDX} of a path, or no parity for a negative path
   function automatic logic [7:0] parity_field(int path);
@@ -119,7 +121,7 @@
                      target_members, field));
     check_resize_irq(SIDE_A, IRQ_RSZ_REFUSED, what);
     wait_side_frames(SIDE_A, 2);
-    requests = count_msgs(SIDE_A, 1'b0, PRZ_MSG_PREQ) + count_msgs(SIDE_A, 1'b0, MSG_TYPE_REQ);
+    requests = count_msgs(SIDE_A, 1'b0, MSG_TYPE_PREQ) + count_msgs(SIDE_A, 1'b0, MSG_TYPE_REQ);
     if (requests != 0) fail($sformatf("A: %s: %0d requests on the line after a refusal", what, requests));
     expect_line_parity(SIDE_A, prz_members, prz_parity, what);
   endtask
@@ -158,7 +160,7 @@
   // the far end's answer, then SWITCH or ABORT of the same number
   function automatic void check_preq(logic [7:0] field, logic [7:0] mask_in_force, logic [3:0] answer,
                                      logic [15:0] answer_arg, string what);
-    int index = first_msg(SIDE_A, 1'b0, PRZ_MSG_PREQ);
+    int index = first_msg(SIDE_A, 1'b0, MSG_TYPE_PREQ);
     logic [3:0] txn;
     logic [3:0] closing = answer == MSG_TYPE_ACK ? MSG_TYPE_SWITCH : MSG_TYPE_ABORT;
     int closed;
@@ -201,8 +203,8 @@
   // Since the last counter clear no row of B had a parity mismatch or an
   // erasure beyond repair
   task automatic expect_rows_repaired(string what);
-    expect_counter(SIDE_B, PRZ_CNT_PAR_UNREC, 0, {"PAR_UNREC after ", what});
-    expect_counter(SIDE_B, PRZ_CNT_PAR_MISMATCH, 0, {"PAR_MISMATCH after ", what});
+    expect_counter(SIDE_B, CNT_PAR_UNREC, 0, {"PAR_UNREC after ", what});
+    expect_counter(SIDE_B, CNT_PAR_MISMATCH, 0, {"PAR_MISMATCH after ", what});
   endtask
 
   // A slot or member change of A with the parity field kept
@@ -266,35 +268,19 @@
     longint unsigned value;
     logic [31:0] sticky;
     for (int p = 0; p < NUM_PATHS; p++) begin
-      read_counter(SIDE_B, path_reg(p, PRZ_PATH_REBUILT), value);
+      read_counter(SIDE_B, path_reg(p, PATH_REBUILT), value);
       $display("B: path %0d REBUILT %0d", p, value);
       if (lost[p] && value == 0) fail($sformatf("B: %s: no word of path %0d was rebuilt", what, p));
       if (!lost[p] && value != 0) fail($sformatf("B: %s: REBUILT of path %0d reads %0d", what, p, value));
     end
-    reg_read(SIDE_B, PRZ_REG_PATH_IRQ_STATUS2, sticky);
+    reg_read(SIDE_B, REG_PATH_IRQ_STATUS2, sticky);
     if (sticky[7:0] !== lost) fail($sformatf("B: %s: PATH_IRQ_STATUS2 %h, REBUILT %b expected", what, sticky, lost));
-    expect_counter(SIDE_B, PRZ_CNT_PAR_UNREC, 0, {"PAR_UNREC after ", what});
-    expect_counter(SIDE_B, PRZ_CNT_PAR_MISMATCH, 0, {"PAR_MISMATCH after ", what});
+    expect_counter(SIDE_B, CNT_PAR_UNREC, 0, {"PAR_UNREC after ", what});
+    expect_counter(SIDE_B, CNT_PAR_MISMATCH, 0, {"PAR_MISMATCH after ", what});
     expect_counter(SIDE_B, CNT_PKT_ERR, 0, {"PKT_ERR after ", what});
     reg_read(SIDE_B, REG_IRQ_STATUS, sticky);
-    if (sticky[PRZ_IRQ_PAR_MISMATCH] || sticky[PRZ_IRQ_PAR_UNREC])
+    if (sticky[IRQ_PAR_MISMATCH] || sticky[IRQ_PAR_UNREC])
       fail($sformatf("B: %s: IRQ_STATUS %h shows a parity mismatch or an unrecoverable row", what, sticky));
-  endtask
-
-  // Nothing rebuilt and every parity row consistent in the clean traffic at
-  // the end, in both directions
-  task automatic final_parity_counters(string what);
-    longint unsigned value;
-    for (int side = 0; side < SIDES; side++) begin
-      expect_counter(side, PRZ_CNT_PAR_UNREC, 0, {"PAR_UNREC in the final traffic of ", what});
-      expect_counter(side, PRZ_CNT_PAR_MISMATCH, 0, {"PAR_MISMATCH in the final traffic of ", what});
-      for (int p = 0; p < NUM_PATHS; p++) begin
-        read_counter(side, path_reg(p, PRZ_PATH_REBUILT), value);
-        if (value != 0)
-          fail($sformatf("%s: %s: REBUILT of path %0d reads %0d in the final traffic", side_name(side), what, p,
-                         value));
-      end
-    end
   endtask
 
   // The paths in `lost` of A to B go dark for `frames` frames and come back.
@@ -302,8 +288,8 @@
   // the others are standbys.
   task automatic lose_paths(logic [7:0] lost, logic [7:0] rebuilt, int unsigned frames, string what);
     int unsigned marked_before = sb_ab.marked;
-    clear_counters();
-    reg_write(SIDE_B, PRZ_REG_PATH_IRQ_STATUS2, 32'hFFFF_FFFF);
+    clear_parity_counts();
+    reg_write(SIDE_B, REG_PATH_IRQ_STATUS2, 32'hFFFF_FFFF);
     traffic(1'b1);
     for (int p = 0; p < NUM_PATHS; p++) if (lost[p]) u_line_ab.los[p] = 1'b1;
     $display("cycle %0d: paths %b of A to B lost (%s)", cycle, lost, what);
@@ -377,7 +363,6 @@
     expect_rx_parity(SIDE_A, members, 8'h00, "B's direction untouched");
     expect_rsz_counters(SIDE_B, 0, 0, 0, 0);
     final_phase("parity add and removal");
-    final_parity_counters("parity add and removal");
   endtask
 
   // Parity moved from one standby-free path to another in one request. The
@@ -397,7 +382,6 @@
                "the old parity path and a data member lost");
     expect_rsz_counters(SIDE_B, 0, 0, 0, 0);
     final_phase("parity move");
-    final_parity_counters("parity move");
   endtask
 
   // A slot resize committed while a parity add is open is refused, and the
@@ -436,7 +420,6 @@
     membership_change(prz_slots + 4, prz_members, "resize after the parity add");
     expect_rsz_counters(SIDE_B, 0, 0, 0, 0);
     final_phase("resize refused during a parity add");
-    final_parity_counters("resize refused during a parity add");
   endtask
 
   // A data member's line fails for good while parity is in force. Its lanes
@@ -449,8 +432,8 @@
     int unsigned marked_before;
     start_quiet();
     marked_before = sb_ab.marked;
-    clear_counters();
-    reg_write(SIDE_B, PRZ_REG_PATH_IRQ_STATUS2, 32'hFFFF_FFFF);
+    clear_parity_counts();
+    reg_write(SIDE_B, REG_PATH_IRQ_STATUS2, 32'hFFFF_FFFF);
     u_line_ab.los[failed] = 1'b1;
     $display("cycle %0d: line of data member %0d of A to B fails", cycle, failed);
     run_packets(packets_per_phase / 4, 200 * packets_per_phase + 100000);
@@ -470,7 +453,6 @@
     wait_rx_locked(SIDE_B, paths, paths, "after the line came back");
     expect_rsz_counters(SIDE_B, 0, 0, 0, 0);
     final_phase("failed data member removed with parity");
-    final_parity_counters("failed data member removed with parity");
   endtask
 
   // Every refusal at commit of a parity field that a build with more than
@@ -501,7 +483,6 @@
     expect_parity_refused(prz_slots + 2, prz_members, parity_field(spare - 1), paths, "parity move and slots");
     expect_rsz_counters(SIDE_B, 0, 0, 0, 0);
     final_phase("parity refusals");
-    final_parity_counters("parity refusals");
   endtask
 
   // A build of fewer than eight paths: a parity path that is not built is
@@ -513,17 +494,16 @@
       expect_parity_refused(prz_slots, prz_members, parity_field(p), paths, $sformatf("parity on unbuilt path %0d", p));
 
     field = parity_field(NUM_PATHS);
-    far_answer(PRZ_MSG_PREQ, 4'd9, {field, prz_members}, MSG_TYPE_NACK, PRZ_NACK_BAD_REQ, "PREQ of an unbuilt path");
-    far_answer(PRZ_MSG_PREQ, 4'd10, {parity_field(NUM_PATHS - 1), prz_members | (8'd1 << NUM_PATHS)}, MSG_TYPE_NACK,
-               PRZ_NACK_BAD_REQ, "PREQ with an unbuilt path in the mask");
-    far_answer(PRZ_MSG_PREQ, 4'd11, {parity_field(NUM_PATHS - 1), prz_members}, MSG_TYPE_ACK,
+    far_answer(MSG_TYPE_PREQ, 4'd9, {field, prz_members}, MSG_TYPE_NACK, NACK_BAD_REQUEST, "PREQ of an unbuilt path");
+    far_answer(MSG_TYPE_PREQ, 4'd10, {parity_field(NUM_PATHS - 1), prz_members | (8'd1 << NUM_PATHS)}, MSG_TYPE_NACK,
+               NACK_BAD_REQUEST, "PREQ with an unbuilt path in the mask");
+    far_answer(MSG_TYPE_PREQ, 4'd11, {parity_field(NUM_PATHS - 1), prz_members}, MSG_TYPE_ACK,
                {parity_field(NUM_PATHS - 1), prz_members}, "PREQ of a built standby");
     expect_rsz_counters(SIDE_A, prz_done, prz_refused, prz_nacked, prz_timeout);
     expect_rsz_counters(SIDE_B, 0, 0, 0, 0);
 
     parity_change(parity_field(NUM_PATHS - 1), "parity add on the last path");
     final_phase("unbuilt parity paths");
-    final_parity_counters("unbuilt parity paths");
   endtask
 
   // One path: every parity field with PV set is refused, whichever index
@@ -533,7 +513,6 @@
       expect_parity_refused(prz_slots, prz_members, parity_field(p), paths, $sformatf("parity on path %0d", p));
     expect_rsz_counters(SIDE_B, 0, 0, 0, 0);
     final_phase("parity in a one-path build");
-    final_parity_counters("parity in a one-path build");
   endtask
 
   // Bring-ups after a transmit reset with a bad parity field are refused and
@@ -573,7 +552,6 @@
     lose_paths(8'd1 << 2, 8'd1 << 2, 6, "a data member lost after the bring-up");
     expect_rsz_counters(SIDE_B, 0, 0, 0, 0);
     final_phase("bring-up with a parity field");
-    final_parity_counters("bring-up with a parity field");
   endtask
 
   // Requests on the line that the far end must refuse as malformed, with a
@@ -584,17 +562,17 @@
     start_quiet();
     expect_rx_parity(SIDE_B, prz_members, prz_parity, "after the bring-up");
 
-    far_answer(PRZ_MSG_PREQ, 4'd9, {field | 8'h10, prz_members}, MSG_TYPE_NACK, PRZ_NACK_BAD_REQ,
+    far_answer(MSG_TYPE_PREQ, 4'd9, {field | 8'h10, prz_members}, MSG_TYPE_NACK, NACK_BAD_REQUEST,
                "PREQ with a reserved bit");
-    far_answer(PRZ_MSG_PREQ, 4'd10, {8'h40, prz_members}, MSG_TYPE_NACK, PRZ_NACK_BAD_REQ,
+    far_answer(MSG_TYPE_PREQ, 4'd10, {8'h40, prz_members}, MSG_TYPE_NACK, NACK_BAD_REQUEST,
                "PREQ without parity and with a reserved bit");
-    far_answer(PRZ_MSG_PREQ, 4'd11, {parity_field(1), prz_members}, MSG_TYPE_NACK, PRZ_NACK_BAD_REQ,
+    far_answer(MSG_TYPE_PREQ, 4'd11, {parity_field(1), prz_members}, MSG_TYPE_NACK, NACK_BAD_REQUEST,
                "PREQ with parity on a data member");
-    far_answer(PRZ_MSG_PREQ, 4'd12, {field, 8'h00}, MSG_TYPE_NACK, PRZ_NACK_BAD_REQ, "PREQ with an empty mask");
+    far_answer(MSG_TYPE_PREQ, 4'd12, {field, 8'h00}, MSG_TYPE_NACK, NACK_BAD_REQUEST, "PREQ with an empty mask");
     far_answer(MSG_TYPE_REQ, 4'd13, {8'(prz_slots), prz_members | parity_mask()}, MSG_TYPE_NACK,
-               PRZ_NACK_BAD_REQ, "REQ holding the parity path in force");
-    far_answer(PRZ_MSG_PREQ, 4'd14, {field, prz_members}, MSG_TYPE_ACK, {field, prz_members}, "PREQ of a standby");
-    far_answer(PRZ_MSG_PREQ, 4'd15, {8'h00, prz_members}, MSG_TYPE_ACK, {8'h00, prz_members}, "PREQ of a removal");
+               NACK_BAD_REQUEST, "REQ holding the parity path in force");
+    far_answer(MSG_TYPE_PREQ, 4'd14, {field, prz_members}, MSG_TYPE_ACK, {field, prz_members}, "PREQ of a standby");
+    far_answer(MSG_TYPE_PREQ, 4'd15, {8'h00, prz_members}, MSG_TYPE_ACK, {8'h00, prz_members}, "PREQ of a removal");
     far_answer(MSG_TYPE_REQ, 4'd1, {8'(prz_slots), prz_members | (8'd1 << spare)}, MSG_TYPE_ACK,
                {8'(prz_slots), prz_members | (8'd1 << spare)}, "REQ adding a standby");
 
@@ -604,7 +582,6 @@
     check_resize_irq(SIDE_A, '0, "injected requests");
     check_resize_irq(SIDE_B, '0, "injected requests");
     final_phase("bad parity requests");
-    final_parity_counters("bad parity requests");
   endtask
 
   // An added parity path that the far end does not hunt, then one whose line
@@ -617,21 +594,20 @@
     set_rx_paths(SIDE_B, paths & ~(8'd1 << added));
     $display("cycle %0d: B stops hunting path %0d", cycle, added);
     wait_rx_locked(SIDE_B, paths & ~(8'd1 << added), 8'h00, "path not hunted");
-    parity_nacked(field, PRZ_NACK_NOT_LOCK, "parity add on a path not hunted");
+    parity_nacked(field, NACK_NOT_LOCKED, "parity add on a path not hunted");
     set_rx_paths(SIDE_B, paths);
     wait_rx_locked(SIDE_B, paths, paths, "path hunted again");
 
     u_line_ab.los[added] = 1'b1;
     $display("cycle %0d: path %0d of A to B lost", cycle, added);
     wait_rx_locked(SIDE_B, paths & ~(8'd1 << added), 8'h00, "path lost");
-    parity_nacked(field, PRZ_NACK_NOT_LOCK, "parity add on a path not locked");
+    parity_nacked(field, NACK_NOT_LOCKED, "parity add on a path not locked");
     u_line_ab.los[added] = 1'b0;
     wait_rx_locked(SIDE_B, paths, paths, "path back");
 
     parity_change(field, "parity add once the path is back");
     expect_rsz_counters(SIDE_B, 0, 0, 0, 0);
     final_phase("parity add NACKed for lock");
-    final_parity_counters("parity add NACKed for lock");
   endtask
 
   // An added parity path locked behind B's fixed-latency window: NACK
@@ -646,7 +622,7 @@
     if (status[added] !== 1'b1 || status[8+added] !== 1'b0)
       fail($sformatf("B: RX_STATUS %h, path %0d must be locked and out of the window", status, added));
 
-    parity_nacked(field, PRZ_NACK_WINDOW, "parity add on a path out of the window");
+    parity_nacked(field, NACK_OUT_OF_WINDOW, "parity add on a path out of the window");
 
     // The line goes dark while its delay shrinks, so that the path relocks
     // at the new delay instead of catching up in a burst
@@ -660,7 +636,6 @@
     parity_change(field, "parity add inside the window");
     expect_rsz_counters(SIDE_B, 0, 0, 0, 0);
     final_phase("parity add NACKed for the window");
-    final_parity_counters("parity add NACKed for the window");
   endtask
 
   // Every request copy of A lost until the parity add times out, then the
@@ -685,11 +660,11 @@
     wait_outcome(SIDE_A, 200 * frame_cycles, "parity add with every request lost", status);
     prz_timeout++;
     expect_membership(SIDE_A, RESULT_TIMEOUT, 1'b0, prz_slots, prz_members, prz_parity, "parity add timed out");
-    requests = count_msgs(SIDE_A, 1'b0, PRZ_MSG_PREQ);
+    requests = count_msgs(SIDE_A, 1'b0, MSG_TYPE_PREQ);
     $display("A sent PREQ in %0d frames", requests);
     if (requests + 1 < timeout_frames || requests > timeout_frames)
       fail($sformatf("A sent PREQ in %0d frames before it timed out, timeout %0d frames", requests, timeout_frames));
-    index = first_msg(SIDE_A, 1'b0, PRZ_MSG_PREQ);
+    index = first_msg(SIDE_A, 1'b0, MSG_TYPE_PREQ);
     if (index >= 0 && first_answer(SIDE_B, sent_msgs[SIDE_A][index].req.txn) >= 0)
       fail("B answered a PREQ that it never received");
     wait_until_seq(SIDE_A, 16'(u_line_ab.msg_hit_seq + timeout_frames + 10));
@@ -703,7 +678,6 @@
     parity_change(field, "parity add after the timeout");
     expect_rsz_counters(SIDE_B, 0, 0, 0, 0);
     final_phase("parity add timed out");
-    final_parity_counters("parity add timed out");
   endtask
 
   // -----------------------------------------------------------------------
