@@ -180,6 +180,34 @@
                      closing == MSG_TYPE_SWITCH ? "SWITCH" : "ABORT"));
   endfunction
 
+  // The JC copies sent for frame S - 1 carry the old parity field and those
+  // for frame S the new one, where S is named by A's SWITCH
+  function automatic void check_switch_frame(logic [7:0] old_field, logic [7:0] new_field, string what);
+    int index = first_msg(SIDE_A, 1'b0, MSG_TYPE_SWITCH);
+    logic [15:0] switch_seq;
+    int unsigned earlier = 0;
+    int unsigned later = 0;
+    if (index < 0) return;
+    switch_seq = sent_msgs[SIDE_A][index].req.arg;
+    for (int i = 0; i < u_mon_ab.recent_jc.size(); i++) begin
+      logic [7:0] field = u_mon_ab.recent_jc[i][7:0];
+      if (u_mon_ab.recent_seq[i] == 16'(switch_seq - 1)) begin
+        earlier++;
+        if (field !== old_field)
+          fail($sformatf("A: %s: JC of frame %0d, before S, carries parity %h, %h expected", what,
+                         u_mon_ab.recent_seq[i], field, old_field));
+      end else if (u_mon_ab.recent_seq[i] == switch_seq) begin
+        later++;
+        if (field !== new_field)
+          fail($sformatf("A: %s: JC of frame S = %0d carries parity %h, %h expected", what, switch_seq, field,
+                         new_field));
+      end
+    end
+    if (earlier == 0 || later == 0)
+      fail($sformatf("A: %s: the JC copies of frames %0d and %0d around S were not seen", what, switch_seq - 1,
+                     switch_seq));
+  endfunction
+
   // A parity reconfiguration of A that must complete: status, line, far end
   // and the handshake on the line
   task automatic parity_change(logic [7:0] field, string what);
@@ -188,6 +216,7 @@
     sent_msgs[SIDE_B].delete();
     commit_membership(SIDE_A, prz_slots, prz_members, field, paths);
     wait_outcome(SIDE_A, 200 * frame_cycles, what, status);
+    check_switch_frame(prz_parity, field, what);
     prz_done++;
     prz_parity = field;
     expect_membership(SIDE_A, RESULT_DONE, 1'b0, prz_slots, prz_members, prz_parity, what);
