@@ -135,7 +135,7 @@
     return -1;
   endfunction
 
-  // The answer of the far end to the request `index` of `side`: its type and
+  // The far end's answer to transaction `txn` of `side`: its type and
   // argument, repeated unchanged in every copy
   function automatic void check_answer(int side, logic [3:0] txn, logic [3:0] answer, logic [15:0] arg,
                                        string what);
@@ -394,9 +394,9 @@
     final_phase("parity add and removal");
   endtask
 
-  // Parity moved from one standby-free path to another in one request. The
-  // old parity path and a data member are then lost at once, which only the
-  // new parity path can repair.
+  // Parity moved to another path in one request. The old parity path and a
+  // data member are then lost at once, which only the new parity path can
+  // repair.
   task automatic test_parity_move();
     int unsigned data_lost = 3;
     int unsigned old_path = NUM_PATHS - 2;
