@@ -379,7 +379,7 @@
   // -----------------------------------------------------------------------
 
   // Parity added to A's direction under traffic, a data member lost with it
-  // in force, and parity removed again
+  // in force, and parity removed again while its own path is lost
   task automatic test_parity_add_remove();
     int unsigned data_lost = 2;
     int unsigned parity_path_a = NUM_PATHS - 2;
@@ -388,7 +388,15 @@
 
     parity_change(parity_field(parity_path_a), "parity add");
     lose_paths(8'd1 << data_lost, 8'd1 << data_lost, 6, "a data member lost with parity");
-    parity_change(8'h00, "parity removal");
+
+    // The far end does not judge a parity removal, so one whose parity path
+    // it has lost must still go through
+    u_line_ab.los[parity_path_a] = 1'b1;
+    $display("cycle %0d: parity path %0d of A to B lost", cycle, parity_path_a);
+    wait_rx_locked(SIDE_B, paths & ~(8'd1 << parity_path_a), 8'h00, "parity path lost");
+    parity_change(8'h00, "parity removal with the parity path lost");
+    u_line_ab.los[parity_path_a] = 1'b0;
+    wait_rx_locked(SIDE_B, paths, paths, "old parity path back");
     expect_rx_parity(SIDE_A, members, 8'h00, "B's direction untouched");
     expect_rsz_counters(SIDE_B, 0, 0, 0, 0);
     final_phase("parity add and removal");
