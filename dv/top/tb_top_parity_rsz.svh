@@ -156,6 +156,15 @@
     end
   endfunction
 
+  // First request-channel message of `mtype` from `index` on. The channel
+  // repeats the last outcome until the next request, so an outcome is only
+  // looked for after its request.
+  function automatic int first_after(int side, int index, logic [3:0] mtype);
+    if (index < 0) return -1;
+    for (int i = index; i < sent_msgs[side].size(); i++) if (sent_msgs[side][i].req.mtype == mtype) return i;
+    return -1;
+  endfunction
+
   // A's own parity request on the line: a PREQ with the target, never a REQ,
   // the far end's answer, then SWITCH or ABORT of the same number
   function automatic void check_preq(logic [7:0] field, logic [7:0] mask_in_force, logic [3:0] answer,
@@ -174,8 +183,8 @@
                      {field, mask_in_force}));
     if (count_msgs(SIDE_A, 1'b0, MSG_TYPE_REQ) != 0) fail($sformatf("A: %s: a REQ for a parity change", what));
     check_answer(SIDE_A, txn, answer, answer == MSG_TYPE_ACK ? {field, mask_in_force} : answer_arg, what);
-    closed = first_msg(SIDE_A, 1'b0, closing);
-    if (closed < 0 || closed < index || sent_msgs[SIDE_A][closed].req.txn !== txn)
+    closed = first_after(SIDE_A, index, closing);
+    if (closed < 0 || sent_msgs[SIDE_A][closed].req.txn !== txn)
       fail($sformatf("A: %s: the PREQ(%0d) is not followed by %s of the same number", what, txn,
                      closing == MSG_TYPE_SWITCH ? "SWITCH" : "ABORT"));
   endfunction
@@ -183,7 +192,7 @@
   // The JC copies sent for frame S - 1 carry the old parity field and those
   // for frame S the new one, where S is named by A's SWITCH
   function automatic void check_switch_frame(logic [7:0] old_field, logic [7:0] new_field, string what);
-    int index = first_msg(SIDE_A, 1'b0, MSG_TYPE_SWITCH);
+    int index = first_after(SIDE_A, first_msg(SIDE_A, 1'b0, MSG_TYPE_PREQ), MSG_TYPE_SWITCH);
     logic [15:0] switch_seq;
     int unsigned earlier = 0;
     int unsigned later = 0;
@@ -683,6 +692,7 @@
     int unsigned timeout_frames = 16;
     int unsigned requests;
     int index;
+    int closed;
     logic [31:0] status;
     start_quiet();
     hits_ab.clear();
@@ -706,7 +716,9 @@
       fail("B answered a PREQ that it never received");
     wait_until_seq(SIDE_A, 16'(u_line_ab.msg_hit_seq + timeout_frames + 10));
     u_line_ab.msg_hit_seq = -1;
-    if (first_msg(SIDE_A, 1'b0, MSG_TYPE_ABORT) < 0) fail("A sent no ABORT after the timeout");
+    closed = first_after(SIDE_A, index, MSG_TYPE_ABORT);
+    if (index >= 0 && (closed < 0 || sent_msgs[SIDE_A][closed].req.txn !== sent_msgs[SIDE_A][index].req.txn))
+      fail("A sent no ABORT of its PREQ after the timeout");
     expect_line_parity(SIDE_A, prz_members, prz_parity, "timeout");
     expect_rsz_counters(SIDE_A, prz_done, prz_refused, prz_nacked, prz_timeout);
     check_resize_irq(SIDE_A, IRQ_RSZ_TIMEOUT, "timeout");
