@@ -1,14 +1,9 @@
 // Parity member reconfigurations, refusals and NACKs under traffic, included in tb_top
 
-  // Fields and registers of the parity member
-  localparam logic [3:0] PRZ_MSG_PREQ = 4'd6;
-  localparam logic [15:0] PRZ_NACK_NOT_LOCK = 16'd2;
-  localparam logic [15:0] PRZ_NACK_WINDOW = 16'd3;
-  localparam logic [15:0] PRZ_NACK_BAD_REQ = 16'd5;
-  localparam logic [11:0] PRZ_REG_PATH_IRQ_STATUS2 = 12'h050;
-  localparam logic [11:0] PRZ_CNT_PAR_MISMATCH = 12'h240;
-  localparam logic [11:0] PRZ_CNT_PAR_UNREC = 12'h244;
-  localparam logic [11:0] PRZ_PATH_REBUILT = 12'h28;
+  // Parity request and the NACK reasons beside NOT_LOCK
+  localparam logic [3:0] MSG_TYPE_PREQ = 4'd6;
+  localparam logic [15:0] NACK_OUT_OF_WINDOW = 16'd3;
+  localparam logic [15:0] NACK_BAD_REQUEST = 16'd5;
 
   // Membership of A's direction as the test drives it, for the checks
   int unsigned prz_slots;
@@ -18,6 +13,15 @@
   int unsigned prz_refused;
   int unsigned prz_nacked;
   int unsigned prz_timeout;
+
+  // Counters cleared, and the resize outcomes counted again from zero
+  task automatic clear_parity_counts();
+    clear_counters();
+    prz_done = 0;
+    prz_refused = 0;
+    prz_nacked = 0;
+    prz_timeout = 0;
+  endtask
 
   // {PV, reserved, PIDX} of a path, or no parity for a negative path
   function automatic logic [7:0] parity_field(int path);
@@ -117,7 +121,7 @@
                      target_members, field));
     check_resize_irq(SIDE_A, IRQ_RSZ_REFUSED, what);
     wait_side_frames(SIDE_A, 2);
-    requests = count_msgs(SIDE_A, 1'b0, PRZ_MSG_PREQ) + count_msgs(SIDE_A, 1'b0, MSG_TYPE_REQ);
+    requests = count_msgs(SIDE_A, 1'b0, MSG_TYPE_PREQ) + count_msgs(SIDE_A, 1'b0, MSG_TYPE_REQ);
     if (requests != 0) fail($sformatf("A: %s: %0d requests on the line after a refusal", what, requests));
     expect_line_parity(SIDE_A, prz_members, prz_parity, what);
   endtask
@@ -131,7 +135,7 @@
     return -1;
   endfunction
 
-  // The answer of the far end to the request `index` of `side`: its type and
+  // The far end's answer to transaction `txn` of `side`: its type and
   // argument, repeated unchanged in every copy
   function automatic void check_answer(int side, logic [3:0] txn, logic [3:0] answer, logic [15:0] arg,
                                        string what);
@@ -152,11 +156,20 @@
     end
   endfunction
 
+  // First request-channel message of `mtype` from `index` on. The channel
+  // repeats the last outcome until the next request, so an outcome is only
+  // looked for after its request.
+  function automatic int first_after(int side, int index, logic [3:0] mtype);
+    if (index < 0) return -1;
+    for (int i = index; i < sent_msgs[side].size(); i++) if (sent_msgs[side][i].req.mtype == mtype) return i;
+    return -1;
+  endfunction
+
   // A's own parity request on the line: a PREQ with the target, never a REQ,
   // the far end's answer, then SWITCH or ABORT of the same number
   function automatic void check_preq(logic [7:0] field, logic [7:0] mask_in_force, logic [3:0] answer,
                                      logic [15:0] answer_arg, string what);
-    int index = first_msg(SIDE_A, 1'b0, PRZ_MSG_PREQ);
+    int index = first_msg(SIDE_A, 1'b0, MSG_TYPE_PREQ);
     logic [3:0] txn;
     logic [3:0] closing = answer == MSG_TYPE_ACK ? MSG_TYPE_SWITCH : MSG_TYPE_ABORT;
     int closed;
@@ -170,10 +183,38 @@
                      {field, mask_in_force}));
     if (count_msgs(SIDE_A, 1'b0, MSG_TYPE_REQ) != 0) fail($sformatf("A: %s: a REQ for a parity change", what));
     check_answer(SIDE_A, txn, answer, answer == MSG_TYPE_ACK ? {field, mask_in_force} : answer_arg, what);
-    closed = first_msg(SIDE_A, 1'b0, closing);
-    if (closed < 0 || closed < index || sent_msgs[SIDE_A][closed].req.txn !== txn)
+    closed = first_after(SIDE_A, index, closing);
+    if (closed < 0 || sent_msgs[SIDE_A][closed].req.txn !== txn)
       fail($sformatf("A: %s: the PREQ(%0d) is not followed by %s of the same number", what, txn,
                      closing == MSG_TYPE_SWITCH ? "SWITCH" : "ABORT"));
+  endfunction
+
+  // The JC copies sent for frame S - 1 carry the old parity field and those
+  // for frame S the new one, where S is named by A's SWITCH
+  function automatic void check_switch_frame(logic [7:0] old_field, logic [7:0] new_field, string what);
+    int index = first_after(SIDE_A, first_msg(SIDE_A, 1'b0, MSG_TYPE_PREQ), MSG_TYPE_SWITCH);
+    logic [15:0] switch_seq;
+    int unsigned earlier = 0;
+    int unsigned later = 0;
+    if (index < 0) return;
+    switch_seq = sent_msgs[SIDE_A][index].req.arg;
+    for (int i = 0; i < u_mon_ab.recent_jc.size(); i++) begin
+      logic [7:0] field = u_mon_ab.recent_jc[i][7:0];
+      if (u_mon_ab.recent_seq[i] == 16'(switch_seq - 1)) begin
+        earlier++;
+        if (field !== old_field)
+          fail($sformatf("A: %s: JC of frame %0d, before S, carries parity %h, %h expected", what,
+                         u_mon_ab.recent_seq[i], field, old_field));
+      end else if (u_mon_ab.recent_seq[i] == switch_seq) begin
+        later++;
+        if (field !== new_field)
+          fail($sformatf("A: %s: JC of frame S = %0d carries parity %h, %h expected", what, switch_seq, field,
+                         new_field));
+      end
+    end
+    if (earlier == 0 || later == 0)
+      fail($sformatf("A: %s: the JC copies of frames %0d and %0d around S were not seen", what, switch_seq - 1,
+                     switch_seq));
   endfunction
 
   // A parity reconfiguration of A that must complete: status, line, far end
@@ -184,6 +225,7 @@
     sent_msgs[SIDE_B].delete();
     commit_membership(SIDE_A, prz_slots, prz_members, field, paths);
     wait_outcome(SIDE_A, 200 * frame_cycles, what, status);
+    check_switch_frame(prz_parity, field, what);
     prz_done++;
     prz_parity = field;
     expect_membership(SIDE_A, RESULT_DONE, 1'b0, prz_slots, prz_members, prz_parity, what);
@@ -193,6 +235,14 @@
     expect_far_idle(SIDE_B, what);
     expect_rsz_counters(SIDE_A, prz_done, prz_refused, prz_nacked, prz_timeout);
     check_resize_irq(SIDE_A, IRQ_RSZ_DONE, what);
+    expect_rows_repaired(what);
+  endtask
+
+  // Since the last counter clear no row of B had a parity mismatch or an
+  // erasure beyond repair
+  task automatic expect_rows_repaired(string what);
+    expect_counter(SIDE_B, CNT_PAR_UNREC, 0, {"PAR_UNREC after ", what});
+    expect_counter(SIDE_B, CNT_PAR_MISMATCH, 0, {"PAR_MISMATCH after ", what});
   endtask
 
   // A slot or member change of A with the parity field kept
@@ -207,6 +257,7 @@
     expect_rx_parity(SIDE_B, prz_members, prz_parity, what);
     expect_rsz_counters(SIDE_A, prz_done, prz_refused, prz_nacked, prz_timeout);
     check_resize_irq(SIDE_A, IRQ_RSZ_DONE, what);
+    expect_rows_repaired(what);
   endtask
 
   // A parity request of A that the far end refuses
@@ -255,16 +306,19 @@
     longint unsigned value;
     logic [31:0] sticky;
     for (int p = 0; p < NUM_PATHS; p++) begin
-      read_counter(SIDE_B, path_reg(p, PRZ_PATH_REBUILT), value);
+      read_counter(SIDE_B, path_reg(p, PATH_REBUILT), value);
       $display("B: path %0d REBUILT %0d", p, value);
       if (lost[p] && value == 0) fail($sformatf("B: %s: no word of path %0d was rebuilt", what, p));
       if (!lost[p] && value != 0) fail($sformatf("B: %s: REBUILT of path %0d reads %0d", what, p, value));
     end
-    reg_read(SIDE_B, PRZ_REG_PATH_IRQ_STATUS2, sticky);
+    reg_read(SIDE_B, REG_PATH_IRQ_STATUS2, sticky);
     if (sticky[7:0] !== lost) fail($sformatf("B: %s: PATH_IRQ_STATUS2 %h, REBUILT %b expected", what, sticky, lost));
-    expect_counter(SIDE_B, PRZ_CNT_PAR_UNREC, 0, {"PAR_UNREC after ", what});
-    expect_counter(SIDE_B, PRZ_CNT_PAR_MISMATCH, 0, {"PAR_MISMATCH after ", what});
+    expect_counter(SIDE_B, CNT_PAR_UNREC, 0, {"PAR_UNREC after ", what});
+    expect_counter(SIDE_B, CNT_PAR_MISMATCH, 0, {"PAR_MISMATCH after ", what});
     expect_counter(SIDE_B, CNT_PKT_ERR, 0, {"PKT_ERR after ", what});
+    reg_read(SIDE_B, REG_IRQ_STATUS, sticky);
+    if (sticky[IRQ_PAR_MISMATCH] || sticky[IRQ_PAR_UNREC])
+      fail($sformatf("B: %s: IRQ_STATUS %h shows a parity mismatch or an unrecoverable row", what, sticky));
   endtask
 
   // The paths in `lost` of A to B go dark for `frames` frames and come back.
@@ -272,8 +326,8 @@
   // the others are standbys.
   task automatic lose_paths(logic [7:0] lost, logic [7:0] rebuilt, int unsigned frames, string what);
     int unsigned marked_before = sb_ab.marked;
-    clear_counters();
-    reg_write(SIDE_B, PRZ_REG_PATH_IRQ_STATUS2, 32'hFFFF_FFFF);
+    clear_parity_counts();
+    reg_write(SIDE_B, REG_PATH_IRQ_STATUS2, 32'hFFFF_FFFF);
     traffic(1'b1);
     for (int p = 0; p < NUM_PATHS; p++) if (lost[p]) u_line_ab.los[p] = 1'b1;
     $display("cycle %0d: paths %b of A to B lost (%s)", cycle, lost, what);
@@ -334,7 +388,7 @@
   // -----------------------------------------------------------------------
 
   // Parity added to A's direction under traffic, a data member lost with it
-  // in force, and parity removed again
+  // in force, and parity removed again while its own path is lost
   task automatic test_parity_add_remove();
     int unsigned data_lost = 2;
     int unsigned parity_path_a = NUM_PATHS - 2;
@@ -343,15 +397,23 @@
 
     parity_change(parity_field(parity_path_a), "parity add");
     lose_paths(8'd1 << data_lost, 8'd1 << data_lost, 6, "a data member lost with parity");
-    parity_change(8'h00, "parity removal");
+
+    // The far end does not judge a parity removal, so one whose parity path
+    // it has lost must still go through
+    u_line_ab.los[parity_path_a] = 1'b1;
+    $display("cycle %0d: parity path %0d of A to B lost", cycle, parity_path_a);
+    wait_rx_locked(SIDE_B, paths & ~(8'd1 << parity_path_a), 8'h00, "parity path lost");
+    parity_change(8'h00, "parity removal with the parity path lost");
+    u_line_ab.los[parity_path_a] = 1'b0;
+    wait_rx_locked(SIDE_B, paths, paths, "old parity path back");
     expect_rx_parity(SIDE_A, members, 8'h00, "B's direction untouched");
     expect_rsz_counters(SIDE_B, 0, 0, 0, 0);
     final_phase("parity add and removal");
   endtask
 
-  // Parity moved from one standby-free path to another in one request. The
-  // old parity path and a data member are then lost at once, which only the
-  // new parity path can repair.
+  // Parity moved to another path in one request. The old parity path and a
+  // data member are then lost at once, which only the new parity path can
+  // repair.
   task automatic test_parity_move();
     int unsigned data_lost = 3;
     int unsigned old_path = NUM_PATHS - 2;
@@ -416,8 +478,8 @@
     int unsigned marked_before;
     start_quiet();
     marked_before = sb_ab.marked;
-    clear_counters();
-    reg_write(SIDE_B, PRZ_REG_PATH_IRQ_STATUS2, 32'hFFFF_FFFF);
+    clear_parity_counts();
+    reg_write(SIDE_B, REG_PATH_IRQ_STATUS2, 32'hFFFF_FFFF);
     u_line_ab.los[failed] = 1'b1;
     $display("cycle %0d: line of data member %0d of A to B fails", cycle, failed);
     run_packets(packets_per_phase / 4, 200 * packets_per_phase + 100000);
@@ -478,10 +540,10 @@
       expect_parity_refused(prz_slots, prz_members, parity_field(p), paths, $sformatf("parity on unbuilt path %0d", p));
 
     field = parity_field(NUM_PATHS);
-    far_answer(PRZ_MSG_PREQ, 4'd9, {field, prz_members}, MSG_TYPE_NACK, PRZ_NACK_BAD_REQ, "PREQ of an unbuilt path");
-    far_answer(PRZ_MSG_PREQ, 4'd10, {parity_field(NUM_PATHS - 1), prz_members | (8'd1 << NUM_PATHS)}, MSG_TYPE_NACK,
-               PRZ_NACK_BAD_REQ, "PREQ with an unbuilt path in the mask");
-    far_answer(PRZ_MSG_PREQ, 4'd11, {parity_field(NUM_PATHS - 1), prz_members}, MSG_TYPE_ACK,
+    far_answer(MSG_TYPE_PREQ, 4'd9, {field, prz_members}, MSG_TYPE_NACK, NACK_BAD_REQUEST, "PREQ of an unbuilt path");
+    far_answer(MSG_TYPE_PREQ, 4'd10, {parity_field(NUM_PATHS - 1), prz_members | (8'd1 << NUM_PATHS)}, MSG_TYPE_NACK,
+               NACK_BAD_REQUEST, "PREQ with an unbuilt path in the mask");
+    far_answer(MSG_TYPE_PREQ, 4'd11, {parity_field(NUM_PATHS - 1), prz_members}, MSG_TYPE_ACK,
                {parity_field(NUM_PATHS - 1), prz_members}, "PREQ of a built standby");
     expect_rsz_counters(SIDE_A, prz_done, prz_refused, prz_nacked, prz_timeout);
     expect_rsz_counters(SIDE_B, 0, 0, 0, 0);
@@ -546,17 +608,17 @@
     start_quiet();
     expect_rx_parity(SIDE_B, prz_members, prz_parity, "after the bring-up");
 
-    far_answer(PRZ_MSG_PREQ, 4'd9, {field | 8'h10, prz_members}, MSG_TYPE_NACK, PRZ_NACK_BAD_REQ,
+    far_answer(MSG_TYPE_PREQ, 4'd9, {field | 8'h10, prz_members}, MSG_TYPE_NACK, NACK_BAD_REQUEST,
                "PREQ with a reserved bit");
-    far_answer(PRZ_MSG_PREQ, 4'd10, {8'h40, prz_members}, MSG_TYPE_NACK, PRZ_NACK_BAD_REQ,
+    far_answer(MSG_TYPE_PREQ, 4'd10, {8'h40, prz_members}, MSG_TYPE_NACK, NACK_BAD_REQUEST,
                "PREQ without parity and with a reserved bit");
-    far_answer(PRZ_MSG_PREQ, 4'd11, {parity_field(1), prz_members}, MSG_TYPE_NACK, PRZ_NACK_BAD_REQ,
+    far_answer(MSG_TYPE_PREQ, 4'd11, {parity_field(1), prz_members}, MSG_TYPE_NACK, NACK_BAD_REQUEST,
                "PREQ with parity on a data member");
-    far_answer(PRZ_MSG_PREQ, 4'd12, {field, 8'h00}, MSG_TYPE_NACK, PRZ_NACK_BAD_REQ, "PREQ with an empty mask");
+    far_answer(MSG_TYPE_PREQ, 4'd12, {field, 8'h00}, MSG_TYPE_NACK, NACK_BAD_REQUEST, "PREQ with an empty mask");
     far_answer(MSG_TYPE_REQ, 4'd13, {8'(prz_slots), prz_members | parity_mask()}, MSG_TYPE_NACK,
-               PRZ_NACK_BAD_REQ, "REQ holding the parity path in force");
-    far_answer(PRZ_MSG_PREQ, 4'd14, {field, prz_members}, MSG_TYPE_ACK, {field, prz_members}, "PREQ of a standby");
-    far_answer(PRZ_MSG_PREQ, 4'd15, {8'h00, prz_members}, MSG_TYPE_ACK, {8'h00, prz_members}, "PREQ of a removal");
+               NACK_BAD_REQUEST, "REQ holding the parity path in force");
+    far_answer(MSG_TYPE_PREQ, 4'd14, {field, prz_members}, MSG_TYPE_ACK, {field, prz_members}, "PREQ of a standby");
+    far_answer(MSG_TYPE_PREQ, 4'd15, {8'h00, prz_members}, MSG_TYPE_ACK, {8'h00, prz_members}, "PREQ of a removal");
     far_answer(MSG_TYPE_REQ, 4'd1, {8'(prz_slots), prz_members | (8'd1 << spare)}, MSG_TYPE_ACK,
                {8'(prz_slots), prz_members | (8'd1 << spare)}, "REQ adding a standby");
 
@@ -578,14 +640,14 @@
     set_rx_paths(SIDE_B, paths & ~(8'd1 << added));
     $display("cycle %0d: B stops hunting path %0d", cycle, added);
     wait_rx_locked(SIDE_B, paths & ~(8'd1 << added), 8'h00, "path not hunted");
-    parity_nacked(field, PRZ_NACK_NOT_LOCK, "parity add on a path not hunted");
+    parity_nacked(field, NACK_NOT_LOCKED, "parity add on a path not hunted");
     set_rx_paths(SIDE_B, paths);
     wait_rx_locked(SIDE_B, paths, paths, "path hunted again");
 
     u_line_ab.los[added] = 1'b1;
     $display("cycle %0d: path %0d of A to B lost", cycle, added);
     wait_rx_locked(SIDE_B, paths & ~(8'd1 << added), 8'h00, "path lost");
-    parity_nacked(field, PRZ_NACK_NOT_LOCK, "parity add on a path not locked");
+    parity_nacked(field, NACK_NOT_LOCKED, "parity add on a path not locked");
     u_line_ab.los[added] = 1'b0;
     wait_rx_locked(SIDE_B, paths, paths, "path back");
 
@@ -606,10 +668,16 @@
     if (status[added] !== 1'b1 || status[8+added] !== 1'b0)
       fail($sformatf("B: RX_STATUS %h, path %0d must be locked and out of the window", status, added));
 
-    parity_nacked(field, PRZ_NACK_WINDOW, "parity add on a path out of the window");
+    parity_nacked(field, NACK_OUT_OF_WINDOW, "parity add on a path out of the window");
 
+    // The line goes dark while its delay shrinks, so that the path relocks
+    // at the new delay instead of catching up in a burst
+    u_line_ab.los[added] = 1'b1;
+    wait_cycles(SIDE_A, u_line_ab.delay_cycles[added] + 2 * frame_cycles);
+    wait_rx_locked(SIDE_B, paths & ~(8'd1 << added), paths & ~(8'd1 << added), "path dark");
     u_line_ab.delay_cycles[added] = u_line_ab.delay_cycles[0] + 100;
-    $display("cycle %0d: path %0d of A to B moved inside the window", cycle, added);
+    u_line_ab.los[added] = 1'b0;
+    $display("cycle %0d: path %0d of A to B back inside the window", cycle, added);
     wait_rx_locked(SIDE_B, paths, paths, "path in the window");
     parity_change(field, "parity add inside the window");
     expect_rsz_counters(SIDE_B, 0, 0, 0, 0);
@@ -624,6 +692,7 @@
     int unsigned timeout_frames = 16;
     int unsigned requests;
     int index;
+    int closed;
     logic [31:0] status;
     start_quiet();
     hits_ab.clear();
@@ -638,16 +707,18 @@
     wait_outcome(SIDE_A, 200 * frame_cycles, "parity add with every request lost", status);
     prz_timeout++;
     expect_membership(SIDE_A, RESULT_TIMEOUT, 1'b0, prz_slots, prz_members, prz_parity, "parity add timed out");
-    requests = count_msgs(SIDE_A, 1'b0, PRZ_MSG_PREQ);
+    requests = count_msgs(SIDE_A, 1'b0, MSG_TYPE_PREQ);
     $display("A sent PREQ in %0d frames", requests);
     if (requests + 1 < timeout_frames || requests > timeout_frames)
       fail($sformatf("A sent PREQ in %0d frames before it timed out, timeout %0d frames", requests, timeout_frames));
-    index = first_msg(SIDE_A, 1'b0, PRZ_MSG_PREQ);
+    index = first_msg(SIDE_A, 1'b0, MSG_TYPE_PREQ);
     if (index >= 0 && first_answer(SIDE_B, sent_msgs[SIDE_A][index].req.txn) >= 0)
       fail("B answered a PREQ that it never received");
     wait_until_seq(SIDE_A, 16'(u_line_ab.msg_hit_seq + timeout_frames + 10));
     u_line_ab.msg_hit_seq = -1;
-    if (first_msg(SIDE_A, 1'b0, MSG_TYPE_ABORT) < 0) fail("A sent no ABORT after the timeout");
+    closed = first_after(SIDE_A, index, MSG_TYPE_ABORT);
+    if (index >= 0 && (closed < 0 || sent_msgs[SIDE_A][closed].req.txn !== sent_msgs[SIDE_A][index].req.txn))
+      fail("A sent no ABORT of its PREQ after the timeout");
     expect_line_parity(SIDE_A, prz_members, prz_parity, "timeout");
     expect_rsz_counters(SIDE_A, prz_done, prz_refused, prz_nacked, prz_timeout);
     check_resize_irq(SIDE_A, IRQ_RSZ_TIMEOUT, "timeout");
