@@ -144,7 +144,8 @@ Far-end messages (``bl_reasm`` to ``bl_resize``)
 
 Realignment request (``bl_reasm`` to ``bl_deskew``)
    ``o_realign_req`` is a one-cycle pulse after the second consecutive frame
-   in which no member of the frame's mask passed the identifier check at R.
+   in which no member of the frame's mask, nor the parity path in force,
+   passed the identifier check at R.
    While the voted mask is empty (a far end that has not committed a
    container), any path that passes counts, so healthy standby frames do not
    set it off.

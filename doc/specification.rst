@@ -430,8 +430,10 @@ Merge, JC vote and demapping
 The merge takes aligned rows. From rows 0 and 1 it reads every path's
 overhead and votes JC(n) from every CRC-good copy among the paths valid at
 R: the new copies read in frame n − 1 and the repeat copies read in frame n.
-Good copies that disagree count as a loss. If there is no good copy, the
-frame is JC lost, and it is demapped with the previous frame's JC while every
+Good copies that disagree count as a loss, and so does a voted JC whose
+parity field names a data member of its own mask, or has PV set with an
+empty mask, because no conforming far end sends one. If there is no good
+copy, the frame is JC lost, and it is demapped with the previous frame's JC while every
 entity of it is marked errored. The payload rows go out in rank order, and a
 lane carries an error flag when its member's word is invalid.
 
