@@ -403,9 +403,11 @@ moves backwards. It moves only as follows:
   the skew this leaves under jitter).
 * In minimum-latency mode the latency is also slewed down. In a cycle without
   an arrival on the pacing path one extra row is read, at most once in every
-  ``slew_rows`` rows, as long as the latest active member keeps its guard.
-  Removing the most delayed path therefore gives its latency back slowly and
-  does not block a later add.
+  ``slew_rows`` rows, as long as the latest active member keeps its guard
+  and every enabled member is locked. A member that is down keeps its
+  latency, because it would otherwise relock late at its old position.
+  Removing the most delayed path from the mask therefore gives its latency
+  back slowly and does not block a later add.
 * A realignment places R anew, as at first alignment. It happens on the
   ``REALIGN`` command, when every enabled path has lost lock, and when no
   member of the frame's mask is valid at R for two consecutive frames (as
@@ -725,9 +727,13 @@ In minimum-latency mode without parity, a late member holds R for as long
 as the skew of the locked members fits the window, as described under
 `Deskew`_. With parity in force, a member (data or parity) whose margin falls
 below the guard may hold R by at most ``guard_words`` rows for each time it
-falls late. The count starts again once its margin is back at the guard.
-Beyond that its lanes are erased and rebuilt, R runs on, and the path goes
-out of range, or unlocks when the loss-of-signal watchdog fires. Cadence
+falls late. The count starts again once its margin is back at the guard, and
+a member that locks or relocks while R runs starts with the whole count.
+Beyond that its lanes are erased and rebuilt and R runs on. If the member is
+still late when its next word 0 is confirmed, it goes out of range as
+described under `Deskew`_ and raises the out-of-range alarm, and the
+latency is not slewed down while it stays late. A dead line confirms no word
+0, so it unlocks when the loss-of-signal watchdog fires instead. Cadence
 jitter is therefore still absorbed by a small ratchet of the latency, and a
 dead path costs at most ``guard_words`` words of latency. In fixed-latency
 mode R never holds, with or without parity.

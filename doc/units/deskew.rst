@@ -259,6 +259,8 @@ locked for 16 cycles.
        member's margin reaches the guard. Its lanes are invalid meanwhile.
        With parity in force it holds by at most ``guard_words`` words each
        time the member falls late
+   * - Later member, parity in force, allowance used up, word 0 confirmed
+     - Out of range until its margin is back at the guard
    * - Later member, skew does not fit
      - Out of range
    * - Later standby, minimum latency, every active member stays inside at
@@ -290,10 +292,29 @@ therefore costs at most ``guard_words`` words of latency, and the jitter of
 a live one is still absorbed, since its margin returns to the guard after a
 hold or two. Without parity the hold is not limited.
 
+The allowance is also refilled while the member is unlocked, so a member
+that locks or relocks while R runs can hold R by up to ``guard_words`` words
+to reach the guard. A member that has used up its allowance and is still
+late when the aligner confirms one of its word 0s (``i_wr_confirm``) is
+marked overdue and goes out of range, so it is alarmed and software sees
+it. We wait for the confirmation because a dead line writes nothing and a
+line that lost words in a short gap writes at the wrong positions until it
+relocks, and neither should be alarmed. The overdue mark is cleared when the
+member is no longer late or unlocks.
+
+For example, take a member at the guard that loses 34 words in a short gap.
+Its words are counted 34 positions low, so it falls late and holds R by 16
+words (a guard of 16), then breaks at its next word 0, hunts and relocks at
+its true position, 16 words past the guard. Had R slewed down by 44 rows
+while it hunted, it would relock 28 words late, use up its new allowance
+and stay outside the window.
+
 In minimum-latency mode the latency is also slewed down. In a read slot with
 no pair due, D drops by one, at most once in every
 ``slew_rows`` rows, while every judged path keeps at least guard + 8 words of
-margin. Because the extra row needs a free slot as well, the slew runs at
+margin, every enabled member is locked and judged, and no member is overdue.
+A member that is down would otherwise relock late at its old position. It
+has to leave the mask before its latency is given back. Because the extra row needs a free slot as well, the slew runs at
 about one row in thirty at r = 15/16 with ``slew_rows`` = 16, below its
 bound. At r = 1 there is no free slot and the latency stays.
 
@@ -360,7 +381,10 @@ that is ORed into the member mask. The capped hold adds one AND per path,
 with a registered flag (the allowance is not used up), and the 8-bit
 allowance count and the parity flag stay in the cycle before. The kept range
 of a path adds three compares with R in parallel to the existing ones, ahead
-of the same valid register.
+of the same valid register. The flag that a member is down or overdue is a
+register, so the slew down gains one AND input and a slew step can follow
+an unlock by one cycle. The overdue flags add one OR term to the range
+check in front of ``oor_r``.
 
 Synthesis of the unit alone at the default size gives these figures. In both
 versions the latest path starts at the write-stream ports, which the unit
@@ -513,6 +537,18 @@ below pass in the simulator and in Verilator (the coverage build).
    * - ``deskew_released_hold``
      - The same without parity: R holds until the watchdog, and the latency
        grows by 987 cycles
+   * - ``deskew_member_down_no_slew``, ``_noparity``
+     - The latest member (about 380 cycles behind the others) is down for
+       six frames and more, with and without parity: the latency never falls below its
+       value before, and the member relocks without a hold and is valid
+   * - ``deskew_parity_relock_hold``
+     - With parity, a dead member uses up its allowance before its loss of
+       signal, then relocks 28 cycles later: R holds for it again (latency
+       85 to 100 cycles) and it is valid, with no alarm
+   * - ``deskew_parity_relock_oor``
+     - The same member relocks 100 cycles later: R holds by the cap once
+       more, then the member is alarmed out of range, shows outside the
+       window and stays invalid, with no other word lost
 
 The formal harness of the deskew also runs in the simulator with two paths,
 16-word frames and a 32-word buffer, and checks every valid word against

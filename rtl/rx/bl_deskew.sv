@@ -175,6 +175,7 @@ module bl_deskew
       .i_late          (late),
       .i_early         (early),
       .i_spare         (spare),
+      .i_wr_confirm    (i_wr_confirm),
       .i_rd_ret        (rd_ret[0]),
       .i_margin        (margin),
       .i_fit_members   (fit_members),

@@ -32,6 +32,7 @@ module bl_deskew_ctl
     input  logic [NUM_PATHS-1:0]            i_late,
     input  logic [NUM_PATHS-1:0]            i_early,
     input  logic [NUM_PATHS-1:0]            i_spare,
+    input  logic [NUM_PATHS-1:0]            i_wr_confirm,
     input  logic                            i_rd_ret,
     // skew measurement
     input  logic [NUM_PATHS-1:0][POS_W-1:0] i_margin,
@@ -140,6 +141,7 @@ module bl_deskew_ctl
   logic                                  fast_hold;
   logic                                  slow_hold;
   logic                                  slew_down;
+  logic                                  member_down_r;
   logic                                  slew_ok;
   logic                                  decide;
   logic                                  do_read;
@@ -151,6 +153,8 @@ module bl_deskew_ctl
   logic   [NUM_PATHS-1:0]                late_member;
   logic   [NUM_PATHS-1:0][          7:0] hold_left_r;
   logic   [NUM_PATHS-1:0]                may_hold_r;
+  logic   [NUM_PATHS-1:0]                confirm_r;
+  logic   [NUM_PATHS-1:0]                overdue_r;
   logic                                  held;
 
   // Placement
@@ -309,7 +313,7 @@ module bl_deskew_ctl
     for (int p = 0; p < NUM_PATHS; p++) begin
       // R waits ahead of every path after it is placed, so lateness only
       // counts once rows leave.
-      oor_cond[p] = judged[p] & (i_early[p] |
+      oor_cond[p] = judged[p] & (i_early[p] | (i_late[p] & overdue_r[p]) |
                                  (i_late[p] & aligned_r &
                                   (fixed_r | (i_members[p] ? ~i_fit_members : ~i_fit_standby[p]))));
     end
@@ -319,7 +323,7 @@ module bl_deskew_ctl
   assign late_member = judged & i_members & i_late;
   assign fast_hold   = ~fixed_r & i_fit_members & |(late_member & may_hold_r);
   assign slow_hold = ~fixed_r & |(judged & ~i_members & i_late & i_fit_standby);
-  assign slew_down = ~fixed_r & (|good) & ((good & ~i_spare) == '0);
+  assign slew_down = ~fixed_r & ~member_down_r & (|good) & ((good & ~i_spare) == '0);
   assign slew_ok   = (slew_count_r >= 9'(i_cfg.slew_rows));
   assign decide    = placed_r & slot_r & (hold_r == '0);
   assign do_read   = decide & due & ~fast_hold & ~(slow_hold & slew_ok);
@@ -330,8 +334,9 @@ module bl_deskew_ctl
 
   // With parity in force a late member holds R by at most guard_words words
   // each time it falls late, a held slot counting two. The allowance is
-  // refilled once its margin is back at the guard, and without parity it is
-  // never used up, which keeps the parity flag out of the read decision.
+  // refilled whenever the member is not late, unlocked included, so a member
+  // that locks while R runs starts with the whole allowance. Without parity it
+  // is never used up, which keeps the parity flag out of the read decision.
   always_ff @(posedge i_clk) begin
     for (int p = 0; p < NUM_PATHS; p++) begin
       if (!i_rst_n || !late_member[p] || !i_parity_on) begin
@@ -342,6 +347,31 @@ module bl_deskew_ctl
         may_hold_r[p]  <= (hold_left_r[p] >= 8'd4);
       end
     end
+  end
+
+  // A member that has used up its allowance and is still late when a word 0
+  // confirms its position is out of range. We wait for the confirmation because
+  // a dead line writes nothing and a line that lost words writes at the wrong
+  // positions until it relocks. Both are left to the aligner.
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      if (!i_rst_n) begin
+        confirm_r[p] <= 1'b0;
+        overdue_r[p] <= 1'b0;
+      end else begin
+        confirm_r[p] <= i_wr_confirm[p];
+        if (!late_member[p] || !i_parity_on) overdue_r[p] <= 1'b0;
+        else if (confirm_r[p] && !may_hold_r[p]) overdue_r[p] <= 1'b1;
+      end
+    end
+  end
+
+  // A member that is down or overdue does not give its latency away, because
+  // it would come back later still. The flag is registered to keep the member
+  // mask out of the decision, so a slew step can follow an unlock by a cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) member_down_r <= 1'b0;
+    else member_down_r <= |(i_members & enable & ~(locked & settled)) | (|overdue_r);
   end
 
   // Slot phase, the same as the buffer's alternate slots, so that a read

@@ -46,6 +46,10 @@ module bl_deskew_cov #(
       o_aligned && o_row_valid && ((members & ~o_row_path_valid) != '0));
   deskew_pause: cover property (@(posedge i_clk) disable iff (!counting)
       o_aligned && ((i_wr_gap & i_locked) != '0));
+  deskew_member_down: cover property (@(posedge i_clk) disable iff (!counting)
+      o_aligned && ((i_members & i_cfg.rx_path_enable[NUM_PATHS-1:0] & ~i_locked) != '0));
+  deskew_out_of_range_parity: cover property (@(posedge i_clk) disable iff (!counting)
+      |o_evt_oor && i_parity.valid && !i_cfg.deskew_fixed);
 
   // Rows with the parity path valid
   logic parity_valid;

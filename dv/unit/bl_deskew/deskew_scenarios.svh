@@ -730,6 +730,125 @@ task automatic run_dead_member(input bit with_parity);
   $display("dead member: latency %0d, grew by %0d cycles (cap %0d)", lat_before, grown, cap);
 endtask
 
+// The latest member goes down and comes back at the same delay. The other
+// paths all have spare margin, but R must not slew the latency down while the
+// member is away, so it needs no hold and is valid again once it has
+// relocked. Before its loss of signal the dead member holds R as usual.
+task automatic run_member_down(input bit with_parity);
+  int late;
+  int lat_before;
+  int lat_relock;
+  late = 1;
+  rate_num = 15;
+  rate_den = 16;
+  members = all_paths();
+  if (with_parity) begin
+    members[NUM_PATHS-1] = 1'b0;
+    parity.valid = 1'b1;
+    parity.idx = 3'(NUM_PATHS - 1);
+  end
+  for (int p = 0; p < NUM_PATHS; p++) delay[p] = 10 + 3 * p;
+  delay[late] = 400;
+  start(all_paths());
+  wait_aligned(40);
+  frames(2);
+  lat_before = latency;
+  latency_min = 1 << 30;
+  latency_max = 0;
+  track_latency = 1'b1;
+  line_down(late);
+  frames(6);
+  line_restore(late, delay[late]);
+  wait (locked[late]);
+  lat_relock = latency;
+  latency_max = 0;
+  frames(3);
+  track_latency = 1'b0;
+  $display("member down: latency %0d, at least %0d while it was away, %0d at its relock", lat_before,
+           latency_min, lat_relock);
+  expect_true(latency_min >= lat_before - 3, $sformatf(
+              "latency fell from %0d to %0d cycles while the member was down", lat_before,
+              latency_min));
+  expect_true(latency_max <= lat_relock + 3, $sformatf(
+              "latency rose from %0d to %0d cycles after the member came back", lat_relock,
+              latency_max));
+  clear_counts();
+  frames(2);
+  expect_true(all_valid(all_paths()), "a path is not valid after the member came back");
+  for (int p = 0; p < NUM_PATHS; p++)
+    expect_true(oor_events[p] == 0, $sformatf("path %0d was alarmed", p));
+  expect_true(realigns == 0, "realigned");
+endtask
+
+// With parity in force the latest member goes dead and uses up its allowance
+// before its loss of signal. It comes back later by extra_cycles. A relock
+// starts a fresh allowance, so a member that needs less than guard_words
+// words is held for and valid again, and one that needs more is alarmed out
+// of range and stays invalid while R runs on.
+task automatic run_relock_hold(input int extra_cycles, input bit expect_oor);
+  int late;
+  int lat_before;
+  int lat_dead;
+  int grown;
+  int cap;
+  int relock_cycle;
+  late = 1;
+  rate_num = 15;
+  rate_den = 16;
+  members = all_paths();
+  members[NUM_PATHS-1] = 1'b0;
+  parity.valid = 1'b1;
+  parity.idx = 3'(NUM_PATHS - 1);
+  for (int p = 0; p < NUM_PATHS; p++) delay[p] = 10 + 3 * p;
+  delay[late] = 40;
+  start(all_paths());
+  wait_aligned(40);
+  frames(2);
+  lat_before = latency;
+  cap = (guard_used() * rate_den + rate_num - 1) / rate_num;
+  // Dead until the loss of signal: R holds by the allowance, then runs on
+  line_down(late);
+  while (locked[late]) @(posedge clk);
+  frames(1);
+  lat_dead = latency;
+  expect_true(lat_dead - lat_before >= cap - 3 && lat_dead - lat_before <= cap + 3, $sformatf(
+              "latency grew by %0d cycles while the member was dead, cap %0d", lat_dead - lat_before,
+              cap));
+  clear_counts();
+  line_restore(late, delay[late] + extra_cycles);
+  wait (locked[late]);
+  relock_cycle = now;
+  frames(4);
+  grown = latency - lat_dead;
+  $display("relock: latency %0d -> %0d -> %0d cycles, member %0d cycles later, cap %0d",
+           lat_before, lat_dead, latency, extra_cycles, cap);
+  for (int p = 0; p < NUM_PATHS; p++) begin
+    if (p != late) expect_true(invalid_rows[p] == 0, $sformatf("path %0d lost words", p));
+  end
+  expect_true(row_errors == 0, "a wrong word was passed as valid");
+  if (!expect_oor) begin
+    // The member needs extra_cycles less the first allowance, and the late
+    // flag lets R overshoot by up to five words.
+    expect_true(grown >= extra_cycles - cap - 2 && grown <= extra_cycles - cap + 8, $sformatf(
+                "latency grew by %0d cycles after the relock for %0d", grown, extra_cycles - cap));
+    clear_counts();
+    frames(2);
+    expect_true(all_valid(all_paths()), "the member is not valid after its hold");
+    expect_true(oor_events[late] == 0 && in_window[late], "the member is out of the window");
+  end else begin
+    expect_true(grown >= cap - 3 && grown <= cap + 3, $sformatf(
+                "latency grew by %0d cycles after the relock, cap %0d", grown, cap));
+    expect_true(oor_events[late] > 0, "the member was not alarmed out of range");
+    expect_true(locked[late] && !in_window[late], "the member is shown inside the window");
+    clear_counts();
+    frames(2);
+    expect_true(invalid_rows[late] == rows && rows > 0, "the member was valid outside the window");
+    expect_true(oor_events[late] >= 1, "the alarm stopped while the member stayed outside");
+  end
+  expect_true(realigns == 0, "realigned");
+  expect_true(now - relock_cycle < 8 * FRAME_WORDS * rate_den / rate_num, "relock took too long");
+endtask
+
 task automatic run_scenario(input string name);
   case (name)
     "deskew_random": run_random();
@@ -751,6 +870,10 @@ task automatic run_scenario(input string name);
     "deskew_parity_member": run_parity_member();
     "deskew_parity_capped_hold": run_dead_member(1'b1);
     "deskew_released_hold": run_dead_member(1'b0);
+    "deskew_member_down_no_slew": run_member_down(1'b1);
+    "deskew_member_down_no_slew_noparity": run_member_down(1'b0);
+    "deskew_parity_relock_hold": run_relock_hold(28, 1'b0);
+    "deskew_parity_relock_oor": run_relock_hold(100, 1'b1);
     default: fail("unknown test");
   endcase
 endtask
