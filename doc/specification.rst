@@ -732,11 +732,11 @@ a member that locks or relocks while R runs starts with the whole count.
 Beyond that its lanes are erased and rebuilt and R runs on. If the member is
 still late when its next word 0 is confirmed, it goes out of range as
 described under `Deskew`_ and raises the out-of-range alarm, and the
-latency is not slewed down while it stays late. A dead line confirms no word
-0, so it unlocks when the loss-of-signal watchdog fires instead. Cadence
-jitter is therefore still absorbed by a small ratchet of the latency, and a
-dead path costs at most ``guard_words`` words of latency. In fixed-latency
-mode R never holds, with or without parity.
+latency is not slewed down while it stays late. A dead line confirms no
+word 0, so it unlocks when the loss-of-signal watchdog fires instead.
+Cadence jitter is therefore still absorbed by a small ratchet of the
+latency, and a dead path costs at most ``guard_words`` words of latency. In
+fixed-latency mode R never holds, with or without parity.
 
 Errors
 ------

@@ -386,9 +386,11 @@ register, so the slew down gains one AND input and a slew step can follow
 an unlock by one cycle. The overdue flags add one OR term to the range
 check in front of ``oor_r``.
 
-Synthesis of the unit alone at the default size gives these figures. In both
-versions the latest path starts at the write-stream ports, which the unit
-run gives a port budget that the aligner's output registers do not need.
+Synthesis of the unit alone at the default size gives these figures. In the
+release the latest path starts at the write-stream ports, which the unit run
+gives a port budget that the aligner's output registers do not need. With
+parity it is the increment of R by two, from ``ptr_r`` back to itself, and
+the write-stream paths into ``prev_valid_r`` follow at +22 ps.
 
 .. list-table::
    :header-rows: 1
@@ -399,16 +401,16 @@ run gives a port budget that the aligner's output registers do not need.
      - With parity
    * - Cells
      - 48,845
-     - 54,171
+     - 53,002
    * - Registers
      - 13,719
-     - 14,440
+     - 14,457
    * - Setup slack by the layout estimate (ps)
      - +9
-     - +12
+     - +7
    * - Latest path ends in
      - ``start_r`` of a path
-     - ``prev_valid_r`` of a path
+     - ``ptr_r`` of the control
 
 Ports
 -----
