@@ -605,7 +605,7 @@ The invariants, watched on direction 0 (requester of end 0, responder of end
 * The parity path is never a data member, an abort leaves the parity in
   force, and a PREQ moves neither the slots nor the members.
 
-.. list-table:: Runs (this machine, 8 threads)
+.. list-table:: Runs (8 threads, on this machine while it ran other jobs at a load of about 40)
    :header-rows: 1
 
    * - Run
@@ -614,20 +614,28 @@ The invariants, watched on direction 0 (requester of end 0, responder of end
      - Time
    * - one_direction
      - End 0 requests, end 1 answers
-     - 613,124
-     - 8 s
+     - 1,005,660
+     - 245 s
    * - transmit_reset
      - As above, one transmit reset of end 0
-     - 3,272,324
-     - 25 s
+     - 5,426,860
+     - 1,449 s
    * - receive_reset
      - As above, one receive reset of end 1
-     - 1,660,872
-     - 14 s
+     - 2,686,716
+     - 542 s
    * - two_ends
      - Both ends request and answer at once
-     - 3,239,215
-     - 32 s, to depth 24
+     - 10,036,435
+     - 1,236 s, to depth 24
+
+The parity configurations took the state counts from 613,124, 3,272,324,
+1,660,872 and 3,239,215 to those above, at most 3.1 times as many. Before
+them the four runs took 8 s, 25 s, 14 s and 32 s on a quiet machine, about
+100,000 states per second, so there the largest run above should need under
+two minutes, inside the five-minute limit of ``model/run_models.sh``. The
+times above were taken with ``MODEL_TIME_LIMIT`` = 2400, which raises that
+limit for a loaded machine.
 
 Every run passes. The model fails, as it should, with the responder's
 give-up cut to TIMEOUT, with the hold-off cut to TIMEOUT, and with two
