@@ -32,16 +32,19 @@ type
   gen_t   : 0..2;    -- ghost: 0 the current transaction of requester 0, 1 the one before, 2 older
   path_t  : 0..1;
 
-  -- Three configurations at a slope of one slot per frame:
-  -- 0 = 1 slot on path 0, 1 = 3 slots on paths 0 and 1, 2 = 2 slots on path 1
-  cfg_t   : 0..2;
+  -- Five configurations at a slope of one slot per frame:
+  -- 0 = 1 slot on path 0, 1 = 3 slots on paths 0 and 1, 2 = 2 slots on path 1,
+  -- 3 = 1 slot on path 0 with parity on path 1, 4 = 2 slots on path 0 with
+  -- parity on path 1
+  cfg_t   : 0..4;
 
-  kind_t  : enum { M_NONE, M_REQ, M_SWITCH, M_ABORT, M_ACK, M_NACK };
+  kind_t  : enum { M_NONE, M_REQ, M_PREQ, M_SWITCH, M_ABORT, M_ACK, M_NACK };
 
   msg_t : record
     kind        : kind_t;
     txn         : txn_t;
-    target      : cfg_t;     -- REQ target, echoed by ACK
+    target      : cfg_t;     -- REQ or PREQ target, echoed by ACK
+    preq        : boolean;   -- ACK: the echo is that of a PREQ
     s           : seq_t;     -- SWITCH argument
     ghost_gen   : gen_t;     -- direction 0 only
   end;
@@ -66,6 +69,7 @@ type
     seq    : seq_t;      -- sequence number of the last frame started
     cur    : cfg_t;      -- configuration agreed last
     mask   : array [path_t] of boolean;  -- transmit members in force
+    par    : boolean;    -- parity on path 1 in force
     slots  : 1..3;       -- container slots in force
     txn    : txn_t;      -- current or last transaction
     target : cfg_t;
@@ -84,6 +88,7 @@ type
     have    : boolean;   -- a record of the last transaction is kept
     txn     : txn_t;
     target  : cfg_t;
+    preq    : boolean;
     ack     : boolean;
     outcome : outcome_t;
     s       : seq_t;
@@ -110,19 +115,34 @@ var
 function has_path(c : cfg_t; p : path_t) : boolean;
 begin
   switch c
-  case 0: return p = 0;
   case 1: return true;
-  else    return p = 1;
+  case 2: return p = 1;
+  else    return p = 0;
   endswitch;
 end;
 
 function slots_of(c : cfg_t) : 1..3;
 begin
   switch c
-  case 0: return 1;
-  case 1: return 3;
-  else    return 2;
+  case 0, 3: return 1;
+  case 1:    return 3;
+  else       return 2;
   endswitch;
+end;
+
+function has_parity(c : cfg_t) : boolean;
+begin
+  return c >= 3;
+end;
+
+-- The commit checks refuse a parity change together with a change of the
+-- slots or members, so those pairs are never committed
+function commit_legal(a : cfg_t; b : cfg_t) : boolean;
+begin
+  return a != b &
+         (has_parity(a) = has_parity(b) |
+          (slots_of(a) = slots_of(b) &
+           forall p : path_t do has_path(a, p) = has_path(b, p) end));
 end;
 
 function ramp_frames(a : cfg_t; b : cfg_t) : 0..RAMP_MAX;
@@ -193,6 +213,12 @@ begin
   g_lossrun := 0;
 end;
 
+-- The open request changes the parity alone
+function rq_preq(e : end_t) : boolean;
+begin
+  return has_parity(rq[e].cur) != has_parity(rq[e].target);
+end;
+
 -- Messages as sent
 function req_msg(e : end_t) : msg_t;
 var m : msg_t;
@@ -200,7 +226,7 @@ begin
   undefine m;
   switch rq[e].phase
   case RQ_REQ:
-    m.kind := M_REQ;
+    m.kind := (rq_preq(e) ? M_PREQ : M_REQ);
     m.txn := rq[e].txn;
     m.target := rq[e].target;
   case RQ_SWITCH, RQ_RAMP, RQ_REMOVE:
@@ -235,6 +261,7 @@ begin
     if rs[f].ack then
       m.kind := M_ACK;
       m.target := rs[f].target;
+      m.preq := rs[f].preq;
     else
       m.kind := M_NACK;
     endif;
@@ -267,7 +294,8 @@ begin
   if how = L_SWITCH then
     rq[e].cur := rq[e].target;
   endif;
-  assert mask_is(e, rq[e].cur) & rq[e].slots = slots_of(rq[e].cur)
+  assert mask_is(e, rq[e].cur) & rq[e].slots = slots_of(rq[e].cur) &
+         rq[e].par = has_parity(rq[e].cur)
     "transaction ends off the agreed configuration";
   rq[e].phase := RQ_IDLE;
   rq[e].last := how;
@@ -326,6 +354,7 @@ begin
           rq[e].mask[p] := true;
         endif;
       endfor;
+      rq[e].par := has_parity(rq[e].target);
       if rq[e].ramp > 0 then
         rq_step_slots(e);
         rq[e].ramp := rq[e].ramp - 1;
@@ -362,7 +391,7 @@ begin
     -- the responder has not seen the request yet, or has finished
   case M_ACK:
     if rq[e].phase = RQ_REQ then
-      if m.txn = rq[e].txn & m.target = rq[e].target then
+      if m.txn = rq[e].txn & m.target = rq[e].target & m.preq = rq_preq(e) then
         if e = 0 then
           assert m.ghost_gen = 0 "ACK taken from another transaction";
           g_watch := !g_rsreset;
@@ -399,6 +428,7 @@ begin
   rs[f].have := false;
   undefine rs[f].txn;
   undefine rs[f].target;
+  undefine rs[f].preq;
   undefine rs[f].ack;
   undefine rs[f].outcome;
   undefine rs[f].s;
@@ -414,18 +444,21 @@ begin
   rs[f].outcome := o;
   undefine rs[f].timer;
   undefine rs[f].target;
+  undefine rs[f].preq;
   undefine rs[f].ack;
 end;
 
 -- The paths of the target are locked and in the window, or not: the choice
--- is free, so path state needs no variables of its own
+-- is free, so path state needs no variables of its own. A parity removal is
+-- not judged.
 procedure rs_new(f : end_t; m : msg_t; ready : boolean);
 begin
   rs[f].open := true;
   rs[f].have := true;
   rs[f].txn := m.txn;
   rs[f].target := m.target;
-  rs[f].ack := ready;
+  rs[f].preq := m.kind = M_PREQ;
+  rs[f].ack := ready | (m.kind = M_PREQ & !has_parity(m.target));
   rs[f].outcome := O_UNKNOWN;
   undefine rs[f].s;
   rs[f].timer := 0;
@@ -446,9 +479,10 @@ begin
       if rs[f].open then
         rs_drop(f);
       endif;
-    case M_REQ:
+    case M_REQ, M_PREQ:
       news := true;
-      if !(rs[f].open & m.txn = rs[f].txn & m.target = rs[f].target) then
+      if !(rs[f].open & m.txn = rs[f].txn & m.target = rs[f].target &
+           rs[f].preq = (m.kind = M_PREQ)) then
         rs_new(f, m, ready);
       endif;
     case M_SWITCH:
@@ -516,6 +550,7 @@ begin
     rq[e].cur := 0;
     rq[e].mask[0] := true;
     rq[e].mask[1] := false;
+    rq[e].par := false;
     rq[e].slots := 1;
     rq[e].txn := 0;
     rq[e].last := L_NONE;
@@ -538,7 +573,8 @@ end;
 -- Software commits a new target at end e
 ruleset e : end_t; c : cfg_t do
   rule "commit"
-    rq[e].phase = RQ_IDLE & rq[e].hold = 0 & c != rq[e].cur & (e = 0 | g_end1_txns < END1_TXNS)
+    rq[e].phase = RQ_IDLE & rq[e].hold = 0 & commit_legal(rq[e].cur, c) &
+    (e = 0 | g_end1_txns < END1_TXNS)
   ==>
   begin
     rq[e].phase := RQ_REQ;
@@ -634,6 +670,7 @@ begin
   rq[0].cur := 0;
   rq[0].mask[0] := true;
   rq[0].mask[1] := false;
+  rq[0].par := false;
   rq[0].slots := 1;
   rq[0].txn := 0;
   rq[0].last := L_NONE;
@@ -682,5 +719,18 @@ invariant "capacity during a change"
 invariant "abort leaves the old configuration"
   forall e : end_t do
     (rq[e].phase != RQ_IDLE & rq[e].phase != RQ_REQ) |
-    (mask_is(e, rq[e].cur) & rq[e].slots = slots_of(rq[e].cur))
+    (mask_is(e, rq[e].cur) & rq[e].slots = slots_of(rq[e].cur) &
+     rq[e].par = has_parity(rq[e].cur))
+  end;
+
+invariant "parity path never a data member"
+  forall e : end_t do
+    !rq[e].par | !rq[e].mask[1]
+  end;
+
+invariant "parity change moves neither slots nor members"
+  forall e : end_t do
+    rq[e].phase = RQ_IDLE | !rq_preq(e) |
+    (rq[e].phase != RQ_RAMP & rq[e].phase != RQ_REMOVE &
+     mask_is(e, rq[e].cur) & rq[e].slots = slots_of(rq[e].cur))
   end;
