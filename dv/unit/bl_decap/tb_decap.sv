@@ -818,7 +818,7 @@ module tb_decap;
         jc_t this_jc;
         cm = (f == int'(lost)) ? cm + 9 - 6 * trial : cm + $urandom_range(6) - 3;
         if (cm > 480) cm = 480;
-        this_jc = '{cm: 16'(cm), mask: 8'hFF, rsv: 8'h00};
+        this_jc = '{cm: 16'(cm), mask: 8'hFF, par: '0};
         jc.push_back(this_jc);
         void'(map_frame(src, this_jc, FRAME_WORDS, rows));
         demap_frame(rows, errs, (f == int'(lost)) ? jc[f-1] : this_jc, f == int'(lost), FRAME_WORDS,

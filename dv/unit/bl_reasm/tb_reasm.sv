@@ -315,9 +315,9 @@ module tb_reasm;
       do
       jc.mask = 8'($urandom) & 8'((1 << NUM_PATHS) - 1);
       while (jc.mask == '0 && $urandom % 4 != 0);
-      if (parity_mode) jc.rsv = random_par(jc.mask);
+      if (parity_mode) jc.par = random_par(jc.mask);
     end else if (parity_mode && $urandom % 8 == 0) begin
-      jc.rsv = random_par(jc.mask);
+      jc.par = random_par(jc.mask);
     end
     // a good copy whose parity path is also a data member
     if (parity_mode && jc.mask != '0 && $urandom % 60 == 0) begin
@@ -325,7 +325,7 @@ module tb_reasm;
       par.valid = 1'b1;
       par.rsv = '0;
       par.idx = PATH_IDX_W'(bl_tlm_pkg::path_of_rank(jc.mask, 0));
-      jc.rsv = par;
+      jc.par = par;
     end
     p = bl_tlm_pkg::payload_entities(jc.mask, FRAME_WORDS);
     jc.cm = (p == 0) ? '0 : 16'($urandom % (p + 1));
@@ -411,7 +411,7 @@ module tb_reasm;
 
     // The parity path of the frame's own JC carries the XOR of the row's lanes. The model
     // sends stuff on every path outside the mask, so the parity word is filled in here.
-    tx_par = par_t'(jc_now.rsv);
+    tx_par = jc_now.par;
     if (tx_par.valid && 32'(tx_par.idx) < NUM_PATHS && !jc_now.mask[tx_par.idx]) begin
       foreach (rows[r]) begin
         entity_t x;
@@ -483,8 +483,8 @@ module tb_reasm;
               voted.mask, FRAME_WORDS
           )))
         lost = 1'b1;
-      if (!lost && voted.rsv[7] && (32'(voted.rsv[2:0]) >= NUM_PATHS ||
-                                    voted.mask[voted.rsv[2:0]] || voted.mask == '0))
+      if (!lost && voted.par.valid && (32'(voted.par.idx) >= NUM_PATHS ||
+                                    voted.mask[voted.par.idx] || voted.mask == '0))
         lost = 1'b1;
       if (!lost) begin
         jc_used     = jc_t'(voted);
@@ -571,7 +571,7 @@ module tb_reasm;
             e.rebuilt[bl_tlm_pkg::path_of_rank(jc_used.mask, erased_lane)] = 1'b1;
             // With the sender's own lane order and no flipped bit, the rebuilt word must be
             // the word that was sent
-            if (!row_flipped && jc_used.mask == jc_now.mask && jc_used.par == jc_now.rsv) begin
+            if (!row_flipped && jc_used.mask == jc_now.mask && jc_used.par == jc_now.par) begin
               exact_rebuilds++;
               if (syndrome !== rows[r][erased_lane])
                 fail($sformatf(
@@ -633,7 +633,7 @@ module tb_reasm;
       par.idx   = PATH_IDX_W'(parity_path);
     end
     jc.mask = mask;
-    jc.rsv = par;
+    jc.par = par;
     p = bl_tlm_pkg::payload_entities(mask, FRAME_WORDS);
     jc.cm = 16'($urandom % (p + 1));
     return jc;
