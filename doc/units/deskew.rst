@@ -12,10 +12,17 @@ only while its path's write position is inside a window around R, and that
 holds at any buffer size, down to the one-frame buffer of the layout build
 and the 32-word formal build.
 
-The unit is split in three. ``bl_deskew_path`` (one per path) pairs the
-words, writes the buffer and compares its write position with R.
-``bl_deskew_ctl`` places R, paces it, slews the latency and realigns.
+The unit is split in four. ``bl_deskew_path`` (one per path) pairs the
+words, writes the buffer, keeps its runs and compares its write position
+with R. ``bl_deskew_place`` places R, and ``bl_deskew_ctl``, which holds
+the placement as a submodule, paces R, holds and slews it and realigns.
 ``bl_deskew_skew`` measures the paths against each other.
+
+The parity path in force (``i_parity``) counts as a member everywhere in the
+deskew: in the placement, the holds, the member skew check, the active set
+and the alarms. Its one-hot mask is registered beside ``i_members``, so a
+change of ``i_parity`` takes effect one cycle later than a change of the
+mask.
 
 Positions and the window
 ------------------------
@@ -69,6 +76,44 @@ half pair (a relock between the two words) is never written. Provisional
 writes from the aligner's presync count in the run, but the run is only
 confirmed by a write made in lock, so a chain that never locks leaves nothing
 valid.
+
+Pauses
+~~~~~~
+
+A line can lose words in a pause that is shorter than the loss-of-signal
+time, and the aligner then counts the words after the pause at the wrong
+positions until its next word 0 check. In lock the aligner flags the first
+word after a pause of eight cycles or more (``i_wr_gap``) and every word 0
+that arrives at its counted position and agrees (``i_wr_confirm``). A pause
+ends the run at the last word before it. The words after it start a
+provisional run, which is never valid at R, and the path's next word 0 pair
+decides:
+
+* If word 0 is confirmed, the provisional run becomes a confirmed run that
+  starts at the pause, and its words are valid like any others.
+* If not, the words before that pair stay out for good, and the run stays
+  provisional from the pair on, waiting for the next word 0.
+
+A break or a new run ends a provisional run as it ends any other, so after a
+loss (an early word 0 that breaks the run, bad frames, then hunt) the path
+is invalid until it has locked again. A provisional word that R reads before
+the confirmation stays invalid, because validity is decided at the read.
+
+We keep the range of the run that a pause ended, and its words stay valid
+at R. The range can end between the two words of a pair, so the path gives
+the control one valid flag for each word of the pair at R. The range is
+dropped when a confirmed run breaks (as the run itself is) and when a new run
+starts behind its end. A confirmed run that followed on from the range, as
+after a confirmed pause, extends it at the next pause, unless the run has
+filled the buffer by then.
+
+For example, take a path that is 140 words ahead of R and pauses for twelve
+cycles between words 256 and 257 of frame s, losing nothing. Words up to 256
+stay valid. R reads words 257 to about 370 of frame s before word 0 of frame
+s + 1 arrives, so they leave invalid, and the rest of the frame is read after
+the confirmation and leaves valid. Had five words been lost, word 0 of frame
+s + 1 would arrive five words early and break the run, and the path would be
+invalid from word 257 of frame s until its relock, some five frames later.
 
 Alignment
 ---------
@@ -212,6 +257,10 @@ locked for 16 cycles.
    * - Later member, minimum latency, members' skew fits
      - R holds at once, each held slot adding two words to D, until the
        member's margin reaches the guard. Its lanes are invalid meanwhile.
+       With parity in force it holds by at most ``guard_words`` words each
+       time the member falls late
+   * - Later member, parity in force, allowance used up, word 0 confirmed
+     - Out of range until its margin is back at the guard
    * - Later member, skew does not fit
      - Out of range
    * - Later standby, minimum latency, every active member stays inside at
@@ -230,10 +279,42 @@ after it is placed. An out-of-range path is judged again at every slot and
 comes back when its margin does. ``o_evt_oor[p]`` pulses once for every frame
 read while path p is locked and out of range.
 
+With parity in force a late member can hold R only by ``guard_words`` words
+each time it falls late, because parity rebuilds its lanes and a dead line
+should not stall the link until its loss of signal. Every member keeps an
+allowance, which is set to the guard while the member is not late. Each held
+slot takes two words from every late member, and a member with fewer than
+two words left no longer holds R. R then runs on and the member's words are
+invalid at R. The member comes back when its margin reaches the guard again,
+which also refills its allowance, or it goes out of range when the members'
+skew no longer fits, or it unlocks when its watchdog fires. A dead member
+therefore costs at most ``guard_words`` words of latency, and the jitter of
+a live one is still absorbed, since its margin returns to the guard after a
+hold or two. Without parity the hold is not limited.
+
+The allowance is also refilled while the member is unlocked, so a member
+that locks or relocks while R runs can hold R by up to ``guard_words`` words
+to reach the guard. A member that has used up its allowance and is still
+late when the aligner confirms one of its word 0s (``i_wr_confirm``) is
+marked overdue and goes out of range, so it is alarmed and software sees
+it. We wait for the confirmation because a dead line writes nothing and a
+line that lost words in a short gap writes at the wrong positions until it
+relocks, and neither should be alarmed. The overdue mark is cleared when the
+member is no longer late or unlocks.
+
+For example, take a member at the guard that loses 34 words in a short gap.
+Its words are counted 34 positions low, so it falls late and holds R by 16
+words (a guard of 16), then breaks at its next word 0, hunts and relocks at
+its true position, 16 words past the guard. Had R slewed down by 44 rows
+while it hunted, it would relock 28 words late, use up its new allowance
+and stay outside the window.
+
 In minimum-latency mode the latency is also slewed down. In a read slot with
 no pair due, D drops by one, at most once in every
 ``slew_rows`` rows, while every judged path keeps at least guard + 8 words of
-margin. Because the extra row needs a free slot as well, the slew runs at
+margin, every enabled member is locked and judged, and no member is overdue.
+A member that is down would otherwise relock late at its old position. It
+has to leave the mask before its latency is given back. Because the extra row needs a free slot as well, the slew runs at
 about one row in thirty at r = 15/16 with ``slew_rows`` = 16, below its
 bound. At r = 1 there is no free slot and the latency stays.
 
@@ -295,6 +376,42 @@ Other paths of the control were cut in the same way:
 
 None of this moves an event by a cycle.
 
+The parity work adds little to the decision. The parity mask is a register
+that is ORed into the member mask. The capped hold adds one AND per path,
+with a registered flag (the allowance is not used up), and the 8-bit
+allowance count and the parity flag stay in the cycle before. The kept range
+of a path adds three compares with R in parallel to the existing ones, ahead
+of the same valid register. The flag that a member is down or overdue is a
+register, so the slew down gains one AND input and a slew step can follow
+an unlock by one cycle. The overdue flags add one OR term to the range
+check in front of ``oor_r``.
+
+Synthesis of the unit alone at the default size gives these figures. In the
+release the latest path starts at the write-stream ports, which the unit run
+gives a port budget that the aligner's output registers do not need. With
+parity it is the increment of R by two, from ``ptr_r`` back to itself, and
+the write-stream paths into ``prev_valid_r`` follow at +22 ps.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Figure
+     - Release 1.0
+     - With parity
+   * - Cells
+     - 48,845
+     - 53,002
+   * - Registers
+     - 13,719
+     - 14,457
+   * - Setup slack by the layout estimate (ps)
+     - +9
+     - +7
+   * - Latest path ends in
+     - ``start_r`` of a path
+     - ``ptr_r`` of the control
+
 Ports
 -----
 
@@ -313,9 +430,15 @@ Ports
    * - ``i_wr_*``, ``i_locked``, ``i_id_ok``
      - in
      - Write streams and states from the aligners
+   * - ``i_wr_gap``, ``i_wr_confirm``
+     - in
+     - Per path: first word after a pause, and a word 0 that confirms
    * - ``i_members``
      - in
-     - Member mask from the merge
+     - Data member mask from the merge
+   * - ``i_parity``
+     - in
+     - Receive parity field in force, from the merge
    * - ``i_realign_req``
      - in
      - Merge request to realign
@@ -339,13 +462,11 @@ Tests
 -----
 
 ``dv/unit/bl_deskew/tb_deskew.sv`` runs the aligners and the deskew behind a
-transmit model and per-path delay lines with outages, and stands in for the
-merge's realign rule. Every valid word is compared with what was sent at its
+transmit model and per-path delay lines with outages, pauses and lost words,
+and stands in for the merge's realign rule (with the parity path counted as
+a member). Every valid word is compared with what was sent at its
 ``{seq, word}``, and rows must follow one another without a gap. All tests
-below pass in the simulator. In Verilator every scenario was run at the
-default size before the window was judged on word positions, and all
-passed except ``deskew_dr4_late_standby``. They have not been run in
-Verilator since.
+below pass in the simulator and in Verilator (the coverage build).
 
 .. list-table::
    :header-rows: 1
@@ -397,6 +518,39 @@ Verilator since.
      - A member ahead of the window is out of range, and a standby half the
        window later than the other members is still slewed in with no
        member word lost
+   * - ``deskew_gap_confirm``
+     - Pauses of 12 cycles without loss on a path 140 words ahead of R
+       (between the words of a pair) and on the earliest path (before a
+       pair). Provisional words read before the next word 0 are invalid,
+       those read after it valid, the two frames before each pause valid, no
+       other path loses a word
+   * - ``deskew_gap_lost``
+     - The same pauses with five words lost: invalid from the pause until
+       the relock, the two frames before each pause valid, every path valid
+       again after the relock
+   * - ``deskew_parity_member``
+     - The parity path 1,490 cycles behind the data members is placed as a
+       member and valid from the first frame, then paces R alone with every
+       data member down, with no realignment
+   * - ``deskew_parity_capped_hold``
+     - A data member goes dead with parity in force (``los_cycles`` 1,000):
+       the latency grows by 19 cycles for a cap of 16 words (18 cycles at
+       r = 15/16), then R runs on and the member's words are invalid
+   * - ``deskew_released_hold``
+     - The same without parity: R holds until the watchdog, and the latency
+       grows by 987 cycles
+   * - ``deskew_member_down_no_slew``, ``_noparity``
+     - The latest member (about 380 cycles behind the others) is down for
+       six frames and more, with and without parity: the latency never falls below its
+       value before, and the member relocks without a hold and is valid
+   * - ``deskew_parity_relock_hold``
+     - With parity, a dead member uses up its allowance before its loss of
+       signal, then relocks 28 cycles later: R holds for it again (latency
+       85 to 100 cycles) and it is valid, with no alarm
+   * - ``deskew_parity_relock_oor``
+     - The same member relocks 100 cycles later: R holds by the cap once
+       more, then the member is alarmed out of range, shows outside the
+       window and stays invalid, with no other word lost
 
 The formal harness of the deskew also runs in the simulator with two paths,
 16-word frames and a 32-word buffer, and checks every valid word against
@@ -407,4 +561,9 @@ behind) and ``formal_sva_deskew_jitter_edge_early`` (path 1 up to 24 words
 ahead). ``formal_sva_deskew_window_late_jitter`` puts path 1 up to 28 words
 behind with a guard of 2, past both limits, and checks that every word of a
 row is valid exactly when ``o_in_window`` showed the path inside at its
-read.
+read. In the ``gaps`` task of the deskew proof the writers also flag pauses
+and confirmed word 0s freely, and the proof shows that the kept ranges and
+provisional runs never pass a word that the buffer no longer holds. Its
+invariants bound the start of a kept range by the pairs that the RAM holds.
+The other tasks have no pauses, and their invariants state that no run is
+provisional and no range is kept.
