@@ -466,7 +466,7 @@ Two other changes were measured and left out:
   random draws, as a new seed would (``formal_sva_resize`` ended 138
   handshakes NACKED instead of 135).
 - Fewer builds. No test line forces a build of its own through a per-test
-  option, and ``--random-init`` only adds a plusarg in Verilator. Of the 101
+  option, and ``--random-init`` only adds a plusarg in Verilator. Of the 102
   builds, two could be saved by testbench changes: ``GUARD`` of
   ``tb_fv_deskew`` only sets ``cfg.guard_words`` and could be a plusarg, and
   ``tb_fv_map`` could always build its demapper and choose it by plusarg.
