@@ -92,7 +92,7 @@ model:
 	bash model/run_models.sh
 
 formal:
-	bash formal/run_formal.sh
+	FORMAL_OUT=$(abspath $(BUILD))/formal bash formal/run_formal.sh
 
 # Mutant rows proved equivalent, each applied to a copy in the build folder
 mutant-proofs:

@@ -21,11 +21,13 @@ Running the proofs
 
 ``make formal`` runs ``formal/run_formal.sh``, which runs every task of every
 ``formal/*.sby`` file, four at a time (``FORMAL_JOBS``), and writes the work
-folders and logs to ``build/formal/``. Each passing task is reported with its
+folders and logs to ``formal/`` in the build folder (``build/formal/`` by
+default). Each passing task is reported with its
 mode and reach, for example ``bmc depth 44``, ``prove`` or ``cover, reached at
 step 60``, and the run ends with the line ``N passed, N failed in S s``. A
 failed property, an error, an undecided result or a run that exceeds
-``FORMAL_TIMEOUT`` seconds (600 by default) counts as a failure, and the
+``FORMAL_TIMEOUT`` seconds (1,800 by default, because CI runs the proofs
+beside the coverage builds) counts as a failure, and the
 script then exits non-zero. A task named in ``formal/known_failing.list`` is
 run with a limit of 120 seconds and reported as known, whatever it does,
 and does not fail the run. The list is empty at present.

@@ -5,7 +5,9 @@ set -u
 
 root=$(cd "$(dirname "$0")/.." && pwd)
 out=${FORMAL_OUT:-$root/build/formal}
-limit=${FORMAL_TIMEOUT:-600}
+# Wall-clock limit of one task. CI runs the proofs beside the coverage builds,
+# where the slowest task takes about four times its time on a quiet machine.
+limit=${FORMAL_TIMEOUT:-1800}
 jobs=${FORMAL_JOBS:-4}
 known_list=$root/formal/known_failing.list
 export TMPDIR=/tmp
