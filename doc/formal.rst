@@ -76,7 +76,10 @@ them to the other end at a free cycle before the next one. Each message can
 be lost on the way, except that at most two request-channel copies in a row
 are lost. That is the switch lead, so one of the lead + 1 copies of SWITCH
 that precede frame S gets through. Commits are free at both ends, with at
-most 3 slots, any member mask of the two paths and a slope of 256, 128 or 64.
+most 3 slots, any member mask of the two paths and a slope of 256, 128 or 64,
+and with any parity field on path 0 or 1 whose reserved bits are zero.
+Each end's receive parity in force (``i_rx_parity``) is the far end's
+``o_par_old``.
 The receive lock and window inputs are free in every cycle. The settings are
 fixed: ``resize_timeout`` T = 4 frames, ``switch_lead`` L = 2,
 ``slots_per_path`` = 183, ``cm_step_max`` = 64 and both paths enabled. All
@@ -92,7 +95,7 @@ counts the frame starts of the request from the cycle after the commit,
 including the one on which the request ends, and clears the count while the
 requester is idle. The request must have ended by the frame start whose
 number is the bound, so the count must stay below the bound while BUSY is
-high. Every new REQ opens an epoch, a small count kept in the harness. The messages
+high. Every new REQ or PREQ opens an epoch, a small count kept in the harness. The messages
 in the channel and the far end's record carry the epoch that they belong to,
 so a message of an older request can be told from one of the open request even
 when the 4-bit transaction numbers have wrapped.
@@ -162,10 +165,18 @@ Properties
    * - ``stripe_deskew`` task ``rows_cover``
      - The same two rows.
      - The assumptions and cut points of ``rows``.
+   * - ``stripe_deskew`` task ``gaps``
+     - The two properties of ``rows`` at every depth (k-induction at depth
+       6) while the writers also flag pauses and word 0 confirmations at free
+       cycles, so a provisional run and the kept range of the run before a
+       pause never pass a stale word.
+     - As ``rows``, with the pause and confirmation flags free.
    * - ``resize_handshake`` task ``held``
      - One request at a time per direction: while the request channel shows
-       REQ the requester is busy, the argument is the committed target and
-       the transaction number does not change. An abort (NACK or timeout)
+       REQ or PREQ the requester is busy, the type and argument match the
+       committed target (PREQ with the target parity field and the members
+       in force for a parity change, REQ otherwise) and the transaction
+       number does not change. An abort (NACK or timeout)
        never follows a named switch frame.
      - The resize harness above.
    * - ``resize_handshake`` task ``answers``
@@ -173,7 +184,7 @@ Properties
        open request, and the far end closes on SWITCH only from the request
        it answered, so it never believes a switch that was aborted. An abort
        leaves the slots, the members in force and the schedule as they were
-       at the commit.
+       at the commit, and the parity field in force as well.
      - The resize harness, with frames of 8 to 18 cycles (the unit's own
        spacing limit is 8) and two more cut points to reach a handshake
        early (see `What is cut`_).
@@ -183,8 +194,10 @@ Properties
        the responder knows that S.
      - As ``answers``.
    * - ``resize_handshake`` task ``cover``
-     - A handshake that ends in DONE, one that ends NACKED and one that ends
-       in TIMEOUT.
+     - A handshake that ends in DONE, one that ends NACKED, one that ends
+       in TIMEOUT, and a PREQ that ends with any result (reached at step 30;
+       a PREQ that the far end accepts needs members in force first, which
+       is beyond the depth).
      - As ``answers``.
    * - ``resize_handshake`` task ``bound``
      - Every handshake ends (DONE, REFUSED, NACKED or TIMEOUT) by the
@@ -250,10 +263,10 @@ these signals of ``bl_deskew`` to free values:
 
    * - Signal
      - Why it can be freed
-   * - ``u_ctl.place_r_pos``, the position at which R is placed
+   * - ``u_ctl.u_place.place_r_pos``, the position at which R is placed
      - Assumed to be a frame start, which every placement the design computes
        is. A free one puts R anywhere, ahead of, among or behind the paths.
-   * - ``u_ctl.delay_r``, the latency D, and ``u_ctl.place_ok_r``, the
+   * - ``u_ctl.u_place.delay_r``, the latency D, and ``u_ctl.u_place.place_ok_r``, the
        fixed-latency wait
      - The pacing and the window edges then take any offset from R, and a
        placement can be refused and retried.
@@ -273,7 +286,7 @@ computes.
 
 The row proof leaves out a frame whose identifiers disagree, which ends a
 run, because the harness checks no identifiers and its writers never break a
-run. The deskew unit tests cover it, and their testbench compares every valid
+run. Pauses, which also end a run, are covered by the ``gaps`` task. The deskew unit tests cover it, and their testbench compares every valid
 word with the word that was sent.
 
 The count and order proofs take a row every cycle, and the stall proof frees
