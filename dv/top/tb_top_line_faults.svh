@@ -87,6 +87,11 @@
                                             output slip_expect_t expected[$]);
     bl_tlm_decap may = new();
     bl_tlm_decap must = new();
+    // Frames n + 1 to n + 3 fail their row 0 check at R, and after a loss of
+    // words frame n + 4 is never written. The frames of the new run before the
+    // lock are invalid only when R reads them before it, which depends on the
+    // latency, so they may be marked but need not be.
+    int unsigned must_last = lock_frame == 7 ? 4 : 3;
     may.restart(1'b0);
     must.restart(1'b0);
     for (int unsigned i = 0; i <= SLIP_BEFORE + SLIP_AFTER; i++) begin
@@ -121,7 +126,7 @@
           return;
         end
         may.push_entity(frame.words[path][2+row], slipped && after >= 1 && after <= lock_frame + 1, damage);
-        must.push_entity(frame.words[path][2+row], slipped && after >= 1 && after < lock_frame, damage);
+        must.push_entity(frame.words[path][2+row], slipped && after >= 1 && after <= must_last, damage);
       end
       may.process();
       must.process();
