@@ -35,15 +35,6 @@ module tb_gmp_ctl_law #(
       .FRAME_WORDS(FRAME_WORDS)
   ) dut (.*);
 
-  // The checker's model predates the parity field, so it is given the JC
-  // without it, and the parity is checked on its own below.
-  jc_t jc_without_parity;
-
-  always_comb begin
-    jc_without_parity     = o_jc_next;
-    jc_without_parity.par = '0;
-  end
-
   bl_tb_cm_check #(
       .NAME       ("JC"),
       .NUM_PATHS  (NUM_PATHS),
@@ -64,7 +55,9 @@ module tb_gmp_ctl_law #(
       .i_mask_new    (i_mask_new),
       .i_switch_seq  (i_switch_seq),
       .i_switch_armed(i_switch_armed),
-      .i_jc_next     (jc_without_parity)
+      .i_par_old     (i_par_old),
+      .i_par_new     (i_par_new),
+      .i_jc_next     (o_jc_next)
   );
 
   // Knobs
