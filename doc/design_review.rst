@@ -416,3 +416,101 @@ the tests named.
      - The assertion reads the bound of the cycle that the plan used.
      - ``gmp_ctl_law_random_step_max``
      - passed
+
+Parity member
+-------------
+
+The parity member was reviewed the same way before its design work, by one
+reviewer who saw the requirements and the whole plan. The findings P-1 to
+P-5 were fixed in the plan, and the cases PI-1 and PI-2 were found by the
+top-level parity tests during integration.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 16 10
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Result
+   * - P-1
+     - Fixed latency, seven data members and parity, L = 3,664: a data member
+       goes dark at word 300 of frame n and relocks at n + 5. When R reaches
+       frame n the member's row 0 passed and it is inside the window, so rows
+       300 to 511, which still hold frame n − 8, would pass as valid.
+     - high
+     - A word is valid only when R is at or after the start of the path's
+       current run, which the released deskew already did. The specification
+       lists it among the reasons a lane is erased.
+     - ``top_par_dark_fixed``, ``top_par_dark_fixed_noparity`` (largest skew,
+       fixed latency, with and without parity)
+     - passed
+   * - P-2
+     - The reference or pacing path goes dark: R stalls for the loss-of-signal
+       watchdog and then jumps, and a hold for a late parity path would hold R
+       without end.
+     - high
+     - R is paced by the most advanced estimate over every locked path with
+       an offset, so no single loss stalls it, and the hold of a late member
+       is capped while parity is in force (P-4).
+     - ``top_par_loss_8p_fixed``, ``top_par_loss_8p_min`` and the 4- and
+       2-path versions (the reference, the pacing path and the parity path
+       lost in turn)
+     - passed
+   * - P-3
+     - r = 0.92, a member loses 10 words at word 300 in a gap shorter than the
+       watchdog. The aligner counts valids, so the later words are written ten
+       places early and pass as valid until the next word 0 check.
+     - high
+     - A pause of eight cycles or more in lock ends the path's run. The words
+       after it form a provisional run that is valid only once the next
+       word 0 confirms it, and are erased until then.
+     - ``rx_align_gap``, ``deskew_gap_confirm``, ``deskew_gap_lost``,
+       ``top_par_gap``, ``top_par_gap_noparity``, ``top_par_pause``, the
+       ``gaps`` proof of the deskew
+     - passed
+   * - P-4
+     - Minimum latency, three data members and parity, r = 0.9: with erase
+       and rebuild at once, ordinary cadence jitter puts the latest member at
+       guard − 1 again and again, and it is alarmed and disabled on a healthy
+       link.
+     - medium
+     - With parity in force a late member may hold R by at most
+       ``guard_words`` rows each time it falls late, then its lanes are
+       erased and R runs on.
+     - ``deskew_parity_capped_hold``, ``deskew_released_hold``,
+       ``top_par_jitter_long`` (no rebuilt word and no alarm over the run)
+     - passed
+   * - P-5
+     - A rebuild proof at two paths is one data lane and a copy, so it cannot
+       catch an XOR tree that drops a lane, a wrong lane select or rank, a
+       parity index between data indices, or two erased lanes.
+     - medium
+     - The rebuild is proved at four paths with three data members and the
+       parity at any index.
+     - ``rebuild`` proof tasks ``equal``, ``cadence`` and ``cover`` at four paths; ``formal_sva_rebuild``, ``formal_sva_rebuild_held``, ``reasm_par_4p``
+     - passed (bounded, depth 32 with a row in every cycle and 13 at a free cadence)
+   * - PI-1
+     - A member dropped as stuck at the transmitter never sent again after
+       software cleared and set its enable bit, because a member's enable is
+       held high, so the far end rebuilt its lanes for good.
+     - medium
+     - A dropped path waits in a parked state that reads the enable bit
+       itself, and joins again once it is cleared and set.
+     - ``top_par_tx_stuck``, ``stripe_dr5_stuck``, ``stripe_parity_stuck``
+     - passed
+   * - PI-2
+     - Minimum latency with parity: the latest member lost words in a short
+       gap and hunted, R slewed its latency down meanwhile, and the member
+       relocked below the guard with its hold capped, so it stayed outside
+       the window for good without an alarm, and a later gap on another path
+       lost packets.
+     - high
+     - The minimum-latency slew down waits while any member in force is
+       unlocked or overdue. A member that locks while R runs starts with a
+       whole hold allowance. A member still late after its allowance when a
+       word 0 confirms its place is alarmed out of range and disabled.
+     - ``top_par_gap``, ``deskew_member_down_no_slew``, ``deskew_member_down_no_slew_noparity``, ``deskew_parity_relock_hold``, ``deskew_parity_relock_oor``
+     - passed

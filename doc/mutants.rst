@@ -47,8 +47,12 @@ test. At most two rows may be waived, each with its reason, in
 Results
 -------
 
-The 30 rows stand as follows. M02, M09 and M23 left the table because later
-changes rewrote their lines, and M31, M32 and M33 were drawn in their place.
+The first 30 rows were drawn for release 1.0. M02, M09 and M23 left the
+table because later changes rewrote their lines, and M31, M32 and M33 were
+drawn in their place. The parity member added six rows, M34 to M39, drawn
+with ``--since`` so that only lines added or changed by that work were
+candidates: two each in the merge, the deskew and the resize control, one
+control and one data line each. The table now stands as follows.
 
 .. list-table::
    :header-rows: 1
@@ -58,15 +62,16 @@ changes rewrote their lines, and M31, M32 and M33 were drawn in their place.
      - Rows
      - Rows by id
    * - Killed by a test
-     - 25
+     - 30
      - M01, M03, M04, M05, M06, M08, M10, M11, M12, M13, M15, M16, M17, M18,
-       M19, M20, M21, M24, M25, M26, M28, M29, M30, M31, M33
+       M19, M20, M21, M24, M25, M26, M28, M29, M30, M31, M33, M34, M36, M37,
+       M38, M39
    * - Proved equivalent
      - 4
      - M07, M14, M22, M27 (``make mutant-proofs``)
    * - Waived
-     - 1
-     - M32 (``dv/mutants/waivers.tsv``)
+     - 2
+     - M32, M35 (``dv/mutants/waivers.tsv``)
 
 The kills were checked row by row with the runner while the tests were
 written, and the whole table runs in CI (``make mutants``).
