@@ -630,6 +630,107 @@ which carries the port budget of a quarter period, into
 ``g_path[1].u_path.o_word_pos[23]``, outside the control. The tightest
 figures of the pnr build are unchanged.
 
+Release 1.1
+~~~~~~~~~~~
+
+The parity member changed seven units. Each was laid out again with ``make
+pnr-<unit>`` on its final RTL of release 1.1, and the other five units keep
+the figures above because their own RTL did not change (the package only
+renamed the reserved byte of the JC, which they carry without reading).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 11 7 9 10 10 9 9 9 8
+
+   * - Unit
+     - Instances
+     - Macros
+     - Die (um)
+     - Routed nets
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+     - Proof
+   * - ``bl_csr_pm``
+     - 20,221
+     - 0
+     - 53.9
+     - 9,597
+     - 814.0
+     - 37.5
+     - 1267.4
+     - 28.0
+     - proved
+   * - ``bl_resize``
+     - 6,773
+     - 0
+     - 32.7
+     - 3,305
+     - 580.3
+     - 31.0
+     - 1162.4
+     - 28.0
+     - proved
+   * - ``bl_gmp_ctl``
+     - 7,130
+     - 0
+     - 34.0
+     - 3,525
+     - 411.7
+     - 31.2
+     - 1062.6
+     - 30.7
+     - proved
+   * - ``bl_stripe``
+     - 67,380
+     - 0
+     - 102.0
+     - 28,829
+     - 753.1
+     - 42.6
+     - 935.7
+     - 23.3
+     - proved
+   * - ``bl_rx_align``
+     - 4,578
+     - 0
+     - 27.9
+     - 2,195
+     - 1122.8
+     - 29.8
+     - 1417.0
+     - 29.4
+     - proved
+   * - ``bl_deskew``
+     - 64,053
+     - 2
+     - 142.6
+     - 19,424
+     - 347.0
+     - 55.3
+     - 1040.4
+     - 17.9
+     - proved
+   * - ``bl_reasm``
+     - 18,670
+     - 0
+     - 54.3
+     - 8,283
+     - 1140.2
+     - 31.6
+     - 1511.4
+     - 13.3
+     - proved
+
+Every unit passes with every net routed, no violation left by the detailed
+router, TNS of 0 at both corners and the routed netlist proved equal to its
+RTL. The tightest figures of these seven are the WC setup slack of
+``bl_deskew`` (347.0 ps) and the BC hold slack of ``bl_reasm``
+(13.3 ps). ``make synth`` of the default build meets the clock with
+1 ps to spare by the layout estimate (516,479 cells, 122 macros), with the
+latest path inside the mapper, whose RTL did not change.
+
 Equivalence
 -----------
 

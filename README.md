@@ -9,7 +9,8 @@ and rebuilds the packets. The whole block runs on one 450 MHz clock, with APB4
 for control, and targets ASAP7. The design borrows ideas from OTN and claims no
 conformance to it.
 
-This is release 1.0 (tag `v1.0`).
+This is release 1.1 (tag `v1.1`). It adds the parity member, which makes
+the loss of any one path hitless, to release 1.0.
 
 ```
  ingress AXIS ─► bl_encap_pace ─► bl_gmp_map ─► bl_stripe ─► 8 × line TX
@@ -50,6 +51,14 @@ through line models:
   readout, the received JC with its sequence number, the egress queue's
   highest fill, sticky status and one interrupt; transmit and receive soft
   resets.
+- Parity member: one sending path carries the XOR of the data members'
+  words of every payload row, and the receiver rebuilds any one data member's
+  word that is missing at the read pointer. Losing any one path, data member,
+  parity, reference or pacing path, at any word of a frame, loses and marks
+  nothing. The parity is added, moved and removed in service through the
+  same handshake, short gaps in a path's cadence end its run until the next
+  word 0 confirms it, and rebuilt words, parity mismatches and unrecoverable
+  rows are counted.
 - Hitless resize under traffic: slot ramps at up to one slot per frame and
   path removal and addition through a three-phase handshake with the far end,
   with retries, timeout and abort, one reconfiguration at a time per
@@ -57,15 +66,20 @@ through line models:
 
 ## Building and testing
 
-Every command runs from the repository root. CI (`.ci/run`) runs:
+Every command runs from the repository root. CI (`.ci/run`) starts
+
+```
+make coverage COV_MEMORY=12
+```
+
+in the background and runs beside it
 
 ```
 make lint elab test mutants
 make formal mutant-proofs
-make coverage
 ```
 
-It took 38 minutes on an eight-core machine, 23 of them for coverage.
+and fails if any of them fails. CI_TIME_LINE
 
 | Target | What it runs |
 |---|---|
@@ -104,13 +118,23 @@ SDC.
 | Resize 80 to 8 to 80 slots at one slot per frame, one path removed and added, under traffic | nothing lost, duplicated or reordered | 5,270 and 6,809 packets, all good | `make test TESTS=top_resize_80_8_80` |
 | Resize error paths under traffic: lost messages in each phase, silent far end, NACK, commit while busy, both ends at once, each reset in mid-ramp | the outcome the specification gives, nothing lost | all 15 tests pass | `make test TESTS='top_rsz_*'` |
 | Every resize request ends within the stated bound, T + 2L + R + C + 1 frame starts (C the frame starts during the commit check) | proved, and reached in simulation | proved by k-induction; `formal_sva_resize_worst` ends 72 requests exactly on the bound in both simulators | `make formal`, `make test TESTS='formal_sva_resize*'` |
-| Mutant rows | every row killed or proved equivalent, at most two waived | 25 killed, 4 proved equivalent, 1 waived | `make mutants`, `make mutant-proofs` |
-| Small-size proofs | proved, bounded ones with their depth | 14 tasks pass: the mapper's count (depth 44), order (22) and order under stall (20), map to demap (32), the deskew placement (44), the deskew rows at any skew without a bound (k-induction, depth 6), the resize one-request rule and its bound without a bound on depth (k-induction, depth 8, at frames of 16 to 18 and of 22 to 31 cycles), its answers (32) and switch (38), and the covers | `make formal` |
+| Mutant rows | every row killed or proved equivalent, at most two waived | 36 rows: 30 killed, 4 proved equivalent, 2 waived (M32, M35) | `make mutants`, `make mutant-proofs` |
+| Small-size proofs | proved, bounded ones with their depth | 18 tasks pass: the mapper's count (depth 44), order (22) and order under stall (20), map to demap (32), the deskew placement (44), the deskew rows at any skew without a bound (k-induction, depth 6) and with free pauses (`gaps`, k-induction, depth 6), the resize one-request rule and its bound without a bound on depth (k-induction, depth 8, at frames of 16 to 18 and of 22 to 31 cycles), its answers (32) and switch (38) with the parity field free, the parity rebuild at four paths (bounded: depth 32 with a row in every cycle, 13 at a free cadence), and the covers | `make formal` |
 | Line and branch coverage in Verilator | 90 % each | 99.0 % of lines (3,504 of 3,538) and 97.5 % of branches (1,466 of 1,504) over all 296 test lines of the suite, every one passing in Verilator, no exclusion, and all 71 cover points of the test plan reached | `make coverage` |
-| Setup slack, default build, slow corner, 2,222 ps | ≥ 0 | +33 ps by synthesis's layout estimate (509,131 cells, 122 macros), on the final RTL; the latest path runs from a stripe FIFO to the port `o_tx_data` under its input-output budget, and the latest register-to-register path has +57 ps | `make synth` |
-| Decapsulator chain loop (DR-9), plain synthesis report | ≥ 0 | +495 ps (−136 ps before the pipelining) | `make synth` |
-| Routed pnr build, per unit, WC setup and BC hold, every net routed, no DRC, equivalence | ≥ 0, 0, proved | all 12 units pass on the final RTL; tightest WC setup +104 ps (`bl_gmp_demap`), tightest BC hold +7.1 ps (`bl_decap`); `bl_deskew` laid out again after its last change, WC setup +579.5 ps, BC hold +16.5 ps | `make pnr` |
+| Setup slack, default build, slow corner, 2,222 ps | ≥ 0 | +1 ps by synthesis's layout estimate (516,479 cells, 122 macros) on the release 1.1 RTL; the latest path runs inside the mapper (`u_gmp_map.gen_first_r` to `s1_value_r`), whose RTL did not change. Synthesis trades spare time for area once the clock is met, so the estimate shows little margin (+33 ps on release 1.0) | `make synth` |
+| Decapsulator chain loop (DR-9), plain synthesis report | ≥ 0 | +529 ps | `make synth` |
+| Routed pnr build, per unit, WC setup and BC hold, every net routed, no DRC, equivalence | ≥ 0, 0, proved | all 12 units pass. The seven units that the parity member changed were laid out again on its final RTL: `bl_stripe` +753.1 / +23.3 ps, `bl_deskew` +347.0 / +17.9 ps, `bl_reasm` +1,140.2 / +13.3 ps, `bl_resize` +580.3 / +28.0 ps, `bl_rx_align` +1,122.8 / +29.4 ps, `bl_csr_pm` +814.0 / +28.0 ps, `bl_gmp_ctl` +411.7 / +30.7 ps (WC setup / BC hold), each proved equal to its RTL; the other five keep their release 1.0 figures (tightest WC setup +104 ps, `bl_gmp_demap`; tightest BC hold +7.1 ps, `bl_decap`) | `make pnr` |
 | Synthesized pnr build from unknown values, one top-level test | passes, control outputs known | passes, every control output known from the second edge after reset (321,333 cells, clock met by 37 ps in the estimate) | `make pnr-gl` |
+| Loss of each path in turn with parity (7+1 at 80 slots, 3+1, 1+1, r = 1, 8 us skew, both latency modes): every data member, the parity path, the reference and the pacing path, each from a random word for 3 to 5 frames, then relocked | nothing lost, marked, duplicated or reordered; fixed latency the same to one word | none lost or marked (2,276 and 2,653 packets each way at 8 paths); REBUILT counts only on the dark path, PAR_UNREC 0; latency 3,866 words through every outage | `make test TESTS='top_par_loss_*'` |
+| A data member dark in mid-frame for up to a frame and a half, fixed latency, largest skew (P-1) | hitless with parity; without it marked or lost, never wrong and unmarked | hitless (880 packets, latency 3,866 words before and after); without parity 45 packets marked, 7 lost at header checks, none wrong | `make test TESTS='top_par_dark_fixed*'` |
+| Short gaps that lose 8 to 40 words, pauses that lose none (P-3) | hitless with parity; without it marked or lost, never wrong and unmarked | hitless with parity (1,062 packets); without it 206 marked, 50 lost at header checks, none wrong; pauses hitless (964 packets) | `make test TESTS='top_par_gap* top_par_pause'` |
+| Minimum latency with cadence jitter of up to 8 cycles and parity, 600,000 cycles (P-4) | no rebuilt word, no alarm | none; 13,164 packets each way, all good | `make test TESTS=top_par_jitter_long` |
+| A far-end transmit line that stops pulling, with parity | hitless | hitless (704 packets); the member is dropped as stuck and comes back once its enable is cleared and set | `make test TESTS=top_par_tx_stuck` |
+| Two data members dark at once | affected packets marked, PAR_UNREC counts, both rejoin without realignment | 26 marked, 15 lost at header checks, PAR_UNREC 1,740, no realignment | `make test TESTS=top_par_two_lost` |
+| Bit errors with parity in force | PAR_MISMATCH as the model predicts | 44 against 44 (and REBUILT, PAR_UNREC equal to the model's) over 12,750 rows | `make test TESTS=top_par_bit_errors` |
+| Parity add, move and removal under traffic, a slot resize during a parity add (refused, then run), removal of a failed data member with parity in force | hitless | all hitless | `make test TESTS='top_prz_*'` |
+| Every commit refusal and far-end NACK of a bad parity field | the outcome the specification gives | all as specified, in 1-, 4- and 8-path builds | `make test TESTS='top_prz_* resize_parity*'` |
+| Rebuild at four paths, parity at any index, one erased path per row (P-5) | merged rows unchanged | proved to depth 32 (a row in every cycle) and 13 (free cadence); its concurrent form passes in both simulators | `make formal`, `make test TESTS='formal_sva_rebuild*'` |
 
 `doc/coverage.rst`, `doc/formal.rst`, `doc/mutants.rst` and
 `doc/implementation.rst` give the details of the last rows.
@@ -119,16 +143,24 @@ SDC.
 
 Each line is a test, target or feature that is not met yet, with its reason.
 
-- CI takes 38 minutes against the aim of half an hour. Coverage takes 23 of
-  them, nearly all in its 100 Verilator builds, since a clean clone keeps no
-  build folder. A coverage rerun over a kept build folder took 13 minutes.
-- Mutant row M32 of the egress queue is waived: it is believed equivalent
+CI_KNOWN_LINE- Mutant row M32 of the egress queue is waived: it is believed equivalent
   and a bounded proof found no difference to step 10, but no induction proof
   closed.
+- Mutant row M35 of the merge is waived: it changes the reset value of a
+  register that is never read before it is written, so no test can see it,
+  and no equivalence proof was written for the merge.
+- The parity rebuild proof is bounded (depth 32 with a row in every cycle,
+  13 at a free cadence), with the identifier and JC CRC checks cut and 4
+  free bits per payload word. An unbounded proof was tried with PDR, which
+  had no result after 20 minutes.
+- The deskew proofs drive no parity field, so the capped hold and the
+  overdue alarm of a late member with parity in force are checked in
+  simulation only.
 - The default build has not been routed; the requirements ask for its
   synthesis and timing only. Synthesis's layout estimate meets the clock by
-  33 ps, and it moves by some 20 ps between runs on small RTL changes, so
-  only a routed run could show how much margin the default build keeps.
+  1 ps on release 1.1 (33 ps on release 1.0), and it moves by some 20 ps
+  between runs on small RTL changes, so only a routed run could show how
+  much margin the default build keeps.
 - In minimum-latency mode a late member's hold of R overshoots by up to two
   read slots, because the late flag sees a hold five cycles after it. Under
   the paths' cadence jitter the skew accepted is therefore
