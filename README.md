@@ -124,7 +124,7 @@ SDC.
 | Setup slack, default build, slow corner, 2,222 ps | ≥ 0 | +1 ps by synthesis's layout estimate (516,479 cells, 122 macros) on the release 1.1 RTL; the latest path runs inside the mapper (`u_gmp_map.gen_first_r` to `s1_value_r`), whose RTL did not change. Synthesis trades spare time for area once the clock is met, so the estimate shows little margin (+33 ps on release 1.0) | `make synth` |
 | Decapsulator chain loop (DR-9), plain synthesis report | ≥ 0 | +529 ps | `make synth` |
 | Routed pnr build, per unit, WC setup and BC hold, every net routed, no DRC, equivalence | ≥ 0, 0, proved | all 12 units pass. The seven units that the parity member changed were laid out again on its final RTL: `bl_stripe` +753.1 / +23.3 ps, `bl_deskew` +347.0 / +17.9 ps, `bl_reasm` +1,140.2 / +13.3 ps, `bl_resize` +580.3 / +28.0 ps, `bl_rx_align` +1,122.8 / +29.4 ps, `bl_csr_pm` +814.0 / +28.0 ps, `bl_gmp_ctl` +411.7 / +30.7 ps (WC setup / BC hold), each proved equal to its RTL; the other five keep their release 1.0 figures (tightest WC setup +104 ps, `bl_gmp_demap`; tightest BC hold +7.1 ps, `bl_decap`) | `make pnr` |
-| Synthesized pnr build from unknown values, one top-level test | passes, control outputs known | passes, every control output known from the second edge after reset (321,333 cells, clock met by 37 ps in the estimate) | `make pnr-gl` |
+| Synthesized pnr build from unknown values, one top-level test | passes, control outputs known | passes on the release 1.1 RTL, every control output known from the second edge after reset (326,978 cells, clock met by 9 ps in the estimate) | `make pnr-gl` |
 | Loss of each path in turn with parity (7+1 at 80 slots, 3+1, 1+1, r = 1, 8 us skew, both latency modes): every data member, the parity path, the reference and the pacing path, each from a random word for 3 to 5 frames, then relocked | nothing lost, marked, duplicated or reordered; fixed latency the same to one word | none lost or marked (2,276 and 2,653 packets each way at 8 paths); REBUILT counts only on the dark path, PAR_UNREC 0; latency 3,866 words through every outage | `make test TESTS='top_par_loss_*'` |
 | A data member dark in mid-frame for up to a frame and a half, fixed latency, largest skew (P-1) | hitless with parity; without it marked or lost, never wrong and unmarked | hitless (880 packets, latency 3,866 words before and after); without parity 45 packets marked, 7 lost at header checks, none wrong | `make test TESTS='top_par_dark_fixed*'` |
 | Short gaps that lose 8 to 40 words, pauses that lose none (P-3) | hitless with parity; without it marked or lost, never wrong and unmarked | hitless with parity (1,062 packets); without it 206 marked, 50 lost at header checks, none wrong; pauses hitless (964 packets) | `make test TESTS='top_par_gap* top_par_pause'` |
