@@ -180,6 +180,15 @@ CI_KNOWN_LINE- Mutant row M32 of the egress queue is waived: it is believed equi
 - After a receive-only restart with 8 us of skew, alignment completes about
   five frames after the last lock, which the design review shows to be
   inherent (finding DR-10).
+- In fixed-latency mode the read pointer is paced by the most advanced
+  estimate over every locked path with a stored offset, so a single lost
+  path never stalls it. A path whose line delay falls at once by some
+  2,500 cycles (a probe cut a standby path's delay so) then delivers faster
+  than the others while it catches up, paces R ahead of the members and
+  pushes them out of the window, and packets are lost and marked. The
+  specification assumes every path of a direction runs at the same rate
+  over time, which such a step breaks, and release 1.0 behaves the same.
+  No test covers it.
 - The simulator sometimes restarts a run after an internal fault of its own
   and goes on. Once in about 300 top-level runs on a heavily loaded machine
   (`top_rsz_both_ends`) the restarted run hung until the test runner's time
