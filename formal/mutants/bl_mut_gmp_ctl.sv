@@ -18,6 +18,8 @@ module bl_mut_gmp_ctl
     input logic        [         15:0] i_gmp_fill,
     input logic        [MAX_PATHS-1:0] i_mask_old,
     input logic        [MAX_PATHS-1:0] i_mask_new,
+    input par_t                        i_par_old,
+    input par_t                        i_par_new,
     input logic        [    SEQ_W-1:0] i_switch_seq,
     input logic                        i_switch_armed
 );
@@ -42,6 +44,8 @@ module bl_mut_gmp_ctl
       .i_gmp_fill    (i_gmp_fill),
       .i_mask_old    (i_mask_old),
       .i_mask_new    (i_mask_new),
+      .i_par_old     (i_par_old),
+      .i_par_new     (i_par_new),
       .i_switch_seq  (i_switch_seq),
       .i_switch_armed(i_switch_armed),
       .o_jc_next     (jc_original)
@@ -64,6 +68,8 @@ module bl_mut_gmp_ctl
       .i_gmp_fill    (i_gmp_fill),
       .i_mask_old    (i_mask_old),
       .i_mask_new    (i_mask_new),
+      .i_par_old     (i_par_old),
+      .i_par_new     (i_par_new),
       .i_switch_seq  (i_switch_seq),
       .i_switch_armed(i_switch_armed),
       .o_jc_next     (jc_mutant)
@@ -99,6 +105,7 @@ module bl_mut_gmp_ctl
       assert (`SAME(mult7_r));
       assert (`SAME(use_new_r));
       assert (`SAME(mask_r));
+      assert (`SAME(par_r));
       assert (`SAME(members_r));
       assert (`SAME(p_r));
       assert (`SAME(raw_r));
