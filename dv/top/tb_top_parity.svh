@@ -402,8 +402,10 @@
     bl_tlm_par_counts seen;
     longint unsigned least = 0;
     logic [NUM_PATHS-1:0] hit_paths = '0;
+    int unsigned gaps_on[NUM_PATHS];
     int latency_before;
     int latency_after;
+    foreach (gaps_on[p]) gaps_on[p] = 0;
     par_warm_up();
     measure_latency(4, latency_before);
     par_latency_start = latency_before;
@@ -443,6 +445,7 @@
       show_path(path, "after the gap");
       if (int'(path) != parity_path) least += u_line_ab.gap_dropped - dropped_before;
       hit_paths[path] = 1'b1;
+      gaps_on[path]++;
       gap_paths.push_back(path);
     end
     foreach (gap_paths[i]) wait_path_back(gap_paths[i], "after the gaps");
@@ -458,8 +461,11 @@
         rebuilt += seen.rebuilt[p];
         if (!hit_paths[p] && seen.rebuilt[p] != 0)
           fail($sformatf("B: REBUILT of path %0d reads %0d, it had no gap", p, seen.rebuilt[p]));
-        if (seen.rebuilt[p] > GAPS * 3 * FRAME_WORDS)
-          fail($sformatf("B: REBUILT of path %0d reads %0d after %0d gaps", p, seen.rebuilt[p], GAPS));
+        // A gap that loses words costs at most the rest of its frame, the
+        // four bad word 0 checks that send the path to hunt, and the three
+        // candidates of the relock, so eight frames a gap
+        if (seen.rebuilt[p] > longint'(gaps_on[p]) * 8 * FRAME_WORDS)
+          fail($sformatf("B: REBUILT of path %0d reads %0d after %0d gaps on it", p, seen.rebuilt[p], gaps_on[p]));
       end
       if (rebuilt < least) fail($sformatf("B: %0d words rebuilt, %0d were lost", rebuilt, least));
       if (seen.unrec != 0 || seen.mismatch != 0) fail($sformatf("B: after the gaps %s", seen.sprint()));

@@ -79,7 +79,9 @@ make lint elab test mutants
 make formal mutant-proofs
 ```
 
-and fails if any of them fails. CI_TIME_LINE
+and fails if any of them fails. Release 1.0 took 38 minutes on an
+eight-core machine with the steps one after the other. Release 1.1 has not
+been timed on a quiet machine (see the known issues).
 
 | Target | What it runs |
 |---|---|
@@ -143,7 +145,14 @@ SDC.
 
 Each line is a test, target or feature that is not met yet, with its reason.
 
-CI_KNOWN_LINE- Mutant row M32 of the egress queue is waived: it is believed equivalent
+- CI time on release 1.1 is not measured on a quiet machine. The parity
+  member adds 29 top-level tests and their coverage builds, and coverage now
+  runs beside the other steps. In the one run from a clean clone, on a
+  machine shared with other builds at a load average of 25 to 55, lint,
+  elaboration, the 372 tests and the 36 mutant rows took 33 minutes, and
+  coverage was still running beside them, so the half hour aimed at is
+  probably missed. Release 1.0 took 38 minutes, 23 of them for coverage.
+- Mutant row M32 of the egress queue is waived: it is believed equivalent
   and a bounded proof found no difference to step 10, but no induction proof
   closed.
 - Mutant row M35 of the merge is waived: it changes the reset value of a
