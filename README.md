@@ -122,7 +122,7 @@ SDC.
 | Every resize request ends within the stated bound, T + 2L + R + C + 1 frame starts (C the frame starts during the commit check) | proved, and reached in simulation | proved by k-induction; `formal_sva_resize_worst` ends 72 requests exactly on the bound in both simulators | `make formal`, `make test TESTS='formal_sva_resize*'` |
 | Mutant rows | every row killed or proved equivalent, at most two waived | 36 rows: 30 killed, 4 proved equivalent, 2 waived (M32, M35) | `make mutants`, `make mutant-proofs` |
 | Small-size proofs | proved, bounded ones with their depth | 18 tasks pass: the mapper's count (depth 44), order (22) and order under stall (20), map to demap (32), the deskew placement (44), the deskew rows at any skew without a bound (k-induction, depth 6) and with free pauses (`gaps`, k-induction, depth 6), the resize one-request rule and its bound without a bound on depth (k-induction, depth 8, at frames of 16 to 18 and of 22 to 31 cycles), its answers (32) and switch (38) with the parity field free, the parity rebuild at four paths (bounded: depth 32 with a row in every cycle, 13 at a free cadence), and the covers | `make formal` |
-| Line and branch coverage in Verilator | 90 % each | release 1.0: 99.0 % of lines (3,504 of 3,538) and 97.5 % of branches (1,466 of 1,504) over all 296 test lines, no exclusion, all 71 cover points reached. release 1.1: the new tests pass in Verilator, and the whole-suite figure was not measured to the end in this release (see the known issues) | `make coverage` |
+| Line and branch coverage in Verilator | 90 % each | release 1.0: 99.0 % of lines (3,504 of 3,538) and 97.5 % of branches (1,466 of 1,504) over all 296 test lines, no exclusion, all 71 cover points reached. release 1.1: 99.2 % of lines (3,783 of 3,813) and 97.8 % of branches (1,575 of 1,611) over all 372 test lines, no exclusion, 84 of 85 cover points reached; the one missed, `p3_short_gaps`, is a test point that `top_par_gap` failed in that run on a bound that was too tight, since fixed and passing in both simulators (see the known issues) | `make coverage` |
 | Setup slack, default build, slow corner, 2,222 ps | ≥ 0 | +1 ps by synthesis's layout estimate (516,479 cells, 122 macros) on the release 1.1 RTL; the latest path runs inside the mapper (`u_gmp_map.gen_first_r` to `s1_value_r`), whose RTL did not change. Synthesis trades spare time for area once the clock is met, so the estimate shows little margin (+33 ps on release 1.0) | `make synth` |
 | Decapsulator chain loop (DR-9), plain synthesis report | ≥ 0 | +529 ps | `make synth` |
 | Routed pnr build, per unit, WC setup and BC hold, every net routed, no DRC, equivalence | ≥ 0, 0, proved | all 12 units pass. The seven units that the parity member changed were laid out again on its final RTL: `bl_stripe` +753.1 / +23.3 ps, `bl_deskew` +347.0 / +17.9 ps, `bl_reasm` +1,140.2 / +13.3 ps, `bl_resize` +580.3 / +28.0 ps, `bl_rx_align` +1,122.8 / +29.4 ps, `bl_csr_pm` +814.0 / +28.0 ps, `bl_gmp_ctl` +411.7 / +30.7 ps (WC setup / BC hold), each proved equal to its RTL; the other five keep their release 1.0 figures (tightest WC setup +104 ps, `bl_gmp_demap`; tightest BC hold +7.1 ps, `bl_decap`) | `make pnr` |
@@ -147,12 +147,16 @@ Each line is a test, target or feature that is not met yet, with its reason.
 
 - CI time on release 1.1 is not measured on a quiet machine. The parity
   member adds 29 top-level tests and their coverage builds, and coverage now
-  runs beside the other steps. In the one run from a clean clone, on a
-  machine shared with other builds at a load average of 25 to 55, lint,
-  elaboration, the 372 tests and the 36 mutant rows took 33 minutes, and
-  coverage was still running beside them, so the half hour aimed at is
-  probably missed, and the whole-suite coverage figure of release 1.1 was
-  not read. Release 1.0 took 38 minutes, 23 of them for coverage.
+  runs beside the other steps. The one run of `.ci/run` from a clean clone,
+  on a machine shared with other builds at a load average of 25 to 55, took
+  74 minutes against the half hour aimed at: lint, elaboration, the 372
+  tests and the mutant rows took 33 of them, and coverage, whose top-level
+  Verilator builds each took eight minutes or more of CPU, the whole run.
+  That run failed on two faults that are fixed since: the proof wrapper of
+  mutant row M22 lacked the new parity ports (the proofs were then run
+  alone on the fixed tree, 18 and 4 passed), and `top_par_gap` had a bound
+  on rebuilt words that Verilator's random draws exceeded. No run of the
+  whole of `.ci/run` on the final tree was made before landing.
 - Mutant row M32 of the egress queue is waived: it is believed equivalent
   and a bounded proof found no difference to step 10, but no induction proof
   closed.
