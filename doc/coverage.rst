@@ -418,7 +418,14 @@ to 12 GB (``COV_MEMORY=12``), so three top-level builds run at once instead
 of four. A top-level test in the simulator peaked at 0.62 GB, so eight of
 them, the proofs and the coverage builds fit in the machine's 24 GB.
 
-We did not run the whole of CI on the shared machine, so the gain is an
+On release 1.1 one clean-clone run of ``.ci/run`` took 74 minutes on a
+machine shared with other builds (load average 25 to 55). Its coverage
+reached 99.2 % of lines (3,783 of 3,813) and 97.8 % of branches (1,575 of
+1,611) over 372 test lines, and its top-level Verilator builds took eight
+minutes or more of CPU each. No quiet run was made, so the figures below
+are those of release 1.0.
+
+Before that, we did not run the whole of CI on the shared machine, so the gain is an
 estimate from the clean-clone run above: 908 s for the steps before coverage
 and 1,357 s for coverage, one after the other, with coverage keeping the
 eight cores busy. Side by side, CI takes at least the longest coverage chain
