@@ -60,7 +60,7 @@ Address map
    * - 0x004
      - ``VERSION``
      - RO
-     - ``[15:8]`` major 1, ``[7:0]`` minor 1
+     - ``[15:8]`` major 1, ``[7:0]`` minor 2
    * - 0x008
      - ``BUILD``
      - RO
@@ -129,18 +129,26 @@ Address map
      - ``PATH_IRQ_ENABLE2``
      - RW
      - Interrupt enables for ``PATH_IRQ_STATUS2``
-   * - 0x100 to 0x124
+   * - 0x058
+     - ``AUTO_STATUS``
+     - RO
+     - Last action of the automatic shrink
+   * - 0x05C
+     - ``AUTO_REPORT``
+     - RO
+     - Failure report sent and last received
+   * - 0x100 to 0x128
      - shadow configuration
      - RW
-     - Ten registers, written by software
-   * - 0x180 to 0x1A4
+     - Eleven registers, written by software
+   * - 0x180 to 0x1A8
      - active configuration
      - RO
-     - The same ten registers as used by the datapath
-   * - 0x200 to 0x244
+     - The same eleven registers as used by the datapath
+   * - 0x200 to 0x25C
      - block counters
      - RO
-     - Eighteen 32-bit counters
+     - Twenty-four 32-bit counters
    * - 0x400 + 0x40 × p
      - path p block
      - RO
@@ -306,15 +314,20 @@ fill it sees trails the queue by one cycle.
      - Meaning
    * - 2:0
      - ``RESULT``
-     - Last result of this end's reconfiguration: 0 idle (none since
-       reset), 1 busy, 2 done, 3 refused, 4 refused by the far end (NACK),
-       5 timed out
+     - Last result of this end's reconfiguration, software's or automatic:
+       0 idle (none since reset), 1 busy, 2 done, 3 refused, 4 refused by
+       the far end (NACK), 5 timed out, 6 preempted by a newly failed path
    * - 4
      - ``BUSY``
-     - A reconfiguration of this end's transmit direction is open
+     - A reconfiguration of this end's transmit direction is open, or an
+       automatic request is due
    * - 5
      - ``FAR_BUSY``
      - A request of the far end is open at this end's responder
+   * - 6
+     - ``AUTO``
+     - The reconfiguration that is open, or that gave ``RESULT``, is an
+       automatic one
    * - 15:8
      - ``TX_MEMBERS``
      - Transmit member mask in force
@@ -335,13 +348,89 @@ fill it sees trails the queue by one cycle.
      - ``SLOTS_NOW``
      - Transmit slot count in force, with 8 fraction bits (0x5000 is 80
        slots). It moves by the slope at each frame start while a ramp runs.
+       After a ramp stopped by a preemption it can hold a fraction.
+
+.. list-table:: ``AUTO_STATUS`` (0x058)
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 7:0
+     - ``REMOVED``
+     - Data members that the last automatic request removes or removed
+   * - 8
+     - ``PAR_REMOVED``
+     - The last automatic request is a parity removal
+   * - 11:9
+     - ``OUTCOME``
+     - Last automatic attempt: 0 none since reset, 1 done, 2 refused,
+       3 NACKed, 4 timed out, 5 impossible, 6 preempted by a newer failure
+       and restarted with it
+   * - 13:12
+     - ``PREEMPT``
+     - What the last automatic request did to the reconfiguration open when
+       it became due: 0 none open, 1 aborted it before S, 2 stopped its ramp,
+       3 waited for its armed removal frame E
+   * - 14
+     - ``PREEMPT_SW``
+     - That reconfiguration was software's
+   * - 15
+     - ``SET_ASIDE``
+     - The last report taken had every data member in force set and was
+       set aside
+   * - 22:16
+     - ``SLOTS``
+     - Target slots of the last automatic request
+   * - 24
+     - ``DUE``
+     - An automatic request is due or open, so software commits are
+       refused
+   * - 25
+     - ``OPEN``
+     - The automatic request is open at the requester
+
+Every field but ``DUE`` and ``OPEN`` returns to zero with the transmit
+reset, and ``DUE`` and ``OPEN`` follow the decision.
+
+.. list-table:: ``AUTO_REPORT`` (0x05C)
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 7:0
+     - ``RX_RDEF``
+     - RDEF of the last report received from the far end (flag high), about
+       this end's transmit paths
+   * - 8
+     - ``RX_RV``
+     - Its RV
+   * - 9
+     - ``RX_RT``
+     - Its RT
+   * - 23:16
+     - ``TX_RDEF``
+     - RDEF of this end's own report, about the paths it receives, as the
+       next transmit frame will carry it
+   * - 24
+     - ``TX_RV``
+     - Its RV
+   * - 25
+     - ``TX_RT``
+     - Its RT
+
+The received report returns to zero with the transmit reset, the own
+report with the receive reset.
 
 Configuration
 ~~~~~~~~~~~~~
 
-Software writes the shadow registers at 0x100 to 0x124 and then writes
-``CMD.COMMIT``. The commit copies all ten registers to the active set at
-0x180 to 0x1A4 (shadow address + 0x80) at one clock edge, and the datapath
+Software writes the shadow registers at 0x100 to 0x128 and then writes
+``CMD.COMMIT``. The commit copies all eleven registers to the active set at
+0x180 to 0x1A8 (shadow address + 0x80) at one clock edge, and the datapath
 only ever sees the active set. Reads of a shadow register return what
 software wrote, and reads of the active copy return what is in force. Both
 sets have the same reset values, so nothing needs to be committed before the
@@ -495,6 +584,26 @@ first real configuration.
      - ``rr_ki_shift``
      - 8
      - Integral gain of the rate recovery loop as a right shift
+   * - 0x128
+     - ``TX_AUTO``
+     - 0
+     - ``auto_en``
+     - 0
+     - The automatic shrink on path failure acts
+   * -
+     -
+     - 15:8
+     - ``auto_holdoff``
+     - 8
+     - Judged reports in a row with a path's bit set after which the path
+       is failed, 1 to 255 (0 acts as 1)
+   * -
+     -
+     - 24:16
+     - ``auto_slope``
+     - 256
+     - First slope tried by an automatic shrink, in 1/256 slot per
+       transmit frame, halved while the slope check refuses it
 
 The fixed latency is L = ``lat_frames`` × FRAME_WORDS + ``lat_words``
 words, measured from the reference path's write position to the read
@@ -536,6 +645,13 @@ the bring-up, so that an answer from before the reset cannot complete a new
 request. Both ends should use the same ``resize_timeout``, and it must exceed
 the round trip of a message in frames. The resize protocol note gives the
 reasons.
+
+When an automatic shrink completes, the register block writes its slots,
+member mask and parity field into ``TX_CONT.slots``, ``TX_PATHS.tx_members``,
+``PAR_EN`` and ``PAR_IDX`` of both the shadow and the active set, at the edge
+that ends the cycle in which the resize control reports the completion. The
+other fields keep their values. A commit of other fields after it therefore
+keeps the removed path out.
 
 A path whose bit is set in the member mask in force, or that is the parity
 path in force, keeps sending, whatever its ``tx_path_enable`` bit, until a
@@ -620,6 +736,18 @@ enable.
      - ``PAR_UNREC``
      - A row with parity in force had an erased data lane that could not be
        rebuilt
+   * - 19
+     - ``AUTO_DONE``
+     - An automatic shrink completed
+   * - 20
+     - ``AUTO_FAIL``
+     - An automatic request was refused, NACKed, timed out or impossible
+   * - 21
+     - ``AUTO_ALL_FAILED``
+     - A report taken with every data member in force set was set aside
+   * - 22
+     - ``RSZ_PREEMPTED``
+     - An open reconfiguration was preempted by a newly failed path
 
 Per-path sticky bits are grouped by cause, eight bits per cause, bit p of the
 group for path p.
@@ -752,6 +880,25 @@ twice between reads. The soft resets do not touch the counters.
      - ``PAR_UNREC``
      - Payload rows with parity in force that kept an erased data lane, with
        two or more data lanes erased or the parity word invalid
+   * - 0x248
+     - ``AUTO_DONE``
+     - Automatic shrinks completed
+   * - 0x24C
+     - ``AUTO_REFUSED``
+     - Automatic requests refused by the commit checks
+   * - 0x250
+     - ``AUTO_NACKED``
+     - Automatic requests refused by the far end
+   * - 0x254
+     - ``AUTO_TIMEOUT``
+     - Automatic requests aborted on timeout
+   * - 0x258
+     - ``AUTO_IMPOSSIBLE``
+     - Automatic targets not sent, with no data member or under one slot
+   * - 0x25C
+     - ``RSZ_PREEMPTED``
+     - Reconfigurations preempted by a newly failed path, software's or
+       automatic
 
 .. list-table:: Path p block at 0x400 + 0x40 × p
    :header-rows: 1
@@ -1166,6 +1313,18 @@ Soft reset during an APB access
    normally. A ``SEQ_LOAD`` or ``REALIGN`` for a datapath in reset is lost,
    and a ``COMMIT`` updates the active set but is not seen by a transmit
    side in reset.
+
+Shadow write or commit as an automatic shrink completes
+   The update of ``slots``, ``tx_members``, ``PAR_EN`` and ``PAR_IDX``
+   wins in both sets. A shadow write at the same edge sets the other fields
+   of its register as written, and a commit at the same edge copies the
+   other fields of the shadow set. Software learns of the update from the
+   ``AUTO_DONE`` sticky bit and reads the shadow again before it commits.
+
+Software commit while an automatic request is due or open
+   The commit is refused (``RSZ_REFUSED``, ``RESULT`` 3 with ``BUSY``
+   high) and the automatic request runs on. Between attempts, while
+   ``AUTO_STATUS.DUE`` is clear, commits are taken as usual.
 
 Shadow write and commit
    They cannot fall in one cycle, because ``COMMIT`` has its own register

@@ -59,15 +59,28 @@ significant bit of a word.
    * - 95:80
      - SEQ
      - Frame sequence number, counting modulo 2^16
-   * - 79:72
+   * - 79
+     - RV
+     - Report valid: the sender's receiver is aligned (see `Automatic
+       shrink on path failure`_)
+   * - 78
+     - RT
+     - Report toggle: inverts with every frame that leaves the sender's
+       deskew
+   * - 77:75
+     - reserved
+     - Zero. The receiver does not check these bits.
+   * - 74:72
      - MEMBER
      - Physical index p of the path that sends the frame
    * - 71:64
-     - reserved
-     - Zero
+     - RDEF
+     - Failure report: bit q set when the sender's receive path q was not
+       valid at its read pointer in the frame that RT names
    * - 63:48
      - ID CRC
-     - CRC over bits 95:64 (SEQ, MEMBER and the zero byte)
+     - CRC over bits 95:64 (SEQ, RV, RT, the reserved bits, MEMBER and
+       RDEF)
    * - 47:0
      - JC new
      - JC(n+1): JC word in 47:16, its CRC in 15:0
@@ -130,7 +143,9 @@ significant bit of a word.
 Every CRC in the design, the header check included, is CRC-16-CCITT with
 polynomial 0x1021 and initial value 0xFFFF, computed most significant bit
 first without reflection or final XOR. For example, the ID CRC of sequence
-number 0 on path 3 is 0xD193.
+number 0 on path 3 with an empty report (RV, RT and RDEF zero) is 0xD193.
+Bits 79:72 are the MEMBER byte of the hunt and of the read-time check below,
+which compare only its index bits 74:72 with the path.
 
 Frame n carries JC(n+1) as the new copy and JC(n) as the repeat copy, so
 the receiver gets two chances at every JC, one frame apart. Every sending
@@ -259,8 +274,8 @@ disagree.
 
 A candidate is a word whose FAS matches and whose ID CRC is good. A path
 hunts on every word and locks after three candidates FRAME_WORDS words apart
-whose sequence numbers are consecutive and whose member index equals the
-path index. Requiring the CRC and the index keeps a path from locking on
+whose sequence numbers are consecutive and whose member index (MEMBER bits
+2:0) equals the path index. Requiring the CRC and the index keeps a path from locking on
 client payload that happens to repeat the FAS. The path writes its words to
 the deskew buffer from its first candidate, provisionally until it locks, so
 its buffer is as full as possible when alignment starts.
@@ -740,6 +755,198 @@ Cadence jitter is therefore still absorbed by a small ratchet of the
 latency, and a dead path costs at most ``guard_words`` words of latency. In
 fixed-latency mode R never holds, with or without parity.
 
+Automatic shrink on path failure
+--------------------------------
+
+Each transmit direction can take a failed member out by itself. The far
+end's receiver judges every path it receives and reports the result in the
+overhead of its own transmit frames. When a member of this end's transmit
+direction has been reported failed for ``auto_holdoff`` judged frames in a
+row, this end's requester shrinks the container to what the remaining data
+members carry and removes the failed path through the ordinary three-phase
+handshake, with no software step. With the parity member in force the
+failure is hitless already, and the shrink gives the remaining members the
+protection of the parity again. Without parity the packets that touch the
+failed path are lost or marked from the failure until the path leaves at
+the removal frame E, and none after E.
+
+The far end's responder sees an ordinary REQ or PREQ and answers it by the
+rules of `Resize and membership`_, so the messages and the protocol do not
+change. Only the requester gains a second source of targets.
+
+The failure report
+~~~~~~~~~~~~~~~~~~
+
+Every frame that leaves this end's deskew is judged. Bit p of RDEF is set
+when path p's row 0 of that frame was not valid at R or failed the
+identifier check of the merge, for any reason (not locked, loss of signal,
+identifiers that disagree, outside the window, not enabled). Bits of paths
+that are not built are zero. RV is set while this end's deskew is aligned
+(``RX_STATUS.ALIGNED``), and RT inverts with every judged frame. Judging
+stops while the deskew is not aligned, so RDEF and RT then hold their last
+values and RV is clear.
+
+The striping samples the report at every transmit frame start and puts it
+into word 0 of every sending path of that frame, under the ID CRC. At the
+other end the merge takes the report from row 0 of the lowest-indexed path
+whose identifier check passed, and hands it to the resize control once per
+received frame, beside the far end's messages, with a flag that is low when
+no path passed. Because the ID CRC covers the report, a corrupted report
+fails the identifier check of its path and is never taken from it.
+
+For example, path 2 of end A's transmit direction goes dark. End B's
+merge finds row 0 of path 2 invalid in frame n of A, so B's next transmit
+frame carries RDEF = 0x04 with RV set and RT inverted. A's merge reads that
+word 0 from the first good path of B's direction and hands A's resize
+control the report RDEF = 0x04.
+
+The decision
+~~~~~~~~~~~~
+
+The decision is made when ``auto_en`` is set. It keeps a count for every
+path of the membership in force, the data members and the parity path.
+Counts of other paths are zero. A received report is taken when its flag is
+high, RV is set and RT differs from the RT of the last report taken. A
+report taken with every data member in force set in RDEF is set aside,
+because that is a failed link or a far end that realigns, not a failed
+path. It changes no count, and ``AUTO_STATUS.SET_ASIDE`` and the
+``AUTO_ALL_FAILED`` sticky bit say so. Every other report taken is judged:
+a path whose bit is set counts one more, up to 255, and a path whose bit is
+clear counts from zero. Frames without a report taken leave the counts
+alone. While ``auto_en`` is clear every count is zero.
+
+A path is failed when its count reaches ``auto_holdoff`` (1 to 255, and 0
+acts as 1). When a data member is failed, the decision forms a target:
+
+* members: the data members in force less every failed data member
+* parity: the parity field in force, unchanged
+* slots: min(S_in, floor(``slots_per_path`` × N_rem / 16)), where S_in is
+  the whole part of the slots in force and N_rem the number of remaining
+  data members
+* slope: ``auto_slope``, halved (rounded down) as often as the slope check
+  of `GMP control`_ refuses it
+
+When no data member is failed but the parity path is, the target is a
+parity removal: the parity field becomes zero and slots and members stay.
+When both are failed the data members go first, and the parity removal
+follows as the next request while its count still stands at the hold-off.
+
+A target that would leave no data member, or whose slots are below one,
+is not sent. ``AUTO_STATUS.OUTCOME`` shows IMPOSSIBLE, ``AUTO_IMPOSSIBLE``
+counts once, and every count starts over. The last data member can
+therefore never be removed: a report that sets it sets every data member
+in force and is set aside, and a target without data members is never
+sent.
+
+The automatic request is checked by the commit checks of `Resize and
+membership`_ with ``auto_slope`` in place of ``slope``. A check that
+refuses only the slope is repeated with half the slope, down to a slope of
+1. Any other refusal, or a refused slope of 1, ends the request as REFUSED.
+Once the check passes, the request runs as an ordinary shrink: REQ, ACK,
+SWITCH(S), the ramp from S and the removal at E, or PREQ and S for a parity
+removal. An automatic request that is due during the hold-off after a
+transmit reset waits for its end.
+
+An automatic request that is refused, NACKed or times out is counted in
+``AUTO_REFUSED``, ``AUTO_NACKED`` or ``AUTO_TIMEOUT`` and ends there, and
+every count starts over. The decision therefore tries again only after a
+fresh hold-off while the failure lasts, and software commits are accepted
+in between. When an automatic request completes, its slots, members and
+parity field are written into both the shadow and the active copies of
+``TX_CONT.slots``, ``TX_PATHS.tx_members``, ``PAR_EN`` and ``PAR_IDX``, so a
+later commit of other fields does not bring a removed path back. The
+interface document gives the outcome of an APB write that meets that update
+in the same cycle.
+
+Preemption
+~~~~~~~~~~
+
+A newly failed path is one that becomes failed while it is not part of the
+open automatic request. It preempts an open reconfiguration, software's or
+an automatic one, because a ramp at a slow slope has no useful bound.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Open reconfiguration
+     - What happens
+   * - In the commit check, or REQ or PREQ sent and no ACK taken
+     - Aborted exactly as on a timeout (ABORT on the request channel,
+       nothing changed). ``AUTO_STATUS.PREEMPT`` shows ABORTED.
+   * - ACK taken, S armed or named, the ramp running
+     - An armed frame always completes, so the members change at S as
+       planned. At the first ramp step after the preemption (S itself when
+       the preemption came before S) the ramp takes the step it has shown
+       and stops there, and a removal frame E that it had not armed yet is
+       dropped. No message is needed, because the far end follows the JC.
+       ``AUTO_STATUS.PREEMPT`` shows STOPPED.
+   * - Removal frame E armed
+     - E completes first, within ``switch_lead`` + 1 frames, and the
+       reconfiguration ends DONE. ``AUTO_STATUS.PREEMPT`` shows WAITED.
+
+A preempted reconfiguration that did not complete ends with ``RESULT``
+PREEMPTED, counted in ``RSZ_PREEMPTED``. The automatic request then starts
+at once from the configuration in force and removes together every data
+member that is failed and every one that the preempted automatic request
+was removing. Every count then starts over. After a stopped ramp the slots
+in force can hold a fraction of a slot, and the target takes its whole
+part.
+
+From the moment the decision has a request to send until that request
+ends, ``AUTO_STATUS.DUE`` is set and a software commit that changes the
+target is refused with ``BUSY`` high, as while any reconfiguration is open.
+Clearing ``auto_en`` starts no new request and lets an open one finish.
+
+A transmit reset clears the decision, the counts and the requester. A
+receive reset clears the decision and the counts, and an automatic request
+that is already open runs on like any other.
+
+Reaction time
+~~~~~~~~~~~~~
+
+We count from t0, the cycle in which the far end's R reads the first
+invalid row 0 of the failed path, to t_E, this end's frame start of E, at
+which the path leaves. Let T_a and T_b be the transmit frame periods of
+this end and of the far end in cycles, and D_ab and D_ba the latency from a
+transmit frame start of one end to the merge of the other end reading row 0
+of that frame (the transmit FIFO, the line and the receiving deskew). H is
+``auto_holdoff``, L ``switch_lead``, and R_f the ramp of the automatic
+request in frames, ceil(256 × Δslots / slope). Then
+
+.. code-block:: text
+
+   t_E − t0 ≤ (H − 1) × max(T_a, T_b) + T_b + D_ba      hold-off reports
+             + P                                       preemption
+             + K + T_a + D_ab + T_b + D_ba               check, REQ and ACK
+             + (L + 1) × T_a                           up to S
+             + (R_f + L) × T_a   if R_f > 0            ramp and E
+
+P is 0 when nothing is open or an open request is aborted, (L + 1) × T_a
+for an armed E, and (L + 2) × T_a for a stopped ramp. K is the commit
+check, 256 cycles with every halving of the slope. A change with no ramp
+removes its paths at S, so its last term is zero. When a second failure
+joins a running automatic request, the bound counts from the report of the
+last failure that joined it. Counted from the failure on the line, add D_ab
++ T_a for the far end to reach the next row 0 of the failed path.
+
+For example, with eight paths at r = 1 (T_a = T_b = 512), 8 µs of skew, so
+that D_ab and D_ba are about 3,900 cycles, H = 8, L = 4, and a shrink of
+seven slots at one slot per frame (R_f = 7) with nothing open, the bound is
+7 × 512 + 512 + 3,900 + 256 + 512 + 3,900 + 512 + 3,900 + 5 × 512
++ 11 × 512 = 25,268 cycles, about 49 frames or 56 µs.
+
+Registers
+~~~~~~~~~
+
+The configuration register ``TX_AUTO`` holds ``auto_en``, ``auto_holdoff``
+and ``auto_slope``. ``AUTO_REPORT`` shows the report that this end sends and
+the last one received, ``AUTO_STATUS`` the last automatic action, and
+``RSZ_STATUS`` marks an automatic reconfiguration and the PREEMPTED result.
+Counters and sticky bits count automatic shrinks completed, refused, NACKed,
+timed out and impossible, reports set aside and preemptions. The interface
+document gives the layouts.
+
 Errors
 ------
 
@@ -809,6 +1016,16 @@ interface document.
    * - Resize request refused, NACKed or timed out
      - Old configuration kept or restored
      - ``RSZ_REFUSED``, ``RSZ_NACKED``, ``RSZ_TIMEOUT``
+   * - Reconfiguration preempted by a newly failed path
+     - Aborted before S, ramp stopped after S
+     - ``RSZ_PREEMPTED``
+   * - Automatic request refused, NACKed, timed out or impossible
+     - Nothing changed, every count starts over
+     - ``AUTO_REFUSED``, ``AUTO_NACKED``, ``AUTO_TIMEOUT``,
+       ``AUTO_IMPOSSIBLE``
+   * - Report with every data member in force set
+     - Set aside, no count moves
+     - ``AUTO_ALL_FAILED``
 
 Resets
 ------
@@ -821,7 +1038,8 @@ mapper, the striping and the requesting half of the resize control, so the
 container comes back at zero slots and waits for a commit. The receive reset
 clears alignment, deskew, merge, demapper, rate recovery, delineation and the
 answering half of the resize control, so every path hunts again and the
-deskew aligns anew. No port accepts a transfer while the logic behind it is
+deskew aligns anew. Both resets clear the decision of the automatic shrink
+and its counts. No port accepts a transfer while the logic behind it is
 in reset. The timing of each reset at the pins is given in the interface
 document.
 

@@ -120,29 +120,53 @@ package bl_pkg;
 
   // ---------------------------------------------------------------------
   // Member frame overhead. Word 0 and word 1 of every member frame.
-  //   word 0: [127:96] FAS, [95:80] SEQ, [79:72] MEMBER, [71:64] reserved,
+  //   word 0: [127:96] FAS, [95:80] SEQ, [79:72] MEMBER, [71:64] RDEF,
   //           [63:48] ID CRC over [95:64], [47:0] JC(n+1) new copy
   //   word 1: [127:80] JC(n) repeat copy, [79:40] request channel,
   //           [39:0] response channel
+  // MEMBER holds the path index in its low bits and the report's RV and RT
+  // flags in its top two bits. RDEF is the failure report, one bit per path.
   // ---------------------------------------------------------------------
   localparam int unsigned OH0_FAS_LSB = 96;
   localparam int unsigned OH0_SEQ_LSB = 80;
   localparam int unsigned OH0_MEMBER_LSB = 72;
-  localparam int unsigned OH0_RSV_LSB = 64;
+  localparam int unsigned OH0_RDEF_LSB = 64;
   localparam int unsigned OH0_IDCRC_LSB = 48;
   localparam int unsigned OH0_JCNEW_LSB = 0;
   localparam int unsigned OH1_JCREP_LSB = 80;
   localparam int unsigned OH1_REQ_LSB = 40;
   localparam int unsigned OH1_RSP_LSB = 0;
 
+  // MEMBER byte: report flags, three reserved zero bits, path index
+  typedef struct packed {
+    logic                  rv;
+    logic                  rt;
+    logic [2:0]            rsv;
+    logic [PATH_IDX_W-1:0] idx;
+  } member_t;
+
   typedef struct packed {
     logic [31:0]          fas;
     logic [SEQ_W-1:0]     seq;
-    logic [7:0]           member;
-    logic [7:0]           rsv;
+    member_t              member;
+    logic [MAX_PATHS-1:0] rdef;
     logic [15:0]          id_crc;
     logic [JC_WIRE_W-1:0] jc_new;
   } oh0_t;
+
+  // ---------------------------------------------------------------------
+  // Failure report of a receive direction, sent in word 0 of every frame of
+  // the other direction: RV while the receiver is aligned, RT toggling with
+  // every frame that leaves the deskew, and bit p of RDEF set when path p's
+  // row 0 was not valid at the read pointer in that frame
+  // ---------------------------------------------------------------------
+  typedef struct packed {
+    logic                 rv;
+    logic                 rt;
+    logic [MAX_PATHS-1:0] rdef;
+  } report_t;
+
+  localparam int unsigned REPORT_W = $bits(report_t);
 
   typedef struct packed {
     logic [JC_WIRE_W-1:0]  jc_rep;
@@ -165,6 +189,10 @@ package bl_pkg;
     logic [15:0]                 resize_timeout;
     logic [3:0]                  switch_lead;
     logic [SEQ_W-1:0]            seq_preset;
+    // automatic shrink on path failure
+    logic                        auto_en;
+    logic [7:0]                  auto_holdoff;
+    logic [SLOPE_W-1:0]          auto_slope;
     // receive alignment and deskew
     logic [MAX_PATHS-1:0]        rx_path_enable;
     logic                        deskew_fixed;
@@ -237,18 +265,64 @@ package bl_pkg;
     RSZ_DONE    = 3'd2,
     RSZ_REFUSED = 3'd3,
     RSZ_NACKED  = 3'd4,
-    RSZ_TIMEOUT = 3'd5
+    RSZ_TIMEOUT = 3'd5,
+    RSZ_PREEMPTED = 3'd6
   } rsz_result_e;
 
   typedef struct packed {
     rsz_result_e          result;
     logic                 result_pulse;
+    logic                 auto_req;
     logic                 busy;
     logic                 far_busy;
     logic [SLOTS_Q_W-1:0] slots_now;
     logic [MAX_PATHS-1:0] tx_members;
     par_t                 tx_parity;
   } rsz_status_t;
+
+  // ---------------------------------------------------------------------
+  // Automatic shrink on path failure, from the resize control to the
+  // register block
+  // ---------------------------------------------------------------------
+  typedef enum logic [2:0] {
+    AUTO_NONE       = 3'd0,
+    AUTO_DONE       = 3'd1,
+    AUTO_REFUSED    = 3'd2,
+    AUTO_NACKED     = 3'd3,
+    AUTO_TIMEOUT    = 3'd4,
+    AUTO_IMPOSSIBLE = 3'd5,
+    AUTO_RESTARTED  = 3'd6
+  } auto_outcome_e;
+
+  typedef enum logic [1:0] {
+    PREEMPT_NONE    = 2'd0,
+    PREEMPT_ABORTED = 2'd1,
+    PREEMPT_STOPPED = 2'd2,
+    PREEMPT_WAITED  = 2'd3
+  } auto_preempt_e;
+
+  typedef struct packed {
+    // levels of AUTO_STATUS
+    logic                 due;
+    logic                 open;
+    logic                 set_aside;
+    auto_outcome_e        outcome;
+    auto_preempt_e        preempt;
+    logic                 preempt_sw;
+    logic [MAX_PATHS-1:0] removed;
+    logic                 par_removed;
+    logic [SLOTS_W-1:0]   slots;
+    // last report received with its flag high
+    report_t              rx_report;
+    // one-cycle events; with evt_done the target is in force
+    logic                 evt_done;
+    logic                 evt_refused;
+    logic                 evt_nacked;
+    logic                 evt_timeout;
+    logic                 evt_impossible;
+    logic                 evt_set_aside;
+    logic                 evt_preempted;
+  } auto_status_t;
 
   // ---------------------------------------------------------------------
   // Helpers
@@ -299,6 +373,13 @@ package bl_pkg;
     return crc16_ccitt24(wire_msg[MSG_WIRE_W-1:16]) == wire_msg[15:0];
   endfunction
 
+  // ID CRC of word 0 over SEQ, MEMBER and RDEF
+  function automatic logic [15:0] oh0_id_crc(input logic [SEQ_W-1:0] seq, input member_t member,
+                                             input logic [MAX_PATHS-1:0] rdef);
+    return crc16_ccitt32({seq, member, rdef});
+  endfunction
+
+  // The same with no report: RV, RT and RDEF zero
   function automatic logic [15:0] id_crc(input logic [SEQ_W-1:0] seq, input logic [7:0] member);
     return crc16_ccitt32({seq, member, 8'h00});
   endfunction

@@ -249,7 +249,7 @@ module bl_reasm
     for (int p = 0; p < NUM_PATHS; p++) begin
       oh0[p] = oh0_t'(a_data_r[p]);
       id_pass[p] = a_path_valid_r[p] && (oh0[p].fas == FAS_PATTERN) &&
-          (crc16_ccitt32({oh0[p].seq, oh0[p].member, oh0[p].rsv}) == oh0[p].id_crc) &&
+          (crc16_ccitt32({oh0[p].seq, oh0[p].member, oh0[p].rdef}) == oh0[p].id_crc) &&
           (oh0[p].seq == a_seq_r) && (oh0[p].member == 8'(p));
       new_crc_ok[p] = jc_crc_ok(oh0[p].jc_new);
     end

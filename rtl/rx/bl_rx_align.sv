@@ -115,7 +115,7 @@ module bl_rx_align
 
   // Overhead classification
   assign fas_match = in_data_r[OH0_FAS_LSB+:32] == FAS_PATTERN;
-  assign crc_match = crc16_ccitt32(in_data_r[OH0_RSV_LSB+:32]) == in_data_r[OH0_IDCRC_LSB+:16];
+  assign crc_match = crc16_ccitt32(in_data_r[OH0_RDEF_LSB+:32]) == in_data_r[OH0_IDCRC_LSB+:16];
   assign member_match = in_data_r[OH0_MEMBER_LSB+:8] == 8'(i_path_index);
 
   always_ff @(posedge i_clk) begin

@@ -174,7 +174,7 @@ module bl_stripe
       oh0.fas    = FAS_PATTERN;
       oh0.seq    = seq_r;
       oh0.member = 8'(p);
-      oh0.rsv    = '0;
+      oh0.rdef   = '0;
       oh0.id_crc = id_crc(seq_r, 8'(p));
       oh0.jc_new = jc_encode(i_jc_next);
       if (is_oh0) word_data[p] = oh0;

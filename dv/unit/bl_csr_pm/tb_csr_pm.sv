@@ -276,6 +276,9 @@ module tb_csr_pm
     value.resize_timeout = regs[3][15:0];
     value.switch_lead    = regs[3][19:16];
     value.seq_preset     = regs[4][15:0];
+    value.auto_en        = 1'b0;
+    value.auto_holdoff   = 8'd8;
+    value.auto_slope     = 9'd256;
     value.rx_path_enable = regs[5][7:0];
     value.deskew_fixed   = regs[5][8];
     value.ref_member     = regs[5][18:16];
