@@ -1,3 +1,4 @@
 rtl/ctrl/bl_resize_check.sv
 rtl/ctrl/bl_resize_rsp.sv
+rtl/ctrl/bl_resize_auto.sv
 rtl/ctrl/bl_resize.sv
