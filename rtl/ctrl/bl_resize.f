@@ -1,4 +1,6 @@
 rtl/ctrl/bl_resize_check.sv
 rtl/ctrl/bl_resize_rsp.sv
 rtl/ctrl/bl_resize_auto.sv
+rtl/ctrl/bl_resize_ramp.sv
+rtl/ctrl/bl_resize_status.sv
 rtl/ctrl/bl_resize.sv

@@ -1,11 +1,11 @@
 // Resize and membership control of both directions. The requester takes a
-// committed target, checks it, asks the far end with REQ and, on ACK, names
-// the switch frame S. From S the slots ramp at the committed slope, added
-// paths join at S and removed paths leave at a second switch frame after the
-// ramp. A change of the parity field alone goes the same way with PREQ in
-// place of REQ, has no ramp and ends at S. The responder answers the far
-// end's requests from this end's receive state. One message per frame goes
-// each way in the overhead.
+// committed target, or one from the automatic shrink, checks it, asks the
+// far end with REQ and, on ACK, names the switch frame S. From S the slots
+// ramp at the slope, added paths join at S and removed paths leave at a
+// second switch frame after the ramp. A change of the parity field alone
+// goes the same way with PREQ, has no ramp and ends at S. A newly failed
+// path preempts the open reconfiguration. The responder answers the far
+// end's requests from this end's receive state.
 module bl_resize
   import bl_pkg::*;
 #(
@@ -31,6 +31,8 @@ module bl_resize
     input  logic        [NUM_PATHS-1:0] i_rx_in_window,
     input  logic        [NUM_PATHS-1:0] i_rx_members,
     input  par_t                        i_rx_parity,
+    input  report_t                     i_rx_report,
+    input  logic                        i_rx_report_ok,
     output logic        [SLOTS_Q_W-1:0] o_slots_q,
     output logic signed [  SLOTS_Q_W:0] o_slot_step_q,
     output logic        [  SLOTS_W-1:0] o_slots_target,
@@ -42,13 +44,13 @@ module bl_resize
     output logic                        o_switch_armed,
     output msg_t                        o_req_msg,
     output msg_t                        o_rsp_msg,
-    output rsz_status_t                 o_status
+    output rsz_status_t                 o_status,
+    output auto_status_t                o_auto_status
 );
 
   localparam logic [MAX_PATHS-1:0] BUILT = MAX_PATHS'((1 << NUM_PATHS) - 1);
   localparam int unsigned TF_W = 16;
   localparam int unsigned LEAD_MIN = 2;
-  localparam int unsigned STEP_W = SLOPE_W;
   localparam int unsigned HOLD_W = 18;
 
   // Frames after a transmit reset in which no handshake starts: the far
@@ -131,6 +133,7 @@ module bl_resize
   logic                        started_r;
   logic                        handshake_r;
   logic        [  SLOTS_W-1:0] cur_slots_r;
+  logic        [SLOT_FRAC_W-1:0] cur_frac_r;
   logic        [MAX_PATHS-1:0] cur_mask_r;
   logic        [  SLOTS_W-1:0] tgt_slots_r;
   logic        [MAX_PATHS-1:0] tgt_mask_r;
@@ -155,15 +158,23 @@ module bl_resize
   rsz_result_e                 result_r;
   logic                        result_pulse_r;
 
-  // Ramp
-  logic        [SLOTS_Q_W-1:0] slots_q_r;
-  logic        [   STEP_W-1:0] step_r;
-  logic        [SLOTS_Q_W-1:0] rem_first_r;
-  logic        [   STEP_W-1:0] first_r;
-  logic        [SLOTS_Q_W-1:0] after_r;
-  logic        [SLOTS_Q_W-1:0] rem_after_r;
-  logic        [   STEP_W-1:0] following_r;
+  // Automatic requests and preemption
+  logic                        auto_r;
+  logic                        kick_r;
+  logic                        preempt_r;
+  logic                        preempt_sw_r;
+  logic                        pend_r;
+  auto_preempt_e               pend_kind_r;
+  logic                        pend_sw_r;
+
+  // Slots in force, target and ramp
+  logic        [SLOTS_Q_W-1:0] cur_q;
   logic        [SLOTS_Q_W-1:0] tgt_q;
+  logic        [SLOTS_Q_W-1:0] slots_q;
+  logic        [SLOTS_Q_W-1:0] ramp_after;
+  logic                        ramp_last;
+  logic                        ramp_stopping;
+  logic        [  SLOTS_W-1:0] ramp_reach;
 
   // Commit and check
   logic        [  SLOTS_W-1:0] commit_slots;
@@ -174,22 +185,53 @@ module bl_resize
   par_t                        force_par;
   logic                        commit;
   logic                        commit_changes;
+  logic                        commit_parity;
+  logic                        commit_ramp;
   logic                        par_mixed;
   logic        [         15:0] req_arg;
   logic                        check_start;
   logic                        check_done;
   logic                        check_pass;
+  logic                        check_slope_ok;
   logic                        check_busy;
 
-  // Far-end answers and frame events
+  // Decision
+  logic                        dec_due;
+  logic                        dec_new_failed;
+  logic                        dec_valid;
+  logic        [MAX_PATHS-1:0] dec_mask;
+  par_t                        dec_par;
+  logic        [  SLOTS_W-1:0] dec_slots;
+  logic                        dec_par_only;
+  logic                        dec_impossible;
+  logic                        dec_taken;
+  logic                        dec_set_aside;
+  logic        [MAX_PATHS-1:0] dec_failed;
+  logic                        due;
+  logic                        auto_go;
+  logic                        auto_send;
+  logic                        restart_counts;
+
+  // Far-end answers, frame events and the end of a reconfiguration
   logic                        rsp_take;
   logic                        ack_good;
   logic                        nack_good;
   logic                        arm_now;
   logic                        at_switch;
-  logic                        last_step;
   logic        [MAX_PATHS-1:0] mask_at_switch;
+  logic        [MAX_PATHS-1:0] mask_after;
+  logic                        preempt_now;
+  logic                        abort_now;
+  logic                        ev_refuse;
+  logic                        ev_halve;
+  logic                        ev_nack;
+  logic                        ev_timeout;
+  logic                        ev_done;
+  logic                        ev_stop;
+  logic                        ev_remove;
+  logic                        ev_ramp;
 
+  assign cur_q = {cur_slots_r, cur_frac_r};
   assign tgt_q = {tgt_slots_r, SLOT_FRAC_W'(0)};
 
   always_comb begin
@@ -214,9 +256,27 @@ module bl_resize
     par_mixed = started_r && commit_par != par_old_r &&
                 (commit_slots != cur_slots_r || commit_mask != cur_mask_r);
 
+    // A change of the slots ramps, and so does any change but a parity one
+    // while a stopped ramp has left a fraction in force
+    commit_parity = started_r && commit_par != par_old_r;
+    commit_ramp = commit_slots != cur_slots_r || (!commit_parity && cur_frac_r != '0);
+
+    // An automatic request due or open makes software's commits busy
+    due = dec_due || (auto_r && state_r != RQ_IDLE);
+
     // The first commit with slots above zero starts the container
-    if (!started_r) check_start = commit && state_r == RQ_IDLE && commit_slots != '0;
-    else check_start = commit && commit_changes && state_r == RQ_IDLE && !holding_r;
+    if (!started_r) begin
+      check_start = commit && state_r == RQ_IDLE && commit_slots != '0 && !check_busy;
+    end else begin
+      check_start = commit && commit_changes && state_r == RQ_IDLE && !holding_r && !due &&
+                    !check_busy;
+    end
+
+    // The decision's target, once the requester is free and out of the
+    // hold-off. A software commit in the same cycle is refused first.
+    auto_go = state_r == RQ_IDLE && started_r && !holding_r && !check_busy && dec_due &&
+              dec_valid && !(commit && commit_changes);
+    auto_send = auto_go && !dec_impossible;
 
     rsp_take = i_rx_frame && i_rx_rsp_ok;
     req_arg = parity_r ? {tgt_par_r, mask_old_r} : {1'b0, tgt_slots_r, tgt_mask_r};
@@ -229,11 +289,94 @@ module bl_resize
     arm_now = arm_pend_r && !i_tx_frame_start && !start_d_r;
 
     at_switch = i_tx_frame_start && armed_r && seq_ge(i_tx_frame_seq, switch_seq_r);
-    last_step = rem_after_r == '0;
 
     // Growth adds paths at S; a shrink keeps them until the ramp has ended
     mask_at_switch = ramp_r ? (cur_mask_r | tgt_mask_r) : tgt_mask_r;
+    mask_after = (state_r == RQ_SWITCH) ? mask_new_r : mask_old_r;
+
+    // A newly failed path preempts: before the ACK the request is aborted,
+    // after it the armed frames complete and the ramp stops
+    preempt_now = dec_new_failed && !preempt_r && state_r != RQ_IDLE;
+    abort_now = preempt_now && !arm_pend_r &&
+        (state_r == RQ_CHECK || (state_r == RQ_REQ && !ack_good));
+
+    ev_refuse = 1'b0;
+    ev_halve = 1'b0;
+    ev_nack = 1'b0;
+    ev_timeout = 1'b0;
+    ev_done = 1'b0;
+    ev_stop = 1'b0;
+    ev_remove = 1'b0;
+    ev_ramp = 1'b0;
+    case (state_r)
+      RQ_CHECK: begin
+        if (!abort_now && !arm_now && check_done && !(check_pass && check_slope_ok)) begin
+          if (auto_r && check_pass && slope_r > SLOPE_W'(1)) ev_halve = 1'b1;
+          else ev_refuse = 1'b1;
+        end
+      end
+      RQ_REQ: begin
+        if (!arm_pend_r && !ack_good && !abort_now) begin
+          ev_nack = nack_good;
+          ev_timeout = !nack_good && i_tx_frame_start && timer_r <= 16'd1;
+        end
+      end
+      RQ_SWITCH, RQ_RAMP: begin
+        // The step taken now is the last when it lands on the target or a
+        // stop has made it so; then the removal frame E follows unless a
+        // preemption drops it
+        if (state_r == RQ_SWITCH ? at_switch : i_tx_frame_start) begin
+          if (!ramp_r || ramp_last || ramp_stopping) begin
+            if ((!ramp_r || ramp_last) && mask_after == tgt_mask_r) ev_done = 1'b1;
+            else if (preempt_r) ev_stop = 1'b1;
+            else ev_remove = 1'b1;
+          end else begin
+            ev_ramp = 1'b1;
+          end
+        end
+      end
+      RQ_REMOVE: ev_done = at_switch;
+      default: ;
+    endcase
+
+    // Every count starts over when an automatic request fails, and when one
+    // that follows a preemption starts
+    restart_counts = (auto_r && (ev_refuse || ev_nack || ev_timeout)) || (auto_send && pend_r);
   end
+
+  // Decision of the automatic shrink
+  bl_resize_auto #(
+      .NUM_PATHS(NUM_PATHS)
+  ) u_auto (
+      .i_clk           (i_clk),
+      .i_tx_rst_n      (i_tx_rst_n),
+      .i_rx_rst_n      (i_rx_rst_n),
+      .i_auto_en       (i_cfg.auto_en),
+      .i_holdoff       (i_cfg.auto_holdoff),
+      .i_slots_per_path(i_cfg.slots_per_path),
+      .i_rx_frame      (i_rx_frame),
+      .i_rx_report     (i_rx_report),
+      .i_rx_report_ok  (i_rx_report_ok),
+      .i_members       (mask_old_r),
+      .i_parity        (par_old_r),
+      .i_slots         (cur_slots_r),
+      .i_open          (auto_r && state_r != RQ_IDLE),
+      .i_open_removed  (parity_r ? '0 : cur_mask_r & ~tgt_mask_r),
+      .i_preempted     (preempt_now && auto_r),
+      .i_take          (auto_go),
+      .i_restart       (restart_counts),
+      .o_due           (dec_due),
+      .o_new_failed    (dec_new_failed),
+      .o_valid         (dec_valid),
+      .o_mask          (dec_mask),
+      .o_parity        (dec_par),
+      .o_slots         (dec_slots),
+      .o_par_only      (dec_par_only),
+      .o_impossible    (dec_impossible),
+      .o_taken         (dec_taken),
+      .o_set_aside     (dec_set_aside),
+      .o_failed        (dec_failed)
+  );
 
   // Commit checks
   bl_resize_check #(
@@ -243,21 +386,22 @@ module bl_resize
   ) u_check (
       .i_clk           (i_clk),
       .i_rst_n         (i_tx_rst_n),
-      .i_start         (check_start),
+      .i_start         (check_start || kick_r),
       .i_slots         (check_start ? commit_slots : tgt_slots_r),
       .i_mask          (check_start ? commit_mask : tgt_mask_r),
       .i_par           (check_start ? commit_par : tgt_par_r),
-      .i_par_mixed     (par_mixed),
+      .i_par_mixed     (check_start && par_mixed),
       .i_enable        (i_cfg.tx_path_enable),
       .i_slots_per_path(i_cfg.slots_per_path),
       .i_slope         (check_start ? i_cfg.slope : slope_r),
       .i_cm_step_max   (i_cfg.cm_step_max),
-      .i_ramp          (check_start ? commit_slots != cur_slots_r : ramp_r),
+      .i_ramp          (check_start ? commit_ramp : ramp_r),
       .i_tf            (tf_r),
       .i_tf_valid      (tf_valid),
       .o_busy          (check_busy),
       .o_done          (check_done),
-      .o_pass          (check_pass)
+      .o_pass          (check_pass),
+      .o_slope_ok      (check_slope_ok)
   );
 
   // Requester
@@ -267,6 +411,7 @@ module bl_resize
       started_r      <= 1'b0;
       handshake_r    <= 1'b0;
       cur_slots_r    <= '0;
+      cur_frac_r     <= '0;
       cur_mask_r     <= '0;
       tgt_slots_r    <= '0;
       tgt_mask_r     <= '0;
@@ -290,15 +435,23 @@ module bl_resize
       par_new_r      <= '0;
       result_r       <= RSZ_IDLE;
       result_pulse_r <= 1'b0;
-      slots_q_r      <= '0;
-      step_r         <= '0;
+      auto_r         <= 1'b0;
+      kick_r         <= 1'b0;
+      preempt_r      <= 1'b0;
+      preempt_sw_r   <= 1'b0;
+      pend_r         <= 1'b0;
+      pend_kind_r    <= PREEMPT_NONE;
+      pend_sw_r      <= 1'b0;
     end else begin
       result_pulse_r <= 1'b0;
+      kick_r         <= 1'b0;
 
-      // A changed target while busy or holding is refused, the open one runs on
-      if (commit && commit_changes && (state_r != RQ_IDLE || (started_r && holding_r))) begin
+      // A changed target while busy, holding or due is refused, the open one runs on
+      if (commit && commit_changes &&
+          (state_r != RQ_IDLE || (started_r && holding_r) || due || check_busy)) begin
         result_r       <= RSZ_REFUSED;
         result_pulse_r <= 1'b1;
+        if (state_r == RQ_IDLE) auto_r <= 1'b0;
       end
 
       // Arm the schedule: S counts from the frame that started last
@@ -310,19 +463,43 @@ module bl_resize
         arm_pend_r   <= 1'b0;
       end
 
+      if (state_r == RQ_IDLE && !dec_due) pend_r <= 1'b0;
+      if (preempt_now && !abort_now) begin
+        preempt_r    <= 1'b1;
+        preempt_sw_r <= !auto_r;
+      end
+
       case (state_r)
         RQ_IDLE: begin
           if (check_start) begin
             tgt_slots_r <= commit_slots;
             tgt_mask_r  <= commit_mask;
             tgt_par_r   <= commit_par;
-            parity_r    <= started_r && commit_par != par_old_r;
+            parity_r    <= commit_parity;
             slope_r     <= i_cfg.slope;
-            ramp_r      <= commit_slots != cur_slots_r;
-            up_r        <= commit_slots > cur_slots_r;
+            ramp_r      <= commit_ramp;
+            up_r        <= {commit_slots, SLOT_FRAC_W'(0)} > cur_q;
             handshake_r <= started_r;
             result_r    <= RSZ_BUSY;
+            auto_r      <= 1'b0;
+            pend_r      <= 1'b0;
             state_r     <= RQ_CHECK;
+          end else if (auto_go) begin
+            pend_r <= 1'b0;
+            if (!dec_impossible) begin
+              tgt_slots_r <= dec_slots;
+              tgt_mask_r  <= dec_mask;
+              tgt_par_r   <= dec_par;
+              parity_r    <= dec_par_only;
+              slope_r     <= i_cfg.auto_slope;
+              ramp_r      <= !dec_par_only && {dec_slots, SLOT_FRAC_W'(0)} != cur_q;
+              up_r        <= {dec_slots, SLOT_FRAC_W'(0)} > cur_q;
+              handshake_r <= 1'b1;
+              result_r    <= RSZ_BUSY;
+              auto_r      <= 1'b1;
+              kick_r      <= 1'b1;
+              state_r     <= RQ_CHECK;
+            end
           end
         end
 
@@ -330,14 +507,19 @@ module bl_resize
         // container is empty. It ends in DONE without an event, since it
         // is the container's start and not a reconfiguration.
         RQ_CHECK: begin
-          if (arm_now) begin
+          if (abort_now) begin
+            state_r <= RQ_IDLE;
+          end else if (arm_now) begin
             state_r <= RQ_SWITCH;
+          end else if (ev_halve) begin
+            slope_r <= slope_r >> 1;
+            kick_r  <= 1'b1;
+          end else if (ev_refuse) begin
+            result_r       <= RSZ_REFUSED;
+            result_pulse_r <= 1'b1;
+            state_r        <= RQ_IDLE;
           end else if (check_done) begin
-            if (!check_pass) begin
-              result_r       <= RSZ_REFUSED;
-              result_pulse_r <= 1'b1;
-              state_r        <= RQ_IDLE;
-            end else if (!handshake_r) begin
+            if (!handshake_r) begin
               started_r  <= 1'b1;
               arm_pend_r <= 1'b1;
               arm_mask_r <= tgt_mask_r;
@@ -350,8 +532,8 @@ module bl_resize
           end
         end
 
-        // An ACK wins over a timeout in the same cycle, and stops both
-        // the timeout and other answers while the arming waits
+        // An ACK wins over a preemption and a timeout in the same cycle, and
+        // stops all of them and other answers while the arming waits
         RQ_REQ: begin
           if (i_tx_frame_start) timer_r <= timer_r - 1'b1;
           if (arm_now) begin
@@ -362,109 +544,102 @@ module bl_resize
               arm_pend_r <= 1'b1;
               arm_mask_r <= mask_at_switch;
               arm_par_r  <= tgt_par_r;
-            end else if (nack_good) begin
+            end else if (abort_now) begin
+              last_r  <= LAST_ABORT;
+              state_r <= RQ_IDLE;
+            end else if (ev_nack || ev_timeout) begin
               last_r         <= LAST_ABORT;
-              result_r       <= RSZ_NACKED;
-              result_pulse_r <= 1'b1;
-              state_r        <= RQ_IDLE;
-            end else if (i_tx_frame_start && timer_r <= 16'd1) begin
-              last_r         <= LAST_ABORT;
-              result_r       <= RSZ_TIMEOUT;
+              result_r       <= ev_nack ? RSZ_NACKED : RSZ_TIMEOUT;
               result_pulse_r <= 1'b1;
               state_r        <= RQ_IDLE;
             end
           end
         end
 
-        // Waiting for S; the first ramp step is kept ready
-        RQ_SWITCH: begin
-          if (at_switch) begin
+        // Waiting for S, the first ramp step kept ready; then the ramp
+        RQ_SWITCH, RQ_RAMP: begin
+          if (state_r == RQ_SWITCH && at_switch) begin
             mask_old_r <= mask_new_r;
             par_old_r  <= par_new_r;
             armed_r    <= 1'b0;
-            if (ramp_r) begin
-              slots_q_r <= after_r;
-              step_r    <= following_r;
-            end
-            if (ramp_r && !last_step) begin
-              state_r <= RQ_RAMP;
-            end else if (mask_new_r != tgt_mask_r) begin
-              arm_pend_r <= 1'b1;
-              arm_mask_r <= tgt_mask_r;
-              arm_par_r  <= tgt_par_r;
-              state_r    <= RQ_REMOVE;
-            end else begin
-              cur_slots_r    <= tgt_slots_r;
-              cur_mask_r     <= tgt_mask_r;
-              result_r       <= RSZ_DONE;
-              result_pulse_r <= handshake_r;
-              state_r        <= RQ_IDLE;
-              if (handshake_r) last_r <= LAST_SWITCH;
-            end
-          end else if (ramp_r) begin
-            step_r <= first_r;
           end
-        end
-
-        RQ_RAMP: begin
-          if (i_tx_frame_start) begin
-            slots_q_r <= after_r;
-            step_r    <= following_r;
-            if (last_step) begin
-              if (mask_old_r != tgt_mask_r) begin
-                arm_pend_r <= 1'b1;
-                arm_mask_r <= tgt_mask_r;
-                arm_par_r  <= tgt_par_r;
-                state_r    <= RQ_REMOVE;
-              end else begin
-                cur_slots_r    <= tgt_slots_r;
-                cur_mask_r     <= tgt_mask_r;
-                result_r       <= RSZ_DONE;
-                result_pulse_r <= handshake_r;
-                state_r        <= RQ_IDLE;
-                if (handshake_r) last_r <= LAST_SWITCH;
-              end
-            end
+          if (ev_ramp) state_r <= RQ_RAMP;
+          if (ev_remove) begin
+            arm_pend_r <= 1'b1;
+            arm_mask_r <= tgt_mask_r;
+            arm_par_r  <= tgt_par_r;
+            state_r    <= RQ_REMOVE;
           end
         end
 
         // The removal frame E is armed first, then awaited
         RQ_REMOVE: begin
           if (at_switch) begin
-            mask_old_r     <= mask_new_r;
-            par_old_r      <= par_new_r;
-            armed_r        <= 1'b0;
-            cur_slots_r    <= tgt_slots_r;
-            cur_mask_r     <= tgt_mask_r;
-            result_r       <= RSZ_DONE;
-            result_pulse_r <= handshake_r;
-            state_r        <= RQ_IDLE;
-            if (handshake_r) last_r <= LAST_SWITCH;
+            mask_old_r <= mask_new_r;
+            par_old_r  <= par_new_r;
+            armed_r    <= 1'b0;
           end
         end
 
         default: state_r <= RQ_IDLE;
       endcase
+
+      // The end of a reconfiguration
+      if (ev_done) begin
+        cur_slots_r    <= tgt_slots_r;
+        cur_mask_r     <= tgt_mask_r;
+        result_r       <= RSZ_DONE;
+        result_pulse_r <= handshake_r;
+        state_r        <= RQ_IDLE;
+        if (ramp_r) cur_frac_r <= '0;
+        if (handshake_r) last_r <= LAST_SWITCH;
+      end
+
+      // A stopped ramp keeps the slots it reached and the members in force
+      if (ev_stop) begin
+        cur_slots_r    <= ramp_after[SLOTS_Q_W-1:SLOT_FRAC_W];
+        cur_frac_r     <= ramp_after[SLOT_FRAC_W-1:0];
+        cur_mask_r     <= mask_after;
+        result_r       <= RSZ_PREEMPTED;
+        result_pulse_r <= 1'b1;
+        state_r        <= RQ_IDLE;
+        if (handshake_r) last_r <= LAST_SWITCH;
+      end
+
+      if (abort_now) begin
+        result_r       <= RSZ_PREEMPTED;
+        result_pulse_r <= 1'b1;
+      end
+
+      // A preemption is reported by the automatic request that follows it
+      if (abort_now || ev_stop || (ev_done && (preempt_r || preempt_now))) begin
+        pend_r      <= 1'b1;
+        pend_sw_r   <= preempt_r ? preempt_sw_r : !auto_r;
+        pend_kind_r <= abort_now ? PREEMPT_ABORTED : ev_stop ? PREEMPT_STOPPED : PREEMPT_WAITED;
+      end
+      if (abort_now || ev_stop || ev_done || ev_refuse || ev_nack || ev_timeout) preempt_r <= 1'b0;
     end
   end
 
-  // Ramp steps worked out ahead, one operation per stage. Frame starts are
-  // far enough apart for these to settle between them.
-  always_ff @(posedge i_clk) begin
-    if (!i_tx_rst_n) begin
-      rem_first_r <= '0;
-      first_r     <= '0;
-      after_r     <= '0;
-      rem_after_r <= '0;
-      following_r <= '0;
-    end else begin
-      rem_first_r <= up_r ? tgt_q - slots_q_r : slots_q_r - tgt_q;
-      first_r     <= (rem_first_r < SLOTS_Q_W'(slope_r)) ? STEP_W'(rem_first_r) : slope_r;
-      after_r     <= up_r ? slots_q_r + SLOTS_Q_W'(step_r) : slots_q_r - SLOTS_Q_W'(step_r);
-      rem_after_r <= up_r ? tgt_q - after_r : after_r - tgt_q;
-      following_r <= (rem_after_r < SLOTS_Q_W'(slope_r)) ? STEP_W'(rem_after_r) : slope_r;
-    end
-  end
+  // Slot ramp
+  bl_resize_ramp u_ramp (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_tx_rst_n),
+      .i_frame_start(i_tx_frame_start),
+      .i_target     (tgt_q),
+      .i_up         (up_r),
+      .i_slope      (slope_r),
+      .i_show       (state_r == RQ_SWITCH && ramp_r),
+      .i_switch     (state_r == RQ_SWITCH && ramp_r && at_switch),
+      .i_run        (state_r == RQ_RAMP),
+      .i_stop       (preempt_r),
+      .o_slots_q    (slots_q),
+      .o_step_q     (o_slot_step_q),
+      .o_after      (ramp_after),
+      .o_last       (ramp_last),
+      .o_stopping   (ramp_stopping),
+      .o_reach      (ramp_reach)
+  );
 
   // ---------------------------------------------------------------------
   // Messages of the request channel
@@ -519,9 +694,40 @@ module bl_resize
   );
 
   // ---------------------------------------------------------------------
+  // Status of the automatic shrink
+  // ---------------------------------------------------------------------
+  bl_resize_status u_status (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_tx_rst_n),
+      .i_auto         (auto_r),
+      .i_open         (state_r != RQ_IDLE),
+      .i_due          (due),
+      .i_done         (ev_done),
+      .i_refused      (ev_refuse),
+      .i_nacked       (ev_nack),
+      .i_timeout      (ev_timeout),
+      .i_preempted    (abort_now || ev_stop),
+      .i_take         (auto_go),
+      .i_members      (cur_mask_r),
+      .i_target_mask  (dec_mask),
+      .i_target_slots (dec_slots),
+      .i_par_only     (dec_par_only),
+      .i_impossible   (dec_impossible),
+      .i_pend         (pend_r),
+      .i_pend_kind    (pend_kind_r),
+      .i_pend_sw      (pend_sw_r),
+      .i_report_taken (dec_taken),
+      .i_set_aside    (dec_set_aside),
+      .i_rx_frame     (i_rx_frame),
+      .i_rx_report    (i_rx_report),
+      .i_rx_report_ok (i_rx_report_ok),
+      .o_auto_status  (o_auto_status)
+  );
+
+  // ---------------------------------------------------------------------
   // Outputs
   // ---------------------------------------------------------------------
-  assign o_slots_q = slots_q_r;
+  assign o_slots_q = slots_q;
   assign o_mask_old = mask_old_r;
   assign o_mask_new = armed_r ? mask_new_r : mask_old_r;
   assign o_par_old = par_old_r;
@@ -529,30 +735,23 @@ module bl_resize
   assign o_switch_seq = switch_seq_r;
   assign o_switch_armed = armed_r;
 
-  // The first step shows from the arming on, so that bl_gmp_ctl can plan
-  // JC(S) with it in frame S - 2
+  // A refused or aborted target never reaches the prediction, and a
+  // stopping ramp shows where its last step lands
   always_comb begin
-    o_slot_step_q = '0;
-    if (state_r == RQ_RAMP) begin
-      o_slot_step_q = up_r ? $signed({1'b0, SLOTS_Q_W'(step_r)}) :
-          -$signed({1'b0, SLOTS_Q_W'(step_r)});
-    end else if (state_r == RQ_SWITCH && ramp_r) begin
-      o_slot_step_q = up_r ? $signed({1'b0, SLOTS_Q_W'(first_r)}) :
-          -$signed({1'b0, SLOTS_Q_W'(first_r)});
+    o_slots_target = cur_slots_r;
+    if (state_r == RQ_SWITCH || state_r == RQ_RAMP || state_r == RQ_REMOVE) begin
+      o_slots_target = ramp_stopping ? ramp_reach : tgt_slots_r;
     end
   end
-
-  // A refused or aborted target never reaches the prediction
-  assign o_slots_target = (state_r == RQ_SWITCH || state_r == RQ_RAMP || state_r == RQ_REMOVE) ?
-      tgt_slots_r : cur_slots_r;
 
   always_comb begin
     o_status              = '0;
     o_status.result       = result_r;
     o_status.result_pulse = result_pulse_r;
-    o_status.busy         = state_r != RQ_IDLE;
+    o_status.auto_req     = auto_r;
+    o_status.busy         = state_r != RQ_IDLE || due || check_busy;
     o_status.far_busy     = far_open;
-    o_status.slots_now    = slots_q_r;
+    o_status.slots_now    = slots_q;
     o_status.tx_members   = mask_old_r;
     o_status.tx_parity    = par_old_r;
   end
@@ -573,7 +772,7 @@ module bl_resize
   end
 
   logic unused_far;
-  assign unused_far = far_switch_known ^ ^far_switch_seq ^ check_busy;
+  assign unused_far = far_switch_known ^ ^far_switch_seq ^ ^dec_failed;
 
   initial begin
     assert (NUM_PATHS == 1 || NUM_PATHS == 2 || NUM_PATHS == 4 || NUM_PATHS == 8)
@@ -590,7 +789,8 @@ module bl_resize
   a_frame_spacing :
   assume property (p_frame_spacing);
 
-  // One open reconfiguration: its target and number stay put until it ends
+  // One open reconfiguration: its target and number stay put until it ends,
+  // and the slope of an automatic request only halves while it is checked
   logic open_now;
   logic asked_now;
   assign open_now  = state_r != RQ_IDLE;
@@ -600,11 +800,19 @@ module bl_resize
     @(posedge i_clk) disable iff (!i_tx_rst_n || !reset_seen_r[1]) open_now && $past(
         open_now
     ) |-> $stable(
-        {tgt_slots_r, tgt_mask_r, tgt_par_r, parity_r, slope_r}
+        {tgt_slots_r, tgt_mask_r, tgt_par_r, parity_r, auto_r}
     );
   endproperty
   a_target_held :
   assert property (p_target_held);
+
+  property p_slope_held;
+    @(posedge i_clk) disable iff (!i_tx_rst_n || !reset_seen_r[1])
+      open_now && $past(open_now) && !$stable(slope_r) |->
+      auto_r && state_r == RQ_CHECK && slope_r == $past(slope_r) >> 1 && $past(slope_r) > 1;
+  endproperty
+  a_slope_held :
+  assert property (p_slope_held);
 
   property p_txn_held;
     @(posedge i_clk) disable iff (!i_tx_rst_n || !reset_seen_r[1]) asked_now && $past(
@@ -616,10 +824,26 @@ module bl_resize
   a_txn_held :
   assert property (p_txn_held);
 
+  // A request starts only while none is open and none is due, and a
+  // software commit never starts one while an automatic one is due
+  property p_one_start;
+    @(posedge i_clk) disable iff (!i_tx_rst_n || !reset_seen_r[0])
+      check_start || auto_go |-> state_r == RQ_IDLE && !(check_start && auto_go) && !check_busy;
+  endproperty
+  a_one_start :
+  assert property (p_one_start);
+
+  property p_software_not_due;
+    @(posedge i_clk) disable iff (!i_tx_rst_n || !reset_seen_r[0])
+      check_start && started_r |-> !due;
+  endproperty
+  a_software_not_due :
+  assert property (p_software_not_due);
+
   // The ramp moves only in the cycle after a frame start
   property p_ramp_after_frame_start;
     @(posedge i_clk) disable iff (!i_tx_rst_n || !reset_seen_r[1]) !$stable(
-        slots_q_r
+        slots_q
     ) |-> $past(
         i_tx_frame_start
     );
@@ -631,23 +855,33 @@ module bl_resize
   property p_ramp_bounded;
     @(posedge i_clk) disable iff (!i_tx_rst_n || !reset_seen_r[0])
       (state_r == RQ_SWITCH || state_r == RQ_RAMP) && ramp_r |->
-      (up_r ? slots_q_r <= tgt_q : slots_q_r >= tgt_q);
+      (up_r ? slots_q <= tgt_q : slots_q >= tgt_q);
   endproperty
   a_ramp_bounded :
   assert property (p_ramp_bounded);
 
+  // Outside a ramp the slots are those in force, whose fraction is zero
+  // except where a stopped ramp left one
   property p_idle_slots;
     @(posedge i_clk) disable iff (!i_tx_rst_n || !reset_seen_r[0])
-      state_r == RQ_IDLE || state_r == RQ_CHECK || state_r == RQ_REQ |->
-      slots_q_r == {cur_slots_r, SLOT_FRAC_W'(0)};
+      state_r == RQ_IDLE || state_r == RQ_CHECK || state_r == RQ_REQ |-> slots_q == cur_q;
   endproperty
   a_idle_slots :
   assert property (p_idle_slots);
 
-  // A step never exceeds the committed slope
+  property p_fraction_from_stop;
+    @(posedge i_clk) disable iff (!i_tx_rst_n || !reset_seen_r[1])
+      cur_frac_r != '0 && !$stable(cur_frac_r) |-> $past(ev_stop);
+  endproperty
+  a_fraction_from_stop :
+  assert property (p_fraction_from_stop);
+
+  // A step never exceeds the slope
   property p_step_bounded;
     @(posedge i_clk) disable iff (!i_tx_rst_n || !reset_seen_r[0])
-      o_slot_step_q != '0 |-> step_r <= slope_r;
+      o_slot_step_q != '0 |->
+      o_slot_step_q <= $signed({1'b0, SLOTS_Q_W'(slope_r)}) &&
+      -o_slot_step_q <= $signed({1'b0, SLOTS_Q_W'(slope_r)});
   endproperty
   a_step_bounded :
   assert property (p_step_bounded);
@@ -664,6 +898,22 @@ module bl_resize
   endproperty
   a_switch_lead :
   assert property (p_switch_lead);
+
+  // An armed S or E always completes: a schedule is armed once it is
+  // pending, and disarmed only by its own frame
+  property p_armed_completes;
+    @(posedge i_clk) disable iff (!i_tx_rst_n || !reset_seen_r[1])
+      $fell(armed_r) |-> $past(at_switch);
+  endproperty
+  a_armed_completes :
+  assert property (p_armed_completes);
+
+  property p_pending_arms;
+    @(posedge i_clk) disable iff (!i_tx_rst_n || !reset_seen_r[1])
+      $fell(arm_pend_r) |-> armed_r && $past(arm_now);
+  endproperty
+  a_pending_arms :
+  assert property (p_pending_arms);
 
   // The masks and the parity change only right after frame S has started
   property p_mask_at_switch;
@@ -683,7 +933,7 @@ module bl_resize
     ) == RQ_REQ |-> $stable(
         {mask_old_r, par_old_r}
     ) && $stable(
-        slots_q_r
+        slots_q
     ) && !armed_r;
   endproperty
   a_abort_keeps_config :
@@ -691,7 +941,8 @@ module bl_resize
 
   property p_result_pulse;
     @(posedge i_clk) disable iff (!i_tx_rst_n || !reset_seen_r[0])
-      result_pulse_r |-> result_r inside {RSZ_DONE, RSZ_REFUSED, RSZ_NACKED, RSZ_TIMEOUT};
+      result_pulse_r |->
+      result_r inside {RSZ_DONE, RSZ_REFUSED, RSZ_NACKED, RSZ_TIMEOUT, RSZ_PREEMPTED};
   endproperty
   a_result_pulse :
   assert property (p_result_pulse);
@@ -722,6 +973,35 @@ module bl_resize
   endproperty
   a_parity_apart :
   assert property (p_parity_apart);
+
+  // An automatic request keeps a data member, removes only members in
+  // force, and asks for no more slots than those in force and than what
+  // the remaining members carry
+  property p_auto_keeps_member;
+    @(posedge i_clk) disable iff (!i_tx_rst_n || !reset_seen_r[0])
+      auto_r && open_now |-> tgt_mask_r != '0 && (tgt_mask_r & ~cur_mask_r) == '0;
+  endproperty
+  a_auto_keeps_member :
+  assert property (p_auto_keeps_member);
+
+  property p_auto_slots;
+    @(posedge i_clk) disable iff (!i_tx_rst_n || !reset_seen_r[0])
+      auto_send |-> {dec_slots, SLOT_FRAC_W'(0)} <= cur_q &&
+      16 * int'(dec_slots) <= int'(i_cfg.slots_per_path) * int'(popcount8(dec_mask)) &&
+      (dec_par_only ? dec_mask == cur_mask_r && dec_slots == cur_slots_r : dec_slots != '0);
+  endproperty
+  a_auto_slots :
+  assert property (p_auto_slots);
+
+  // A preemption ends the open reconfiguration: aborted before the ACK,
+  // otherwise at its next armed frame or ramp step
+  property p_preempt_ends;
+    @(posedge i_clk) disable iff (!i_tx_rst_n || !reset_seen_r[0])
+      preempt_r |-> state_r inside {RQ_REQ, RQ_CHECK, RQ_SWITCH, RQ_RAMP, RQ_REMOVE} &&
+      (state_r inside {RQ_REQ, RQ_CHECK} -> arm_pend_r);
+  endproperty
+  a_preempt_ends :
+  assert property (p_preempt_ends);
 `endif
 
 endmodule

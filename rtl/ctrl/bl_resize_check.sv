@@ -1,6 +1,8 @@
 // Commit checks of a reconfiguration request: limits, parity, capacity and slope.
 // The two products (member count x slots per path, 25 x slope x T_f) are
 // formed by shift and add over a few cycles, since a commit needs no speed.
+// The slope verdict comes apart from the others, so that a caller can try
+// again with a gentler slope.
 module bl_resize_check
   import bl_pkg::*;
 #(
@@ -24,7 +26,8 @@ module bl_resize_check
     input  logic                        i_tf_valid,
     output logic                        o_busy,
     output logic                        o_done,
-    output logic                        o_pass
+    output logic                        o_pass,
+    output logic                        o_slope_ok
 );
 
   localparam logic [MAX_PATHS-1:0] BUILT = MAX_PATHS'((1 << NUM_PATHS) - 1);
@@ -65,6 +68,7 @@ module bl_resize_check
   logic      [               1:0] settle_r;
   logic                           done_r;
   logic                           pass_r;
+  logic                           slope_ok_r;
   logic      [       LIMIT_W-1:0] limit;
   logic                           capacity_ok;
   logic                           slope_ok;
@@ -72,15 +76,13 @@ module bl_resize_check
   // Limits that need no arithmetic
   function automatic logic plain_ok(input logic [SLOTS_W-1:0] slots,
                                     input logic [MAX_PATHS-1:0] mask, input par_t par,
-                                    input logic par_mixed, input logic [MAX_PATHS-1:0] enable,
-                                    input logic [SLOPE_W-1:0] slope, input logic ramp);
+                                    input logic par_mixed, input logic [MAX_PATHS-1:0] enable);
     logic                 ok;
     logic [MAX_PATHS-1:0] par_path;
     par_path = par_onehot(par);
     ok = 32'(slots) <= MAX_SLOTS;
     if (slots != '0 && mask == '0) ok = 1'b0;
     if ((mask & ~BUILT) != '0 || (mask & ~enable) != '0) ok = 1'b0;
-    if (ramp && (slope == '0 || 32'(slope) > SLOPE_ONE)) ok = 1'b0;
 
     // Parity path: built, enabled and not a data member, beside at least one
     if (par.valid && ((par_path & ~BUILT) != '0 || (par_path & ~enable) != '0)) ok = 1'b0;
@@ -117,12 +119,13 @@ module bl_resize_check
       settle_r   <= '0;
       done_r     <= 1'b0;
       pass_r     <= 1'b0;
+      slope_ok_r <= 1'b0;
     end else begin
       done_r <= 1'b0;
       case (state_r)
         CK_IDLE: begin
           if (i_start) begin
-            plain_ok_r <= plain_ok(i_slots, i_mask, i_par, i_par_mixed, i_enable, i_slope, i_ramp);
+            plain_ok_r <= plain_ok(i_slots, i_mask, i_par, i_par_mixed, i_enable);
             settle_r   <= '0;
             state_r    <= CK_SETTLE;
           end
@@ -144,7 +147,8 @@ module bl_resize_check
 
         default: begin
           done_r  <= 1'b1;
-          pass_r  <= plain_ok_r && capacity_ok && (!i_ramp || slope_ok);
+          pass_r     <= plain_ok_r && capacity_ok;
+          slope_ok_r <= !i_ramp || slope_ok;
           state_r <= CK_IDLE;
         end
       endcase
@@ -189,11 +193,13 @@ module bl_resize_check
   // (cm_step_max - 8) x 288 x 256 = (cm_step_max - 8) x 9 x 2^13
   assign limit = {step_room_r, 13'b0};
   assign capacity_ok = (CAP_W + 1)'({i_slots, 4'b0000}) <= (CAP_W + 1)'(cap_r);
-  assign slope_ok = !step_neg_r && (PROD_W + 1)'(prod_r) <= (PROD_W + 1)'(limit);
+  assign slope_ok = i_slope != '0 && 32'(i_slope) <= SLOPE_ONE && !step_neg_r &&
+      (PROD_W + 1)'(prod_r) <= (PROD_W + 1)'(limit);
 
   assign o_busy = state_r != CK_IDLE;
   assign o_done = done_r;
   assign o_pass = pass_r;
+  assign o_slope_ok = slope_ok_r;
 
   // ---------------------------------------------------------------------
   // Assertions
