@@ -167,6 +167,8 @@ module bl_fv_resize
         .i_rx_in_window  (i_in_window[e]),
         .i_rx_members    (mask_old[1-e][NUM_PATHS-1:0]),
         .i_rx_parity     (par_old[1-e]),
+        .i_rx_report     ('0),
+        .i_rx_report_ok  (1'b0),
         .o_slots_q       (slots_q[e]),
         .o_slots_target  (),
         .o_slot_step_q   (),
@@ -178,7 +180,8 @@ module bl_fv_resize
         .o_switch_armed  (switch_armed[e]),
         .o_req_msg       (req_msg[e]),
         .o_rsp_msg       (rsp_msg[e]),
-        .o_status        (status[e])
+        .o_status        (status[e]),
+        .o_auto_status   ()
     );
   end
 
@@ -480,12 +483,12 @@ module bl_fv_resize
     assign up = g_end[d].u_resize.up_r;
     assign timer = g_end[d].u_resize.timer_r;
     assign slope = g_end[d].u_resize.slope_r;
-    assign step = g_end[d].u_resize.step_r;
+    assign step = g_end[d].u_resize.u_ramp.step_r;
     assign cur_slots = g_end[d].u_resize.cur_slots_r;
     assign unit_tgt_slots = g_end[d].u_resize.tgt_slots_r;
     assign cur_mask = g_end[d].u_resize.cur_mask_r;
     assign unit_tgt_mask = g_end[d].u_resize.tgt_mask_r;
-    assign slots_now = g_end[d].u_resize.slots_q_r;
+    assign slots_now = g_end[d].u_resize.u_ramp.slots_q_r;
     assign last_seq = g_end[d].u_resize.last_seq_r;
     assign tf_seen = g_end[d].u_resize.tf_seen_r;
     assign check_state = g_end[d].u_resize.u_check.state_r;
@@ -536,6 +539,13 @@ module bl_fv_resize
     // Phase of the requester and of its check
     always_comb begin
       inv_phase[d] = slope_ok || state == ST_IDLE;
+
+      // The harness leaves the automatic shrink off, so nothing is
+      // automatic, preempted or stopped
+      if (g_end[d].u_resize.auto_r || g_end[d].u_resize.kick_r || g_end[d].u_resize.preempt_r ||
+          g_end[d].u_resize.cur_frac_r != '0 || g_end[d].u_resize.u_ramp.stop_r) begin
+        inv_phase[d] = 1'b0;
+      end
       case (state)
         ST_IDLE: begin
           if (armed || arm_pend || !idle_slots || !check_idle) inv_phase[d] = 1'b0;
