@@ -43,6 +43,9 @@ module tb_bl_resize;
   msg_t                        req_msg     [2];
   msg_t                        rsp_msg     [2];
   rsz_status_t                 status      [2];
+  report_t                     rx_report   [2];
+  logic                        rx_report_ok[2];
+  auto_status_t                auto_status [2];
 
   // Each responder's view of the far end's switch frame
   logic                        far_known   [2];
@@ -71,6 +74,8 @@ module tb_bl_resize;
         .i_rx_in_window  (in_window[e]),
         .i_rx_members    (rx_members[e]),
         .i_rx_parity     (rx_parity[e]),
+        .i_rx_report     (rx_report[e]),
+        .i_rx_report_ok  (rx_report_ok[e]),
         .o_slots_q       (slots_q[e]),
         .o_slot_step_q   (slot_step_q[e]),
         .o_slots_target  (slots_target[e]),
@@ -82,7 +87,8 @@ module tb_bl_resize;
         .o_switch_armed  (switch_armed[e]),
         .o_req_msg       (req_msg[e]),
         .o_rsp_msg       (rsp_msg[e]),
-        .o_status        (status[e])
+        .o_status        (status[e]),
+        .o_auto_status   (auto_status[e])
     );
 
     assign far_known[e] = u_dut.u_rsp.o_switch_known;
@@ -114,6 +120,16 @@ module tb_bl_resize;
   bit forge_on[2];  // frames from e carry forge_msg on the request channel
   msg_t forge_msg[2];
   bit hold_rx[2];  // the receive members and parity of e are set by the test
+
+  // Failure reports: rep_of[x] is what end x's receiver reports about the
+  // paths it receives, sent in x's frames. dark[e] are the transmit paths of
+  // e that the far end finds invalid at its read pointer.
+  report_t rep_of[2];
+  logic [MAX_PATHS-1:0] dark[2];
+  bit far_aligned[2];  // the far end's receiver of e's frames is aligned
+  bit rt_frozen[2];  // the far end repeats the RT of its last report on e
+  int unsigned report_corrupt_permille[2];  // the report of a frame to e fails its check
+  int unsigned judged[2];  // frames of e judged by the far end
   bit strict_agreement;
   bit model_commits;  // results are checked against the commit rules
   bit taken_model[2];
@@ -127,6 +143,8 @@ module tb_bl_resize;
     logic [MAX_PATHS-1:0]  mask;
     par_t                  par;
     bit                    lost;
+    report_t               report;
+    bit                    report_bad;
   } flight_t;
 
   flight_t in_flight[2][$];
@@ -194,14 +212,18 @@ module tb_bl_resize;
         fl.rsp  = msg_encode(rsp_msg[e]);
         fl.mask = mask_old[e];
         fl.par  = par_old[e];
+        fl.report = rep_of[e];
+        fl.report_bad = chance(report_corrupt_permille[F]);
         if (chance(corrupt_permille[e])) fl.req[$urandom%MSG_WIRE_W] ^= 1'b1;
         if (chance(corrupt_permille[e])) fl.rsp[$urandom%MSG_WIRE_W] ^= 1'b1;
         in_flight[e].push_back(fl);
       end
 
-      rx_frame[F]  <= 1'b0;
-      rx_req_ok[F] <= 1'b0;
-      rx_rsp_ok[F] <= 1'b0;
+      rx_frame[F]     <= 1'b0;
+      rx_req_ok[F]    <= 1'b0;
+      rx_rsp_ok[F]    <= 1'b0;
+      rx_report_ok[F] <= 1'b0;
+      if (!rx_rst_n[F]) rep_of[F] <= '0;
       // The receive members and parity follow the JC of the frames that arrive
       if (!rx_rst_n[F] && !hold_rx[F]) begin
         rx_members[F] <= '0;
@@ -225,6 +247,17 @@ module tb_bl_resize;
           rx_req_ok[F]  <= msg_crc_ok(fl.req);
           rx_rsp_msg[F] <= msg_t'(fl.rsp[MSG_WIRE_W-1:16]);
           rx_rsp_ok[F]  <= msg_crc_ok(fl.rsp);
+          rx_report[F]  <= fl.report;
+          rx_report_ok[F] <= !fl.report_bad;
+          // The far end judges every frame of e that leaves its deskew
+          if (far_aligned[e]) begin
+            rep_of[F].rv   <= 1'b1;
+            rep_of[F].rt   <= rt_frozen[e] ? rep_of[F].rt : !rep_of[F].rt;
+            rep_of[F].rdef <= dark[e] & BUILT;
+            judged[e]      <= judged[e] + 1;
+          end else begin
+            rep_of[F].rv <= 1'b0;
+          end
           agreement_check(e, fl.seq, msg_crc_ok(fl.req), 1'b0);
         end
       end
@@ -1867,6 +1900,14 @@ module tb_bl_resize;
       forge_on[e]           = 1'b0;
       forge_msg[e]          = '0;
       hold_rx[e]            = 1'b0;
+      rep_of[e]             = '0;
+      rx_report[e]          = '0;
+      rx_report_ok[e]       = 1'b0;
+      dark[e]               = '0;
+      far_aligned[e]        = 1'b1;
+      rt_frozen[e]          = 1'b0;
+      report_corrupt_permille[e] = 0;
+      judged[e]             = 0;
       traj_on[e]            = 1'b0;
       agreed_slots[e]       = '0;
       agreed_mask[e]        = '0;
