@@ -130,6 +130,7 @@ module tb_bl_resize;
   bit rt_frozen[2];  // the far end repeats the RT of its last report on e
   int unsigned report_corrupt_permille[2];  // the report of a frame to e fails its check
   int unsigned judged[2];  // frames of e judged by the far end
+  int dark_frames[2];  // judged frames left that see dark[e], or -1 for every one
   bit strict_agreement;
   bit model_commits;  // results are checked against the commit rules
   bit taken_model[2];
@@ -253,8 +254,9 @@ module tb_bl_resize;
           if (far_aligned[e]) begin
             rep_of[F].rv   <= 1'b1;
             rep_of[F].rt   <= rt_frozen[e] ? rep_of[F].rt : !rep_of[F].rt;
-            rep_of[F].rdef <= dark[e] & BUILT;
+            rep_of[F].rdef <= (dark_frames[e] != 0) ? dark[e] & BUILT : '0;
             judged[e]      <= judged[e] + 1;
+            if (dark_frames[e] > 0) dark_frames[e] <= dark_frames[e] - 1;
           end else begin
             rep_of[F].rv <= 1'b0;
           end
@@ -274,6 +276,7 @@ module tb_bl_resize;
   par_t                        want_par     [2];
   logic        [  SLOPE_W-1:0] want_slope   [2];
   logic        [  SLOTS_W-1:0] agreed_slots [2];
+  logic        [          7:0] agreed_frac  [2];  // left by a ramp stopped by a preemption
   logic        [MAX_PATHS-1:0] agreed_mask  [2];
   par_t                        agreed_par   [2];
   bit                          open         [2];
@@ -292,6 +295,17 @@ module tb_bl_resize;
   bit                          gap          [2];
   int                          switch_at    [2];  // sequence number of the last switch at S
 
+  // Preemption of the open reconfiguration as the testbench expects it: the
+  // cycle it was seen, and for a ramp the slots that its last step reaches
+  bit                          pre_seen     [2];
+  int unsigned                 pre_cycle    [2];
+  bit                          stop_fixed   [2];
+  int                          stop_end     [2];
+  bit                          stop_up      [2];
+  auto_preempt_e               last_pre_kind[2];  // how the last preempted one ended
+  bit                          last_pre_sw  [2];
+  bit                          auto_open_tb [2];  // the open reconfiguration is automatic
+
   function automatic int unsigned ramp_frames(input logic [SLOTS_W-1:0] from_slots,
                                               input logic [SLOTS_W-1:0] to_slots,
                                               input logic [SLOPE_W-1:0] slope);
@@ -299,6 +313,17 @@ module tb_bl_resize;
     delta = (from_slots > to_slots) ? (from_slots - to_slots) : (to_slots - from_slots);
     if (delta == 0 || slope == 0) return 0;
     return (delta * 256 + slope - 1) / slope;
+  endfunction
+
+  // The same from slots in force that may hold a fraction
+  function automatic int unsigned ramp_frames_q(input logic [SLOTS_Q_W-1:0] from_q,
+                                                input logic [SLOTS_W-1:0] to_slots,
+                                                input int unsigned slope);
+    int unsigned delta;
+    delta = (int'(from_q) > int'(to_slots) * 256) ? int'(from_q) - int'(to_slots) * 256 :
+        int'(to_slots) * 256 - int'(from_q);
+    if (delta == 0 || slope == 0) return 0;
+    return (delta + slope - 1) / slope;
   endfunction
 
   function automatic int unsigned lead_of(input int unsigned e);
@@ -367,14 +392,27 @@ module tb_bl_resize;
         // it, must be a ramp step toward the target. While S is armed it is
         // the first step, due at the frame start of S.
         if (start_prev) begin
+          int shown;
           step_told <= (switch_armed[e] && frame_seq[e] + 1'b1 != switch_seq[e]) ? '0 :
               slot_step_q[e];
           step_known <= 1'b1;
-          if (slot_step_q[e] != 0 && slots_target[e] != want_slots[e])
+
+          // Where a preemption stops the ramp, the target shown is where its
+          // last step lands, rounded toward the ramp's target
+          shown = int'(want_slots[e]);
+          if (pre_seen[e] && cycle >= pre_cycle[e] + 2 &&
+              (stop_fixed[e] || switch_armed[e] || slot_step_q[e] != 0)) begin
+            int last;
+            bit up;
+            last = stop_fixed[e] ? stop_end[e] : int'(slots_q[e]) + int'(slot_step_q[e]);
+            up = stop_fixed[e] ? stop_up[e] : want_slots[e] > slots_q[e][SLOTS_Q_W-1:SLOT_FRAC_W];
+            shown = up ? (last + 255) / 256 : last / 256;
+          end
+          if (slot_step_q[e] != 0 && int'(slots_target[e]) != shown)
             fail($sformatf(
                  "end %0d: ramp toward %0d slots with the target %0d shown",
                  e,
-                 want_slots[e],
+                 shown,
                  slots_target[e]
                  ));
           if (slot_step_q[e] != 0) begin
@@ -404,7 +442,7 @@ module tb_bl_resize;
 
         // Ordering: added paths are in before the ramp moves, removed paths
         // stay until it has ended
-        if (open[e] && slots_q[e] != {agreed_slots[e], 8'h00} &&
+        if (open[e] && slots_q[e] != {agreed_slots[e], agreed_frac[e]} &&
             slots_q[e] != {want_slots[e], 8'h00} &&
             mask_old[e] != (agreed_mask[e] | want_mask[e]))
           fail($sformatf(
@@ -490,7 +528,26 @@ module tb_bl_resize;
 
     // Results: done lands on the target, the others keep the configuration
     always @(posedge clk) begin
+      // A preemption seen before a frame start, with S armed or the ramp
+      // running, makes the step shown after that frame start the last one
+      if (tx_rst_n[e] && start_prev && pre_seen[e] && !stop_fixed[e] &&
+          cycle >= pre_cycle[e] + 2 && (switch_armed[e] || slot_step_q[e] != 0 ||
+                                        (status[e].result_pulse && status[e].result == RSZ_PREEMPTED))) begin
+        stop_fixed[e] = 1'b1;
+        stop_end[e]   = int'(slots_q[e]) + int'(slot_step_q[e]);
+        stop_up[e]    = want_slots[e] > slots_q[e][SLOTS_Q_W-1:SLOT_FRAC_W];
+      end
+
       if (tx_rst_n[e] && status[e].result_pulse) begin
+        if (pre_seen[e]) begin
+          last_pre_sw[e] = !auto_open_tb[e];
+          if (status[e].result == RSZ_DONE) last_pre_kind[e] = PREEMPT_WAITED;
+          else if (status[e].result == RSZ_PREEMPTED)
+            last_pre_kind[e] = stop_fixed[e] ? PREEMPT_STOPPED : PREEMPT_ABORTED;
+          else fail($sformatf("end %0d: result %s after a preemption", e, status[e].result.name()));
+        end else if (status[e].result == RSZ_PREEMPTED) begin
+          fail($sformatf("end %0d: preempted with no newly failed path", e));
+        end
         results[e] <= results[e] + 1;
         last_result[e] <= status[e].result;
         outcome_count[e][status[e].result] <= outcome_count[e][status[e].result] + 1;
@@ -508,10 +565,26 @@ module tb_bl_resize;
                  want_par[e]
                  ));
           agreed_slots[e] <= want_slots[e];
+          agreed_frac[e]  <= '0;
           agreed_mask[e]  <= want_mask[e];
           agreed_par[e]   <= want_par[e];
+        end else if (status[e].result == RSZ_PREEMPTED && stop_fixed[e]) begin
+          // A stopped ramp keeps the slots it reached and the members in force
+          if (int'(slots_q[e]) != stop_end[e] || mask_old[e] != (agreed_mask[e] | want_mask[e]) ||
+              par_old[e] != agreed_par[e])
+            fail($sformatf(
+                 "end %0d: the stopped ramp ended at %0d/256 on %h, expected %0d/256 on %h",
+                 e,
+                 slots_q[e],
+                 mask_old[e],
+                 stop_end[e],
+                 agreed_mask[e] | want_mask[e]
+                 ));
+          agreed_slots[e] <= slots_q[e][SLOTS_Q_W-1:SLOT_FRAC_W];
+          agreed_frac[e]  <= slots_q[e][SLOT_FRAC_W-1:0];
+          agreed_mask[e]  <= mask_old[e];
         end else if (status[e].result != RSZ_REFUSED || !status[e].busy) begin
-          if (mask_old[e] != agreed_mask[e] || slots_q[e] != {agreed_slots[e], 8'h00} ||
+          if (mask_old[e] != agreed_mask[e] || slots_q[e] != {agreed_slots[e], agreed_frac[e]} ||
               par_old[e] != agreed_par[e])
             fail($sformatf(
                  "end %0d: result %s changed the configuration", e, status[e].result.name()));
@@ -533,6 +606,9 @@ module tb_bl_resize;
                  open_bound[e]
                  ));
           open[e] <= 1'b0;
+          pre_seen[e] = 1'b0;
+          stop_fixed[e] = 1'b0;
+          auto_open_tb[e] = 1'b0;
         end
         checks <= checks + 1;
       end
@@ -736,7 +812,7 @@ module tb_bl_resize;
       handshake[e] = agreed_slots[e] != 0 || agreed_mask[e] != 0;
       open_frame[e] = frames[e];
       open_bound[e] = cfg[e].resize_timeout + 2 * lead_of(e) + 3 +
-          ramp_frames(agreed_slots[e], SLOTS_W'(slots), SLOPE_W'(slope));
+          ramp_frames_q({agreed_slots[e], agreed_frac[e]}, SLOTS_W'(slots), slope);
     end
     @(negedge clk);
     cmd[e].commit = 1'b0;
@@ -800,6 +876,10 @@ module tb_bl_resize;
     @(negedge clk);
     tx_rst_n[e]     = 1'b1;
     agreed_slots[e] = '0;
+    agreed_frac[e]  = '0;
+    pre_seen[e]     = 1'b0;
+    stop_fixed[e]   = 1'b0;
+    auto_open_tb[e] = 1'b0;
     agreed_mask[e]  = '0;
     agreed_par[e]   = '0;
     open[e]         = 1'b0;
@@ -1856,6 +1936,8 @@ module tb_bl_resize;
       fail("the random requests missed an answer");
   endtask
 
+  `include "resize_auto_scenarios.svh"
+
   // ---------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------
@@ -1908,8 +1990,16 @@ module tb_bl_resize;
       rt_frozen[e]          = 1'b0;
       report_corrupt_permille[e] = 0;
       judged[e]             = 0;
+      dark_frames[e]        = -1;
+      model_on[e]           = 1'b0;
       traj_on[e]            = 1'b0;
       agreed_slots[e]       = '0;
+      agreed_frac[e]        = '0;
+      pre_seen[e]           = 1'b0;
+      stop_fixed[e]         = 1'b0;
+      last_pre_kind[e]      = PREEMPT_NONE;
+      last_pre_sw[e]        = 1'b0;
+      auto_open_tb[e]       = 1'b0;
       agreed_mask[e]        = '0;
       agreed_par[e]         = '0;
       want_par[e]           = '0;
@@ -1968,7 +2058,7 @@ module tb_bl_resize;
         strict_agreement = 1'b1;
         run_random(count);
       end
-      default: fail($sformatf("unknown mode %s", mode));
+      default: run_auto(mode);
     endcase
 
     wait_frames(0, 4);
