@@ -616,6 +616,72 @@ module tb_bl_resize;
   end
 
   // ---------------------------------------------------------------------
+  // The justification control's view: in the cycle after the frame start
+  // of s it predicts the slots of frame s + 2 from the slots, the step, the
+  // target and the schedule (GMP control unit note, "Slot prediction"). The
+  // slots that frame s + 2 then has must be that prediction. A ramp stopped
+  // on a fraction of a slot may miss it by up to a step, once.
+  // ---------------------------------------------------------------------
+  int unsigned predictions[2];
+  int unsigned fraction_misses[2];
+  int unsigned fraction_total;
+
+  for (genvar e = 0; e < 2; e++) begin : g_predict
+    logic start_prev;
+    int   sigma[$];
+    int   step[$];
+
+    always @(posedge clk) begin
+      start_prev <= frame_start[e];
+      if (!tx_rst_n[e]) begin
+        sigma.delete();
+        step.delete();
+      end else if (start_prev) begin
+        int q;
+        int d;
+        int t;
+        int a;
+        int n;
+        int predicted;
+        q = int'(slots_q[e]);
+        d = int'(slot_step_q[e]);
+        t = 256 * int'(slots_target[e]);
+        if (!switch_armed[e] || !(16'(frame_seq[e] + 1'b1 - switch_seq[e]) >= 16'h8000)) n = 2;
+        else if (!(16'(frame_seq[e] + 2'd2 - switch_seq[e]) >= 16'h8000)) n = 1;
+        else n = 0;
+        a = q + n * d;
+        predicted = a;
+        if (n != 0 && d > 0 && q <= t && t < a) predicted = t;
+        if (n != 0 && d < 0 && a < t && t <= q) predicted = t;
+
+        // The prediction made two frame starts ago is for this frame
+        if (sigma.size() == 2) begin
+          int want;
+          int miss;
+          int told;
+          want = sigma.pop_front();
+          told = step.pop_front();
+          miss = (q > want) ? q - want : want - q;
+          if (miss != 0) begin
+            if (stop_end[e] % 256 != 0 && miss <= ((told < 0) ? -told : told) &&
+                fraction_misses[e] == 0) begin
+              fraction_misses[e]++;
+              fraction_total++;
+            end else begin
+              fail($sformatf("end %0d, frame %0d: %0d/256 slots, the justification control planned %0d/256",
+                             e, frame_seq[e], q, want));
+            end
+          end
+          predictions[e]++;
+        end
+        sigma.push_back(predicted);
+        step.push_back(d);
+      end
+      if (!pre_seen[e] && !stop_fixed[e] && !open[e]) fraction_misses[e] = 0;
+    end
+  end
+
+  // ---------------------------------------------------------------------
   // Agreement: when frame S of end e reaches the far end, the far end's
   // responder knows S, unless more than the lead of request messages in a
   // row were lost; and it never holds a switch of an aborted transaction
@@ -1953,6 +2019,7 @@ module tb_bl_resize;
 
     cycle  = 0;
     checks = 0;
+    fraction_total = 0;
     for (int e = 0; e < 2; e++) begin
       tx_rst_n[e]           = 1'b0;
       rx_rst_n[e]           = 1'b0;
@@ -1990,6 +2057,8 @@ module tb_bl_resize;
       rt_frozen[e]          = 1'b0;
       report_corrupt_permille[e] = 0;
       judged[e]             = 0;
+      predictions[e]        = 0;
+      fraction_misses[e]    = 0;
       dark_frames[e]        = -1;
       model_on[e]           = 1'b0;
       traj_on[e]            = 1'b0;
@@ -2063,7 +2132,8 @@ module tb_bl_resize;
 
     wait_frames(0, 4);
     if (checks == 0) fail("nothing was checked");
-    $display("%0d checks in %0d cycles", checks, cycle);
+    $display("%0d checks in %0d cycles, %0d and %0d slot predictions of the justification control met, %0d missed by a stop on a fraction",
+             checks, cycle, predictions[0], predictions[1], fraction_total);
     $display("TEST PASSED: %s", test_name);
     $finish;
   end
