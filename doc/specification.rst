@@ -777,17 +777,23 @@ change. Only the requester gains a second source of targets.
 The failure report
 ~~~~~~~~~~~~~~~~~~
 
-Every frame that leaves this end's deskew is judged. Bit p of RDEF is set
-when path p's row 0 of that frame was not valid at R or failed the
+Every frame that leaves this end's deskew is judged. Path p is bad in a
+frame when its row 0 of that frame was not valid at R or failed the
 identifier check of the merge, for any reason (not locked, loss of signal,
-identifiers that disagree, outside the window, not enabled). Bits of paths
-that are not built are zero. RV is set while this end's deskew is aligned
-(``RX_STATUS.ALIGNED``), and RT inverts with every judged frame. Judging
-stops while the deskew is not aligned, so RDEF and RT then hold their last
-values and RV is clear.
+identifiers that disagree, outside the window, not enabled). Judging stops
+while the deskew is not aligned.
 
 The striping samples the report at every transmit frame start and puts it
-into word 0 of every sending path of that frame, under the ID CRC. At the
+into word 0 of every sending path of that frame, under the ID CRC. The two
+directions can run at different frame rates, so a report sums up the frames
+judged since the previous sample. When at least one frame was judged since
+then, RT inverts and bit p of RDEF is set when path p was bad in every one
+of those frames. When none was judged, the report repeats the previous one
+with the same RT and RDEF. Bits of paths that are not built are zero. RV is
+set while this end's deskew is aligned (``RX_STATUS.ALIGNED``) at the
+sample. A far end that receives faster than it sends therefore never hides
+a judged frame behind an unchanged RT, and a path counts as failed only
+when every frame judged in the report's span was bad. At the
 other end the merge takes the report from row 0 of the lowest-indexed path
 whose identifier check passed, and hands it to the resize control once per
 received frame, beside the far end's messages, with a flag that is low when
@@ -796,17 +802,22 @@ fails the identifier check of its path and is never taken from it.
 
 For example, path 2 of end A's transmit direction goes dark. End B's
 merge finds row 0 of path 2 invalid in frame n of A, so B's next transmit
-frame carries RDEF = 0x04 with RV set and RT inverted. A's merge reads that
+frame carries RDEF = 0x04 with RV set and RT inverted, as long as no
+frame judged in the span of that report had path 2 good. A's merge reads that
 word 0 from the first good path of B's direction and hands A's resize
 control the report RDEF = 0x04.
 
 The decision
 ~~~~~~~~~~~~
 
-The decision is made when ``auto_en`` is set. It keeps a count for every
-path of the membership in force, the data members and the parity path.
-Counts of other paths are zero. A received report is taken when its flag is
-high, RV is set and RT differs from the RT of the last report taken. A
+The decision is made when ``auto_en`` is set and at least one data member
+is in force. It keeps a count for every path of the membership in force,
+the data members and the parity path. Counts of other paths are zero. A
+received report is taken when its flag is high, RV is set and RT differs
+from the RT of the last report taken. The first report with RV set after a
+reset, or after ``auto_en`` is set, is always taken. While ``auto_en`` is
+clear or no data member is in force, no report is taken and nothing is set
+aside. A
 report taken with every data member in force set in RDEF is set aside,
 because that is a failed link or a far end that realigns, not a failed
 path. It changes no count, and ``AUTO_STATUS.SET_ASIDE`` and the
@@ -916,7 +927,7 @@ request in frames, ceil(256 × Δslots / slope). Then
 
 .. code-block:: text
 
-   t_E − t0 ≤ (H − 1) × max(T_a, T_b) + T_b + D_ba      hold-off reports
+   t_E − t0 ≤ H × max(T_a, T_b) + T_b + D_ba            hold-off reports
              + P                                       preemption
              + K + T_a + D_ab + T_b + D_ba               check, REQ and ACK
              + (L + 1) × T_a                           up to S
@@ -924,7 +935,9 @@ request in frames, ceil(256 × Δslots / slope). Then
 
 P is 0 when nothing is open or an open request is aborted, (L + 1) × T_a
 for an armed E, and (L + 2) × T_a for a stopped ramp. K is the commit
-check, 256 cycles with every halving of the slope. A change with no ramp
+check, 22 cycles for each slope tried, so at most 198 cycles. The hold-off
+term allows one report more than H, because the first report after the
+failure can span a frame in which the path was still good. A change with no ramp
 removes its paths at S, so its last term is zero. When a second failure
 joins a running automatic request, the bound counts from the report of the
 last failure that joined it. Counted from the failure on the line, add D_ab
@@ -933,8 +946,8 @@ last failure that joined it. Counted from the failure on the line, add D_ab
 For example, with eight paths at r = 1 (T_a = T_b = 512), 8 µs of skew, so
 that D_ab and D_ba are about 3,900 cycles, H = 8, L = 4, and a shrink of
 seven slots at one slot per frame (R_f = 7) with nothing open, the bound is
-7 × 512 + 512 + 3,900 + 256 + 512 + 3,900 + 512 + 3,900 + 5 × 512
-+ 11 × 512 = 25,268 cycles, about 49 frames or 56 µs.
+8 × 512 + 512 + 3,900 + 22 + 512 + 3,900 + 512 + 3,900 + 5 × 512
++ 11 × 512 = 25,546 cycles, about 50 frames or 57 µs.
 
 Registers
 ~~~~~~~~~
