@@ -862,7 +862,7 @@ twice between reads. The soft resets do not touch the counters.
      - Realignments of the deskew, for any cause
    * - 0x230
      - ``RSZ_DONE``
-     - Completed reconfigurations
+     - Completed reconfigurations, software's and automatic
    * - 0x234
      - ``RSZ_REFUSED``
      - Requests refused at commit

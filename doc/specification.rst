@@ -883,8 +883,10 @@ an automatic one, because a ramp at a slow slope has no useful bound.
    * - Open reconfiguration
      - What happens
    * - In the commit check, or REQ or PREQ sent and no ACK taken
-     - Aborted exactly as on a timeout (ABORT on the request channel,
-       nothing changed). ``AUTO_STATUS.PREEMPT`` shows ABORTED.
+     - Aborted as on a timeout, nothing changed. Once a REQ or PREQ has
+       been sent, the request channel repeats ABORT of its number until the
+       next request. In the commit check nothing was sent, and the channel
+       keeps the last outcome. ``AUTO_STATUS.PREEMPT`` shows ABORTED.
    * - ACK taken, S armed or named, the ramp running
      - An armed frame always completes, so the members change at S as
        planned. At the first ramp step after the preemption (S itself when
@@ -908,6 +910,12 @@ From the moment the decision has a request to send until that request
 ends, ``AUTO_STATUS.DUE`` is set and a software commit that changes the
 target is refused with ``BUSY`` high, as while any reconfiguration is open.
 Clearing ``auto_en`` starts no new request and lets an open one finish.
+Like every configuration field, ``auto_en`` takes effect at the commit
+even when the commit's target is refused because an automatic request is
+open, so software that clears it then sees ``RSZ_REFUSED`` unless its
+shadow already holds the open target. An automatic request counts in
+``RESULT`` and in the ``RSZ_`` counters and sticky bits like any
+reconfiguration, and in the ``AUTO_`` counters as well.
 
 A transmit reset clears the decision, the counts and the requester. A
 receive reset clears the decision and the counts, and an automatic request
