@@ -432,7 +432,8 @@ Software writes the shadow registers at 0x100 to 0x128 and then writes
 ``CMD.COMMIT``. The commit copies all eleven registers to the active set at
 0x180 to 0x1A8 (shadow address + 0x80) at one clock edge, and the datapath
 only ever sees the active set. Reads of a shadow register return what
-software wrote, and reads of the active copy return what is in force. Both
+software wrote, or what a completed automatic shrink wrote there (see
+below), and reads of the active copy return what is in force. Both
 sets have the same reset values, so nothing needs to be committed before the
 first real configuration.
 
@@ -651,7 +652,11 @@ member mask and parity field into ``TX_CONT.slots``, ``TX_PATHS.tx_members``,
 ``PAR_EN`` and ``PAR_IDX`` of both the shadow and the active set, at the edge
 that ends the cycle in which the resize control reports the completion. The
 other fields keep their values. A commit of other fields after it therefore
-keeps the removed path out.
+keeps the removed path out. The parity field is written as it is in force,
+so after a parity removal ``PAR_EN`` and ``PAR_IDX`` both read zero, and
+the member bits of paths at or above NUM_PATHS stay zero. The active set
+changes there without a ``cmd.commit`` pulse, which the datapath does not
+need, because it takes these fields only at a commit.
 
 A path whose bit is set in the member mask in force, or that is the parity
 path in force, keeps sending, whatever its ``tx_path_enable`` bit, until a

@@ -1,8 +1,9 @@
 // Register block of Bolan-IMUX. The APB front end decodes each access and serves the read
 // data from flops, and this module holds what it reads and writes. Software writes a shadow
-// configuration that a commit copies to the active set at one edge, and the block also keeps
-// the event counters, the sticky bits behind the level interrupt and the two datapath resets,
-// made from the reset pin and the soft reset bits.
+// configuration that a commit copies to the active set at one edge, and a completed automatic
+// shrink writes its target into both sets. The block also keeps the event counters, the sticky
+// bits behind the level interrupt and the two datapath resets, made from the reset pin and the
+// soft reset bits.
 module bl_csr_pm
   import bl_pkg::*;
 #(
@@ -36,6 +37,8 @@ module bl_csr_pm
     input  logic        [     SEQ_W-1:0]             i_rx_jc_seq,
     input  logic        [EGR_FILL_W-1:0]             i_egr_fill,
     input  rsz_status_t                              i_rsz_status,
+    input  auto_status_t                             i_auto_status,
+    input  report_t                                  i_tx_report,
     input  logic        [ MAX_PATHS-1:0][SKEW_W-1:0] i_skew
 );
 
@@ -54,7 +57,7 @@ module bl_csr_pm
   localparam int unsigned CMD_W = 4;
 
   // Configuration registers, in address order
-  localparam int unsigned CFG_REGS = 10;
+  localparam int unsigned CFG_REGS = 11;
   localparam int unsigned CFG_INDEX_W = 5;
   localparam logic [CFG_INDEX_W-1:0] CFG_TX_CONT = 5'd0;
   localparam logic [CFG_INDEX_W-1:0] CFG_TX_PATHS = 5'd1;
@@ -66,6 +69,7 @@ module bl_csr_pm
   localparam logic [CFG_INDEX_W-1:0] CFG_RX_DESKEW = 5'd7;
   localparam logic [CFG_INDEX_W-1:0] CFG_RX_LOS = 5'd8;
   localparam logic [CFG_INDEX_W-1:0] CFG_RR_LOOP = 5'd9;
+  localparam logic [CFG_INDEX_W-1:0] CFG_TX_AUTO = 5'd10;
 
   // Configuration field positions (fields not listed start at bit 0)
   localparam int unsigned SLOPE_LSB = 16;
@@ -80,6 +84,8 @@ module bl_csr_pm
   localparam int unsigned SLEW_ROWS_LSB = 8;
   localparam int unsigned ALIGN_TIMEOUT_LSB = 16;
   localparam int unsigned RR_KI_SHIFT_LSB = 8;
+  localparam int unsigned AUTO_HOLDOFF_LSB = 8;
+  localparam int unsigned AUTO_SLOPE_LSB = 16;
 
   localparam cfg_t CFG_RESET = '{
       slots: '0,
@@ -128,7 +134,11 @@ module bl_csr_pm
   localparam int unsigned IRQ_RSZ_TIMEOUT = 16;
   localparam int unsigned IRQ_PAR_MISMATCH = 17;
   localparam int unsigned IRQ_PAR_UNREC = 18;
-  localparam int unsigned IRQ_BITS = 19;
+  localparam int unsigned IRQ_AUTO_DONE = 19;
+  localparam int unsigned IRQ_AUTO_FAIL = 20;
+  localparam int unsigned IRQ_AUTO_ALL_FAILED = 21;
+  localparam int unsigned IRQ_RSZ_PREEMPTED = 22;
+  localparam int unsigned IRQ_BITS = 23;
 
   // Per-path sticky groups of eight paths each, four causes in the first two and one in the last
   localparam int unsigned PATH_GROUPS = 3;
@@ -155,7 +165,13 @@ module bl_csr_pm
   localparam int unsigned CNT_RSZ_TIMEOUT = 15;
   localparam int unsigned CNT_PAR_MISMATCH = 16;
   localparam int unsigned CNT_PAR_UNREC = 17;
-  localparam int unsigned BLOCK_CNTS = 18;
+  localparam int unsigned CNT_AUTO_DONE = 18;
+  localparam int unsigned CNT_AUTO_REFUSED = 19;
+  localparam int unsigned CNT_AUTO_NACKED = 20;
+  localparam int unsigned CNT_AUTO_TIMEOUT = 21;
+  localparam int unsigned CNT_AUTO_IMPOSSIBLE = 22;
+  localparam int unsigned CNT_RSZ_PREEMPTED = 23;
+  localparam int unsigned BLOCK_CNTS = 24;
 
   // Path block: skew at word 0, then the counters in address order
   localparam int unsigned PCNT_FRAMES_RX = 0;
@@ -214,6 +230,11 @@ module bl_csr_pm
         value[3:0] = cfg.rr_kp_shift;
         value[RR_KI_SHIFT_LSB+:4] = cfg.rr_ki_shift;
       end
+      CFG_TX_AUTO: begin
+        value[0] = cfg.auto_en;
+        value[AUTO_HOLDOFF_LSB+:8] = cfg.auto_holdoff;
+        value[AUTO_SLOPE_LSB+:SLOPE_W] = cfg.auto_slope;
+      end
       default: value = '0;
     endcase
     return value;
@@ -265,8 +286,25 @@ module bl_csr_pm
         result.rr_kp_shift = value[3:0];
         result.rr_ki_shift = value[RR_KI_SHIFT_LSB+:4];
       end
+      CFG_TX_AUTO: begin
+        result.auto_en = value[0];
+        result.auto_holdoff = value[AUTO_HOLDOFF_LSB+:8];
+        result.auto_slope = value[AUTO_SLOPE_LSB+:SLOPE_W];
+      end
       default: result = cfg;
     endcase
+    return result;
+  endfunction
+
+  // Target of a completed automatic shrink over the other fields
+  function automatic cfg_t cfg_auto(input cfg_t cfg, input logic [SLOTS_W-1:0] slots,
+                                    input logic [MAX_PATHS-1:0] members, input par_t parity);
+    cfg_t result;
+    result = cfg;
+    result.slots = slots;
+    result.tx_members = members & PATH_MASK;
+    result.tx_parity = parity;
+    result.tx_parity.rsv = '0;
     return result;
   endfunction
 
@@ -289,9 +327,12 @@ module bl_csr_pm
   cmd_t                                             cmd_r;
   logic                                             cnt_clear;
   cfg_t                                             shadow_r;
+  cfg_t                                             shadow_nxt;
   logic [     DATA_W-1:0]                           shadow_view;
   logic [     DATA_W-1:0]                           shadow_value;
   cfg_t                                             active_r;
+  cfg_t                                             active_nxt;
+  logic                                             auto_done;
   logic [     DATA_W-1:0]                           active_view;
   logic                                             tx_rst_n_r;
   logic                                             rx_rst_n_r;
@@ -316,6 +357,7 @@ module bl_csr_pm
   logic                                             rsz_refused;
   logic                                             rsz_nacked;
   logic                                             rsz_timeout;
+  logic                                             auto_fail;
 
   // Counters
   logic [ BLOCK_CNTS-1:0]                           block_evt;
@@ -375,6 +417,8 @@ module bl_csr_pm
       .i_rx_status      (i_rx_status),
       .i_rx_jc_seq      (i_rx_jc_seq),
       .i_rsz_status     (i_rsz_status),
+      .i_auto_status    (i_auto_status),
+      .i_tx_report      (i_tx_report),
       .i_skew           (i_skew)
   );
 
@@ -422,15 +466,31 @@ module bl_csr_pm
   assign o_rx_rst_n   = rx_rst_n_r;
 
   // Shadow and active configuration
+  // A completed automatic shrink writes its slots, members and parity field into both sets, over
+  // a shadow write or a commit at the same edge, so that no commit can bring a removed path back.
   assign shadow_value = (shadow_view & ~byte_mask) | (i_pwdata & byte_mask);
+  assign auto_done = i_auto_status.evt_done;
+
+  always_comb begin
+    shadow_nxt = shadow_r;
+    active_nxt = active_r;
+    if (write_access && sel_shadow) shadow_nxt = cfg_write(shadow_r, cfg_index, shadow_value);
+    if (cmd_bits[CMD_COMMIT]) active_nxt = shadow_r;
+    if (auto_done) begin
+      shadow_nxt = cfg_auto(shadow_nxt, i_auto_status.slots, i_rsz_status.tx_members,
+                            i_rsz_status.tx_parity);
+      active_nxt = cfg_auto(active_nxt, i_auto_status.slots, i_rsz_status.tx_members,
+                            i_rsz_status.tx_parity);
+    end
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       shadow_r <= CFG_RESET;
       active_r <= CFG_RESET;
     end else begin
-      if (write_access && sel_shadow) shadow_r <= cfg_write(shadow_r, cfg_index, shadow_value);
-      if (cmd_bits[CMD_COMMIT]) active_r <= shadow_r;
+      shadow_r <= shadow_nxt;
+      active_r <= active_nxt;
     end
   end
 
@@ -443,6 +503,8 @@ module bl_csr_pm
   assign rsz_refused = i_rsz_status.result_pulse && i_rsz_status.result == RSZ_REFUSED;
   assign rsz_nacked  = i_rsz_status.result_pulse && i_rsz_status.result == RSZ_NACKED;
   assign rsz_timeout = i_rsz_status.result_pulse && i_rsz_status.result == RSZ_TIMEOUT;
+  assign auto_fail   = i_auto_status.evt_refused || i_auto_status.evt_nacked
+      || i_auto_status.evt_timeout || i_auto_status.evt_impossible;
 
   always_comb begin
     irq_set = '0;
@@ -465,6 +527,10 @@ module bl_csr_pm
     irq_set[IRQ_RSZ_TIMEOUT] = rsz_timeout;
     irq_set[IRQ_PAR_MISMATCH] = i_rx_evt.par_mismatch;
     irq_set[IRQ_PAR_UNREC] = i_rx_evt.par_unrec;
+    irq_set[IRQ_AUTO_DONE] = i_auto_status.evt_done;
+    irq_set[IRQ_AUTO_FAIL] = auto_fail;
+    irq_set[IRQ_AUTO_ALL_FAILED] = i_auto_status.evt_set_aside;
+    irq_set[IRQ_RSZ_PREEMPTED] = i_auto_status.evt_preempted;
 
     path_set[0] = {i_rx_evt.out_of_range, i_rx_evt.los, i_rx_evt.id_mismatch, lock_lost};
     path_set[1] = {
@@ -523,25 +589,31 @@ module bl_csr_pm
 
   // Block counters
   always_comb begin
-    block_evt                   = '0;
-    block_evt[CNT_PKT_IN]       = i_tx_evt.pkt_in;
-    block_evt[CNT_PKT_OUT]      = i_rx_evt.pkt_out;
-    block_evt[CNT_PKT_DROP]     = i_tx_evt.pkt_drop;
-    block_evt[CNT_PKT_ERR]      = i_rx_evt.pkt_err;
-    block_evt[CNT_HEC_ERR]      = i_rx_evt.hec_err;
-    block_evt[CNT_JC_LOST]      = i_rx_evt.jc_lost;
-    block_evt[CNT_GMP_OVF]      = i_tx_evt.gmp_overflow;
-    block_evt[CNT_GMP_UNF]      = i_tx_evt.gmp_underflow;
-    block_evt[CNT_DEMAP_OVF]    = i_rx_evt.demap_overflow;
-    block_evt[CNT_DEMAP_UNF]    = i_rx_evt.demap_underflow;
-    block_evt[CNT_EGR_OVF]      = i_rx_evt.egress_overflow;
-    block_evt[CNT_REALIGN]      = i_rx_evt.realign;
-    block_evt[CNT_RSZ_DONE]     = rsz_done;
-    block_evt[CNT_RSZ_REFUSED]  = rsz_refused;
-    block_evt[CNT_RSZ_NACKED]   = rsz_nacked;
-    block_evt[CNT_RSZ_TIMEOUT]  = rsz_timeout;
-    block_evt[CNT_PAR_MISMATCH] = i_rx_evt.par_mismatch;
-    block_evt[CNT_PAR_UNREC]    = i_rx_evt.par_unrec;
+    block_evt                      = '0;
+    block_evt[CNT_PKT_IN]          = i_tx_evt.pkt_in;
+    block_evt[CNT_PKT_OUT]         = i_rx_evt.pkt_out;
+    block_evt[CNT_PKT_DROP]        = i_tx_evt.pkt_drop;
+    block_evt[CNT_PKT_ERR]         = i_rx_evt.pkt_err;
+    block_evt[CNT_HEC_ERR]         = i_rx_evt.hec_err;
+    block_evt[CNT_JC_LOST]         = i_rx_evt.jc_lost;
+    block_evt[CNT_GMP_OVF]         = i_tx_evt.gmp_overflow;
+    block_evt[CNT_GMP_UNF]         = i_tx_evt.gmp_underflow;
+    block_evt[CNT_DEMAP_OVF]       = i_rx_evt.demap_overflow;
+    block_evt[CNT_DEMAP_UNF]       = i_rx_evt.demap_underflow;
+    block_evt[CNT_EGR_OVF]         = i_rx_evt.egress_overflow;
+    block_evt[CNT_REALIGN]         = i_rx_evt.realign;
+    block_evt[CNT_RSZ_DONE]        = rsz_done;
+    block_evt[CNT_RSZ_REFUSED]     = rsz_refused;
+    block_evt[CNT_RSZ_NACKED]      = rsz_nacked;
+    block_evt[CNT_RSZ_TIMEOUT]     = rsz_timeout;
+    block_evt[CNT_PAR_MISMATCH]    = i_rx_evt.par_mismatch;
+    block_evt[CNT_PAR_UNREC]       = i_rx_evt.par_unrec;
+    block_evt[CNT_AUTO_DONE]       = i_auto_status.evt_done;
+    block_evt[CNT_AUTO_REFUSED]    = i_auto_status.evt_refused;
+    block_evt[CNT_AUTO_NACKED]     = i_auto_status.evt_nacked;
+    block_evt[CNT_AUTO_TIMEOUT]    = i_auto_status.evt_timeout;
+    block_evt[CNT_AUTO_IMPOSSIBLE] = i_auto_status.evt_impossible;
+    block_evt[CNT_RSZ_PREEMPTED]   = i_auto_status.evt_preempted;
   end
 
   for (genvar i = 0; i < BLOCK_CNTS; i++) begin : g_block_cnt
@@ -601,14 +673,43 @@ module bl_csr_pm
   logic [APB_REQUEST_W-1:0] apb_request_prev;
   cfg_t                     shadow_prev;
   cfg_t                     cfg_prev;
+  logic                     auto_done_prev;
+  logic [      SLOTS_W-1:0] auto_slots_prev;
+  logic [    MAX_PATHS-1:0] auto_members_prev;
+  logic                     auto_par_en_prev;
+  logic [   PATH_IDX_W-1:0] auto_par_idx_prev;
+  logic                     shadow_write;
 
   // Values of the cycle before, for the properties below
-  assign apb_request = {i_paddr, i_pwrite, i_pwdata, i_pstrb};
+  assign apb_request  = {i_paddr, i_pwrite, i_pwdata, i_pstrb};
+  assign shadow_write = write_access && sel_shadow;
 
   always_ff @(posedge i_clk) begin
-    apb_request_prev <= apb_request;
-    shadow_prev      <= shadow_r;
-    cfg_prev         <= o_cfg;
+    apb_request_prev  <= apb_request;
+    shadow_prev       <= shadow_r;
+    cfg_prev          <= o_cfg;
+    auto_done_prev    <= auto_done;
+    auto_slots_prev   <= i_auto_status.slots;
+    auto_members_prev <= i_rsz_status.tx_members;
+    auto_par_en_prev  <= i_rsz_status.tx_parity.valid;
+    auto_par_idx_prev <= i_rsz_status.tx_parity.idx;
+  end
+
+  // Both sets with the four fields of the automatic update cleared
+  cfg_t cfg_kept;
+  cfg_t cfg_prev_kept;
+  cfg_t shadow_kept;
+  cfg_t shadow_prev_kept;
+
+  always_comb begin
+    cfg_kept = o_cfg;
+    cfg_prev_kept = cfg_prev;
+    shadow_kept = shadow_r;
+    shadow_prev_kept = shadow_prev;
+    {cfg_kept.slots, cfg_kept.tx_members, cfg_kept.tx_parity} = '0;
+    {cfg_prev_kept.slots, cfg_prev_kept.tx_members, cfg_prev_kept.tx_parity} = '0;
+    {shadow_kept.slots, shadow_kept.tx_members, shadow_kept.tx_parity} = '0;
+    {shadow_prev_kept.slots, shadow_prev_kept.tx_members, shadow_prev_kept.tx_parity} = '0;
   end
 
   // After a setup phase or a wait state the access phase follows with the same request
@@ -619,17 +720,38 @@ module bl_csr_pm
   a_access_follows :
   assert property (p_access_follows);
 
+  // A commit copies the whole shadow set, less the fields of an update at the same edge
   property p_commit_copies;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) o_cmd.commit |-> o_cfg == shadow_prev;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) o_cmd.commit
+        |-> cfg_kept == shadow_prev_kept && (auto_done_prev || o_cfg == shadow_prev);
   endproperty
   a_commit_copies :
   assert property (p_commit_copies);
 
   property p_active_only_on_commit;
-    @(posedge i_clk) (i_rst_n && !cmd_bits[CMD_COMMIT]) |=> o_cfg == cfg_prev;
+    @(posedge i_clk) (i_rst_n && !cmd_bits[CMD_COMMIT]) |=> cfg_kept == cfg_prev_kept
+        && (auto_done_prev || o_cfg == cfg_prev);
   endproperty
   a_active_only_on_commit :
   assert property (p_active_only_on_commit);
+
+  property p_shadow_only_on_write;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) !shadow_write
+        |=> shadow_kept == shadow_prev_kept && (auto_done_prev || shadow_r == shadow_prev);
+  endproperty
+  a_shadow_only_on_write :
+  assert property (p_shadow_only_on_write);
+
+  property p_auto_update;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) auto_done
+        |=> o_cfg.slots == auto_slots_prev && shadow_r.slots == auto_slots_prev
+        && o_cfg.tx_members == (auto_members_prev & PATH_MASK)
+        && shadow_r.tx_members == (auto_members_prev & PATH_MASK)
+        && o_cfg.tx_parity == {auto_par_en_prev, 4'h0, auto_par_idx_prev}
+        && shadow_r.tx_parity == {auto_par_en_prev, 4'h0, auto_par_idx_prev};
+  endproperty
+  a_auto_update :
+  assert property (p_auto_update);
 
   property p_commands_one_cycle;
     @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) o_cmd != '0 |=> o_cmd == '0;

@@ -8,11 +8,11 @@ module bl_csr_pm_apb
     parameter  int unsigned NUM_PATHS   = 8,
     parameter  int unsigned MAX_SLOTS   = 80,
     parameter  int unsigned CTRL_W      = 2,
-    parameter  int unsigned CFG_REGS    = 10,
+    parameter  int unsigned CFG_REGS    = 11,
     parameter  int unsigned CFG_INDEX_W = 5,
-    parameter  int unsigned IRQ_BITS    = 19,
+    parameter  int unsigned IRQ_BITS    = 23,
     parameter  int unsigned PATH_GROUPS = 3,
-    parameter  int unsigned BLOCK_CNTS  = 18,
+    parameter  int unsigned BLOCK_CNTS  = 24,
     parameter  int unsigned PATH_CNTS   = 10,
     localparam int unsigned EGR_FILL_W  = 9
 ) (
@@ -53,6 +53,8 @@ module bl_csr_pm_apb
     input  rx_status_t                                              i_rx_status,
     input  logic        [      SEQ_W-1:0]                           i_rx_jc_seq,
     input  rsz_status_t                                             i_rsz_status,
+    input  auto_status_t                                            i_auto_status,
+    input  report_t                                                 i_tx_report,
     input  logic        [  MAX_PATHS-1:0][   SKEW_W-1:0]            i_skew
 );
 
@@ -80,6 +82,8 @@ module bl_csr_pm_apb
   localparam logic [APB_ADDR_W-1:0] ADDR_EGR_FILL_MAX = 12'h04C;
   localparam logic [APB_ADDR_W-1:0] ADDR_PATH_IRQ_STATUS2 = 12'h050;
   localparam logic [APB_ADDR_W-1:0] ADDR_PATH_IRQ_ENABLE2 = 12'h054;
+  localparam logic [APB_ADDR_W-1:0] ADDR_AUTO_STATUS = 12'h058;
+  localparam logic [APB_ADDR_W-1:0] ADDR_AUTO_REPORT = 12'h05C;
   localparam logic [APB_ADDR_W-1:0] ADDR_SHADOW = 12'h100;
   localparam logic [APB_ADDR_W-1:0] ADDR_ACTIVE = 12'h180;
   localparam logic [APB_ADDR_W-1:0] ADDR_BLOCK_CNT = 12'h200;
@@ -88,7 +92,7 @@ module bl_csr_pm_apb
   // Identification
   localparam logic [DATA_W-1:0] BLOCK_ID = 32'h424C_494D;
   localparam logic [7:0] VERSION_MAJOR = 8'd1;
-  localparam logic [7:0] VERSION_MINOR = 8'd1;
+  localparam logic [7:0] VERSION_MINOR = 8'd2;
 
   // Status register fields
   localparam int unsigned BUILD_SLOTS_LSB = 8;
@@ -100,8 +104,20 @@ module bl_csr_pm_apb
   localparam int unsigned RX_PARITY_LSB = 24;
   localparam int unsigned RSZ_BUSY_BIT = 4;
   localparam int unsigned RSZ_FAR_BUSY_BIT = 5;
+  localparam int unsigned RSZ_AUTO_BIT = 6;
   localparam int unsigned RSZ_MEMBERS_LSB = 8;
   localparam int unsigned RSZ_PARITY_LSB = 16;
+  localparam int unsigned AUTO_PAR_REMOVED_BIT = 8;
+  localparam int unsigned AUTO_OUTCOME_LSB = 9;
+  localparam int unsigned AUTO_PREEMPT_LSB = 12;
+  localparam int unsigned AUTO_PREEMPT_SW_BIT = 14;
+  localparam int unsigned AUTO_SET_ASIDE_BIT = 15;
+  localparam int unsigned AUTO_SLOTS_LSB = 16;
+  localparam int unsigned AUTO_DUE_BIT = 24;
+  localparam int unsigned AUTO_OPEN_BIT = 25;
+  localparam int unsigned REPORT_RV_BIT = 8;
+  localparam int unsigned REPORT_RT_BIT = 9;
+  localparam int unsigned REPORT_TX_LSB = 16;
 
   // Block counters and path blocks
   localparam int unsigned BLOCK_CNT_INDEX_W = 5;
@@ -127,7 +143,18 @@ module bl_csr_pm_apb
 
   // Inputs without use
   logic                                     unused_inputs;
-  assign unused_inputs = ^{i_paddr[1:0], i_skew, i_rsz_status.result_pulse};
+  assign unused_inputs = ^{
+    i_paddr[1:0],
+    i_skew,
+    i_rsz_status.result_pulse,
+    i_auto_status.evt_done,
+    i_auto_status.evt_refused,
+    i_auto_status.evt_nacked,
+    i_auto_status.evt_timeout,
+    i_auto_status.evt_impossible,
+    i_auto_status.evt_set_aside,
+    i_auto_status.evt_preempted
+  };
 
   // APB phases
   // An access phase that meets o_pready low, which only happens in the first cycle after the
@@ -198,6 +225,7 @@ module bl_csr_pm_apb
           rd_value[$bits(rsz_result_e)-1:0] = i_rsz_status.result;
           rd_value[RSZ_BUSY_BIT] = i_rsz_status.busy;
           rd_value[RSZ_FAR_BUSY_BIT] = i_rsz_status.far_busy;
+          rd_value[RSZ_AUTO_BIT] = i_rsz_status.auto_req;
           rd_value[RSZ_MEMBERS_LSB+:MAX_PATHS] = i_rsz_status.tx_members & PATH_MASK;
           rd_value[RSZ_PARITY_LSB+:PAR_W] = i_rsz_status.tx_parity;
         end
@@ -243,6 +271,25 @@ module bl_csr_pm_apb
           writable = 1'b1;
           o_sel_path_enable[2] = 1'b1;
           rd_value = i_path_enable[2];
+        end
+        ADDR_AUTO_STATUS[7:2]: begin
+          rd_value[MAX_PATHS-1:0] = i_auto_status.removed & PATH_MASK;
+          rd_value[AUTO_PAR_REMOVED_BIT] = i_auto_status.par_removed;
+          rd_value[AUTO_OUTCOME_LSB+:$bits(auto_outcome_e)] = i_auto_status.outcome;
+          rd_value[AUTO_PREEMPT_LSB+:$bits(auto_preempt_e)] = i_auto_status.preempt;
+          rd_value[AUTO_PREEMPT_SW_BIT] = i_auto_status.preempt_sw;
+          rd_value[AUTO_SET_ASIDE_BIT] = i_auto_status.set_aside;
+          rd_value[AUTO_SLOTS_LSB+:SLOTS_W] = i_auto_status.slots;
+          rd_value[AUTO_DUE_BIT] = i_auto_status.due;
+          rd_value[AUTO_OPEN_BIT] = i_auto_status.open;
+        end
+        ADDR_AUTO_REPORT[7:2]: begin
+          rd_value[MAX_PATHS-1:0] = i_auto_status.rx_report.rdef & PATH_MASK;
+          rd_value[REPORT_RV_BIT] = i_auto_status.rx_report.rv;
+          rd_value[REPORT_RT_BIT] = i_auto_status.rx_report.rt;
+          rd_value[REPORT_TX_LSB+:MAX_PATHS] = i_tx_report.rdef & PATH_MASK;
+          rd_value[REPORT_TX_LSB+REPORT_RV_BIT] = i_tx_report.rv;
+          rd_value[REPORT_TX_LSB+REPORT_RT_BIT] = i_tx_report.rt;
         end
         default: mapped = 1'b0;
       endcase
