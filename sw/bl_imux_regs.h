@@ -11,7 +11,7 @@
 #define BL_IMUX_VERSION_MINOR_MASK      0x000000FFu
 #define BL_IMUX_VERSION_MAJOR_SHIFT     8u
 #define BL_IMUX_VERSION_MAJOR_MASK      0x0000FF00u
-#define BL_IMUX_VERSION_RESET           0x00000101u
+#define BL_IMUX_VERSION_RESET           0x00000102u
 
 #define BL_IMUX_BUILD                   0x008u
 #define BL_IMUX_BUILD_NUM_PATHS_SHIFT   0u
@@ -68,6 +68,7 @@
 #define BL_IMUX_RSZ_STATUS_RESULT_MASK  0x00000007u
 #define BL_IMUX_RSZ_STATUS_BUSY         0x00000010u
 #define BL_IMUX_RSZ_STATUS_FAR_BUSY     0x00000020u
+#define BL_IMUX_RSZ_STATUS_AUTO         0x00000040u
 #define BL_IMUX_RSZ_STATUS_TX_MEMBERS_SHIFT 8u
 #define BL_IMUX_RSZ_STATUS_TX_MEMBERS_MASK 0x0000FF00u
 #define BL_IMUX_RSZ_STATUS_TX_PARITY_SHIFT 16u
@@ -83,12 +84,53 @@
 #define BL_IMUX_RSZ_RESULT_REFUSED      3u
 #define BL_IMUX_RSZ_RESULT_NACKED       4u
 #define BL_IMUX_RSZ_RESULT_TIMEOUT      5u
+#define BL_IMUX_RSZ_RESULT_PREEMPTED    6u
 
 /* Slot count in force, 8 fraction bits */
 #define BL_IMUX_RSZ_SLOTS               0x02Cu
 #define BL_IMUX_RSZ_SLOTS_NOW_SHIFT     0u
 #define BL_IMUX_RSZ_SLOTS_NOW_MASK      0x00007FFFu
 #define BL_IMUX_RSZ_SLOTS_FRAC_BITS     8u
+
+/* Last action of the automatic shrink */
+#define BL_IMUX_AUTO_STATUS             0x058u
+#define BL_IMUX_AUTO_STATUS_REMOVED_SHIFT 0u
+#define BL_IMUX_AUTO_STATUS_REMOVED_MASK 0x000000FFu
+#define BL_IMUX_AUTO_STATUS_PAR_REMOVED 0x00000100u
+#define BL_IMUX_AUTO_STATUS_OUTCOME_SHIFT 9u
+#define BL_IMUX_AUTO_STATUS_OUTCOME_MASK 0x00000E00u
+#define BL_IMUX_AUTO_STATUS_PREEMPT_SHIFT 12u
+#define BL_IMUX_AUTO_STATUS_PREEMPT_MASK 0x00003000u
+#define BL_IMUX_AUTO_STATUS_PREEMPT_SW  0x00004000u
+#define BL_IMUX_AUTO_STATUS_SET_ASIDE   0x00008000u
+#define BL_IMUX_AUTO_STATUS_SLOTS_SHIFT 16u
+#define BL_IMUX_AUTO_STATUS_SLOTS_MASK  0x007F0000u
+#define BL_IMUX_AUTO_STATUS_DUE         0x01000000u
+#define BL_IMUX_AUTO_STATUS_OPEN        0x02000000u
+
+#define BL_IMUX_AUTO_OUTCOME_NONE       0u
+#define BL_IMUX_AUTO_OUTCOME_DONE       1u
+#define BL_IMUX_AUTO_OUTCOME_REFUSED    2u
+#define BL_IMUX_AUTO_OUTCOME_NACKED     3u
+#define BL_IMUX_AUTO_OUTCOME_TIMEOUT    4u
+#define BL_IMUX_AUTO_OUTCOME_IMPOSSIBLE 5u
+#define BL_IMUX_AUTO_OUTCOME_RESTARTED  6u
+
+#define BL_IMUX_AUTO_PREEMPT_NONE       0u
+#define BL_IMUX_AUTO_PREEMPT_ABORTED    1u
+#define BL_IMUX_AUTO_PREEMPT_STOPPED    2u
+#define BL_IMUX_AUTO_PREEMPT_WAITED     3u
+
+/* Failure report received from the far end (RX_) and sent by this end (TX_) */
+#define BL_IMUX_AUTO_REPORT             0x05Cu
+#define BL_IMUX_AUTO_REPORT_RX_RDEF_SHIFT 0u
+#define BL_IMUX_AUTO_REPORT_RX_RDEF_MASK 0x000000FFu
+#define BL_IMUX_AUTO_REPORT_RX_RV       0x00000100u
+#define BL_IMUX_AUTO_REPORT_RX_RT       0x00000200u
+#define BL_IMUX_AUTO_REPORT_TX_RDEF_SHIFT 16u
+#define BL_IMUX_AUTO_REPORT_TX_RDEF_MASK 0x00FF0000u
+#define BL_IMUX_AUTO_REPORT_TX_RV       0x01000000u
+#define BL_IMUX_AUTO_REPORT_TX_RT       0x02000000u
 
 /* Block sticky events (write 1 to clear) and their enables */
 #define BL_IMUX_IRQ_STATUS              0x030u
@@ -112,7 +154,11 @@
 #define BL_IMUX_IRQ_RSZ_TIMEOUT         0x00010000u
 #define BL_IMUX_IRQ_PAR_MISMATCH        0x00020000u
 #define BL_IMUX_IRQ_PAR_UNREC           0x00040000u
-#define BL_IMUX_IRQ_ALL                 0x0007FFFFu
+#define BL_IMUX_IRQ_AUTO_DONE           0x00080000u
+#define BL_IMUX_IRQ_AUTO_FAIL           0x00100000u
+#define BL_IMUX_IRQ_AUTO_ALL_FAILED     0x00200000u
+#define BL_IMUX_IRQ_RSZ_PREEMPTED       0x00400000u
+#define BL_IMUX_IRQ_ALL                 0x007FFFFFu
 
 /* Per-path sticky events: one byte per cause, bit p of the byte for path p */
 #define BL_IMUX_PATH_IRQ_STATUS0        0x038u
@@ -211,6 +257,14 @@
 #define BL_IMUX_RR_LOOP_KI_SHIFT_MASK   0x00000F00u
 #define BL_IMUX_RR_LOOP_RESET           0x00000804u
 
+#define BL_IMUX_TX_AUTO                 0x128u
+#define BL_IMUX_TX_AUTO_EN              0x00000001u
+#define BL_IMUX_TX_AUTO_HOLDOFF_SHIFT   8u
+#define BL_IMUX_TX_AUTO_HOLDOFF_MASK    0x0000FF00u
+#define BL_IMUX_TX_AUTO_SLOPE_SHIFT     16u
+#define BL_IMUX_TX_AUTO_SLOPE_MASK      0x01FF0000u
+#define BL_IMUX_TX_AUTO_RESET           0x01000800u
+
 /* Block counters, 32 bits, saturating, cleared by BL_IMUX_CMD_CNT_CLEAR */
 #define BL_IMUX_CNT_PKT_IN              0x200u
 #define BL_IMUX_CNT_PKT_OUT             0x204u
@@ -230,6 +284,12 @@
 #define BL_IMUX_CNT_RSZ_TIMEOUT         0x23Cu
 #define BL_IMUX_CNT_PAR_MISMATCH        0x240u
 #define BL_IMUX_CNT_PAR_UNREC           0x244u
+#define BL_IMUX_CNT_AUTO_DONE           0x248u
+#define BL_IMUX_CNT_AUTO_REFUSED        0x24Cu
+#define BL_IMUX_CNT_AUTO_NACKED         0x250u
+#define BL_IMUX_CNT_AUTO_TIMEOUT        0x254u
+#define BL_IMUX_CNT_AUTO_IMPOSSIBLE     0x258u
+#define BL_IMUX_CNT_RSZ_PREEMPTED       0x25Cu
 
 /* Path p block: skew and counters of path p, p below NUM_PATHS */
 #define BL_IMUX_PATH_BASE               0x400u
