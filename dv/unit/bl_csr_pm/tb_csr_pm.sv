@@ -8,18 +8,19 @@ module tb_csr_pm
 );
 
   localparam int unsigned WATCHDOG_CYCLES = RANDOM_CYCLES + 200000;
-  localparam int unsigned CFG_REGS = 10;
-  localparam int unsigned BLOCK_CNTS = 18;
+  localparam int unsigned CFG_REGS = 11;
+  localparam int unsigned BLOCK_CNTS = 24;
   localparam int unsigned PATH_CNTS = 10;
   localparam int unsigned GROUPS = 4;
   localparam int unsigned CNT_RSZ_DONE = 12;
   localparam int unsigned CNT_PAR_MISMATCH = 16;
+  localparam int unsigned CNT_AUTO_DONE = 18;
   localparam int unsigned PCNT_REBUILT = 9;
   localparam logic [7:0] PATHS = 8'((1 << NUM_PATHS) - 1);
   localparam logic [31:0] PATHS4 = {4{PATHS}};
   localparam logic [31:0] PATHS1 = {24'h0, PATHS};
-  localparam logic [31:0] BLOCK_IRQ_MASK = 32'h0007_FFFF;
-  localparam logic [31:0] VERSION_VALUE = 32'h0000_0101;
+  localparam logic [31:0] BLOCK_IRQ_MASK = 32'h007F_FFFF;
+  localparam logic [31:0] VERSION_VALUE = 32'h0000_0102;
 
   // Register classes of the map
   typedef enum int {
@@ -35,6 +36,8 @@ module tb_csr_pm
     K_EGR_FILL_MAX,
     K_RSZ_STATUS,
     K_RSZ_SLOTS,
+    K_AUTO_STATUS,
+    K_AUTO_REPORT,
     K_STICKY,
     K_ENABLE,
     K_SHADOW,
@@ -99,6 +102,12 @@ module tb_csr_pm
   logic        [              8:0]          egr_fill;
   rsz_status_t                             random_rsz_status;
   logic        [MAX_PATHS-1:0][SKEW_W-1:0] random_skew;
+  auto_status_t                            auto_status;
+  auto_status_t                            directed_auto_status;
+  auto_status_t                            random_auto_status;
+  report_t                                 tx_report;
+  report_t                                 directed_tx_report;
+  report_t                                 random_tx_report;
 
   bl_csr_pm #(
       .NUM_PATHS(NUM_PATHS),
@@ -126,8 +135,10 @@ module tb_csr_pm
       .i_rx_status (rx_status),
       .i_rx_jc_seq (rx_jc_seq),
       .i_egr_fill  (egr_fill),
-      .i_rsz_status(rsz_status),
-      .i_skew      (skew)
+      .i_rsz_status (rsz_status),
+      .i_auto_status(auto_status),
+      .i_tx_report  (tx_report),
+      .i_skew       (skew)
   );
 
   logic              s_pready;
@@ -204,17 +215,19 @@ module tb_csr_pm
         index = 3;
         return K_ENABLE;
       end
+      'h058:   return K_AUTO_STATUS;
+      'h05C:   return K_AUTO_REPORT;
       default: ;
     endcase
-    if (word >= 'h100 && word <= 'h124) begin
+    if (word >= 'h100 && word <= 'h128) begin
       index = (word - 'h100) / 4;
       return K_SHADOW;
     end
-    if (word >= 'h180 && word <= 'h1A4) begin
+    if (word >= 'h180 && word <= 'h1A8) begin
       index = (word - 'h180) / 4;
       return K_ACTIVE;
     end
-    if (word >= 'h200 && word <= 'h244) begin
+    if (word >= 'h200 && word <= 'h25C) begin
       index = (word - 'h200) / 4;
       return K_BLOCK_CNT;
     end
@@ -235,7 +248,7 @@ module tb_csr_pm
     return kind inside {K_CTRL, K_CMD, K_STICKY, K_ENABLE, K_SHADOW};
   endfunction
 
-  // Field bits of the ten configuration registers
+  // Field bits of the eleven configuration registers
   function automatic logic [31:0] cfg_mask(input int index);
     case (index)
       0: return 32'h01FF_007F;
@@ -248,6 +261,7 @@ module tb_csr_pm
       7: return 32'h00FF_FFFF;
       8: return 32'h0000_03FF;
       9: return 32'h0000_0F0F;
+      10: return 32'h01FF_FF01;
       default: return '0;
     endcase
   endfunction
@@ -260,6 +274,7 @@ module tb_csr_pm
       7: return 32'(16) | (32'(16) << 8) | (32'(16) << 16);
       8: return 32'(256);
       9: return 32'(4) | (32'(8) << 8);
+      10: return (32'(8) << 8) | (32'(256) << 16);
       default: return '0;
     endcase
   endfunction
@@ -276,9 +291,9 @@ module tb_csr_pm
     value.resize_timeout = regs[3][15:0];
     value.switch_lead    = regs[3][19:16];
     value.seq_preset     = regs[4][15:0];
-    value.auto_en        = 1'b0;
-    value.auto_holdoff   = 8'd8;
-    value.auto_slope     = 9'd256;
+    value.auto_en        = regs[10][0];
+    value.auto_holdoff   = regs[10][15:8];
+    value.auto_slope     = regs[10][24:16];
     value.rx_path_enable = regs[5][7:0];
     value.deskew_fixed   = regs[5][8];
     value.ref_member     = regs[5][18:16];
@@ -316,7 +331,8 @@ module tb_csr_pm
         "RX_LATENCY",
         "RX_DESKEW",
         "RX_LOS",
-        "RR_LOOP"
+        "RR_LOOP",
+        "TX_AUTO"
     };
     string path_names[PATH_CNTS] = '{
         "FRAMES_RX",
@@ -349,6 +365,8 @@ module tb_csr_pm
     add_reg('h04C, "EGR_FILL_MAX", ACC_RO, '0, '0);
     add_reg('h050, "PATH_IRQ_STATUS2", ACC_W1C, '0, PATHS1);
     add_reg('h054, "PATH_IRQ_ENABLE2", ACC_RW, '0, PATHS1);
+    add_reg('h058, "AUTO_STATUS", ACC_RO, '0, '0);
+    add_reg('h05C, "AUTO_REPORT", ACC_RO, '0, '0);
     for (int i = 0; i < int'(CFG_REGS); i++) begin
       add_reg(12'('h100 + 4 * i), {"shadow ", cfg_names[i]}, ACC_RW, cfg_reset(i), cfg_mask(i));
       add_reg(12'('h180 + 4 * i), {"active ", cfg_names[i]}, ACC_RO, cfg_reset(i), '0);
@@ -406,6 +424,9 @@ module tb_csr_pm
   int          n_read_with_event;
   int          n_clear_with_event;
   int          n_w1c_with_event;
+  int          n_auto_updates;
+  int          n_auto_with_write;
+  int          n_auto_with_commit;
 
   function automatic void model_reset();
     m_ctrl = '0;
@@ -431,6 +452,45 @@ module tb_csr_pm
       0: return BLOCK_IRQ_MASK;
       3: return PATHS1;
       default: return PATHS4;
+    endcase
+  endfunction
+
+  function automatic logic [31:0] auto_status_value(input auto_status_t status);
+    logic [31:0] value;
+    value = '0;
+    value[7:0] = status.removed & PATHS;
+    value[8] = status.par_removed;
+    value[11:9] = status.outcome;
+    value[13:12] = status.preempt;
+    value[14] = status.preempt_sw;
+    value[15] = status.set_aside;
+    value[22:16] = status.slots;
+    value[24] = status.due;
+    value[25] = status.open;
+    return value;
+  endfunction
+
+  function automatic logic [31:0] auto_report_value(input report_t rx, input report_t tx);
+    logic [31:0] value;
+    value = '0;
+    value[7:0] = rx.rdef & PATHS;
+    value[8] = rx.rv;
+    value[9] = rx.rt;
+    value[23:16] = tx.rdef & PATHS;
+    value[24] = tx.rv;
+    value[25] = tx.rt;
+    return value;
+  endfunction
+
+  // Register values after a completed automatic shrink: slots in TX_CONT, members and the
+  // parity field in TX_PATHS
+  function automatic logic [31:0] auto_updated(input logic [31:0] value, input int index);
+    case (index)
+      0: return (value & ~32'h0000_007F) | 32'(auto_status.slots);
+      1:
+      return (value & ~32'h0087_FF00) | (32'(rsz_status.tx_members & PATHS) << 8)
+          | (32'(rsz_status.tx_parity.idx) << 16) | (32'(rsz_status.tx_parity.valid) << 23);
+      default: return value;
     endcase
   endfunction
 
@@ -460,10 +520,13 @@ module tb_csr_pm
         value[2:0]  = rsz_status.result;
         value[4]    = rsz_status.busy;
         value[5]    = rsz_status.far_busy;
+        value[6]    = rsz_status.auto_req;
         value[15:8] = rsz_status.tx_members & PATHS;
         value[23:16] = rsz_status.tx_parity;
       end
       K_RSZ_SLOTS: value[14:0] = rsz_status.slots_now;
+      K_AUTO_STATUS: value = auto_status_value(auto_status);
+      K_AUTO_REPORT: value = auto_report_value(auto_status.rx_report, tx_report);
       K_STICKY: value = m_sticky[index];
       K_ENABLE: value = m_enable[index];
       K_SHADOW: value = m_shadow[index];
@@ -491,6 +554,12 @@ module tb_csr_pm
     nacked  = rsz_status.result_pulse && rsz_status.result == RSZ_NACKED;
     timeout = rsz_status.result_pulse && rsz_status.result == RSZ_TIMEOUT;
     return {
+      auto_status.evt_preempted,
+      auto_status.evt_impossible,
+      auto_status.evt_timeout,
+      auto_status.evt_nacked,
+      auto_status.evt_refused,
+      auto_status.evt_done,
       rx_evt.par_unrec,
       rx_evt.par_mismatch,
       timeout,
@@ -548,6 +617,11 @@ module tb_csr_pm
     set[0][16:13] = blocks[15:12];
     set[0][17] = rx_evt.par_mismatch;
     set[0][18] = rx_evt.par_unrec;
+    set[0][19] = auto_status.evt_done;
+    set[0][20] = auto_status.evt_refused || auto_status.evt_nacked || auto_status.evt_timeout
+        || auto_status.evt_impossible;
+    set[0][21] = auto_status.evt_set_aside;
+    set[0][22] = auto_status.evt_preempted;
     lock_lost = m_locked_prev & ~rx_status.locked;
     set[1] = {rx_evt.out_of_range, rx_evt.los, rx_evt.id_mismatch, lock_lost} & PATHS4;
     set[2] = {rx_evt.align_err, tx_evt.tx_stuck, tx_evt.tx_underrun, rx_evt.jc_crc_err} & PATHS4;
@@ -654,6 +728,19 @@ module tb_csr_pm
     if (e_cmd.commit) begin
       n_commits++;
       m_active = m_shadow;
+    end
+
+    // The update of a completed automatic shrink comes last and wins over both
+    if (auto_status.evt_done) begin
+      n_auto_updates++;
+      if (e_cmd.commit) n_auto_with_commit++;
+      if (transfer && pwrite && kind == K_SHADOW && index <= 1 && pstrb != '0) begin
+        n_auto_with_write++;
+      end
+      for (int i = 0; i <= 1; i++) begin
+        m_shadow[i] = auto_updated(m_shadow[i], i);
+        m_active[i] = auto_updated(m_active[i], i);
+      end
     end
 
     e_pready = 1'b1;
@@ -809,6 +896,13 @@ module tb_csr_pm
     directed_tx_evt = '0;
     directed_rx_evt = '0;
     directed_rsz_status.result_pulse = 1'b0;
+    directed_auto_status.evt_done = 1'b0;
+    directed_auto_status.evt_refused = 1'b0;
+    directed_auto_status.evt_nacked = 1'b0;
+    directed_auto_status.evt_timeout = 1'b0;
+    directed_auto_status.evt_impossible = 1'b0;
+    directed_auto_status.evt_set_aside = 1'b0;
+    directed_auto_status.evt_preempted = 1'b0;
   endtask
 
   // Raise the event of block counter index for the coming cycle
@@ -832,6 +926,12 @@ module tb_csr_pm
       end
       16: directed_rx_evt.par_mismatch = 1'b1;
       17: directed_rx_evt.par_unrec = 1'b1;
+      18: directed_auto_status.evt_done = 1'b1;
+      19: directed_auto_status.evt_refused = 1'b1;
+      20: directed_auto_status.evt_nacked = 1'b1;
+      21: directed_auto_status.evt_timeout = 1'b1;
+      22: directed_auto_status.evt_impossible = 1'b1;
+      23: directed_auto_status.evt_preempted = 1'b1;
       default: fail($sformatf("no block event %0d", index));
     endcase
   endtask
@@ -858,6 +958,8 @@ module tb_csr_pm
       logic        [95:0] bits;
       rx_status_t         status;
       rsz_status_t        rsz;
+      auto_status_t       auto_value;
+      report_t            report;
       bits = {$urandom, $urandom, $urandom} & {$urandom, $urandom, $urandom}
           & {$urandom, $urandom, $urandom};
       random_tx_evt <= tx_evt_t'(bits[$bits(tx_evt_t)-1:0]);
@@ -882,8 +984,9 @@ module tb_csr_pm
       random_rx_status <= status;
       rsz = random_rsz_status;
       rsz.result_pulse = $urandom_range(7) == 0;
-      if (rsz.result_pulse) rsz.result = rsz_result_e'($urandom_range(5));
+      if (rsz.result_pulse) rsz.result = rsz_result_e'($urandom_range(6));
       if ($urandom_range(15) == 0) begin
+        rsz.auto_req   = 1'($urandom);
         rsz.busy       = 1'($urandom);
         rsz.far_busy   = 1'($urandom);
         rsz.slots_now  = 15'($urandom);
@@ -891,6 +994,32 @@ module tb_csr_pm
         rsz.tx_parity  = par_t'($urandom);
       end
       random_rsz_status <= rsz;
+
+      // Automatic shrink: levels now and then, a completion in one cycle of eight
+      auto_value = random_auto_status;
+      if ($urandom_range(15) == 0) begin
+        auto_value.due         = 1'($urandom);
+        auto_value.open        = 1'($urandom);
+        auto_value.set_aside   = 1'($urandom);
+        auto_value.outcome     = auto_outcome_e'($urandom_range(7));
+        auto_value.preempt     = auto_preempt_e'($urandom);
+        auto_value.preempt_sw  = 1'($urandom);
+        auto_value.removed     = 8'($urandom);
+        auto_value.par_removed = 1'($urandom);
+        auto_value.slots       = 7'($urandom);
+      end
+      if ($urandom_range(15) == 0) auto_value.rx_report = report_t'($urandom);
+      auto_value.evt_done       = $urandom_range(7) == 0;
+      auto_value.evt_refused    = $urandom_range(15) == 0;
+      auto_value.evt_nacked     = $urandom_range(15) == 0;
+      auto_value.evt_timeout    = $urandom_range(15) == 0;
+      auto_value.evt_impossible = $urandom_range(15) == 0;
+      auto_value.evt_set_aside  = $urandom_range(15) == 0;
+      auto_value.evt_preempted  = $urandom_range(15) == 0;
+      random_auto_status <= auto_value;
+      report = random_tx_report;
+      if ($urandom_range(15) == 0) report = report_t'($urandom);
+      random_tx_report <= report;
       if ($urandom_range(7) == 0) random_skew[$urandom_range(MAX_PATHS-1)] <= 16'($urandom);
     end
   end
@@ -904,6 +1033,8 @@ module tb_csr_pm
     egr_fill   = background ? random_egr_fill : directed_egr_fill;
     rsz_status = background ? random_rsz_status : directed_rsz_status;
     skew       = background ? random_skew : directed_skew;
+    auto_status = background ? random_auto_status : directed_auto_status;
+    tx_report  = background ? random_tx_report : directed_tx_report;
   end
 
   // ---------------------------------------------------------------------------
@@ -922,14 +1053,13 @@ module tb_csr_pm
         'h00C,
         'h018,
         'h01C,
-        'h058,
-        'h05C,
+        'h060,
         'h0FC,
-        'h128,
+        'h12C,
         'h17C,
-        'h1A8,
+        'h1AC,
         'h1FC,
-        'h248,
+        'h260,
         'h27C,
         'h280,
         'h3FC,
@@ -1127,6 +1257,8 @@ module tb_csr_pm
           (32'(value.align_timeout) << 16);
       8: return 32'(value.los_cycles);
       9: return 32'(value.rr_kp_shift) | (32'(value.rr_ki_shift) << 8);
+      10:
+      return 32'(value.auto_en) | (32'(value.auto_holdoff) << 8) | (32'(value.auto_slope) << 16);
       default: return '0;
     endcase
   endfunction
@@ -1250,7 +1382,7 @@ module tb_csr_pm
     write_reg('h034, '1);
 
     // Each block event sets its bit and raises o_irq in the next cycle
-    for (int b = 0; b < 19; b++) begin
+    for (int b = 0; b < 23; b++) begin
       case (b)
         10: begin
           directed_rx_status.aligned = 1'b1;
@@ -1267,6 +1399,10 @@ module tb_csr_pm
         end
         13, 14, 15, 16: block_event(CNT_RSZ_DONE + b - 13);
         17, 18: block_event(CNT_PAR_MISMATCH + b - 17);
+        19: block_event(CNT_AUTO_DONE);
+        20: block_event(CNT_AUTO_DONE + 1 + $urandom_range(3));
+        21: directed_auto_status.evt_set_aside = 1'b1;
+        22: block_event(CNT_AUTO_DONE + 5);
         default: block_event(STICKY_COUNTER[b]);
       endcase
       tick();
@@ -1400,7 +1536,7 @@ module tb_csr_pm
     int          last_path;
     hw_reset(2);
     last_path = int'(NUM_PATHS) - 1;
-    check_reg('h004, (32'd1 << 8) | 32'd1, "VERSION");
+    check_reg('h004, (32'd1 << 8) | 32'd2, "VERSION");
 
     // PAR_EN and PAR_IDX through the shadow, the commit and the active copy
     expected = 32'(PATHS) | (32'(PATHS & 8'h0F) << 8) | (32'(last_path) << 16) | (32'd1 << 23);
@@ -1460,13 +1596,320 @@ module tb_csr_pm
     check_reg('h244, '0, "PAR_UNREC after a counter clear");
     check_reg(12'('h428 + 'h40 * last_path), '0, "REBUILT after a counter clear");
 
-    // Holes after the new registers
-    check_reg('h058, '0, "hole after PATH_IRQ_ENABLE2", 1'b1);
-    write_reg('h058, '1, 4'hF, 1'b1);
-    check_reg('h248, '0, "hole after the block counters", 1'b1);
-    write_reg('h248, '1, 4'hF, 1'b1);
+    // Holes after the last registers
+    check_reg('h060, '0, "hole after AUTO_REPORT", 1'b1);
+    write_reg('h060, '1, 4'hF, 1'b1);
+    check_reg('h260, '0, "hole after the block counters", 1'b1);
+    write_reg('h260, '1, 4'hF, 1'b1);
     read_reg('h244, data);
     if (data !== '0) fail("PAR_UNREC moved on the refused writes");
+  endtask
+
+  // Pulse the automatic shrink's event e (done, refused, NACKed, timed out, impossible, set aside,
+  // preempted) for one cycle
+  task automatic auto_event(input int e);
+    case (e)
+      0: directed_auto_status.evt_done = 1'b1;
+      1: directed_auto_status.evt_refused = 1'b1;
+      2: directed_auto_status.evt_nacked = 1'b1;
+      3: directed_auto_status.evt_timeout = 1'b1;
+      4: directed_auto_status.evt_impossible = 1'b1;
+      5: directed_auto_status.evt_set_aside = 1'b1;
+      6: directed_auto_status.evt_preempted = 1'b1;
+      default: fail($sformatf("no automatic event %0d", e));
+    endcase
+    tick();
+    clear_events();
+  endtask
+
+  // Completion of an automatic shrink with the given target, in the access phase of a write
+  // when write is set
+  task automatic auto_done_with(input logic [6:0] slots, input logic [7:0] members,
+                                input par_t parity, input bit write, input logic [11:0] addr = '0,
+                                input logic [31:0] data = '0, input logic [3:0] strb = 4'hF);
+    logic [31:0] rdata;
+    bit          err;
+    int          waits;
+    directed_auto_status.slots    = slots;
+    directed_rsz_status.tx_members = members;
+    directed_rsz_status.tx_parity = parity;
+    if (write) begin
+      apb_setup(1'b1, addr, data, strb);
+      tick();
+      directed_auto_status.evt_done = 1'b1;
+      apb_finish(rdata, err, waits);
+      if (err || waits != 0) fail($sformatf("write to %h beside a completed shrink", addr));
+    end else begin
+      directed_auto_status.evt_done = 1'b1;
+      tick();
+    end
+    clear_events();
+  endtask
+
+  // Register values after the update, from the field positions of the register map
+  function automatic logic [31:0] cont_after(input logic [31:0] value, input logic [6:0] slots);
+    return {value[31:7], slots};
+  endfunction
+
+  function automatic logic [31:0] paths_after(input logic [31:0] value, input logic [7:0] members,
+                                              input par_t parity);
+    logic [31:0] result;
+    result        = value;
+    result[15:8]  = members & PATHS;
+    result[18:16] = parity.idx;
+    result[23]    = parity.valid;
+    return result;
+  endfunction
+
+  task automatic check_cfg_target(input logic [6:0] slots, input logic [7:0] members,
+                                  input par_t parity, input string what);
+    if (s_cfg.slots !== slots || s_cfg.tx_members !== (members & PATHS)
+        || s_cfg.tx_parity !== par_t'({parity.valid, 4'h0, parity.idx})) begin
+      fail($sformatf("o_cfg slots %0d members %h parity %h %s", s_cfg.slots, s_cfg.tx_members,
+                     s_cfg.tx_parity, what));
+    end
+  endtask
+
+  // Automatic shrink: TX_AUTO, the status views, the sticky bits and counters, and the update of
+  // both configuration sets by a completed shrink, alone and beside a shadow write or a commit
+  task automatic scenario_auto();
+    logic [31:0] expected;
+    logic [31:0] data;
+    logic [31:0] cont;
+    logic [31:0] paths;
+    logic [31:0] capacity;
+    logic [31:0] active_cont;
+    logic [31:0] active_paths;
+    logic [31:0] shadow_paths;
+    par_t        parity;
+    int          last_path;
+    int          events    [7];
+    int          sticky_bit[7] = '{19, 20, 20, 20, 20, 21, 22};
+    bit          err;
+    int          waits;
+    hw_reset(2);
+    last_path = int'(NUM_PATHS) - 1;
+
+    // TX_AUTO from reset through the shadow and a commit
+    check_reg('h128, 32'h0100_0800, "shadow TX_AUTO after reset");
+    check_reg('h1A8, 32'h0100_0800, "active TX_AUTO after reset");
+    if (s_cfg.auto_en !== 1'b0 || s_cfg.auto_holdoff !== 8'd8 || s_cfg.auto_slope !== 9'd256) begin
+      fail("o_cfg automatic fields after reset");
+    end
+    write_reg('h128, '1);
+    check_reg('h128, 32'h01FF_FF01, "shadow TX_AUTO after writing ones");
+    check_reg('h1A8, 32'h0100_0800, "active TX_AUTO before the commit");
+    write_reg('h014, 32'h1);
+    tick();
+    if (s_cfg.auto_en !== 1'b1 || s_cfg.auto_holdoff !== 8'hFF || s_cfg.auto_slope !== 9'h1FF) begin
+      fail("o_cfg automatic fields after committing ones");
+    end
+    check_reg('h1A8, 32'h01FF_FF01, "active TX_AUTO after the commit");
+    write_reg('h128, 32'h0000_0000, 4'h2);
+    write_reg('h128, 32'h0040_0000, 4'h4);
+    check_reg('h128, 32'h0140_0001, "shadow TX_AUTO after strobed writes of bytes 1 and 2");
+    write_reg('h128, 32'h0000_0000, 4'h8);
+    check_reg('h128, 32'h0040_0001, "shadow TX_AUTO after a strobed write of byte 3");
+    write_reg('h1A8, '0, 4'hF, 1'b1);
+    write_reg('h014, 32'h1);
+    tick();
+    if (s_cfg.auto_en !== 1'b1 || s_cfg.auto_holdoff !== 8'd0 || s_cfg.auto_slope !== 9'd64) begin
+      fail("o_cfg automatic fields after the second commit");
+    end
+
+    // Status views of random inputs, with fields of absent paths reading zero
+    repeat (16) begin
+      directed_auto_status.due         = 1'($urandom);
+      directed_auto_status.open        = 1'($urandom);
+      directed_auto_status.set_aside   = 1'($urandom);
+      directed_auto_status.outcome     = auto_outcome_e'($urandom_range(6));
+      directed_auto_status.preempt     = auto_preempt_e'($urandom);
+      directed_auto_status.preempt_sw  = 1'($urandom);
+      directed_auto_status.removed     = 8'($urandom);
+      directed_auto_status.par_removed = 1'($urandom);
+      directed_auto_status.slots       = 7'($urandom);
+      directed_auto_status.rx_report   = report_t'($urandom);
+      directed_tx_report               = report_t'($urandom);
+      idle(1);
+      expected = 32'(directed_auto_status.removed & PATHS)
+          | (32'(directed_auto_status.par_removed) << 8)
+          | (32'(directed_auto_status.outcome) << 9) | (32'(directed_auto_status.preempt) << 12)
+          | (32'(directed_auto_status.preempt_sw) << 14)
+          | (32'(directed_auto_status.set_aside) << 15) | (32'(directed_auto_status.slots) << 16)
+          | (32'(directed_auto_status.due) << 24) | (32'(directed_auto_status.open) << 25);
+      check_reg('h058, expected, "AUTO_STATUS");
+      expected = 32'(directed_auto_status.rx_report.rdef & PATHS)
+          | (32'(directed_auto_status.rx_report.rv) << 8)
+          | (32'(directed_auto_status.rx_report.rt) << 9)
+          | (32'(directed_tx_report.rdef & PATHS) << 16) | (32'(directed_tx_report.rv) << 24)
+          | (32'(directed_tx_report.rt) << 25);
+      check_reg('h05C, expected, "AUTO_REPORT");
+      write_reg(12'($urandom_range(1) ? 'h058 : 'h05C), '1, 4'hF, 1'b1);
+    end
+    directed_auto_status = '0;
+    directed_tx_report   = '0;
+    idle(1);
+    check_reg('h058, '0, "AUTO_STATUS with its inputs at zero");
+    check_reg('h05C, '0, "AUTO_REPORT with its inputs at zero");
+
+    // The AUTO bit and RESULT 6 of RSZ_STATUS. A PREEMPTED result pulse alone sets nothing,
+    // because the preemption is counted from its own event.
+    directed_rsz_status.auto_req = 1'b1;
+    directed_rsz_status.busy     = 1'b1;
+    directed_rsz_status.result   = RSZ_PREEMPTED;
+    idle(1);
+    check_reg('h028, 32'h0000_0056, "RSZ_STATUS of a preempted automatic request");
+    directed_rsz_status.busy = 1'b0;
+    directed_rsz_status.result_pulse = 1'b1;
+    tick();
+    clear_events();
+    directed_rsz_status.auto_req = 1'b0;
+    idle(1);
+    check_reg('h028, 32'h0000_0006, "RSZ_STATUS of a preempted request of software");
+    check_reg('h030, '0, "IRQ_STATUS after a PREEMPTED result pulse");
+    for (int i = 12; i < int'(BLOCK_CNTS); i++) begin
+      check_reg(12'('h200 + 4 * i), '0, $sformatf("block counter %0d after the result pulse", i));
+    end
+
+    // Each event counts in its counter and sets its sticky bit, and the report set aside
+    // counts nowhere
+    write_reg('h034, 32'h0078_0000);
+    for (int e = 0; e < 7; e++) begin
+      events[e] = $urandom_range(1, 7);
+      repeat (events[e]) begin
+        auto_event(e);
+        idle($urandom_range(0, 2));
+      end
+      idle(1);
+      expect_irq(1'b1, $sformatf("after automatic event %0d", e));
+      check_reg('h030, 32'(1) << sticky_bit[e], $sformatf("IRQ_STATUS after automatic event %0d", e));
+      write_reg('h034, 32'h0078_0000 & ~(32'(1) << sticky_bit[e]));
+      tick();
+      expect_irq(1'b0, $sformatf("with the enable of automatic event %0d off", e));
+      write_reg('h034, 32'h0078_0000);
+      write_reg('h030, 32'(1) << sticky_bit[e]);
+      tick();
+      expect_irq(1'b0, $sformatf("after clearing automatic event %0d", e));
+    end
+    check_reg('h248, 32'(events[0]), "AUTO_DONE counter");
+    check_reg('h24C, 32'(events[1]), "AUTO_REFUSED counter");
+    check_reg('h250, 32'(events[2]), "AUTO_NACKED counter");
+    check_reg('h254, 32'(events[3]), "AUTO_TIMEOUT counter");
+    check_reg('h258, 32'(events[4]), "AUTO_IMPOSSIBLE counter");
+    check_reg('h25C, 32'(events[6]), "RSZ_PREEMPTED counter");
+    for (int i = 0; i < int'(CNT_AUTO_DONE); i++) begin
+      check_reg(12'('h200 + 4 * i), '0, $sformatf("block counter %0d after the automatic events",
+                                                  i));
+    end
+    write_reg('h25C, '1, 4'hF, 1'b1);
+
+    // A clear keeps the event of its own cycle
+    apb_setup(1'b1, 'h014, 32'h8, 4'h1);
+    tick();
+    directed_auto_status.evt_preempted = 1'b1;
+    apb_finish(data, err, waits);
+    clear_events();
+    for (int i = 0; i < 5; i++) check_reg(12'('h248 + 4 * i), '0, "counter after a clear");
+    check_reg('h25C, 32'd1, "RSZ_PREEMPTED after a clear in the cycle of its event");
+    write_reg('h030, '1);
+
+    // Configuration in force: 80 slots, every path but the last a member, parity on the last
+    cont = 32'h0100_0050;
+    paths = 32'(PATHS) | (32'(PATHS & ~(8'd1 << last_path)) << 8) | (32'(last_path) << 16)
+        | (32'd1 << 23);
+    write_reg('h100, cont);
+    write_reg('h104, paths);
+    write_reg('h014, 32'h1);
+    idle(2);
+    paths = paths & cfg_mask(1);
+
+    // A completed shrink alone rewrites both sets without a commit pulse
+    parity = par_t'({1'b1, 4'h0, 3'(last_path)});
+    auto_done_with(7'd68, 8'hF6, parity, 1'b0);
+    if (s_cmd !== '0) fail("command pulse in the cycle of a completed shrink");
+    tick();
+    if (s_cmd !== '0) fail("command pulse after a completed shrink");
+    check_cfg_target(7'd68, 8'hF6, parity, "after a completed shrink");
+    check_reg('h100, cont_after(cont, 7'd68), "shadow TX_CONT after a completed shrink");
+    check_reg('h180, cont_after(cont, 7'd68), "active TX_CONT after a completed shrink");
+    check_reg('h104, paths_after(paths, 8'hF6, parity), "shadow TX_PATHS after a completed shrink");
+    check_reg('h184, paths_after(paths, 8'hF6, parity), "active TX_PATHS after a completed shrink");
+    check_reg('h108, cfg_reset(2), "shadow TX_CAPACITY after a completed shrink");
+    check_reg('h128, 32'h0040_0001, "shadow TX_AUTO after a completed shrink");
+
+    // A parity removal clears PAR_EN and PAR_IDX
+    auto_done_with(7'd68, 8'hF6, '0, 1'b0);
+    shadow_paths = paths_after(paths, 8'hF6, '0);
+    check_reg('h104, shadow_paths, "shadow TX_PATHS after a parity removal");
+    check_reg('h184, shadow_paths, "active TX_PATHS after a parity removal");
+
+    // An update in the setup cycle of a read shows in the next read
+    apb_setup(1'b0, 'h100, '0, '0);
+    directed_auto_status.slots = 7'd40;
+    directed_auto_status.evt_done = 1'b1;
+    tick();
+    clear_events();
+    apb_finish(data, err, waits);
+    if (data !== cont_after(cont, 7'd68)) fail("a read saw an update of its setup cycle");
+    check_reg('h100, cont_after(cont, 7'd40), "shadow TX_CONT read after the update");
+
+    // Shadow write of TX_CONT at the same edge: the write keeps the slope, the update the slots
+    active_cont = cont_after(cont, 7'd40);
+    auto_done_with(7'd30, 8'hF6, '0, 1'b1, 'h100, 32'h0080_0020);
+    check_reg('h100, 32'h0080_001E, "shadow TX_CONT written beside a completed shrink");
+    check_reg('h180, cont_after(active_cont, 7'd30), "active TX_CONT beside a shadow write");
+
+    // Shadow write of TX_PATHS at the same edge: the write keeps the enables only
+    data = 32'h0082_FF0F | 32'hFF00_0000;
+    auto_done_with(7'd30, 8'h3C, par_t'({1'b1, 4'hF, 3'd1}), 1'b1, 'h104, data);
+    parity = par_t'({1'b1, 4'h0, 3'd1});
+    shadow_paths = paths_after(data & cfg_mask(1), 8'h3C, parity);
+    active_paths = paths_after(paths, 8'h3C, parity);
+    check_reg('h104, shadow_paths, "shadow TX_PATHS written beside a completed shrink");
+    check_reg('h184, active_paths, "active TX_PATHS beside a shadow write");
+    tick();
+    check_cfg_target(7'd30, 8'h3C, parity, "after an update beside a shadow write");
+
+    // The same with only the member byte strobed
+    auto_done_with(7'd30, 8'h1C, parity, 1'b1, 'h104, 32'h0000_FF00, 4'h2);
+    shadow_paths = paths_after(shadow_paths, 8'h1C, parity);
+    check_reg('h104, shadow_paths, "shadow TX_PATHS after a member write beside the update");
+
+    // Commit at the same edge: other fields from the shadow, the target from the update
+    capacity = 32'h0020_0090;
+    write_reg('h100, 32'h0040_000A);
+    write_reg('h104, 32'h0000_FFFF);
+    write_reg('h108, capacity);
+    parity = '0;
+    auto_done_with(7'd50, 8'h3C, parity, 1'b1, 'h014, 32'h1, 4'h1);
+    tick();
+    if (s_cmd.commit !== 1'b1) fail("no commit pulse after a commit beside a completed shrink");
+    check_cfg_target(7'd50, 8'h3C, parity, "in the commit cycle beside the update");
+    if (s_cfg.slope !== 9'd64 || s_cfg.slots_per_path !== 8'h90 || s_cfg.cm_step_max !== 12'h20
+        || s_cfg.tx_path_enable !== PATHS) begin
+      fail("a commit beside the update lost other fields of the shadow");
+    end
+    check_reg('h100, 32'h0040_0032, "shadow TX_CONT after a commit beside the update");
+    check_reg('h180, 32'h0040_0032, "active TX_CONT after a commit beside the update");
+    check_reg('h104, paths_after(32'h0000_FFFF & cfg_mask(1), 8'h3C, parity),
+              "shadow TX_PATHS after a commit beside the update");
+    check_reg('h184, paths_after(32'h0000_FFFF & cfg_mask(1), 8'h3C, parity),
+              "active TX_PATHS after a commit beside the update");
+    check_reg('h188, capacity, "active TX_CAPACITY after a commit beside the update");
+
+    // A later commit of another field keeps the removed paths out
+    write_reg('h10C, 32'h0005_0080);
+    write_reg('h014, 32'h1);
+    tick();
+    check_cfg_target(7'd50, 8'h3C, parity, "after a later commit of TX_RESIZE");
+    if (s_cfg.resize_timeout !== 16'h0080 || s_cfg.switch_lead !== 4'd5) fail("TX_RESIZE commit");
+    if (n_auto_updates != events[0] + 7) begin
+      fail($sformatf("%0d automatic updates seen, %0d made", n_auto_updates, events[0] + 7));
+    end
+    if (n_auto_with_write != 3 || n_auto_with_commit != 1) begin
+      fail($sformatf("%0d updates beside a shadow write and %0d beside a commit",
+                     n_auto_with_write, n_auto_with_commit));
+    end
   endtask
 
   task automatic scenario_soft_reset();
@@ -1619,11 +2062,12 @@ module tb_csr_pm
     write_reg('h054, '1);
     while (cycle < int'(RANDOM_CYCLES)) begin
       pick = $urandom_range(99);
-      if (pick < 55) addr = reg_table[$urandom_range(reg_table.size()-1)].addr;
+      if (pick < 50) addr = reg_table[$urandom_range(reg_table.size()-1)].addr;
+      else if (pick < 55) addr = 12'('h100 + 4 * ($urandom_range(2) == 2 ? 10 : $urandom_range(1)));
       else if (pick < 65) addr = random_unmapped();
       else if (pick < 80) addr = 'h014;
       else if (pick < 85) addr = 'h010;
-      else if (pick < 95) addr = 12'($urandom_range('h030, 'h05B));
+      else if (pick < 95) addr = 12'($urandom_range('h030, 'h05F));
       else addr = 12'($urandom);
       addr[1:0] = 2'($urandom);
       wdata = 32'($urandom);
@@ -1653,8 +2097,11 @@ module tb_csr_pm
              n_reads, n_writes, n_errors, n_commits, n_clears, n_waits);
     $display("reads that met an event %0d, clears that met one %0d, W1C that met one %0d",
              n_read_with_event, n_clear_with_event, n_w1c_with_event);
+    $display("automatic updates %0d, with a shadow write %0d, with a commit %0d", n_auto_updates,
+             n_auto_with_write, n_auto_with_commit);
     if (n_errors == 0 || n_commits == 0 || n_clears == 0 || n_waits == 0
-        || n_read_with_event == 0 || n_clear_with_event == 0 || n_w1c_with_event == 0) begin
+        || n_read_with_event == 0 || n_clear_with_event == 0 || n_w1c_with_event == 0
+        || n_auto_with_write == 0 || n_auto_with_commit == 0) begin
       fail("the random run missed a case");
     end
   endtask
@@ -1681,6 +2128,8 @@ module tb_csr_pm
     directed_egr_fill   = '0;
     directed_rsz_status = '0;
     directed_skew       = '0;
+    directed_auto_status = '0;
+    directed_tx_report  = '0;
     for (int p = 0; p < int'(MAX_PATHS); p++) directed_skew[p] = 16'(p * 37 + 5);
     random_tx_evt = '0;
     random_rx_evt = '0;
@@ -1689,6 +2138,8 @@ module tb_csr_pm
     random_egr_fill = '0;
     random_rsz_status = '0;
     random_skew = '0;
+    random_auto_status = '0;
+    random_tx_report = '0;
     tick();
 
     case (scenario)
@@ -1701,6 +2152,7 @@ module tb_csr_pm
       "sticky_irq": scenario_sticky_irq();
       "soft_reset": scenario_soft_reset();
       "parity": scenario_parity();
+      "auto": scenario_auto();
       "hw_reset": scenario_hw_reset();
       "random": scenario_random();
       default: fail($sformatf("no scenario '%s'", scenario));
