@@ -655,8 +655,8 @@ other fields keep their values. A commit of other fields after it therefore
 keeps the removed path out. The parity field is written as it is in force,
 so after a parity removal ``PAR_EN`` and ``PAR_IDX`` both read zero, and
 the member bits of paths at or above NUM_PATHS stay zero. The active set
-changes there without a ``cmd.commit`` pulse, which the datapath does not
-need, because it takes these fields only at a commit.
+changes there without a ``cmd.commit`` pulse. The datapath reads these
+fields only at a commit, and they now equal the target in force.
 
 A path whose bit is set in the member mask in force, or that is the parity
 path in force, keeps sending, whatever its ``tx_path_enable`` bit, until a

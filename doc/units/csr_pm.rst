@@ -14,7 +14,7 @@ address decode, the read mux of every register and status view, the read
 data and error flops and the ``RX_JC_SEQ`` copy. ``bl_csr_pm.sv`` instantiates
 it and holds the registers themselves: configuration, commands, resets,
 sticky bits, enables and the counters. ``bl_csr_pm_counter.sv`` is one
-saturating counter, instantiated 18 times for the block counters and ten
+saturating counter, instantiated 24 times for the block counters and ten
 times per path.
 
 The cut between the first two follows the direction of the data. The front
@@ -51,7 +51,7 @@ Configuration and commands
 --------------------------
 
 The shadow and active sets are both stored as ``cfg_t``, and two small
-functions convert between that struct and the ten 32-bit register views.
+functions convert between that struct and the eleven 32-bit register views.
 A shadow write merges the strobed bytes into the current register view, so
 reserved bits and the bits of absent paths drop out when the view is turned
 back into fields. The parity field of ``TX_PATHS`` is kept as ``tx_parity``
@@ -62,6 +62,79 @@ active one at the edge that ends the write, and ``o_cmd.commit`` is a flop set
 at the same edge. In the cycle of the pulse the active set therefore already
 holds the new values, and a ``SEQ_LOAD`` or ``REALIGN`` written together with
 the commit pulses in that same cycle.
+
+Automatic shrink
+----------------
+
+Two inputs bring in the automatic shrink. ``i_auto_status`` comes from the
+resize control and carries the levels behind ``AUTO_STATUS``, the last
+report received with its flag high and seven one-cycle events.
+``i_tx_report`` is this end's own report from the merge, which the
+striping puts into the next transmit frame. The front end shows both as
+``AUTO_STATUS`` and ``AUTO_REPORT`` and ``rsz_status.auto_req`` as bit 6 of
+``RSZ_STATUS``, with the bits of absent paths masked. ``TX_AUTO`` is the
+eleventh configuration register and goes through shadow and commit like
+the others.
+
+When ``evt_done`` is high, the completed target is in force, and we write
+it into both sets at the end of that cycle: ``i_auto_status.slots`` into
+``slots``, ``i_rsz_status.tx_members`` (masked to the built paths) into
+``tx_members`` and ``i_rsz_status.tx_parity`` (reserved bits cleared) into
+``tx_parity``. The update is applied after the shadow write and the commit
+of the same edge, so it wins for those fields, while the written
+register keeps its other fields and a commit copies the other fields of the
+shadow. For example, with ``TX_CONT`` at slope 256 and 80 slots, a write of
+slope 128 and 32 slots that meets a shrink to 68 slots leaves the shadow at
+slope 128 and 68 slots and the active copy at slope 256 and 68 slots.
+
+The active set then changes without a ``cmd.commit`` pulse. This is safe
+because the only unit that reads these fields, the resize control, reads
+them at a commit. A commit at the same edge as the update pulses in the
+next cycle with the updated fields, which equal the target in force, so the
+resize control does not take it as a request. A commit one edge earlier
+pulses in the cycle of ``evt_done`` with the old fields, and the resize
+control refuses it while the automatic request is open, as for any commit
+while ``AUTO_STATUS.DUE`` is set.
+
+The assertions at the end of ``bl_csr_pm.sv`` hold the update to this.
+Outside the four fields the active set changes only at a commit and the
+shadow only at a write. A commit copies the whole shadow unless an update
+met it, and after ``evt_done`` both sets hold the target of that cycle.
+
+.. list-table:: Events of the automatic shrink
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Event
+     - Sticky bit
+     - Counter
+   * - ``evt_done``
+     - ``AUTO_DONE`` (19)
+     - ``AUTO_DONE`` (0x248)
+   * - ``evt_refused``
+     - ``AUTO_FAIL`` (20)
+     - ``AUTO_REFUSED`` (0x24C)
+   * - ``evt_nacked``
+     - ``AUTO_FAIL`` (20)
+     - ``AUTO_NACKED`` (0x250)
+   * - ``evt_timeout``
+     - ``AUTO_FAIL`` (20)
+     - ``AUTO_TIMEOUT`` (0x254)
+   * - ``evt_impossible``
+     - ``AUTO_FAIL`` (20)
+     - ``AUTO_IMPOSSIBLE`` (0x258)
+   * - ``evt_set_aside``
+     - ``AUTO_ALL_FAILED`` (21)
+     - none
+   * - ``evt_preempted``
+     - ``RSZ_PREEMPTED`` (22)
+     - ``RSZ_PREEMPTED`` (0x25C)
+
+``RSZ_PREEMPTED`` is counted from ``evt_preempted`` only. A result pulse with
+``RESULT`` 6 counts nowhere, so a preemption is never counted twice. Every
+other result pulse counts in ``RSZ_DONE`` to ``RSZ_TIMEOUT`` whichever
+requester gave it, so an automatic request that ends with a result pulse
+counts there and in its ``AUTO_`` counter.
 
 Resets
 ------
@@ -130,6 +203,8 @@ of the access phase itself arrives one cycle later and leaves the counter at 1.
        value (2, 3, 4 or 5)
    * - ``PAR_MISMATCH``, ``PAR_UNREC``
      - ``rx_evt.par_mismatch``, ``rx_evt.par_unrec``
+   * - ``AUTO_DONE`` to ``RSZ_PREEMPTED``
+     - The events of ``auto_status``, as in the table of the automatic shrink
    * - Path p ``FRAMES_RX``, ``ALIGN_ERR``, ``ID_MISMATCH``, ``JC_CRC_ERR``,
        ``LOS``, ``OUT_OF_RANGE``
      - Bit p of ``rx_evt.frame_rx``, ``align_err``, ``id_mismatch``,
@@ -209,12 +284,15 @@ routed.
    * - Figure
      - Result
    * - Cells
-     - 20,046, of which 3,824 are flops (18,154 and 3,466 for the unit
-       before the parity registers, in the same run)
+     - 21,264, of which 4,066 are flops, with the registers of the automatic
+       shrink (20,046 and 3,824 in release 1.1, 18,154 and 3,466 before the
+       parity registers)
    * - Timing at 2,222 ps
-     - Met by the synthesis estimate of the layout with 1 ps to spare. The
-       slack by ideal clocks and fan-out wires before any repair is −290 ps
-       (−267 ps before the parity registers), which sizing and repair close.
+     - Met by the synthesis estimate of the layout with 33 ps to spare (1 ps
+       in release 1.1). The slack by ideal clocks and fan-out wires before
+       any repair is −245 ps (−290 ps in release 1.1), which sizing and
+       repair close. The estimate moves by some 20 ps between runs on small
+       RTL changes, so the gain says little about the new registers.
    * - Latest path
      - ``i_paddr`` through the read mux of the front end to its read data
        flop, with a quarter of the period taken by the input delay
@@ -267,12 +345,23 @@ default size and at two paths.
      - ``PAR_EN`` and ``PAR_IDX`` through shadow, commit and active copy with
        the reserved bits written, the parity fields of ``RX_JC`` and
        ``RSZ_STATUS``, the counters at 0x240, 0x244 and path offset 0x28, and
-       the holes at 0x058 and 0x248
+       the holes at 0x060 and 0x260
+   * - ``csr_pm_auto``, ``_p2``
+     - ``TX_AUTO`` through shadow, strobed writes and commit, ``AUTO_STATUS``
+       and ``AUTO_REPORT`` of random inputs, the ``AUTO`` bit and ``RESULT``
+       6, each automatic event on its sticky bit, enable and counter, a
+       counter clear meeting an event, and the update of both sets alone, as
+       a parity removal, in the setup cycle of a read, beside a shadow write
+       of ``TX_CONT``, of ``TX_PATHS`` and of its member byte alone, beside a
+       commit, and followed by a commit of another field
    * - ``csr_pm_hw_reset``
      - Reset in an idle cycle, in the setup phase of a read and a write (one
        wait state) and in the access phase, access right after the reset
    * - ``csr_pm_random`` and ``_p4``, ``_p2``, ``_p1``
      - 60,000 cycles of random transfers, events, levels and hardware resets
-       against the model, two of them from a random initial state
+       against the model, two of them from a random initial state. A
+       completed shrink falls in one cycle of eight, and each run must see it
+       meet a shadow write of ``TX_CONT`` or ``TX_PATHS`` and a commit (some
+       50 times each).
    * - ``csr_pm_counter_w4``, ``_w7``
      - Counter saturation and clear against a count of the events
