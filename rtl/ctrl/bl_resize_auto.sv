@@ -68,8 +68,10 @@ module bl_resize_auto
   assign par_path = par_onehot(i_parity) & BUILT;
   assign watched = members | par_path;
 
-  assign take_now = i_auto_en && i_rx_frame && i_rx_report_ok && i_rx_report.rv &&
-      (!have_rt_r || i_rx_report.rt != last_rt_r);
+  // Nothing is taken without auto_en or a data member, and the first report
+  // after either returns is taken whatever its RT
+  assign take_now = i_auto_en && members != '0 && i_rx_frame && i_rx_report_ok &&
+      i_rx_report.rv && (!have_rt_r || i_rx_report.rt != last_rt_r);
 
   always_ff @(posedge i_clk) begin
     if (rst) begin
@@ -79,6 +81,7 @@ module bl_resize_auto
       rdef_r    <= '0;
     end else begin
       take_r <= take_now;
+      if (!i_auto_en || members == '0) have_rt_r <= 1'b0;
       if (take_now) begin
         have_rt_r <= 1'b1;
         last_rt_r <= i_rx_report.rt;

@@ -65,6 +65,7 @@
     logic                 en_d1;
     logic                 en_d2;
     logic [MAX_PATHS-1:0] members_d1;
+    logic [MAX_PATHS-1:0] members_d2;
     logic [MAX_PATHS-1:0] watched_d1;
     logic                 open_d1;
     logic                 rst_d1;
@@ -94,6 +95,7 @@
       en_d1      <= cfg[e].auto_en;
       en_d2      <= en_d1;
       members_d1 <= mask_old[e] & BUILT;
+      members_d2 <= members_d1;
       watched_d1 <= (mask_old[e] | par_onehot(par_old[e])) & BUILT;
       open_d1    <= auto_status[e].open;
       rst_d1     <= rst;
@@ -174,7 +176,7 @@
 
         // The report delivered three cycles ago: taken with its flag, RV and
         // a new RT; set aside when it marks every data member in force
-        take = en_d2 && frame_d2 && ok_d2 && report_d2.rv &&
+        take = en_d2 && members_d2 != 0 && frame_d2 && ok_d2 && report_d2.rv &&
             (!m_have_rt[e] || report_d2.rt != m_last_rt[e]);
         judge = 1'b0;
         if (take) begin
@@ -208,6 +210,7 @@
           end
         end
         if (!en_d1) m_carry[e] = '0;
+        if (!en_d2 || members_d2 == 0) m_have_rt[e] = 1'b0;
       end
 
       // Failed paths and DUE as of the unit's last cycle
@@ -436,8 +439,9 @@
     if (m_taken[0] != taken || m_count[0][p] != count || auto_status[0].due)
       fail("a report with RV clear was taken");
     if (rx_report[0].rv || !rx_report[0].rdef[p]) fail("the reports do not hold the last RDEF");
-    // The far end judging again but repeating its RT
-    rt_frozen[0] = 1'b1;
+    // The far end aligned again but judging no frame, so its reports
+    // repeat the last RT
+    judging_paused[0] = 1'b1;
     far_aligned[0] = 1'b1;
     wait_frames(0, 5);
     taken = m_taken[0];
@@ -445,7 +449,7 @@
     wait_frames(0, 12);
     if (m_taken[0] != taken || m_count[0][p] != count || auto_status[0].due)
       fail("a report with a repeated RT was taken");
-    rt_frozen[0] = 1'b0;
+    judging_paused[0] = 1'b0;
     wait_due(12);
     if (set_reports(p) < 8) fail("due earlier the hold-off");
     expect_outcome(AUTO_DONE, auto_bound(capacity(members) - capacity(members & ~path(p))));

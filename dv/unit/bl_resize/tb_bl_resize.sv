@@ -123,11 +123,15 @@ module tb_bl_resize;
 
   // Failure reports: rep_of[x] is what end x's receiver reports about the
   // paths it receives, sent in x's frames. dark[e] are the transmit paths of
-  // e that the far end finds invalid at its read pointer.
+  // e that the far end finds invalid at its read pointer. A report sums up
+  // the frames of e judged since the one before: RT inverts when there was
+  // one at least, and a path's bit is set when it was bad in all of them.
   report_t rep_of[2];
   logic [MAX_PATHS-1:0] dark[2];
   bit far_aligned[2];  // the far end's receiver of e's frames is aligned
-  bit rt_frozen[2];  // the far end repeats the RT of its last report on e
+  bit judging_paused[2];  // aligned, but no frame of e leaves the far end's deskew
+  int unsigned span_judged[2];  // frames of e judged since the last report
+  logic [MAX_PATHS-1:0] span_bad[2];
   int unsigned report_corrupt_permille[2];  // the report of a frame to e fails its check
   int unsigned judged[2];  // frames of e judged by the far end
   int dark_frames[2];  // judged frames left that see dark[e], or -1 for every one
@@ -213,6 +217,19 @@ module tb_bl_resize;
         fl.rsp  = msg_encode(rsp_msg[e]);
         fl.mask = mask_old[e];
         fl.par  = par_old[e];
+        if (!rx_rst_n[e]) begin
+          rep_of[e]      = '0;
+          span_judged[F] = 0;
+          span_bad[F]    = BUILT;
+        end else begin
+          if (span_judged[F] != 0) begin
+            rep_of[e].rt   = !rep_of[e].rt;
+            rep_of[e].rdef = span_bad[F];
+            span_judged[F] = 0;
+            span_bad[F]    = BUILT;
+          end
+          rep_of[e].rv = far_aligned[F];
+        end
         fl.report = rep_of[e];
         fl.report_bad = chance(report_corrupt_permille[F]);
         if (chance(corrupt_permille[e])) fl.req[$urandom%MSG_WIRE_W] ^= 1'b1;
@@ -224,7 +241,6 @@ module tb_bl_resize;
       rx_req_ok[F]    <= 1'b0;
       rx_rsp_ok[F]    <= 1'b0;
       rx_report_ok[F] <= 1'b0;
-      if (!rx_rst_n[F]) rep_of[F] <= '0;
       // The receive members and parity follow the JC of the frames that arrive
       if (!rx_rst_n[F] && !hold_rx[F]) begin
         rx_members[F] <= '0;
@@ -251,14 +267,11 @@ module tb_bl_resize;
           rx_report[F]  <= fl.report;
           rx_report_ok[F] <= !fl.report_bad;
           // The far end judges every frame of e that leaves its deskew
-          if (far_aligned[e]) begin
-            rep_of[F].rv   <= 1'b1;
-            rep_of[F].rt   <= rt_frozen[e] ? rep_of[F].rt : !rep_of[F].rt;
-            rep_of[F].rdef <= (dark_frames[e] != 0) ? dark[e] & BUILT : '0;
-            judged[e]      <= judged[e] + 1;
-            if (dark_frames[e] > 0) dark_frames[e] <= dark_frames[e] - 1;
-          end else begin
-            rep_of[F].rv <= 1'b0;
+          if (far_aligned[e] && !judging_paused[e]) begin
+            span_bad[e] = span_bad[e] & ((dark_frames[e] != 0) ? dark[e] & BUILT : '0);
+            span_judged[e]++;
+            judged[e]++;
+            if (dark_frames[e] > 0) dark_frames[e]--;
           end
           agreement_check(e, fl.seq, msg_crc_ok(fl.req), 1'b0);
         end
@@ -2054,7 +2067,9 @@ module tb_bl_resize;
       rx_report_ok[e]       = 1'b0;
       dark[e]               = '0;
       far_aligned[e]        = 1'b1;
-      rt_frozen[e]          = 1'b0;
+      judging_paused[e]     = 1'b0;
+      span_judged[e]        = 0;
+      span_bad[e]           = BUILT;
       report_corrupt_permille[e] = 0;
       judged[e]             = 0;
       predictions[e]        = 0;
