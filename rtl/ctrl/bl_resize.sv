@@ -266,15 +266,14 @@ module bl_resize
 
     // The first commit with slots above zero starts the container
     if (!started_r) begin
-      check_start = commit && state_r == RQ_IDLE && commit_slots != '0 && !check_busy;
+      check_start = commit && state_r == RQ_IDLE && commit_slots != '0;
     end else begin
-      check_start = commit && commit_changes && state_r == RQ_IDLE && !holding_r && !due &&
-                    !check_busy;
+      check_start = commit && commit_changes && state_r == RQ_IDLE && !holding_r && !due;
     end
 
     // The decision's target, once the requester is free and out of the
     // hold-off. A software commit in the same cycle is refused first.
-    auto_go = state_r == RQ_IDLE && started_r && !holding_r && !check_busy && dec_due &&
+    auto_go = state_r == RQ_IDLE && started_r && !holding_r && dec_due &&
               dec_valid && !(commit && commit_changes);
     auto_send = auto_go && !dec_impossible;
 
@@ -295,10 +294,12 @@ module bl_resize
     mask_after = (state_r == RQ_SWITCH) ? mask_new_r : mask_old_r;
 
     // A newly failed path preempts: before the ACK the request is aborted,
-    // after it the armed frames complete and the ramp stops
+    // in the check once the check is done, and after the ACK the armed
+    // frames complete and the ramp stops
     preempt_now = dec_new_failed && !preempt_r && state_r != RQ_IDLE;
-    abort_now = preempt_now && !arm_pend_r &&
-        (state_r == RQ_CHECK || (state_r == RQ_REQ && !ack_good));
+    abort_now = !arm_pend_r &&
+        ((state_r == RQ_CHECK && (preempt_now || preempt_r) && check_done && !kick_r) ||
+         (state_r == RQ_REQ && preempt_now && !ack_good));
 
     ev_refuse = 1'b0;
     ev_halve = 1'b0;
@@ -448,7 +449,7 @@ module bl_resize
 
       // A changed target while busy, holding or due is refused, the open one runs on
       if (commit && commit_changes &&
-          (state_r != RQ_IDLE || (started_r && holding_r) || due || check_busy)) begin
+          (state_r != RQ_IDLE || (started_r && holding_r) || due)) begin
         result_r       <= RSZ_REFUSED;
         result_pulse_r <= 1'b1;
         if (state_r == RQ_IDLE) auto_r <= 1'b0;
@@ -468,6 +469,7 @@ module bl_resize
         preempt_r    <= 1'b1;
         preempt_sw_r <= !auto_r;
       end
+      if (abort_now) preempt_sw_r <= !auto_r;
 
       case (state_r)
         RQ_IDLE: begin
@@ -614,7 +616,7 @@ module bl_resize
       // A preemption is reported by the automatic request that follows it
       if (abort_now || ev_stop || (ev_done && (preempt_r || preempt_now))) begin
         pend_r      <= 1'b1;
-        pend_sw_r   <= preempt_r ? preempt_sw_r : !auto_r;
+        pend_sw_r   <= (preempt_r && !abort_now) ? preempt_sw_r : !auto_r;
         pend_kind_r <= abort_now ? PREEMPT_ABORTED : ev_stop ? PREEMPT_STOPPED : PREEMPT_WAITED;
       end
       if (abort_now || ev_stop || ev_done || ev_refuse || ev_nack || ev_timeout) preempt_r <= 1'b0;
@@ -749,7 +751,7 @@ module bl_resize
     o_status.result       = result_r;
     o_status.result_pulse = result_pulse_r;
     o_status.auto_req     = auto_r;
-    o_status.busy         = state_r != RQ_IDLE || due || check_busy;
+    o_status.busy         = state_r != RQ_IDLE || due;
     o_status.far_busy     = far_open;
     o_status.slots_now    = slots_q;
     o_status.tx_members   = mask_old_r;
@@ -772,7 +774,7 @@ module bl_resize
   end
 
   logic unused_far;
-  assign unused_far = far_switch_known ^ ^far_switch_seq ^ ^dec_failed;
+  assign unused_far = far_switch_known ^ ^far_switch_seq ^ ^dec_failed ^ check_busy;
 
   initial begin
     assert (NUM_PATHS == 1 || NUM_PATHS == 2 || NUM_PATHS == 4 || NUM_PATHS == 8)
@@ -998,7 +1000,7 @@ module bl_resize
   property p_preempt_ends;
     @(posedge i_clk) disable iff (!i_tx_rst_n || !reset_seen_r[0])
       preempt_r |-> state_r inside {RQ_REQ, RQ_CHECK, RQ_SWITCH, RQ_RAMP, RQ_REMOVE} &&
-      (state_r inside {RQ_REQ, RQ_CHECK} -> arm_pend_r);
+      (state_r == RQ_REQ -> arm_pend_r);
   endproperty
   a_preempt_ends :
   assert property (p_preempt_ends);
