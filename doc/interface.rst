@@ -372,7 +372,8 @@ fill it sees trails the queue by one cycle.
      - ``PREEMPT``
      - What the last automatic request did to the reconfiguration open when
        it became due: 0 none open, 1 aborted it before S, 2 stopped its ramp,
-       3 waited for its armed removal frame E
+       3 waited for the armed frame that completed it (E, or S of a change
+       without a ramp)
    * - 14
      - ``PREEMPT_SW``
      - That reconfiguration was software's

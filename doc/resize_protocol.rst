@@ -3,9 +3,11 @@ Resize protocol
 
 Each end of a link runs two halves of ``bl_resize``. The requester changes
 this end's own transmit container (its slots, its member paths and its parity
-path) and asks the far end first. The responder answers the far end's
-requests from the state of this end's receive side. The two directions are
-independent, and each has at most one reconfiguration open at a time.
+path) and asks the far end first. It takes its targets from software's
+commits and from the automatic shrink, which removes a member that the far
+end reports failed. The responder answers the far end's requests from the
+state of this end's receive side. The two directions are independent, and
+each has at most one reconfiguration open at a time.
 
 The halves talk through two message channels in word 1 of every member
 frame. The request channel carries this end's REQ, SWITCH and ABORT, and the
@@ -164,6 +166,29 @@ For example, from 40 slots to 41 slots at slope 256, the single step is
 256 and ``o_slots_q`` goes from 10,240 to 10,496 at S. From 40 to 42 slots
 at slope 96 the steps are 96, 96, 96, 96, 96 and 32.
 
+A preemption stops a running ramp (see `Automatic requests`_). In the cycle
+after each frame start ``bl_gmp_ctl`` plans the slots of two frames ahead
+from the step shown, so at any time the JCs already count on the step due at
+the next frame start and, after the planning cycle, on the one after it. We
+therefore fix the stop at the first frame start after the preemption: the
+step taken there is taken as planned, and the step shown from then on is the
+last one. Before S the last step is the first one, taken at S. While the
+ramp stops, ``o_slots_target`` shows where the last step lands, rounded to a
+whole slot in the ramp's direction, so ``bl_gmp_ctl`` sees an ordinary ramp
+whose last step is the one shown. The plan is exact when the ramp stops on a
+whole slot. When it stops on a fraction, the JC planned in the frame of the
+last step misses the inflow by up to that step, 11 entities at a quarter
+slot per frame and r = 1, and the fill correction takes it out. A stopped
+ramp leaves ``o_slots_q`` on a fraction, and the next request ramps from
+there to a whole target, with a first step shorter than the slope where the
+distance is less than one step.
+
+For example, a shrink from 42 to 14 slots at slope 64 is preempted in frame
+f, after the planning cycle of f, with ``o_slots_q`` at 9,984 (39 slots). The
+step at the frame start of f + 1 brings it to 9,920, and from there the step
+shown, 64, is the last: at f + 2 the slots land on 9,856 (38.5 slots) and
+the ramp ends PREEMPTED. ``o_slots_target`` shows 38 from f + 1 on.
+
 Requester
 ---------
 
@@ -177,29 +202,37 @@ Requester
    * - IDLE
      - last outcome
      - A commit whose target differs from the one in force, outside the
-       hold-off: to CHECK
+       hold-off and with no automatic request due, or the automatic target
+       once it is valid: to CHECK
    * - CHECK
      - last outcome
-     - The check result, 22 cycles after the commit, or later until two frame
-       starts have been seen: to REQ, to SWITCH for the bring-up, or back to
-       IDLE (REFUSED)
+     - The check result, 22 cycles after the start, or later until two frame
+       starts have been seen: to REQ, to SWITCH for the bring-up, back to
+       IDLE (REFUSED, or PREEMPTED after a preemption during the check), or
+       a new check at half the slope for an automatic request refused for
+       its slope alone
    * - REQ
      - REQ or PREQ
-     - ACK with matching number and echo: to SWITCH. NACK with matching
-       number: IDLE (NACKED). The ``resize_timeout``-th frame start: IDLE
-       (TIMEOUT). An ACK and the timeout in one cycle: the ACK wins.
+     - ACK with matching number and echo: to SWITCH. A preemption: IDLE
+       (PREEMPTED). NACK with matching number: IDLE (NACKED). The
+       ``resize_timeout``-th frame start: IDLE (TIMEOUT). An ACK wins over
+       the others in the same cycle, and a preemption over a NACK or the
+       timeout.
    * - SWITCH
      - SWITCH(S)
-     - Frame start of S: to RAMP, to REMOVE or to IDLE (DONE)
+     - Frame start of S: to RAMP, to REMOVE, to IDLE (DONE), or to IDLE
+       (PREEMPTED) for a ramp stopped at S
    * - RAMP
      - SWITCH(S)
-     - Frame start of the last step: to REMOVE or IDLE (DONE)
+     - Frame start of the last step: to REMOVE or IDLE (DONE), or IDLE
+       (PREEMPTED) when a stop made it the last or drops E
    * - REMOVE
      - SWITCH(S)
      - Frame start of E: to IDLE (DONE)
 
-After a NACK or timeout the request channel repeats ABORT; after a switch it
-repeats SWITCH(S). Out of transmit reset it sends NONE.
+After a NACK, a timeout or a preemption in REQ the request channel repeats
+ABORT; after a switch it repeats SWITCH(S), a stopped ramp included. Out of
+transmit reset it sends NONE.
 
 Bring-up
 ~~~~~~~~
@@ -224,6 +257,122 @@ with the same number and target would take it. So for 2 × ``resize_timeout``
 refused (REFUSED, with BUSY low). The bring-up is not held off. The bound
 covers a round trip plus the far end's give-up time, as long as
 ``resize_timeout`` is longer than the round trip.
+
+Automatic requests
+------------------
+
+The specification's "Automatic shrink on path failure" gives the rules. Here
+we describe how the requester carries them out.
+
+Decision
+~~~~~~~~
+
+``bl_resize_auto`` takes the far end's report from ``i_rx_report`` when
+``i_rx_frame`` and ``i_rx_report_ok`` are high. It registers the report in
+the next cycle, judges it against the data members in force and updates the
+counts one cycle after that, so a report that arrives in cycle d moves the
+failed paths and ``AUTO_STATUS.DUE`` in cycle d + 2. The target is worked out
+in four registered stages (remaining members, their count, the product with
+``slots_per_path`` by shift and add, then the minimum with the slots in force
+and the impossible test), and ``o_valid`` is high once the failed paths, the
+configuration in force and ``slots_per_path`` have been steady for four
+cycles. The requester never takes a target that is not valid, so a change of
+the members at S or E delays the next request by four cycles.
+
+.. list-table:: Decision to requester
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Signal
+     - Meaning
+   * - ``o_due``
+     - A data member or the parity path is failed, or a preempted automatic
+       request left paths to remove
+   * - ``o_new_failed``
+     - A failed path that the open automatic request does not hold. That
+       request holds its removed data members and the parity path, so a
+       failed parity waits for the data members.
+   * - ``o_valid``, ``o_mask``, ``o_parity``, ``o_slots``
+     - The target and its valid flag
+   * - ``o_par_only``, ``o_impossible``
+     - The target is a parity removal, or removes data members but is not
+       to be sent
+   * - ``i_take``, ``i_restart``, ``i_preempted``
+     - The requester takes the target (or counts it impossible), every count
+       starts over, and an open automatic request is being preempted, whose
+       removed members join the next target
+
+Starting a request
+~~~~~~~~~~~~~~~~~~
+
+The requester takes the target in IDLE once the bring-up is done, the
+hold-off after a transmit reset is over and the target is valid. A software
+commit in the same cycle is refused and the automatic target waits one
+cycle. An impossible target raises ``evt_impossible`` and starts every count
+over without leaving IDLE. Any other target goes to CHECK with
+``auto_slope``. The check returns its slope verdict apart from the others
+(``o_slope_ok``), and a check that fails on the slope alone is started again
+at half the slope, 22 cycles a try, down to a slope of 1. From there the
+request runs as any other and shows ``RSZ_STATUS.AUTO``. While a request is
+due or open, ``RSZ_STATUS.BUSY`` is high and software commits that change
+the target are refused.
+
+A refusal, a NACK or a timeout of an automatic request ends it and starts
+every count over, so the next attempt needs a fresh hold-off. A request that
+completes leaves the counts alone: its removed paths leave the membership,
+and a parity path still at the hold-off is removed by the next request at
+once.
+
+Preemption
+~~~~~~~~~~
+
+A newly failed path preempts the open reconfiguration. What the requester
+does depends on its state:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 52 26
+
+   * - State
+     - Action
+     - Ends with
+   * - CHECK
+     - Waits for the check to end, sends nothing, and goes to IDLE
+     - PREEMPTED, ABORTED
+   * - REQ, no ACK taken
+     - Goes to IDLE and repeats ABORT of its number, as on a timeout
+     - PREEMPTED, ABORTED
+   * - REQ with the ACK taken, SWITCH, RAMP
+     - The armed S completes and the ramp stops as described under
+       `Ramp`_. An unarmed E is dropped, so the mask in force keeps the paths
+       that the shrink was removing.
+     - PREEMPTED, STOPPED
+   * - SWITCH without a ramp, REMOVE
+     - The armed frame completes the reconfiguration
+     - DONE, WAITED
+
+A stopped ramp that lands on its target with no removal left has completed,
+and ends DONE with WAITED. The automatic request then starts from the
+configuration in force: the slots the ramp reached (their whole part for the
+target) and the mask in force. When the preempted request was an automatic
+one, the decision keeps the members it was removing and adds them to the
+new target, and ``AUTO_STATUS.OUTCOME`` shows RESTARTED. Every count starts
+over when that new request starts. ``AUTO_STATUS.PREEMPT`` and
+``PREEMPT_SW`` are written when the automatic request starts, and describe
+the reconfiguration that it preempted.
+
+Status
+~~~~~~
+
+``o_auto_status`` carries ``AUTO_STATUS`` and the report of ``AUTO_REPORT``
+received from the far end, from ``bl_resize_status``. ``REMOVED``,
+``PAR_REMOVED`` and ``SLOTS`` are written at every attempt, an impossible
+one included. The events are one-cycle pulses in the cycle after the one
+that decides them, the same cycle as ``RSZ_STATUS`` shows the result. With
+``evt_done`` high, ``o_status.tx_members`` and ``tx_parity`` and ``SLOTS``
+hold the completed target. ``evt_preempted`` pulses with every PREEMPTED
+result, software's reconfiguration or an automatic one, and never with a
+WAITED one, which ends DONE.
 
 Responder
 ---------
@@ -343,7 +492,8 @@ A commit whose ``slots``, ``tx_members`` or ``tx_parity`` differ from the
 target in force (the open target while busy) is a request. It is refused at
 once, with result REFUSED and no message, when:
 
-* a reconfiguration is open (BUSY stays high and the open one runs on)
+* a reconfiguration is open, or an automatic request is due (BUSY stays
+  high and the open one runs on)
 * the hold-off after a transmit reset runs
 * ``slots`` exceeds MAX_SLOTS, or is above zero with an empty mask
 * the mask holds a path that is not built or not in ``tx_path_enable``
@@ -417,10 +567,16 @@ Results
      - The far end refused, nothing changed
    * - TIMEOUT
      - No answer within ``resize_timeout`` frames, nothing changed
+   * - PREEMPTED
+     - A newly failed path ended it: before the ACK nothing changed, after
+       it the ramp stopped where the last planned step landed and an unarmed
+       E was dropped
 
-``result_pulse`` is high for one cycle with every DONE, REFUSED, NACKED and
-TIMEOUT, except the DONE of the bring-up. A refused request leaves its values in the active registers, so a
-later commit of any field asks for them again.
+``result_pulse`` is high for one cycle with every DONE, REFUSED, NACKED,
+TIMEOUT and PREEMPTED, except the DONE of the bring-up. Automatic requests
+show their results in the same way, with ``o_status.auto_req`` high. A
+refused request leaves its values in the active registers, so a later commit
+of any field asks for them again.
 
 Timing and bounds
 -----------------
@@ -470,6 +626,16 @@ frame start after its commit. A NACK or a timeout ends within C + T frame
 starts, a change that removes no path ends at its last ramp step, and a
 change with no ramp ends at S.
 
+An automatic request keeps this bound, counted from the cycle it leaves
+IDLE, with C counting the frame starts within all its checks, 22 cycles for
+each slope tried. A preemption shortens the preempted request: it ends in
+IDLE at once in REQ, when the check ends in CHECK, at its armed frame within
+L + 1 frame starts, and by the second frame start after the preemption in a
+ramp (at S, or the frame start after S, before the ramp has begun). The
+automatic request starts four cycles later, once its target is valid. The
+specification's "Reaction time" adds the hold-off and the report's way
+from the far end.
+
 Two settings must hold for the handshake to work as stated:
 
 * ``resize_timeout`` must be longer than the round trip in frames, so that a
@@ -512,8 +678,12 @@ The transmit reset clears the requester, the ramp, the schedule and the
 frame period. An open reconfiguration is dropped, ``RESULT`` returns to
 IDLE, and the far end sees NONE on the request channel and drops its record.
 A commit in the first cycle after the reset is seen. The receive reset
-clears the responder only: its answer stops, and the far end's request times
-out unless a later REQ copy is answered anew.
+clears the responder: its answer stops, and the far end's request times
+out unless a later REQ copy is answered anew. Both resets clear the
+automatic decision and its counts. An automatic request that is already
+open when the receive reset comes runs on, and a preemption under way
+completes, but no automatic request follows it unless a fresh hold-off
+fails a path again.
 
 Model check
 -----------
@@ -679,6 +849,18 @@ What we decided
   of slots or members. It needs no ramp and no removal frame, and the far
   end judges one path at most. PREQ carries the members in force, so the far
   end can refuse a parity path that is also a data member.
+* A stopped ramp takes the steps that the JCs already plan on, so a stop on
+  a whole slot costs the GMP buffer nothing. Stopping at the next step shown
+  would leave one JC a step too far in every stop.
+* A preemption in the commit check waits for the check to end, at most 22
+  cycles, so the requester is never idle with a check running and the check
+  keeps its single caller.
+* A failed parity path does not preempt an automatic request that removes
+  data members. Restarting that request would only repeat it, and the
+  parity removal follows it anyway.
+* Counts start over when an automatic request fails or follows a
+  preemption, not when one completes, so a parity path that failed beside a
+  data member is removed right after it.
 
 Tests
 -----
@@ -697,7 +879,21 @@ ones stay until it ends, each result
 matches the target or leaves the configuration alone, each reconfiguration
 ends within its bound, the far end knows S when frame S arrives (unless more
 than the lead of copies in a row were lost), and never believes a switch that
-was aborted.
+was aborted. The slots of every frame are those that ``bl_gmp_ctl``'s
+prediction of two frames before gives, from ``o_slots_q``, ``o_slot_step_q``,
+``o_slots_target`` and the schedule, with one miss of at most a step allowed
+for a ramp stopped on a fraction.
+
+For the automatic shrink each direction has a report source: the far end
+judges every frame it receives, sums the frames judged between its own frame
+starts into one report, and can mark paths dark, stop aligning (RV clear),
+pause its judging (RT repeats) or corrupt reports. The testbench keeps its
+own model of the decision, one cycle behind the unit, and compares every
+cycle ``AUTO_STATUS.DUE``, the set-aside flag and event and the received
+report, and at every automatic attempt its target, ``REMOVED``, ``SLOTS``,
+``PREEMPT`` and ``PREEMPT_SW`` and the request sent. Where it sees a newly
+failed path during an open reconfiguration, it expects the preemption of the
+table above and, for a ramp, the slots where the stop must land.
 
 .. list-table::
    :header-rows: 1
@@ -764,3 +960,45 @@ was aborted.
        bits, paths not built, parity in the mask, empty mask, REQ on the
        receive parity path) and 400 random ones, each answer compared with
        the testbench's own judgement
+   * - ``resize_auto_holdoff``
+     - An outage of seven judged frames at a hold-off of 8 leaves the path in,
+       and a lasting one is removed on the eighth report with its bit set
+   * - ``resize_auto_set_aside``
+     - Reports marking every data member are set aside and move no count,
+       with the parity path unmarked
+   * - ``resize_auto_rv_rt``
+     - Reports with RV clear, which hold the last RDEF, and reports that
+       repeat their RT are not taken
+   * - ``resize_auto_parity_only``, ``_data_parity``
+     - A failed parity path is removed with PREQ; with a data member failed
+       too, the data member goes first and the parity follows at once
+   * - ``resize_auto_impossible``
+     - A target under one slot is not sent, counted, and the next attempt
+       comes after a fresh hold-off; with more slots per path it is sent
+   * - ``resize_auto_slope``
+     - At T_f = 731 (r = 0.7) one slot per frame is refused and the request
+       ramps at half a slot
+   * - ``resize_auto_pre_check``, ``_pre_req``
+     - A software request preempted in its check (no message) and in REQ
+       (ABORT), then the automatic request
+   * - ``resize_auto_pre_ramp256``, ``_pre_ramp64``
+     - A software shrink stopped in its ramp, where the JCs planned it, then
+       the automatic request from the slots reached
+   * - ``resize_auto_pre_removal``
+     - A software removal whose E is armed completes (WAITED) before the
+       automatic request
+   * - ``resize_auto_second``
+     - An automatic request stopped by a second failure; the next one
+       removes both paths
+   * - ``resize_auto_busy``, ``_nack``
+     - Commits refused busy while due; a timeout and a NACK of an automatic
+       request, a software commit taken in between, and the retry after a
+       fresh hold-off
+   * - ``resize_auto_enable``, ``_resets``, ``_wrap``
+     - ``auto_en`` cleared while due and while open; a transmit reset in an
+       automatic ramp and receive resets in the count and in a request; an
+       automatic ramp across the sequence wrap
+   * - ``resize_auto_paths_1p``, ``_2p``, ``_4p``, ``_8p``
+     - Data members failed one after the other down to the last, which stays,
+       then the parity path where there is one, with 10 % of reports
+       corrupted; with one path every report is set aside

@@ -230,7 +230,12 @@ during frame n − 1, so there is a whole frame for the arithmetic. It
 predicts the container entities that the NCO will produce over frame n + 1
 from the measured frame period and the ramp that the resize controller has
 scheduled, counted from the ramp's first frame and stopped at its accepted
-target, and corrects that by the error in the GMP buffer fill. Two limits then apply. Cm never exceeds
+target, and corrects that by the error in the GMP buffer fill. A ramp that a
+preemption stops (see `Preemption`_) shows as its target the slots where its
+last step lands, rounded to a whole slot in the ramp's direction, so the
+plan stops with it. Where the ramp stops on a fraction of a slot, one Cm
+can miss the inflow by up to that step, which the fill correction takes
+out. Two limits then apply. Cm never exceeds
 P(n+1), the payload of the members that frame n + 1 will have, and the step
 from Cm(n) to Cm(n+1) never exceeds ``cm_step_max`` in either direction. Its
 default of 64 lies above the 51 entities per frame of the fastest ramp at
@@ -815,7 +820,8 @@ is in force. It keeps a count for every path of the membership in force,
 the data members and the parity path. Counts of other paths are zero. A
 received report is taken when its flag is high, RV is set and RT differs
 from the RT of the last report taken. The first report with RV set after a
-reset, or after ``auto_en`` is set, is always taken. While ``auto_en`` is
+reset, after ``auto_en`` is set, or once a data member is in force again,
+is always taken. While ``auto_en`` is
 clear or no data member is in force, no report is taken and nothing is set
 aside. A
 report taken with every data member in force set in RDEF is set aside,
@@ -842,8 +848,9 @@ parity removal: the parity field becomes zero and slots and members stay.
 When both are failed the data members go first, and the parity removal
 follows as the next request while its count still stands at the hold-off.
 
-A target that would leave no data member, or whose slots are below one,
-is not sent. ``AUTO_STATUS.OUTCOME`` shows IMPOSSIBLE, ``AUTO_IMPOSSIBLE``
+A target that removes data members but would leave none, or whose slots
+are below one, is not sent. A parity removal keeps the slots and members
+and is always sent. ``AUTO_STATUS.OUTCOME`` shows IMPOSSIBLE, ``AUTO_IMPOSSIBLE``
 counts once, and every count starts over. The last data member can
 therefore never be removed: a report that sets it sets every data member
 in force and is set aside, and a target without data members is never
@@ -851,8 +858,10 @@ sent.
 
 The automatic request is checked by the commit checks of `Resize and
 membership`_ with ``auto_slope`` in place of ``slope``. A check that
-refuses only the slope is repeated with half the slope, down to a slope of
-1. Any other refusal, or a refused slope of 1, ends the request as REFUSED.
+refuses only the slope (zero, above 256, or the slope check of `GMP
+control`_) is repeated with half the slope, down to a slope of 1, so a
+slope above 256 is halved like one that is too steep. Any other refusal, a
+refused slope of 1 or a slope of zero ends the request as REFUSED.
 Once the check passes, the request runs as an ordinary shrink: REQ, ACK,
 SWITCH(S), the ramp from S and the removal at E, or PREQ and S for a parity
 removal. An automatic request that is due during the hold-off after a
@@ -874,7 +883,10 @@ Preemption
 
 A newly failed path is one that becomes failed while it is not part of the
 open automatic request. It preempts an open reconfiguration, software's or
-an automatic one, because a ramp at a slow slope has no useful bound.
+an automatic one, because a ramp at a slow slope has no useful bound. A
+parity path that fails while an automatic request removes data members
+does not preempt it, because the data members go first anyway and the
+parity removal follows as the next request.
 
 .. list-table::
    :header-rows: 1
@@ -885,15 +897,20 @@ an automatic one, because a ramp at a slow slope has no useful bound.
    * - In the commit check, or REQ or PREQ sent and no ACK taken
      - Aborted as on a timeout, nothing changed. Once a REQ or PREQ has
        been sent, the request channel repeats ABORT of its number until the
-       next request. In the commit check nothing was sent, and the channel
-       keeps the last outcome. ``AUTO_STATUS.PREEMPT`` shows ABORTED.
+       next request. A request in its commit check is aborted when the
+       check ends, at most 22 cycles later. Nothing was sent then, and the
+       channel keeps the last outcome. ``AUTO_STATUS.PREEMPT`` shows
+       ABORTED.
    * - ACK taken, S armed or named, the ramp running
      - An armed frame always completes, so the members change at S as
-       planned. At the first ramp step after the preemption (S itself when
-       the preemption came before S) the ramp takes the step it has shown
-       and stops there, and a removal frame E that it had not armed yet is
-       dropped. No message is needed, because the far end follows the JC.
-       ``AUTO_STATUS.PREEMPT`` shows STOPPED.
+       planned. The ramp then ends on the slots that the JCs have already
+       planned: the step shown at the first frame start after the
+       preemption is its last one (before S that is its first step, taken
+       at S), and a removal frame E that it had not armed yet is dropped.
+       No message is needed, because the far end follows the JC.
+       ``AUTO_STATUS.PREEMPT`` shows STOPPED. A change without a ramp
+       completes at S and ends DONE, and ``AUTO_STATUS.PREEMPT`` shows
+       WAITED.
    * - Removal frame E armed
      - E completes first, within ``switch_lead`` + 1 frames, and the
        reconfiguration ends DONE. ``AUTO_STATUS.PREEMPT`` shows WAITED.
@@ -904,7 +921,9 @@ at once from the configuration in force and removes together every data
 member that is failed and every one that the preempted automatic request
 was removing. Every count then starts over. After a stopped ramp the slots
 in force can hold a fraction of a slot, and the target takes its whole
-part.
+part. A software commit whose slots equal that whole part, with the members
+and parity in force, is not a request, so the fraction stays until the next
+reconfiguration ramps from it.
 
 From the moment the decision has a request to send until that request
 ends, ``AUTO_STATUS.DUE`` is set and a software commit that changes the
@@ -941,8 +960,9 @@ request in frames, ceil(256 × Δslots / slope). Then
              + (L + 1) × T_a                           up to S
              + (R_f + L) × T_a   if R_f > 0            ramp and E
 
-P is 0 when nothing is open or an open request is aborted, (L + 1) × T_a
-for an armed E, and (L + 2) × T_a for a stopped ramp. K is the commit
+P is 0 when nothing is open or an open request is aborted after its
+commit check, 22 cycles for one aborted in its check, (L + 1) × T_a for an
+armed S or E that completes, and (L + 2) × T_a for a stopped ramp. K is the commit
 check, 22 cycles for each slope tried, so at most 198 cycles. The hold-off
 term allows one report more than H, because the first report after the
 failure can span a frame in which the path was still good. A change with no ramp
