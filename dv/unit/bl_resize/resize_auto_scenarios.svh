@@ -779,7 +779,10 @@
     if (NUM_PATHS == 1) begin
       dark[0] = path(0);
       expect_quiet(30);
-      if (m_aside[0] < 20) fail("the reports of a single member were not set aside");
+      // A corrupted report also hides the next one, whose RT then equals
+      // that of the last report taken
+      if (m_aside[0] < 12)
+        fail($sformatf("only %0d reports of a single member were set aside", m_aside[0]));
       return;
     end
     failed = '0;
