@@ -42,8 +42,11 @@ Ramp (``bl_resize`` to ``bl_encap_pace`` and ``bl_gmp_ctl``)
    applied at the frame start of S, and then each following step until the
    last, zero otherwise. ``o_slots_target`` is the accepted slot target of
    the reconfiguration from the arming of S on, and the slots in force
-   otherwise. After the transmit reset the ramp starts from zero slots and
-   runs at the committed slope up to the committed slot count.
+   otherwise. While a ramp stopped by a preemption takes its last step, it
+   is where that step lands, rounded to a whole slot in the ramp's
+   direction, and ``o_slots_q`` can then stay on a fraction. After the
+   transmit reset the ramp starts from zero slots and runs at the committed
+   slope up to the committed slot count.
 
 Membership schedule (``bl_resize`` to ``bl_gmp_ctl``)
    ``o_mask_old`` is the member mask in force. When ``o_switch_armed`` is
