@@ -92,8 +92,7 @@ module bl_resize_ramp
     end
   end
 
-  // A stopped ramp ends on the slots after its shown step, rounded toward
-  // its target, which is exact whenever that is a whole slot
+  // End of a stopped ramp, rounded to a whole slot in the ramp's direction
   always_comb begin
     o_reach = reach_r[SLOTS_Q_W-1:SLOT_FRAC_W];
     if (i_up && reach_r[SLOT_FRAC_W-1:0] != '0) o_reach = o_reach + 1'b1;
