@@ -975,9 +975,14 @@ table above and, for a ramp, the slots where the stop must land.
    * - ``resize_auto_impossible``
      - A target under one slot is not sent, counted, and the next attempt
        comes after a fresh hold-off; with more slots per path it is sent
-   * - ``resize_auto_slope``
+   * - ``resize_auto_slope``, ``_refused``
      - At T_f = 731 (r = 0.7) one slot per frame is refused and the request
-       ramps at half a slot
+       ramps at half a slot; with ``cm_step_max`` = 8 every slope down to 1
+       is refused, the request ends REFUSED and the retry comes after a
+       fresh hold-off
+   * - ``resize_auto_bringup``
+     - A failure stops the bring-up ramp, and the automatic request waits
+       for the hold-off after the transmit reset
    * - ``resize_auto_pre_check``, ``_pre_req``
      - A software request preempted in its check (no message) and in REQ
        (ABORT), then the automatic request

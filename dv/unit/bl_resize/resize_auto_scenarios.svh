@@ -539,6 +539,48 @@
     if (want_slope[0] != 128) fail("the testbench expected another slope");
   endtask
 
+  // With no slope that the check takes, every halving is tried and the
+  // request ends REFUSED; the counts start over and the retry comes after a
+  // fresh hold-off
+  task automatic run_auto_refused();
+    logic [MAX_PATHS-1:0] members;
+    int unsigned          p;
+    int unsigned          earlier;
+    members = BUILT;
+    p       = 1;
+    auto_config(0, 4, 256);
+    auto_bring_up(members, '0, capacity(members));
+    cfg[0].cm_step_max = 12'd8;
+    if (halvings(0) != 8) fail("the testbench expected eight halvings");
+    dark[0] = path(p);
+    expect_outcome(AUTO_REFUSED, 16);
+    if (last_result[0] != RSZ_REFUSED || !status[0].auto_req) fail("RSZ_STATUS of the refusal");
+    earlier = set_reports(p);
+    cfg[0].cm_step_max = 12'd64;
+    expect_outcome(AUTO_DONE, auto_bound(capacity(members)));
+    if (set_reports(p) - earlier < 4) fail("the retry came without a fresh hold-off");
+  endtask
+
+  // A failure during the bring-up ramp stops it; the automatic request then
+  // waits for the hold-off after the transmit reset
+  task automatic run_auto_bringup();
+    logic [MAX_PATHS-1:0] members;
+    members = BUILT;
+    auto_config(0, 4, 256);
+    bring_up(1, 4, path(0), 128);
+    commit(0, capacity(members), members, 32);
+    // Late enough that the slots reached carry a whole target
+    while (slots_q[0] < 16'h0800) @(posedge clk);
+    dark[0] = path(1);
+    expect_result(0, RSZ_PREEMPTED, 60);
+    if (last_pre_kind[0] != PREEMPT_STOPPED) fail("the bring-up ramp did not stop");
+    if (!auto_status[0].due || auto_status[0].open) fail("the request did not wait for the hold-off");
+    expect_outcome(AUTO_DONE, 2 * cfg[0].resize_timeout + GIVE_UP_EXTRA + auto_bound(capacity(members)));
+    if (frames[0] < 2 * cfg[0].resize_timeout + GIVE_UP_EXTRA) fail("the request ran in the hold-off");
+    if (auto_status[0].preempt != PREEMPT_STOPPED || !auto_status[0].preempt_sw)
+      fail("PREEMPT of the request after the bring-up");
+  endtask
+
   // Times a software commit so that the failure is taken during its check
   task automatic commit_before_failure(input int unsigned p, input int unsigned slots,
                                        input logic [MAX_PATHS-1:0] mask);
@@ -816,6 +858,8 @@
       "auto_data_parity": run_auto_data_parity();
       "auto_impossible": run_auto_impossible();
       "auto_slope": run_auto_slope();
+      "auto_refused": run_auto_refused();
+      "auto_bringup": run_auto_bringup();
       "auto_pre_check": run_auto_preempt("check");
       "auto_pre_req": run_auto_preempt("req");
       "auto_pre_ramp256": run_auto_preempt("ramp256");
