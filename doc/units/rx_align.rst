@@ -15,8 +15,16 @@ Pipeline
 
 A word goes through three registers. The first takes the line word. The
 second classifies it: the FAS matches (bits 127:96), the ID CRC over bits
-95:64 matches bits 63:48, and the member field equals the path index. A word
-with a good FAS and a good CRC is a *candidate*. The third stage runs the
+95:64 matches bits 63:48, and the index bits 74:72 of the MEMBER byte equal
+the path index. A word with a good FAS and a good CRC is a *candidate*.
+
+The CRC is taken over the 32 bits as they arrive, so it covers the far end's
+failure report (RV, RT and RDEF) and the reserved bits 77:75 as well. Only
+the index bits are compared with the path. The report changes from frame to
+frame, and the reserved bits are not checked, so neither can disturb the
+hunt or the lock. For example, path 3 accepts a word 0 with MEMBER 0xCB (RV,
+RT and reserved bit 75 set, index 3) and refuses one with MEMBER 0x1C
+(index 4), although the reserved bits of that one hold 3. The third stage runs the
 state machine and drives the write stream, so ``o_wr_*``, ``o_locked`` and
 ``o_id_ok`` always belong to the same word, three cycles after it arrived.
 The pause flag is taken beside the first register, so it travels with its
@@ -120,7 +128,7 @@ Ports
      - Loss-of-signal time in cycles, 0 off
    * - ``i_path_index``
      - in
-     - Physical index p, compared with the MEMBER field
+     - Physical index p, compared with the index bits of MEMBER
    * - ``i_rx_valid``, ``i_rx_data``
      - in
      - Line word
@@ -157,7 +165,9 @@ the specification's overhead layout and checks every word written in lock
 against what was sent at that ``{seq, word}``. In every test the pause flag
 of each write is compared with the idle cycles that the testbench put on the
 line before that word, and a confirmed word must be this path's overhead
-word. Each test was run in the simulator and in Verilator (``--binary
+word, by its pattern, its ID CRC, its index bits and its sequence number.
+The testbench computes every ID CRC with its own CRC function, not the
+design's. Each test was run in the simulator and in Verilator (``--binary
 --timing --assert``), and all pass.
 
 .. list-table::
@@ -192,3 +202,12 @@ word. Each test was run in the simulator and in Verilator (``--binary
        and every word 0 is confirmed. Twelve with five words lost flag one
        word, disable the path at the early word 0, and nothing is confirmed
        until the relock
+   * - ``rx_align_report``
+     - Every word 0 carries a random report and random reserved bits. Frames
+       of another index never lock, also when the reserved bits hold our
+       index. Our own frames lock at the third word 0, stay locked for 24
+       frames with every word 0 confirmed and no error counted, and a wrong
+       index in lock disables its frame and is counted (also at 16 words)
+   * - ``rx_align_gap_report``, ``rx_align_seq_jump_report``
+     - ``rx_align_gap`` and ``rx_align_seq_jump`` with a random report in
+       every word 0

@@ -116,7 +116,7 @@ module bl_rx_align
   // Overhead classification
   assign fas_match = in_data_r[OH0_FAS_LSB+:32] == FAS_PATTERN;
   assign crc_match = crc16_ccitt32(in_data_r[OH0_RDEF_LSB+:32]) == in_data_r[OH0_IDCRC_LSB+:16];
-  assign member_match = in_data_r[OH0_MEMBER_LSB+:8] == 8'(i_path_index);
+  assign member_match = in_data_r[OH0_MEMBER_LSB+:PATH_IDX_W] == i_path_index;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) cls_valid_r <= 1'b0;
@@ -410,6 +410,16 @@ module bl_rx_align
   endproperty
   a_one_frame_verdict :
   assert property (p_one_frame_verdict);
+
+  // Only the index bits of MEMBER are checked, so a confirmed word 0 may carry any report
+  property p_confirm_is_ours;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
+      o_wr_confirm |-> (o_wr_data[OH0_FAS_LSB+:32] == FAS_PATTERN) &&
+                       (o_wr_data[OH0_MEMBER_LSB+:PATH_IDX_W] == i_path_index) &&
+                       (crc16_ccitt32(o_wr_data[OH0_RDEF_LSB+:32]) == o_wr_data[OH0_IDCRC_LSB+:16]);
+  endproperty
+  a_confirm_is_ours :
+  assert property (p_confirm_is_ours);
 `endif
 
 endmodule

@@ -77,17 +77,33 @@ module tb_rx_align;
   int gap_writes = 0;
   int confirm_writes = 0;
   int gap_errors = 0;
+  bit random_report = 1'b0;
 
+  // With random_report set, RV, RT, the reserved bits and RDEF take random values under the
+  // ID CRC, as the far end's failure report would. Only the index bits of member are kept.
   function automatic logic [ENTITY_W-1:0] overhead(input logic [SEQ_W-1:0] seq,
                                                    input logic [7:0] member);
     logic [ENTITY_W-1:0] word;
+    logic [7:0] rdef;
+    rdef = 8'h00;
+    if (random_report) begin
+      member[7:3] = 5'($urandom);
+      rdef = 8'($urandom);
+    end
     word = '0;
     word[OH0_FAS_LSB+:32] = FAS_PATTERN;
     word[OH0_SEQ_LSB+:SEQ_W] = seq;
     word[OH0_MEMBER_LSB+:8] = member;
-    word[OH0_IDCRC_LSB+:16] = crc16_ccitt32({seq, member, 8'h00});
+    word[OH0_RDEF_LSB+:8] = rdef;
+    word[OH0_IDCRC_LSB+:16] = bl_tlm_pkg::crc16_field(64'({seq, member, rdef}), 32);
     word[15:0] = 16'h5A5A;
     return word;
+  endfunction
+
+  // A word 0 of this path as the testbench reads it: pattern, ID CRC and index bits
+  function automatic bit own_overhead(input logic [ENTITY_W-1:0] word);
+    return word[127:96] == 32'hB5E3_1C4A && word[74:72] == 3'(PATH) &&
+        bl_tlm_pkg::crc16_field(64'(word[95:64]), 32) == word[63:48];
   endfunction
 
   function automatic logic [ENTITY_W-1:0] payload(input logic [SEQ_W-1:0] seq, input int word);
@@ -196,8 +212,8 @@ module tb_rx_align;
         $display("ERROR at cycle %0d: pause flag %0b on write {%0d,%0d}", cycle, wr_gap, wr_seq,
                  wr_word);
       end
-      if (wr_confirm && !(wr_valid && locked && wr_word == '0 &&
-                          wr_data == overhead(wr_seq, 8'(PATH)))) begin
+      if (wr_confirm && !(wr_valid && locked && wr_word == '0 && own_overhead(wr_data) &&
+                          wr_data[95:80] == wr_seq)) begin
         gap_errors++;
         $display("ERROR at cycle %0d: word {%0d,%0d} confirmed", cycle, wr_seq, wr_word);
       end
@@ -535,8 +551,62 @@ module tb_rx_align;
                           confirm_writes - confirms_before));
   endtask
 
+  // Word 0 carrying the far end's report: random RV, RT, reserved bits and RDEF in every
+  // frame. Another index never locks, whatever the upper bits; our own index locks and stays
+  // locked with every frame confirmed; a wrong index in lock disables the frame and counts.
+  task automatic run_report();
+    logic [SEQ_W-1:0] seq = 16'hFFF0;
+    int confirms_before;
+    int writes_before;
+    int mismatch_before;
+    random_report = 1'b1;
+    gap_percent = 10;
+
+    for (int f = 0; f < 6; f++) begin
+      send_frame(seq, 8'(PATH ^ 1), 1'b0, -1, '0);
+      seq++;
+    end
+    // The reserved bits hold our index, the index bits another one
+    for (int f = 0; f < 4; f++) begin
+      send_frame(seq, {2'b11, 3'(PATH), 3'(PATH + 2)}, 1'b0, -1, '0);
+      seq++;
+    end
+    settle();
+    expect_true(!locked && lock_rises == 0, "locked on another index under a report");
+    expect_true(true_writes == 0, "wrote words of another index");
+
+    frames(3, seq);
+    settle();
+    expect_true(locked && id_ok, "no lock at the third word 0 with reports");
+    confirms_before = confirm_writes;
+    writes_before = true_writes;
+    frames(24, seq);
+    settle();
+    expect_true(locked && id_ok && lock_rises == 1 && lock_falls == 0,
+                "lock lost under changing reports");
+    expect_true(confirm_writes == confirms_before + 24,
+                $sformatf("%0d confirmed frames for 24", confirm_writes - confirms_before));
+    expect_true(true_writes == writes_before + 24 * FRAME_WORDS, "writes in lock are missing");
+    expect_true(align_err_evt == 0 && mismatch_evt == 0, "errors counted under reports");
+
+    // In lock, a wrong index is refused frame by frame and a good frame restores the path
+    mismatch_before = mismatch_evt;
+    for (int f = 0; f < 2; f++) begin
+      send_frame(seq, {5'b10101, 3'(PATH + 1)}, 1'b0, -1, '0);
+      seq++;
+      quiet(3);
+      expect_true(locked && !id_ok, "wrong index under a report not disabled");
+    end
+    frames(1, seq);
+    quiet(4);
+    expect_true(locked && id_ok, "path not enabled again after one good frame");
+    expect_true(mismatch_evt == mismatch_before + 2,
+                $sformatf("%0d disagreeing frames for 2", mismatch_evt - mismatch_before));
+  endtask
+
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "rx_align_lock";
+    if ($test$plusargs("report")) random_report = 1'b1;
     start_up();
     case (test_name)
       "rx_align_lock": run_lock();
@@ -547,6 +617,7 @@ module tb_rx_align;
       "rx_align_slip": run_slip();
       "rx_align_los": run_los();
       "rx_align_gap": run_gap();
+      "rx_align_report": run_report();
       default: fail("unknown test");
     endcase
     if (wrong_locked_writes != 0) errors++;
