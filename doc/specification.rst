@@ -786,8 +786,10 @@ that are not built are zero. RV is set while this end's deskew is aligned
 stops while the deskew is not aligned, so RDEF and RT then hold their last
 values and RV is clear.
 
-The striping samples the report at every transmit frame start and puts it
-into word 0 of every sending path of that frame, under the ID CRC. At the
+The striping samples the report at every transmit frame start, in the cycle
+that fixes the frame's sequence number (the one that writes the last word of
+the frame before), and puts it into word 0 of every sending path of that
+frame, under the ID CRC. At the
 other end the merge takes the report from row 0 of the lowest-indexed path
 whose identifier check passed, and hands it to the resize control once per
 received frame, beside the far end's messages, with a flag that is low when

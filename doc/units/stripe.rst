@@ -23,8 +23,9 @@ number.
    * - Word
      - Contents (layout of ``oh0_t`` and ``oh1_t``)
    * - 0
-     - FAS, sequence number, member index p (the physical path), reserved 0,
-       ID CRC of sequence and member, JC(s+1) with its CRC
+     - FAS, sequence number, MEMBER (RV and RT of the failure report, three
+       zero bits, the physical path index p), RDEF of the report, ID CRC over
+       bits 95:64, JC(s+1) with its CRC
    * - 1
      - JC(s) with its CRC, request message and response message with their
        CRCs, sampled when word 1 is written
@@ -44,6 +45,30 @@ The sequence number counts up from 0 after reset and wraps at 2^16. A
 ``seq_preset_load`` command loads ``cfg.seq_preset`` into the next frame
 start. A command in the cycle of a frame start therefore leaves that frame
 alone and numbers the one after it.
+
+Failure report
+--------------
+
+``i_report`` is this end's own report from the merge (RV, RT and RDEF). It
+is sampled once per frame, at the clock edge that fixes the frame's
+sequence number: the edge that writes the last word of the frame before,
+or the first edge out of reset for the first frame. Every sending path then
+carries that one value in word 0, whatever ``i_report`` does until the
+word is written. Word 0 can wait for room in the FIFOs after that edge, and
+the report does not change while it waits. For example, a report that
+changes in the cycle after the last word of frame s is written reaches the
+line in frame s + 2, not in frame s + 1.
+
+The ID CRC of every path covers the sequence number, the report and the
+path's own index. We register the CRC of the next sequence number and the
+report, with the index bits at zero, at the same edge. The CRC is linear,
+so each path's CRC in the word-0 cycle is that register XOR a constant of
+its index, and no XOR tree is left in front of the FIFO writes. The
+register's input is the sequence number's next value, an increment or a
+preset, followed by a CRC over 26 variable bits. The assertion ``a_word0_report`` recomputes the full ID CRC of every word 0
+written, with ``bl_pkg::oh0_id_crc``, and checks its report fields, and
+``a_report_at_turn`` checks that the sampled report changes only at the
+sampling edge.
 
 A member in force sends whatever its ``tx_path_enable`` bit. A member that
 was not sending when its JC was taken joins at the next frame start like an
@@ -178,6 +203,12 @@ each line at one long-term rate with a random phase and random held cycles.
 Every word taken by a line is compared with the reference model's
 ``build_member_frame``, except the payload words of a parity path, which the
 testbench compares with its own XOR of the lanes it drove for that row.
+In word 0 the testbench puts the report it drove at the sampling edge of
+the frame into bits 79, 78 and 71:64 and computes the ID CRC with its own
+CRC function. The report tests move ``i_report`` in 30 % of the cycles and
+fail unless some word 0 carried a non-zero report and some frame's report
+moved between the sampling edge and its word 0, so the sampling point is
+really tested. The other tests keep the report at zero.
 A path must start every stream with word 0 of a known frame. The testbench
 also checks the mapper hand-off of each JC, the sequence numbers, and the
 frame, underrun and stuck events.
@@ -245,5 +276,17 @@ frame, underrun and stuck events.
        out, and the others never underrun
    * - stripe_parity_join, stripe_parity_join_2p_16
      - a path joins under traffic and takes the parity a few frames later
+   * - stripe_report_8p, 2p_16, 1p_16
+     - every word 0 of every sending path carries the report sampled for its
+       frame, under a correct ID CRC
+   * - stripe_report_slow
+     - the same at r = 0.6 with 20 % holds, so word 0 often waits after the
+       sampling edge
+   * - stripe_report_preset, stripe_report_preset_turn
+     - a sequence preset at a frame start and at the sampling edge itself,
+       through the wrap, with the report in the CRC
+   * - stripe_report_reset, stripe_report_join, stripe_report_parity_8p_16
+     - reset in mid-traffic, a joining path and the parity sweep with a
+       moving report
 
-All 43 pass with ``make test TESTS='stripe*'``.
+All 52 pass with ``make test TESTS='stripe*'``.

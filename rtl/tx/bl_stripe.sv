@@ -28,6 +28,7 @@ module bl_stripe
     input  logic [NUM_PATHS-1:0][ENTITY_W-1:0] i_row_data,
     input  msg_t                               i_req_msg,
     input  msg_t                               i_rsp_msg,
+    input  report_t                            i_report,
     output logic                               o_frame_start,
     output logic [    SEQ_W-1:0]               o_frame_seq,
     output logic [NUM_PATHS-1:0]               o_tx_valid,
@@ -54,6 +55,7 @@ module bl_stripe
   logic              loaded_r;
   logic [WORD_W-1:0] word_r;
   logic [ SEQ_W-1:0] seq_r;
+  logic [ SEQ_W-1:0] seq_nxt;
   logic              preset_pending_r;
   logic [ SEQ_W-1:0] preset_seq_r;
   jc_t               jc_cur_r;
@@ -104,18 +106,50 @@ module bl_stripe
         preset_pending_r <= 1'b0;
       end
 
-      if (frame_end) begin
-        if (i_cmd.seq_preset_load) seq_r <= i_cfg.seq_preset;
-        else if (preset_pending_r) seq_r <= preset_seq_r;
-        else seq_r <= seq_r + 1'b1;
-      end
+      if (frame_end) seq_r <= seq_nxt;
     end
+  end
+
+  always_comb begin
+    if (i_cmd.seq_preset_load) seq_nxt = i_cfg.seq_preset;
+    else if (preset_pending_r) seq_nxt = preset_seq_r;
+    else seq_nxt = seq_r + 1'b1;
   end
 
   assign o_map_jc_load = i_rst_n & (~loaded_r | frame_start);
   assign o_map_jc      = i_jc_next;
   assign o_frame_start = i_rst_n & frame_start;
   assign o_frame_seq   = seq_r;
+
+  // ---------------------------------------------------------------------
+  // Failure report of word 0
+  // ---------------------------------------------------------------------
+  // The report is taken at the edge that fixes the next frame's sequence number, and the ID
+  // CRC of that number and the report is registered with it. The CRC is linear, so the word-0
+  // cycle only adds a constant for each path's index rather than a 32-bit XOR tree per path.
+  report_t     report_r;
+  logic [15:0] id_crc_r;
+  logic        frame_turn;
+
+  function automatic logic [15:0] index_term(input logic [PATH_IDX_W-1:0] idx);
+    member_t member;
+    member = '0;
+    member.idx = idx;
+    return oh0_id_crc('0, member, '0) ^ oh0_id_crc('0, '0, '0);
+  endfunction
+
+  assign frame_turn = ~loaded_r | frame_end;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      report_r <= '0;
+      id_crc_r <= oh0_id_crc('0, '0, '0);
+    end else if (frame_turn) begin
+      report_r <= i_report;
+      id_crc_r <= oh0_id_crc(loaded_r ? seq_nxt : seq_r, '{rv: i_report.rv, rt: i_report.rt,
+                                                          rsv: '0, idx: '0}, i_report.rdef);
+    end
+  end
 
   // ---------------------------------------------------------------------
   // Lane of each path in the current frame
@@ -173,9 +207,9 @@ module bl_stripe
       oh0_t oh0;
       oh0.fas    = FAS_PATTERN;
       oh0.seq    = seq_r;
-      oh0.member = 8'(p);
-      oh0.rdef   = '0;
-      oh0.id_crc = id_crc(seq_r, 8'(p));
+      oh0.member = '{rv: report_r.rv, rt: report_r.rt, rsv: '0, idx: PATH_IDX_W'(p)};
+      oh0.rdef   = report_r.rdef;
+      oh0.id_crc = id_crc_r ^ index_term(PATH_IDX_W'(p));
       oh0.jc_new = jc_encode(i_jc_next);
       if (is_oh0) word_data[p] = oh0;
       else if (is_oh1) word_data[p] = oh1;
@@ -365,6 +399,14 @@ module bl_stripe
   a_parity_apart :
   assert property (p_parity_apart);
 
+  // The report of word 0 is taken once per frame, at the turn that fixes its sequence number
+  property p_report_at_turn;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
+      $past(i_rst_n) && (report_r != $past(report_r)) |-> $past(frame_turn);
+  endproperty
+  a_report_at_turn :
+  assert property (p_report_at_turn);
+
   // Reference parity of the row, from the JC rather than the lane map
   logic [ENTITY_W-1:0] parity_ref;
 
@@ -398,6 +440,16 @@ module bl_stripe
     a_join_at_frame_start :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
       (state_r[p] == PATH_WAIT && fifo_push[p]) |-> is_oh0);
+
+    // Word 0 carries the report of its frame under a full ID CRC of its own fields
+    a_word0_report :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
+      (fifo_push[p] && is_oh0) |->
+        (word_data[p][OH0_MEMBER_LSB+:8] == {report_r.rv, report_r.rt, 3'b000, PATH_IDX_W'(p)}) &&
+        (word_data[p][OH0_RDEF_LSB+:MAX_PATHS] == report_r.rdef) &&
+        (word_data[p][OH0_IDCRC_LSB+:16] == oh0_id_crc(
+            seq_r, member_t'(word_data[p][OH0_MEMBER_LSB+:8]), word_data[p][OH0_RDEF_LSB+:MAX_PATHS]
+        )));
 
     // The parity path writes the XOR of the row's data lanes
     a_parity_word :

@@ -102,6 +102,7 @@ module tb_tx_loop #(
       .i_row_data    (row_data),
       .i_req_msg     (req_msg),
       .i_rsp_msg     (rsp_msg),
+      .i_report      ('0),
       .o_frame_start (frame_start),
       .o_frame_seq   (frame_seq),
       .o_tx_valid    (tx_valid),

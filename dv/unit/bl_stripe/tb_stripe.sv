@@ -26,6 +26,7 @@ module tb_stripe #(
   logic [NUM_PATHS-1:0][ENTITY_W-1:0] row_data;
   msg_t                               req_msg;
   msg_t                               rsp_msg;
+  report_t                            report;
   logic                               frame_start;
   logic [    SEQ_W-1:0]               frame_seq;
   logic [NUM_PATHS-1:0]               tx_valid;
@@ -52,6 +53,7 @@ module tb_stripe #(
       .i_row_data    (row_data),
       .i_req_msg     (req_msg),
       .i_rsp_msg     (rsp_msg),
+      .i_report      (report),
       .o_frame_start (frame_start),
       .o_frame_seq   (frame_seq),
       .o_tx_valid    (tx_valid),
@@ -83,12 +85,14 @@ module tb_stripe #(
   int unsigned                 par_until;
   int unsigned                 par_hold_percent;
   int unsigned                 watchdog_cycles;
+  int unsigned                 report_pct;
 
   // Frame records, indexed by frame number since reset
   jc_t                         jc_of               [        $];
   logic        [    SEQ_W-1:0] seq_of              [        $];
   msg_t                        req_of              [        $];
   msg_t                        rsp_of              [        $];
+  report_t                     report_of           [        $];
   int                          frame_of_seq        [int];
 
   // Model state
@@ -118,6 +122,9 @@ module tb_stripe #(
   int unsigned                 stuff_words;
   int unsigned                 lane_words;
   int unsigned                 parity_words        [NUM_PATHS];
+  bit                          report_first;
+  int unsigned                 report_words;
+  int unsigned                 report_moved;
 
   // Join behind a draining path
   int unsigned                 stall_left;
@@ -205,6 +212,7 @@ module tb_stripe #(
     seq_of.delete();
     req_of.delete();
     rsp_of.delete();
+    report_of.delete();
     frame_of_seq.delete();
     for (int unsigned f = 0; f < frames + 8; f++) jc_of.push_back(make_jc(f));
     jc_of[1]        = jc_of[0];
@@ -233,6 +241,7 @@ module tb_stripe #(
     jc_next = jc_of[0];
     req_msg = make_msg();
     rsp_msg = make_msg();
+    report_first = 1;
   endtask
 
   // Path p carries the parity of frame f
@@ -250,6 +259,16 @@ module tb_stripe #(
     return sum;
   endfunction
 
+  // Word 0 with the report that frame f sampled: RV and RT in bits 79 and 78, RDEF in 71:64,
+  // and the ID CRC over 95:64 again
+  function automatic logic [ENTITY_W-1:0] with_report(logic [ENTITY_W-1:0] word, int f);
+    word[79]    = report_of[f].rv;
+    word[78]    = report_of[f].rt;
+    word[71:64] = report_of[f].rdef;
+    word[63:48] = bl_tlm_pkg::crc16_field(64'(word[95:64]), 32);
+    return word;
+  endfunction
+
   // Word w of frame f on path p, from the reference model
   function automatic logic [ENTITY_W-1:0] expected_word(int p, int f, int unsigned w);
     bl_tlm_pkg::row_t    rows [$];
@@ -264,6 +283,7 @@ module tb_stripe #(
     end
     bl_tlm_pkg::build_member_frame(p, seq_of[f], jc_of[f+1], jc_of[f], req_of[f], rsp_of[f], rows,
                                    words);
+    if (w == 0) return with_report(words[0], f);
     return words[(w<OH_WORDS)?w : OH_WORDS];
   endfunction
 
@@ -299,6 +319,7 @@ module tb_stripe #(
            want
            ));
     end
+    if (rx_word[p] == 0 && report_of[rx_frame[p]] != '0) report_words++;
     if (rx_word[p] >= OH_WORDS) begin
       if (parity_of(p, rx_frame[p])) parity_words[p]++;
       else if (want == STUFF_ENTITY) stuff_words++;
@@ -458,6 +479,14 @@ module tb_stripe #(
       row_valid = 1'b0;
       tx_ready  = '0;
     end else begin
+      // Report of the receive side: a new value in report_pct % of the cycles. The first
+      // frame takes the value of the first cycle out of reset.
+      if ($urandom_range(99) < report_pct) report = report_t'($urandom);
+      if (report_first) begin
+        report_of.push_back(report);
+        report_first = 0;
+      end
+
       // Frame start: record the frame, then move the gmp_ctl model on
       if (frame_start) begin
         if (frame_seq !== seq_expected)
@@ -470,6 +499,7 @@ module tb_stripe #(
         req_of.push_back(req_msg);
         rsp_of.push_back(rsp_msg);
         frame_of_seq[int'(frame_seq)] = frames_started;
+        if (report !== report_of[frames_started]) report_moved++;
         frames_started++;
         seq_expected = seq_expected + 1'b1;
         jc_update_at = cycle + $urandom_range(FRAME_WORDS / 2 - 1, 1);
@@ -489,6 +519,16 @@ module tb_stripe #(
       row_first = (map_row == 0);
       for (int unsigned k = 0; k < NUM_PATHS; k++) row_data[k] = lane_entity(map_frame, map_row, k);
       if (row_valid && row_ready) begin
+        // The last row of a frame turns to the next one, whose sequence number and report
+        // are fixed at this edge
+        if (map_row == ROWS - 1) begin
+          report_of.push_back(report);
+          if (mode == "preset_turn" && map_frame == event_frame) begin
+            cfg.seq_preset = preset_value;
+            cmd.seq_preset_load = 1'b1;
+            seq_expected = preset_value;
+          end
+        end
         map_row++;
         if (map_row == ROWS) begin
           map_row = 0;
@@ -609,6 +649,7 @@ module tb_stripe #(
     mask_new &= PATH_MASK;
     if (!$value$plusargs("drain_path=%d", drain_path)) drain_path = NUM_PATHS - 2;
     if (!$value$plusargs("stall=%d", stall_cycles)) stall_cycles = 20;
+    if (!$value$plusargs("report_pct=%d", report_pct)) report_pct = 0;
     if (mode == "join" || mode == "join_drain") enable_start[event_path] = 1'b0;
     // A line that holds its ready must still be able to make up the words
     if (hold_percent > 0 && longint'(rate) * 100 >= longint'(100 - hold_percent) * RATE_DEN)
@@ -630,6 +671,9 @@ module tb_stripe #(
     row_first = 1'b0;
     row_data = '0;
     tx_ready = '0;
+    report = '0;
+    report_words = 0;
+    report_moved = 0;
     reset_done = 0;
     reset_cycles = 4;
     restart_model();
@@ -759,9 +803,21 @@ module tb_stripe #(
     if (mode == "parity_sweep")
       for (int p = 0; p < NUM_PATHS; p++)
         if (parity_words[p] == 0) fail($sformatf("path %0d never sent a parity word", p));
+    // The report must have been non-zero in some word 0, and have moved between the turn
+    // and the word 0 of some frame, or the sampling point was never tested
+    if (report_pct > 0 && (report_words == 0 || report_moved == 0))
+      fail($sformatf(
+           "report not exercised: %0d word 0s with a report, %0d frames whose report moved",
+           report_words,
+           report_moved
+           ));
+    if (mode == "preset_turn" && !frame_of_seq.exists(int'(preset_value)))
+      fail("no frame took the preset at the turn");
 
     $display("%0d frames started, %0d payload words and %0d stuff words checked", frames_started,
              lane_words, stuff_words);
+    $display("%0d word 0s with a non-zero report, %0d frames whose report moved after the turn",
+             report_words, report_moved);
     for (int p = 0; p < NUM_PATHS; p++)
       $display(
           "path %0d: %0d frames, %0d words, %0d parity words, %0d frame events, %0d joins, %0d underruns, %0d stuck",
