@@ -84,6 +84,15 @@ Messages (``bl_resize`` to ``bl_stripe``)
    ``o_req_msg`` and ``o_rsp_msg`` are levels. ``bl_stripe`` samples both
    when it builds word 1 of a frame and adds the CRC.
 
+Own failure report (``bl_reasm`` to ``bl_stripe`` and ``bl_csr_pm``)
+   ``o_own_report`` of ``bl_reasm`` is a registered level that ``bl_stripe``
+   takes as ``i_report`` and ``bl_csr_pm`` as ``i_tx_report``. ``bl_stripe``
+   samples it at the edge that writes the last word of a frame, or at the
+   first edge out of the transmit reset, and sends that value in word 0 of
+   every sending path of the next frame. The two units are reset by different
+   resets, so after a receive reset the striper sends the cleared report (RV
+   clear) from its next frame on.
+
 GMP fill (``bl_gmp_map`` to ``bl_gmp_ctl``)
    ``o_gmp_fill`` is the number of data entities held between the container
    input and the row output, updated every cycle.
@@ -96,7 +105,8 @@ Alignment to deskew (``bl_rx_align`` to ``bl_deskew``)
    frame sequence number and ``o_wr_word`` the word index within the frame.
    Words are written from the first alignment pattern found, provisionally
    until lock. ``o_locked`` is the hunt state. ``o_id_ok`` is high while the
-   path is locked, enabled, and its sequence number and member index agree.
+   path is locked, enabled, and its sequence number and member index (the
+   index bits 74:72 alone) agree.
    A path writes nothing while it is disabled.
 
 Aligned rows (``bl_deskew`` to ``bl_reasm``)
@@ -141,6 +151,19 @@ Far-end messages (``bl_reasm`` to ``bl_resize``)
    when the copy of at least one path that passed the identifier check
    (member or standby) passed its CRC, and the messages are those of the
    lowest-indexed such path.
+
+Far-end failure report (``bl_reasm`` to ``bl_resize`` and ``bl_csr_pm``)
+   ``o_far_report`` and ``o_far_report_ok`` are valid in the cycle of
+   ``o_far_frame`` and hold until the next pulse. ``bl_resize`` takes them
+   as ``i_rx_report`` and ``i_rx_report_ok`` with ``i_rx_frame``. The report
+   is RV, RT and RDEF from row 0 of the lowest-indexed path that passed the
+   identifier check, and the flag is low when no path passed.
+
+Alignment flag (``bl_deskew`` to ``bl_reasm``)
+   ``o_aligned`` of ``bl_deskew`` goes to ``i_aligned`` of ``bl_reasm``
+   without a register. It rises in the cycle in which the first row after a
+   placement is in the merge's input register, so a placement that lands on
+   row 0 has that row judged.
 
 Realignment request (``bl_reasm`` to ``bl_deskew``)
    ``o_realign_req`` is a one-cycle pulse after the second consecutive frame

@@ -782,9 +782,11 @@ when path p's row 0 of that frame was not valid at R or failed the
 identifier check of the merge, for any reason (not locked, loss of signal,
 identifiers that disagree, outside the window, not enabled). Bits of paths
 that are not built are zero. RV is set while this end's deskew is aligned
-(``RX_STATUS.ALIGNED``), and RT inverts with every judged frame. Judging
-stops while the deskew is not aligned, so RDEF and RT then hold their last
-values and RV is clear.
+(``RX_STATUS.ALIGNED``), and RT inverts with every judged frame. RV rises
+only with the first frame judged after the deskew has aligned, so a report
+with RV set always describes a frame judged since then. Judging stops while
+the deskew is not aligned, so RDEF and RT then hold their last values and RV
+is clear.
 
 The striping samples the report at every transmit frame start, in the cycle
 that fixes the frame's sequence number (the one that writes the last word of

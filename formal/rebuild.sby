@@ -18,9 +18,9 @@ cadence: abc bmc3
 cover: smtbmc yices
 
 [script]
-equal: read_slang -D FORMAL -D SYNTHESIS -D FV_CUT_CHECKS -D FV_DATA_BITS=4 -D FV_FULL_RATE --top bl_fv_rebuild bl_pkg.sv bl_reasm_rebuild.sv bl_reasm.sv bl_fv_rebuild.sv
-cadence: read_slang -D FORMAL -D SYNTHESIS -D FV_CUT_CHECKS -D FV_DATA_BITS=4 --top bl_fv_rebuild bl_pkg.sv bl_reasm_rebuild.sv bl_reasm.sv bl_fv_rebuild.sv
-cover: read_slang -D FORMAL -D SYNTHESIS -D FV_CUT_CHECKS -D FV_DATA_BITS=4 -D FV_FULL_RATE --top bl_fv_rebuild bl_pkg.sv bl_reasm_rebuild.sv bl_reasm.sv bl_fv_rebuild.sv
+equal: read_slang -D FORMAL -D SYNTHESIS -D FV_CUT_CHECKS -D FV_DATA_BITS=4 -D FV_FULL_RATE --top bl_fv_rebuild bl_pkg.sv bl_reasm_rebuild.sv bl_reasm_report.sv bl_reasm.sv bl_fv_rebuild.sv
+cadence: read_slang -D FORMAL -D SYNTHESIS -D FV_CUT_CHECKS -D FV_DATA_BITS=4 --top bl_fv_rebuild bl_pkg.sv bl_reasm_rebuild.sv bl_reasm_report.sv bl_reasm.sv bl_fv_rebuild.sv
+cover: read_slang -D FORMAL -D SYNTHESIS -D FV_CUT_CHECKS -D FV_DATA_BITS=4 -D FV_FULL_RATE --top bl_fv_rebuild bl_pkg.sv bl_reasm_rebuild.sv bl_reasm_report.sv bl_reasm.sv bl_fv_rebuild.sv
 prep -top bl_fv_rebuild
 # The identifier and JC copy checks are left free in both merges, and the
 # harness assumes that they pass on every valid path.
@@ -31,5 +31,6 @@ opt -fast
 [files]
 rtl/bl_pkg.sv
 rtl/rx/bl_reasm_rebuild.sv
+rtl/rx/bl_reasm_report.sv
 rtl/rx/bl_reasm.sv
 formal/bl_fv_rebuild.sv

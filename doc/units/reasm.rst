@@ -8,15 +8,16 @@ frame's JC. It then merges the payload rows so that lane k holds the member of r
 the voted mask, flags the lanes whose word cannot be trusted, and hands the frame's JC to
 the demapper with the first payload row. When the JC names a parity member, one more stage
 rebuilds a single missing lane of each payload row from the parity word. It also passes the
-far end's resize messages on once per frame and asks the deskew to realign when the members
-have gone.
+far end's resize messages and failure report on once per frame, judges every path for this
+end's own failure report, and asks the deskew to realign when the members have gone.
 
 Identifier check
 ----------------
 
 At row 0 a path passes when its word is valid, the FAS matches, the ID CRC over bits 95:64
-is good, the sequence number equals the sequence number of R and the member index equals
-the path index. The result holds for the whole frame. A path that fails is invalid for the
+is good, the sequence number equals the sequence number of R and the index bits 74:72 of
+MEMBER equal the path index. The CRC covers the far end's report and the reserved bits of
+MEMBER, but only the index bits are compared. The result holds for the whole frame. A path that fails is invalid for the
 frame: its copies do not vote, its messages are not used and its lanes are flagged. A valid
 word that fails pulses ``o_evt_id_bad`` for that path, while an invalid word is already
 counted by the alignment or the deskew and pulses nothing here.
@@ -56,14 +57,17 @@ Timing
 
    * - Cycle
      - Work
+   * - t − 1 or earlier
+     - row 0 of frame n in the input register: identifier checks, new copy CRCs, this end's
+       RDEF and RT, each path's report fields
    * - t
      - row 1 of frame n in the input register: repeat copy and message CRCs
    * - t + 1
      - bitwise vote of the new and repeat copies, check of its parity field, choice of the
-       far-end messages
+       far-end messages and of the far end's report
    * - t + 2
      - usability of the voted JC, lane order table, realignment watch, ``o_members``,
-       ``o_parity``
+       ``o_parity``, ``o_far_*`` with ``o_far_frame``
    * - t + 3
      - row 2 of frame n merged at the earliest, with its parity word and erased lanes
    * - t + 4
@@ -141,6 +145,32 @@ rebuild stage is then one XOR tree over nine words, in which erased lanes count 
 and a two-way select per lane. With exactly one lane erased the tree gives that lane's word,
 and with none it gives the row's syndrome for the mismatch check.
 
+Failure reports
+---------------
+
+Every row 0 that reaches the input register while ``i_aligned`` is high is a judged frame.
+Bit p of this end's RDEF is then set when path p failed the identifier check above, for
+whatever reason (word invalid at R, FAS, CRC, sequence number or index), and RT inverts.
+Bits at and above NUM_PATHS stay zero. The new RDEF and RT show on ``o_own_report`` from
+the cycle after that row 0. RV rises with them at the first judged frame after ``i_aligned``
+rises, and falls one cycle after ``i_aligned``. Without judged frames RDEF and RT hold, so
+while the deskew is not aligned the report keeps the last frame judged with RV clear.
+
+For example, with four paths and path 2 dark, every judged frame gives RDEF 0x04, RT
+alternates from frame to frame, and ``bl_stripe`` sends the value it finds at each
+transmit frame's sampling edge. A realignment drops RV, and the first row 0 after the
+deskew has aligned again sets it with a fresh RDEF and RT.
+
+The far end's report is the RV, RT and RDEF fields of row 0. Each path's fields are stored
+with the identifier check at row 0, and with ``o_far_frame`` ``o_far_report`` carries
+those of the lowest-indexed path that passed, with ``o_far_report_ok`` high. The flag is
+low when no path passed. Row 1 plays no part, so a path whose row-1 word is invalid still
+gives its report. A report hit on the line fails the ID CRC of its path, which is then
+skipped like any other failed path. The lowest-index select works on registers written at
+row 0 and ends in the output register, so it adds no logic to the identifier check.
+
+Both reports are kept in the submodule ``bl_reasm_report``.
+
 Far-end messages and realignment
 --------------------------------
 
@@ -187,10 +217,20 @@ Ports
    * - ``o_realign_req``
      - out
      - One-cycle pulse after two dead frames
+   * - ``i_aligned``
+     - in
+     - The deskew is aligned (``o_aligned`` of ``bl_deskew``), so row 0 is judged
    * - ``o_far_frame``, ``o_far_req_msg``, ``o_far_req_ok``, ``o_far_rsp_msg``,
        ``o_far_rsp_ok``
      - out
      - Far-end messages of the frame
+   * - ``o_far_report``, ``o_far_report_ok``
+     - out
+     - Far end's failure report of the frame, valid with ``o_far_frame``, and whether any
+       path passed the identifier check
+   * - ``o_own_report``
+     - out
+     - This end's failure report: RV, RT and RDEF of the last judged frame
    * - ``o_evt_id_bad``, ``o_evt_jc_crc_err``, ``o_evt_jc_lost``
      - out
      - Identifier failure of a valid word, JC copy CRC error, lost frame
@@ -206,7 +246,10 @@ that the frame's JC holds between first rows, that a JC in force always fits its
 that no frame yields more payload rows than FRAME_WORDS − 2. The rebuild stage checks that a
 rebuilt row leaves with its lanes and parity word XORing to zero, that a rebuilt lane leaves
 unflagged unless its frame is marked, that no event comes without a payload row, that at
-most one path is rebuilt per row and that a row has at most one kind of event.
+most one path is rebuilt per row and that a row has at most one kind of event. The report
+module checks that RT inverts exactly at each judged frame, that RDEF holds between judged
+frames and has no bit of an unbuilt path, that RV is set only after a cycle with
+``i_aligned`` high, and that the far report's flag is high exactly when some path passed.
 
 Tests
 -----
@@ -238,6 +281,18 @@ own JC drops the parity, so that the previous parity field has to be used. Where
 knows the sent word, each rebuilt word is also compared with it. Random frames add bit
 flips and parity changes to the faults above.
 
+Every path's word 0 carries its own random report and random reserved bits under a good
+ID CRC, so the far report shows which path it came from. Random faults add a report bit
+flipped under the old CRC, and in one frame of ten the ``i_aligned`` input turns at a
+random word. The testbench keeps its own copy of the input register, judges each row 0
+there with its own prediction of the identifier checks and compares ``o_own_report`` with
+that model in every cycle. With every ``o_far_frame`` it expects the report of the first
+path that it predicts to pass, or the flag low. Directed frames corrupt the report of path
+0 alone and of every path, and drop the alignment for three frames with dead paths, so that
+nothing may be judged, then raise it again in the middle of a frame. Each test fails unless
+it judged a frame with RDEF set, saw RV fall, skipped a corrupted report and saw a frame
+with no report, and, with more than one path, took a report from a path above 0.
+
 .. list-table::
    :header-rows: 1
    :widths: 24 56 20
@@ -247,34 +302,35 @@ flips and parity changes to the faults above.
      - Rows checked
    * - reasm_8p
      - 8 paths, 512-word frames
-     - 35,154
+     - 38,724
    * - reasm_8p_f64
      - 8 paths, 64-word frames
-     - 7,987
+     - 8,421
    * - reasm_4p
      - 4 paths, 32-word frames
-     - 3,859
+     - 4,073
    * - reasm_2p_f16
      - 2 paths, 16-word frames (the formal size)
-     - 3,479
+     - 3,577
    * - reasm_1p
      - 1 path, 16-word frames
-     - 2,079
+     - 2,177
    * - reasm_heavy_faults
      - 8 paths, faults at 25 %, gaps at 30 %
-     - 5,059
+     - 5,269
    * - reasm_rand_init
      - random initial state of the unit
-     - 2,662
+     - 2,872
    * - reasm_par_2p
      - 2 paths (1 + 1 parity), 16-word frames
-     - 3,451
+     - 3,549
    * - reasm_par_4p
      - 4 paths (up to 3 + 1 parity), 32-word frames
-     - 7,342
+     - 7,582
    * - reasm_par_8p
      - 8 paths (up to 7 + 1 parity), 64-word frames
-     - 16,916
+     - 17,350
 
-The tests that do not use parity pass the same rows as before the rebuild stage, except one
-row fewer in the mid-frame reset, which catches one more row in the pipeline.
+The row counts are those of the simulator. The tests that do not use parity passed the
+same rows as before the rebuild stage, except one row fewer in the mid-frame reset, which
+catches one more row in the pipeline.

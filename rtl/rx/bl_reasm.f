@@ -1,2 +1,3 @@
 rtl/rx/bl_reasm_rebuild.sv
+rtl/rx/bl_reasm_report.sv
 rtl/rx/bl_reasm.sv

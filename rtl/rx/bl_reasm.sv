@@ -17,6 +17,7 @@ module bl_reasm
     input  logic [$clog2(FRAME_WORDS)-1:0]               i_row_word,
     input  logic [          NUM_PATHS-1:0][ENTITY_W-1:0] i_row_data,
     input  logic [          NUM_PATHS-1:0]               i_row_path_valid,
+    input  logic                                         i_aligned,
     output logic                                         o_pay_valid,
     output logic                                         o_pay_first,
     output logic [              SEQ_W-1:0]               o_pay_seq,
@@ -33,6 +34,9 @@ module bl_reasm
     output logic                                         o_far_req_ok,
     output msg_t                                         o_far_rsp_msg,
     output logic                                         o_far_rsp_ok,
+    output report_t                                      o_far_report,
+    output logic                                         o_far_report_ok,
+    output report_t                                      o_own_report,
     output logic [          NUM_PATHS-1:0]               o_evt_jc_crc_err,
     output logic [          NUM_PATHS-1:0]               o_evt_id_bad,
     output logic                                         o_evt_jc_lost,
@@ -250,7 +254,7 @@ module bl_reasm
       oh0[p] = oh0_t'(a_data_r[p]);
       id_pass[p] = a_path_valid_r[p] && (oh0[p].fas == FAS_PATTERN) &&
           (crc16_ccitt32({oh0[p].seq, oh0[p].member, oh0[p].rdef}) == oh0[p].id_crc) &&
-          (oh0[p].seq == a_seq_r) && (oh0[p].member == 8'(p));
+          (oh0[p].seq == a_seq_r) && (oh0[p].member.idx == PATH_IDX_W'(p));
       new_crc_ok[p] = jc_crc_ok(oh0[p].jc_new);
     end
   end
@@ -415,6 +419,29 @@ module bl_reasm
       end
     end
   end
+
+  // Failure reports: this end's own from the identifier checks, the far end's from row 0
+  report_t [NUM_PATHS-1:0] row0_report;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PATHS; p++)
+      row0_report[p] = '{rv: oh0[p].member.rv, rt: oh0[p].member.rt, rdef: oh0[p].rdef};
+  end
+
+  bl_reasm_report #(
+      .NUM_PATHS(NUM_PATHS)
+  ) u_report (
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_aligned      (i_aligned),
+      .i_row0         (at_row0),
+      .i_id_pass      (id_pass),
+      .i_row0_report  (row0_report),
+      .i_far_frame    (v0_valid_r),
+      .o_own_report   (o_own_report),
+      .o_far_report   (o_far_report),
+      .o_far_report_ok(o_far_report_ok)
+  );
 
   // ---------------------------------------------------------------------
   // Frame JC, lane order and the realignment watch

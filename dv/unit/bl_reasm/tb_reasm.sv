@@ -21,6 +21,7 @@ module tb_reasm;
   logic [   WORD_W-1:0]               row_word;
   logic [NUM_PATHS-1:0][ENTITY_W-1:0] row_data;
   logic [NUM_PATHS-1:0]               row_path_valid;
+  logic                               aligned;
   logic                               pay_valid;
   logic                               pay_first;
   logic [    SEQ_W-1:0]               pay_seq;
@@ -37,6 +38,9 @@ module tb_reasm;
   logic                               far_req_ok;
   msg_t                               far_rsp_msg;
   logic                               far_rsp_ok;
+  report_t                            far_report;
+  logic                               far_report_ok;
+  report_t                            own_report;
   logic [NUM_PATHS-1:0]               evt_jc_crc_err;
   logic [NUM_PATHS-1:0]               evt_id_bad;
   logic                               evt_jc_lost;
@@ -55,6 +59,7 @@ module tb_reasm;
       .i_row_word        (row_word),
       .i_row_data        (row_data),
       .i_row_path_valid  (row_path_valid),
+      .i_aligned         (aligned),
       .o_pay_valid       (pay_valid),
       .o_pay_first       (pay_first),
       .o_pay_seq         (pay_seq),
@@ -71,6 +76,9 @@ module tb_reasm;
       .o_far_req_ok      (far_req_ok),
       .o_far_rsp_msg     (far_rsp_msg),
       .o_far_rsp_ok      (far_rsp_ok),
+      .o_far_report      (far_report),
+      .o_far_report_ok   (far_report_ok),
+      .o_own_report      (own_report),
       .o_evt_jc_crc_err  (evt_jc_crc_err),
       .o_evt_id_bad      (evt_id_bad),
       .o_evt_jc_lost     (evt_jc_lost),
@@ -93,10 +101,12 @@ module tb_reasm;
   } pay_exp_t;
 
   typedef struct {
-    bit   req_ok;
-    msg_t req;
-    bit   rsp_ok;
-    msg_t rsp;
+    bit      req_ok;
+    msg_t    req;
+    bit      rsp_ok;
+    msg_t    rsp;
+    bit      report_ok;
+    report_t report;
   } far_exp_t;
 
   // Per-frame faults
@@ -117,6 +127,8 @@ module tb_reasm;
     bit [NUM_PATHS-1:0] payload_flip;      // one bit flipped in every payload word
     int unsigned        flip_pct;          // payload words with a flipped bit
     int unsigned        cut_after;         // rows sent, FRAME_WORDS for the whole frame
+    bit [NUM_PATHS-1:0] report_bad;        // a report bit flipped under the old ID CRC
+    int                 aligned_flip_at;   // word at which the deskew's aligned flag turns
   } fault_t;
 
   string                       test_name;
@@ -145,6 +157,20 @@ module tb_reasm;
   int unsigned                 got_unrec;
   int unsigned                 exact_rebuilds;
   int unsigned                 lost_parity_rows;
+
+  // Failure reports: this end's own, modelled from the rows driven, and the far end's
+  bit              [NUM_PATHS-1:0] row_pass;  // identifier check of the row driven, as predicted
+  bit                          own_row0_a;  // row 0 in the unit's input register
+  bit              [NUM_PATHS-1:0] own_pass_a;
+  report_t                     exp_own;
+  int unsigned                 own_checked;
+  int unsigned                 own_judged;
+  int unsigned                 own_rdef_set;
+  int unsigned                 own_rv_falls;
+  int unsigned                 far_reports;
+  int unsigned                 far_report_none;
+  int unsigned                 far_report_later_path;
+  int unsigned                 far_report_bad_skipped;
 
   // Receiver model state
   jc_t                         jc_used;  // JC in force, previous frame's on a loss
@@ -277,6 +303,16 @@ module tb_reasm;
             fail($sformatf(
                  "response channel %b %h, expected %b %h", far_rsp_ok, far_rsp_msg, f.rsp_ok, f.rsp
                  ));
+          if (far_report_ok !== f.report_ok || (f.report_ok && far_report !== f.report))
+            fail($sformatf(
+                 "far report %b %h, expected %b %h",
+                 far_report_ok,
+                 far_report,
+                 f.report_ok,
+                 f.report
+                 ));
+          far_reports++;
+          if (!f.report_ok) far_report_none++;
         end
       end
       for (int p = 0; p < NUM_PATHS; p++) begin
@@ -285,6 +321,32 @@ module tb_reasm;
       end
       got_lost += evt_jc_lost;
       got_realign += realign_req;
+    end
+  end
+
+  // This end's report. The unit judges row 0 in its input register, one cycle after the row
+  // is driven, if the deskew is aligned in that cycle. RDEF then takes the paths whose row 0
+  // failed, RT inverts, and RV is set from the first judged row 0 until aligned falls.
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      exp_own    = '0;
+      own_row0_a = 1'b0;
+      own_pass_a = '0;
+    end else begin
+      own_checked++;
+      if (own_report !== exp_own)
+        fail($sformatf("own report %h, expected %h", own_report, exp_own));
+      if (exp_own.rv && !aligned) own_rv_falls++;
+      exp_own.rv = aligned && (exp_own.rv || own_row0_a);
+      if (own_row0_a && aligned) begin
+        exp_own.rt   = ~exp_own.rt;
+        exp_own.rdef = '0;
+        for (int p = 0; p < NUM_PATHS; p++) exp_own.rdef[p] = !own_pass_a[p];
+        own_judged++;
+        if (exp_own.rdef != '0) own_rdef_set++;
+      end
+      own_row0_a = row_valid && row_word == '0;
+      own_pass_a = row_pass;
     end
   end
 
@@ -350,6 +412,7 @@ module tb_reasm;
     fault_t f;
     f = '{default: '0};
     f.cut_after = FRAME_WORDS;
+    f.aligned_flip_at = -1;
     return f;
   endfunction
 
@@ -374,6 +437,8 @@ module tb_reasm;
     f.msg_bad = pick(pct);
     f.msg_other = pick(pct / 2);
     f.word_invalid_pct = pct / 4;
+    f.report_bad = pick(pct / 3);
+    if ($urandom % 10 == 0) f.aligned_flip_at = $urandom % FRAME_WORDS;
     if (parity_mode) f.flip_pct = pct / 4;
     return f;
   endfunction
@@ -421,8 +486,29 @@ module tb_reasm;
       end
     end
 
+    // Every path carries its own random report and reserved bits, so the far report shows
+    // which path it was taken from. Only the index bits of MEMBER are checked.
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      entity_t w0;
+      w0 = words[p][0];
+      w0[79:75] = 5'($urandom);
+      w0[71:64] = 8'($urandom);
+      w0[63:48] = bl_tlm_pkg::crc16_field(64'(w0[95:64]), 32);
+      words[p][0] = w0;
+    end
+
     // Faults on the line
     for (int p = 0; p < NUM_PATHS; p++) begin
+      if (f.report_bad[p]) begin
+        entity_t w0;
+        w0 = words[p][0];
+        case ($urandom % 3)
+          0: w0[79] = ~w0[79];
+          1: w0[78] = ~w0[78];
+          default: w0 = flip(w0, 64, 8);
+        endcase
+        words[p][0] = w0;
+      end
       if (f.fas_bad[p]) words[p][0] = flip(words[p][0], 96, 32);
       if (f.idcrc_bad[p]) words[p][0] = flip(words[p][0], 48, 16);
       if (f.seq_bad[p])
@@ -469,7 +555,7 @@ module tb_reasm;
     for (int p = 0; p < NUM_PATHS; p++) begin
       info[p] = bl_tlm_pkg::parse_overhead(words[p][0], words[p][1]);
       id_ok[p] = word_ok[0][p] && info[p].fas_ok && info[p].id_ok && info[p].seq == tx_seq &&
-                 info[p].member == 8'(p);
+                 info[p].member[2:0] == 3'(p);
       cur_ok[p] = id_ok[p] && word_ok[1][p];
       if (word_ok[0][p] && !id_ok[p]) exp_id_bad[p]++;
       if (id_ok[p] && !info[p].jc_new_ok) exp_crc_err[p]++;
@@ -492,8 +578,18 @@ module tb_reasm;
       end
       if (lost) exp_lost++;
 
-      // Far-end messages
+      // Far-end messages, and the far end's report from row 0 of the first path that passed
       far = '{default: '0};
+      for (int p = NUM_PATHS - 1; p >= 0; p--) begin
+        if (id_ok[p]) begin
+          far.report_ok = 1'b1;
+          far.report = '{rv: words[p][0][79], rt: words[p][0][78], rdef: words[p][0][71:64]};
+        end
+      end
+      if (far.report_ok && !id_ok[0]) far_report_later_path++;
+      for (int p = 0; p < NUM_PATHS; p++) begin
+        if (f.report_bad[p] && word_ok[0][p] && !id_ok[p]) far_report_bad_skipped++;
+      end
       for (int p = NUM_PATHS - 1; p >= 0; p--) begin
         if (cur_ok[p] && info[p].req_ok) begin
           far.req_ok = 1'b1;
@@ -604,9 +700,11 @@ module tb_reasm;
         row_valid <= 1'b0;
       end
       @(posedge clk);
+      if (w == f.aligned_flip_at) aligned <= ~aligned;
       row_valid <= 1'b1;
       row_seq   <= tx_seq;
       row_word  <= WORD_W'(w);
+      row_pass  <= (w == 0) ? id_ok[NUM_PATHS-1:0] : '0;
       for (int p = 0; p < NUM_PATHS; p++) begin
         row_data[p] <= words[p][w];
         row_path_valid[p] <= word_ok[w][p];
@@ -821,6 +919,8 @@ module tb_reasm;
     row_word = '0;
     row_data = '0;
     row_path_valid = '0;
+    row_pass = '0;
+    aligned = 1'b1;
     tx_seq = 16'($urandom);
     jc_now = '0;
     jc_now.mask = 8'((1 << NUM_PATHS) - 1);
@@ -876,6 +976,26 @@ module tb_reasm;
     repeat (2) send_frame(f);
     hold_empty = 1'b0;
     repeat (2) send_frame(no_faults());
+
+    // Failure reports: a corrupted report on the first path is taken from the next one, on
+    // every path it is taken from none. The deskew then loses its alignment for three frames,
+    // in which nothing is judged, and regains it in the middle of a frame.
+    aligned <= 1'b1;
+    f = no_faults();
+    f.report_bad[0] = 1'b1;
+    send_frame(f);
+    f.report_bad = '1;
+    send_frame(f);
+    f = no_faults();
+    f.row0_invalid[NUM_PATHS-1] = 1'b1;
+    f.aligned_flip_at = FRAME_WORDS / 2;
+    send_frame(f);
+    f = no_faults();
+    f.row0_invalid[0] = 1'b1;
+    repeat (2) send_frame(f);
+    f.aligned_flip_at = 1;
+    send_frame(f);
+    send_frame(no_faults());
 
     // Good copies that disagree
     f = no_faults();
@@ -949,6 +1069,11 @@ module tb_reasm;
     check_counts("after reset");
 
     if (frames_lost_seen == 0) fail("no JC-lost frame was seen");
+    if (own_judged == 0 || own_rdef_set == 0 || own_rv_falls == 0)
+      fail("own report: a case was never seen");
+    if (far_report_none == 0 || far_report_bad_skipped == 0 ||
+        (NUM_PATHS > 1 && far_report_later_path == 0))
+      fail("far report: a case was never seen");
     if (parity_mode) begin
       if (got_rebuilt == 0 || got_mismatch == 0 || got_unrec == 0)
         fail("a parity event kind was never seen");
@@ -956,6 +1081,12 @@ module tb_reasm;
       if (lost_parity_rows == 0) fail("no JC-lost frame had parity in force");
     end
     $display("%s: %0d payload rows, %0d lost frames", test_name, rows_checked, frames_lost_seen);
+    $display(
+        "%s: own report checked in %0d cycles, %0d frames judged (%0d with RDEF set), RV fell %0d times",
+        test_name, own_checked, own_judged, own_rdef_set, own_rv_falls);
+    $display(
+        "%s: %0d far reports, %0d with none passed, %0d from a path above 0, %0d corrupted reports skipped",
+        test_name, far_reports, far_report_none, far_report_later_path, far_report_bad_skipped);
     if (parity_mode)
       $display(
           "%s: %0d rebuilt words (%0d compared with the word sent), %0d mismatch rows, %0d unrecoverable rows",

@@ -1,0 +1,133 @@
+// Failure reports of the merge. Every row 0 that leaves the deskew while it is aligned
+// judges the paths: a path's bit of this end's RDEF is set unless its word was valid and
+// passed the identifier check, and RT inverts. The far end's report is kept from row 0 of
+// every path and handed on once per frame with the far-end messages, from the
+// lowest-indexed path that passed.
+module bl_reasm_report
+  import bl_pkg::*;
+#(
+    parameter int unsigned NUM_PATHS = 8
+) (
+    input  logic                          i_clk,
+    input  logic                          i_rst_n,
+    input  logic                          i_aligned,
+    input  logic                          i_row0,
+    input  logic    [NUM_PATHS-1:0]       i_id_pass,
+    input  report_t [NUM_PATHS-1:0]       i_row0_report,
+    input  logic                          i_far_frame,
+    output report_t                       o_own_report,
+    output report_t                       o_far_report,
+    output logic                          o_far_report_ok
+);
+
+  logic                          judge;
+  logic    [MAX_PATHS-1:0]       failed;
+  logic                          rv_r;
+  logic                          rt_r;
+  logic    [MAX_PATHS-1:0]       rdef_r;
+  logic    [NUM_PATHS-1:0]       pass_r;
+  report_t [NUM_PATHS-1:0]       seen_r;
+  report_t                       first_good;
+
+  // This end's report
+  assign judge = i_row0 & i_aligned;
+
+  always_comb begin
+    failed = '0;
+    for (int p = 0; p < NUM_PATHS; p++) failed[p] = ~i_id_pass[p];
+  end
+
+  // RV rises with the first judged frame and falls with the alignment, so a report with RV
+  // set always describes a frame judged since the deskew last aligned.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      rv_r   <= 1'b0;
+      rt_r   <= 1'b0;
+      rdef_r <= '0;
+    end else begin
+      rv_r <= i_aligned & (rv_r | i_row0);
+      if (judge) begin
+        rt_r   <= ~rt_r;
+        rdef_r <= failed;
+      end
+    end
+  end
+
+  assign o_own_report = '{rv: rv_r, rt: rt_r, rdef: rdef_r};
+
+  // Far end's report
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) pass_r <= '0;
+    else if (i_row0) pass_r <= i_id_pass;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (i_row0) seen_r <= i_row0_report;
+  end
+
+  always_comb begin
+    first_good = '0;
+    for (int p = NUM_PATHS - 1; p >= 0; p--) begin
+      if (pass_r[p]) first_good = seen_r[p];
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      o_far_report    <= '0;
+      o_far_report_ok <= 1'b0;
+    end else if (i_far_frame) begin
+      o_far_report    <= first_good;
+      o_far_report_ok <= pass_r != '0;
+    end
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+  // Registers may start at random values, the reset input too where a register drives it,
+  // so the checks wait for a clock edge with the reset asserted.
+  logic reset_seen_r;
+
+  initial reset_seen_r = '0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n) reset_seen_r <= 1'b1;
+  end
+
+  property p_rt_per_judged_frame;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
+      $past(i_rst_n) |-> ((o_own_report.rt != $past(o_own_report.rt)) == $past(judge));
+  endproperty
+  a_rt_per_judged_frame :
+  assert property (p_rt_per_judged_frame);
+
+  property p_rdef_held;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
+      $past(i_rst_n) && !$past(judge) |-> $stable(o_own_report.rdef);
+  endproperty
+  a_rdef_held :
+  assert property (p_rdef_held);
+
+  property p_rdef_built_paths;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
+      (o_own_report.rdef & ~MAX_PATHS'((1 << NUM_PATHS) - 1)) == '0;
+  endproperty
+  a_rdef_built_paths :
+  assert property (p_rdef_built_paths);
+
+  property p_rv_needs_aligned;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
+      $past(i_rst_n) && o_own_report.rv |-> $past(i_aligned);
+  endproperty
+  a_rv_needs_aligned :
+  assert property (p_rv_needs_aligned);
+
+  property p_far_ok_needs_pass;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
+      $past(i_rst_n) && $past(i_far_frame) |-> (o_far_report_ok == ($past(pass_r) != '0));
+  endproperty
+  a_far_ok_needs_pass :
+  assert property (p_far_ok_needs_pass);
+`endif
+
+endmodule
