@@ -783,15 +783,16 @@ identifier check of the merge, for any reason (not locked, loss of signal,
 identifiers that disagree, outside the window, not enabled). Judging stops
 while the deskew is not aligned.
 
-The striping samples the report at every transmit frame start and puts it
-into word 0 of every sending path of that frame, under the ID CRC. The two
+The striping samples the report at every transmit frame start, in the cycle
+that fixes the frame's sequence number (the one that writes the last word of
+the frame before), and puts it into word 0 of every sending path of that frame, under the ID CRC. The two
 directions can run at different frame rates, so a report sums up the frames
 judged since the previous sample. When at least one frame was judged since
 then, RT inverts and bit p of RDEF is set when path p was bad in every one
 of those frames. When none was judged, the report repeats the previous one
 with the same RT and RDEF. Bits of paths that are not built are zero. RV is
 set while this end's deskew is aligned (``RX_STATUS.ALIGNED``) at the
-sample. A far end that receives faster than it sends therefore never hides
+sample and a frame has been judged since it aligned. A far end that receives faster than it sends therefore never hides
 a judged frame behind an unchanged RT, and a path counts as failed only
 when every frame judged in the report's span was bad. At the
 other end the merge takes the report from row 0 of the lowest-indexed path
