@@ -43,6 +43,9 @@ module tb_bl_resize;
   msg_t                        req_msg     [2];
   msg_t                        rsp_msg     [2];
   rsz_status_t                 status      [2];
+  report_t                     rx_report   [2];
+  logic                        rx_report_ok[2];
+  auto_status_t                auto_status [2];
 
   // Each responder's view of the far end's switch frame
   logic                        far_known   [2];
@@ -71,6 +74,8 @@ module tb_bl_resize;
         .i_rx_in_window  (in_window[e]),
         .i_rx_members    (rx_members[e]),
         .i_rx_parity     (rx_parity[e]),
+        .i_rx_report     (rx_report[e]),
+        .i_rx_report_ok  (rx_report_ok[e]),
         .o_slots_q       (slots_q[e]),
         .o_slot_step_q   (slot_step_q[e]),
         .o_slots_target  (slots_target[e]),
@@ -82,7 +87,8 @@ module tb_bl_resize;
         .o_switch_armed  (switch_armed[e]),
         .o_req_msg       (req_msg[e]),
         .o_rsp_msg       (rsp_msg[e]),
-        .o_status        (status[e])
+        .o_status        (status[e]),
+        .o_auto_status   (auto_status[e])
     );
 
     assign far_known[e] = u_dut.u_rsp.o_switch_known;
@@ -114,6 +120,21 @@ module tb_bl_resize;
   bit forge_on[2];  // frames from e carry forge_msg on the request channel
   msg_t forge_msg[2];
   bit hold_rx[2];  // the receive members and parity of e are set by the test
+
+  // Failure reports: rep_of[x] is what end x's receiver reports about the
+  // paths it receives, sent in x's frames. dark[e] are the transmit paths of
+  // e that the far end finds invalid at its read pointer. A report sums up
+  // the frames of e judged since the one before: RT inverts when there was
+  // one at least, and a path's bit is set when it was bad in all of them.
+  report_t rep_of[2];
+  logic [MAX_PATHS-1:0] dark[2];
+  bit far_aligned[2];  // the far end's receiver of e's frames is aligned
+  bit judging_paused[2];  // aligned, but no frame of e leaves the far end's deskew
+  int unsigned span_judged[2];  // frames of e judged since the last report
+  logic [MAX_PATHS-1:0] span_bad[2];
+  int unsigned report_corrupt_permille[2];  // the report of a frame to e fails its check
+  int unsigned judged[2];  // frames of e judged by the far end
+  int dark_frames[2];  // judged frames left that see dark[e], or -1 for every one
   bit strict_agreement;
   bit model_commits;  // results are checked against the commit rules
   bit taken_model[2];
@@ -127,6 +148,8 @@ module tb_bl_resize;
     logic [MAX_PATHS-1:0]  mask;
     par_t                  par;
     bit                    lost;
+    report_t               report;
+    bit                    report_bad;
   } flight_t;
 
   flight_t in_flight[2][$];
@@ -194,14 +217,30 @@ module tb_bl_resize;
         fl.rsp  = msg_encode(rsp_msg[e]);
         fl.mask = mask_old[e];
         fl.par  = par_old[e];
+        if (!rx_rst_n[e]) begin
+          rep_of[e]      = '0;
+          span_judged[F] = 0;
+          span_bad[F]    = BUILT;
+        end else begin
+          if (span_judged[F] != 0) begin
+            rep_of[e].rt   = !rep_of[e].rt;
+            rep_of[e].rdef = span_bad[F];
+            span_judged[F] = 0;
+            span_bad[F]    = BUILT;
+          end
+          rep_of[e].rv = far_aligned[F];
+        end
+        fl.report = rep_of[e];
+        fl.report_bad = chance(report_corrupt_permille[F]);
         if (chance(corrupt_permille[e])) fl.req[$urandom%MSG_WIRE_W] ^= 1'b1;
         if (chance(corrupt_permille[e])) fl.rsp[$urandom%MSG_WIRE_W] ^= 1'b1;
         in_flight[e].push_back(fl);
       end
 
-      rx_frame[F]  <= 1'b0;
-      rx_req_ok[F] <= 1'b0;
-      rx_rsp_ok[F] <= 1'b0;
+      rx_frame[F]     <= 1'b0;
+      rx_req_ok[F]    <= 1'b0;
+      rx_rsp_ok[F]    <= 1'b0;
+      rx_report_ok[F] <= 1'b0;
       // The receive members and parity follow the JC of the frames that arrive
       if (!rx_rst_n[F] && !hold_rx[F]) begin
         rx_members[F] <= '0;
@@ -225,6 +264,15 @@ module tb_bl_resize;
           rx_req_ok[F]  <= msg_crc_ok(fl.req);
           rx_rsp_msg[F] <= msg_t'(fl.rsp[MSG_WIRE_W-1:16]);
           rx_rsp_ok[F]  <= msg_crc_ok(fl.rsp);
+          rx_report[F]  <= fl.report;
+          rx_report_ok[F] <= !fl.report_bad;
+          // The far end judges every frame of e that leaves its deskew
+          if (far_aligned[e] && !judging_paused[e]) begin
+            span_bad[e] = span_bad[e] & ((dark_frames[e] != 0) ? dark[e] & BUILT : '0);
+            span_judged[e]++;
+            judged[e]++;
+            if (dark_frames[e] > 0) dark_frames[e]--;
+          end
           agreement_check(e, fl.seq, msg_crc_ok(fl.req), 1'b0);
         end
       end
@@ -241,6 +289,7 @@ module tb_bl_resize;
   par_t                        want_par     [2];
   logic        [  SLOPE_W-1:0] want_slope   [2];
   logic        [  SLOTS_W-1:0] agreed_slots [2];
+  logic        [          7:0] agreed_frac  [2];  // left by a ramp stopped by a preemption
   logic        [MAX_PATHS-1:0] agreed_mask  [2];
   par_t                        agreed_par   [2];
   bit                          open         [2];
@@ -259,6 +308,17 @@ module tb_bl_resize;
   bit                          gap          [2];
   int                          switch_at    [2];  // sequence number of the last switch at S
 
+  // Preemption of the open reconfiguration as the testbench expects it: the
+  // cycle it was seen, and for a ramp the slots that its last step reaches
+  bit                          pre_seen     [2];
+  int unsigned                 pre_cycle    [2];
+  bit                          stop_fixed   [2];
+  int                          stop_end     [2];
+  bit                          stop_up      [2];
+  auto_preempt_e               last_pre_kind[2];  // how the last preempted one ended
+  bit                          last_pre_sw  [2];
+  bit                          auto_open_tb [2];  // the open reconfiguration is automatic
+
   function automatic int unsigned ramp_frames(input logic [SLOTS_W-1:0] from_slots,
                                               input logic [SLOTS_W-1:0] to_slots,
                                               input logic [SLOPE_W-1:0] slope);
@@ -266,6 +326,17 @@ module tb_bl_resize;
     delta = (from_slots > to_slots) ? (from_slots - to_slots) : (to_slots - from_slots);
     if (delta == 0 || slope == 0) return 0;
     return (delta * 256 + slope - 1) / slope;
+  endfunction
+
+  // The same from slots in force that may hold a fraction
+  function automatic int unsigned ramp_frames_q(input logic [SLOTS_Q_W-1:0] from_q,
+                                                input logic [SLOTS_W-1:0] to_slots,
+                                                input int unsigned slope);
+    int unsigned delta;
+    delta = (int'(from_q) > int'(to_slots) * 256) ? int'(from_q) - int'(to_slots) * 256 :
+        int'(to_slots) * 256 - int'(from_q);
+    if (delta == 0 || slope == 0) return 0;
+    return (delta + slope - 1) / slope;
   endfunction
 
   function automatic int unsigned lead_of(input int unsigned e);
@@ -334,14 +405,27 @@ module tb_bl_resize;
         // it, must be a ramp step toward the target. While S is armed it is
         // the first step, due at the frame start of S.
         if (start_prev) begin
+          int shown;
           step_told <= (switch_armed[e] && frame_seq[e] + 1'b1 != switch_seq[e]) ? '0 :
               slot_step_q[e];
           step_known <= 1'b1;
-          if (slot_step_q[e] != 0 && slots_target[e] != want_slots[e])
+
+          // Where a preemption stops the ramp, the target shown is where its
+          // last step lands, rounded toward the ramp's target
+          shown = int'(want_slots[e]);
+          if (pre_seen[e] && cycle >= pre_cycle[e] + 2 &&
+              (stop_fixed[e] || switch_armed[e] || slot_step_q[e] != 0)) begin
+            int last;
+            bit up;
+            last = stop_fixed[e] ? stop_end[e] : int'(slots_q[e]) + int'(slot_step_q[e]);
+            up = stop_fixed[e] ? stop_up[e] : want_slots[e] > slots_q[e][SLOTS_Q_W-1:SLOT_FRAC_W];
+            shown = up ? (last + 255) / 256 : last / 256;
+          end
+          if (slot_step_q[e] != 0 && int'(slots_target[e]) != shown)
             fail($sformatf(
                  "end %0d: ramp toward %0d slots with the target %0d shown",
                  e,
-                 want_slots[e],
+                 shown,
                  slots_target[e]
                  ));
           if (slot_step_q[e] != 0) begin
@@ -371,7 +455,7 @@ module tb_bl_resize;
 
         // Ordering: added paths are in before the ramp moves, removed paths
         // stay until it has ended
-        if (open[e] && slots_q[e] != {agreed_slots[e], 8'h00} &&
+        if (open[e] && slots_q[e] != {agreed_slots[e], agreed_frac[e]} &&
             slots_q[e] != {want_slots[e], 8'h00} &&
             mask_old[e] != (agreed_mask[e] | want_mask[e]))
           fail($sformatf(
@@ -457,7 +541,26 @@ module tb_bl_resize;
 
     // Results: done lands on the target, the others keep the configuration
     always @(posedge clk) begin
+      // A preemption seen before a frame start, with S armed or the ramp
+      // running, makes the step shown after that frame start the last one
+      if (tx_rst_n[e] && start_prev && pre_seen[e] && !stop_fixed[e] &&
+          cycle >= pre_cycle[e] + 2 && (switch_armed[e] || slot_step_q[e] != 0 ||
+                                        (status[e].result_pulse && status[e].result == RSZ_PREEMPTED))) begin
+        stop_fixed[e] = 1'b1;
+        stop_end[e]   = int'(slots_q[e]) + int'(slot_step_q[e]);
+        stop_up[e]    = want_slots[e] > slots_q[e][SLOTS_Q_W-1:SLOT_FRAC_W];
+      end
+
       if (tx_rst_n[e] && status[e].result_pulse) begin
+        if (pre_seen[e]) begin
+          last_pre_sw[e] = !auto_open_tb[e];
+          if (status[e].result == RSZ_DONE) last_pre_kind[e] = PREEMPT_WAITED;
+          else if (status[e].result == RSZ_PREEMPTED)
+            last_pre_kind[e] = stop_fixed[e] ? PREEMPT_STOPPED : PREEMPT_ABORTED;
+          else fail($sformatf("end %0d: result %s after a preemption", e, status[e].result.name()));
+        end else if (status[e].result == RSZ_PREEMPTED) begin
+          fail($sformatf("end %0d: preempted with no newly failed path", e));
+        end
         results[e] <= results[e] + 1;
         last_result[e] <= status[e].result;
         outcome_count[e][status[e].result] <= outcome_count[e][status[e].result] + 1;
@@ -475,10 +578,26 @@ module tb_bl_resize;
                  want_par[e]
                  ));
           agreed_slots[e] <= want_slots[e];
+          agreed_frac[e]  <= '0;
           agreed_mask[e]  <= want_mask[e];
           agreed_par[e]   <= want_par[e];
+        end else if (status[e].result == RSZ_PREEMPTED && stop_fixed[e]) begin
+          // A stopped ramp keeps the slots it reached and the members in force
+          if (int'(slots_q[e]) != stop_end[e] || mask_old[e] != (agreed_mask[e] | want_mask[e]) ||
+              par_old[e] != agreed_par[e])
+            fail($sformatf(
+                 "end %0d: the stopped ramp ended at %0d/256 on %h, expected %0d/256 on %h",
+                 e,
+                 slots_q[e],
+                 mask_old[e],
+                 stop_end[e],
+                 agreed_mask[e] | want_mask[e]
+                 ));
+          agreed_slots[e] <= slots_q[e][SLOTS_Q_W-1:SLOT_FRAC_W];
+          agreed_frac[e]  <= slots_q[e][SLOT_FRAC_W-1:0];
+          agreed_mask[e]  <= mask_old[e];
         end else if (status[e].result != RSZ_REFUSED || !status[e].busy) begin
-          if (mask_old[e] != agreed_mask[e] || slots_q[e] != {agreed_slots[e], 8'h00} ||
+          if (mask_old[e] != agreed_mask[e] || slots_q[e] != {agreed_slots[e], agreed_frac[e]} ||
               par_old[e] != agreed_par[e])
             fail($sformatf(
                  "end %0d: result %s changed the configuration", e, status[e].result.name()));
@@ -500,9 +619,78 @@ module tb_bl_resize;
                  open_bound[e]
                  ));
           open[e] <= 1'b0;
+          pre_seen[e] = 1'b0;
+          stop_fixed[e] = 1'b0;
+          auto_open_tb[e] = 1'b0;
         end
         checks <= checks + 1;
       end
+    end
+  end
+
+  // ---------------------------------------------------------------------
+  // The justification control's view: in the cycle after the frame start
+  // of s it predicts the slots of frame s + 2 from the slots, the step, the
+  // target and the schedule (GMP control unit note, "Slot prediction"). The
+  // slots that frame s + 2 then has must be that prediction. A ramp stopped
+  // on a fraction of a slot may miss it by up to a step, once.
+  // ---------------------------------------------------------------------
+  int unsigned predictions[2];
+  int unsigned fraction_misses[2];
+  int unsigned fraction_total;
+
+  for (genvar e = 0; e < 2; e++) begin : g_predict
+    logic start_prev;
+    int   sigma[$];
+    int   step[$];
+
+    always @(posedge clk) begin
+      start_prev <= frame_start[e];
+      if (!tx_rst_n[e]) begin
+        sigma.delete();
+        step.delete();
+      end else if (start_prev) begin
+        int q;
+        int d;
+        int t;
+        int a;
+        int n;
+        int predicted;
+        q = int'(slots_q[e]);
+        d = int'(slot_step_q[e]);
+        t = 256 * int'(slots_target[e]);
+        if (!switch_armed[e] || !(16'(frame_seq[e] + 1'b1 - switch_seq[e]) >= 16'h8000)) n = 2;
+        else if (!(16'(frame_seq[e] + 2'd2 - switch_seq[e]) >= 16'h8000)) n = 1;
+        else n = 0;
+        a = q + n * d;
+        predicted = a;
+        if (n != 0 && d > 0 && q <= t && t < a) predicted = t;
+        if (n != 0 && d < 0 && a < t && t <= q) predicted = t;
+
+        // The prediction made two frame starts ago is for this frame
+        if (sigma.size() == 2) begin
+          int want;
+          int miss;
+          int told;
+          want = sigma.pop_front();
+          told = step.pop_front();
+          miss = (q > want) ? q - want : want - q;
+          if (miss != 0) begin
+            if (stop_end[e] % 256 != 0 && miss <= ((told < 0) ? -told : told) &&
+                fraction_misses[e] == 0) begin
+              fraction_misses[e]++;
+              fraction_total++;
+            end else begin
+              fail($sformatf("end %0d, frame %0d: %0d/256 slots, the justification control planned %0d/256",
+                             e, frame_seq[e], q, want));
+            end
+          end
+          predictions[e]++;
+        end
+        sigma.push_back(predicted);
+        step.push_back(d);
+      end
+      if (!pre_seen[e] && !stop_fixed[e] && !open[e]) fraction_misses[e] = 0;
     end
   end
 
@@ -703,7 +891,7 @@ module tb_bl_resize;
       handshake[e] = agreed_slots[e] != 0 || agreed_mask[e] != 0;
       open_frame[e] = frames[e];
       open_bound[e] = cfg[e].resize_timeout + 2 * lead_of(e) + 3 +
-          ramp_frames(agreed_slots[e], SLOTS_W'(slots), SLOPE_W'(slope));
+          ramp_frames_q({agreed_slots[e], agreed_frac[e]}, SLOTS_W'(slots), slope);
     end
     @(negedge clk);
     cmd[e].commit = 1'b0;
@@ -767,6 +955,10 @@ module tb_bl_resize;
     @(negedge clk);
     tx_rst_n[e]     = 1'b1;
     agreed_slots[e] = '0;
+    agreed_frac[e]  = '0;
+    pre_seen[e]     = 1'b0;
+    stop_fixed[e]   = 1'b0;
+    auto_open_tb[e] = 1'b0;
     agreed_mask[e]  = '0;
     agreed_par[e]   = '0;
     open[e]         = 1'b0;
@@ -1823,6 +2015,8 @@ module tb_bl_resize;
       fail("the random requests missed an answer");
   endtask
 
+  `include "resize_auto_scenarios.svh"
+
   // ---------------------------------------------------------------------
   // Main
   // ---------------------------------------------------------------------
@@ -1838,6 +2032,7 @@ module tb_bl_resize;
 
     cycle  = 0;
     checks = 0;
+    fraction_total = 0;
     for (int e = 0; e < 2; e++) begin
       tx_rst_n[e]           = 1'b0;
       rx_rst_n[e]           = 1'b0;
@@ -1867,8 +2062,28 @@ module tb_bl_resize;
       forge_on[e]           = 1'b0;
       forge_msg[e]          = '0;
       hold_rx[e]            = 1'b0;
+      rep_of[e]             = '0;
+      rx_report[e]          = '0;
+      rx_report_ok[e]       = 1'b0;
+      dark[e]               = '0;
+      far_aligned[e]        = 1'b1;
+      judging_paused[e]     = 1'b0;
+      span_judged[e]        = 0;
+      span_bad[e]           = BUILT;
+      report_corrupt_permille[e] = 0;
+      judged[e]             = 0;
+      predictions[e]        = 0;
+      fraction_misses[e]    = 0;
+      dark_frames[e]        = -1;
+      model_on[e]           = 1'b0;
       traj_on[e]            = 1'b0;
       agreed_slots[e]       = '0;
+      agreed_frac[e]        = '0;
+      pre_seen[e]           = 1'b0;
+      stop_fixed[e]         = 1'b0;
+      last_pre_kind[e]      = PREEMPT_NONE;
+      last_pre_sw[e]        = 1'b0;
+      auto_open_tb[e]       = 1'b0;
       agreed_mask[e]        = '0;
       agreed_par[e]         = '0;
       want_par[e]           = '0;
@@ -1927,12 +2142,13 @@ module tb_bl_resize;
         strict_agreement = 1'b1;
         run_random(count);
       end
-      default: fail($sformatf("unknown mode %s", mode));
+      default: run_auto(mode);
     endcase
 
     wait_frames(0, 4);
     if (checks == 0) fail("nothing was checked");
-    $display("%0d checks in %0d cycles", checks, cycle);
+    $display("%0d checks in %0d cycles, %0d and %0d slot predictions of the justification control met, %0d missed by a stop on a fraction",
+             checks, cycle, predictions[0], predictions[1], fraction_total);
     $display("TEST PASSED: %s", test_name);
     $finish;
   end
