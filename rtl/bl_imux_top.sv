@@ -57,6 +57,10 @@ module bl_imux_top
   rx_evt_t                                       rx_evt;
   rx_status_t                                    rx_status;
   rsz_status_t                                   rsz_status;
+  auto_status_t                                  auto_status;
+  report_t                                       own_report;
+  report_t                                       far_report;
+  logic                                          far_report_ok;
   logic        [    MAX_PATHS-1:0][  SKEW_W-1:0] skew_words;
 
   // Transmit datapath
@@ -183,6 +187,8 @@ module bl_imux_top
       .i_rx_jc_seq (pay_jc_seq),
       .i_egr_fill  (egr_fill),
       .i_rsz_status(rsz_status),
+      .i_auto_status(auto_status),
+      .i_tx_report (own_report),
       .i_skew      (skew_words)
   );
 
@@ -268,6 +274,7 @@ module bl_imux_top
       .i_row_data    (row_data),
       .i_req_msg     (req_msg),
       .i_rsp_msg     (rsp_msg),
+      .i_report      (own_report),
       .o_frame_start (tx_frame_start),
       .o_frame_seq   (tx_frame_seq),
       .o_tx_valid    (o_tx_valid),
@@ -299,6 +306,8 @@ module bl_imux_top
       .i_rx_in_window  (path_in_window),
       .i_rx_members    (rx_members),
       .i_rx_parity     (rx_parity),
+      .i_rx_report     (far_report),
+      .i_rx_report_ok  (far_report_ok),
       .o_slots_q       (slots_q),
       .o_slot_step_q   (slot_step_q),
       .o_slots_target  (slots_target),
@@ -310,7 +319,8 @@ module bl_imux_top
       .o_switch_armed  (switch_armed),
       .o_req_msg       (req_msg),
       .o_rsp_msg       (rsp_msg),
-      .o_status        (rsz_status)
+      .o_status        (rsz_status),
+      .o_auto_status   (auto_status)
   );
 
   // Receive: per-path alignment
@@ -386,6 +396,7 @@ module bl_imux_top
       .i_row_word      (aligned_word),
       .i_row_data      (aligned_data),
       .i_row_path_valid(aligned_path_valid),
+      .i_aligned       (deskew_aligned),
       .o_pay_valid     (pay_valid),
       .o_pay_first     (pay_first),
       .o_pay_seq       (),
@@ -402,6 +413,9 @@ module bl_imux_top
       .o_far_req_ok    (far_req_ok),
       .o_far_rsp_msg   (far_rsp_msg),
       .o_far_rsp_ok    (far_rsp_ok),
+      .o_own_report    (own_report),
+      .o_far_report    (far_report),
+      .o_far_report_ok (far_report_ok),
       .o_evt_jc_crc_err(evt_jc_crc_err),
       .o_evt_id_bad    (evt_id_bad),
       .o_evt_jc_lost   (evt_jc_lost),
