@@ -61,6 +61,7 @@ module bl_imux_top
   report_t                                       own_report;
   report_t                                       far_report;
   logic                                          far_report_ok;
+  logic                                          report_sample;
   logic        [    MAX_PATHS-1:0][  SKEW_W-1:0] skew_words;
 
   // Transmit datapath
@@ -276,6 +277,7 @@ module bl_imux_top
       .i_rsp_msg     (rsp_msg),
       .i_report      (own_report),
       .o_frame_start (tx_frame_start),
+      .o_report_sample(report_sample),
       .o_frame_seq   (tx_frame_seq),
       .o_tx_valid    (o_tx_valid),
       .i_tx_ready    (i_tx_ready),
@@ -397,6 +399,7 @@ module bl_imux_top
       .i_row_data      (aligned_data),
       .i_row_path_valid(aligned_path_valid),
       .i_aligned       (deskew_aligned),
+      .i_report_sample (report_sample),
       .o_pay_valid     (pay_valid),
       .o_pay_first     (pay_first),
       .o_pay_seq       (),

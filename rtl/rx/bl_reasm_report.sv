@@ -1,7 +1,9 @@
 // Failure reports of the merge. Every row 0 that leaves the deskew while it is aligned
-// judges the paths: a path's bit of this end's RDEF is set unless its word was valid and
-// passed the identifier check, and RT inverts. The far end's report is kept from row 0 of
-// every path and handed on once per frame with the far-end messages, from the
+// judges the paths: a path is bad unless its word was valid and passed the identifier
+// check. The report that the striping samples at its frame turn sums up the frames judged
+// since the sample before: RT inverts and RDEF keeps the paths that were bad in every one of
+// them, or, with none judged, the report repeats. The far end's report is kept from row 0
+// of every path and handed on once per frame with the far-end messages, from the
 // lowest-indexed path that passed.
 module bl_reasm_report
   import bl_pkg::*;
@@ -11,6 +13,7 @@ module bl_reasm_report
     input  logic                          i_clk,
     input  logic                          i_rst_n,
     input  logic                          i_aligned,
+    input  logic                          i_sample,
     input  logic                          i_row0,
     input  logic    [NUM_PATHS-1:0]       i_id_pass,
     input  report_t [NUM_PATHS-1:0]       i_row0_report,
@@ -23,8 +26,10 @@ module bl_reasm_report
   logic                          judge;
   logic    [MAX_PATHS-1:0]       failed;
   logic                          rv_r;
-  logic                          rt_r;
-  logic    [MAX_PATHS-1:0]       rdef_r;
+  logic                          rt_sent_r;
+  logic    [MAX_PATHS-1:0]       rdef_sent_r;
+  logic                          span_r;
+  logic    [MAX_PATHS-1:0]       span_bad_r;
   logic    [NUM_PATHS-1:0]       pass_r;
   report_t [NUM_PATHS-1:0]       seen_r;
   report_t                       first_good;
@@ -40,20 +45,36 @@ module bl_reasm_report
   // RV rises with the first judged frame and falls with the alignment, so a report with RV
   // set always describes a frame judged since the deskew last aligned.
   always_ff @(posedge i_clk) begin
+    if (!i_rst_n) rv_r <= 1'b0;
+    else rv_r <= i_aligned & (rv_r | i_row0);
+  end
+
+  // Span since the last sample. A judge in the sampling cycle opens the next span.
+  always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      rv_r   <= 1'b0;
-      rt_r   <= 1'b0;
-      rdef_r <= '0;
+      rt_sent_r   <= 1'b0;
+      rdef_sent_r <= '0;
+      span_r      <= 1'b0;
+      span_bad_r  <= '0;
     end else begin
-      rv_r <= i_aligned & (rv_r | i_row0);
+      if (i_sample) begin
+        rt_sent_r   <= o_own_report.rt;
+        rdef_sent_r <= o_own_report.rdef;
+      end
       if (judge) begin
-        rt_r   <= ~rt_r;
-        rdef_r <= failed;
+        span_r     <= 1'b1;
+        span_bad_r <= (span_r && !i_sample) ? (span_bad_r & failed) : failed;
+      end else if (i_sample) begin
+        span_r <= 1'b0;
       end
     end
   end
 
-  assign o_own_report = '{rv: rv_r, rt: rt_r, rdef: rdef_r};
+  assign o_own_report = '{
+          rv: rv_r,
+          rt: span_r ? ~rt_sent_r : rt_sent_r,
+          rdef: span_r ? span_bad_r : rdef_sent_r
+      };
 
   // Far end's report
   always_ff @(posedge i_clk) begin
@@ -94,19 +115,31 @@ module bl_reasm_report
     if (!i_rst_n) reset_seen_r <= 1'b1;
   end
 
-  property p_rt_per_judged_frame;
+  // A judged frame always shows RT inverted from the last sample, and a sample without a
+  // judge starts the next report from what was sampled
+  property p_rt_after_judge;
     @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
-      $past(i_rst_n) |-> ((o_own_report.rt != $past(o_own_report.rt)) == $past(judge));
+      $past(i_rst_n) && $past(judge) |-> o_own_report.rt != rt_sent_r;
   endproperty
-  a_rt_per_judged_frame :
-  assert property (p_rt_per_judged_frame);
+  a_rt_after_judge :
+  assert property (p_rt_after_judge);
 
-  property p_rdef_held;
+  property p_sample_repeats;
     @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
-      $past(i_rst_n) && !$past(judge) |-> $stable(o_own_report.rdef);
+      $past(i_rst_n) && $past(i_sample) && !$past(judge) |->
+      o_own_report.rt == $past(o_own_report.rt) && o_own_report.rdef == $past(o_own_report.rdef);
   endproperty
-  a_rdef_held :
-  assert property (p_rdef_held);
+  a_sample_repeats :
+  assert property (p_sample_repeats);
+
+  // Within a span a path's bit can only clear
+  property p_span_only_clears;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
+      $past(i_rst_n) && $past(span_r) && !$past(i_sample) |->
+      (o_own_report.rdef & ~$past(o_own_report.rdef)) == '0;
+  endproperty
+  a_span_only_clears :
+  assert property (p_span_only_clears);
 
   property p_rdef_built_paths;
     @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)

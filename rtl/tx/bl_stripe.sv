@@ -30,6 +30,7 @@ module bl_stripe
     input  msg_t                               i_rsp_msg,
     input  report_t                            i_report,
     output logic                               o_frame_start,
+    output logic                               o_report_sample,
     output logic [    SEQ_W-1:0]               o_frame_seq,
     output logic [NUM_PATHS-1:0]               o_tx_valid,
     input  logic [NUM_PATHS-1:0]               i_tx_ready,
@@ -139,6 +140,7 @@ module bl_stripe
   endfunction
 
   assign frame_turn = ~loaded_r | frame_end;
+  assign o_report_sample = i_rst_n & frame_turn;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -60,6 +60,7 @@ module tb_reasm;
       .i_row_data        (row_data),
       .i_row_path_valid  (row_path_valid),
       .i_aligned         (aligned),
+      .i_report_sample   (report_sample),
       .o_pay_valid       (pay_valid),
       .o_pay_first       (pay_first),
       .o_pay_seq         (pay_seq),
@@ -163,6 +164,13 @@ module tb_reasm;
   bit                          own_row0_a;  // row 0 in the unit's input register
   bit              [NUM_PATHS-1:0] own_pass_a;
   report_t                     exp_own;
+  bit                          exp_rt_sent;
+  bit              [MAX_PATHS-1:0] exp_rdef_sent;
+  bit                          exp_span;
+  bit              [MAX_PATHS-1:0] exp_span_bad;
+  int unsigned                 own_multi_spans;   // samples whose span held two frames or more
+  int unsigned                 own_repeats;       // samples with no frame judged since the last
+  int unsigned                 span_frames;
   int unsigned                 own_checked;
   int unsigned                 own_judged;
   int unsigned                 own_rdef_set;
@@ -324,27 +332,69 @@ module tb_reasm;
     end
   end
 
-  // This end's report. The unit judges row 0 in its input register, one cycle after the row
-  // is driven, if the deskew is aligned in that cycle. RDEF then takes the paths whose row 0
-  // failed, RT inverts, and RV is set from the first judged row 0 until aligned falls.
+  // Report sample strobe of the striping: one pulse every sample_period cycles, with up to
+  // a quarter of jitter either way, so spans of none, one or several judged frames occur
+  logic        report_sample;
+  int unsigned sample_period;
+  int unsigned sample_wait;
+
   always @(posedge clk) begin
     if (!rst_n) begin
-      exp_own    = '0;
-      own_row0_a = 1'b0;
-      own_pass_a = '0;
+      report_sample <= 1'b0;
+      sample_wait = sample_period;
+    end else if (sample_wait == 0) begin
+      report_sample <= 1'b1;
+      sample_wait = sample_period * 3 / 4 + $urandom % (sample_period / 2 + 1);
     end else begin
+      report_sample <= 1'b0;
+      sample_wait--;
+    end
+  end
+
+  // This end's report. The unit judges row 0 in its input register, one cycle after the row
+  // is driven, if the deskew is aligned in that cycle. A report sums up the frames judged
+  // since the last sample: RT inverted and the paths bad in every one of them, or the
+  // sampled report again when none was judged. RV is set from the first judged row 0 until
+  // aligned falls.
+  always @(posedge clk) begin
+    bit                 judge;
+    bit [MAX_PATHS-1:0] bad;
+    if (!rst_n) begin
+      exp_own       = '0;
+      exp_rt_sent   = 1'b0;
+      exp_rdef_sent = '0;
+      exp_span      = 1'b0;
+      exp_span_bad  = '0;
+      span_frames   = 0;
+      own_row0_a    = 1'b0;
+      own_pass_a    = '0;
+    end else begin
+      exp_own.rt   = exp_span ? ~exp_rt_sent : exp_rt_sent;
+      exp_own.rdef = exp_span ? exp_span_bad : exp_rdef_sent;
       own_checked++;
       if (own_report !== exp_own)
         fail($sformatf("own report %h, expected %h", own_report, exp_own));
       if (exp_own.rv && !aligned) own_rv_falls++;
-      exp_own.rv = aligned && (exp_own.rv || own_row0_a);
-      if (own_row0_a && aligned) begin
-        exp_own.rt   = ~exp_own.rt;
-        exp_own.rdef = '0;
-        for (int p = 0; p < NUM_PATHS; p++) exp_own.rdef[p] = !own_pass_a[p];
-        own_judged++;
-        if (exp_own.rdef != '0) own_rdef_set++;
+      judge = own_row0_a && aligned;
+      bad   = '0;
+      for (int p = 0; p < NUM_PATHS; p++) bad[p] = !own_pass_a[p];
+      if (report_sample) begin
+        exp_rt_sent   = exp_own.rt;
+        exp_rdef_sent = exp_own.rdef;
+        if (!exp_span) own_repeats++;
+        if (span_frames > 1) own_multi_spans++;
       end
+      if (judge) begin
+        exp_span_bad = (exp_span && !report_sample) ? (exp_span_bad & bad) : bad;
+        span_frames  = (exp_span && !report_sample) ? span_frames + 1 : 1;
+        exp_span     = 1'b1;
+        own_judged++;
+        if (bad != '0) own_rdef_set++;
+      end else if (report_sample) begin
+        exp_span    = 1'b0;
+        span_frames = 0;
+      end
+      exp_own.rv = aligned && (exp_own.rv || own_row0_a);
       own_row0_a = row_valid && row_word == '0;
       own_pass_a = row_pass;
     end
@@ -907,6 +957,7 @@ module tb_reasm;
     if (!$value$plusargs("frames=%d", frames)) frames = 40;
     if (!$value$plusargs("fault_pct=%d", fault_pct)) fault_pct = 6;
     if (!$value$plusargs("gap_pct=%d", gap_pct)) gap_pct = 10;
+    if (!$value$plusargs("sample_period=%d", sample_period)) sample_period = FRAME_WORDS * 3 / 2;
     parity_mode = $test$plusargs("parity") && NUM_PATHS > 1;
 
     cycle = 0;
@@ -1071,6 +1122,10 @@ module tb_reasm;
     if (frames_lost_seen == 0) fail("no JC-lost frame was seen");
     if (own_judged == 0 || own_rdef_set == 0 || own_rv_falls == 0)
       fail("own report: a case was never seen");
+    if ($test$plusargs("expect_repeats") && own_repeats == 0)
+      fail("own report: no sample without a judged frame");
+    if ($test$plusargs("expect_spans") && own_multi_spans == 0)
+      fail("own report: no sample spanning several judged frames");
     if (far_report_none == 0 || far_report_bad_skipped == 0 ||
         (NUM_PATHS > 1 && far_report_later_path == 0))
       fail("far report: a case was never seen");
@@ -1082,8 +1137,8 @@ module tb_reasm;
     end
     $display("%s: %0d payload rows, %0d lost frames", test_name, rows_checked, frames_lost_seen);
     $display(
-        "%s: own report checked in %0d cycles, %0d frames judged (%0d with RDEF set), RV fell %0d times",
-        test_name, own_checked, own_judged, own_rdef_set, own_rv_falls);
+        "%s: own report checked in %0d cycles, %0d frames judged (%0d with RDEF set), RV fell %0d times, %0d samples repeated, %0d spanned several frames",
+        test_name, own_checked, own_judged, own_rdef_set, own_rv_falls, own_repeats, own_multi_spans);
     $display(
         "%s: %0d far reports, %0d with none passed, %0d from a path above 0, %0d corrupted reports skipped",
         test_name, far_reports, far_report_none, far_report_later_path, far_report_bad_skipped);
