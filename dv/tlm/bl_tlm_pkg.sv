@@ -36,12 +36,20 @@ package bl_tlm_pkg;
     logic [15:0] arg;
   } msg_t;
 
-  // Overhead of one member frame after parsing
+  // Failure report: RV, RT and one RDEF bit per path
+  typedef bl_pkg::report_t report_t;
+
+  // Overhead of one member frame after parsing. `member` is the whole MEMBER
+  // byte, `index` its path bits and `report` the RV, RT and RDEF under the
+  // same ID CRC.
   typedef struct packed {
     bit          fas_ok;
     bit          id_ok;
     logic [15:0] seq;
     logic [7:0]  member;
+    logic [2:0]  index;
+    logic [2:0]  member_rsv;
+    report_t     report;
     bit          jc_new_ok;
     jc_t         jc_new;
     bit          jc_rep_ok;
@@ -89,6 +97,16 @@ package bl_tlm_pkg;
 
   function automatic logic [15:0] id_crc(logic [15:0] seq, logic [7:0] member);
     return crc16_field(64'({seq, member, 8'h00}), 32);
+  endfunction
+
+  // MEMBER byte: RV, RT, three zero bits and the path index
+  function automatic logic [7:0] member_byte(int unsigned path, report_t report);
+    return {report.rv, report.rt, 3'b000, 3'(path)};
+  endfunction
+
+  // ID CRC over SEQ, MEMBER and RDEF
+  function automatic logic [15:0] id_crc_report(logic [15:0] seq, int unsigned path, report_t report);
+    return crc16_field(64'({seq, member_byte(path, report), report.rdef}), 32);
   endfunction
 
   function automatic int unsigned popcount(logic [MAX_PATHS-1:0] mask);
@@ -466,9 +484,8 @@ package bl_tlm_pkg;
   // Member frames
   // ---------------------------------------------------------------------
 
-  function automatic entity_t overhead0(logic [15:0] seq, int unsigned path, jc_t jc_new);
-    logic [7:0] member = 8'(path);
-    return {FAS, seq, member, 8'h00, id_crc(seq, member), jc_wire(jc_new)};
+  function automatic entity_t overhead0(logic [15:0] seq, int unsigned path, jc_t jc_new, report_t report = '0);
+    return {FAS, seq, member_byte(path, report), report.rdef, id_crc_report(seq, path, report), jc_wire(jc_new)};
   endfunction
 
   function automatic entity_t overhead1(jc_t jc_rep, msg_t req, msg_t rsp);
@@ -488,12 +505,13 @@ package bl_tlm_pkg;
   function automatic void build_member_frame(input int unsigned path, input logic [15:0] seq,
                                              input jc_t jc_new, input jc_t jc_rep,
                                              input msg_t req, input msg_t rsp,
-                                             const ref row_t rows[$], ref entity_t words[$]);
+                                             const ref row_t rows[$], ref entity_t words[$],
+                                             input report_t report = '0);
     int lane = -1;
     bit parity = parity_path(jc_rep) == int'(path);
     int unsigned na = popcount(jc_rep.mask);
     words.delete();
-    words.push_back(overhead0(seq, path, jc_new));
+    words.push_back(overhead0(seq, path, jc_new, report));
     words.push_back(overhead1(jc_rep, req, rsp));
     if (jc_rep.mask[path] === 1'b1) lane = popcount(jc_rep.mask & ((8'd1 << path) - 8'd1));
     foreach (rows[r]) words.push_back(lane >= 0 ? rows[r][lane] : (parity ? row_parity(rows[r], na) : STUFF));
@@ -529,6 +547,9 @@ package bl_tlm_pkg;
     info.fas_ok = word0[127:96] === FAS;
     info.seq = word0[95:80];
     info.member = word0[79:72];
+    info.index = word0[74:72];
+    info.member_rsv = word0[77:75];
+    info.report = '{rv: word0[79], rt: word0[78], rdef: word0[71:64]};
     info.id_ok = !$isunknown(word0[95:48]) && crc16_field(64'(word0[95:64]), 32) == word0[63:48];
     info.jc_new = jc_new_w[47:16];
     info.jc_new_ok = !$isunknown(jc_new_w) && crc16_field(64'(jc_new_w[47:16]), 32) == jc_new_w[15:0];
@@ -847,6 +868,346 @@ package bl_tlm_pkg;
     function string terms();
       return $sformatf("M %0d kt %0d n %0d sigma %0d X %0d phase16 %0d W %0d E %0d R %0d B %0d P %0d", measured, kt,
                        steps, sigma, product, phase16, fill16, correction, raw, bounded, payload);
+    endfunction
+  endclass
+
+
+  // ---------------------------------------------------------------------
+  // Automatic shrink on path failure
+  // ---------------------------------------------------------------------
+
+  typedef enum int unsigned {
+    AUTO_TARGET_NONE,
+    AUTO_TARGET_SHRINK,      // failed data members out, slots cut to what the rest carry
+    AUTO_TARGET_PARITY,      // parity removal
+    AUTO_TARGET_IMPOSSIBLE,  // no data member left, or under one slot
+    AUTO_TARGET_REFUSED      // a commit check other than the slope, or every slope down to 1
+  } auto_kind_e;
+
+  typedef struct {
+    auto_kind_e  kind;
+    logic [7:0]  members;
+    par_t        par;
+    int unsigned slots;
+    int unsigned slope;
+    int unsigned halvings;
+    bit          ramp;
+    logic [7:0]  removed;
+  } auto_target_t;
+
+  // Where the open reconfiguration stands when a newly failed path preempts it
+  typedef enum int unsigned {
+    OPEN_NONE,
+    OPEN_BEFORE_ACK,  // in the commit check, or REQ or PREQ sent and no ACK taken
+    OPEN_AFTER_ACK,   // S armed or named, or the ramp running
+    OPEN_E_ARMED
+  } open_phase_e;
+
+  function automatic bl_pkg::auto_preempt_e preempt_action(open_phase_e phase);
+    case (phase)
+      OPEN_BEFORE_ACK: return bl_pkg::PREEMPT_ABORTED;
+      OPEN_AFTER_ACK: return bl_pkg::PREEMPT_STOPPED;
+      OPEN_E_ARMED: return bl_pkg::PREEMPT_WAITED;
+      default: return bl_pkg::PREEMPT_NONE;
+    endcase
+  endfunction
+
+  // Slope check at commit: s x 25/288 x T_f above cm_step_max - 8 entities
+  // is refused, with s = slope / 256 slots per frame
+  function automatic bit slope_ok(int unsigned slope, real frame_cycles, int unsigned cm_step_max);
+    if (slope == 0 || slope > 256) return 0;
+    return real'(slope) * 25.0 * frame_cycles <= (real'(cm_step_max) - 8.0) * 256.0 * 288.0;
+  endfunction
+
+  // First slope halved while the check refuses it; 0 when a slope of 1 is
+  // refused too, or the first slope is 0
+  function automatic int unsigned auto_slope_for(int unsigned first, real frame_cycles, int unsigned cm_step_max,
+                                                 output int unsigned halvings);
+    int unsigned slope = first;
+    halvings = 0;
+    if (slope == 0) return 0;
+    while (!slope_ok(slope, frame_cycles, cm_step_max)) begin
+      if (slope <= 1) return 0;
+      slope = slope / 2;
+      halvings++;
+    end
+    return slope;
+  endfunction
+
+  // Frames of a ramp from slots_q (8 fraction bits) down or up to a whole
+  // slot count at `slope` per frame
+  function automatic int unsigned ramp_frames(int unsigned slots_q, int unsigned target, int unsigned slope);
+    int unsigned distance = slots_q > 256 * target ? slots_q - 256 * target : 256 * target - slots_q;
+    if (distance == 0 || slope == 0) return 0;
+    return (distance + slope - 1) / slope;
+  endfunction
+
+  // Reaction-time bound in cycles, from the far end's first invalid row 0
+  // of the failed path to this end's frame start of E. K is 256 cycles for
+  // each pass of the commit check, one more for every halving of the slope.
+  function automatic real reaction_bound(int unsigned holdoff, int unsigned lead, real t_a, real t_b, real d_ab,
+                                         real d_ba, open_phase_e preempted, int unsigned halvings,
+                                         int unsigned ramp);
+    real h = real'(holdoff == 0 ? 1 : holdoff);
+    real l = real'(lead < 2 ? 2 : lead);
+    real slower = t_a > t_b ? t_a : t_b;
+    real preempt = 0.0;
+    real check = 256.0 * real'(halvings + 1);
+    real bound;
+    if (preempted == OPEN_E_ARMED) preempt = (l + 1.0) * t_a;
+    if (preempted == OPEN_AFTER_ACK) preempt = (l + 2.0) * t_a;
+    bound = (h - 1.0) * slower + t_b + d_ba;
+    bound += preempt;
+    bound += check + t_a + d_ab + t_b + d_ba;
+    bound += (l + 1.0) * t_a;
+    if (ramp > 0) bound += (real'(ramp) + l) * t_a;
+    return bound;
+  endfunction
+
+  // The decision of one transmit direction, fed with the reports that its
+  // merge hands on. The caller tells it what the requester does with a
+  // target (completed, or ended otherwise) and keeps the membership in force.
+  class bl_tlm_auto;
+    int unsigned num_paths;
+
+    // Configuration
+    bit          enabled;
+    int unsigned holdoff = 8;
+    int unsigned first_slope = 256;
+    int unsigned slots_per_path = 168;
+    int unsigned cm_step_max = 64;
+    logic [7:0]  tx_enable = 8'hFF;
+    real         frame_cycles = 512.0;  // this end's transmit frame period
+
+    // Membership in force
+    logic [7:0]  members;
+    par_t        parity;
+    int unsigned slots_q;               // 8 fraction bits
+
+    // Decision
+    int unsigned count[MAX_PATHS];
+    bit          have_rt;
+    bit          last_rt;
+    bit          set_aside;
+    bit          open;
+    auto_target_t open_target;
+
+    // Results
+    longint unsigned reports;   // handed on with the flag high
+    longint unsigned taken;
+    longint unsigned judged;
+    longint unsigned set_asides;
+    longint unsigned done;
+    longint unsigned refused;
+    longint unsigned nacked;
+    longint unsigned timeouts;
+    longint unsigned impossible;
+    longint unsigned preempted;
+    int unsigned     peak[MAX_PATHS];
+
+    function new(int unsigned num_paths);
+      this.num_paths = num_paths;
+      reset();
+    endfunction
+
+    function logic [7:0] built();
+      return 8'((1 << num_paths) - 1);
+    endfunction
+
+    function logic [7:0] membership();
+      return (members | par_onehot(parity)) & built();
+    endfunction
+
+    static function logic [7:0] par_onehot(par_t par);
+      return par.valid === 1'b1 ? 8'd1 << par.idx : 8'h00;
+    endfunction
+
+    function void restart();
+      foreach (count[p]) count[p] = 0;
+    endfunction
+
+    // Transmit or receive reset: the decision and every count
+    function void reset();
+      restart();
+      have_rt = 0;
+      last_rt = 0;
+      set_aside = 0;
+      open = 0;
+    endfunction
+
+    function void clear_results();
+      reports = 0;
+      taken = 0;
+      judged = 0;
+      set_asides = 0;
+      done = 0;
+      refused = 0;
+      nacked = 0;
+      timeouts = 0;
+      impossible = 0;
+      preempted = 0;
+      foreach (peak[p]) peak[p] = 0;
+    endfunction
+
+    // One report from the merge; returns 1 when it is taken
+    function bit take(report_t report, bit flag);
+      logic [7:0] data = members & built();
+      logic [7:0] in_force = membership();
+      if (flag) reports++;
+      if (!enabled) begin
+        restart();
+        return 0;
+      end
+      if (!flag || report.rv !== 1'b1) return 0;
+      if (have_rt && report.rt === last_rt) return 0;
+      have_rt = 1;
+      last_rt = report.rt;
+      taken++;
+      if (data != 0 && (report.rdef & data) == data) begin
+        set_aside = 1;
+        set_asides++;
+        return 1;
+      end
+      set_aside = 0;
+      judged++;
+      for (int p = 0; p < MAX_PATHS; p++) begin
+        if (!in_force[p]) count[p] = 0;
+        else if (report.rdef[p] === 1'b1) count[p] = count[p] < 255 ? count[p] + 1 : 255;
+        else count[p] = 0;
+        if (count[p] > peak[p]) peak[p] = count[p];
+      end
+      return 1;
+    endfunction
+
+    function logic [7:0] failed();
+      logic [7:0] result = '0;
+      int unsigned limit = holdoff == 0 ? 1 : holdoff;
+      for (int p = 0; p < MAX_PATHS; p++) result[p] = count[p] >= limit;
+      return result & membership();
+    endfunction
+
+    // Target for the failed paths now, with `also` removed as well (the data
+    // members of a preempted automatic request)
+    function auto_target_t target(logic [7:0] also = '0);
+      auto_target_t t;
+      logic [7:0] gone = (failed() | also) & members;
+      int unsigned s_in = slots_q >> 8;
+      t.kind = AUTO_TARGET_NONE;
+      t.members = members;
+      t.par = parity;
+      t.slots = s_in;
+      t.slope = 0;
+      t.halvings = 0;
+      t.ramp = 0;
+      t.removed = '0;
+      if (gone != 0) begin
+        int unsigned remaining = popcount(members & ~gone);
+        int unsigned cap = slots_per_path * remaining / 16;
+        t.members = members & ~gone;
+        t.removed = gone;
+        t.slots = s_in < cap ? s_in : cap;
+        if (remaining == 0 || t.slots < 1) begin
+          t.kind = AUTO_TARGET_IMPOSSIBLE;
+          return t;
+        end
+        t.kind = AUTO_TARGET_SHRINK;
+        t.ramp = slots_q != 256 * t.slots;
+        if (t.ramp) begin
+          t.slope = auto_slope_for(first_slope, frame_cycles, cm_step_max, t.halvings);
+          if (t.slope == 0) t.kind = AUTO_TARGET_REFUSED;
+        end
+        if ((t.members & ~tx_enable) != 0) t.kind = AUTO_TARGET_REFUSED;
+        if (t.par.valid === 1'b1 && !tx_enable[t.par.idx]) t.kind = AUTO_TARGET_REFUSED;
+      end else if ((failed() & par_onehot(parity)) != 0) begin
+        t.kind = AUTO_TARGET_PARITY;
+        t.par = '0;
+      end
+      return t;
+    endfunction
+
+    // Paths failed and outside the open automatic request
+    function logic [7:0] newly_failed();
+      logic [7:0] part = open ? (open_target.removed | (open_target.kind == AUTO_TARGET_PARITY ?
+                                                        par_onehot(parity) : 8'h00)) : 8'h00;
+      return failed() & ~part;
+    endfunction
+
+    // What the decision does after a report while no automatic request is
+    // open: opens one, or counts an impossible or refused target and starts
+    // every count over. Returns the target (kind NONE for no action).
+    function auto_target_t decide();
+      auto_target_t t = target();
+      if (open) begin
+        t.kind = AUTO_TARGET_NONE;
+        return t;
+      end
+      case (t.kind)
+        AUTO_TARGET_SHRINK, AUTO_TARGET_PARITY: begin
+          open = 1;
+          open_target = t;
+        end
+        AUTO_TARGET_IMPOSSIBLE: begin
+          impossible++;
+          restart();
+        end
+        AUTO_TARGET_REFUSED: begin
+          refused++;
+          restart();
+        end
+        default: ;
+      endcase
+      return t;
+    endfunction
+
+    // A newly failed path preempts the open automatic request: it ends as
+    // RESTARTED and a new one removes the failed members and its own together
+    function auto_target_t preempt();
+      auto_target_t t;
+      logic [7:0] carried = open ? open_target.removed : '0;
+      preempted++;
+      open = 0;
+      t = target(carried);
+      restart();
+      if (t.kind == AUTO_TARGET_SHRINK || t.kind == AUTO_TARGET_PARITY) begin
+        open = 1;
+        open_target = t;
+      end else if (t.kind == AUTO_TARGET_IMPOSSIBLE) begin
+        impossible++;
+      end else if (t.kind == AUTO_TARGET_REFUSED) begin
+        refused++;
+      end
+      return t;
+    endfunction
+
+    // The open request completed: its target is in force
+    function void completed();
+      logic [7:0] in_force;
+      if (!open) return;
+      members = open_target.members;
+      parity = open_target.par;
+      slots_q = 256 * open_target.slots;
+      done++;
+      open = 0;
+      in_force = membership();
+      for (int p = 0; p < MAX_PATHS; p++) if (!in_force[p]) count[p] = 0;
+    endfunction
+
+    // The open request was NACKed or timed out: nothing changes and every
+    // count starts over
+    function void ended(bl_pkg::auto_outcome_e outcome);
+      open = 0;
+      if (outcome == bl_pkg::AUTO_NACKED) nacked++;
+      if (outcome == bl_pkg::AUTO_TIMEOUT) timeouts++;
+      if (outcome == bl_pkg::AUTO_REFUSED) refused++;
+      restart();
+    endfunction
+
+    function string sprint();
+      string text = $sformatf("members %b parity %h slots %0d.%02d, counts", members, parity, slots_q >> 8,
+                              (slots_q & 255) * 100 / 256);
+      for (int p = 0; p < int'(num_paths); p++) text = {text, $sformatf(" %0d", count[p])};
+      return $sformatf("%s, %0d reports, %0d taken, %0d judged, %0d set aside%s", text, reports, taken, judged,
+                       set_asides, open ? ", request open" : "");
     endfunction
   endclass
 

@@ -40,6 +40,7 @@ module tb_tlm_selftest;
   logic [7:0]      sending[$];
   msg_t            req_sched[$];
   msg_t            rsp_sched[$];
+  report_t         report_sched[$];
   entity_q         frames[$][MAX_PATHS];
   logic [15:0]     seq_base;
   int              parity_at = -1;       // parity path of the frames built, or -1
@@ -91,6 +92,7 @@ module tb_tlm_selftest;
     sending.delete();
     req_sched.delete();
     rsp_sched.delete();
+    report_sched.delete();
     frames.delete();
     while (left > 0) begin
       jc_t jc;
@@ -129,9 +131,11 @@ module tb_tlm_selftest;
       rsp = '{mtype: 4'($urandom_range(5)), txn: 4'($urandom), arg: 16'($urandom)};
       req_sched.push_back(req);
       rsp_sched.push_back(rsp);
+      report_sched.push_back('{rv: 1'($urandom), rt: 1'($urandom), rdef: 8'($urandom) & 8'((1 << NUM_PATHS) - 1)});
       for (int p = 0; p < MAX_PATHS; p++) begin
         if (sending[n][p])
-          build_member_frame(p, 16'(seq_base + n), jc_sched[n+1], jc_sched[n], req, rsp, rows, words[p]);
+          build_member_frame(p, 16'(seq_base + n), jc_sched[n+1], jc_sched[n], req, rsp, rows, words[p],
+                             report_sched[n]);
       end
       frames.push_back(words);
     end
@@ -163,9 +167,11 @@ module tb_tlm_selftest;
         check(frames[n][p].size() == FRAME_WORDS, $sformatf("frame %0d path %0d: %0d words", n, p,
                                                             frames[n][p].size()));
         cur[p] = parse_overhead(frames[n][p][0], frames[n][p][1]);
-        cur_ok[p] = cur[p].fas_ok && cur[p].id_ok && cur[p].seq == 16'(seq_base + n) && cur[p].member == p;
+        cur_ok[p] = cur[p].fas_ok && cur[p].id_ok && cur[p].seq == 16'(seq_base + n) && cur[p].index == p;
         check(cur[p].req_ok && cur[p].req == req_sched[n] && cur[p].rsp_ok && cur[p].rsp == rsp_sched[n],
               $sformatf("frame %0d path %0d: messages", n, p));
+        check(cur[p].report === report_sched[n] && cur[p].member_rsv === 3'b000,
+              $sformatf("frame %0d path %0d: report %h, %h sent", n, p, cur[p].report, report_sched[n]));
       end
       check(cur_ok == sending[n], $sformatf("frame %0d: identifiers %b, sending %b", n, cur_ok, sending[n]));
 
@@ -237,6 +243,240 @@ module tb_tlm_selftest;
       field.rsv = 1'b0;
       check(header(field.idle, field.len) == bl_pkg::hdr_encode(field), "header disagrees with bl_pkg");
     end
+  endtask
+
+  // Word 0 with a report: the ID CRC covers it, a flipped report bit fails it
+  task automatic test_report_word();
+    report_t empty = '0;
+    check(id_crc_report(16'd0, 3, empty) == 16'hD193, "ID CRC of sequence 0 on path 3 with an empty report");
+    check(overhead0(16'd0, 3, '0) == overhead0(16'd0, 3, '0, empty), "the default report is empty");
+    repeat (200) begin
+      logic [15:0] seq = 16'($urandom);
+      int unsigned path = $urandom_range(0, MAX_PATHS - 1);
+      report_t report = '{rv: 1'($urandom), rt: 1'($urandom), rdef: 8'($urandom)};
+      bl_pkg::member_t member = '{rv: report.rv, rt: report.rt, rsv: 3'b000, idx: 3'(path)};
+      entity_t word = overhead0(seq, path, '0, report);
+      oh_info_t info = parse_overhead(word, '0);
+      int unsigned flip = $urandom_range(64, 79);
+      check(id_crc_report(seq, path, report) == bl_pkg::oh0_id_crc(seq, member, report.rdef),
+            "ID CRC with a report disagrees with bl_pkg");
+      check(info.fas_ok && info.id_ok && info.seq == seq && info.index == path && info.report === report &&
+            info.member_rsv == 3'b000, $sformatf("word 0 %h does not parse back", word));
+      word[flip] = ~word[flip];
+      check(!is_candidate(word), $sformatf("word 0 with bit %0d of the report flipped passes the ID CRC", flip));
+    end
+  endtask
+
+  // The decision of the automatic shrink, case by case
+  task automatic test_decision();
+    bl_tlm_auto model = new(8);
+    auto_target_t t;
+    int unsigned halvings;
+    real bound;
+    report_t clear = '{rv: 1'b1, rt: 1'b0, rdef: 8'h00};
+    report_t bad = '{rv: 1'b1, rt: 1'b0, rdef: 8'h04};
+
+    // reaction-time example of the specification
+    bound = reaction_bound(8, 4, 512.0, 512.0, 3900.0, 3900.0, OPEN_NONE, 0, ramp_frames(80 * 256, 73, 256));
+    check(bound == 25268.0, $sformatf("reaction-time example gives %.0f cycles, 25,268 expected", bound));
+    check(ramp_frames(80 * 256, 73, 256) == 7, "ramp of 80 to 73 slots at 256");
+    check(ramp_frames(80 * 256, 68, 128) == 24, "ramp of 80 to 68 slots at 128");
+    check(reaction_bound(8, 4, 512.0, 512.0, 3900.0, 3900.0, OPEN_E_ARMED, 0, 7) == 25268.0 + 5.0 * 512.0,
+          "preemption term of an armed E");
+    check(reaction_bound(8, 4, 512.0, 512.0, 3900.0, 3900.0, OPEN_AFTER_ACK, 1, 7) == 25268.0 + 6.0 * 512.0 + 256.0,
+          "preemption term of a stopped ramp and one halving");
+    check(reaction_bound(8, 1, 512.0, 512.0, 3900.0, 3900.0, OPEN_NONE, 0, 0) ==
+          7.0 * 512 + 512 + 3900 + 256 + 512 + 3900 + 512 + 3900 + 3.0 * 512, "lead below 2 and no ramp");
+
+    // slope check: one slot per frame at r = 0.8 and 0.7, half a slot at 0.7
+    check(slope_ok(256, 640.0, 64), "one slot per frame refused at r = 0.8");
+    check(!slope_ok(256, 512.0 / 0.7, 64), "one slot per frame accepted at r = 0.7");
+    check(!slope_ok(256, 512.0 / 0.6, 64), "one slot per frame accepted at r = 0.6");
+    check(auto_slope_for(256, 512.0 / 0.7, 64, halvings) == 128 && halvings == 1, "halving at r = 0.7");
+    check(auto_slope_for(300, 512.0, 64, halvings) == 150 && halvings == 1, "a slope above 256 is halved");
+    check(auto_slope_for(256, 1.0e6, 64, halvings) == 0, "a refused slope of 1 refuses the request");
+
+    // 7 data members and parity on 7 at 80 slots, 183/16 slots a member
+    model.enabled = 1;
+    model.slots_per_path = 183;
+    model.members = 8'h7F;
+    model.parity = parity_field(1, 7);
+    model.slots_q = 80 * 256;
+    for (int i = 0; i < 7; i++) begin
+      bad.rt = ~bad.rt;
+      check(model.take(bad, 1), $sformatf("report %0d with a new RT not taken", i));
+    end
+    check(model.failed() == 8'h00 && model.count[2] == 7, "failed before the hold-off");
+    check(!model.take(bad, 1), "a report with the same RT taken again");
+    check(!model.take('{rv: 1'b0, rt: ~bad.rt, rdef: 8'h04}, 1), "a report without RV taken");
+    check(!model.take('{rv: 1'b1, rt: ~bad.rt, rdef: 8'h04}, 0), "a report with the flag low taken");
+    check(model.count[2] == 7, "reports not taken moved a count");
+    bad.rt = ~bad.rt;
+    void'(model.take(bad, 1));
+    check(model.failed() == 8'h04, "path 2 not failed at the hold-off");
+    t = model.decide();
+    check(t.kind == AUTO_TARGET_SHRINK && t.members == 8'h7B && t.slots == 68 && t.par == parity_field(1, 7) &&
+          t.slope == 256 && t.removed == 8'h04 && model.open, $sformatf("first target: %p", t));
+    model.completed();
+    check(model.members == 8'h7B && model.slots_q == 68 * 256 && model.count[2] == 0 && model.done == 1,
+          "completion of the first shrink");
+
+    // the second member: 57 slots
+    bad.rdef = 8'h10;
+    repeat (8) begin
+      bad.rt = ~bad.rt;
+      void'(model.take(bad, 1));
+      t = model.decide();
+    end
+    check(t.kind == AUTO_TARGET_SHRINK && t.members == 8'h6B && t.slots == 57, $sformatf("second target: %p", t));
+    model.completed();
+
+    // the parity path: a parity removal with slots and members kept
+    bad.rdef = 8'h80;
+    repeat (8) begin
+      bad.rt = ~bad.rt;
+      void'(model.take(bad, 1));
+      t = model.decide();
+    end
+    check(t.kind == AUTO_TARGET_PARITY && t.par == '0 && t.members == 8'h6B && t.slots == 57 && !t.ramp,
+          $sformatf("parity target: %p", t));
+    model.completed();
+    check(model.parity == '0 && model.done == 3, "parity removal completed");
+
+    // a clear bit starts a count over, frames without a report leave it
+    bad.rdef = 8'h01;
+    repeat (5) begin
+      bad.rt = ~bad.rt;
+      void'(model.take(bad, 1));
+    end
+    clear.rt = ~bad.rt;
+    void'(model.take(clear, 1));
+    check(model.count[0] == 0, "a clear bit left the count");
+    bad.rt = ~clear.rt;
+    void'(model.take(bad, 1));
+    void'(model.take(bad, 0));
+    check(model.count[0] == 1, "a frame without a report moved the count");
+
+    // every data member set: set aside, no count moves
+    bad.rt = ~bad.rt;
+    bad.rdef = 8'h6B;
+    check(model.take(bad, 1) && model.set_aside && model.set_asides == 1 && model.count[0] == 1,
+          "a report with every data member set was not set aside");
+    bad.rdef = 8'hEB;
+    bad.rt = ~bad.rt;
+    check(model.take(bad, 1) && model.set_aside, "every data member and a standby set");
+
+    // the last data member can never go: one member left
+    model.reset();
+    model.members = 8'h01;
+    model.parity = parity_field(1, 1);
+    model.slots_q = 10 * 256;
+    bad.rdef = 8'h01;
+    repeat (20) begin
+      bad.rt = ~bad.rt;
+      void'(model.take(bad, 1));
+      t = model.decide();
+      check(t.kind == AUTO_TARGET_NONE, "a report on the last data member led to a target");
+    end
+    check(model.set_asides == 22, $sformatf("%0d set aside", model.set_asides));
+
+    // impossible: a target under one slot
+    model.reset();
+    model.members = 8'h03;
+    model.parity = '0;
+    model.slots_per_path = 8;
+    model.slots_q = 1 * 256;
+    bad.rdef = 8'h02;
+    repeat (8) begin
+      bad.rt = ~bad.rt;
+      void'(model.take(bad, 1));
+    end
+    t = model.decide();
+    check(t.kind == AUTO_TARGET_IMPOSSIBLE && model.impossible == 1 && model.count[1] == 0 && !model.open,
+          $sformatf("target under one slot: %p", t));
+
+    // both failed: data members first, then the parity while its count stands
+    model.reset();
+    model.members = 8'h0F;
+    model.parity = parity_field(1, 4);
+    model.slots_per_path = 183;
+    model.slots_q = 40 * 256;
+    model.holdoff = 0;
+    bad.rdef = 8'h12;
+    bad.rt = ~bad.rt;
+    void'(model.take(bad, 1));
+    t = model.decide();
+    check(model.failed() == 8'h12 && t.kind == AUTO_TARGET_SHRINK && t.members == 8'h0D && t.slots == 34 &&
+          t.par == parity_field(1, 4), $sformatf("a hold-off of 0 acts as 1, data first: %p", t));
+    model.completed();
+    t = model.decide();
+    check(t.kind == AUTO_TARGET_PARITY, $sformatf("parity removal after the data member: %p", t));
+    model.ended(bl_pkg::AUTO_NACKED);
+    check(model.nacked == 1 && model.count[4] == 0 && !model.open, "a NACK starts every count over");
+
+    // preemption: the open request's member and the new one go together
+    model.reset();
+    model.members = 8'hFF;
+    model.parity = '0;
+    model.slots_per_path = 168;
+    model.slots_q = 80 * 256;
+    model.holdoff = 3;
+    bad.rdef = 8'h01;
+    repeat (3) begin
+      bad.rt = ~bad.rt;
+      void'(model.take(bad, 1));
+    end
+    t = model.decide();
+    check(t.kind == AUTO_TARGET_SHRINK && t.slots == 73 && t.members == 8'hFE, $sformatf("before the preemption: %p", t));
+    check(model.newly_failed() == 8'h00, "the open request's own member is newly failed");
+    bad.rdef = 8'h41;
+    repeat (3) begin
+      bad.rt = ~bad.rt;
+      void'(model.take(bad, 1));
+    end
+    check(model.newly_failed() == 8'h40, "a second failure is not newly failed");
+    t = model.preempt();
+    check(t.kind == AUTO_TARGET_SHRINK && t.members == 8'hBE && t.removed == 8'h41 && t.slots == 63 &&
+          model.preempted == 1 && model.count[0] == 0 && model.count[6] == 0,
+          $sformatf("preemption target: %p", t));
+    check(preempt_action(OPEN_BEFORE_ACK) == bl_pkg::PREEMPT_ABORTED &&
+          preempt_action(OPEN_AFTER_ACK) == bl_pkg::PREEMPT_STOPPED &&
+          preempt_action(OPEN_E_ARMED) == bl_pkg::PREEMPT_WAITED && preempt_action(OPEN_NONE) == bl_pkg::PREEMPT_NONE,
+          "preemption actions");
+
+    // a stopped ramp leaves a fraction, the target takes the whole part
+    model.reset();
+    model.members = 8'hFF;
+    model.slots_q = 75 * 256 + 128;
+    model.holdoff = 1;
+    bad.rdef = 8'h02;
+    bad.rt = ~bad.rt;
+    void'(model.take(bad, 1));
+    t = model.decide();
+    check(t.slots == 73 && t.ramp && t.members == 8'hFD, $sformatf("target after a stopped ramp: %p", t));
+    model.ended(bl_pkg::AUTO_TIMEOUT);
+
+    // r = 0.7 halves the slope once, a path disabled refuses the request
+    model.reset();
+    model.frame_cycles = 512.0 / 0.7;
+    bad.rt = ~bad.rt;
+    void'(model.take(bad, 1));
+    t = model.decide();
+    check(t.slope == 128 && t.halvings == 1, $sformatf("slope at r = 0.7: %p", t));
+    model.ended(bl_pkg::AUTO_TIMEOUT);
+    model.tx_enable = 8'hF7;
+    bad.rt = ~bad.rt;
+    void'(model.take(bad, 1));
+    t = model.decide();
+    check(t.kind == AUTO_TARGET_REFUSED && model.refused == 1 && model.timeouts == 2,
+          $sformatf("target on a disabled path: %p", t));
+
+    // auto_en clear: every count is zero and nothing is taken
+    model.reset();
+    model.tx_enable = 8'hFF;
+    model.enabled = 0;
+    bad.rt = ~bad.rt;
+    check(!model.take(bad, 1) && model.count[1] == 0, "a report taken with auto_en clear");
   endtask
 
   // Delineation of the received container against the sent packets
@@ -535,6 +775,8 @@ module tb_tlm_selftest;
     seq_base = 16'hFFF0;
     @(posedge clk);
     test_crc();
+    test_report_word();
+    test_decision();
     test_first_confirmation();
     test_stripe_enable();
 
