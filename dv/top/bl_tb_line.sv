@@ -58,6 +58,13 @@ module bl_tb_line
   int            msg_put_seq = -1;      // first frame whose request channel carries msg_put on every path
   int unsigned   msg_put_frames;        // frames given msg_put from msg_put_seq on
   msg_t          msg_put;               // sent with a good CRC in place of the sender's own
+  bit            dark;                  // every word of every path is lost
+  int            dead_seq[NUM_PATHS];   // path lost for good from word dead_word of this frame, or -1
+  int unsigned   dead_word[NUM_PATHS];
+  int            oh0_hit_seq = -1;      // frame whose word 0 gets one bit flipped on the paths of oh0_hit_paths
+  logic [NUM_PATHS-1:0] oh0_hit_paths;
+  int unsigned   oh0_hit_lsb = 64;      // the bit is drawn from oh0_hit_lsb to oh0_hit_msb (the report by default)
+  int unsigned   oh0_hit_msb = 79;
   bl_tb_hit_log  hits;
 
   // Results
@@ -70,6 +77,10 @@ module bl_tb_line
   longint unsigned gap_dropped;
   longint unsigned gaps_done;
   longint unsigned tx_cycle;
+  bit              dead[NUM_PATHS];       // lost for good since dead_cycle
+  longint unsigned dead_cycle[NUM_PATHS]; // transmit cycle of the first word lost
+  logic [15:0]     dead_frame[NUM_PATHS]; // frame of that word
+  longint unsigned oh0_hits_done;
   int unsigned     errors;
   string           first_error;
 
@@ -112,8 +123,21 @@ module bl_tb_line
       oh_hit_word[p] = -1;
       pay_hit_word[p] = -1;
       frames_since_oh_hit[p] = oh_hit_spacing;
+      dead_seq[p] = -1;
     end
   end
+
+  // Path p is lost for good from word `word` of frame `seq` on, as the
+  // transmitter counts them, until revive()
+  function automatic void fail_for_good(int unsigned p, logic [15:0] seq, int unsigned word);
+    dead_seq[p] = int'(seq);
+    dead_word[p] = word;
+  endfunction
+
+  function automatic void revive(int unsigned p);
+    dead_seq[p] = -1;
+    dead[p] = 1'b0;
+  endfunction
 
   // Plans the bit errors of the frame that starts with this word
   function automatic void plan_hits(int p);
@@ -214,6 +238,12 @@ module bl_tb_line
             if (hits != null) hits.add(HIT_MSG, frame_seq[p], p, 1);
           end
         end
+        if (tracked[p] && word_index[p] == 0 && oh0_hit_seq >= 0 && frame_seq[p] == 16'(oh0_hit_seq) &&
+            oh0_hit_paths[p]) begin
+          word[$urandom_range(oh0_hit_lsb, oh0_hit_msb)] ^= 1'b1;
+          oh0_hits_done++;
+          if (hits != null) hits.add(HIT_ID, frame_seq[p], p, 0);
+        end
         if (tracked[p] && int'(word_index[p]) == pay_hit_word[p]) begin
           word[pay_hit_bit[p]] = ~word[pay_hit_bit[p]];
           if (hits != null) begin
@@ -251,7 +281,14 @@ module bl_tb_line
           gaps_done++;
         end
 
-        if (los[p]) words_lost[p]++;
+        if (tracked[p] && dead_seq[p] >= 0 && frame_seq[p] == 16'(dead_seq[p]) && word_index[p] == dead_word[p]) begin
+          dead[p] = 1'b1;
+          dead_seq[p] = -1;
+          dead_cycle[p] = tx_cycle;
+          dead_frame[p] = frame_seq[p];
+        end
+
+        if (los[p] || dead[p] || dark) words_lost[p]++;
         else if (p == loss_path && loss_words_left > 0) begin
           words_lost[p]++;
           if (!tracked[p] || word_index[p] >= 2) loss_payload_lost++;

@@ -26,6 +26,21 @@ module bl_tb_link_mon
 
   localparam int unsigned VOTE_LAG = DESKEW_WORDS / FRAME_WORDS + 2;
   localparam int unsigned JC_HISTORY = 128;
+  localparam int unsigned REPORT_HISTORY = 256;
+  localparam logic [7:0] BUILT = 8'((1 << NUM_PATHS) - 1);
+
+  // A change of the member mask or the parity field on the line
+  typedef struct {
+    logic [15:0]     seq;
+    longint unsigned cycle;   // transmit cycle of the frame's word 0 on its first path
+    realtime         at;
+    logic [7:0]      old_mask;
+    logic [7:0]      new_mask;
+    par_t            old_par;
+    par_t            new_par;
+    logic [15:0]     cm;      // Cm of the first frame with the new membership
+    real             cm_mean; // over the frames before it, up to eight
+  } member_event_t;
 
   // Settings, written by the test
   int unsigned      cm_step_max = 64;
@@ -43,6 +58,13 @@ module bl_tb_link_mon
   longint unsigned  frames_cut;
   longint unsigned  frames_parity;    // frames with a parity path, its words checked
   bl_tlm_par_counts predicted = new();  // rebuild counters that the bit errors logged in `hits` give
+  member_event_t    member_events[$];
+  logic [7:0]       line_mask;        // membership of the last frame that left, from its word 1
+  par_t             line_par;
+  bit               line_known;
+  longint unsigned  tx_cycle;
+  longint unsigned  frames_reported;  // frames whose word 0 carried RV
+  report_t          last_sent_report;
   int unsigned      errors;
   string            first_error;
 
@@ -64,7 +86,13 @@ module bl_tb_link_mon
   jc_t              recent_jc[$];
   logic [15:0]      recent_seq[$];    // frame of each entry of recent_jc
 
+  // Frame starts by sequence number, and the Cm of the last frames
+  realtime          start_time[int];
+  longint unsigned  start_cycle[int];
+  logic [15:0]      recent_cm[$];
+
   // Receive side
+  bl_tb_rx_overhead rx_reports[int];  // word 0 of each path, kept longer than for the vote
   bit               rx_tracked[NUM_PATHS];
   int unsigned      rx_word[NUM_PATHS];
   logic [127:0]     rx_word0[NUM_PATHS];
@@ -98,6 +126,11 @@ module bl_tb_link_mon
     frames_due = 1'b0;
     rx_have_next = 1'b0;
     rx_hold = rx_hold_cycles;
+    rx_reports.delete();
+    start_time.delete();
+    start_cycle.delete();
+    recent_cm.delete();
+    line_known = 1'b0;
     decap = new();
     decap.restart(1'b1);
   endfunction
@@ -118,6 +151,7 @@ module bl_tb_link_mon
     // model flips a word and logs the hit in its own process on the edge the
     // word moves, and either process may run first, so a frame checked on the
     // edge of its last word could miss a hit on that word.
+    tx_cycle++;
     if (frames_due) process_frames();
     frames_due = 1'b0;
 
@@ -146,6 +180,7 @@ module bl_tb_link_mon
         tx_word[p] = 0;
         tx_seq[p] = word[95:80];
         frame = frame_of(tx_seq[p]);
+        if (frame.started == '0) note_start(tx_seq[p]);
         frame.started[p] = 1'b1;
         frame.words[p].delete();
         if (!have_next) begin
@@ -165,6 +200,7 @@ module bl_tb_link_mon
         frame.noted = 1'b1;
         note_sent(info.jc_rep, tx_seq[p]);
         note_sent(info.jc_new, tx_seq[p] + 16'd1);
+        note_membership(tx_seq[p], info.jc_rep);
       end
       if (tx_word[p] == FRAME_WORDS) begin
         frame.complete[p] = 1'b1;
@@ -216,6 +252,57 @@ module bl_tb_link_mon
       tx_frames.delete(next_seq);
       next_seq = (next_seq + 1) % 65536;
     end
+  endfunction
+
+  function automatic void note_start(logic [15:0] seq);
+    start_time[int'(seq)] = $realtime;
+    start_cycle[int'(seq)] = tx_cycle;
+    if (start_time.exists(int'(16'(seq - 16'(REPORT_HISTORY))))) begin
+      start_time.delete(int'(16'(seq - 16'(REPORT_HISTORY))));
+      start_cycle.delete(int'(16'(seq - 16'(REPORT_HISTORY))));
+    end
+  endfunction
+
+  // Membership of each frame as it leaves, from its JC(n); a change is
+  // logged with the frame and the cycle of its start
+  function automatic void note_membership(logic [15:0] seq, jc_t jc);
+    if (line_known && (jc.mask !== line_mask || jc.par !== line_par)) begin
+      member_event_t change;
+      real sum = 0.0;
+      foreach (recent_cm[i]) sum += real'(recent_cm[i]);
+      change.seq = seq;
+      change.cycle = start_cycle.exists(int'(seq)) ? start_cycle[int'(seq)] : tx_cycle;
+      change.at = start_time.exists(int'(seq)) ? start_time[int'(seq)] : $realtime;
+      change.old_mask = line_mask;
+      change.new_mask = jc.mask;
+      change.old_par = line_par;
+      change.new_par = jc.par;
+      change.cm = jc.cm;
+      change.cm_mean = recent_cm.size() > 0 ? sum / real'(recent_cm.size()) : 0.0;
+      member_events.push_back(change);
+      $display("%s: frame %0d at cycle %0d: members %b parity %h -> members %b parity %h, Cm %0d (mean %.1f before)",
+               NAME, seq, change.cycle, line_mask, line_par, jc.mask, jc.par, jc.cm, change.cm_mean);
+    end
+    line_known = 1'b1;
+    line_mask = jc.mask;
+    line_par = jc.par;
+    recent_cm.push_back(jc.cm);
+    if (recent_cm.size() > 8) void'(recent_cm.pop_front());
+  endfunction
+
+  // First change after event `from` that takes path p out of the members
+  // and the parity; returns its index or -1
+  function automatic int path_left(int unsigned p, int from = 0);
+    for (int i = from; i < member_events.size(); i++) begin
+      logic [7:0] was_in = member_events[i].old_mask | parity_bit(member_events[i].old_par);
+      logic [7:0] now_in = member_events[i].new_mask | parity_bit(member_events[i].new_par);
+      if (was_in[p] && !now_in[p]) return i;
+    end
+    return -1;
+  endfunction
+
+  function automatic logic [7:0] parity_bit(par_t par);
+    return par.valid === 1'b1 ? 8'd1 << par.idx : 8'h00;
   endfunction
 
   function automatic logic [NUM_PATHS-1:0] sending_parity(jc_t jc);
@@ -286,12 +373,25 @@ module bl_tb_link_mon
     int parity;
     int damaged[$];
 
+    report_t report;
+    bit have_report = 0;
+
     for (int p = 0; p < NUM_PATHS; p++) begin
       if (!frame.complete[p]) continue;
       info[p] = parse_overhead(frame.words[p][0], frame.words[p][1]);
-      if (!info[p].fas_ok || !info[p].id_ok || info[p].seq !== seq || info[p].member !== 8'(p) ||
-          frame.words[p][0][71:64] !== 8'h00)
+      if (!info[p].fas_ok || !info[p].id_ok || info[p].seq !== seq || info[p].index !== 3'(p) ||
+          info[p].member_rsv !== 3'b000)
         note_error($sformatf("frame %0d path %0d: bad identifiers in word 0 %h", seq, p, frame.words[p][0]));
+      // one report for every sending path, about built paths only
+      if ((info[p].report.rdef & ~BUILT) != 8'h00)
+        note_error($sformatf("frame %0d path %0d: report %h names a path that is not built", seq, p,
+                             info[p].report));
+      if (!have_report) begin
+        report = info[p].report;
+        have_report = 1;
+      end else if (info[p].report !== report) begin
+        note_error($sformatf("frame %0d path %0d: report %h, %h on a lower path", seq, p, info[p].report, report));
+      end
       if (!info[p].jc_new_ok || !info[p].jc_rep_ok || !info[p].req_ok || !info[p].rsp_ok)
         note_error($sformatf("frame %0d path %0d: CRC of a JC copy or message is bad", seq, p));
       if (!found) begin
@@ -374,6 +474,10 @@ module bl_tb_link_mon
     end
     if (data_count != jc.cm) note_error($sformatf("frame %0d: %0d data entities for Cm %0d", seq, data_count, jc.cm));
 
+    if (have_report) begin
+      last_sent_report = report;
+      if (report.rv === 1'b1) frames_reported++;
+    end
     frames_checked++;
     data_entities += data_count;
     cm_sum += jc.cm;
@@ -451,7 +555,13 @@ module bl_tb_link_mon
     int seq = int'(info.seq);
     if (!rx_overhead.exists(seq)) rx_overhead[seq] = new();
     rx_overhead[seq].info[path] = info;
-    rx_overhead[seq].ok[path] = info.fas_ok && info.id_ok && info.member == 8'(path);
+    rx_overhead[seq].ok[path] = info.fas_ok && info.id_ok && info.index == 3'(path);
+    if (!rx_reports.exists(seq)) begin
+      rx_reports[seq] = new();
+      if (rx_reports.exists(int'(16'(seq - REPORT_HISTORY)))) rx_reports.delete(int'(16'(seq - REPORT_HISTORY)));
+    end
+    rx_reports[seq].info[path] = info;
+    rx_reports[seq].ok[path] = rx_overhead[seq].ok[path];
     if (!rx_have_next) begin
       rx_have_next = 1'b1;
       rx_next_seq = seq;
@@ -461,6 +571,23 @@ module bl_tb_link_mon
       vote(rx_next_seq);
       rx_next_seq = (rx_next_seq + 1) % 65536;
     end
+  endfunction
+
+  // The report of frame `seq` as the far merge takes it, from the
+  // lowest-indexed path whose word 0 passed the identifier check at the
+  // receive pins; 0 when no path did
+  function automatic bit rx_report_of(logic [15:0] seq, output report_t report, output int path);
+    report = '0;
+    path = -1;
+    if (!rx_reports.exists(int'(seq))) return 0;
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      if (rx_reports[int'(seq)].ok[p] && rx_reports[int'(seq)].info[p].seq == seq) begin
+        report = rx_reports[int'(seq)].info[p].report;
+        path = p;
+        return 1;
+      end
+    end
+    return 0;
   endfunction
 
   function automatic void vote(int seq);

@@ -20,6 +20,8 @@ package bl_tb_pkg;
   localparam logic [11:0] REG_RX_JC_SEQ = 12'h048;
   localparam logic [11:0] REG_PATH_IRQ_STATUS2 = 12'h050;
   localparam logic [11:0] REG_PATH_IRQ_ENABLE2 = 12'h054;
+  localparam logic [11:0] REG_AUTO_STATUS = 12'h058;
+  localparam logic [11:0] REG_AUTO_REPORT = 12'h05C;
 
   localparam logic [11:0] REG_TX_CONT = 12'h100;
   localparam logic [11:0] REG_TX_PATHS = 12'h104;
@@ -31,6 +33,7 @@ package bl_tb_pkg;
   localparam logic [11:0] REG_RX_DESKEW = 12'h11C;
   localparam logic [11:0] REG_RX_LOS = 12'h120;
   localparam logic [11:0] REG_RR_LOOP = 12'h124;
+  localparam logic [11:0] REG_TX_AUTO = 12'h128;
   localparam logic [11:0] ACTIVE_OFFSET = 12'h080;
 
   localparam logic [11:0] CNT_PKT_IN = 12'h200;
@@ -51,6 +54,12 @@ package bl_tb_pkg;
   localparam logic [11:0] CNT_RSZ_TIMEOUT = 12'h23C;
   localparam logic [11:0] CNT_PAR_MISMATCH = 12'h240;
   localparam logic [11:0] CNT_PAR_UNREC = 12'h244;
+  localparam logic [11:0] CNT_AUTO_DONE = 12'h248;
+  localparam logic [11:0] CNT_AUTO_REFUSED = 12'h24C;
+  localparam logic [11:0] CNT_AUTO_NACKED = 12'h250;
+  localparam logic [11:0] CNT_AUTO_TIMEOUT = 12'h254;
+  localparam logic [11:0] CNT_AUTO_IMPOSSIBLE = 12'h258;
+  localparam logic [11:0] CNT_RSZ_PREEMPTED = 12'h25C;
 
   localparam logic [11:0] PATH_BASE = 12'h400;
   localparam logic [11:0] PATH_STRIDE = 12'h040;
@@ -86,10 +95,53 @@ package bl_tb_pkg;
   localparam int unsigned IRQ_REALIGN = 9;
   localparam int unsigned IRQ_PAR_MISMATCH = 17;
   localparam int unsigned IRQ_PAR_UNREC = 18;
+  localparam int unsigned IRQ_AUTO_DONE = 19;
+  localparam int unsigned IRQ_AUTO_FAIL = 20;
+  localparam int unsigned IRQ_AUTO_ALL_FAILED = 21;
+  localparam int unsigned IRQ_RSZ_PREEMPTED = 22;
+  localparam int unsigned RSZ_STATUS_AUTO = 6;
+  localparam logic [2:0] RESULT_PREEMPTED = 3'd6;
   localparam int unsigned TX_PATHS_PAR_IDX = 16;
   localparam int unsigned TX_PATHS_PAR_EN = 23;
   localparam int unsigned PATH_IRQ_LOCK_LOST = 0;
   localparam int unsigned PATH_IRQ_LOS = 16;
+
+  // TX_AUTO
+  function automatic logic [31:0] tx_auto_value(bit enable, int unsigned holdoff, int unsigned slope);
+    return 32'(enable) | (32'(holdoff & 8'hFF) << 8) | (32'(slope & 9'h1FF) << 16);
+  endfunction
+
+  // AUTO_STATUS, field by field
+  typedef struct packed {
+    logic [5:0] rsv31;
+    logic       open;
+    logic       due;
+    logic       rsv23;
+    logic [6:0] slots;
+    logic       set_aside;
+    logic       preempt_sw;
+    logic [1:0] preempt;
+    logic [2:0] outcome;
+    logic       par_removed;
+    logic [7:0] removed;
+  } auto_status_reg_t;
+
+  // AUTO_REPORT: the report received in 9:0, this end's own in 25:16
+  typedef struct packed {
+    logic [5:0]        rsv26;
+    bl_pkg::report_t   tx;
+    logic [5:0]        rsv10;
+    bl_pkg::report_t   rx;
+  } auto_report_reg_t;
+
+  // Automatic counters in address order
+  localparam int unsigned AUTO_COUNTERS = 6;
+  localparam logic [11:0] AUTO_COUNTER_ADDR[AUTO_COUNTERS] = '{
+      CNT_AUTO_DONE, CNT_AUTO_REFUSED, CNT_AUTO_NACKED, CNT_AUTO_TIMEOUT, CNT_AUTO_IMPOSSIBLE, CNT_RSZ_PREEMPTED
+  };
+  localparam string AUTO_COUNTER_NAME[AUTO_COUNTERS] = '{
+      "AUTO_DONE", "AUTO_REFUSED", "AUTO_NACKED", "AUTO_TIMEOUT", "AUTO_IMPOSSIBLE", "RSZ_PREEMPTED"
+  };
 
   function automatic logic [11:0] path_reg(int unsigned path, logic [11:0] offset);
     return PATH_BASE + PATH_STRIDE * 12'(path) + offset;
