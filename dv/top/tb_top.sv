@@ -442,13 +442,15 @@ module tb_top;
   int          parity_path = -1;
   // TX_CAPACITY slots_per_path in 1/16 slot when the test sets it, or -1
   int          slots_per_path = -1;
+  // Slope of the bring-up ramp; one slot per frame is refused below r = 0.8
+  int unsigned bring_up_slope = 256;
 
   // Paths on, container at `slots`, committed at once
   task automatic configure(int side);
     // A resize timeout of 16 frames keeps the hold-off after a transmit reset
     // (twice the timeout plus 16 frames) short enough for the resize tests
     reg_write(side, REG_TX_RESIZE, 32'd16 | (32'd4 << 16));
-    reg_write(side, REG_TX_CONT, 32'(slots) | (32'd256 << 16));
+    reg_write(side, REG_TX_CONT, 32'(slots) | (32'(bring_up_slope) << 16));
     if (slots_per_path >= 0) reg_write(side, REG_TX_CAPACITY, 32'(slots_per_path) | (32'd64 << 16));
     reg_write(side, REG_TX_PATHS, 32'(paths) | (32'(members) << 8) |
               (parity_path >= 0 ? ((32'd1 << 23) | (32'(parity_path) << 16)) : 32'd0));
