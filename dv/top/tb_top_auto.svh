@@ -130,6 +130,7 @@
     longint unsigned request_at;
     longint unsigned failed_in_model;
     int unsigned due_before = auto_due_count[SIDE_A];
+    int events_before = u_mon_ab.member_events.size();
     int unsigned slots_before = auto_model[SIDE_A].slots_q;
     auto_target_t t;
     real bound;
@@ -147,7 +148,7 @@
     end else begin
       failed_at = cycle;
     end
-    wait_path_left(SIDE_A, p, 200 * frame_cycles + 4 * up_timeout, what, index);
+    wait_path_left(SIDE_A, p, 200 * frame_cycles + 4 * up_timeout, what, index, events_before);
     if (index < 0) begin
       $display("model of A: %s", auto_model[SIDE_A].sprint());
       return;

@@ -260,13 +260,14 @@
     end
   endfunction
 
-  // Waits until path p leaves the membership on the line of `side`, and
-  // gives the frame and cycle of that E (or S of a parity removal)
+  // Waits until path p leaves the membership on the line of `side`, in a
+  // change logged at or after index `from`, and gives the index of that E
+  // (or S of a parity removal)
   task automatic wait_path_left(int side, int unsigned p, int unsigned timeout_cycles, string what,
-                                output int index);
+                                output int index, input int from = 0);
     int unsigned waited = 0;
     forever begin
-      index = side == SIDE_A ? u_mon_ab.path_left(p) : u_mon_ba.path_left(p);
+      index = side == SIDE_A ? u_mon_ab.path_left(p, from) : u_mon_ba.path_left(p, from);
       if (index >= 0) break;
       if (waited > timeout_cycles) begin
         fail($sformatf("%s: path %0d of %s still in the membership after %0d cycles", what, p, side_name(side),
