@@ -13,7 +13,10 @@
   logic [7:0]  auto_gone;         // paths of A to B out of the test's clean checks
 
   function automatic bit is_auto_test(string name);
-    return name.len() > 9 && name.substr(0, 8) == "top_auto_";
+    return name inside {"top_auto_parity_min", "top_auto_parity_fixed", "top_auto_noparity_min",
+                        "top_auto_noparity_fixed", "top_auto_short_outage", "top_auto_dark_late_lock",
+                        "top_auto_far_rx_reset", "top_auto_window_min", "top_auto_half_slope", "top_auto_rates_slip",
+                        "top_auto_1p", "top_auto_2p", "top_auto_4p", "top_auto_pnr", "top_auto_formal"};
   endfunction
 
   // The 32-word buffer of the formal build needs a guard of 4 and a short
