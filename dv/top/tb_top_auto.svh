@@ -103,6 +103,10 @@
     reg_write(SIDE_A, REG_IRQ_STATUS, 32'hFFFF_FFFF);
     reg_write(SIDE_B, REG_IRQ_STATUS, 32'hFFFF_FFFF);
     for (int side = 0; side < SIDES; side++) auto_model[side].clear_results();
+    check_auto_report(SIDE_A, 8'h00, "clean line");
+    check_auto_report(SIDE_B, 8'h00, "clean line");
+    if (auto_last_report[SIDE_A] !== '{rv: 1'b1, rt: auto_last_report[SIDE_A].rt, rdef: 8'h00})
+      fail($sformatf("A: the clean far end reports %h", auto_last_report[SIDE_A]));
     $display("cycle %0d: automatic shrink on, A: %s", cycle, auto_model[SIDE_A].sprint());
   endtask
 
@@ -307,6 +311,7 @@
       auto_model[side].preempted = 0;
     end
     run_packets(packets_per_phase / 4, 200 * packets_per_phase + 100000);
+    check_auto_report(SIDE_A, 8'h00, "clean end");
     auto_final();
     expect_auto_counters(SIDE_A, "clean end");
     expect_auto_counters(SIDE_B, "clean end");

@@ -14,6 +14,7 @@
   bit              auto_have_seq[SIDES];
   logic [15:0]     auto_last_seq[SIDES];
   report_t         auto_last_report[SIDES];     // last report handed on with the flag high
+  report_t         auto_prev_report[SIDES];     // the one before it
   longint unsigned auto_reports_low[SIDES];     // frames that left the deskew with no report
   real             auto_latency[SIDES];         // far transmit frame start to this merge, cycles of A
   real             auto_latency_max[SIDES];
@@ -56,8 +57,12 @@
       auto_latency[side] = ($realtime - sent) / period_a;
       if (auto_latency[side] > auto_latency_max[side]) auto_latency_max[side] = auto_latency[side];
     end
-    if (!flag) auto_reports_low[side]++;
-    else auto_last_report[side] = report;
+    if (!flag) begin
+      auto_reports_low[side]++;
+    end else begin
+      auto_prev_report[side] = auto_last_report[side];
+      auto_last_report[side] = report;
+    end
     if (!auto_feed) return;
     if (model.take(report, flag)) begin
       if (auto_log_reports)
@@ -196,6 +201,24 @@
     expected = '{model.done, model.refused, model.nacked, model.timeouts, model.impossible, model.preempted};
     for (int i = 0; i < AUTO_COUNTERS; i++)
       expect_counter(side, AUTO_COUNTER_ADDR[i], expected[i], $sformatf("%s: %s", what, AUTO_COUNTER_NAME[i]));
+  endtask
+
+  // AUTO_REPORT: the received half is one of the last two reports handed
+  // on (the register follows the merge by a few cycles), and this end's own
+  // report has RV set and the RDEF given
+  task automatic check_auto_report(int side, logic [7:0] own_rdef, string what);
+    logic [31:0] data;
+    auto_report_reg_t view;
+    reg_read(side, REG_AUTO_REPORT, data);
+    view = data;
+    if (view.rx !== auto_last_report[side] && view.rx !== auto_prev_report[side])
+      fail($sformatf("%s: %s: AUTO_REPORT %h, the last reports handed on were %h and %h", side_name(side), what, data,
+                     auto_last_report[side], auto_prev_report[side]));
+    if (view.tx.rv !== 1'b1 || view.tx.rdef !== own_rdef)
+      fail($sformatf("%s: %s: AUTO_REPORT %h, own report with RV and RDEF %h expected", side_name(side), what, data,
+                     own_rdef));
+    if (view.rsv10 !== '0 || view.rsv26 !== '0)
+      fail($sformatf("%s: %s: AUTO_REPORT %h has reserved bits set", side_name(side), what, data));
   endtask
 
   // Polls AUTO_STATUS until the decision has nothing due and OUTCOME is set
