@@ -105,7 +105,7 @@
     for (int side = 0; side < SIDES; side++) auto_model[side].clear_results();
     check_auto_report(SIDE_A, 8'h00, "clean line");
     check_auto_report(SIDE_B, 8'h00, "clean line");
-    if (auto_last_report[SIDE_A] !== '{rv: 1'b1, rt: auto_last_report[SIDE_A].rt, rdef: 8'h00})
+    if (auto_last_report[SIDE_A].rv !== 1'b1 || auto_last_report[SIDE_A].rdef !== 8'h00)
       fail($sformatf("A: the clean far end reports %h", auto_last_report[SIDE_A]));
     $display("cycle %0d: automatic shrink on, A: %s", cycle, auto_model[SIDE_A].sprint());
   endtask
