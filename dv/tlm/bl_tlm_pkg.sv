@@ -943,8 +943,8 @@ package bl_tlm_pkg;
   endfunction
 
   // Reaction-time bound in cycles, from the far end's first invalid row 0
-  // of the failed path to this end's frame start of E. K is 256 cycles for
-  // each pass of the commit check, one more for every halving of the slope.
+  // of the failed path to this end's frame start of E. K is 22 cycles for
+  // each slope tried, and the hold-off term takes one report more than H.
   function automatic real reaction_bound(int unsigned holdoff, int unsigned lead, real t_a, real t_b, real d_ab,
                                          real d_ba, open_phase_e preempted, int unsigned halvings,
                                          int unsigned ramp);
@@ -952,11 +952,11 @@ package bl_tlm_pkg;
     real l = real'(lead < 2 ? 2 : lead);
     real slower = t_a > t_b ? t_a : t_b;
     real preempt = 0.0;
-    real check = 256.0 * real'(halvings + 1);
+    real check = 22.0 * real'(halvings + 1);
     real bound;
     if (preempted == OPEN_E_ARMED) preempt = (l + 1.0) * t_a;
     if (preempted == OPEN_AFTER_ACK) preempt = (l + 2.0) * t_a;
-    bound = (h - 1.0) * slower + t_b + d_ba;
+    bound = h * slower + t_b + d_ba;
     bound += preempt;
     bound += check + t_a + d_ab + t_b + d_ba;
     bound += (l + 1.0) * t_a;
@@ -1049,13 +1049,16 @@ package bl_tlm_pkg;
       foreach (peak[p]) peak[p] = 0;
     endfunction
 
-    // One report from the merge; returns 1 when it is taken
+    // One report from the merge; returns 1 when it is taken. Nothing is
+    // taken while auto_en is clear or no data member is in force, and the
+    // first report after that is taken whatever its RT.
     function bit take(report_t report, bit flag);
       logic [7:0] data = members & built();
       logic [7:0] in_force = membership();
       if (flag) reports++;
-      if (!enabled) begin
+      if (!enabled || data == 0) begin
         restart();
+        have_rt = 0;
         return 0;
       end
       if (!flag || report.rv !== 1'b1) return 0;
@@ -1063,7 +1066,7 @@ package bl_tlm_pkg;
       have_rt = 1;
       last_rt = report.rt;
       taken++;
-      if (data != 0 && (report.rdef & data) == data) begin
+      if ((report.rdef & data) == data) begin
         set_aside = 1;
         set_asides++;
         return 1;

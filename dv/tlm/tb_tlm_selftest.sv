@@ -278,15 +278,19 @@ module tb_tlm_selftest;
 
     // reaction-time example of the specification
     bound = reaction_bound(8, 4, 512.0, 512.0, 3900.0, 3900.0, OPEN_NONE, 0, ramp_frames(80 * 256, 73, 256));
-    check(bound == 25268.0, $sformatf("reaction-time example gives %.0f cycles, 25,268 expected", bound));
+    check(bound == 25546.0, $sformatf("reaction-time example gives %.0f cycles, 25,546 expected", bound));
     check(ramp_frames(80 * 256, 73, 256) == 7, "ramp of 80 to 73 slots at 256");
     check(ramp_frames(80 * 256, 68, 128) == 24, "ramp of 80 to 68 slots at 128");
-    check(reaction_bound(8, 4, 512.0, 512.0, 3900.0, 3900.0, OPEN_E_ARMED, 0, 7) == 25268.0 + 5.0 * 512.0,
+    check(reaction_bound(8, 4, 512.0, 512.0, 3900.0, 3900.0, OPEN_E_ARMED, 0, 7) == 25546.0 + 5.0 * 512.0,
           "preemption term of an armed E");
-    check(reaction_bound(8, 4, 512.0, 512.0, 3900.0, 3900.0, OPEN_AFTER_ACK, 1, 7) == 25268.0 + 6.0 * 512.0 + 256.0,
+    check(reaction_bound(8, 4, 512.0, 512.0, 3900.0, 3900.0, OPEN_AFTER_ACK, 1, 7) == 25546.0 + 6.0 * 512.0 + 22.0,
           "preemption term of a stopped ramp and one halving");
+    check(reaction_bound(8, 4, 512.0, 512.0, 3900.0, 3900.0, OPEN_NONE, 8, 7) == 25546.0 + 8.0 * 22.0,
+          "the longest check, nine slopes tried");
     check(reaction_bound(8, 1, 512.0, 512.0, 3900.0, 3900.0, OPEN_NONE, 0, 0) ==
-          7.0 * 512 + 512 + 3900 + 256 + 512 + 3900 + 512 + 3900 + 3.0 * 512, "lead below 2 and no ramp");
+          8.0 * 512 + 512 + 3900 + 22 + 512 + 3900 + 512 + 3900 + 3.0 * 512, "lead below 2 and no ramp");
+    check(reaction_bound(8, 4, 853.0, 512.0, 3900.0, 3900.0, OPEN_NONE, 0, 0) ==
+          8.0 * 853 + 512 + 3900 + 22 + 853 + 3900 + 512 + 3900 + 5.0 * 853, "the slower frame period in the hold-off");
 
     // slope check: one slot per frame at r = 0.8 and 0.7, half a slot at 0.7
     check(slope_ok(256, 640.0, 64), "one slot per frame refused at r = 0.8");
@@ -471,12 +475,29 @@ module tb_tlm_selftest;
     check(t.kind == AUTO_TARGET_REFUSED && model.refused == 1 && model.timeouts == 2,
           $sformatf("target on a disabled path: %p", t));
 
-    // auto_en clear: every count is zero and nothing is taken
+    // auto_en clear: every count is zero and nothing is taken; once it is
+    // set, the first report is taken whatever its RT
     model.reset();
     model.tx_enable = 8'hFF;
+    bad.rt = ~bad.rt;
+    check(model.take(bad, 1) && model.count[1] == 1, "a report not taken with auto_en set");
     model.enabled = 0;
     bad.rt = ~bad.rt;
     check(!model.take(bad, 1) && model.count[1] == 0, "a report taken with auto_en clear");
+    model.enabled = 1;
+    check(model.take(bad, 1) && model.count[1] == 1, "the first report after auto_en is set not taken");
+    check(!model.take(bad, 1), "the same RT taken twice after auto_en is set");
+
+    // no data member in force: nothing taken, nothing set aside
+    model.reset();
+    model.members = 8'h00;
+    model.parity = '0;
+    model.set_asides = 0;
+    bad.rdef = 8'hFF;
+    bad.rt = ~bad.rt;
+    check(!model.take(bad, 1) && model.set_asides == 0, "a report taken with no data member in force");
+    model.members = 8'h01;
+    check(model.take(bad, 1) && model.set_asides == 1, "the first report after the bring-up not taken");
   endtask
 
   // Delineation of the received container against the sent packets

@@ -189,7 +189,7 @@
       if (real'(request_at) + 2.0 * slower < real'(failed_in_model))
         fail($sformatf("%s: A asked at cycle %0d, before the model's hold-off ended at %0d", what, request_at,
                        failed_in_model));
-      if (real'(request_at) > real'(failed_in_model) + 256.0 * real'(t.halvings + 1) + 3.0 * slower)
+      if (real'(request_at) > real'(failed_in_model) + 22.0 * real'(t.halvings + 1) + 3.0 * slower)
         fail($sformatf("%s: A asked at cycle %0d, the model's hold-off ended at %0d", what, request_at,
                        failed_in_model));
       if (t.kind == AUTO_TARGET_SHRINK && req.arg !== {8'(t.slots), t.members})
@@ -222,6 +222,7 @@
                      what, status, now, t.members, t.par, t.slots));
     expect_auto_status(SIDE_A, bl_pkg::AUTO_DONE, bl_pkg::PREEMPT_NONE, what);
     expect_auto_counters(SIDE_A, what);
+    expect_counter(SIDE_A, CNT_RSZ_DONE, auto_model[SIDE_A].done, $sformatf("%s: RSZ_DONE", what));
     if (auto_model[SIDE_A].open) fail($sformatf("%s: the model's request never completed", what));
     auto_gone[p] = 1'b1;
   endtask
