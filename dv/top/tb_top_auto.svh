@@ -416,10 +416,10 @@
       wait_cycles(SIDE_B, 64);
       waited += 64;
       reg_read(SIDE_B, REG_RX_STATUS, status);
-    end while (!status[RX_STATUS_ALIGNED] && waited < up_timeout);
+    end while (!(status[RX_STATUS_ALIGNED] && status[7:0] == (paths & ~(8'd1 << late))) && waited < up_timeout);
     $display("cycle %0d: B: RX_STATUS %h", cycle, status);
-    if (!status[RX_STATUS_ALIGNED]) fail("B never aligned without the late path");
-    if (status[late]) fail($sformatf("B: the late path %0d is locked", late));
+    if (!status[RX_STATUS_ALIGNED] || status[7:0] != (paths & ~(8'd1 << late)))
+      fail($sformatf("B never aligned on every path but the late path %0d: RX_STATUS %h", late, status));
 
     // a frame of aligned reports, then the late path comes back and relocks
     wait_cycles(SIDE_B, frame_cycles);
