@@ -898,16 +898,18 @@ package bl_tlm_pkg;
   // Where the open reconfiguration stands when a newly failed path preempts it
   typedef enum int unsigned {
     OPEN_NONE,
-    OPEN_BEFORE_ACK,  // in the commit check, or REQ or PREQ sent and no ACK taken
+    OPEN_IN_CHECK,    // in the commit check: aborted when the check ends
+    OPEN_BEFORE_ACK,  // REQ or PREQ sent and no ACK taken
     OPEN_AFTER_ACK,   // S armed or named, or the ramp running
+    OPEN_S_NO_RAMP,   // S armed or named of a change without a ramp, which completes
     OPEN_E_ARMED
   } open_phase_e;
 
   function automatic bl_pkg::auto_preempt_e preempt_action(open_phase_e phase);
     case (phase)
-      OPEN_BEFORE_ACK: return bl_pkg::PREEMPT_ABORTED;
+      OPEN_IN_CHECK, OPEN_BEFORE_ACK: return bl_pkg::PREEMPT_ABORTED;
       OPEN_AFTER_ACK: return bl_pkg::PREEMPT_STOPPED;
-      OPEN_E_ARMED: return bl_pkg::PREEMPT_WAITED;
+      OPEN_S_NO_RAMP, OPEN_E_ARMED: return bl_pkg::PREEMPT_WAITED;
       default: return bl_pkg::PREEMPT_NONE;
     endcase
   endfunction
@@ -954,7 +956,8 @@ package bl_tlm_pkg;
     real preempt = 0.0;
     real check = 22.0 * real'(halvings + 1);
     real bound;
-    if (preempted == OPEN_E_ARMED) preempt = (l + 1.0) * t_a;
+    if (preempted == OPEN_IN_CHECK) preempt = 22.0;
+    if (preempted == OPEN_E_ARMED || preempted == OPEN_S_NO_RAMP) preempt = (l + 1.0) * t_a;
     if (preempted == OPEN_AFTER_ACK) preempt = (l + 2.0) * t_a;
     bound = h * slower + t_b + d_ba;
     bound += preempt;
@@ -1128,10 +1131,11 @@ package bl_tlm_pkg;
       return t;
     endfunction
 
-    // Paths failed and outside the open automatic request
+    // Paths failed and outside the open automatic request. A failed parity
+    // path never preempts a removal of data members, since it goes next.
     function logic [7:0] newly_failed();
-      logic [7:0] part = open ? (open_target.removed | (open_target.kind == AUTO_TARGET_PARITY ?
-                                                        par_onehot(parity) : 8'h00)) : 8'h00;
+      logic [7:0] part = '0;
+      if (open) part = open_target.removed | par_onehot(parity);
       return failed() & ~part;
     endfunction
 

@@ -443,6 +443,19 @@ module tb_tlm_selftest;
     check(t.kind == AUTO_TARGET_SHRINK && t.members == 8'hBE && t.removed == 8'h41 && t.slots == 63 &&
           model.preempted == 1 && model.count[0] == 0 && model.count[6] == 0,
           $sformatf("preemption target: %p", t));
+    bad.rdef = 8'hC1;
+    model.parity = parity_field(1, 7);
+    repeat (3) begin
+      bad.rt = ~bad.rt;
+      void'(model.take(bad, 1));
+    end
+    check((model.failed() & 8'h80) != 0 && model.newly_failed() == 8'h00, "a failed parity path preempts a data removal");
+    model.parity = '0;
+    check(preempt_action(OPEN_IN_CHECK) == bl_pkg::PREEMPT_ABORTED &&
+          preempt_action(OPEN_S_NO_RAMP) == bl_pkg::PREEMPT_WAITED &&
+          reaction_bound(8, 4, 512.0, 512.0, 3900.0, 3900.0, OPEN_IN_CHECK, 0, 7) == 25546.0 + 22.0 &&
+          reaction_bound(8, 4, 512.0, 512.0, 3900.0, 3900.0, OPEN_S_NO_RAMP, 0, 7) == 25546.0 + 5.0 * 512.0,
+          "preemption in the check and of a change without a ramp");
     check(preempt_action(OPEN_BEFORE_ACK) == bl_pkg::PREEMPT_ABORTED &&
           preempt_action(OPEN_AFTER_ACK) == bl_pkg::PREEMPT_STOPPED &&
           preempt_action(OPEN_E_ARMED) == bl_pkg::PREEMPT_WAITED && preempt_action(OPEN_NONE) == bl_pkg::PREEMPT_NONE,
