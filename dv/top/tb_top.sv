@@ -991,6 +991,7 @@ module tb_top;
   `include "tb_top_parity.svh"
   `include "tb_top_parity_rsz.svh"
   `include "tb_top_auto.svh"
+  `include "tb_top_auto_cases.svh"
 
   initial begin
     int unsigned ppm;
@@ -1025,6 +1026,7 @@ module tb_top;
     setup_parity(test_name);
     setup_parity_rsz(test_name);
     setup_auto(test_name);
+    setup_auto_cases(test_name);
 
     bring_up();
     case (test_name)
@@ -1052,6 +1054,7 @@ module tb_top;
         if (!handled) run_parity(test_name, handled);
         if (!handled) run_parity_rsz(test_name, handled);
         if (!handled) run_auto(test_name, handled);
+        if (!handled) run_auto_cases(test_name, handled);
         if (!handled) test_traffic(1'b1);
       end
     endcase
