@@ -314,10 +314,10 @@
     wait_cycles(side, 200);
     if (side == SIDE_A) while (u_client_a.busy) @(posedge clk_a);
     else while (u_client_b.busy) @(posedge clk_b);
+    if (tx) container_of(side).protect_new();
     write_ctrl(side, 2'b00);
     first_cycle_access(side, 0);
     $display("cycle %0d: %s reset of %s released", cycle, tx ? "transmit" : "receive", side_name(side));
-    if (tx) container_of(side).protect_new();
     auto_model[side].reset();
     traffic(1'b1);
   endtask
@@ -485,6 +485,8 @@
       void'(expect_request(first, MSG_TYPE_REQ, {8'(target), kept}, MSG_TYPE_SWITCH, "request removing both"));
     end
     expect_auto_counts(1, 0, 0, 0, 0, int'(preempted), "two members lost");
+    expect_shrink_irq((32'd1 << IRQ_AUTO_DONE) | (preempted ? 32'd1 << IRQ_RSZ_PREEMPTED : 32'd0) |
+                      (AUTO_IN_RSZ_COUNTERS ? IRQ_RSZ_DONE : 32'd0), "two members lost");
     expect_auto_counters(SIDE_A, "two members lost, against the model");
     expect_shrink_rsz(0, 1, 0, 0, 0, "two members lost");
     check_reaction(p2, index, OPEN_BEFORE_ACK, target, 256, slots << 8, "two members lost");
@@ -745,6 +747,8 @@
     expect_auto_counts(2, 0, 0, 0, 0, 0, "data member and parity lost");
     expect_auto_counters(SIDE_A, "data member and parity lost, against the model");
     expect_shrink_rsz(0, 2, 0, 0, 0, "data member and parity lost");
+    expect_shrink_irq((32'd1 << IRQ_AUTO_DONE) | (AUTO_IN_RSZ_COUNTERS ? IRQ_RSZ_DONE : 32'd0),
+                      "data member and parity lost");
     check_reaction(p, index, OPEN_NONE, target, 256, slots << 8, "data member and parity lost");
 
     heal_paths((8'd1 << p) | (8'd1 << parity_path));
@@ -846,6 +850,7 @@
     expect_auto_counts(1, 0, 0, 0, 0, 0, "B to A dark");
     expect_auto_counters(SIDE_A, "B to A dark, against the model");
     expect_shrink_rsz(0, 1, 0, 0, 0, "B to A dark");
+    expect_shrink_irq((32'd1 << IRQ_AUTO_DONE) | (AUTO_IN_RSZ_COUNTERS ? IRQ_RSZ_DONE : 32'd0), "B to A dark");
     heal_paths(8'd1 << p);
     wait_rx_locked(SIDE_A, paths, paths, "B to A back");
     final_phase("member lost with B to A dark");
@@ -857,6 +862,7 @@
     int unsigned p = pick_path('0);
     logic [7:0] kept = members & ~(8'd1 << p);
     int unsigned target = slots < carried(popcount(kept)) ? slots : carried(popcount(kept));
+    auto_report_reg_t report;
     logic [31:0] data;
     int index;
     shrink_start(8, 256);
@@ -873,6 +879,18 @@
     expect_auto_counters(SIDE_A, "path 0 of B to A dark, against the model");
     expect_shrink_rsz(0, 1, 0, 0, 0, "path 0 of B to A dark");
     check_reaction(p, index, OPEN_NONE, target, 256, slots << 8, "path 0 of B to A dark");
+
+    // each end's own report names the dark path that it receives
+    reg_read(SIDE_A, REG_AUTO_REPORT, report);
+    if (report.tx !== report_t'{rv: 1'b1, rt: report.tx.rt, rdef: 8'h01} || report.rx.rdef !== 8'd1 << p ||
+        report.rx.rv !== 1'b1)
+      fail($sformatf("A: AUTO_REPORT %h, own RDEF 01 and received RDEF %b expected, both with RV", report,
+                     8'd1 << p));
+    reg_read(SIDE_B, REG_AUTO_REPORT, report);
+    if (report.tx !== report_t'{rv: 1'b1, rt: report.tx.rt, rdef: 8'd1 << p} || report.rx.rdef !== 8'h01 ||
+        report.rx.rv !== 1'b1)
+      fail($sformatf("B: AUTO_REPORT %h, own RDEF %b and received RDEF 01 expected, both with RV", report,
+                     8'd1 << p));
     heal_path(SIDE_B, 0);
     heal_paths(8'd1 << p);
     wait_rx_locked(SIDE_A, paths, paths, "path 0 of B to A back");
