@@ -14,6 +14,7 @@
   bit              auto_have_seq[SIDES];
   logic [15:0]     auto_last_seq[SIDES];
   report_t         auto_last_report[SIDES];     // last report handed on with the flag high
+  report_t         auto_prev_report[SIDES];     // the one before it
   longint unsigned auto_reports_low[SIDES];     // frames that left the deskew with no report
   real             auto_latency[SIDES];         // far transmit frame start to this merge, cycles of A
   real             auto_latency_max[SIDES];
@@ -56,8 +57,12 @@
       auto_latency[side] = ($realtime - sent) / period_a;
       if (auto_latency[side] > auto_latency_max[side]) auto_latency_max[side] = auto_latency[side];
     end
-    if (!flag) auto_reports_low[side]++;
-    else auto_last_report[side] = report;
+    if (!flag) begin
+      auto_reports_low[side]++;
+    end else begin
+      auto_prev_report[side] = auto_last_report[side];
+      auto_last_report[side] = report;
+    end
     if (!auto_feed) return;
     if (model.take(report, flag)) begin
       if (auto_log_reports)
@@ -198,6 +203,24 @@
       expect_counter(side, AUTO_COUNTER_ADDR[i], expected[i], $sformatf("%s: %s", what, AUTO_COUNTER_NAME[i]));
   endtask
 
+  // AUTO_REPORT: the received half is one of the last two reports handed
+  // on (the register follows the merge by a few cycles), and this end's own
+  // report has RV set and the RDEF given
+  task automatic check_auto_report(int side, logic [7:0] own_rdef, string what);
+    logic [31:0] data;
+    auto_report_reg_t view;
+    reg_read(side, REG_AUTO_REPORT, data);
+    view = data;
+    if (view.rx !== auto_last_report[side] && view.rx !== auto_prev_report[side])
+      fail($sformatf("%s: %s: AUTO_REPORT %h, the last reports handed on were %h and %h", side_name(side), what, data,
+                     auto_last_report[side], auto_prev_report[side]));
+    if (view.tx.rv !== 1'b1 || view.tx.rdef !== own_rdef)
+      fail($sformatf("%s: %s: AUTO_REPORT %h, own report with RV and RDEF %h expected", side_name(side), what, data,
+                     own_rdef));
+    if (view.rsv10 !== '0 || view.rsv26 !== '0)
+      fail($sformatf("%s: %s: AUTO_REPORT %h has reserved bits set", side_name(side), what, data));
+  endtask
+
   // Polls AUTO_STATUS until the decision has nothing due and OUTCOME is set
   task automatic wait_auto_outcome(int side, bl_pkg::auto_outcome_e outcome, int unsigned timeout_cycles,
                                    string what);
@@ -260,13 +283,14 @@
     end
   endfunction
 
-  // Waits until path p leaves the membership on the line of `side`, and
-  // gives the frame and cycle of that E (or S of a parity removal)
+  // Waits until path p leaves the membership on the line of `side`, in a
+  // change logged at or after index `from`, and gives the index of that E
+  // (or S of a parity removal)
   task automatic wait_path_left(int side, int unsigned p, int unsigned timeout_cycles, string what,
-                                output int index);
+                                output int index, input int from = 0);
     int unsigned waited = 0;
     forever begin
-      index = side == SIDE_A ? u_mon_ab.path_left(p) : u_mon_ba.path_left(p);
+      index = side == SIDE_A ? u_mon_ab.path_left(p, from) : u_mon_ba.path_left(p, from);
       if (index >= 0) break;
       if (waited > timeout_cycles) begin
         fail($sformatf("%s: path %0d of %s still in the membership after %0d cycles", what, p, side_name(side),
