@@ -281,7 +281,7 @@
   endfunction
 
   // Nothing automatic happened at A since the counters were cleared
-  task automatic expect_no_action(logic [7:0] members_now, logic [7:0] field, int unsigned slots_now, bit set_aside,
+  task automatic expect_untouched(logic [7:0] members_now, logic [7:0] field, int unsigned slots_now, bit set_aside,
                                   string what);
     auto_status_reg_t status;
     read_auto_status(SIDE_A, status);
@@ -765,7 +765,7 @@
     hurt_direction(SIDE_A);
     fail_paths(members, "every data member lost");
     wait_side_frames(SIDE_A, 3 * shrink_holdoff);
-    expect_no_action(members, field, slots, 1'b1, "every data member lost");
+    expect_untouched(members, field, slots, 1'b1, "every data member lost");
     reg_read(SIDE_A, REG_AUTO_REPORT, report);
     if (report.rx.rdef !== members || report.rx.rv !== 1'b1)
       fail($sformatf("A: AUTO_REPORT %h, RDEF %b with RV expected", report, members));
@@ -775,14 +775,14 @@
     darken(SIDE_A, 1'b1);
     $display("cycle %0d: A to B dark", cycle);
     wait_side_frames(SIDE_A, 3 * shrink_holdoff);
-    expect_no_action(members, field, slots, 1'b1, "A to B dark");
+    expect_untouched(members, field, slots, 1'b1, "A to B dark");
     reg_read(SIDE_A, REG_AUTO_REPORT, report);
     if (report.rx.rv !== 1'b0) fail($sformatf("A: AUTO_REPORT %h with B's receiver dark", report));
 
     darken(SIDE_A, 1'b0);
     heal_paths(members);
     wait_side_frames(SIDE_A, 2 * shrink_holdoff);
-    expect_no_action(members, field, slots, 1'b0, "A to B back");
+    expect_untouched(members, field, slots, 1'b0, "A to B back");
     reg_read(SIDE_A, REG_AUTO_REPORT, report);
     if (report.rx.rdef !== 8'h00 || report.rx.rv !== 1'b1)
       fail($sformatf("A: AUTO_REPORT %h, an empty report with RV expected", report));
@@ -801,7 +801,7 @@
     run_packets(packets_per_phase / 2, 200 * packets_per_phase + 100000);
     traffic(1'b1);
     wait_side_frames(SIDE_A, 3 * shrink_holdoff);
-    expect_no_action(members, field, slots, 1'b1, "last data member lost");
+    expect_untouched(members, field, slots, 1'b1, "last data member lost");
     reg_read(SIDE_A, REG_AUTO_REPORT, report);
     if (report.rx.rdef !== 8'd1 << p || report.rx.rv !== 1'b1)
       fail($sformatf("A: AUTO_REPORT %h, RDEF %b with RV expected", report, 8'd1 << p));
@@ -834,7 +834,7 @@
     wait_side_frames(SIDE_A, 4);
     fail_paths(8'd1 << p, "member lost with B to A dark");
     wait_side_frames(SIDE_A, 3 * shrink_holdoff);
-    expect_no_action(members, 8'h00, slots, 1'b0, "member lost with B to A dark");
+    expect_untouched(members, 8'h00, slots, 1'b0, "member lost with B to A dark");
 
     darken(SIDE_B, 1'b0);
     light = cycle;
@@ -926,7 +926,7 @@
     end
     u_line_ba.oh0_hit_seq = -1;
     wait_side_frames(SIDE_A, 8);
-    expect_no_action(members, 8'h00, slots, 1'b0, "reports with a bad ID CRC");
+    expect_untouched(members, 8'h00, slots, 1'b0, "reports with a bad ID CRC");
     reg_read(SIDE_A, REG_AUTO_REPORT, report);
     if (report.rx.rdef !== 8'h00) fail($sformatf("A: AUTO_REPORT %h after the bad reports", report));
     for (int q = 0; q < NUM_PATHS; q++) begin
