@@ -9,9 +9,6 @@
   import bl_pkg::PREEMPT_ABORTED;
   import bl_pkg::PREEMPT_STOPPED;
 
-  // Automatic results also count in RSZ_DONE and RSZ_TIMEOUT, since RESULT
-  // shows software's and automatic reconfigurations alike
-  localparam bit AUTO_IN_RSZ_COUNTERS = 1'b1;
   localparam logic [31:0] IRQ_SHRINK_ALL = (32'd1 << IRQ_AUTO_DONE) | (32'd1 << IRQ_AUTO_FAIL) |
       (32'd1 << IRQ_AUTO_ALL_FAILED) | (32'd1 << IRQ_RSZ_PREEMPTED);
   localparam int unsigned SHRINK_LEAD = 4;
@@ -163,13 +160,13 @@
       expect_counter(SIDE_A, AUTO_COUNTER_ADDR[i], expected[i], $sformatf("%s: %s", what, AUTO_COUNTER_NAME[i]));
   endtask
 
-  // The resize counters of A, with the automatic results in them
+  // The resize counters of A, which count the automatic results too
   task automatic expect_shrink_rsz(int unsigned sw_done, int unsigned auto_done, int unsigned refused,
                                    int unsigned sw_timeouts, int unsigned auto_timeouts, string what);
-    expect_counter(SIDE_A, CNT_RSZ_DONE, sw_done + (AUTO_IN_RSZ_COUNTERS ? auto_done : 0), {what, ": RSZ_DONE"});
+    expect_counter(SIDE_A, CNT_RSZ_DONE, sw_done + auto_done, {what, ": RSZ_DONE"});
     expect_counter(SIDE_A, CNT_RSZ_REFUSED, refused, {what, ": RSZ_REFUSED"});
     expect_counter(SIDE_A, CNT_RSZ_NACKED, 0, {what, ": RSZ_NACKED"});
-    expect_counter(SIDE_A, CNT_RSZ_TIMEOUT, sw_timeouts + (AUTO_IN_RSZ_COUNTERS ? auto_timeouts : 0),
+    expect_counter(SIDE_A, CNT_RSZ_TIMEOUT, sw_timeouts + auto_timeouts,
                    {what, ": RSZ_TIMEOUT"});
   endtask
 
@@ -376,8 +373,8 @@
     if (count_msgs(SIDE_A, 1'b0, MSG_TYPE_ABORT) != 0) fail("A: a stopped ramp sent ABORT");
     expect_auto_counts(1, 0, 0, 0, 0, 1, "preempted software ramp");
     expect_shrink_rsz(0, 1, 0, 0, 0, "preempted software ramp");
-    expect_shrink_irq((32'd1 << IRQ_AUTO_DONE) | (32'd1 << IRQ_RSZ_PREEMPTED) |
-                      (AUTO_IN_RSZ_COUNTERS ? IRQ_RSZ_DONE : 32'd0), "preempted software ramp");
+    expect_shrink_irq((32'd1 << IRQ_AUTO_DONE) | (32'd1 << IRQ_RSZ_PREEMPTED) | IRQ_RSZ_DONE,
+                      "preempted software ramp");
     check_reaction(p, index, OPEN_AFTER_ACK, target, 256, stop_q, "preempted software ramp");
 
     heal_paths(8'd1 << p);
@@ -428,8 +425,8 @@
     else void'(expect_request(aborted, MSG_TYPE_REQ, {8'(target), kept}, MSG_TYPE_SWITCH, "automatic request"));
     expect_auto_counts(1, 0, 0, 0, 0, 1, "preempted software request");
     expect_shrink_rsz(0, 1, 0, 0, 0, "preempted software request");
-    expect_shrink_irq((32'd1 << IRQ_AUTO_DONE) | (32'd1 << IRQ_RSZ_PREEMPTED) |
-                      (AUTO_IN_RSZ_COUNTERS ? IRQ_RSZ_DONE : 32'd0), "preempted software request");
+    expect_shrink_irq((32'd1 << IRQ_AUTO_DONE) | (32'd1 << IRQ_RSZ_PREEMPTED) | IRQ_RSZ_DONE,
+                      "preempted software request");
     check_reaction(p, index, OPEN_BEFORE_ACK, target, 256, slots << 8, "preempted software request");
 
     expect_far_idle(SIDE_B, "after the automatic shrink");
@@ -486,7 +483,7 @@
     end
     expect_auto_counts(1, 0, 0, 0, 0, int'(preempted), "two members lost");
     expect_shrink_irq((32'd1 << IRQ_AUTO_DONE) | (preempted ? 32'd1 << IRQ_RSZ_PREEMPTED : 32'd0) |
-                      (AUTO_IN_RSZ_COUNTERS ? IRQ_RSZ_DONE : 32'd0), "two members lost");
+                      IRQ_RSZ_DONE, "two members lost");
     expect_auto_counters(SIDE_A, "two members lost, against the model");
     expect_shrink_rsz(0, 1, 0, 0, 0, "two members lost");
     check_reaction(p2, index, OPEN_BEFORE_ACK, target, 256, slots << 8, "two members lost");
@@ -705,7 +702,7 @@
     expect_auto_counts(1, 0, 0, 1, 0, 0, "commits around an automatic request");
     expect_shrink_rsz(1, 1, 1, 0, 1, "commits around an automatic request");
     expect_shrink_irq((32'd1 << IRQ_AUTO_DONE) | (32'd1 << IRQ_AUTO_FAIL) | IRQ_RSZ_DONE | IRQ_RSZ_REFUSED |
-                      (AUTO_IN_RSZ_COUNTERS ? IRQ_RSZ_TIMEOUT : 32'd0), "commits around an automatic request");
+                      IRQ_RSZ_TIMEOUT, "commits around an automatic request");
 
     heal_paths(8'd1 << p);
     final_phase("software commits around an automatic request");
@@ -747,8 +744,7 @@
     expect_auto_counts(2, 0, 0, 0, 0, 0, "data member and parity lost");
     expect_auto_counters(SIDE_A, "data member and parity lost, against the model");
     expect_shrink_rsz(0, 2, 0, 0, 0, "data member and parity lost");
-    expect_shrink_irq((32'd1 << IRQ_AUTO_DONE) | (AUTO_IN_RSZ_COUNTERS ? IRQ_RSZ_DONE : 32'd0),
-                      "data member and parity lost");
+    expect_shrink_irq((32'd1 << IRQ_AUTO_DONE) | IRQ_RSZ_DONE, "data member and parity lost");
     check_reaction(p, index, OPEN_NONE, target, 256, slots << 8, "data member and parity lost");
 
     heal_paths((8'd1 << p) | (8'd1 << parity_path));
@@ -850,7 +846,7 @@
     expect_auto_counts(1, 0, 0, 0, 0, 0, "B to A dark");
     expect_auto_counters(SIDE_A, "B to A dark, against the model");
     expect_shrink_rsz(0, 1, 0, 0, 0, "B to A dark");
-    expect_shrink_irq((32'd1 << IRQ_AUTO_DONE) | (AUTO_IN_RSZ_COUNTERS ? IRQ_RSZ_DONE : 32'd0), "B to A dark");
+    expect_shrink_irq((32'd1 << IRQ_AUTO_DONE) | IRQ_RSZ_DONE, "B to A dark");
     heal_paths(8'd1 << p);
     wait_rx_locked(SIDE_A, paths, paths, "B to A back");
     final_phase("member lost with B to A dark");
@@ -1003,8 +999,8 @@
     end
     expect_auto_counts(1, 0, 0, 1, 0, 0, "automatic request timed out");
     expect_shrink_rsz(0, 1, 0, 0, 1, "automatic request timed out");
-    expect_shrink_irq((32'd1 << IRQ_AUTO_DONE) | (32'd1 << IRQ_AUTO_FAIL) |
-                      (AUTO_IN_RSZ_COUNTERS ? IRQ_RSZ_DONE | IRQ_RSZ_TIMEOUT : 32'd0), "automatic request timed out");
+    expect_shrink_irq((32'd1 << IRQ_AUTO_DONE) | (32'd1 << IRQ_AUTO_FAIL) | IRQ_RSZ_DONE | IRQ_RSZ_TIMEOUT,
+                      "automatic request timed out");
     expect_far_idle(SIDE_B, "after the retry");
     heal_paths(8'd1 << p);
     wait_rx_locked(SIDE_A, paths, paths, "B to A back");
