@@ -993,6 +993,7 @@ module tb_top;
   `include "tb_top_parity.svh"
   `include "tb_top_parity_rsz.svh"
   `include "tb_top_auto.svh"
+  `include "tb_top_auto_cases.svh"
 
   initial begin
     int unsigned ppm;
@@ -1027,6 +1028,7 @@ module tb_top;
     setup_parity(test_name);
     setup_parity_rsz(test_name);
     setup_auto(test_name);
+    setup_auto_cases(test_name);
 
     bring_up();
     case (test_name)
@@ -1054,6 +1056,7 @@ module tb_top;
         if (!handled) run_parity(test_name, handled);
         if (!handled) run_parity_rsz(test_name, handled);
         if (!handled) run_auto(test_name, handled);
+        if (!handled) run_auto_cases(test_name, handled);
         if (!handled) test_traffic(1'b1);
       end
     endcase
