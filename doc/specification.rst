@@ -374,12 +374,44 @@ Fixed latency
    waits.
 
 Alignment is complete when R is placed and the first aligned frame leaves the
-deskew, and ``RX_STATUS.ALIGNED`` then rises. Once aligned, R advances one
-row for each word written by the pacing path, which is the reference when it
-is locked and otherwise the lowest-indexed locked path with a stored offset.
-Losing, regaining, adding or removing a path therefore neither stalls R nor
-makes it jump. A path's offset is also stored whenever it locks inside the
-window while R runs, and it is discarded when the path unlocks.
+deskew, and ``RX_STATUS.ALIGNED`` then rises. Once aligned, R advances with
+the paths that pace it. Every locked path with a stored offset that is not
+out of range gives an estimate of the reference's write position, its own
+word position plus its offset, and R reads the next row as soon as the most
+advanced estimate has reached R plus the latency. Losing, regaining, adding or
+removing a path therefore neither stalls R nor makes it jump. A path's offset
+is also stored whenever it locks inside the window while R runs, and it is
+discarded when the path unlocks or goes out of range.
+
+A path whose line delay falls while it keeps lock delivers faster than the
+others until it has caught up, so its estimate runs ahead of theirs, and it
+must not take R with it. We call a path writing when it has written a word
+in the last eight cycles. A pacing path leads when it is writing, at least
+two other pacing paths are writing, and its estimate less each of theirs,
+taken modulo 2^(16 + log2 FRAME_WORDS) as a signed number, is more than
+``guard_words``. A leading path stops pacing at once. Its offset is discarded,
+the reference's zero offset included, and no new one is measured until the
+path has been out of range or unlocked, or R is placed anew. The reference
+keeps a measured offset from then on until the next realignment. For
+example, with a guard of 16, three pacing paths whose estimates are 1,000,
+1,004 and 1,021 give a leading third path, and 1,000, 1,004 and 1,020 do not.
+
+While it is inside the window, a path that has stopped pacing keeps its
+words valid, and a path that ran ahead for good leaves the window at the top
+and goes out of range like any other. Before it stops pacing, R and the
+window can run up to ``guard_words`` + 6 words ahead of the other paths, so
+a path whose margin is below 2 × ``guard_words`` + 6 words can lose words to
+it, and no other path can.
+
+A path that is the only one with an offset paces alone. When exactly two
+paths are writing with an offset, neither leads and R follows the more
+advanced estimate. Two estimates that disagree do not tell which path has
+moved, and the one behind is most often a line that has gone dark and stays
+locked until its loss-of-signal watchdog fires. Following it would stall R
+for the watchdog time, which at r = 1 the read never makes up, so in a link
+of two paths a path that runs ahead still takes R and the latency with it.
+Paths that are not writing do not count, so a dark line never makes a live
+path lead, even when all the others have gone dark together.
 
 Range is judged against R, never against the other paths. A locked, enabled
 path whose margin leaves the window raises the out-of-range alarm and is
