@@ -167,6 +167,7 @@ module bl_deskew
       .i_members       (members),
       .i_parity_on     (parity_on_r),
       .i_realign_req   (i_realign_req),
+      .i_wr_valid      (i_wr_valid),
       .i_wr_pos        (wr_pos),
       .i_word_pos      (word_pos),
       .i_run_start     (run_start),

@@ -24,6 +24,7 @@ module bl_deskew_ctl
     input  logic                            i_parity_on,
     input  logic                            i_realign_req,
     // path state
+    input  logic [NUM_PATHS-1:0]            i_wr_valid,
     input  logic [NUM_PATHS-1:0][POS_W-1:0] i_wr_pos,
     input  logic [NUM_PATHS-1:0][POS_W-1:0] i_word_pos,
     input  logic [NUM_PATHS-1:0][POS_W-1:0] i_run_start,
@@ -68,6 +69,7 @@ module bl_deskew_ctl
   localparam int unsigned SPARE_WORDS = 8;
   localparam int unsigned HOLD_CYCLES = 7;
   localparam int unsigned SETTLE_CYCLES = 15;
+  localparam int unsigned QUIET_CYCLES = 8;
 
   typedef logic [POS_W-1:0] pos_t;
 
@@ -76,6 +78,10 @@ module bl_deskew_ctl
     for (int p = NUM_PATHS - 1; p >= 0; p--) begin
       if (set[p]) lowest = PATH_W'(p);
     end
+  endfunction
+
+  function automatic logic at_least_two(input logic [NUM_PATHS-1:0] set);
+    return (set & (set - 1'b1)) != '0;
   endfunction
 
   // Configuration in use
@@ -124,6 +130,17 @@ module bl_deskew_ctl
   pos_t   [NUM_PATHS-1:0]                owed;
   logic   [NUM_PATHS-1:0]                ahead_r;
   logic                                  due;
+
+  // Leading paths
+  logic   [NUM_PATHS-1:0][          3:0] idle_r;
+  logic   [NUM_PATHS-1:0]                quiet;
+  pos_t   [NUM_PATHS-1:0]                lead_guard_r;
+  logic   [NUM_PATHS-1:0][NUM_PATHS-1:0] beyond_r;
+  logic   [NUM_PATHS-1:0]                writing_r;
+  logic   [NUM_PATHS-1:0]                others_r;
+  logic   [NUM_PATHS-1:0]                leading;
+  logic   [NUM_PATHS-1:0]                stopped_r;
+  logic                                  ref_lost_r;
 
   // Window edges
   logic   [   PATH_W-1:0]                pace_r;
@@ -226,10 +243,11 @@ module bl_deskew_ctl
     assign settled[p] = (settle_r[p] == 4'(SETTLE_CYCLES));
   end
 
-  // Offsets in use; the reference of the fixed latency has offset zero
+  // Offsets in use. The reference of the fixed latency has offset zero until
+  // it leads the other paths, and a measured one from then on.
   always_comb begin
     for (int p = 0; p < NUM_PATHS; p++) begin
-      if (fixed_ref_r[p]) begin
+      if (fixed_ref_r[p] && !ref_lost_r) begin
         offset[p]     = '0;
         has_offset[p] = 1'b1;
       end else begin
@@ -281,6 +299,71 @@ module bl_deskew_ctl
   end
 
   assign due = |ahead_r;
+
+  // Leading paths. A line whose delay falls while it keeps lock delivers
+  // faster until it has caught up, so its estimate runs ahead. A path more
+  // than the guard ahead of every other writing pacing path, two of them at
+  // least, stops pacing until it has been out of range or unlocked. Two paths
+  // alone cannot tell which one moved, and a path quiet for QUIET_CYCLES is
+  // no witness, so lines that go dark together never stop the one left.
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      if (!i_rst_n || i_wr_valid[p]) idle_r[p] <= '0;
+      else if (!quiet[p]) idle_r[p] <= idle_r[p] + 4'd1;
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PATHS; p++) begin : g_quiet
+    assign quiet[p] = (idle_r[p] == 4'(QUIET_CYCLES));
+  end
+
+  // Estimate plus the guard, taken beside lead_d_r
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lead_guard_r <= '0;
+      writing_r    <= '0;
+      others_r     <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PATHS; p++) begin
+        lead_guard_r[p] <= lead_r[p] + guard_r + pos_t'(1);
+        writing_r[p]    <= lead_d_ok_r[p] & ~quiet[p];
+        others_r[p]     <= at_least_two(lead_d_ok_r & ~quiet & ~(NUM_PATHS'(1) << p));
+      end
+    end
+  end
+
+  // The one compare stage: every estimate against every other
+  for (genvar p = 0; p < NUM_PATHS; p++) begin : g_beyond
+    for (genvar q = 0; q < NUM_PATHS; q++) begin : g_pair
+      pos_t diff;
+
+      assign diff = lead_d_r[p] - lead_guard_r[q];
+
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) beyond_r[p][q] <= 1'b0;
+        else beyond_r[p][q] <= (p != q) && !diff[POS_W-1];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      leading[p] = placed_r & pace_set[p] & writing_r[p] & others_r[p] &
+                   ((writing_r & ~beyond_r[p] & ~(NUM_PATHS'(1) << p)) == '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      if (!i_rst_n || realign || !locked[p] || oor_r[p]) stopped_r[p] <= 1'b0;
+      else if (leading[p]) stopped_r[p] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || realign) ref_lost_r <= 1'b0;
+    else if ((leading & fixed_ref_r) != '0) ref_lost_r <= 1'b1;
+  end
 
   // Window edges. R moves by pairs and lags the pacing path by the pacing
   // pipeline, so its margins shift with rate and word phase. We judge every
@@ -443,8 +526,8 @@ module bl_deskew_ctl
     else if (decide) oor_r <= oor_cond;
   end
 
-  // Offsets: measured against the pacing path, dropped on unlock or alarm
-  assign want_offset = judged & ~has_offset & ~oor_r & i_id_ok & ~i_late & ~i_early;
+  // Offsets: measured against the pacing path, dropped on unlock, alarm or lead
+  assign want_offset = judged & ~has_offset & ~oor_r & ~stopped_r & i_id_ok & ~i_late & ~i_early;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -474,7 +557,7 @@ module bl_deskew_ctl
       has_offset_r[anchor] <= 1'b1;
     end else begin
       for (int p = 0; p < NUM_PATHS; p++) begin
-        if (!locked[p] || oor_r[p]) has_offset_r[p] <= 1'b0;
+        if (!locked[p] || oor_r[p] || leading[p]) has_offset_r[p] <= 1'b0;
       end
       if (meas_valid_r && want_offset[meas_path_r]) has_offset_r[meas_path_r] <= 1'b1;
     end
@@ -676,6 +759,36 @@ module bl_deskew_ctl
   endproperty
   a_target_neighbours :
   assert property (p_target_neighbours);
+
+  // A pacing path more than the guard ahead of every other writing pacing
+  // path, two of them at least, paces no more two cycles later. The lead is
+  // worked out here from the estimates, apart from the compare stage.
+  logic [NUM_PATHS-1:0] lead_seen;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      int witnesses;
+      bit ahead_of_all;
+      witnesses = 0;
+      ahead_of_all = 1'b1;
+      for (int q = 0; q < NUM_PATHS; q++) begin
+        if (q != p && lead_d_ok_r[q] && !quiet[q]) begin
+          witnesses++;
+          if (int'($signed(lead_d_r[p] - lead_d_r[q])) <= int'(guard_r)) ahead_of_all = 1'b0;
+        end
+      end
+      lead_seen[p] = placed_r && lead_d_ok_r[p] && !quiet[p] && witnesses >= 2 && ahead_of_all;
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PATHS; p++) begin : g_leader_stops
+    property p_leader_stops;
+      @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[1])
+        $past(lead_seen[p], 2) && !$past(realign, 2) && !$past(realign) |-> !pace_set[p];
+    endproperty
+    a_leader_stops :
+    assert property (p_leader_stops);
+  end
 
 `endif
 
