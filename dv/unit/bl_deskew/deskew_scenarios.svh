@@ -849,6 +849,164 @@ task automatic run_relock_hold(input int extra_cycles, input bit expect_oor);
   expect_true(now - relock_cycle < 8 * FRAME_WORDS * rate_den / rate_num, "relock took too long");
 endtask
 
+// Fixed latency on three paths of four, 1,800 words. One path's line delay
+// falls at once so that it ends 2,500 words earlier, and the line delivers
+// faster while it catches up. Before the change that path paced R ahead of
+// the other two until R read words they had not written. Now it stops pacing
+// when it leads them by the guard, and it goes out of range when it leaves
+// the window at the top. The other two stay valid and the latency returns.
+task automatic run_pace_jump(input int jumper);
+  int lat_before;
+  int lead_cycles;
+  logic [NUM_PATHS-1:0] used;
+  rate_num = 3;
+  rate_den = 4;
+  used = 4'b0111;
+  members = used;
+  cfg.deskew_fixed = 1'b1;
+  cfg.ref_member = 3'd0;
+  cfg.lat_frames = 8'(1800 / FRAME_WORDS);
+  cfg.lat_words = 12'(1800 % FRAME_WORDS);
+  for (int p = 0; p < NUM_PATHS; p++) delay[p] = 3500;
+  start(used);
+  wait_aligned(40);
+  frames(2);
+  lat_before = latency;
+  clear_counts();
+  latency_min = 1 << 30;
+  latency_max = 0;
+  track_latency = 1'b1;
+  lead_cycles = 2500 * rate_den / rate_num;
+  delay[jumper] = delay[jumper] - lead_cycles;
+  $display("cycle %0d: path %0d of three %0d cycles quicker", now, jumper, lead_cycles);
+  // The line makes up a quarter of a word a cycle
+  cycles(lead_cycles * rate_den + 4 * FRAME_WORDS);
+  track_latency = 1'b0;
+  $display("jump of path %0d: latency %0d cycles, %0d to %0d while it caught up, %0d after",
+           jumper, lat_before, latency_min, latency_max, latency);
+  for (int p = 0; p < 3; p++) begin
+    if (p == jumper) continue;
+    expect_true(invalid_rows[p] == 0, $sformatf("path %0d lost %0d words", p, invalid_rows[p]));
+    expect_true(oor_events[p] == 0 && in_window[p], $sformatf("path %0d was put out of range", p));
+  end
+  expect_true(oor_events[jumper] != 0 && !in_window[jumper],
+              "the path that ran ahead did not go out of range");
+  // While it caught up R ran at most the guard and the pacing pipeline ahead
+  expect_true(latency_min >= lat_before - (guard_used() + 6) * rate_den / rate_num, $sformatf(
+              "R ran ahead: latency down to %0d cycles from %0d", latency_min, lat_before));
+  expect_true(latency >= lat_before - 1 && latency <= lat_before + 1, $sformatf(
+              "latency %0d cycles after the jump, %0d before", latency, lat_before));
+  expect_true(realigns == 0, "realigned");
+  clear_counts();
+  frames(2);
+  expect_true(valid_words[jumper] == 0, "the path out of range is still valid");
+  for (int p = 0; p < 3; p++)
+    if (p != jumper) expect_true(invalid_rows[p] == 0, $sformatf("path %0d lost words later", p));
+endtask
+
+// Fixed latency on two paths of four. With only two offsets the more
+// advanced estimate paces, so a dark line that stays locked until its loss
+// of signal never stalls R. The reference goes dark and comes back; the
+// latency holds to the cycle and the other path loses nothing. Then the other
+// path's delay falls by 200 words, and R follows it, both staying valid.
+task automatic run_pace_two();
+  int lat_before;
+  int lead_cycles;
+  logic [NUM_PATHS-1:0] used;
+  rate_num = 3;
+  rate_den = 4;
+  used = 4'b0011;
+  members = used;
+  cfg.deskew_fixed = 1'b1;
+  cfg.ref_member = 3'd0;
+  cfg.lat_frames = 8'(1800 / FRAME_WORDS);
+  cfg.lat_words = 12'(1800 % FRAME_WORDS);
+  for (int p = 0; p < NUM_PATHS; p++) delay[p] = 400;
+  start(used);
+  wait_aligned(40);
+  frames(2);
+  lat_before = latency;
+  clear_counts();
+  latency_min = 1 << 30;
+  latency_max = 0;
+  track_latency = 1'b1;
+  // The reference goes dark: path 1 leads it by far more than the guard
+  // until its watchdog fires
+  line_down(0);
+  while (locked[0]) @(posedge clk);
+  frames(1);
+  line_restore(0, delay[0]);
+  wait (locked[0]);
+  frames(2);
+  track_latency = 1'b0;
+  $display("two paths, reference dark: latency %0d, %0d to %0d cycles", lat_before, latency_min,
+           latency_max);
+  expect_true(latency_min >= lat_before - 1 && latency_max <= lat_before + 1, $sformatf(
+              "latency %0d to %0d cycles with the reference dark, %0d before", latency_min,
+              latency_max, lat_before));
+  expect_true(invalid_rows[1] == 0, "path 1 lost words while the reference was dark");
+  expect_true(realigns == 0, "realigned");
+  clear_counts();
+  frames(2);
+  expect_true(all_valid(used), "a path is not valid after the reference came back");
+  // Path 1 runs 200 words ahead: with two paths R follows it
+  lead_cycles = 200 * rate_den / rate_num;
+  delay[1] = delay[1] - lead_cycles;
+  cycles(lead_cycles * rate_den + 2 * FRAME_WORDS);
+  clear_counts();
+  frames(2);
+  $display("two paths, path 1 200 words ahead: latency %0d cycles, %0d before", latency,
+           lat_before);
+  expect_true(latency <= lat_before - lead_cycles + 2 && latency >= lat_before - lead_cycles - 2,
+              $sformatf("latency %0d cycles, R did not follow the more advanced path", latency));
+  expect_true(all_valid(used), "a path lost words");
+  for (int p = 0; p < 2; p++) expect_true(oor_events[p] == 0, $sformatf("path %0d alarmed", p));
+  expect_true(realigns == 0, "realigned");
+endtask
+
+// Fixed latency on three paths of four. Two of them go dark at once and stay
+// locked until their loss of signal, so the third leads both by far more
+// than the guard. They write nothing, so the third is not held back, paces
+// alone before and after their watchdog, and the latency holds.
+task automatic run_pace_alone();
+  int lat_before;
+  logic [NUM_PATHS-1:0] used;
+  used = 4'b0111;
+  members = used;
+  cfg.deskew_fixed = 1'b1;
+  cfg.ref_member = 3'd0;
+  cfg.lat_frames = 8'(1800 / FRAME_WORDS);
+  cfg.lat_words = 12'(1800 % FRAME_WORDS);
+  for (int p = 0; p < NUM_PATHS; p++) delay[p] = 400 + 7 * p;
+  start(used);
+  wait_aligned(40);
+  frames(2);
+  lat_before = latency;
+  clear_counts();
+  latency_min = 1 << 30;
+  latency_max = 0;
+  track_latency = 1'b1;
+  line_down(0);
+  line_down(1);
+  while (locked[0] || locked[1]) @(posedge clk);
+  frames(2);
+  expect_true(rows > FRAME_WORDS, "R stopped with one path left");
+  line_restore(0, delay[0]);
+  line_restore(1, delay[1]);
+  wait (locked[0] && locked[1]);
+  frames(2);
+  track_latency = 1'b0;
+  $display("one path alone: latency %0d, %0d to %0d cycles", lat_before, latency_min, latency_max);
+  expect_true(latency_min >= lat_before - 1 && latency_max <= lat_before + 1, $sformatf(
+              "latency %0d to %0d cycles with one path left, %0d before", latency_min, latency_max,
+              lat_before));
+  expect_true(invalid_rows[2] == 0, "the path left alone lost words");
+  expect_true(realigns == 0, "realigned");
+  clear_counts();
+  frames(2);
+  expect_true(all_valid(used), "a path is not valid after the others came back");
+endtask
+
 task automatic run_scenario(input string name);
   case (name)
     "deskew_random": run_random();
@@ -874,6 +1032,10 @@ task automatic run_scenario(input string name);
     "deskew_member_down_no_slew_noparity": run_member_down(1'b0);
     "deskew_parity_relock_hold": run_relock_hold(28, 1'b0);
     "deskew_parity_relock_oor": run_relock_hold(100, 1'b1);
+    "deskew_pace_jump": run_pace_jump(1);
+    "deskew_pace_jump_ref": run_pace_jump(0);
+    "deskew_pace_two": run_pace_two();
+    "deskew_pace_alone": run_pace_alone();
     default: fail("unknown test");
   endcase
 endtask
