@@ -990,6 +990,7 @@ module tb_top;
   `include "tb_top_ramps.svh"
   `include "tb_top_parity.svh"
   `include "tb_top_parity_rsz.svh"
+  `include "tb_top_pacing.svh"
 
   initial begin
     int unsigned ppm;
@@ -1023,6 +1024,7 @@ module tb_top;
     setup_ramps(test_name);
     setup_parity(test_name);
     setup_parity_rsz(test_name);
+    setup_pacing(test_name);
 
     bring_up();
     case (test_name)
@@ -1049,6 +1051,7 @@ module tb_top;
         if (!handled) run_ramps(test_name, handled);
         if (!handled) run_parity(test_name, handled);
         if (!handled) run_parity_rsz(test_name, handled);
+        if (!handled) run_pacing(test_name, handled);
         if (!handled) test_traffic(1'b1);
       end
     endcase
