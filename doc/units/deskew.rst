@@ -151,9 +151,10 @@ Read cadence
 
 Every path with a stored offset gives an estimate of the anchor's word
 position (its own word position plus its offset), and the most advanced
-estimate is used. R reads a pair whenever that estimate has reached R + D.
-Each path compares its own estimate with R + D, and the pair is due when any
-of them is there, so the decision sees the word positions of three cycles
+estimate of the paths that pace is used. A path that leads the others stops
+pacing, as described under `Leading paths`_. R reads a pair whenever that
+estimate has reached R + D. Each pacing path compares its own estimate with
+R + D, and the pair is due when any of them is there, so the decision sees the word positions of three cycles
 before the read request, the same ones as the window check. Reads happen in the buffer's read slots, one pair every other
 cycle at most, so the rows leave at up to one per cycle. Because any locked
 path with an offset keeps the estimate moving, losing, regaining, adding or
@@ -179,8 +180,67 @@ The skews accepted are the same in both modes at any line rate:
 
 This holds down to the 32-word buffer, where a guard of 4 accepts 24 words
 of skew. At r = 1, 8 µs is 3,600 words. The table assumes that every path
-writes on the same cycles. The next section gives what changes when they
+writes on the same cycles. `Cadence jitter`_ gives what changes when they
 do not.
+
+Leading paths
+~~~~~~~~~~~~~
+
+A line whose delay falls while it keeps lock, behind an elastic buffer for
+example, delivers faster than the others until it has caught up. Its word
+position runs ahead while its offset stays, so its estimate runs ahead of
+the others, and R would follow it and read words that the other paths have
+not written yet. Such a path must stop pacing.
+
+A path is writing when it has written a word in the last eight cycles
+(``QUIET_CYCLES``). A pacing path p leads when it is writing, at least two
+other pacing paths are writing, and for every one of them q
+
+   Ep − Eq > ``guard_words``,
+
+where E is the estimate and the difference is taken modulo the position
+size as a signed number. In the next cycle a leading path loses its offset,
+so it stops pacing. While it stays locked and inside the window it is not
+measured again (``stopped_r``), so it cannot take R with it a second time.
+Its words stay valid meanwhile, because they are written at their own
+positions. Once it has been out of range or unlocked it is measured again
+like any path without an offset, and a realignment clears the flags. The
+reference loses its zero offset the same way and keeps a measured one until
+the next realignment, so it comes back at its true distance to the others.
+
+For example, take three paths with equal delays at r = 3/4, fixed latency
+L = 1,800 and a guard of 16. One line's delay falls by 3,334 cycles, so it
+makes up a quarter of a word a cycle. Some 70 cycles later it is 17 words
+ahead of the others and stops pacing. R has then run 17 words ahead of Rw,
+and it waits until the others have caught up with it. The path's margin
+grows until it passes DESKEW_WORDS − ``guard_words`` after about 9,100
+cycles, and it goes out of range.
+
+Before the path stops, R and, when the path is the pacing path, the window
+run ahead of the others by up to ``guard_words`` + 6 words (the lead, the
+three-cycle compare and a pair). A path whose margin is below
+2 × ``guard_words`` + 6 words can therefore lose words without an alarm, or
+be put out of range in fixed latency. In minimum-latency mode the latest
+member sits at the guard, so it loses up to that many words once, and with
+parity in force they are rebuilt.
+
+A path that is not writing is no witness. A dark line stays locked until its
+watchdog fires, and meanwhile its estimate falls behind by r words a cycle.
+The flag of a path drops nine cycles after its last word, and the estimates
+are three cycles old when they are compared, so a live path in step with it
+can lead it by a guard of 5 or more only after that. Paths that go dark
+together therefore never stop the one left, as long as the guard is at least
+J + 5 under a cadence jitter of J words. With a smaller guard the path left
+can be stopped, R then waits for the watchdog of the dark paths, and the
+link realigns.
+
+With exactly two writing pacing paths neither leads, and the more advanced
+estimate paces as in release 1.1. Two estimates that disagree do not tell
+which path moved, and the one behind is most often a dark line still being
+timed. Following it would hold R for ``los_cycles``, which at r = 1 the read
+never makes up. In a link of two paths a line that delivers faster therefore
+still takes R and the latency with it, by 200 words for a line that makes
+up 200 words, while both paths stay valid.
 
 Cadence jitter
 --------------
@@ -235,8 +295,11 @@ Offsets
 A path's offset is the anchor's word position less its own, measured from
 two word positions taken in the same cycle. Offsets are measured for every
 locked path at each alignment, and also for any path that locks inside the
-window while R runs. An offset is dropped when its path unlocks or leaves the
-window. In fixed-latency mode the reference's offset is zero by definition.
+window while R runs. An offset is dropped when its path unlocks, leaves the
+window or leads the others, and a path that led is measured again only after
+it has been out of range or unlocked. In fixed-latency mode the reference's
+offset is zero by definition until it leads, and measured from then on until
+the next realignment.
 
 Range, alarms and slews
 -----------------------
@@ -375,6 +438,16 @@ Other paths of the control were cut in the same way:
   side before it picks one and adds the 32 words of lead.
 
 None of this moves an event by a cycle.
+
+The lead check of `Leading paths`_ adds one register stage beside the read
+pacing. ``lead_guard_r`` holds each estimate plus the guard and one, loaded
+from ``lead_r`` beside ``lead_d_r``, and ``beyond_r`` holds the sign of
+every difference ``lead_d_r[p] − lead_guard_r[q]``. That is one 25-bit
+subtraction between registers, like ``owed`` in front of ``ahead_r``, and
+there are 56 of them at eight paths. The lead of a path is then an AND over
+the other paths' flags, and it only clears the offset flag and sets
+``stopped_r``, so the read decision itself gains no logic and still sees
+``ahead_r`` alone. The idle count of each path is 4 bits.
 
 The parity work adds little to the decision. The parity mask is a register
 that is ORed into the member mask. The capped hold adds one AND per path,
@@ -551,6 +624,22 @@ below pass in the simulator and in Verilator (the coverage build).
      - The same member relocks 100 cycles later: R holds by the cap once
        more, then the member is alarmed out of range, shows outside the
        window and stays invalid, with no other word lost
+   * - ``deskew_pace_jump``, ``_ref``
+     - Fixed latency L = 1,800, three paths at r = 3/4, a guard of 16. One
+       path, and in the second test the reference, makes up 2,500 words at a
+       quarter of a word a cycle. The latency dips by 22 cycles (R 17 words
+       ahead) and comes back to within a cycle, the path goes out of range
+       when it leaves the window, and the other two lose no word. Before the
+       change the other two lost 1,926 and 4,265 words
+   * - ``deskew_pace_two``
+     - Two paths. The reference is dark until its watchdog fires while the
+       other leads it by up to 48 words: latency to the cycle, no word lost.
+       Then the other path makes up 200 words and R follows it (latency
+       265 cycles lower), both valid
+   * - ``deskew_pace_alone``
+     - Two of three paths dark at once: the third paces alone before and
+       after their loss of signal, latency to the cycle, no word lost, no
+       realignment. Without the writing condition R stops and realigns
 
 The formal harness of the deskew also runs in the simulator with two paths,
 16-word frames and a 32-word buffer, and checks every valid word against
