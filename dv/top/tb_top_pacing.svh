@@ -9,19 +9,25 @@
   int unsigned pace_latency = 2300;
 
   // Words at B's read pointer that were invalid while the cut path caught up,
-  // by path. The netlist of the gate-level run keeps no deskew rows.
+  // by path
   bit              pace_watch;
   longint unsigned pace_invalid[NUM_PATHS];
   longint unsigned pace_rows;
 
+  // Started by the test rather than as a process of its own, which would
+  // move the random seeds of the other tests. The netlist of the gate-level
+  // run keeps no deskew rows.
+  task automatic pace_count_rows();
 `ifndef BL_GATE_LEVEL
-  always @(posedge clk_b) begin
-    if (pace_watch && u_dut_b.aligned_valid === 1'b1) begin
-      pace_rows++;
-      for (int p = 0; p < NUM_PATHS; p++) if (u_dut_b.aligned_path_valid[p] !== 1'b1) pace_invalid[p]++;
+    forever begin
+      @(posedge clk_b);
+      if (pace_watch && u_dut_b.aligned_valid === 1'b1) begin
+        pace_rows++;
+        for (int p = 0; p < NUM_PATHS; p++) if (u_dut_b.aligned_path_valid[p] !== 1'b1) pace_invalid[p]++;
+      end
     end
-  end
 `endif
+  endtask
 
   function automatic bit is_pace_test(string name);
     return name inside {"top_pace_jump_fixed", "top_pace_jump_fixed_noparity", "top_pace_jump_standby"};
@@ -103,6 +109,9 @@
     u_line_ab.delay_cycles[pace_victim] -= pace_cut;
     $display("cycle %0d: line delay of path %0d of A to B cut to %0d cycles, %0d cycles to catch up", cycle,
              pace_victim, u_line_ab.delay_cycles[pace_victim], catch_up);
+    fork
+      pace_count_rows();
+    join_none
     pace_watch = 1'b1;
     wait_cycles(SIDE_A, catch_up + 4 * frame_cycles);
     pace_watch = 1'b0;
