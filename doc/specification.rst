@@ -411,7 +411,9 @@ locked until its loss-of-signal watchdog fires. Following it would stall R
 for the watchdog time, which at r = 1 the read never makes up, so in a link
 of two paths a path that runs ahead still takes R and the latency with it.
 Paths that are not writing do not count, so a dark line never makes a live
-path lead, even when all the others have gone dark together.
+path lead, even when all the others have gone dark together, as long as the
+guard is at least the cadence jitter plus 5 words (the deskew unit document,
+"Leading paths").
 
 Range is judged against R, never against the other paths. A locked, enabled
 path whose margin leaves the window raises the out-of-range alarm and is
