@@ -439,16 +439,6 @@ Other paths of the control were cut in the same way:
 
 None of this moves an event by a cycle.
 
-The lead check of `Leading paths`_ adds one register stage beside the read
-pacing. ``lead_guard_r`` holds each estimate plus the guard and one, loaded
-from ``lead_r`` beside ``lead_d_r``, and ``beyond_r`` holds the sign of
-every difference ``lead_d_r[p] − lead_guard_r[q]``. That is one 25-bit
-subtraction between registers, like ``owed`` in front of ``ahead_r``, and
-there are 56 of them at eight paths. The lead of a path is then an AND over
-the other paths' flags, and it only clears the offset flag and sets
-``stopped_r``, so the read decision itself gains no logic and still sees
-``ahead_r`` alone. The idle count of each path is 4 bits.
-
 The parity work adds little to the decision. The parity mask is a register
 that is ORed into the member mask. The capped hold adds one AND per path,
 with a registered flag (the allowance is not used up), and the 8-bit
@@ -459,31 +449,55 @@ register, so the slew down gains one AND input and a slew step can follow
 an unlock by one cycle. The overdue flags add one OR term to the range
 check in front of ``oor_r``.
 
+The lead check of `Leading paths`_ adds one register stage beside the read
+pacing. ``lead_guard_r`` holds each estimate plus the guard and one, loaded
+from ``lead_r`` beside ``lead_d_r``, and ``beyond_r`` holds the sign of
+every difference ``lead_d_r[p] − lead_guard_r[q]``. That is one 25-bit
+subtraction between registers, like ``owed`` in front of ``ahead_r``, and
+there are 56 of them at eight paths. The lead of a path is then an AND over
+the other paths' flags, and it only clears the offset flag and sets
+``stopped_r``, so the read decision itself gains no logic and still sees
+``ahead_r`` alone. The reference's offset select gains one AND with
+``ref_lost_r`` in front of the estimate add. The idle count of each path is
+4 bits.
+
 Synthesis of the unit alone at the default size gives these figures. In the
 release the latest path starts at the write-stream ports, which the unit run
 gives a port budget that the aligner's output registers do not need. With
 parity it is the increment of R by two, from ``ptr_r`` back to itself, and
-the write-stream paths into ``prev_valid_r`` follow at +22 ps.
+the write-stream paths into ``prev_valid_r`` follow at +22 ps. With the lead
+check it is a write-stream path again, into ``prev_start_r``, and the
+increment of R follows at +54 ps. The figures move by some 20 ps between
+runs on small changes.
 
 .. list-table::
    :header-rows: 1
-   :widths: 40 30 30
+   :widths: 34 22 22 22
 
    * - Figure
      - Release 1.0
      - With parity
+     - With the lead check
    * - Cells
      - 48,845
      - 53,002
+     - 57,697
    * - Registers
      - 13,719
      - 14,457
+     - 14,770
    * - Setup slack by the layout estimate (ps)
      - +9
      - +7
+     - +9
    * - Latest path ends in
      - ``start_r`` of a path
      - ``ptr_r`` of the control
+     - ``prev_start_r`` of a path
+
+The lead check costs 4,695 cells, most of them the 56 subtractions, and its
+latest path runs from ``ref_lost_r`` through the offset select, the estimate
+add and the pacing path's select into ``meas_lead_r``, at +61 ps.
 
 Ports
 -----
