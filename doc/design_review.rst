@@ -514,3 +514,40 @@ top-level parity tests during integration.
        word 0 confirms its place is alarmed out of range and disabled.
      - ``top_par_gap``, ``deskew_member_down_no_slew``, ``deskew_member_down_no_slew_noparity``, ``deskew_parity_relock_hold``, ``deskew_parity_relock_oor``
      - passed
+
+Review of release 1.1
+---------------------
+
+The review of release 1.1 found one case that no test covered.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 16 10
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Result
+   * - V-1
+     - Fixed latency, seven data members and parity: one path's line delay
+       falls by 2,500 cycles at once and the line delivers faster while it
+       catches up. R follows the most advanced estimate, so it runs ahead of
+       the other paths and reads words they have not written, and when the
+       path is the reference the window moves with it and puts the others
+       out of range. Packets are lost and marked although one path is at
+       fault, and a standby path does the same to the members.
+     - high
+     - A pacing path whose estimate is more than ``guard_words`` ahead of
+       every other writing pacing path, with two of them at least, loses its
+       offset and is not measured again until it has been out of range or
+       unlocked. With two paths the more advanced still paces, because the
+       one behind is most often a dark line that is still locked.
+     - ``deskew_pace_jump``, ``deskew_pace_jump_ref``, ``deskew_pace_two``,
+       ``deskew_pace_alone``, ``top_pace_jump_fixed``,
+       ``top_pace_jump_fixed_noparity``, ``top_pace_jump_standby``
+       (r = 0.92, since a line at r = 1 cannot deliver faster), the
+       assertion ``a_leader_stops``
+     - passed in the simulator and in Verilator; the release 1.1 RTL fails
+       the two jump tests and the three top-level tests

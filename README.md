@@ -136,6 +136,7 @@ SDC.
 | Bit errors with parity in force | PAR_MISMATCH as the model predicts | 44 against 44 (and REBUILT, PAR_UNREC equal to the model's) over 12,750 rows | `make test TESTS=top_par_bit_errors` |
 | Parity add, move and removal under traffic, a slot resize during a parity add (refused, then run), removal of a failed data member with parity in force | hitless | all hitless | `make test TESTS='top_prz_*'` |
 | Every commit refusal and far-end NACK of a bad parity field | the outcome the specification gives | all as specified, in 1-, 4- and 8-path builds | `make test TESTS='top_prz_* resize_parity*'` |
+| A path of A to B whose line delay falls by 2,500 cycles at once and which catches up at r = 0.92, fixed latency, with parity (7+1), without it (8 data members) and on a standby | only that path out of range, no other path's word invalid at R, latency unchanged; nothing lost or marked with parity or on a standby, otherwise marked or lost and never wrong | as expected in all three: the path out of range and alarmed once it had caught up, every other path valid on all of some 30,800 rows meanwhile, latency the same to the word (2,307 or 2,308 words); without parity 157 packets marked and 23 lost, none wrong. The release 1.1 RTL fails all three, with up to 2,502 invalid words on another path: with parity PAR_UNREC 2,114, 17 packets marked, 37 lost and one wrong and unmarked, on a standby 31 marked, 30 lost and one wrong and unmarked | `make test TESTS='top_pace_*'` |
 | Rebuild at four paths, parity at any index, one erased path per row (P-5) | merged rows unchanged | proved to depth 32 (a row in every cycle) and 13 (free cadence); its concurrent form passes in both simulators | `make formal`, `make test TESTS='formal_sva_rebuild*'` |
 
 `doc/coverage.rst`, `doc/formal.rst`, `doc/mutants.rst` and
@@ -194,15 +195,16 @@ Each line is a test, target or feature that is not met yet, with its reason.
 - After a receive-only restart with 8 us of skew, alignment completes about
   five frames after the last lock, which the design review shows to be
   inherent (finding DR-10).
-- In fixed-latency mode the read pointer is paced by the most advanced
-  estimate over every locked path with a stored offset, so a single lost
-  path never stalls it. A path whose line delay falls at once by some
-  2,500 cycles (a probe cut a standby path's delay so) then delivers faster
-  than the others while it catches up, paces R ahead of the members and
-  pushes them out of the window, and packets are lost and marked. The
-  specification assumes every path of a direction runs at the same rate
-  over time, which such a step breaks, and release 1.0 behaves the same.
-  No test covers it.
+- A path whose line delivers faster than the others while it catches up
+  on a fall in its delay stops pacing the read pointer once its estimate
+  leads the other writing paths by the guard, but only when at least two
+  other paths are writing. In a link of two paths the two estimates do not
+  tell which path moved, and the one behind is most often a dark line that
+  is still locked, so R follows the more advanced one as before and the
+  latency moves with a path that runs ahead (`deskew_pace_two`, 200 words).
+  Paths that go dark together leave the one still writing pacing alone only
+  while the guard is at least the cadence jitter plus 5 words (deskew unit
+  document, "Leading paths").
 - The simulator sometimes restarts a run after an internal fault of its own
   and goes on. Once in about 300 top-level runs on a heavily loaded machine
   (`top_rsz_both_ends`) the restarted run hung until the test runner's time
