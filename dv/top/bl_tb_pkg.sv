@@ -126,13 +126,26 @@ package bl_tb_pkg;
     logic [7:0] removed;
   } auto_status_reg_t;
 
-  // AUTO_REPORT: the report received in 9:0, this end's own in 25:16
+  // AUTO_REPORT: the report received in 9:0, this end's own in 25:16, each
+  // with RDEF in the low byte, then RV, then RT
   typedef struct packed {
-    logic [5:0]        rsv26;
-    bl_pkg::report_t   tx;
-    logic [5:0]        rsv10;
-    bl_pkg::report_t   rx;
+    logic [5:0] rsv26;
+    logic       tx_rt;
+    logic       tx_rv;
+    logic [7:0] tx_rdef;
+    logic [5:0] rsv10;
+    logic       rx_rt;
+    logic       rx_rv;
+    logic [7:0] rx_rdef;
   } auto_report_reg_t;
+
+  function automatic bl_pkg::report_t auto_report_rx(auto_report_reg_t view);
+    return '{rv: view.rx_rv, rt: view.rx_rt, rdef: view.rx_rdef};
+  endfunction
+
+  function automatic bl_pkg::report_t auto_report_tx(auto_report_reg_t view);
+    return '{rv: view.tx_rv, rt: view.tx_rt, rdef: view.tx_rdef};
+  endfunction
 
   // Automatic counters in address order
   localparam int unsigned AUTO_COUNTERS = 6;

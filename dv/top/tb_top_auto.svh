@@ -38,7 +38,7 @@
     if ($value$plusargs("rate_num_ba=%d", rate)) u_line_ba.rate_num = rate;
     if ($value$plusargs("rate_den_ba=%d", rate)) u_line_ba.rate_den = rate;
 
-    if (name_has(name, "parity") || name == "top_auto_short_outage" || NUM_PATHS == 2 && name_has(name, "2p")) begin
+    if (name inside {"top_auto_parity_min", "top_auto_parity_fixed", "top_auto_short_outage", "top_auto_2p"}) begin
       parity_path = NUM_PATHS == 2 ? 1 : $urandom_range(0, NUM_PATHS - 1);
       members = ALL_PATHS & ~(8'd1 << parity_path);
     end

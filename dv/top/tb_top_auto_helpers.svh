@@ -211,10 +211,10 @@
     auto_report_reg_t view;
     reg_read(side, REG_AUTO_REPORT, data);
     view = data;
-    if (view.rx !== auto_last_report[side] && view.rx !== auto_prev_report[side])
-      fail($sformatf("%s: %s: AUTO_REPORT %h, the last reports handed on were %h and %h", side_name(side), what, data,
-                     auto_last_report[side], auto_prev_report[side]));
-    if (view.tx.rv !== 1'b1 || view.tx.rdef !== own_rdef)
+    if (auto_report_rx(view) !== auto_last_report[side] && auto_report_rx(view) !== auto_prev_report[side])
+      fail($sformatf("%s: %s: AUTO_REPORT %h, the last reports handed on were %p and %p", side_name(side), what,
+                     data, auto_last_report[side], auto_prev_report[side]));
+    if (view.tx_rv !== 1'b1 || view.tx_rdef !== own_rdef)
       fail($sformatf("%s: %s: AUTO_REPORT %h, own report with RV and RDEF %h expected", side_name(side), what, data,
                      own_rdef));
     if (view.rsv10 !== '0 || view.rsv26 !== '0)
