@@ -9,7 +9,8 @@
   int unsigned auto_lead = 4;
   int unsigned auto_guard = 16;
   int unsigned auto_los_cycles = 256;
-  int unsigned auto_timeout_frames = 16;
+  // longer than the round trip of a message at 8 us of skew, some 16 frames
+  int unsigned auto_timeout_frames = 64;
   logic [7:0]  auto_gone;         // paths of A to B out of the test's clean checks
 
   function automatic bit is_auto_test(string name);
@@ -59,7 +60,6 @@
     if (DESKEW_WORDS <= 2 * 16) begin
       auto_guard = DESKEW_WORDS / 8;
       auto_los_cycles = 12;
-      auto_timeout_frames = 64;
       fork
         begin
           wait (rst_n_a === 1'b1);
@@ -88,10 +88,8 @@
     traffic(1'b1);
     jc_watch = 1'b1;
     wait_ramp_done();
-    if (auto_timeout_frames != 16) begin
-      reg_write(SIDE_A, REG_TX_RESIZE, 32'(auto_timeout_frames) | (32'(auto_lead) << 16));
-      reg_write(SIDE_B, REG_TX_RESIZE, 32'(auto_timeout_frames) | (32'(auto_lead) << 16));
-    end
+    reg_write(SIDE_A, REG_TX_RESIZE, 32'(auto_timeout_frames) | (32'(auto_lead) << 16));
+    reg_write(SIDE_B, REG_TX_RESIZE, 32'(auto_timeout_frames) | (32'(auto_lead) << 16));
     fork
       auto_set(SIDE_A, 1'b1, auto_holdoff, auto_slope);
       auto_set(SIDE_B, 1'b1, auto_holdoff, auto_slope);
@@ -157,7 +155,8 @@
     end
     wait_path_left(SIDE_A, p, 200 * frame_cycles + 4 * up_timeout, what, index, events_before);
     if (index < 0) begin
-      $display("model of A: %s", auto_model[SIDE_A].sprint());
+      auto_show(SIDE_A, what);
+      auto_show(SIDE_B, what);
       return;
     end
     left_at = u_mon_ab.member_events[index].cycle;

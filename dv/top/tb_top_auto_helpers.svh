@@ -25,6 +25,9 @@
   auto_target_t    auto_due_target[SIDES];
   longint unsigned auto_done_cycle[SIDES];
   longint unsigned auto_failed_cycle[SIDES][NUM_PATHS];
+  int              auto_open_txn[SIDES] = '{-1, -1};   // transaction of the model's open request, once sent
+  int unsigned     auto_msgs_seen[SIDES];
+  longint unsigned auto_ended_cycle[SIDES];
 
   initial begin
     for (int side = 0; side < SIDES; side++) begin
@@ -86,6 +89,7 @@
       t = model.decide();
     end
     if (t.kind == AUTO_TARGET_NONE) return;
+    auto_open_txn[side] = -1;
     auto_due_count[side]++;
     auto_due_cycle[side] = cycle;
     auto_due_target[side] = t;
@@ -125,15 +129,59 @@
     end
   endfunction
 
+  // The request channel of `side`: the first REQ or PREQ after the model's
+  // request became due carries its number, and an ABORT of that number
+  // ends it, NACKed when the far end answered NACK to it, else timed out
+  function automatic void auto_follow_messages(int side);
+    bl_tlm_auto model = auto_model[side];
+    int far = side == SIDE_A ? SIDE_B : SIDE_A;
+    while (auto_msgs_seen[side] < sent_msgs[side].size()) begin
+      msg_t req = sent_msgs[side][auto_msgs_seen[side]].req;
+      auto_msgs_seen[side]++;
+      if (!model.open) continue;
+      if (req.mtype inside {MSG_TYPE_REQ, 4'd6} && auto_open_txn[side] < 0) begin
+        auto_open_txn[side] = int'(req.txn);
+      end else if (req.mtype == MSG_TYPE_ABORT && int'(req.txn) == auto_open_txn[side]) begin
+        bit nacked = 0;
+        for (int i = 0; i < sent_msgs[far].size(); i++)
+          if (sent_msgs[far][i].rsp.mtype == MSG_TYPE_NACK && sent_msgs[far][i].rsp.txn == req.txn) nacked = 1;
+        model.ended(nacked ? bl_pkg::AUTO_NACKED : bl_pkg::AUTO_TIMEOUT);
+        auto_open_txn[side] = -1;
+        auto_ended_cycle[side] = cycle;
+        $display("cycle %0d: model of %s: request %0d ended %s: %s", cycle, side_name(side), req.txn,
+                 nacked ? "NACKED" : "TIMEOUT", model.sprint());
+      end
+    end
+  endfunction
+
   always @(posedge clk_a) begin
     auto_row0(SIDE_A, u_dut_a.aligned_valid, u_dut_a.aligned_word, u_dut_a.aligned_seq);
     auto_follow_line(SIDE_A);
+    auto_follow_messages(SIDE_A);
   end
 
   always @(posedge clk_b) begin
     auto_row0(SIDE_B, u_dut_b.aligned_valid, u_dut_b.aligned_word, u_dut_b.aligned_seq);
     auto_follow_line(SIDE_B);
+    auto_follow_messages(SIDE_B);
   end
+
+  // What the registers of `side` say, for the log of a failure
+  task automatic auto_show(int side, string what);
+    logic [31:0] data[4];
+    longint unsigned value[AUTO_COUNTERS];
+    reg_read(side, REG_AUTO_STATUS, data[0]);
+    reg_read(side, REG_RSZ_STATUS, data[1]);
+    reg_read(side, REG_RSZ_SLOTS, data[2]);
+    reg_read(side, REG_AUTO_REPORT, data[3]);
+    for (int i = 0; i < AUTO_COUNTERS; i++) read_counter(side, AUTO_COUNTER_ADDR[i], value[i]);
+    $display("cycle %0d: %s: %s: AUTO_STATUS %h RSZ_STATUS %h RSZ_SLOTS %h AUTO_REPORT %h, counters %p", cycle,
+             side_name(side), what, data[0], data[1], data[2], data[3], value);
+    $display("model of %s: %s", side_name(side), auto_model[side].sprint());
+    for (int i = sent_msgs[side].size() > 6 ? sent_msgs[side].size() - 6 : 0; i < sent_msgs[side].size(); i++)
+      $display("  %s frame %0d: request %h response %h", side_name(side), sent_msgs[side][i].seq,
+               sent_msgs[side][i].req, sent_msgs[side][i].rsp);
+  endtask
 
   // -----------------------------------------------------------------------
   // Registers
