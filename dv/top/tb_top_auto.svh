@@ -10,7 +10,7 @@
   int unsigned auto_guard = 16;
   int unsigned auto_los_cycles = 256;
   // longer than the round trip of a message at 8 us of skew, some 16 frames
-  int unsigned auto_timeout_frames = 64;
+  int unsigned auto_timeout_frames = 40;
   logic [7:0]  auto_gone;         // paths of A to B out of the test's clean checks
 
   function automatic bit is_auto_test(string name);
@@ -97,6 +97,10 @@
     auto_sync(SIDE_A);
     auto_sync(SIDE_B);
     run_packets(packets_per_phase / 4, 200 * packets_per_phase + 100000);
+
+    // an automatic request waits for the end of the hold-off after the
+    // transmit reset, twice the resize timeout and 16 frames
+    while (cycle < longint'(2 * auto_timeout_frames + 16 + 2) * frame_cycles) @(posedge clk_a);
     clear_counters();
     reg_write(SIDE_A, REG_IRQ_STATUS, 32'hFFFF_FFFF);
     reg_write(SIDE_B, REG_IRQ_STATUS, 32'hFFFF_FFFF);
