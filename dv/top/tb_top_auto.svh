@@ -16,7 +16,8 @@
   function automatic bit is_auto_test(string name);
     return name inside {"top_auto_parity_min", "top_auto_parity_fixed", "top_auto_noparity_min",
                         "top_auto_noparity_fixed", "top_auto_short_outage", "top_auto_dark_late_lock",
-                        "top_auto_far_rx_reset", "top_auto_window_min", "top_auto_half_slope", "top_auto_rates_slip",
+                        "top_auto_far_rx_reset", "top_auto_window_min", "top_auto_window_relock_min", "top_auto_half_slope",
+                        "top_auto_rates_slip",
                         "top_auto_1p", "top_auto_2p", "top_auto_4p", "top_auto_pnr", "top_auto_formal"};
   endfunction
 
@@ -52,7 +53,7 @@
 
     // A-3: the latest path of A to B 100 words inside the edge of the window,
     // the others spread below it
-    if (name == "top_auto_window_min") begin
+    if (name inside {"top_auto_window_min", "top_auto_window_relock_min"}) begin
       for (int p = 0; p < NUM_PATHS; p++)
         u_line_ab.delay_cycles[p] = 40 + (DESKEW_WORDS - 2 * auto_guard - 100) * p / (NUM_PATHS - 1);
     end
@@ -163,7 +164,8 @@
       auto_show(SIDE_B, what);
       return;
     end
-    left_at = u_mon_ab.member_events[index].cycle;
+    // E counts from A's own frame start of E
+    left_at = tx_start_cycle(SIDE_A, u_mon_ab.member_events[index].seq);
     reaction = left_at - failed_at;
 
     // the target and the time the model gives
@@ -476,25 +478,46 @@
 
   // A-3: minimum latency, the latest member of A to B pushed one word past
   // what the window can hold. It is alarmed and removed automatically, and
-  // the earliest member stays inside the window and a member.
-  task automatic test_auto_window();
+  // the earliest member stays inside the window and a member. The push is
+  // a pause of 101 cycles on the line, so the skew grows through the edge
+  // of the window while R runs, or with `relock` a loss of signal, after
+  // which the path locks again one word past the window.
+  task automatic test_auto_window(bit relock);
     int unsigned late = latest_path(u_line_ab.delay_cycles);
     int unsigned early = earliest_path(u_line_ab.delay_cycles);
     longint unsigned reaction;
     longint unsigned value;
     logic [31:0] status;
+    logic [31:0] skew;
+    int unsigned excess = 1;
+    int unsigned push;
+    void'($value$plusargs("window_excess=%d", excess));
     auto_warm_up();
     sb_ab.unprotect();
     reg_write(SIDE_B, REG_PATH_IRQ_STATUS0, 32'hFFFF_FFFF);
-    u_line_ab.delay_cycles[late] += 101;
-    $display("cycle %0d: path %0d of A to B %0d cycles later than path %0d, window %0d", cycle, late,
-             u_line_ab.delay_cycles[late] - u_line_ab.delay_cycles[early], early, DESKEW_WORDS - 2 * auto_guard);
+
+    // the push from the skew that B reads, so that the words of the paths'
+    // transmit phases count too
+    reg_read(SIDE_B, path_reg(late, PATH_SKEW), skew);
+    push = DESKEW_WORDS - 2 * auto_guard + excess - skew[15:0];
+    if (relock) begin
+      u_line_ab.los[late] = 1'b1;
+      wait_cycles(SIDE_A, 2 * frame_cycles);
+      u_line_ab.delay_cycles[late] += push;
+      u_line_ab.los[late] = 1'b0;
+    end else begin
+      u_line_ab.delay_cycles[late] += push;
+    end
+    $display("cycle %0d: path %0d of A to B pushed by %0d from a SKEW of %0d words, %0d past the window of %0d",
+             cycle, late, push, skew[15:0], excess, DESKEW_WORDS - 2 * auto_guard);
     auto_remove(late, 1'b0, $sformatf("path %0d past the window", late), reaction, 1'b0);
     read_counter(SIDE_B, path_reg(late, PATH_OUT_OF_RANGE), value);
     if (value == 0) fail($sformatf("B: path %0d left the window and OUT_OF_RANGE reads 0", late));
 
     // the late path stays a standby outside the window, nothing else moves
     wait_cycles(SIDE_A, 3 * auto_holdoff * frame_cycles);
+    show_path(late, "after the removal");
+    show_path(early, "after the removal");
     reg_read(SIDE_B, REG_RX_STATUS, status);
     $display("cycle %0d: B: RX_STATUS %h", cycle, status);
     if (!status[early] || !status[8+early] || !status[16+early])
@@ -641,7 +664,8 @@
       "top_auto_short_outage": test_auto_short_outage();
       "top_auto_dark_late_lock": test_auto_dark_late_lock();
       "top_auto_far_rx_reset": test_auto_far_rx_reset();
-      "top_auto_window_min": test_auto_window();
+      "top_auto_window_min": test_auto_window(1'b0);
+      "top_auto_window_relock_min": test_auto_window(1'b1);
       "top_auto_half_slope": test_auto_half_slope();
       "top_auto_rates_slip": test_auto_rates_slip();
       "top_auto_1p": test_auto_one_path();

@@ -16,6 +16,7 @@
   report_t         auto_last_report[SIDES];     // last report handed on with the flag high
   report_t         auto_prev_report[SIDES];     // the one before it
   longint unsigned auto_reports_low[SIDES];     // frames that left the deskew with no report
+  realtime         auto_tx_start[SIDES][int];   // frame start inside each end (word 0 into the FIFOs), by frame
   real             auto_latency[SIDES];         // far transmit frame start to this merge, cycles of A
   real             auto_latency_max[SIDES];
   int unsigned     auto_events_seen[SIDES];
@@ -47,13 +48,18 @@
     if (auto_have_seq[side] && seq == auto_last_seq[side]) return;
     auto_have_seq[side] = 1'b1;
     auto_last_seq[side] = seq;
+    // D is counted from the far end's own frame start, where its striping
+    // writes word 0 into the transmit FIFOs, and from the line where that
+    // is not seen
     if (side == SIDE_A) begin
       flag = u_mon_ba.rx_report_of(seq, report, path);
-      if (u_mon_ba.start_time.exists(int'(seq))) sent = u_mon_ba.start_time[int'(seq)];
+      if (auto_tx_start[SIDE_B].exists(int'(seq))) sent = auto_tx_start[SIDE_B][int'(seq)];
+      else if (u_mon_ba.start_time.exists(int'(seq))) sent = u_mon_ba.start_time[int'(seq)];
       else sent = -1.0;
     end else begin
       flag = u_mon_ab.rx_report_of(seq, report, path);
-      if (u_mon_ab.start_time.exists(int'(seq))) sent = u_mon_ab.start_time[int'(seq)];
+      if (auto_tx_start[SIDE_A].exists(int'(seq))) sent = auto_tx_start[SIDE_A][int'(seq)];
+      else if (u_mon_ab.start_time.exists(int'(seq))) sent = u_mon_ab.start_time[int'(seq)];
       else sent = -1.0;
     end
     if (sent >= 0.0) begin
@@ -153,6 +159,24 @@
       end
     end
   endfunction
+
+  function automatic void note_tx_start(int side, logic start, logic [15:0] seq);
+    if (start !== 1'b1) return;
+    auto_tx_start[side][int'(seq)] = $realtime;
+    if (auto_tx_start[side].exists(int'(16'(seq - 16'd256)))) auto_tx_start[side].delete(int'(16'(seq - 16'd256)));
+  endfunction
+
+  // Cycle of A at which `side` started frame `seq` inside, or its start on
+  // the line when that was not seen
+  function automatic longint unsigned tx_start_cycle(int side, logic [15:0] seq);
+    if (auto_tx_start[side].exists(int'(seq))) return longint'(auto_tx_start[side][int'(seq)] / period_a);
+    return side == SIDE_A ? u_mon_ab.start_cycle[int'(seq)] : u_mon_ba.start_cycle[int'(seq)];
+  endfunction
+
+`ifndef BL_GATE_LEVEL
+  always @(posedge clk_a) note_tx_start(SIDE_A, u_dut_a.u_gmp_ctl.i_frame_start, u_dut_a.u_gmp_ctl.i_frame_seq);
+  always @(posedge clk_b) note_tx_start(SIDE_B, u_dut_b.u_gmp_ctl.i_frame_start, u_dut_b.u_gmp_ctl.i_frame_seq);
+`endif
 
   always @(posedge clk_a) begin
     auto_row0(SIDE_A, u_dut_a.aligned_valid, u_dut_a.aligned_word, u_dut_a.aligned_seq);
