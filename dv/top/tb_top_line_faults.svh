@@ -54,7 +54,7 @@
   always @(posedge clk_b) begin
     if (slip_capture && slip_path >= 0 && rx_valid[SIDE_B][slip_path] === 1'b1) begin
       automatic logic [127:0] word = rx_data[SIDE_B][slip_path];
-      if (is_candidate(word) && word[79:72] == 8'(slip_path)) slip_arrival[int'(word[95:80])] = cycle;
+      if (is_candidate(word) && word[74:72] == 3'(slip_path)) slip_arrival[int'(word[95:80])] = cycle;
     end
   end
 
