@@ -236,6 +236,26 @@
   endfunction
 
   // Requests that A opened, each counted once however many frames carry it
+  // The request at `first` is replaced by one with `arg`: only its own REQ
+  // and ABORT copies come between. The ABORT can miss every frame, since
+  // the new request starts at once.
+  function automatic int expect_replaced(int first, string what, logic [15:0] arg);
+    logic [3:0] txn;
+    if (first < 0) return -1;
+    txn = sent_msgs[SIDE_A][first].req.txn;
+    for (int i = first; i < sent_msgs[SIDE_A].size(); i++) begin
+      msg_t now = sent_msgs[SIDE_A][i].req;
+      if (now.txn == txn && now.mtype inside {MSG_TYPE_REQ, MSG_TYPE_ABORT}) continue;
+      if (now.mtype != MSG_TYPE_REQ) begin
+        fail($sformatf("A: %s: type %0d number %0d follows REQ %0d", what, now.mtype, now.txn, txn));
+        return -1;
+      end
+      return expect_request(i, MSG_TYPE_REQ, arg, MSG_TYPE_SWITCH, what);
+    end
+    fail($sformatf("A: %s: nothing follows REQ %0d", what, txn));
+    return -1;
+  endfunction
+
   function automatic int unsigned requests_sent();
     int unsigned count = 0;
     for (int i = 0; i < sent_msgs[SIDE_A].size(); i++) begin
@@ -393,10 +413,12 @@
     logic [3:0] txn;
     logic [15:0] arg;
     int first;
-    int aborted;
     int index;
     shrink_start(8, 256);
-    set_resize_timeout(64);
+    // a longer timeout lengthens the hold-off after the reset, which must be
+    // over before the commit
+    set_resize_timeout(2 * SHRINK_TIMEOUT);
+    wait_until_seq(SIDE_A, 16'(4 * SHRINK_TIMEOUT + 17));
     u_line_ba.msg_hit_req = 1'b0;
     u_line_ba.msg_hit_rsp = 1'b1;
     u_line_ba.msg_hit_frames = 1000;
@@ -416,13 +438,10 @@
     expect_in_force(RESULT_DONE, 1'b1, kept, 8'h00, target << 8, "after the automatic shrink");
     expect_auto_fields(AUTO_DONE, PREEMPT_ABORTED, 1'b1, 8'd1 << p, 1'b0, target, 1'b0, "after the automatic shrink");
 
-    // REQ of software's target, its ABORT, then the automatic REQ
+    // REQ of software's target, then the automatic REQ
     first = find_request(0, MSG_TYPE_REQ, txn, arg);
     if (first < 0 || arg !== {8'(slots - 8), members}) fail($sformatf("A: software REQ %h not on the line", arg));
-    aborted = first_after(SIDE_A, first, MSG_TYPE_ABORT);
-    if (aborted < 0 || sent_msgs[SIDE_A][aborted].req.txn !== txn)
-      fail($sformatf("A: the preempted request %0d was not aborted on the line", txn));
-    else void'(expect_request(aborted, MSG_TYPE_REQ, {8'(target), kept}, MSG_TYPE_SWITCH, "automatic request"));
+    void'(expect_replaced(first, "automatic request", {8'(target), kept}));
     expect_auto_counts(1, 0, 0, 0, 0, 1, "preempted software request");
     expect_shrink_rsz(0, 1, 0, 0, 0, "preempted software request");
     expect_shrink_irq((32'd1 << IRQ_AUTO_DONE) | (32'd1 << IRQ_RSZ_PREEMPTED) | IRQ_RSZ_DONE,
@@ -473,11 +492,9 @@
                        "after the automatic shrink");
     first = find_request(0, MSG_TYPE_REQ, txn, arg);
     if (arg !== {8'(target), kept}) begin
-      // a REQ without the second member must be aborted before the one with both
-      if (!preempted || first < 0 || first_after(SIDE_A, first, MSG_TYPE_ABORT) < 0)
-        fail($sformatf("A: REQ %h on the line before the one that removes both", arg));
-      else void'(expect_request(first_after(SIDE_A, first, MSG_TYPE_ABORT), MSG_TYPE_REQ, {8'(target), kept},
-                                MSG_TYPE_SWITCH, "request removing both"));
+      // a REQ without the second member is replaced by the one with both
+      if (!preempted) fail($sformatf("A: REQ %h on the line before the one that removes both", arg));
+      else void'(expect_replaced(first, "request removing both", {8'(target), kept}));
     end else begin
       void'(expect_request(first, MSG_TYPE_REQ, {8'(target), kept}, MSG_TYPE_SWITCH, "request removing both"));
     end
@@ -564,6 +581,7 @@
     reg_write(SIDE_A, REG_TX_CONT, {data[31:7], 7'(resized)});
     reg_write(SIDE_A, REG_CMD, 32'd1 << CMD_COMMIT);
     $display("cycle %0d: A commits %0d slots, TX_PATHS untouched", cycle, resized);
+    wait_cycles(SIDE_A, 8);
     wait_resize(SIDE_A, 60 * frame_cycles, resized, kept1, "slot resize after the shrink");
     void'(expect_request(first, MSG_TYPE_REQ, {8'(resized), kept1}, MSG_TYPE_SWITCH, "slot resize after the shrink"));
 
@@ -572,6 +590,7 @@
     reg_write(SIDE_A, REG_TX_PATHS, paths_now);
     wait_states = u_apb_a.last_wait_states;
     done_seen = shrink_done_at.size();
+    hurt_direction(SIDE_A);
     fail_paths(8'd1 << p2, "second member lost");
     found = 1'b0;
     for (int waited = 0; waited < 100 * frame_cycles && !found; waited++) begin
@@ -763,7 +782,7 @@
     wait_side_frames(SIDE_A, 3 * shrink_holdoff);
     expect_untouched(members, field, slots, 1'b1, "every data member lost");
     reg_read(SIDE_A, REG_AUTO_REPORT, report);
-    if (report.rx.rdef !== members || report.rx.rv !== 1'b1)
+    if (report.rx_rdef !== members || report.rx_rv !== 1'b1)
       fail($sformatf("A: AUTO_REPORT %h, RDEF %b with RV expected", report, members));
     if (auto_model[SIDE_A].set_asides == 0) fail("the model set no report aside");
     expect_shrink_irq(32'd1 << IRQ_AUTO_ALL_FAILED, "every data member lost");
@@ -773,14 +792,14 @@
     wait_side_frames(SIDE_A, 3 * shrink_holdoff);
     expect_untouched(members, field, slots, 1'b1, "A to B dark");
     reg_read(SIDE_A, REG_AUTO_REPORT, report);
-    if (report.rx.rv !== 1'b0) fail($sformatf("A: AUTO_REPORT %h with B's receiver dark", report));
+    if (report.rx_rv !== 1'b0) fail($sformatf("A: AUTO_REPORT %h with B's receiver dark", report));
 
     darken(SIDE_A, 1'b0);
     heal_paths(members);
     wait_side_frames(SIDE_A, 2 * shrink_holdoff);
     expect_untouched(members, field, slots, 1'b0, "A to B back");
     reg_read(SIDE_A, REG_AUTO_REPORT, report);
-    if (report.rx.rdef !== 8'h00 || report.rx.rv !== 1'b1)
+    if (report.rx_rdef !== 8'h00 || report.rx_rv !== 1'b1)
       fail($sformatf("A: AUTO_REPORT %h, an empty report with RV expected", report));
     final_phase("every data member lost");
   endtask
@@ -799,7 +818,7 @@
     wait_side_frames(SIDE_A, 3 * shrink_holdoff);
     expect_untouched(members, field, slots, 1'b1, "last data member lost");
     reg_read(SIDE_A, REG_AUTO_REPORT, report);
-    if (report.rx.rdef !== 8'd1 << p || report.rx.rv !== 1'b1)
+    if (report.rx_rdef !== 8'd1 << p || report.rx_rv !== 1'b1)
       fail($sformatf("A: AUTO_REPORT %h, RDEF %b with RV expected", report, 8'd1 << p));
     read_counter(SIDE_B, path_reg(p, PATH_REBUILT), rebuilt);
     if (rebuilt == 0) fail($sformatf("B: no word of path %0d was rebuilt", p));
@@ -878,13 +897,11 @@
 
     // each end's own report names the dark path that it receives
     reg_read(SIDE_A, REG_AUTO_REPORT, report);
-    if (report.tx !== report_t'{rv: 1'b1, rt: report.tx.rt, rdef: 8'h01} || report.rx.rdef !== 8'd1 << p ||
-        report.rx.rv !== 1'b1)
+    if (report.tx_rv !== 1'b1 || report.tx_rdef !== 8'h01 || report.rx_rdef !== 8'd1 << p || report.rx_rv !== 1'b1)
       fail($sformatf("A: AUTO_REPORT %h, own RDEF 01 and received RDEF %b expected, both with RV", report,
                      8'd1 << p));
     reg_read(SIDE_B, REG_AUTO_REPORT, report);
-    if (report.tx !== report_t'{rv: 1'b1, rt: report.tx.rt, rdef: 8'd1 << p} || report.rx.rdef !== 8'h01 ||
-        report.rx.rv !== 1'b1)
+    if (report.tx_rv !== 1'b1 || report.tx_rdef !== 8'd1 << p || report.rx_rdef !== 8'h01 || report.rx_rv !== 1'b1)
       fail($sformatf("B: AUTO_REPORT %h, own RDEF %b and received RDEF 01 expected, both with RV", report,
                      8'd1 << p));
     heal_path(SIDE_B, 0);
@@ -924,7 +941,7 @@
     wait_side_frames(SIDE_A, 8);
     expect_untouched(members, 8'h00, slots, 1'b0, "reports with a bad ID CRC");
     reg_read(SIDE_A, REG_AUTO_REPORT, report);
-    if (report.rx.rdef !== 8'h00) fail($sformatf("A: AUTO_REPORT %h after the bad reports", report));
+    if (report.rx_rdef !== 8'h00) fail($sformatf("A: AUTO_REPORT %h after the bad reports", report));
     for (int q = 0; q < NUM_PATHS; q++) begin
       read_counter(SIDE_A, path_reg(q, PATH_ALIGN_ERR), value);
       align_err += value;
@@ -1089,6 +1106,7 @@
     expect_in_force(RESULT_DONE, 1'b1, kept1, 8'h00, target1 << 8, "after the automatic shrink");
     expect_auto_fields(AUTO_DONE, PREEMPT_NONE, 1'b0, 8'd1 << p1, 1'b0, target1, 1'b0, "after the automatic shrink");
 
+    hurt_direction(SIDE_A);
     fail_paths(8'd1 << p2, "second member lost with AUTO_EN cleared");
     wait_side_frames(SIDE_A, 3 * shrink_holdoff);
     if (requests_sent() != 1) fail($sformatf("A: %0d requests, 1 expected with AUTO_EN cleared", requests_sent()));
@@ -1153,7 +1171,8 @@
         reg_read(SIDE_A, REG_AUTO_REPORT, report);
         if (status.open !== 1'b1 || status.due !== 1'b1)
           fail($sformatf("A: AUTO_STATUS %h, the open request ended at the receive reset", status));
-        if (report.tx !== '0) fail($sformatf("A: AUTO_REPORT %h, own report not cleared by the receive reset", report));
+        if ({report.tx_rt, report.tx_rv, report.tx_rdef} !== '0)
+          fail($sformatf("A: AUTO_REPORT %h, own report not cleared by the receive reset", report));
       end else if (tx) begin
         reg_write(SIDE_B, REG_CMD, 32'd1 << CMD_COMMIT);
       end
