@@ -392,11 +392,12 @@ harness drives the merge's row inputs directly.
 ``formal/bl_fv_rebuild.sv`` is a miter. Two copies of ``bl_reasm`` take the
 same rows in the same cycles. The first sees every path valid in every row,
 and the second sees ``i_row_path_valid`` low for at most one path in a row.
-Their merged rows must be the same.
+Their merged rows must be the same. The failure reports play no part here:
+``i_aligned`` is tied high and the report outputs are left open.
 
 The harness writes the rows as a far end would. Row 0 of every path carries
-the FAS, the sequence number, the path's own MEMBER index, the ID CRC and the
-new copy of the next frame's JC, and row 1 carries the repeat copy of the
+the FAS, the sequence number, the path's own MEMBER index with an empty
+failure report, the ID CRC and the new copy of the next frame's JC, and row 1 carries the repeat copy of the
 frame's own JC, so both copies agree. Each payload row carries free words on
 the data members and on the paths outside the membership, and the parity path
 carries the XOR of the data members' words. The JC of each frame is free
