@@ -3,40 +3,60 @@
 -- Each end is a requester for its own transmit direction and a responder
 -- for the far end's requests. One frame carries one request-channel and one
 -- response-channel message, and a frame in flight can lose either message
--- (a corrupted copy fails its CRC and is dropped). Time is counted in
--- transmit frames. Both directions run the same protocol over the same
--- frames, but the invariants watch direction 0 (requester 0, responder 1)
--- only, so that the ghost variables exist once. The ends are symmetric, so
--- this loses nothing. Variables named g_* and fields named ghost_* only feed
--- the invariants.
+-- (a corrupted copy fails its CRC and is dropped). Every frame also carries
+-- the members and parity of the next frame, as the JC does, and the far end
+-- follows them. Time is counted in transmit frames. Both directions run the
+-- same protocol over the same frames, but the invariants watch direction 0
+-- (requester 0, responder 1) only, so that the ghost variables exist once.
+-- The ends are symmetric, so this loses nothing. Only the paths of end 0
+-- fail, and end 0 then shrinks its container by itself. Variables named g_*
+-- and fields named ghost_* only feed the invariants.
 
 const
+  NUM_PATHS   : 2;   -- paths per direction, the last one the parity path
+  AUTO        : 1;   -- 0 leaves out path failures and the automatic shrink
   SEQ_MOD     : 4;   -- transmit sequence numbers, more than LEAD + 1
-  TXN_MOD     : 4;   -- transaction numbers
+  TXN_MOD     : (AUTO = 1 ? 6 : 4);  -- transaction numbers
   LEAD        : 2;   -- SWITCH_LEAD in frames
   TIMEOUT     : 4;   -- requester frames in the REQ phase before it aborts, above the round trip
   RSP_TIMEOUT : TIMEOUT + LEAD + 1;  -- received frames without news before the responder gives up
   PIPE_DEPTH  : 1;   -- frames in flight per direction
-  RAMP_MAX    : 2;   -- longest ramp in frames between the configurations below
   SKEW        : 1;   -- frames one end may run ahead of the other
   END1_TXNS   : 2;   -- transactions end 1 may start (0 leaves direction 1 idle)
   TX_RESET    : 1;   -- 0 leaves out the transmit reset of end 0
   RX_RESET    : 1;   -- 0 leaves out the receive reset of end 1
+  PAR_PATH    : NUM_PATHS - 1;
+  SLOTS_PER_PATH : (NUM_PATHS = 2 ? 2 : 1);
+  MAX_SLOTS   : 3;
+  RAMP_MAX    : MAX_SLOTS - 1;  -- longest ramp in frames
+  SW_CFGS     : 5;   -- configurations that software commits
+  AUTO_HOLDOFF : 1;  -- reports received before a path can fail after the counts start over
   HOLD        : TIMEOUT + RSP_TIMEOUT;  -- frames after a transmit reset without handshakes
   BOUND       : TIMEOUT + 2 * LEAD + RAMP_MAX;
+  AUTO_BOUND  : BOUND + 1;  -- an automatic request also waits for its commit check
+  FAIL_BOUND  : LEAD + 1 + AUTO_BOUND;  -- an armed frame of the preempted request first
 
 type
   end_t   : 0..1;
   seq_t   : 0..SEQ_MOD - 1;
   txn_t   : 0..TXN_MOD - 1;
   gen_t   : 0..2;    -- ghost: 0 the current transaction of requester 0, 1 the one before, 2 older
-  path_t  : 0..1;
+  path_t  : 0..NUM_PATHS - 1;
+  sw_t    : 0..SW_CFGS - 1;
+  mask_t  : array [path_t] of boolean;
 
-  -- Five configurations at a slope of one slot per frame:
-  -- 0 = 1 slot on path 0, 1 = 3 slots on paths 0 and 1, 2 = 2 slots on path 1,
-  -- 3 = 1 slot on path 0 with parity on path 1, 4 = 2 slots on path 0 with
-  -- parity on path 1
-  cfg_t   : 0..4;
+  -- Data members, their slots, and parity on PAR_PATH
+  cfg_t : record
+    slots : 1..MAX_SLOTS;
+    mask  : mask_t;
+    par   : boolean;
+  end;
+
+  -- What the JC of a frame announces for the next frame
+  jc_t : record
+    mask : mask_t;
+    par  : boolean;
+  end;
 
   kind_t  : enum { M_NONE, M_REQ, M_PREQ, M_SWITCH, M_ABORT, M_ACK, M_NACK };
 
@@ -50,10 +70,13 @@ type
   end;
 
   frame_t : record
-    req        : msg_t;
-    rsp        : msg_t;
-    ghost_mark : boolean;    -- frame S of the watched transaction (from end 0)
-    ghost_seq  : seq_t;
+    req           : msg_t;
+    rsp           : msg_t;
+    cfg           : cfg_t;     -- configuration the frame is sent with
+    jc            : jc_t;
+    ghost_restart : boolean;   -- first frame after a transmit reset of end 0
+    ghost_mark    : boolean;   -- frame S of the watched transaction (from end 0)
+    ghost_seq     : seq_t;
   end;
 
   pipe_t : record
@@ -61,24 +84,33 @@ type
     slot  : array [0..PIPE_DEPTH - 1] of frame_t;
   end;
 
-  rq_phase_t : enum { RQ_IDLE, RQ_REQ, RQ_SWITCH, RQ_RAMP, RQ_REMOVE };
+  rq_phase_t : enum { RQ_IDLE, RQ_CHECK, RQ_REQ, RQ_SWITCH, RQ_RAMP, RQ_REMOVE };
+
+  -- Events of the automatic shrink that every run with failures must reach
+  event_t : enum { EV_PREEMPT_CHECK, EV_PREEMPT_REQ, EV_PREEMPT_SWITCH,
+                   EV_PREEMPT_RAMP, EV_PREEMPT_REMOVE, EV_PREEMPT_AUTO,
+                   EV_AUTO_DONE, EV_AUTO_TIMEOUT, EV_AUTO_PARITY, EV_NOT_SENT,
+                   EV_TWO_DATA, EV_PARITY_NEXT };
   last_t     : enum { L_NONE, L_SWITCH, L_ABORT };
 
   requester_t : record
-    phase  : rq_phase_t;
-    seq    : seq_t;      -- sequence number of the last frame started
-    cur    : cfg_t;      -- configuration agreed last
-    mask   : array [path_t] of boolean;  -- transmit members in force
-    par    : boolean;    -- parity on path 1 in force
-    slots  : 1..3;       -- container slots in force
-    txn    : txn_t;      -- current or last transaction
-    target : cfg_t;
-    s      : seq_t;      -- switch frame, kept for the idle repeat
-    e      : seq_t;      -- frame that removes paths after a ramp
-    timer  : 0..TIMEOUT;
-    ramp   : 0..RAMP_MAX;
-    last   : last_t;     -- what the request channel repeats when idle
-    hold   : 0..HOLD;    -- frames left before a handshake may start
+    phase   : rq_phase_t;
+    seq     : seq_t;      -- sequence number of the last frame started
+    cur     : cfg_t;      -- configuration agreed last
+    now     : cfg_t;      -- configuration in force
+    txn     : txn_t;      -- current or last transaction
+    target  : cfg_t;
+    s       : seq_t;      -- switch frame, kept for the idle repeat
+    e       : seq_t;      -- frame that removes paths after a ramp
+    timer   : 0..TIMEOUT;
+    ramp    : 0..RAMP_MAX;
+    last    : last_t;     -- what the request channel repeats when idle
+    hold    : 0..HOLD;    -- frames left before a handshake may start
+    auto    : boolean;    -- the open request is automatic
+    stop    : boolean;    -- preempted before S: S still comes, the ramp does not
+    checked : boolean;    -- a frame has started during the automatic commit check
+    failed  : mask_t;     -- paths in force whose hold-off has passed
+    reports : 0..AUTO_HOLDOFF;  -- reports taken since the counts started over
   end;
 
   outcome_t : enum { O_UNKNOWN, O_SWITCH, O_ABORT };
@@ -98,11 +130,14 @@ type
 var
   rq   : array [end_t] of requester_t;
   rs   : array [end_t] of responder_t;   -- rs[f] answers rq[1 - f]
+  rx   : array [end_t] of jc_t;          -- rx[f]: members and parity that end f receives
   pipe : array [end_t] of pipe_t;        -- pipe[e] carries the frames of end e
 
   -- ghost state of direction 0
   g_epoch     : 0..1;         -- transmit resets of end 0
-  g_age       : 0..BOUND;     -- frames since the transaction of requester 0 was committed
+  g_restart   : boolean;      -- the next frame of end 0 is the first after its reset
+  g_age       : 0..AUTO_BOUND; -- frames since the open request of requester 0 started
+  g_fail_age  : 0..FAIL_BOUND; -- frames since the last failure joined, while one is in force
   g_rs_gen    : gen_t;        -- transaction answered by responder 1
   g_rs_resets : 0..1;         -- receive resets of end 1
   g_rsreset   : boolean;      -- receive reset of end 1 since the last commit at end 0
@@ -112,27 +147,60 @@ var
   g_end1_txns : 0..END1_TXNS; -- transactions started by end 1
 
 -- Configuration table
-function has_path(c : cfg_t; p : path_t) : boolean;
+function make_cfg(slots : 1..MAX_SLOTS; m0 : boolean; m1 : boolean; m2 : boolean;
+                  par : boolean) : cfg_t;
+var c : cfg_t;
 begin
-  switch c
-  case 1: return true;
-  case 2: return p = 1;
-  else    return p = 0;
-  endswitch;
+  c.slots := slots;
+  for p : path_t do
+    c.mask[p] := (p = 0 ? m0 : (p = 1 ? m1 : m2));
+  endfor;
+  c.par := par;
+  return c;
 end;
 
-function slots_of(c : cfg_t) : 1..3;
+-- Two paths at two slots each: 0 = 1 slot on path 0, 1 = 3 slots on paths
+-- 0 and 1, 2 = 2 slots on path 1, 3 = 1 slot on path 0 with parity on path
+-- 1, 4 = 2 slots on path 0 with parity on path 1.
+-- Three paths at one slot each: 0 = 2 slots on paths 0 and 1 with parity
+-- on path 2, 1 = the same without parity, 2 = 1 slot on paths 0 and 1 with
+-- parity, 3 = 1 slot on path 0 with parity, 4 = 3 slots on all three paths.
+function sw_cfg(i : sw_t) : cfg_t;
 begin
-  switch c
-  case 0, 3: return 1;
-  case 1:    return 3;
-  else       return 2;
-  endswitch;
+  if NUM_PATHS = 2 then
+    switch i
+    case 0: return make_cfg(1, true, false, false, false);
+    case 1: return make_cfg(3, true, true, false, false);
+    case 2: return make_cfg(2, false, true, false, false);
+    case 3: return make_cfg(1, true, false, false, true);
+    else    return make_cfg(2, true, false, false, true);
+    endswitch;
+  else
+    switch i
+    case 0: return make_cfg(2, true, true, false, true);
+    case 1: return make_cfg(2, true, true, false, false);
+    case 2: return make_cfg(1, true, true, false, true);
+    case 3: return make_cfg(1, true, false, false, true);
+    else    return make_cfg(3, true, true, true, false);
+    endswitch;
+  endif;
 end;
 
-function has_parity(c : cfg_t) : boolean;
+function data_count(m : mask_t) : 0..NUM_PATHS;
+var n : 0..NUM_PATHS;
 begin
-  return c >= 3;
+  n := 0;
+  for p : path_t do
+    if m[p] then
+      n := n + 1;
+    endif;
+  endfor;
+  return n;
+end;
+
+function in_force(c : cfg_t; p : path_t) : boolean;
+begin
+  return c.mask[p] | (c.par & p = PAR_PATH);
 end;
 
 -- The commit checks refuse a parity change together with a change of the
@@ -140,23 +208,21 @@ end;
 function commit_legal(a : cfg_t; b : cfg_t) : boolean;
 begin
   return a != b &
-         (has_parity(a) = has_parity(b) |
-          (slots_of(a) = slots_of(b) &
-           forall p : path_t do has_path(a, p) = has_path(b, p) end));
+         (a.par = b.par | (a.slots = b.slots & a.mask = b.mask));
 end;
 
 function ramp_frames(a : cfg_t; b : cfg_t) : 0..RAMP_MAX;
 begin
-  if slots_of(a) > slots_of(b) then
-    return slots_of(a) - slots_of(b);
+  if a.slots > b.slots then
+    return a.slots - b.slots;
   else
-    return slots_of(b) - slots_of(a);
+    return b.slots - a.slots;
   endif;
 end;
 
 function removes_path(a : cfg_t; b : cfg_t) : boolean;
 begin
-  return exists p : path_t do has_path(a, p) & !has_path(b, p) end;
+  return exists p : path_t do a.mask[p] & !b.mask[p] end;
 end;
 
 function seq_add(a : seq_t; n : 0..SEQ_MOD) : seq_t;
@@ -216,7 +282,7 @@ end;
 -- The open request changes the parity alone
 function rq_preq(e : end_t) : boolean;
 begin
-  return has_parity(rq[e].cur) != has_parity(rq[e].target);
+  return rq[e].cur.par != rq[e].target.par;
 end;
 
 -- Messages as sent
@@ -274,35 +340,167 @@ begin
   return m;
 end;
 
--- Requester helpers
-function mask_is(e : end_t; c : cfg_t) : boolean;
+-- Members and parity at the next frame start, as the JC announces them
+function planned_jc(e : end_t) : jc_t;
+var j : jc_t;
 begin
-  return forall p : path_t do rq[e].mask[p] = has_path(c, p) end;
+  j.mask := rq[e].now.mask;
+  j.par := rq[e].now.par;
+  if rq[e].phase = RQ_SWITCH & seq_add(rq[e].seq, 1) = rq[e].s then
+    for p : path_t do
+      if ramp_frames(rq[e].cur, rq[e].target) = 0 then
+        j.mask[p] := rq[e].target.mask[p];
+      else
+        j.mask[p] := rq[e].now.mask[p] | rq[e].target.mask[p];
+      endif;
+    endfor;
+    j.par := rq[e].target.par;
+  elsif rq[e].phase = RQ_REMOVE & seq_add(rq[e].seq, 1) = rq[e].e then
+    j.mask := rq[e].target.mask;
+  endif;
+  return j;
 end;
 
-procedure rq_step_slots(e : end_t);
+-- Events are covered once per statement, so each has one
+procedure seen(v : event_t);
 begin
-  if rq[e].slots < slots_of(rq[e].target) then
-    rq[e].slots := rq[e].slots + 1;
-  elsif rq[e].slots > slots_of(rq[e].target) then
-    rq[e].slots := rq[e].slots - 1;
+  switch v
+  case EV_PREEMPT_CHECK:  cover "failure during the automatic check" true;
+  case EV_PREEMPT_REQ:    cover "failure aborts a request before S" true;
+  case EV_PREEMPT_SWITCH: cover "failure after S was named, before S" true;
+  case EV_PREEMPT_RAMP:   cover "failure stops a ramp" true;
+  case EV_PREEMPT_REMOVE: cover "failure waits for an armed removal" true;
+  case EV_PREEMPT_AUTO:   cover "failure preempts an automatic request" true;
+  case EV_AUTO_DONE:      cover "automatic request done" true;
+  case EV_AUTO_TIMEOUT:   cover "automatic request timed out" true;
+  case EV_AUTO_PARITY:    cover "automatic parity removal" true;
+  case EV_NOT_SENT:       cover "target without a data member not sent" true;
+  case EV_TWO_DATA:       cover "two data members removed together" true;
+  case EV_PARITY_NEXT:    cover "parity removal after the data members" true;
+  endswitch;
+end;
+
+-- Decision of the automatic shrink
+function wants(e : end_t) : boolean;
+begin
+  return exists p : path_t do rq[e].failed[p] end;
+end;
+
+function failed_data(e : end_t) : boolean;
+begin
+  return exists p : path_t do rq[e].now.mask[p] & rq[e].failed[p] end;
+end;
+
+-- A target keeps at least one data member, else it is not sent. Failed
+-- data members go before a failed parity path.
+function auto_sendable(e : end_t) : boolean;
+begin
+  if failed_data(e) then
+    return exists p : path_t do rq[e].now.mask[p] & !rq[e].failed[p] end;
+  else
+    return rq[e].now.par & rq[e].failed[PAR_PATH];
   endif;
 end;
 
+function auto_target(e : end_t) : cfg_t;
+var t : cfg_t;
+begin
+  t := rq[e].now;
+  if failed_data(e) then
+    for p : path_t do
+      if rq[e].failed[p] then
+        t.mask[p] := false;
+      endif;
+    endfor;
+    if SLOTS_PER_PATH * data_count(t.mask) < t.slots then
+      t.slots := SLOTS_PER_PATH * data_count(t.mask);
+    endif;
+  else
+    t.par := false;
+  endif;
+  return t;
+end;
+
+procedure restart_counts(e : end_t);
+begin
+  for p : path_t do
+    rq[e].failed[p] := false;
+  endfor;
+  rq[e].reports := 0;
+  if e = 0 then
+    undefine g_fail_age;
+  endif;
+end;
+
+-- A path that has left the configuration in force is no longer acted on
+procedure forget_left(e : end_t);
+begin
+  for p : path_t do
+    if !in_force(rq[e].now, p) then
+      rq[e].failed[p] := false;
+    endif;
+  endfor;
+  if e = 0 & !wants(e) then
+    undefine g_fail_age;
+  endif;
+end;
+
+-- The automatic request starts as soon as the requester is free
+procedure auto_start(e : end_t);
+begin
+  if rq[e].phase = RQ_IDLE & rq[e].hold = 0 & wants(e) then
+    rq[e].phase := RQ_CHECK;
+    rq[e].auto := true;
+    rq[e].checked := false;
+    if e = 0 then
+      g_age := 0;
+    endif;
+  endif;
+end;
+
+-- Requester helpers
+procedure rq_step_slots(e : end_t);
+begin
+  if rq[e].now.slots < rq[e].target.slots then
+    rq[e].now.slots := rq[e].now.slots + 1;
+  elsif rq[e].now.slots > rq[e].target.slots then
+    rq[e].now.slots := rq[e].now.slots - 1;
+  endif;
+end;
+
+procedure open_request(e : end_t; t : cfg_t);
+begin
+  rq[e].phase := RQ_REQ;
+  rq[e].txn := (rq[e].txn + 1) % TXN_MOD;
+  rq[e].target := t;
+  rq[e].timer := 0;
+  undefine rq[e].s;
+  undefine rq[e].checked;
+  if e = 0 then
+    age_direction0();
+    g_rsreset := false;
+  else
+    g_end1_txns := g_end1_txns + 1;
+  endif;
+end;
+
+-- The open reconfiguration ends with what is in force agreed; an abort
+-- must find it unchanged
 procedure rq_finish(e : end_t; how : last_t);
 begin
   if how = L_SWITCH then
-    rq[e].cur := rq[e].target;
+    rq[e].cur := rq[e].now;
   endif;
-  assert mask_is(e, rq[e].cur) & rq[e].slots = slots_of(rq[e].cur) &
-         rq[e].par = has_parity(rq[e].cur)
-    "transaction ends off the agreed configuration";
+  assert rq[e].now = rq[e].cur "transaction ends off the agreed configuration";
   rq[e].phase := RQ_IDLE;
   rq[e].last := how;
   undefine rq[e].target;
   undefine rq[e].e;
   undefine rq[e].timer;
   undefine rq[e].ramp;
+  undefine rq[e].auto;
+  undefine rq[e].checked;
+  undefine rq[e].stop;
   if how = L_ABORT then
     undefine rq[e].s;
   endif;
@@ -311,35 +509,99 @@ begin
   endif;
 end;
 
+-- A request ends by its own outcome. A NACK or timeout of an automatic one
+-- starts every count over, and a failed parity path that waited for the
+-- data members is asked for next.
+procedure rq_close(e : end_t; how : last_t);
+var was_auto : boolean;
+begin
+  was_auto := rq[e].auto;
+  if how = L_SWITCH then
+    assert rq[e].now = rq[e].target "change ends off its target";
+  endif;
+  rq_finish(e, how);
+  if was_auto & how = L_ABORT then
+    seen(EV_AUTO_TIMEOUT);
+    restart_counts(e);
+  elsif was_auto then
+    seen(EV_AUTO_DONE);
+    if rq[e].now.par & rq[e].failed[PAR_PATH] then
+      seen(EV_PARITY_NEXT);
+    endif;
+    if e = 0 & wants(e) then
+      g_fail_age := 0;
+    endif;
+  endif;
+  auto_start(e);
+end;
+
+-- A newly failed path preempts the open reconfiguration
+procedure preempt(e : end_t);
+begin
+  if rq[e].phase != RQ_IDLE & rq[e].phase != RQ_CHECK & rq[e].auto then
+    seen(EV_PREEMPT_AUTO);
+  endif;
+  switch rq[e].phase
+  case RQ_IDLE:
+    auto_start(e);
+  case RQ_CHECK:
+    -- the target is taken when the check ends, with every failed path
+    seen(EV_PREEMPT_CHECK);
+  case RQ_REQ:
+    seen(EV_PREEMPT_REQ);
+    rq_finish(e, L_ABORT);
+    auto_start(e);
+  case RQ_SWITCH:
+    -- JC(S) may already carry the members and parity of S
+    seen(EV_PREEMPT_SWITCH);
+    rq[e].stop := true;
+  case RQ_RAMP:
+    seen(EV_PREEMPT_RAMP);
+    rq_finish(e, L_SWITCH);
+    auto_start(e);
+  case RQ_REMOVE:
+    -- the armed removal completes first
+    seen(EV_PREEMPT_REMOVE);
+  endswitch;
+end;
+
 -- After the ramp: remove paths at a frame armed LEAD frames ahead, or finish
 procedure rq_after_ramp(e : end_t);
 begin
-  if !mask_is(e, rq[e].target) then
+  if rq[e].now.mask != rq[e].target.mask then
     rq[e].e := seq_add(rq[e].seq, LEAD + 1);
     rq[e].phase := RQ_REMOVE;
   else
-    rq_finish(e, L_SWITCH);
+    rq_close(e, L_SWITCH);
   endif;
 end;
 
 -- Requester at one transmit frame start; returns true when this frame is S
 function rq_frame(e : end_t) : boolean;
 var at_s : boolean;
+var free : boolean;
 begin
   at_s := false;
+  free := rq[e].hold = 0;
   rq[e].seq := seq_add(rq[e].seq, 1);
   if rq[e].hold > 0 then
     rq[e].hold := rq[e].hold - 1;
   endif;
   if e = 0 & rq[e].phase != RQ_IDLE then
-    assert g_age < BOUND "transaction exceeds its bound";
+    assert g_age < (rq[e].auto ? AUTO_BOUND : BOUND) "transaction exceeds its bound";
     g_age := g_age + 1;
   endif;
+  if e = 0 & wants(e) & free then
+    assert g_fail_age < FAIL_BOUND "failed path stays beyond its bound";
+    g_fail_age := g_fail_age + 1;
+  endif;
   switch rq[e].phase
+  case RQ_CHECK:
+    rq[e].checked := true;
   case RQ_REQ:
     rq[e].timer := rq[e].timer + 1;
     if rq[e].timer = TIMEOUT then
-      rq_finish(e, L_ABORT);
+      rq_close(e, L_ABORT);
     endif;
   case RQ_SWITCH:
     if rq[e].seq = rq[e].s then
@@ -349,20 +611,27 @@ begin
       -- unless there is no ramp
       for p : path_t do
         if rq[e].ramp = 0 then
-          rq[e].mask[p] := has_path(rq[e].target, p);
-        elsif has_path(rq[e].target, p) then
-          rq[e].mask[p] := true;
+          rq[e].now.mask[p] := rq[e].target.mask[p];
+        elsif rq[e].target.mask[p] then
+          rq[e].now.mask[p] := true;
         endif;
       endfor;
-      rq[e].par := has_parity(rq[e].target);
-      if rq[e].ramp > 0 then
-        rq_step_slots(e);
-        rq[e].ramp := rq[e].ramp - 1;
-      endif;
-      if rq[e].ramp > 0 then
-        rq[e].phase := RQ_RAMP;
+      rq[e].now.par := rq[e].target.par;
+      forget_left(e);
+      if rq[e].stop & rq[e].ramp > 0 then
+        -- preempted: no step, and the paths to be removed stay
+        rq_finish(e, L_SWITCH);
       else
-        rq_after_ramp(e);
+        undefine rq[e].stop;
+        if rq[e].ramp > 0 then
+          rq_step_slots(e);
+          rq[e].ramp := rq[e].ramp - 1;
+        endif;
+        if rq[e].ramp > 0 then
+          rq[e].phase := RQ_RAMP;
+        else
+          rq_after_ramp(e);
+        endif;
       endif;
     endif;
   case RQ_RAMP:
@@ -373,13 +642,13 @@ begin
     endif;
   case RQ_REMOVE:
     if rq[e].seq = rq[e].e then
-      for p : path_t do
-        rq[e].mask[p] := has_path(rq[e].target, p);
-      endfor;
-      rq_finish(e, L_SWITCH);
+      rq[e].now.mask := rq[e].target.mask;
+      forget_left(e);
+      rq_close(e, L_SWITCH);
     endif;
   else
   endswitch;
+  auto_start(e);
   return at_s;
 end;
 
@@ -399,19 +668,20 @@ begin
         endif;
         rq[e].s := seq_add(rq[e].seq, LEAD + 1);
         undefine rq[e].timer;
+        rq[e].stop := false;
         rq[e].phase := RQ_SWITCH;
       endif;
       -- else an answer to an earlier transaction: ignored
-    elsif rq[e].phase != RQ_IDLE then
+    elsif rq[e].phase != RQ_IDLE & rq[e].phase != RQ_CHECK then
       assert m.txn = rq[e].txn "ACK of another transaction after the switch was named";
     endif;
-    -- idle: a late or repeated answer, ignored
+    -- idle or checking: a late or repeated answer, ignored
   case M_NACK:
     if rq[e].phase = RQ_REQ then
       if m.txn = rq[e].txn then
-        rq_finish(e, L_ABORT);
+        rq_close(e, L_ABORT);
       endif;
-    elsif rq[e].phase != RQ_IDLE & m.txn = rq[e].txn then
+    elsif rq[e].phase != RQ_IDLE & rq[e].phase != RQ_CHECK & m.txn = rq[e].txn then
       -- the first answer decides; a different later one comes only from a
       -- responder that lost its record in a receive reset
       assert !no_resets(e) "NACK after the switch was named";
@@ -448,17 +718,24 @@ begin
   undefine rs[f].ack;
 end;
 
--- The paths of the target are locked and in the window, or not: the choice
--- is free, so path state needs no variables of its own. A parity removal is
--- not judged.
+-- Only the paths that a request adds to the members and parity received are
+-- judged, and whether they are locked and in the window is a free choice, so
+-- path state needs no variables of its own. A request that adds nothing is
+-- answered ACK.
 procedure rs_new(f : end_t; m : msg_t; ready : boolean);
+var adds : boolean;
 begin
+  assert !(m.target.par & m.target.mask[PAR_PATH]) &
+         !(m.kind = M_REQ & rx[f].par & m.target.mask[PAR_PATH])
+    "request with the parity path as a data member";
+  adds := (exists p : path_t do m.target.mask[p] & !rx[f].mask[p] end) |
+          (m.target.par & !rx[f].par);
   rs[f].open := true;
   rs[f].have := true;
   rs[f].txn := m.txn;
   rs[f].target := m.target;
   rs[f].preq := m.kind = M_PREQ;
-  rs[f].ack := ready | (m.kind = M_PREQ & !has_parity(m.target));
+  rs[f].ack := ready | !adds;
   rs[f].outcome := O_UNKNOWN;
   undefine rs[f].s;
   rs[f].timer := 0;
@@ -539,28 +816,46 @@ begin
   endif;
 end;
 
+procedure rq_reset(e : end_t);
+begin
+  rq[e].phase := RQ_IDLE;
+  rq[e].seq := 0;
+  rq[e].cur := sw_cfg(0);
+  rq[e].now := sw_cfg(0);
+  rq[e].txn := 0;
+  rq[e].last := L_NONE;
+  for p : path_t do
+    rq[e].failed[p] := false;
+  endfor;
+  rq[e].reports := 0;
+  undefine rq[e].target;
+  undefine rq[e].s;
+  undefine rq[e].e;
+  undefine rq[e].timer;
+  undefine rq[e].ramp;
+  undefine rq[e].auto;
+  undefine rq[e].checked;
+  undefine rq[e].stop;
+end;
+
 startstate
 begin
   undefine rq;
   undefine rs;
   undefine pipe;
   for e : end_t do
-    rq[e].phase := RQ_IDLE;
-    rq[e].seq := 0;
-    rq[e].cur := 0;
-    rq[e].mask[0] := true;
-    rq[e].mask[1] := false;
-    rq[e].par := false;
-    rq[e].slots := 1;
-    rq[e].txn := 0;
-    rq[e].last := L_NONE;
+    rq_reset(e);
     rq[e].hold := 0;
     rs[e].open := false;
     rs[e].have := false;
+    rx[e].mask := rq[e].now.mask;
+    rx[e].par := rq[e].now.par;
     pipe[e].count := 0;
   endfor;
   g_epoch := 0;
+  g_restart := false;
   undefine g_age;
+  undefine g_fail_age;
   undefine g_rs_gen;
   g_rs_resets := 0;
   g_rsreset := false;
@@ -568,27 +863,80 @@ begin
   g_lossrun := 0;
   g_ahead := 0;
   g_end1_txns := 0;
+
+  -- Runs without failures, and the bounded run, reach no event; two paths
+  -- cannot fail two data members or a data member beside the parity
+  for v : event_t do
+    if AUTO = 0 | END1_TXNS > 0 |
+       (NUM_PATHS = 2 & (v = EV_PREEMPT_AUTO | v = EV_TWO_DATA | v = EV_PARITY_NEXT)) then
+      seen(v);
+    endif;
+  endfor;
 end;
 
--- Software commits a new target at end e
-ruleset e : end_t; c : cfg_t do
+-- Software commits a new target at end e, unless the decision has a
+-- request to send
+ruleset e : end_t; i : sw_t do
   rule "commit"
-    rq[e].phase = RQ_IDLE & rq[e].hold = 0 & commit_legal(rq[e].cur, c) &
+    rq[e].phase = RQ_IDLE & rq[e].hold = 0 & !wants(e) &
+    commit_legal(rq[e].cur, sw_cfg(i)) &
     (e = 0 | g_end1_txns < END1_TXNS)
   ==>
   begin
-    rq[e].phase := RQ_REQ;
-    rq[e].txn := (rq[e].txn + 1) % TXN_MOD;
-    rq[e].target := c;
-    rq[e].timer := 0;
-    undefine rq[e].s;
+    rq[e].auto := false;
+    open_request(e, sw_cfg(i));
     if e = 0 then
-      age_direction0();
       g_age := 0;
-      g_rsreset := false;
-    else
-      g_end1_txns := g_end1_txns + 1;
     endif;
+  end;
+end;
+
+-- The automatic commit check ends, at most one frame start after it began
+ruleset e : end_t do
+  rule "automatic check"
+    rq[e].phase = RQ_CHECK
+  ==>
+  var t : cfg_t;
+  begin
+    if auto_sendable(e) then
+      t := auto_target(e);
+      assert data_count(t.mask) > 0 "automatic target without a data member";
+      if t.par != rq[e].now.par then
+        seen(EV_AUTO_PARITY);
+      endif;
+      if data_count(rq[e].now.mask) - data_count(t.mask) = 2 then
+        seen(EV_TWO_DATA);
+      endif;
+      open_request(e, t);
+    else
+      seen(EV_NOT_SENT);
+      -- the last data member has failed: the target is not sent
+      rq[e].phase := RQ_IDLE;
+      undefine rq[e].auto;
+      undefine rq[e].checked;
+      if e = 0 then
+        undefine g_age;
+      endif;
+      restart_counts(e);
+    endif;
+  end;
+end;
+
+-- The hold-off of path p of end 0 passes, at the earliest AUTO_HOLDOFF
+-- received frames after the counts started over. A report in which every
+-- data member in force is set is not taken, so the last healthy data member
+-- never fails this way.
+ruleset p : path_t do
+  rule "path fails"
+    AUTO = 1 & !rq[0].failed[p] & in_force(rq[0].now, p) &
+    rq[0].reports = AUTO_HOLDOFF &
+    (!rq[0].now.mask[p] |
+     exists q : path_t do q != p & rq[0].now.mask[q] & !rq[0].failed[q] end)
+  ==>
+  begin
+    rq[0].failed[p] := true;
+    g_fail_age := 0;
+    preempt(0);
   end;
 end;
 
@@ -596,7 +944,8 @@ end;
 ruleset e : end_t do
   rule "transmit frame"
     pipe[e].count < PIPE_DEPTH &
-    (e = 0 ? g_ahead < SKEW : g_ahead > -SKEW)
+    (e = 0 ? g_ahead < SKEW : g_ahead > -SKEW) &
+    !(rq[e].phase = RQ_CHECK & rq[e].checked)
   ==>
   var fr : frame_t;
   var at_s : boolean;
@@ -606,6 +955,12 @@ ruleset e : end_t do
     at_s := rq_frame(e);
     fr.req := req_msg(e);
     fr.rsp := rsp_msg(e);
+    fr.cfg := rq[e].now;
+    fr.jc := planned_jc(e);
+    fr.ghost_restart := e = 0 & g_restart;
+    if e = 0 then
+      g_restart := false;
+    endif;
     fr.ghost_mark := e = 0 & at_s & g_watch;
     if fr.ghost_mark then
       fr.ghost_seq := rq[e].seq;
@@ -632,6 +987,15 @@ ruleset f : end_t; req_ok : boolean; rsp_ok : boolean; ready : boolean do
     undefine pipe[1 - f].slot[PIPE_DEPTH - 1];
     pipe[1 - f].count := pipe[1 - f].count - 1;
 
+    -- Agreement: the frame is sent with the members and parity that the
+    -- previous frame announced, and the slots fit the members received
+    if !fr.ghost_restart then
+      assert fr.cfg.mask = rx[f].mask & fr.cfg.par = rx[f].par
+        "ends disagree on the members or parity in force";
+      assert fr.cfg.slots <= SLOTS_PER_PATH * data_count(rx[f].mask)
+        "slots beyond the members received";
+    endif;
+
     if f = 1 & g_watch then
       if req_ok then
         g_lossrun := 0;
@@ -648,6 +1012,10 @@ ruleset f : end_t; req_ok : boolean; rsp_ok : boolean; ready : boolean do
     if rsp_ok then
       rq_take(f, fr.rsp);
     endif;
+    if AUTO = 1 & f = 0 & rq[f].reports < AUTO_HOLDOFF then
+      rq[f].reports := rq[f].reports + 1;
+    endif;
+    rx[f] := fr.jc;
 
     -- Agreement: unless LEAD + 1 request-channel copies in a row were lost
     -- or end 1 had a receive reset, responder 1 knows S when frame S arrives
@@ -658,29 +1026,19 @@ ruleset f : end_t; req_ok : boolean; rsp_ok : boolean; ready : boolean do
   end;
 end;
 
--- Transmit reset of end 0: the requester restarts and holds off handshakes
+-- Transmit reset of end 0: the requester and the decision restart, and
+-- handshakes are held off
 rule "transmit reset"
   TX_RESET = 1 & g_epoch = 0
 ==>
 begin
   g_epoch := 1;
+  g_restart := true;
   age_direction0();
-  rq[0].phase := RQ_IDLE;
-  rq[0].seq := 0;
-  rq[0].cur := 0;
-  rq[0].mask[0] := true;
-  rq[0].mask[1] := false;
-  rq[0].par := false;
-  rq[0].slots := 1;
-  rq[0].txn := 0;
-  rq[0].last := L_NONE;
+  rq_reset(0);
   rq[0].hold := HOLD;
-  undefine rq[0].target;
-  undefine rq[0].s;
-  undefine rq[0].e;
-  undefine rq[0].timer;
-  undefine rq[0].ramp;
   undefine g_age;
+  undefine g_fail_age;
 end;
 
 -- Receive reset of end 1: the responder forgets its record
@@ -697,7 +1055,7 @@ end;
 
 invariant "requester fields"
   forall e : end_t do
-    rq[e].phase = RQ_IDLE | !isundefined(rq[e].target)
+    rq[e].phase = RQ_IDLE | rq[e].phase = RQ_CHECK | !isundefined(rq[e].target.slots)
   end;
 
 invariant "responder open implies a record"
@@ -710,27 +1068,47 @@ invariant "removal armed only for a shrink"
     rq[e].phase != RQ_REMOVE | removes_path(rq[e].cur, rq[e].target)
   end;
 
--- Two slots per path: the members in force always carry the slots in force
+-- The members in force always carry the slots in force
 invariant "capacity during a change"
   forall e : end_t do
-    rq[e].slots <= 2 * ((rq[e].mask[0] ? 1 : 0) + (rq[e].mask[1] ? 1 : 0))
+    rq[e].now.slots <= SLOTS_PER_PATH * data_count(rq[e].now.mask)
   end;
 
 invariant "abort leaves the old configuration"
   forall e : end_t do
-    (rq[e].phase != RQ_IDLE & rq[e].phase != RQ_REQ) |
-    (mask_is(e, rq[e].cur) & rq[e].slots = slots_of(rq[e].cur) &
-     rq[e].par = has_parity(rq[e].cur))
+    (rq[e].phase != RQ_IDLE & rq[e].phase != RQ_CHECK & rq[e].phase != RQ_REQ) |
+    rq[e].now = rq[e].cur
   end;
 
 invariant "parity path never a data member"
   forall e : end_t do
-    !rq[e].par | !rq[e].mask[1]
+    !rq[e].now.par | !rq[e].now.mask[PAR_PATH]
   end;
 
 invariant "parity change moves neither slots nor members"
   forall e : end_t do
-    rq[e].phase = RQ_IDLE | !rq_preq(e) |
+    rq[e].phase = RQ_IDLE | rq[e].phase = RQ_CHECK | !rq_preq(e) |
     (rq[e].phase != RQ_RAMP & rq[e].phase != RQ_REMOVE &
-     mask_is(e, rq[e].cur) & rq[e].slots = slots_of(rq[e].cur))
+     rq[e].now.mask = rq[e].cur.mask & rq[e].now.slots = rq[e].cur.slots)
+  end;
+
+invariant "automatic request only removes and keeps a data member"
+  forall e : end_t do
+    rq[e].phase = RQ_IDLE | rq[e].phase = RQ_CHECK | !rq[e].auto |
+    (rq[e].target != rq[e].cur & data_count(rq[e].target.mask) > 0 &
+     rq[e].target.slots <= rq[e].cur.slots &
+     (!rq[e].target.par | rq[e].cur.par) &
+     forall p : path_t do !rq[e].target.mask[p] | rq[e].cur.mask[p] end)
+  end;
+
+invariant "failed paths are in force"
+  forall e : end_t do
+    forall p : path_t do !rq[e].failed[p] | in_force(rq[e].now, p) end
+  end;
+
+invariant "failure preempts software"
+  forall e : end_t do
+    !wants(e) | rq[e].phase = RQ_REMOVE | (rq[e].phase = RQ_SWITCH & rq[e].stop) |
+    (rq[e].phase = RQ_IDLE & rq[e].hold > 0) |
+    (rq[e].phase != RQ_IDLE & rq[e].auto)
   end;
