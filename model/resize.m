@@ -23,6 +23,7 @@ const
   PIPE_DEPTH  : 1;   -- frames in flight per direction
   SKEW        : 1;   -- frames one end may run ahead of the other
   END1_TXNS   : 2;   -- transactions end 1 may start (0 leaves direction 1 idle)
+  END0_TXNS   : 0;   -- software commits end 0 may make (0 for no limit)
   TX_RESET    : 1;   -- 0 leaves out the transmit reset of end 0
   RX_RESET    : 1;   -- 0 leaves out the receive reset of end 1
   PAR_PATH    : NUM_PATHS - 1;
@@ -145,6 +146,7 @@ var
   g_lossrun   : 0..LEAD + 1;  -- request-channel copies lost in a row while watched
   g_ahead     : -SKEW..SKEW;  -- frames sent by end 0 less frames sent by end 1
   g_end1_txns : 0..END1_TXNS; -- transactions started by end 1
+  g_end0_txns : 0..END0_TXNS; -- software commits made by end 0
 
 -- Configuration table
 function make_cfg(slots : 1..MAX_SLOTS; m0 : boolean; m1 : boolean; m2 : boolean;
@@ -863,6 +865,7 @@ begin
   g_lossrun := 0;
   g_ahead := 0;
   g_end1_txns := 0;
+  g_end0_txns := 0;
 
   -- Runs without failures, and the bounded run, reach no event; two paths
   -- cannot fail two data members or a data member beside the parity
@@ -880,13 +883,17 @@ ruleset e : end_t; i : sw_t do
   rule "commit"
     rq[e].phase = RQ_IDLE & rq[e].hold = 0 & !wants(e) &
     commit_legal(rq[e].cur, sw_cfg(i)) &
-    (e = 0 | g_end1_txns < END1_TXNS)
+    (e = 0 | g_end1_txns < END1_TXNS) &
+    (e = 1 | END0_TXNS = 0 | g_end0_txns < END0_TXNS)
   ==>
   begin
     rq[e].auto := false;
     open_request(e, sw_cfg(i));
     if e = 0 then
       g_age := 0;
+      if END0_TXNS > 0 then
+        g_end0_txns := g_end0_txns + 1;
+      endif;
     endif;
   end;
 end;

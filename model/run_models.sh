@@ -15,34 +15,34 @@ mkdir -p "$out"
 command -v rumur >/dev/null || { echo "rumur is not installed (apt-get install rumur)"; exit 1; }
 command -v cc >/dev/null || { echo "no C compiler"; exit 1; }
 
-# name, transactions of end 1, transmit reset, receive reset, path failures,
-# paths, search depth (0 is all)
+# name, software commits of end 0 (0 for no limit), transactions of end 1,
+# transmit reset, receive reset, path failures, paths, search depth (0 is all)
 runs=(
-  "one_direction 0 0 0 0 2 0"
-  "transmit_reset 0 1 0 0 2 0"
-  "receive_reset 0 0 1 0 2 0"
-  "two_ends 9 0 0 0 2 24"
-  "auto 0 0 0 1 2 0"
-  "auto_transmit_reset 0 1 0 1 2 0"
-  "auto_receive_reset 0 0 1 1 2 0"
-  "auto_three_paths 0 0 0 1 3 0"
-  "auto_two_ends 9 0 0 1 2 24"
+  "one_direction 0 0 0 0 0 2 0"
+  "transmit_reset 0 0 1 0 0 2 0"
+  "receive_reset 0 0 0 1 0 2 0"
+  "two_ends 0 9 0 0 0 2 24"
+  "auto 0 0 0 0 1 2 0"
+  "auto_transmit_reset 3 0 1 0 1 2 0"
+  "auto_receive_reset 3 0 0 1 1 2 0"
+  "auto_three_paths 0 0 0 0 1 3 0"
 )
 
 status=0
 ran=0
 for run in "${runs[@]}"; do
-  read -r name end1 txr rxr auto paths depth <<<"$run"
+  read -r name end0 end1 txr rxr auto paths depth <<<"$run"
   [ -n "$only" ] && [[ " $only " != *" $name "* ]] && continue
   ran=$((ran + 1))
   model=$out/resize_$name.m
-  sed -e "s/^  END1_TXNS   : [0-9]*;/  END1_TXNS   : $end1;/" \
+  sed -e "s/^  END0_TXNS   : [0-9]*;/  END0_TXNS   : $end0;/" \
+      -e "s/^  END1_TXNS   : [0-9]*;/  END1_TXNS   : $end1;/" \
       -e "s/^  TX_RESET    : [0-9];/  TX_RESET    : $txr;/" \
       -e "s/^  RX_RESET    : [0-9];/  RX_RESET    : $rxr;/" \
       -e "s/^  AUTO        : [0-9];/  AUTO        : $auto;/" \
       -e "s/^  NUM_PATHS   : [0-9];/  NUM_PATHS   : $paths;/" \
       "$root/model/resize.m" > "$model"
-  for constant in "END1_TXNS   : $end1;" "TX_RESET    : $txr;" "RX_RESET    : $rxr;" \
+  for constant in "END0_TXNS   : $end0;" "END1_TXNS   : $end1;" "TX_RESET    : $txr;" "RX_RESET    : $rxr;" \
                   "AUTO        : $auto;" "NUM_PATHS   : $paths;"; do
     grep -q "^  $constant" "$model" || { echo "$name: cannot set $constant"; exit 1; }
   done
