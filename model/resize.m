@@ -932,7 +932,8 @@ end;
 -- The hold-off of path p of end 0 passes, at the earliest AUTO_HOLDOFF
 -- received frames after the counts started over. A report in which every
 -- data member in force is set is not taken, so the last healthy data member
--- never fails this way.
+-- never fails this way. A parity path that fails while an automatic request
+-- removes data members waits for it, since it could not join that target.
 ruleset p : path_t do
   rule "path fails"
     AUTO = 1 & !rq[0].failed[p] & in_force(rq[0].now, p) &
@@ -942,8 +943,11 @@ ruleset p : path_t do
   ==>
   begin
     rq[0].failed[p] := true;
-    g_fail_age := 0;
-    preempt(0);
+    if rq[0].phase = RQ_IDLE | rq[0].phase = RQ_CHECK | !rq[0].auto |
+       rq[0].now.mask[p] | rq[0].target.mask = rq[0].cur.mask then
+      g_fail_age := 0;
+      preempt(0);
+    endif;
   end;
 end;
 
