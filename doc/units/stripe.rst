@@ -64,8 +64,10 @@ path's own index. We register the CRC of the next sequence number and the
 report, with the index bits at zero, at the same edge. The CRC is linear,
 so each path's CRC in the word-0 cycle is that register XOR a constant of
 its index, and no XOR tree is left in front of the FIFO writes. The
-register's input is the sequence number's next value, an increment or a
-preset, followed by a CRC over 26 variable bits. The assertion ``a_word0_report`` recomputes the full ID CRC of every word 0
+sequence number's increment is kept in a register of its own, so the CRC
+register's input is a choice between that register and the two preset
+sources, followed by a CRC over 26 variable bits. An adder in front of the
+CRC made this the unit's longest path in synthesis. The assertion ``a_word0_report`` recomputes the full ID CRC of every word 0
 written, with ``bl_pkg::oh0_id_crc``, and checks its report fields, and
 ``a_report_at_turn`` checks that the sampled report changes only at the
 sampling edge.

@@ -55,6 +55,7 @@ module bl_stripe
   logic              loaded_r;
   logic [WORD_W-1:0] word_r;
   logic [ SEQ_W-1:0] seq_r;
+  logic [ SEQ_W-1:0] seq_inc_r;
   logic [ SEQ_W-1:0] seq_nxt;
   logic              preset_pending_r;
   logic [ SEQ_W-1:0] preset_seq_r;
@@ -81,6 +82,7 @@ module bl_stripe
       loaded_r         <= 1'b0;
       word_r           <= '0;
       seq_r            <= '0;
+      seq_inc_r        <= SEQ_W'(1);
       preset_pending_r <= 1'b0;
       preset_seq_r     <= '0;
       jc_cur_r         <= '0;
@@ -106,14 +108,19 @@ module bl_stripe
         preset_pending_r <= 1'b0;
       end
 
-      if (frame_end) seq_r <= seq_nxt;
+      if (frame_end) begin
+        seq_r     <= seq_nxt;
+        seq_inc_r <= seq_nxt + 1'b1;
+      end
     end
   end
 
+  // The increment is kept in a register of its own, so that no adder sits in front of the
+  // ID CRC that is registered at the frame turn.
   always_comb begin
     if (i_cmd.seq_preset_load) seq_nxt = i_cfg.seq_preset;
     else if (preset_pending_r) seq_nxt = preset_seq_r;
-    else seq_nxt = seq_r + 1'b1;
+    else seq_nxt = seq_inc_r;
   end
 
   assign o_map_jc_load = i_rst_n & (~loaded_r | frame_start);
@@ -398,6 +405,12 @@ module bl_stripe
   endproperty
   a_parity_apart :
   assert property (p_parity_apart);
+
+  property p_seq_inc;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) seq_inc_r == seq_r + 1'b1;
+  endproperty
+  a_seq_inc :
+  assert property (p_seq_inc);
 
   // The report of word 0 is taken once per frame, at the turn that fixes its sequence number
   property p_report_at_turn;
