@@ -71,6 +71,9 @@ module bl_deskew
   logic [NUM_PATHS-1:0]            active;
   logic                            fit_members;
   logic [NUM_PATHS-1:0]            fit_standby;
+  logic [    POS_W-1:0]            room_max;
+  logic [    POS_W-1:0]            room_lim;
+  logic [    POS_W-1:0]            pace_pos;
 
   // Members with the parity path. The parity mask is registered to keep its
   // decoder out of the read decision, so it takes effect a cycle after the mask.
@@ -146,10 +149,13 @@ module bl_deskew
       .i_locked     (lock_set),
       .i_members    (members),
       .i_active     (active),
+      .i_pace_pos   (pace_pos),
+      .i_room_lim   (room_lim),
       .o_margin     (margin),
       .o_skew       (o_skew),
       .o_fit_members(fit_members),
-      .o_fit_standby(fit_standby)
+      .o_fit_standby(fit_standby),
+      .o_room_max   (room_max)
   );
 
   // Read pointer and modes
@@ -181,8 +187,11 @@ module bl_deskew
       .i_margin        (margin),
       .i_fit_members   (fit_members),
       .i_fit_standby   (fit_standby),
+      .i_room_max      (room_max),
       .o_base          (base),
       .o_limit         (limit),
+      .o_room_lim      (room_lim),
+      .o_pace_pos      (pace_pos),
       .o_lock_set      (lock_set),
       .o_active        (active),
       .o_ptr           (ptr),

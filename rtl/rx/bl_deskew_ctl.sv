@@ -39,8 +39,11 @@ module bl_deskew_ctl
     input  logic [NUM_PATHS-1:0][POS_W-1:0] i_margin,
     input  logic                            i_fit_members,
     input  logic [NUM_PATHS-1:0]            i_fit_standby,
+    input  logic [    POS_W-1:0]            i_room_max,
     output logic [    POS_W-1:0]            o_base,
     output logic [    POS_W-1:0]            o_limit,
+    output logic [    POS_W-1:0]            o_room_lim,
+    output logic [    POS_W-1:0]            o_pace_pos,
     output logic [NUM_PATHS-1:0]            o_lock_set,
     output logic [NUM_PATHS-1:0]            o_active,
     // pointers and reads
@@ -88,6 +91,7 @@ module bl_deskew_ctl
   pos_t                                  guard_r;
   pos_t                                  win_hi_r;
   pos_t                                  limit_r;
+  pos_t                                  room_lim_r;
   pos_t                                  latency_r;
   logic                                  fixed_r;
   logic   [   PATH_W-1:0]                ref_r;
@@ -155,7 +159,12 @@ module bl_deskew_ctl
   logic   [NUM_PATHS-1:0]                oor_r;
   logic   [NUM_PATHS-1:0]                oor_cond;
   logic   [NUM_PATHS-1:0]                good;
+  logic                                  want_hold;
   logic                                  fast_hold;
+  pos_t                                  room_diff;
+  logic                                  room_r;
+  logic   [          1:0]                refused_r;
+  logic                                  starved;
   logic                                  slow_hold;
   logic                                  slew_down;
   logic                                  member_down_r;
@@ -206,6 +215,7 @@ module bl_deskew_ctl
       guard_r     <= pos_t'(GUARD_MIN);
       win_hi_r    <= pos_t'(DESKEW_WORDS - GUARD_MIN);
       limit_r     <= '0;
+      room_lim_r  <= '0;
       latency_r   <= '0;
       fixed_r     <= 1'b0;
       ref_r       <= '0;
@@ -214,6 +224,7 @@ module bl_deskew_ctl
       guard_r   <= (i_cfg.guard_words < 8'(GUARD_MIN)) ? pos_t'(GUARD_MIN) : pos_t'(i_cfg.guard_words);
       win_hi_r <= pos_t'(DESKEW_WORDS) - guard_r;
       limit_r <= win_hi_r - guard_r - pos_t'(2);
+      room_lim_r <= win_hi_r - pos_t'(2);
       latency_r <= pos_t'({i_cfg.lat_frames, WORD_W'(0)}) + pos_t'(i_cfg.lat_words);
       fixed_r <= i_cfg.deskew_fixed;
       ref_r <= ref_pick;
@@ -398,13 +409,14 @@ module bl_deskew_ctl
       // counts once rows leave.
       oor_cond[p] = judged[p] & (i_early[p] | (i_late[p] & overdue_r[p]) |
                                  (i_late[p] & aligned_r &
-                                  (fixed_r | (i_members[p] ? ~i_fit_members : ~i_fit_standby[p]))));
+                                  (fixed_r | (i_members[p] ? ~i_fit_members | starved : ~i_fit_standby[p]))));
     end
   end
 
   assign good        = judged & ~oor_r;
   assign late_member = judged & i_members & i_late;
-  assign fast_hold   = ~fixed_r & i_fit_members & |(late_member & may_hold_r);
+  assign want_hold   = ~fixed_r & i_fit_members & |(late_member & may_hold_r);
+  assign fast_hold   = want_hold & room_r;
   assign slow_hold = ~fixed_r & |(judged & ~i_members & i_late & i_fit_standby);
   assign slew_down = ~fixed_r & ~member_down_r & (|good) & ((good & ~i_spare) == '0);
   assign slew_ok   = (slew_count_r >= 9'(i_cfg.slew_rows));
@@ -414,6 +426,31 @@ module bl_deskew_ctl
   assign step_up   = decide & due;
   assign step_down = decide & ~due & slew_down & slew_ok;
   assign held      = decide & due & fast_hold;
+
+  // Room for a member hold. A held slot adds two words to D and moves every
+  // other path up by as much, so we hold only while the earliest active member
+  // would still be inside after it, at x + D + 2 <= DESKEW_WORDS - guard, where
+  // x is its lead on the pacing estimate. D is taken from the registers of the
+  // cycle after the last decision, so it is exact, and only x is some seven
+  // cycles old.
+  assign room_diff = i_room_max - (target_r - ptr_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) room_r <= 1'b0;
+    else room_r <= ~room_diff[POS_W-1];
+  end
+
+  // The late flag sees a hold five cycles after it, so a member is only put out
+  // of range once the hold has been refused in three slots running.
+  assign starved = (refused_r == 2'd3);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !placed_r) refused_r <= '0;
+    else if (decide) begin
+      if (!want_hold || room_r) refused_r <= '0;
+      else if (!starved) refused_r <= refused_r + 2'd1;
+    end
+  end
 
   // With parity in force a late member holds R by at most guard_words words
   // each time it falls late, a held slot counting two. The allowance is
@@ -692,6 +729,8 @@ module bl_deskew_ctl
   assign o_win_hi    = edge_hi_r;
   assign o_base      = base;
   assign o_limit     = limit_r;
+  assign o_room_lim  = room_lim_r;
+  assign o_pace_pos  = lead_r[pace_r];
   assign o_lock_set  = locked;
   assign o_active    = good & i_members;
 

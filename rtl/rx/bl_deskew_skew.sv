@@ -2,7 +2,7 @@
 // common base, and registered max and min trees find the earliest locked path,
 // the earliest active member and the spread of the locked members. From these
 // come the per-path skew readout and the checks that decide whether the read
-// pointer may slew for a late path.
+// pointer may slew or hold for a late path.
 module bl_deskew_skew
   import bl_pkg::*;
 #(
@@ -19,15 +19,19 @@ module bl_deskew_skew
     input  logic [NUM_PATHS-1:0]             i_locked,
     input  logic [NUM_PATHS-1:0]             i_members,
     input  logic [NUM_PATHS-1:0]             i_active,
+    input  logic [    POS_W-1:0]             i_pace_pos,
+    input  logic [    POS_W-1:0]             i_room_lim,
     output logic [NUM_PATHS-1:0][ POS_W-1:0] o_margin,
     output logic [NUM_PATHS-1:0][SKEW_W-1:0] o_skew,
     output logic                             o_fit_members,
-    output logic [NUM_PATHS-1:0]             o_fit_standby
+    output logic [NUM_PATHS-1:0]             o_fit_standby,
+    output logic [    POS_W-1:0]             o_room_max
 );
 
   localparam int unsigned DELAY = 3;
   localparam logic [SKEW_W-1:0] SKEW_UNLOCKED = '1;
   localparam logic [SKEW_W-1:0] SKEW_SAT = SKEW_UNLOCKED - 1'b1;
+  localparam logic [POS_W-1:0] ROOM_ANY = {1'b0, {(POS_W - 1) {1'b1}}};
 
   typedef logic [POS_W-1:0] pos_t;
 
@@ -73,6 +77,12 @@ module bl_deskew_skew
   pos_t                          limit_r;
   pos_t [LEAVES-1:0]             skew_live_r;
   logic [LEAVES-1:0]             locked_live_r;
+
+  // Earliest active member ahead of the pacing estimate
+  pos_t                          base_hold_r;
+  pos_t                          pace_margin_r;
+  pos_t [       1:0]             pace_d_r;
+  pos_t                          ahead_r;
 
   // Margins to the base
   always_ff @(posedge i_clk) begin
@@ -156,6 +166,21 @@ module bl_deskew_skew
     end
   end
 
+  // The pacing estimate is registered one cycle after the word positions it
+  // comes from, so it is taken against the base of that earlier cycle.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      base_hold_r   <= '0;
+      pace_margin_r <= '0;
+      pace_d_r      <= '0;
+    end else begin
+      base_hold_r   <= i_base;
+      pace_margin_r <= i_pace_pos - base_hold_r;
+      pace_d_r[0]   <= pace_margin_r;
+      pace_d_r[1]   <= pace_d_r[0];
+    end
+  end
+
   // Differences to the earliest paths
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -166,11 +191,13 @@ module bl_deskew_skew
       locked_f_r     <= '0;
       skew_diff_r    <= '0;
       standby_diff_r <= '0;
+      ahead_r        <= '0;
     end else begin
       limit_r       <= i_limit;
       spread_r      <= level3_r[1] - level3_r[2];
       members_any_r <= level3_ok_r[1];
       active_any_r  <= level3_ok_r[3];
+      ahead_r       <= level3_r[3] - pace_d_r[1];
       locked_f_r    <= locked_d_r[DELAY-1];
       for (int p = 0; p < LEAVES; p++) begin
         skew_diff_r[p]    <= level3_r[0] - margin_d_r[DELAY-1][p];
@@ -195,8 +222,10 @@ module bl_deskew_skew
     if (!i_rst_n) begin
       o_fit_members <= 1'b0;
       o_fit_standby <= '0;
+      o_room_max    <= '0;
     end else begin
       o_fit_members <= ~members_any_r | ~spread_excess[POS_W-1];
+      o_room_max    <= active_any_r ? i_room_lim - ahead_r : ROOM_ANY;
       for (int p = 0; p < NUM_PATHS; p++) begin
         o_fit_standby[p] <= ~active_any_r | ~standby_excess[p][POS_W-1];
       end
