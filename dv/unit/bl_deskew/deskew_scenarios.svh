@@ -324,6 +324,65 @@ task automatic run_late_member();
   $display("late member: latency %0d -> %0d cycles for %0d words", lat_before, latency, extra);
 endtask
 
+// Minimum latency: the latest member 100 words inside the limit falls late by
+// PUSH words, by a pause without loss or by a relock. R may hold for it only
+// while the earliest member stays inside, so the earliest keeps every word,
+// and the late member ends up alarmed exactly when it is past the limit. A
+// dark member is alarmed once the hold runs out of room, so the relock is
+// only judged after it.
+task automatic run_hold_room(input bit relock);
+  int late;
+  int push;
+  int lat_before;
+  bit past;
+  late = NUM_PATHS - 1;
+  push = 101;
+  void'($value$plusargs("PUSH=%d", push));
+  past = (push > 100);
+  members = all_paths();
+  // a watchdog longer than the pause and than the hold the window allows
+  cfg.los_cycles = 10'd400;
+  for (int p = 0; p < NUM_PATHS; p++) delay[p] = 20 + (skew_limit() - 100) * p / (NUM_PATHS - 1);
+  start(all_paths());
+  wait_aligned(40);
+  frames(2);
+  clear_counts();
+  expect_true(all_valid(all_paths()), "a path was invalid before the push");
+  lat_before = latency;
+  if (relock) begin
+    line_down(late);
+    line_restore(late, delay[late] + push);
+  end else begin
+    delay[late] += push;
+  end
+  cycles(delay[late]);
+  frames(8);
+  for (int p = 0; p < NUM_PATHS; p++) begin
+    if (p != late) begin
+      expect_true(invalid_rows[p] == 0, $sformatf("member %0d lost %0d words", p, invalid_rows[p]));
+      expect_true(oor_events[p] == 0, $sformatf("member %0d was alarmed", p));
+      expect_true(in_window[p], $sformatf("member %0d is outside the window", p));
+    end
+  end
+  if (past) begin
+    expect_true(oor_events[late] != 0, "the member past the limit was not alarmed");
+    expect_true(!in_window[late], "the member past the limit shows inside");
+  end else if (!relock) begin
+    expect_true(oor_events[late] == 0, "the member inside the limit was alarmed");
+  end
+  clear_counts();
+  frames(2);
+  if (past) begin
+    expect_true(valid_words[late] == 0, "the member past the limit is still valid");
+    expect_true(all_valid(all_paths() & ~(1 << late)), "another member lost words after the push");
+  end else begin
+    expect_true(all_valid(all_paths()), "a member inside the limit lost words after the push");
+    expect_true(oor_events[late] == 0, "the member inside the limit is still alarmed");
+  end
+  $display("hold room: push %0d, latency %0d -> %0d cycles, alarms of the late member %0d", push,
+           lat_before, latency, oor_events[late]);
+endtask
+
 // Fixed latency: the offset of a path that locks while R runs is stored
 task automatic run_offset_on_lock();
   int newcomer;
@@ -1036,6 +1095,9 @@ task automatic run_scenario(input string name);
     "deskew_pace_jump_ref": run_pace_jump(0);
     "deskew_pace_two": run_pace_two();
     "deskew_pace_alone": run_pace_alone();
+    "deskew_hold_room_pause", "deskew_hold_room_past", "deskew_hold_room_past_8paths":
+    run_hold_room(1'b0);
+    "deskew_hold_room_relock", "deskew_hold_room_relock_past": run_hold_room(1'b1);
     default: fail("unknown test");
   endcase
 endtask
