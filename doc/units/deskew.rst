@@ -274,6 +274,11 @@ In minimum-latency mode a path is therefore inside under jitter when
 
    s ≤ DESKEW_WORDS − 2 × ``guard`` − 5 and ``guard`` ≥ J + 2.
 
+The overshoot never pushes the earliest member out, because every held slot
+first checks its room (see `Range, alarms and slews`_). When the earliest
+member is not the pacing path, the check sees its lead on the pacing path up
+to J words high, so the first bound is J words lower.
+
 When the latest path is itself the pacing path, nothing holds and the full
 DESKEW_WORDS − 2 × ``guard`` is accepted, but the guard must still be at
 least J + 2. In fixed-latency mode with the reference pacing R, the limits
@@ -317,11 +322,14 @@ locked for 16 cycles.
      - Out of range: alarm, words invalid, offset dropped
    * - Later, fixed latency
      - Out of range
-   * - Later member, minimum latency, members' skew fits
+   * - Later member, minimum latency, members' skew fits, room for the hold
      - R holds at once, each held slot adding two words to D, until the
        member's margin reaches the guard. Its lanes are invalid meanwhile.
        With parity in force it holds by at most ``guard_words`` words each
        time the member falls late
+   * - Later member, no room for the hold
+     - R runs on. Out of range once the hold has been refused in three read
+       slots running
    * - Later member, parity in force, allowance used up, word 0 confirmed
      - Out of range until its margin is back at the guard
    * - Later member, skew does not fit
@@ -336,6 +344,33 @@ locked for 16 cycles.
 A member is active while it is locked, judged and not out of range. The
 standby check compares the standby with the earliest active member, so a
 member that is down or out of range never holds a standby back.
+
+A held slot moves every other path up by two words, so the member hold must
+not push the earliest active member out at the top. The skew check alone
+cannot ensure this, because the skew grows while a late member pauses or is
+dark, and the check sees it some six cycles late. Before each held slot we
+therefore check that the earliest active member would still be inside after
+it:
+
+   x + D + 2 ≤ DESKEW_WORDS − ``guard``,
+
+where x is that member's word position less the pacing path's estimate, so
+that x + D is its margin against Rw. x comes from the word positions of the
+skew trees and is some seven cycles old, but D is read from the registers of
+the cycle after the last decision, so it is exact. When the check fails R
+runs on, and a member that is still late three read slots later is out of
+range. We wait the three slots because the late flag sees a hold five
+cycles after it, and the hold overshoot would otherwise alarm a member that
+has just caught up.
+
+For example, take eight members at r = 1 with a guard of 16, and path 7
+3,964 words behind path 0 at the guard, so D is 16 and path 0's margin is
+3,980. Path 7 pauses for 101 cycles without losing a word. R holds for it
+until D reaches 116, where path 0's margin is 4,080, the top of the window.
+Path 7 is then alarmed, and when it resumes its margin is 15 words, so it
+stays out of range, while path 0 keeps every word. A relock of path 7 at
+the same position ends the same way. Before the check the hold ran on until
+the skew check failed, and path 0 left the window instead of path 7.
 
 Lateness only counts once rows leave, because R waits ahead of every path
 after it is placed. An out-of-range path is judged again at every slot and
@@ -448,6 +483,13 @@ of the same valid register. The flag that a member is down or overdue is a
 register, so the slew down gains one AND input and a slew step can follow
 an unlock by one cycle. The overdue flags add one OR term to the range
 check in front of ``oor_r``.
+
+The room check of the member hold adds the pacing estimate to the skew
+unit, delayed to meet the tree of the earliest active member, and one 25-bit
+subtraction on each side of the tree output. In the control the room bound
+less D (a three-input sum of registers) goes into ``room_r``, so the read
+decision gains one AND input with a register and the refusal count of two
+bits sits beside it.
 
 The lead check of `Leading paths`_ adds one register stage beside the read
 pacing. ``lead_guard_r`` holds each estimate plus the guard and one, loaded
@@ -650,6 +692,23 @@ below pass in the simulator and in Verilator (the coverage build).
        other leads it by up to 48 words: latency to the cycle, no word lost.
        Then the other path makes up 200 words and R follows it (latency
        265 cycles lower), both valid
+   * - ``deskew_hold_room_pause``
+     - Minimum latency at r = 1, the latest of two members 380 words behind
+       (512 words, 100 inside the limit) pauses for 97 cycles without losing
+       a word: R holds by 100 words, no alarm, every word of the earliest
+       member valid, both valid after the pause. Before the room check the
+       hold ran to 198 words and the earliest member was alarmed and lost
+       3,979 words
+   * - ``deskew_hold_room_past``, ``_past_8paths``
+     - The same pause of 101 cycles, one word past the limit (also eight
+       paths at 4,096 words, 3,964 words of skew): R holds by 100 words, the
+       late member is alarmed, outside the window and invalid, and no other
+       member loses a word or is alarmed
+   * - ``deskew_hold_room_relock``, ``_relock_past``
+     - The latest member goes dark (watchdog 400 cycles) and relocks 97 and
+       106 words later: alarmed while dark, then valid and quiet inside the
+       limit, alarmed and invalid past it, and the earliest member loses no
+       word
    * - ``deskew_pace_alone``
      - Two of three paths dark at once: the third paces alone before and
        after their loss of signal, latency to the cycle, no word lost, no
