@@ -458,10 +458,10 @@ moves backwards. It moves only as follows:
   active member's margin after it is at most DESKEW_WORDS − ``guard_words``,
   so a hold never pushes an active member out of the window. If the row
   cannot be held, R runs on, and a member that is still late three read
-  slots later goes out of range. For example, with a guard of 16 and a
-  member 3,964 words behind the earliest that pauses for 101 cycles, R holds
-  by 100 words, which puts the earliest member at the top of the window, and
-  the late member is then alarmed.
+  slots later goes out of range. For example, at r = 1 with a guard of 16
+  and a member 3,964 words behind the earliest that pauses for 101 cycles,
+  R holds by 100 words, which puts the earliest member at the top of the
+  window, and the late member is then alarmed.
 * In minimum-latency mode the latency is also slewed down. In a cycle without
   an arrival on the pacing path one extra row is read, at most once in every
   ``slew_rows`` rows, as long as the latest active member keeps its guard
@@ -788,9 +788,9 @@ Late members with parity
 
 In minimum-latency mode without parity, a late member holds R for as long
 as the skew of the locked members fits the window and the earliest active
-member stays inside, as described under `Deskew`_. With parity in force, a member (data or parity) whose margin falls
-below the guard may hold R by at most ``guard_words`` rows for each time it
-falls late. The count starts again once its margin is back at the guard, and
+member stays inside, as described under `Deskew`_. With parity in force, a
+member (data or parity) whose margin falls below the guard may hold R by at
+most ``guard_words`` rows for each time it falls late. The count starts again once its margin is back at the guard, and
 a member that locks or relocks while R runs starts with the whole count.
 Beyond that its lanes are erased and rebuilt and R runs on. If the member is
 still late when its next word 0 is confirmed, it goes out of range as
