@@ -509,6 +509,73 @@
     final_phase("two members lost a frame apart");
   endtask
 
+  // A second member fails while the automatic ramp of the first runs at a
+  // quarter slot per frame. That ramp stops, and the restarted request
+  // removes both from the slots it reached.
+  task automatic test_shrink_preempt_auto();
+    int unsigned p1 = pick_path('0);
+    int unsigned p2 = pick_path(8'd1 << p1);
+    logic [7:0] both = (8'd1 << p1) | (8'd1 << p2);
+    logic [7:0] kept = members & ~both;
+    logic [31:0] data;
+    logic [31:0] again;
+    auto_status_reg_t status;
+    int unsigned stop_q;
+    int unsigned target;
+    logic [3:0] txn_seen;
+    logic [15:0] arg_seen;
+    int first;
+    int index;
+    shrink_start(8, 64);
+    hurt_direction(SIDE_A);
+    fail_paths(8'd1 << p1, "first member lost");
+    wait_auto_flag(1'b1, 1'b1, 60 * frame_cycles, "first automatic request open", status);
+    do begin
+      wait_cycles(SIDE_A, 32);
+      reg_read(SIDE_A, REG_RSZ_SLOTS, data);
+    end while (data[14:0] >= 15'(slots << 8));
+    $display("cycle %0d: automatic ramp of A running at %0d/256 slots", cycle, data[14:0]);
+
+    fail_paths(8'd1 << p2, "second member lost in the automatic ramp");
+    do begin
+      wait_cycles(SIDE_A, 32);
+      read_auto_status(SIDE_A, status);
+    end while (status.removed !== both && u_mon_ab.path_left(p1) < 0);
+    $display("cycle %0d: A: AUTO_STATUS %h after the second failure", cycle, status);
+    wait_cycles(SIDE_A, frame_cycles + frame_cycles / 2);
+    reg_read(SIDE_A, REG_RSZ_SLOTS, data);
+    wait_cycles(SIDE_A, frame_cycles / 2);
+    reg_read(SIDE_A, REG_RSZ_SLOTS, again);
+    stop_q = data[14:0];
+    target = stop_q >> 8 < carried(popcount(kept)) ? stop_q >> 8 : carried(popcount(kept));
+    $display("cycle %0d: the first automatic ramp stopped at %0d/256 slots, target %0d slots", cycle, stop_q, target);
+    if (again !== data) fail($sformatf("A: RSZ_SLOTS moved from %h to %h after the stop", data, again));
+    if ((256 * slots - stop_q) % 64 != 0 || stop_q >= 256 * slots || stop_q <= 256 * carried(popcount(kept) + 1))
+      fail($sformatf("A: the first automatic ramp stopped at %0d/256 slots, not one of its steps", stop_q));
+
+    wait_removed(p1, "two members lost apart", index);
+    if (index >= 0 && u_mon_ab.path_left(p2) != index)
+      fail($sformatf("A: paths %0d and %0d left in different changes", p1, p2));
+    wait_outcome(SIDE_A, 100 * frame_cycles, "restarted automatic shrink", data);
+    expect_in_force(RESULT_DONE, 1'b1, kept, 8'h00, target << 8, "after the restarted shrink");
+    expect_auto_fields(AUTO_DONE, PREEMPT_STOPPED, 1'b0, both, 1'b0, target, 1'b0, "after the restarted shrink");
+    first = find_request(0, MSG_TYPE_REQ, txn_seen, arg_seen);
+    if (first < 0 || arg_seen !== {8'(carried(popcount(members) - 1)), members & ~(8'd1 << p1)})
+      fail($sformatf("A: first automatic REQ %h", arg_seen));
+    void'(expect_request(other_request(first, txn_seen), MSG_TYPE_REQ, {8'(target), kept}, MSG_TYPE_SWITCH,
+                         "restarted request"));
+    if (count_msgs(SIDE_A, 1'b0, MSG_TYPE_ABORT) != 0) fail("A: a stopped automatic ramp sent ABORT");
+    expect_auto_counts(1, 0, 0, 0, 0, 1, "automatic ramp preempted");
+    expect_auto_counters(SIDE_A, "automatic ramp preempted, against the model");
+    expect_shrink_rsz(0, 1, 0, 0, 0, "automatic ramp preempted");
+    expect_shrink_irq((32'd1 << IRQ_AUTO_DONE) | (32'd1 << IRQ_RSZ_PREEMPTED) | IRQ_RSZ_DONE,
+                      "automatic ramp preempted");
+    check_reaction(p2, index, OPEN_AFTER_ACK, target, 64, stop_q, "automatic ramp preempted");
+
+    heal_paths(both);
+    final_phase("second member lost in an automatic ramp");
+  endtask
+
   // -----------------------------------------------------------------------
   // Shadow update
   // -----------------------------------------------------------------------
@@ -1251,6 +1318,7 @@
       "top_shrink_preempt_ramp_slow": test_shrink_preempt_ramp(64);
       "top_shrink_preempt_request": test_shrink_preempt_request();
       "top_shrink_two_close": test_shrink_two_close();
+      "top_shrink_preempt_auto": test_shrink_preempt_auto();
       "top_shrink_shadow": test_shrink_shadow();
       "top_shrink_commit_due": test_shrink_commit_due();
       "top_shrink_data_parity": test_shrink_data_parity();
