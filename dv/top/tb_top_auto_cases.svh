@@ -580,12 +580,60 @@
   // Shadow update
   // -----------------------------------------------------------------------
 
+  // An APB write landed on the edge at which the shrink to `kept_next`
+  // updates the configuration. The JC new copy of frame E - 1 names E, and
+  // the update comes `offset` after the start of E on the pins.
+  task automatic land_on_update(logic [7:0] kept_next, realtime offset, logic [11:0] addr, logic [31:0] value,
+                                string what);
+    realtime period = period_a;
+    realtime start_e;
+    realtime landed;
+    int unsigned done_seen = shrink_done_at.size();
+    int unsigned wait_states;
+    logic [15:0] seq_e;
+    bit found = 1'b0;
+    reg_write(SIDE_A, REG_CMD, 32'd0);
+    wait_states = u_apb_a.last_wait_states;
+    for (int waited = 0; waited < 100 * frame_cycles && !found; waited++) begin
+      @(posedge clk_a);
+      for (int i = u_mon_ab.recent_jc.size() - 1; i >= 0 && i + 4 >= u_mon_ab.recent_jc.size(); i--) begin
+        logic [15:0] before_e = u_mon_ab.recent_seq[i] - 16'd1;
+        if (u_mon_ab.recent_jc[i].mask === kept_next && u_mon_ab.start_time.exists(int'(before_e))) begin
+          seq_e = u_mon_ab.recent_seq[i];
+          found = 1'b1;
+        end
+      end
+    end
+    if (!found) begin
+      fail($sformatf("A: %s: the JC of E never showed on the line", what));
+      return;
+    end
+    start_e = u_mon_ab.start_time[int'(16'(seq_e - 16'd1))] + FRAME_WORDS * period;
+    if (u_mon_ab.start_time.exists(int'(16'(seq_e - 16'd2))) &&
+        start_e - u_mon_ab.start_time[int'(16'(seq_e - 16'd2))] != 2 * FRAME_WORDS * period)
+      fail("A: frames are not FRAME_WORDS cycles apart on the pins, the update edge cannot be predicted");
+    while ($realtime + (2 + wait_states) * period < start_e + offset - period / 2) @(posedge clk_a);
+    reg_write(SIDE_A, addr, value);
+    landed = $realtime;
+    wait_cycles(SIDE_A, 4);
+    if (shrink_done_at.size() != done_seen + 1) begin
+      fail($sformatf("A: %s: %0d completions reported to the register block, 1 expected", what,
+                     shrink_done_at.size() - done_seen));
+      return;
+    end
+    $display("cycle %0d: %s of %h to 0x%03h at %.1f cycles from the update edge", cycle, what, value, addr,
+             (landed - shrink_done_at[done_seen]) / period);
+    if (landed - shrink_done_at[done_seen] > period / 2 || shrink_done_at[done_seen] - landed > period / 2)
+      fail($sformatf("%s missed the update edge by %.1f cycles", what, (landed - shrink_done_at[done_seen]) / period));
+  endtask
+
   // At r = 1 the frames are exactly FRAME_WORDS cycles apart. A first
   // shrink gives the offset of the completion from the start of E on the
   // pins. A software resize of the slots alone then keeps the removed path
   // out. For a second shrink an APB write of the TX_PATHS shadow is landed
   // on the edge of the update, which must win for the members and the
-  // parity field and leave the enables as written.
+  // parity field and leave the enables as written, and for a third one a
+  // commit.
   task automatic test_shrink_shadow();
     int unsigned p1 = pick_path('0);
     int unsigned p2 = pick_path(8'd1 << p1);
@@ -596,17 +644,14 @@
     int unsigned target2 = resized < carried(6) ? resized : carried(6);
     logic [7:0] enabled = paths & ~(8'd1 << p1);
     logic [31:0] written = {8'h00, 8'h80 | 8'(p1), kept1, enabled};
+    int unsigned p3 = pick_path((8'd1 << p1) | (8'd1 << p2));
+    logic [7:0] kept3 = kept2 & ~(8'd1 << p3);
+    int unsigned target3 = target2 < carried(5) ? target2 : carried(5);
     logic [31:0] data;
-    logic [31:0] paths_now;
     int index;
     int unsigned done_seen;
-    int unsigned wait_states;
     realtime offset;
-    realtime start_e;
-    realtime landed;
     realtime period = period_a;
-    logic [15:0] seq_e;
-    bit found;
     int first;
     shrink_start(8, 256);
     hurt_direction(SIDE_A);
@@ -652,47 +697,10 @@
     wait_resize(SIDE_A, 60 * frame_cycles, resized, kept1, "slot resize after the shrink");
     void'(expect_request(first, MSG_TYPE_REQ, {8'(resized), kept1}, MSG_TYPE_SWITCH, "slot resize after the shrink"));
 
-    // second shrink: wait for the JC that names E on the pins
-    reg_read(SIDE_A, REG_TX_PATHS, paths_now);
-    reg_write(SIDE_A, REG_TX_PATHS, paths_now);
-    wait_states = u_apb_a.last_wait_states;
-    done_seen = shrink_done_at.size();
+    // second shrink, with a TX_PATHS write on the edge of its update
     hurt_direction(SIDE_A);
     fail_paths(8'd1 << p2, "second member lost");
-    found = 1'b0;
-    for (int waited = 0; waited < 100 * frame_cycles && !found; waited++) begin
-      @(posedge clk_a);
-      for (int i = u_mon_ab.recent_jc.size() - 1; i >= 0 && i + 4 >= u_mon_ab.recent_jc.size(); i--) begin
-        logic [15:0] before_e = u_mon_ab.recent_seq[i] - 16'd1;
-        if (u_mon_ab.recent_jc[i].mask === kept2 && u_mon_ab.start_time.exists(int'(before_e))) begin
-          seq_e = u_mon_ab.recent_seq[i];
-          found = 1'b1;
-        end
-      end
-    end
-    if (!found) begin
-      fail("A: the JC of the second shrink's E never showed on the line");
-      return;
-    end
-    start_e = u_mon_ab.start_time[int'(16'(seq_e - 16'd1))] + FRAME_WORDS * period;
-    if (u_mon_ab.start_time.exists(int'(16'(seq_e - 16'd2))) &&
-        start_e - u_mon_ab.start_time[int'(16'(seq_e - 16'd2))] != 2 * FRAME_WORDS * period)
-      fail("A: frames are not FRAME_WORDS cycles apart on the pins, the update edge cannot be predicted");
-    while ($realtime + (2 + wait_states) * period < start_e + offset - period / 2) @(posedge clk_a);
-    reg_write(SIDE_A, REG_TX_PATHS, written);
-    landed = $realtime;
-    wait_cycles(SIDE_A, 4);
-    if (shrink_done_at.size() != done_seen + 1) begin
-      fail($sformatf("A: %0d completions reported to the register block, 1 expected",
-                     shrink_done_at.size() - done_seen));
-      return;
-    end
-    $display("cycle %0d: TX_PATHS written %h at %.1f cycles from the update edge", cycle, written,
-             (landed - shrink_done_at[done_seen]) / period);
-    if (landed - shrink_done_at[done_seen] > period / 2 || shrink_done_at[done_seen] - landed > period / 2)
-      fail($sformatf("the TX_PATHS write missed the update edge by %.1f cycles",
-                     (landed - shrink_done_at[done_seen]) / period));
-
+    land_on_update(kept2, offset, REG_TX_PATHS, written, "TX_PATHS write");
     reg_read(SIDE_A, REG_TX_PATHS, data);
     if (data[23:0] !== {8'h00, kept2, enabled})
       fail($sformatf("A: shadow TX_PATHS %h after a write at the update, enables %b as written and members %b expected",
@@ -713,10 +721,35 @@
     wait_side_frames(SIDE_A, 3);
     if (requests_sent() != 3) fail($sformatf("A: %0d requests, 3 expected", requests_sent()));
     expect_in_force(RESULT_DONE, 1'b1, kept2, 8'h00, target2 << 8, "after a commit of the enables");
-    expect_auto_counts(2, 0, 0, 0, 0, 0, "shadow update");
-    expect_shrink_rsz(1, 2, 0, 0, 0, "shadow update");
 
-    heal_paths((8'd1 << p1) | (8'd1 << p2));
+    // third shrink, with a commit on the edge of its update: the active set
+    // takes the slope from the shadow and the target from the update, which
+    // is the target in force, so the commit is no request
+    reg_write(SIDE_A, REG_TX_CONT, 32'(target2) | (32'd128 << 16));
+    hurt_direction(SIDE_A);
+    fail_paths(8'd1 << p3, "third member lost");
+    land_on_update(kept3, offset, REG_CMD, 32'd1 << CMD_COMMIT, "commit");
+    for (int i = 0; i < 2; i++) begin
+      reg_read(SIDE_A, i == 0 ? REG_TX_CONT : REG_TX_CONT + ACTIVE_OFFSET, data);
+      if (data[6:0] !== 7'(target3) || data[24:16] !== 9'd128)
+        fail($sformatf("A: %s TX_CONT %h after a commit at the update, %0d slots at slope 128 expected",
+                       i != 0 ? "active" : "shadow", data, target3));
+      reg_read(SIDE_A, i == 0 ? REG_TX_PATHS : REG_TX_PATHS + ACTIVE_OFFSET, data);
+      if (data[23:0] !== {8'h00, kept3, paths})
+        fail($sformatf("A: %s TX_PATHS %h after a commit at the update, members %b expected",
+                       i != 0 ? "active" : "shadow", data, kept3));
+    end
+    wait_removed(p3, "third member lost", index);
+    wait_outcome(SIDE_A, 100 * frame_cycles, "third automatic shrink", data);
+    wait_side_frames(SIDE_A, 4);
+    if (requests_sent() != 4)
+      fail($sformatf("A: %0d requests, 4 expected after a commit at the update", requests_sent()));
+    expect_in_force(RESULT_DONE, 1'b1, kept3, 8'h00, target3 << 8, "after the third shrink");
+    expect_auto_fields(AUTO_DONE, PREEMPT_NONE, 1'b0, 8'd1 << p3, 1'b0, target3, 1'b0, "third shrink");
+    expect_auto_counts(3, 0, 0, 0, 0, 0, "shadow update");
+    expect_shrink_rsz(1, 3, 0, 0, 0, "shadow update");
+
+    heal_paths((8'd1 << p1) | (8'd1 << p2) | (8'd1 << p3));
     final_phase("shadow update");
   endtask
 
