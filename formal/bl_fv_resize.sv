@@ -25,7 +25,12 @@ module bl_fv_resize
     input logic [1:0]                i_req_lost,
     input logic [1:0]                i_rsp_lost,
     input logic [1:0][NUM_PATHS-1:0] i_locked,
-    input logic [1:0][NUM_PATHS-1:0] i_in_window
+    input logic [1:0][NUM_PATHS-1:0] i_in_window,
+    input report_t [1:0]             i_report,
+    input logic [1:0]                i_report_ok,
+    input logic [1:0]                i_auto_en,
+    input logic [1:0][          7:0] i_holdoff,
+    input logic [1:0][          1:0] i_auto_shift
 );
 
   localparam int unsigned GAP_W = 5;
@@ -34,9 +39,24 @@ module bl_fv_resize
   localparam logic [MAX_PATHS-1:0] BUILT = MAX_PATHS'((1 << NUM_PATHS) - 1);
 
   // The commit check answers 22 cycles after the commit, so it spans two
-  // frame starts when frames are shorter than that
+  // frame starts when frames are shorter than that. An automatic request
+  // starts its check one cycle after it is taken.
   localparam int unsigned CHECK_CYCLES = 22;
   localparam int unsigned CHECK_FRAMES = (CHECK_CYCLES - 1) / FRAME_MIN + 1;
+  localparam int unsigned CHECK_FRAMES_AUTO = CHECK_CYCLES / FRAME_MIN + 1;
+
+  // State codes of the requester and of its check
+  localparam logic [2:0] ST_IDLE = 3'd0;
+  localparam logic [2:0] ST_CHECK = 3'd1;
+  localparam logic [2:0] ST_REQ = 3'd2;
+  localparam logic [2:0] ST_SWITCH = 3'd3;
+  localparam logic [2:0] ST_RAMP = 3'd4;
+  localparam logic [2:0] ST_REMOVE = 3'd5;
+  localparam logic [2:0] CK_IDLE = 3'd0;
+  localparam logic [2:0] CK_SETTLE = 3'd1;
+  localparam logic [2:0] CK_WAIT = 3'd2;
+  localparam logic [2:0] CK_MUL = 3'd3;
+  localparam logic [2:0] CK_DECIDE = 3'd4;
 
   // Ends are indexed e = 0, 1. Direction d runs from the requester of end d
   // to the responder of end 1 - d and back.
@@ -87,6 +107,9 @@ module bl_fv_resize
       cfg[e].cm_step_max    = 12'd64;
       cfg[e].resize_timeout = 16'(TIMEOUT);
       cfg[e].switch_lead    = 4'(LEAD);
+      cfg[e].auto_en        = i_auto_en[e];
+      cfg[e].auto_holdoff   = i_holdoff[e];
+      cfg[e].auto_slope     = SLOPE_W'(256 >> i_auto_shift[e]);
       cmd[e]                = '0;
       cmd[e].commit         = i_commit[e];
     end
@@ -167,8 +190,8 @@ module bl_fv_resize
         .i_rx_in_window  (i_in_window[e]),
         .i_rx_members    (mask_old[1-e][NUM_PATHS-1:0]),
         .i_rx_parity     (par_old[1-e]),
-        .i_rx_report     ('0),
-        .i_rx_report_ok  (1'b0),
+        .i_rx_report     (i_report[e]),
+        .i_rx_report_ok  (i_report_ok[e]),
         .o_slots_q       (slots_q[e]),
         .o_slots_target  (),
         .o_slot_step_q   (),
@@ -183,6 +206,27 @@ module bl_fv_resize
         .o_status        (status[e]),
         .o_auto_status   ()
     );
+  end
+
+  // Requester state and the decision's target, read inside each end
+  logic          [1:0]                unit_open;
+  logic          [1:0]                unit_auto;
+  logic          [1:0]                unit_preempt;
+  logic          [1:0]                unit_slope_ok;
+  auto_preempt_e [1:0]                unit_pend_kind;
+  logic          [1:0][  SLOTS_W-1:0] dec_slots;
+  logic          [1:0][MAX_PATHS-1:0] dec_mask;
+  par_t          [1:0]                dec_par;
+
+  for (genvar e = 0; e < 2; e++) begin : g_tap
+    assign unit_open[e]      = g_end[e].u_resize.state_r != 3'd0;
+    assign unit_auto[e]      = g_end[e].u_resize.auto_r;
+    assign unit_preempt[e]   = g_end[e].u_resize.preempt_now;
+    assign unit_slope_ok[e]  = g_end[e].u_resize.u_check.slope_ok_r;
+    assign unit_pend_kind[e] = g_end[e].u_resize.pend_kind_r;
+    assign dec_slots[e]      = g_end[e].u_resize.dec_slots;
+    assign dec_mask[e]       = g_end[e].u_resize.dec_mask;
+    assign dec_par[e]        = g_end[e].u_resize.dec_par;
   end
 
   // Responder records, read inside the far end
@@ -206,14 +250,20 @@ module bl_fv_resize
   assign far_preq[0]         = g_end[0].u_resize.u_rsp.preq_r;
   assign far_preq[1]         = g_end[1].u_resize.u_rsp.preq_r;
 
-  // Reference of each direction. A transaction is one busy period of the
-  // requester, and every REQ or PREQ opens a new epoch. Messages in the channel and
+  // Reference of each direction. A transaction is one reconfiguration of
+  // the requester, from a commit or from the automatic shrink, and every REQ
+  // or PREQ opens a new epoch. Messages in the channel and
   // the far end's record carry the epoch they belong to, so that a message
   // of an older request can be told from one of the open request even when
   // the transaction numbers have wrapped.
   logic [1:0]                busy;
-  logic [1:0]                busy_r;
+  logic [1:0]                open;
+  logic [1:0]                open_r;
   logic [1:0]                opened;
+  logic [1:0]                is_auto;
+  logic [1:0]                preempting;
+  logic [1:0]                preempted_r;
+  logic [1:0][  COUNT_W-1:0] preempt_frames_r;
   logic [1:0]                asked;
   logic [1:0]                asked_r;
   logic [1:0]                new_request;
@@ -226,8 +276,13 @@ module bl_fv_resize
   logic [1:0]                parity_req_r;
   msg_t [1:0]                req_expected;
   logic [1:0][          1:0] commit_shift_r;
+  logic [1:0][  SLOTS_W-1:0] auto_slots_r;
+  logic [1:0][MAX_PATHS-1:0] auto_mask_r;
+  par_t [1:0]                auto_par_r;
+  logic [1:0][          1:0] auto_shift_r;
   logic [1:0][          1:0] tgt_shift_r;
-  logic [1:0][  SLOTS_W-1:0] old_slots_r;
+  logic [1:0][SLOTS_Q_W-1:0] old_q_r;
+  logic [1:0][  COUNT_W-1:0] arm_frames_r;
   logic [1:0][MAX_PATHS-1:0] old_mask_r;
   logic [1:0][  SLOTS_W-1:0] tgt_slots_r;
   logic [1:0][MAX_PATHS-1:0] tgt_mask_r;
@@ -267,23 +322,39 @@ module bl_fv_resize
     return result;
   endfunction
 
-  // Ramp length in frames, ceil(256 x D / slope), with slope = 256 >> shift
+  // Ramp length in frames, ceil(256 x D / slope), with slope = 256 >> shift.
+  // A stopped ramp can leave a fraction of a slot in force, so D is taken
+  // in the unit's fixed point.
   function automatic logic [COUNT_W-1:0] ramp_frames(
-      input logic [SLOTS_W-1:0] from, input logic [SLOTS_W-1:0] to, input logic [1:0] shift);
-    logic [SLOTS_W-1:0] step;
-    step = (to > from) ? to - from : from - to;
-    return COUNT_W'(32'(step) << shift);
+      input logic [SLOTS_Q_W-1:0] from, input logic [SLOTS_W-1:0] to, input logic [1:0] shift);
+    logic [SLOTS_Q_W-1:0] to_q;
+    logic [SLOTS_Q_W-1:0] step;
+    to_q = {to, SLOT_FRAC_W'(0)};
+    step = (to_q > from) ? to_q - from : from - to_q;
+    return COUNT_W'((32'(step) + (32'd255 >> shift)) >> (4'd8 - 4'(shift)));
+  endfunction
+
+  // A change of the slots ramps, and so does any change but one of the
+  // parity alone while a fraction is in force
+  function automatic logic needs_ramp(input logic [SLOTS_Q_W-1:0] from,
+                                      input logic [SLOTS_W-1:0] to, input logic parity);
+    return slots_of(from) != to || (!parity && from[SLOT_FRAC_W-1:0] != '0);
   endfunction
 
   always_comb begin
     for (int d = 0; d < 2; d++) begin
       busy[d] = status[d].busy;
-      opened[d] = busy[d] && !busy_r[d];
+      open[d] = unit_open[d];
+      opened[d] = open[d] && !open_r[d];
+      is_auto[d] = unit_auto[d];
+      preempting[d] = unit_preempt[d];
       asked[d] = req_msg[d].mtype inside {MSG_REQ, MSG_PREQ};
       new_request[d] = asked[d] && !asked_r[d];
       epoch_now[d] = epoch_r[d] + EPOCH_W'(new_request[d]);
-      ended[d] = status[d].result_pulse && busy_r[d] && !busy[d];
-      aborted[d] = ended[d] && status[d].result inside {RSZ_NACKED, RSZ_TIMEOUT};
+      ended[d] = status[d].result_pulse && open_r[d] && !open[d];
+      aborted[d] = ended[d] && (status[d].result inside {RSZ_NACKED, RSZ_TIMEOUT} ||
+          (status[d].result == RSZ_PREEMPTED &&
+           unit_pend_kind[d] == PREEMPT_ABORTED));
       switched[d] = frame_start[d] && switch_armed[d] && seq_ge(frame_seq[d], switch_seq[d]) &&
           !s_passed_r[d];
 
@@ -323,13 +394,19 @@ module bl_fv_resize
       commit_members_r[d] <= i_members[d];
       commit_par_r[d]     <= par_norm(i_parity[d]);
       commit_shift_r[d]   <= i_slope_shift[d];
+      auto_slots_r[d]     <= dec_slots[d];
+      auto_mask_r[d]      <= dec_mask[d];
+      auto_par_r[d]       <= dec_par[d];
+      auto_shift_r[d]     <= i_auto_shift[d];
     end
   end
 
   always_ff @(posedge i_clk) begin
     for (int d = 0; d < 2; d++) begin
       if (!i_rst_n) begin
-        busy_r[d]             <= 1'b0;
+        open_r[d]             <= 1'b0;
+        preempted_r[d]        <= 1'b0;
+        preempt_frames_r[d]   <= '0;
         asked_r[d]            <= 1'b0;
         frames_open_r[d]      <= '0;
         bound_r[d]            <= '0;
@@ -345,22 +422,35 @@ module bl_fv_resize
         req_lost_run_r[d]     <= '0;
         parity_req_r[d]       <= 1'b0;
       end else begin
-        busy_r[d]  <= busy[d];
+        open_r[d]  <= open[d];
         asked_r[d] <= asked[d];
         epoch_r[d] <= epoch_now[d];
 
-        // Commit taken: old and new configuration, and the bound in frames
+        // Target taken, from the commit or from the decision: old and new
+        // configuration, and the bound in frames
         if (opened[d]) begin
-          old_slots_r[d] <= slots_of(slots_q[d]);
+          old_q_r[d] <= slots_q[d];
           old_mask_r[d] <= mask_old[d];
-          tgt_slots_r[d] <= commit_slots_r[d];
-          tgt_mask_r[d] <= MAX_PATHS'(commit_members_r[d]);
           old_par_r[d] <= par_old[d];
-          tgt_par_r[d] <= commit_par_r[d];
-          tgt_shift_r[d] <= commit_shift_r[d];
-          bound_r[d] <= COUNT_W'(TIMEOUT + 2 * LEAD + CHECK_FRAMES + 1) + ramp_frames(
-              slots_of(slots_q[d]), commit_slots_r[d], commit_shift_r[d]
-          );
+          if (is_auto[d]) begin
+            tgt_slots_r[d] <= auto_slots_r[d];
+            tgt_mask_r[d] <= auto_mask_r[d];
+            tgt_par_r[d] <= auto_par_r[d];
+            tgt_shift_r[d] <= auto_shift_r[d];
+            arm_frames_r[d] <= COUNT_W'(CHECK_FRAMES_AUTO + TIMEOUT);
+            bound_r[d] <= COUNT_W'(TIMEOUT + 2 * LEAD + CHECK_FRAMES_AUTO + 1) +
+                (needs_ramp(slots_q[d], auto_slots_r[d], auto_par_r[d] != par_old[d]) ?
+                 ramp_frames(slots_q[d], auto_slots_r[d], auto_shift_r[d]) : '0);
+          end else begin
+            tgt_slots_r[d] <= commit_slots_r[d];
+            tgt_mask_r[d] <= MAX_PATHS'(commit_members_r[d]);
+            tgt_par_r[d] <= commit_par_r[d];
+            tgt_shift_r[d] <= commit_shift_r[d];
+            arm_frames_r[d] <= COUNT_W'(CHECK_FRAMES + TIMEOUT);
+            bound_r[d] <= COUNT_W'(TIMEOUT + 2 * LEAD + CHECK_FRAMES + 1) +
+                (needs_ramp(slots_q[d], commit_slots_r[d], commit_par_r[d] != par_old[d]) ?
+                 ramp_frames(slots_q[d], commit_slots_r[d], commit_shift_r[d]) : '0);
+          end
           named_r[d] <= 1'b0;
           s_passed_r[d] <= 1'b0;
           handshake_r[d] <= 1'b0;
@@ -369,8 +459,17 @@ module bl_fv_resize
         // Frame starts from the cycle after the commit on, the one that
         // ends the request included. The count is cleared while idle, so
         // that a new request never sees the count of the one before.
-        if (!busy[d]) frames_open_r[d] <= '0;
+        if (!open[d]) frames_open_r[d] <= '0;
         else if (frame_start[d]) frames_open_r[d] <= frames_open_r[d] + 1'b1;
+
+        // Frame starts from the cycle after a preemption on
+        if (!open[d]) begin
+          preempted_r[d]      <= 1'b0;
+          preempt_frames_r[d] <= '0;
+        end else begin
+          if (preempting[d]) preempted_r[d] <= 1'b1;
+          if (preempted_r[d] && frame_start[d]) preempt_frames_r[d] <= preempt_frames_r[d] + 1'b1;
+        end
 
         if (new_request[d]) begin
           handshake_r[d]  <= 1'b1;
@@ -407,22 +506,6 @@ module bl_fv_resize
   // unit, against the frames its request has had so far. The proof of the
   // bound is inductive with them, and simulation checks them on both ends.
 
-  // State codes of the requester and of its check
-  localparam logic [2:0] ST_IDLE = 3'd0;
-  localparam logic [2:0] ST_CHECK = 3'd1;
-  localparam logic [2:0] ST_REQ = 3'd2;
-  localparam logic [2:0] ST_SWITCH = 3'd3;
-  localparam logic [2:0] ST_RAMP = 3'd4;
-  localparam logic [2:0] ST_REMOVE = 3'd5;
-  localparam logic [2:0] CK_IDLE = 3'd0;
-  localparam logic [2:0] CK_SETTLE = 3'd1;
-  localparam logic [2:0] CK_WAIT = 3'd2;
-  localparam logic [2:0] CK_MUL = 3'd3;
-  localparam logic [2:0] CK_DECIDE = 3'd4;
-
-  // Frame starts up to the one after which S is armed at the latest
-  localparam int unsigned ARM_FRAMES = CHECK_FRAMES + TIMEOUT;
-
   logic [1:0] live_r;
 
   always_ff @(posedge i_clk) begin
@@ -435,6 +518,7 @@ module bl_fv_resize
   logic [1:0] inv_check;
   logic [1:0] inv_record;
   logic [1:0] inv_budget;
+  logic [1:0] inv_preempt;
   logic [1:0] is_handshake;
 
   for (genvar d = 0; d < 2; d++) begin : g_inv
@@ -449,6 +533,7 @@ module bl_fv_resize
     logic [  SLOPE_W-1:0] slope;
     logic [  SLOPE_W-1:0] step;
     logic [  SLOTS_W-1:0] cur_slots;
+    logic [SLOT_FRAC_W-1:0] cur_frac;
     logic [  SLOTS_W-1:0] unit_tgt_slots;
     logic [MAX_PATHS-1:0] cur_mask;
     logic [MAX_PATHS-1:0] unit_tgt_mask;
@@ -457,6 +542,11 @@ module bl_fv_resize
     logic [          1:0] tf_seen;
     logic [          2:0] check_state;
     logic                 check_done;
+    logic                 auto;
+    logic                 kick;
+    logic                 preempt;
+    logic                 stop;
+    logic                 parity;
 
     // Derived
     logic [          4:0] elapsed;
@@ -473,7 +563,10 @@ module bl_fv_resize
     logic                 check_idle;
     logic                 slope_ok;
     logic                 request;
+    logic                 preempted;
     int                   frames;
+    int                   arm_frames;
+    int                   pframes;
 
     assign state = g_end[d].u_resize.state_r;
     assign started = g_end[d].u_resize.started_r;
@@ -485,6 +578,7 @@ module bl_fv_resize
     assign slope = g_end[d].u_resize.slope_r;
     assign step = g_end[d].u_resize.u_ramp.step_r;
     assign cur_slots = g_end[d].u_resize.cur_slots_r;
+    assign cur_frac = g_end[d].u_resize.cur_frac_r;
     assign unit_tgt_slots = g_end[d].u_resize.tgt_slots_r;
     assign cur_mask = g_end[d].u_resize.cur_mask_r;
     assign unit_tgt_mask = g_end[d].u_resize.tgt_mask_r;
@@ -494,32 +588,43 @@ module bl_fv_resize
     assign check_state = g_end[d].u_resize.u_check.state_r;
     assign check_done = g_end[d].u_resize.u_check.done_r;
     assign is_handshake[d] = g_end[d].u_resize.handshake_r;
+    assign auto = g_end[d].u_resize.auto_r;
+    assign kick = g_end[d].u_resize.kick_r;
+    assign preempt = g_end[d].u_resize.preempt_r;
+    assign stop = g_end[d].u_resize.u_ramp.stop_r;
+    assign parity = g_end[d].u_resize.parity_r;
 
-    assign current_q = {cur_slots, SLOT_FRAC_W'(0)};
+    assign current_q = {cur_slots, cur_frac};
     assign target_q = {unit_tgt_slots, SLOT_FRAC_W'(0)};
     assign distance = (target_q > slots_now) ? target_q - slots_now : slots_now - target_q;
     assign step_full = (distance < SLOTS_Q_W'(slope)) ? distance : SLOTS_Q_W'(slope);
     assign steps_left = COUNT_W'((32'(distance) + (32'd255 >> tgt_shift_r[d])) >>
                                  (4'd8 - 4'(tgt_shift_r[d])));
-    assign ramp = ramp_frames(old_slots_r[d], tgt_slots_r[d], tgt_shift_r[d]);
+    assign ramp = needs_ramp(old_q_r[d], tgt_slots_r[d], tgt_par_r[d] != old_par_r[d]) ?
+        ramp_frames(old_q_r[d], tgt_slots_r[d], tgt_shift_r[d]) : '0;
     assign switch_mask = ramp_on ? cur_mask | unit_tgt_mask : unit_tgt_mask;
     assign idle_slots = slots_now == current_q;
     assign check_idle = check_state == CK_IDLE && !check_done;
     assign slope_ok = slope inside {SLOPE_W'(64), SLOPE_W'(128), SLOPE_W'(256)};
     assign ahead = g_end[d].u_resize.switch_seq_r - last_seq;
     assign ahead_ok = ahead >= SEQ_W'(1) && ahead <= SEQ_W'(LEAD + 1);
-    assign request = is_handshake[d] && busy[d] && busy_r[d];
+    assign request = is_handshake[d] && open[d] && open_r[d];
+    assign preempted = request && preempted_r[d];
     assign frames = int'(frames_open_r[d]);
+    assign arm_frames = int'(arm_frames_r[d]);
+    assign pframes = int'(preempt_frames_r[d]);
 
-    // Cycles since the commit, from the progress of the check
+    // Cycles since the commit, from the progress of the check. The check of
+    // an automatic request starts a cycle after the target is taken.
     always_comb begin
       case (check_state)
         CK_SETTLE: elapsed = 5'(g_end[d].u_resize.u_check.settle_r) + 5'd1;
         CK_WAIT:   elapsed = 5'd4;
         CK_MUL:    elapsed = 5'(g_end[d].u_resize.u_check.iter_r) + 5'd5;
         CK_DECIDE: elapsed = 5'd21;
-        default:   elapsed = 5'd22;
+        default:   elapsed = kick ? 5'd0 : 5'd22;
       endcase
+      if (auto) elapsed = elapsed + 5'd1;
     end
 
     // Frame ticker, arming and bring-up
@@ -533,6 +638,10 @@ module bl_fv_resize
         inv_frame[d] = 1'b0;
       end
       if (started && tf_seen != 2'd2) inv_frame[d] = 1'b0;
+      if (32'(g_end[d].u_resize.u_auto.slots_r) > SLOTS_LIMIT ||
+          32'(g_end[d].u_resize.u_auto.tgt_slots_r) > SLOTS_LIMIT) begin
+        inv_frame[d] = 1'b0;
+      end
       if (!started && (is_handshake[d] || cur_slots != '0 || cur_mask != '0)) inv_frame[d] = 1'b0;
     end
 
@@ -540,19 +649,34 @@ module bl_fv_resize
     always_comb begin
       inv_phase[d] = slope_ok || state == ST_IDLE;
 
-      // The harness leaves the automatic shrink off, so nothing is
-      // automatic, preempted or stopped
-      if (g_end[d].u_resize.auto_r || g_end[d].u_resize.kick_r || g_end[d].u_resize.preempt_r ||
-          g_end[d].u_resize.cur_frac_r != '0 || g_end[d].u_resize.u_ramp.stop_r) begin
+      // Automatic requests, preemption and stopped ramps: the check of an
+      // automatic request is started in its first cycle, a preemption that
+      // does not abort leaves the ACK taken, and a ramp stops only when
+      // preempted
+      if (auto && state != ST_IDLE && !is_handshake[d]) inv_phase[d] = 1'b0;
+      if (kick && !(auto && state == ST_CHECK && check_idle)) inv_phase[d] = 1'b0;
+      if (preempt && !(state inside {ST_SWITCH, ST_RAMP, ST_REMOVE} ||
+                       (state == ST_REQ && arm_pend))) begin
+        inv_phase[d] = 1'b0;
+      end
+      if (stop && !(state == ST_IDLE || (preempt && ramp_on && state inside {ST_SWITCH, ST_RAMP}))) begin
+        inv_phase[d] = 1'b0;
+      end
+      if (cur_frac != '0 && !started) inv_phase[d] = 1'b0;
+
+      // Nothing is in force before the bring-up reaches S
+      if ((!started || (state == ST_CHECK && !is_handshake[d])) &&
+          (g_end[d].u_resize.mask_old_r != '0 || g_end[d].u_resize.par_old_r != '0)) begin
         inv_phase[d] = 1'b0;
       end
       case (state)
+        // A request preempted in its check leaves the check to run out
         ST_IDLE: begin
-          if (armed || arm_pend || !idle_slots || !check_idle) inv_phase[d] = 1'b0;
+          if (armed || arm_pend || !idle_slots) inv_phase[d] = 1'b0;
         end
         ST_CHECK: begin
           if (armed || !idle_slots) inv_phase[d] = 1'b0;
-          if (is_handshake[d] ? arm_pend || check_idle : !ramp_on) inv_phase[d] = 1'b0;
+          if (is_handshake[d] ? arm_pend || (check_idle && !kick) : !ramp_on) inv_phase[d] = 1'b0;
         end
         ST_REQ: begin
           if (!is_handshake[d] || armed || !idle_slots || !check_idle) inv_phase[d] = 1'b0;
@@ -571,7 +695,9 @@ module bl_fv_resize
           if (SLOTS_Q_W'(step) != step_full) inv_phase[d] = 1'b0;
         end
         ST_REMOVE: begin
-          if (!is_handshake[d] || slots_now != target_q || !check_idle) inv_phase[d] = 1'b0;
+          if (!is_handshake[d] || !ramp_on || slots_now != target_q || !check_idle) begin
+            inv_phase[d] = 1'b0;
+          end
           if (armed ? arm_pend || !ahead_ok : !arm_pend || gap_r[d] > GAP_W'(2)) begin
             inv_phase[d] = 1'b0;
           end
@@ -580,10 +706,14 @@ module bl_fv_resize
       endcase
 
       if (state != ST_IDLE) begin
-        if (ramp_on != (unit_tgt_slots != cur_slots)) inv_phase[d] = 1'b0;
-        if (up != (unit_tgt_slots > cur_slots)) inv_phase[d] = 1'b0;
+        if (ramp_on != (unit_tgt_slots != cur_slots || (!parity && cur_frac != '0))) begin
+          inv_phase[d] = 1'b0;
+        end
+        if (up != (target_q > current_q)) inv_phase[d] = 1'b0;
         if (!(state inside {ST_CHECK, ST_REQ}) && !started) inv_phase[d] = 1'b0;
-        if (!is_handshake[d] && (cur_slots != '0 || cur_mask != '0)) inv_phase[d] = 1'b0;
+        if (!is_handshake[d] && (cur_slots != '0 || cur_frac != '0 || cur_mask != '0)) begin
+          inv_phase[d] = 1'b0;
+        end
       end
 
       // Members at S: the union of old and new while a ramp runs
@@ -618,7 +748,7 @@ module bl_fv_resize
     always_comb begin
       inv_check[d] = 1'b1;
       if (is_handshake[d] && state == ST_CHECK && frames != 0) begin
-        inv_check[d] = frames <= CHECK_FRAMES &&
+        inv_check[d] = frames <= (auto ? CHECK_FRAMES_AUTO : CHECK_FRAMES) &&
             int'(gap_r[d]) + 1 + (frames - 1) * FRAME_MIN <= int'(elapsed);
       end
     end
@@ -627,8 +757,11 @@ module bl_fv_resize
     always_comb begin
       inv_record[d] = 1'b1;
       if (request) begin
-        inv_record[d] = bound_r[d] == COUNT_W'(ARM_FRAMES + 2 * LEAD + 1) + ramp &&
-            unit_tgt_slots == tgt_slots_r[d] && cur_slots == old_slots_r[d] &&
+        inv_record[d] = arm_frames == (auto ? CHECK_FRAMES_AUTO : CHECK_FRAMES) + TIMEOUT &&
+            bound_r[d] == COUNT_W'(arm_frames + 2 * LEAD + 1) + ramp &&
+            unit_tgt_slots == tgt_slots_r[d] && current_q == old_q_r[d] &&
+            g_end[d].u_resize.tgt_par_r == tgt_par_r[d] &&
+            parity == (tgt_par_r[d] != old_par_r[d]) &&
             slope == SLOPE_W'(256 >> tgt_shift_r[d]);
       end
     end
@@ -639,19 +772,54 @@ module bl_fv_resize
       if (request) begin
         case (state)
           ST_REQ: begin
-            inv_budget[d] = frames + int'(timer) <= ARM_FRAMES;
+            inv_budget[d] = frames + int'(timer) <= arm_frames;
           end
           ST_SWITCH: begin
-            inv_budget[d] = frames + int'(ahead) <= ARM_FRAMES + LEAD + 1;
+            inv_budget[d] = frames + int'(ahead) <= arm_frames + LEAD + 1;
           end
           ST_RAMP: begin
-            inv_budget[d] = frames + int'(steps_left) <= ARM_FRAMES + LEAD + int'(ramp);
+            inv_budget[d] = frames + int'(steps_left) <= arm_frames + LEAD + int'(ramp);
           end
           ST_REMOVE: begin
             if (armed) inv_budget[d] = frames + int'(ahead) <= int'(bound_r[d]);
-            else inv_budget[d] = frames <= ARM_FRAMES + LEAD + int'(ramp);
+            else inv_budget[d] = frames <= arm_frames + LEAD + int'(ramp);
           end
           default: ;
+        endcase
+      end
+    end
+
+    // After a preemption: the frame starts since it plus the most that the
+    // phase can still take. A step shown before the stop is still taken.
+    always_comb begin
+      inv_preempt[d] = 1'b1;
+      if (preempt && request && !preempted) inv_preempt[d] = 1'b0;
+      if (!preempted_r[d] && pframes != 0) inv_preempt[d] = 1'b0;
+      if (preempted) begin
+        if (!preempt) inv_preempt[d] = 1'b0;
+        case (state)
+          ST_REQ: begin
+            if (pframes > 1 || (pframes == 1 && gap_r[d] > GAP_W'(2))) inv_preempt[d] = 1'b0;
+          end
+          // The first frame start in SWITCH sets the stop, and a stop that
+          // comes only with S leaves one more step
+          ST_SWITCH: begin
+            if (ramp_on && !stop && pframes > 1) inv_preempt[d] = 1'b0;
+            if (pframes + int'(ahead) + ((ramp_on && !stop && ahead == SEQ_W'(1)) ? 1 : 0) >
+                LEAD + 2) begin
+              inv_preempt[d] = 1'b0;
+            end
+          end
+          ST_RAMP: begin
+            if (stop ? pframes > LEAD + 1 : pframes != 0) inv_preempt[d] = 1'b0;
+          end
+          ST_REMOVE: begin
+            if (armed ? pframes + int'(ahead) > LEAD + 2 :
+                        pframes > 1 || (pframes == 1 && gap_r[d] > GAP_W'(2))) begin
+              inv_preempt[d] = 1'b0;
+            end
+          end
+          default: inv_preempt[d] = 1'b0;
         endcase
       end
     end
@@ -685,6 +853,11 @@ module bl_fv_resize
       assume (32'(i_slots[e]) <= SLOTS_LIMIT);
       assume (i_parity[e].rsv == '0 && 32'(i_parity[e].idx) < NUM_PATHS);
       assume (i_slope_shift[e] != 2'd3);
+      assume (i_auto_shift[e] != 2'd3);
+
+      // Every slope above passes the slope check at frames of at most 31
+      // cycles, 25 x 256 x 31 < (cm_step_max - 8) x 9 x 2^13
+      assume (unit_slope_ok[e]);
 
       // At most REQ_LOSSES request copies lost in a row
       if (deliver[e] && req_lost_run_r[e] >= 2'(REQ_LOSSES)) assume (!i_req_lost[e]);
@@ -713,7 +886,7 @@ module bl_fv_resize
 
       // An abort leaves the old size and members
       if (aborted[0]) begin
-        assert (slots_q[0] == {old_slots_r[0], SLOT_FRAC_W'(0)});
+        assert (slots_q[0] == old_q_r[0]);
         assert (mask_old[0] == old_mask_r[0]);
         assert (par_old[0] == old_par_r[0]);
         assert (!switch_armed[0]);
@@ -729,24 +902,30 @@ module bl_fv_resize
 
 `ifdef FV_CHECK_BOUND
       // Every request ends by the frame start of its bound
-      if (busy[0] && busy_r[0] && is_handshake[0]) assert (frames_open_r[0] < bound_r[0]);
+      // and a preempted one by the (L + 2)-th frame start after the preemption
+      if (open[0] && open_r[0] && is_handshake[0]) assert (frames_open_r[0] < bound_r[0]);
+      if (open[0] && preempted_r[0] && is_handshake[0]) assert (32'(preempt_frames_r[0]) < LEAD + 2);
       assert (inv_frame[0]);
       assert (inv_phase[0]);
       assert (inv_check[0]);
       assert (inv_record[0]);
       assert (inv_budget[0]);
+      assert (inv_preempt[0]);
 `endif
     end
   end
 
   // Reach: every end of a handshake, and the end of a PREQ. A PREQ that the
   // far end takes needs members in force first, which is beyond the depth.
+  // An automatic request and a preemption that aborts.
   always_comb begin
     if (i_rst_n && !fv_init_r) begin
       cover (ended[0] && handshake_r[0] && status[0].result == RSZ_DONE);
       cover (ended[0] && parity_req_r[0]);
       cover (ended[0] && status[0].result == RSZ_NACKED);
       cover (ended[0] && status[0].result == RSZ_TIMEOUT);
+      cover (ended[0] && is_auto[0] && handshake_r[0]);
+      cover (aborted[0] && status[0].result == RSZ_PREEMPTED);
     end
   end
 `else
@@ -754,7 +933,7 @@ module bl_fv_resize
 
   for (genvar d = 0; d < 2; d++) begin : g_check
     property p_request_bounded;
-      @(posedge i_clk) disable iff (!i_rst_n) busy[d] && busy_r[d] |-> frames_open_r[d] < bound_r[d];
+      @(posedge i_clk) disable iff (!i_rst_n) open[d] && open_r[d] |-> frames_open_r[d] < bound_r[d];
     endproperty
     a_request_bounded :
     assert property (p_request_bounded)
@@ -765,15 +944,16 @@ module bl_fv_resize
 
     property p_bound_invariants;
       @(posedge i_clk) disable iff (!i_rst_n)
-        inv_frame[d] && inv_phase[d] && inv_check[d] && inv_record[d] && inv_budget[d];
+        inv_frame[d] && inv_phase[d] && inv_check[d] && inv_record[d] && inv_budget[d] &&
+        inv_preempt[d];
     endproperty
     a_bound_invariants :
     assert property (p_bound_invariants)
     else begin
       sva_errors++;
       $error(
-          "bound_invariants failed on end %0d: frame %0b phase %0b check %0b record %0b budget %0b",
-          d, inv_frame[d], inv_phase[d], inv_check[d], inv_record[d], inv_budget[d]);
+          "bound_invariants failed on end %0d: frame %0b phase %0b check %0b record %0b budget %0b preempt %0b",
+          d, inv_frame[d], inv_phase[d], inv_check[d], inv_record[d], inv_budget[d], inv_preempt[d]);
     end
 
     property p_request_held;
@@ -833,7 +1013,7 @@ module bl_fv_resize
 
     property p_abort_keeps_config;
       @(posedge i_clk) disable iff (!i_rst_n) aborted[d] |->
-        !named_r[d] && (slots_q[d] == {old_slots_r[d], SLOT_FRAC_W'(0)}) &&
+        !named_r[d] && (slots_q[d] == old_q_r[d]) &&
         (mask_old[d] == old_mask_r[d]) && (par_old[d] == old_par_r[d]) && !switch_armed[d];
     endproperty
     a_abort_keeps_config :

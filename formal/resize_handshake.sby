@@ -1,4 +1,4 @@
-# Two resize controllers back to back over a lossy channel
+# Two resize controllers back to back over a lossy channel, with free failure reports
 [tasks]
 held
 answers
@@ -38,9 +38,9 @@ bound: read_slang -D FORMAL -D SYNTHESIS -D FV_CHECK_BOUND --top bl_fv_resize bl
 bound_long: read_slang -D FORMAL -D SYNTHESIS -D FV_CHECK_BOUND -G FRAME_MIN=22 -G FRAME_MAX=31 --top bl_fv_resize bl_pkg.sv bl_resize_check.sv bl_resize_rsp.sv bl_resize_auto.sv bl_resize_ramp.sv bl_resize_status.sv bl_resize.sv bl_fv_resize.sv
 prep -top bl_fv_resize
 # The hold-off after a transmit reset and the commit check's verdict are left
-# free. Where the run must reach a handshake soon, so are the bring-up flag and
-# the time the check takes.
-cutpoint w:g_end[*].u_resize.holding_r w:g_end[*].u_resize.u_check.pass_r
+# free, and its slope verdict is cut and assumed to pass. Where the run must
+# reach a handshake soon, so are the bring-up flag and the time the check takes.
+cutpoint w:g_end[*].u_resize.holding_r w:g_end[*].u_resize.u_check.pass_r w:g_end[*].u_resize.u_check.slope_ok_r
 answers: cutpoint w:g_end[*].u_resize.started_r w:g_end[*].u_resize.u_check.iter_r
 frame: cutpoint w:g_end[*].u_resize.started_r w:g_end[*].u_resize.u_check.iter_r
 cover: cutpoint w:g_end[*].u_resize.started_r w:g_end[*].u_resize.u_check.iter_r

@@ -24,6 +24,11 @@ module tb_fv_resize #(
   logic [1:0]                rsp_lost;
   logic [1:0][NUM_PATHS-1:0] locked;
   logic [1:0][NUM_PATHS-1:0] in_window;
+  report_t [1:0]             report;
+  logic [1:0]                report_ok;
+  logic [1:0]                auto_en;
+  logic [1:0][          7:0] holdoff;
+  logic [1:0][          1:0] auto_shift;
 
   bl_fv_resize #(
       .NUM_PATHS  (NUM_PATHS),
@@ -46,7 +51,12 @@ module tb_fv_resize #(
       .i_req_lost   (req_lost),
       .i_rsp_lost   (rsp_lost),
       .i_locked     (locked),
-      .i_in_window  (in_window)
+      .i_in_window  (in_window),
+      .i_report     (report),
+      .i_report_ok  (report_ok),
+      .i_auto_en    (auto_en),
+      .i_holdoff    (holdoff),
+      .i_auto_shift (auto_shift)
   );
 
   string       test_name;
@@ -73,6 +83,15 @@ module tb_fv_resize #(
   int unsigned refusals;
   int unsigned arrivals;
   int unsigned at_bound;
+  int unsigned fail_percent;
+  int unsigned min_auto;
+  int unsigned min_preempted;
+  int unsigned auto_done;
+  int unsigned preempt_aborts;
+  int unsigned preempt_stops;
+  int unsigned preempt_max;
+  logic [1:0][NUM_PATHS-1:0] bad;
+  logic [1:0]                rt;
 
   task automatic fail(input string reason);
     $display("TEST FAILED: %s: %s", test_name, reason);
@@ -105,6 +124,16 @@ module tb_fv_resize #(
         if (u_harness.s_arrived_r[d]) arrivals <= arrivals + 1;
         if (u_harness.ended[d] && u_harness.frames_open_r[d] == u_harness.bound_r[d]) begin
           at_bound <= at_bound + 1;
+        end
+        if (u_harness.ended[d] && u_harness.is_auto[d] && u_harness.status[d].result == RSZ_DONE) begin
+          auto_done <= auto_done + 1;
+        end
+        if (u_harness.ended[d] && u_harness.status[d].result == RSZ_PREEMPTED) begin
+          if (u_harness.aborted[d]) preempt_aborts <= preempt_aborts + 1;
+          else preempt_stops <= preempt_stops + 1;
+        end
+        if (u_harness.preempted_r[d] && u_harness.preempt_frames_r[d] > preempt_max) begin
+          preempt_max <= u_harness.preempt_frames_r[d];
         end
       end
     end
@@ -171,6 +200,36 @@ module tb_fv_resize #(
     end
   end
 
+  // Failure reports: each end's far end marks the failed paths of its
+  // transmit direction, now and then a dark link, and RT repeats when no
+  // frame was judged
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      report    <= '0;
+      report_ok <= '0;
+      bad       <= '0;
+      rt        <= '0;
+    end else begin
+      for (int e = 0; e < 2; e++) begin
+        if ($urandom_range(4999) < fail_percent) begin
+          bad[e] = '0;
+          if ($urandom_range(3) != 0) bad[e][$urandom_range(NUM_PATHS - 1)] = 1'b1;
+        end
+        if ($urandom_range(99) < 85) rt[e] = !rt[e];
+        report_ok[e]   <= $urandom_range(99) < 95;
+        report[e].rv   <= $urandom_range(99) < 95;
+        report[e].rt   <= rt[e];
+        report[e].rdef <= '0;
+        for (int p = 0; p < NUM_PATHS; p++) begin
+          report[e].rdef[p] <= bad[e][p] ? $urandom_range(99) < 95 : $urandom_range(99) < 2;
+        end
+        if ($urandom_range(99) < 2) report[e].rdef <= MAX_PATHS'((1 << NUM_PATHS) - 1);
+        if ($urandom_range(999) == 0) holdoff[e] <= 8'($urandom_range(4));
+        auto_shift[e] <= 2'($urandom_range(2));
+      end
+    end
+  end
+
   // The loss limit is applied to the delivery of this cycle
   always @(negedge clk) begin
     for (int e = 0; e < 2; e++) begin
@@ -222,6 +281,16 @@ module tb_fv_resize #(
     if (!$value$plusargs("min_timeouts=%d", min_timeouts)) min_timeouts = 0;
     if (!$value$plusargs("min_at_bound=%d", min_at_bound)) min_at_bound = 0;
     worst           = $test$plusargs("worst");
+    if (!$value$plusargs("fail=%d", fail_percent)) fail_percent = 0;
+    if (!$value$plusargs("min_auto=%d", min_auto)) min_auto = 0;
+    if (!$value$plusargs("min_preempted=%d", min_preempted)) min_preempted = 0;
+    auto_en         = (fail_percent != 0) ? 2'b11 : 2'b00;
+    holdoff         = {8'd2, 8'd3};
+    auto_shift      = '0;
+    auto_done       = 0;
+    preempt_aborts  = 0;
+    preempt_stops   = 0;
+    preempt_max     = 0;
     watchdog_cycles = run_cycles + 1000;
     cycle           = 0;
     switches        = 0;
@@ -249,6 +318,12 @@ module tb_fv_resize #(
              switches, nacks, timeouts, refusals, arrivals);
     $display("%0d requests ended on the frame start of their bound", at_bound);
     $display("%0d parity changes switched", parity_switches);
+    $display("%0d automatic requests done, %0d preempted before S and %0d after, at most %0d frame starts after a preemption",
+             auto_done, preempt_aborts, preempt_stops, preempt_max);
+    if (auto_done < min_auto) fail($sformatf("only %0d automatic requests done", auto_done));
+    if (preempt_aborts < min_preempted || preempt_stops < min_preempted) begin
+      fail($sformatf("only %0d and %0d preemptions", preempt_aborts, preempt_stops));
+    end
     if (switches < min_switches) fail($sformatf("only %0d switches", switches));
     if (arrivals < switches / 2) fail($sformatf("only %0d switch frames checked", arrivals));
     if (nacks < min_nacks) fail($sformatf("only %0d NACKs", nacks));
