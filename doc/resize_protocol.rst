@@ -438,7 +438,10 @@ ramp length in frames, ceil(256 × D / slope) for a change of D slots, and C
 the number of frame starts that fall within the commit check. The check
 answers 22 cycles after the commit, so C is 1 when frames are 22 cycles or
 longer, which holds for every build with FRAME_WORDS of 32 or more, and 2
-with the 16-word frames of the formal build. The bound is therefore
+with the 16-word frames of the formal build. The check of an automatic
+request starts in the cycle after the decision's target is taken, so it
+answers 23 cycles after that and its C is 1 from frames of 23 cycles on,
+which every product build still meets. The bound is therefore
 T + 2L + R + 2 frame starts in the product and T + 2L + R + 3 in the formal
 build.
 

@@ -942,8 +942,11 @@ request in frames, ceil(256 × Δslots / slope). Then
              + (R_f + L) × T_a   if R_f > 0            ramp and E
 
 P is 0 when nothing is open or an open request is aborted, (L + 1) × T_a
-for an armed E, and (L + 2) × T_a for a stopped ramp. K is the commit
-check, 22 cycles for each slope tried, so at most 198 cycles. The hold-off
+for an armed E, and (L + 2) × T_a for a stopped ramp. K is the decision
+and the commit check. The decision shows its target 6 cycles after the
+report that completes the hold-off arrives, and the check starts in the
+cycle after the target is taken and answers 22 cycles later, so K is 6
+cycles plus 23 for each slope tried, at most 213 cycles. The hold-off
 term allows one report more than H, because the first report after the
 failure can span a frame in which the path was still good. A change with no ramp
 removes its paths at S, so its last term is zero. When a second failure
@@ -954,8 +957,8 @@ last failure that joined it. Counted from the failure on the line, add D_ab
 For example, with eight paths at r = 1 (T_a = T_b = 512), 8 µs of skew, so
 that D_ab and D_ba are about 3,900 cycles, H = 8, L = 4, and a shrink of
 seven slots at one slot per frame (R_f = 7) with nothing open, the bound is
-8 × 512 + 512 + 3,900 + 22 + 512 + 3,900 + 512 + 3,900 + 5 × 512
-+ 11 × 512 = 25,546 cycles, about 50 frames or 57 µs.
+8 × 512 + 512 + 3,900 + 29 + 512 + 3,900 + 512 + 3,900 + 5 × 512
++ 11 × 512 = 25,553 cycles, about 50 frames or 57 µs.
 
 Registers
 ~~~~~~~~~
