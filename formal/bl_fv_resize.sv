@@ -478,7 +478,8 @@ module bl_fv_resize
         end
 
         // Switch frame named by this end
-        if (req_msg[d].mtype == MSG_SWITCH && handshake_r[d] && busy[d] && !named_r[d]) begin
+        if (!opened[d] && req_msg[d].mtype == MSG_SWITCH && handshake_r[d] && busy[d] &&
+            !named_r[d]) begin
           named_r[d]     <= 1'b1;
           named_seq_r[d] <= req_msg[d].arg;
         end
@@ -519,6 +520,7 @@ module bl_fv_resize
   logic [1:0] inv_record;
   logic [1:0] inv_budget;
   logic [1:0] inv_preempt;
+  logic [1:0] inv_held;
   logic [1:0] is_handshake;
 
   for (genvar d = 0; d < 2; d++) begin : g_inv
@@ -766,6 +768,26 @@ module bl_fv_resize
       end
     end
 
+    // Before S the members and parity in force are those of the start, no
+    // switch frame is named, and the request shows its own number
+    always_comb begin
+      inv_held[d] = 1'b1;
+      if (request) begin
+        if (g_end[d].u_resize.tgt_mask_r != tgt_mask_r[d]) inv_held[d] = 1'b0;
+        if (state inside {ST_CHECK, ST_REQ}) begin
+          if (g_end[d].u_resize.mask_old_r != old_mask_r[d] ||
+              g_end[d].u_resize.par_old_r != old_par_r[d] || named_r[d]) begin
+            inv_held[d] = 1'b0;
+          end
+        end
+        if (state == ST_CHECK && handshake_r[d]) inv_held[d] = 1'b0;
+        if (state == ST_REQ && asked_r[d] &&
+            !(handshake_r[d] && g_end[d].u_resize.txn_r == txn_r[d])) begin
+          inv_held[d] = 1'b0;
+        end
+      end
+    end
+
     // Frames spent plus the most that the phase can still take
     always_comb begin
       inv_budget[d] = 1'b1;
@@ -877,6 +899,13 @@ module bl_fv_resize
         if (asked_r[0]) assert (req_msg[0].txn == txn_r[0]);
       end
       if (aborted[0]) assert (!named_r[0]);
+      assert (inv_held[0]);
+      assert (inv_frame[0]);
+      assert (inv_phase[0]);
+      assert (inv_check[0]);
+      assert (inv_record[0]);
+      assert (inv_budget[0]);
+      assert (inv_preempt[0]);
 `endif
 
 `ifdef FV_CHECK_ANSWERS
@@ -924,7 +953,7 @@ module bl_fv_resize
       cover (ended[0] && parity_req_r[0]);
       cover (ended[0] && status[0].result == RSZ_NACKED);
       cover (ended[0] && status[0].result == RSZ_TIMEOUT);
-      cover (ended[0] && is_auto[0] && handshake_r[0]);
+      cover (opened[0] && is_auto[0]);
       cover (aborted[0] && status[0].result == RSZ_PREEMPTED);
     end
   end
@@ -945,15 +974,16 @@ module bl_fv_resize
     property p_bound_invariants;
       @(posedge i_clk) disable iff (!i_rst_n)
         inv_frame[d] && inv_phase[d] && inv_check[d] && inv_record[d] && inv_budget[d] &&
-        inv_preempt[d];
+        inv_preempt[d] && inv_held[d];
     endproperty
     a_bound_invariants :
     assert property (p_bound_invariants)
     else begin
       sva_errors++;
       $error(
-          "bound_invariants failed on end %0d: frame %0b phase %0b check %0b record %0b budget %0b preempt %0b",
-          d, inv_frame[d], inv_phase[d], inv_check[d], inv_record[d], inv_budget[d], inv_preempt[d]);
+          "bound_invariants failed on end %0d: frame %0b phase %0b check %0b record %0b budget %0b preempt %0b held %0b",
+          d, inv_frame[d], inv_phase[d], inv_check[d], inv_record[d], inv_budget[d], inv_preempt[d],
+          inv_held[d]);
     end
 
     property p_request_held;

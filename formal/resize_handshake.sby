@@ -9,6 +9,7 @@ bound_long
 
 [options]
 held: mode prove
+held: depth 8
 answers: mode bmc
 answers: depth 32
 frame: mode bmc
@@ -22,9 +23,9 @@ bound_long: mode prove
 bound_long: depth 8
 
 [engines]
-held: abc pdr
-answers: smtbmc yices
-frame: smtbmc yices
+held: smtbmc yices
+answers: abc bmc3
+frame: abc bmc3
 cover: smtbmc yices
 bound: smtbmc yices
 bound_long: smtbmc yices
