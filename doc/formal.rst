@@ -2,7 +2,8 @@ Formal proofs
 =============
 
 We prove the properties that simulation is most likely to miss on the formal
-build: two paths, 16-word frames and a 32-word deskew buffer. Each proof is a
+build: two paths, 16-word frames and a 32-word deskew buffer. The parity
+rebuild and the decision of the automatic shrink are proved at four paths. Each proof is a
 SymbiYosys task on a small harness in ``formal/`` that instantiates the units
 as they are, drives them from free inputs under stated assumptions and checks
 immediate assertions. Every property is also written as a concurrent SVA
@@ -30,7 +31,8 @@ failed property, an error, an undecided result or a run that exceeds
 beside the coverage builds) counts as a failure, and the
 script then exits non-zero. A task named in ``formal/known_failing.list`` is
 run with a limit of 120 seconds and reported as known, whatever it does,
-and does not fail the run. The list is empty at present.
+and does not fail the run. It holds one task at present, the report taking
+rule of the decision (see `Automatic shrink decision`_).
 
 The proofs need SymbiYosys, Yosys with ``read_slang``, Yices and ABC.
 
@@ -85,17 +87,46 @@ fixed: ``resize_timeout`` T = 4 frames, ``switch_lead`` L = 2,
 ``slots_per_path`` = 183, ``cm_step_max`` = 64 and both paths enabled. All
 ports of both ends are hooked up in the one instantiation inside ``g_end``.
 
+Each end also takes free failure reports. The report and its flag are free
+in every cycle and are read with every frame that the end receives, and
+``auto_en`` and ``auto_holdoff`` are free in every cycle. ``auto_slope`` is
+256, 128 or 64. So the decision of either end can fail any member or the
+parity path from the first received frame on, and the requester takes
+automatic targets and preempts open reconfigurations, its own and
+software's, whenever the reports make it.
+
 The harness follows each direction with a few reference registers. A
-transaction is one busy period of the requester (``RSZ_STATUS.BUSY``), and the
-harness records its old slots and members, its target and its bound
-T + 2L + R + C + 1, where R = 256 × D / slope for a change of D slots and C
-is the number of frame starts that the 22-cycle commit check can span at the
-shortest frame (2 for frames of 16 cycles, 1 from 22 cycles on). The harness
+transaction is one reconfiguration, from the cycle in which the requester
+leaves idle to the cycle in which it returns. BUSY no longer marks it,
+because BUSY also stays high while an automatic request is due and cannot
+start yet. The harness records the old slots (with the fraction that a
+stopped ramp can leave), members and parity field, the target (from the
+commit, or from the decision's outputs in the cycle that the requester took
+them) and the bound T + 2L + R + C + 1. R = ceil(256 × D / slope) for a
+change of D slots, taken in the unit's fixed point, and C is the number of
+frame starts that the commit check can span at the shortest frame. The check
+of a commit answers 22 cycles after it. The check of an automatic request
+starts in the cycle after its target is taken and answers 23 cycles after
+that, so C is 2 for both at frames of 16 cycles, and at frames of 22 cycles
+it is 1 for a commit and 2 for an automatic request. The harness
 counts the frame starts of the request from the cycle after the commit,
 including the one on which the request ends, and clears the count while the
 requester is idle. The request must have ended by the frame start whose
-number is the bound, so the count must stay below the bound while BUSY is
-high. Every new REQ or PREQ opens an epoch, a small count kept in the harness. The messages
+number is the bound, so the count must stay below the bound while the
+request is open.
+
+A preemption is followed as well. From the cycle after the unit preempts the
+open request, the harness counts its frame starts, and the request must have
+ended by the (L + 2)-th. A request preempted before its ACK is aborted at
+once. An armed S or E comes at most L + 1 frame starts after the preemption,
+and L + 2 when the ACK or the last ramp step came in the same frame and the
+arming waits for the next frame start. The stop of a ramp is fixed at the
+first frame start after the preemption. A running ramp therefore takes its
+steps at the first two frame starts after the preemption, the second being
+the one it showed at the first, and stops there. Before S the ramp stops at
+S, or at the frame start after S when S is itself the first.
+
+Every new REQ or PREQ opens an epoch, a small count kept in the harness. The messages
 in the channel and the far end's record carry the epoch that they belong to,
 so a message of an older request can be told from one of the open request even
 when the 4-bit transaction numbers have wrapped.
@@ -174,17 +205,20 @@ Properties
    * - ``resize_handshake`` task ``held``
      - One request at a time per direction: while the request channel shows
        REQ or PREQ the requester is busy, the type and argument match the
-       committed target (PREQ with the target parity field and the members
-       in force for a parity change, REQ otherwise) and the transaction
-       number does not change. An abort (NACK or timeout)
-       never follows a named switch frame.
-     - The resize harness above.
+       target taken from the commit or the decision (PREQ with the target
+       parity field and the members in force for a parity change, REQ
+       otherwise) and the transaction number does not change. An abort
+       (NACK, timeout or a preemption before the ACK) never follows a named
+       switch frame.
+     - The resize harness above. Proved by induction with the invariants of
+       `Proving the bound`_.
    * - ``resize_handshake`` task ``answers``
      - The requester takes an answer only from the far end's record of the
        open request, and the far end closes on SWITCH only from the request
-       it answered, so it never believes a switch that was aborted. An abort
-       leaves the slots, the members in force and the schedule as they were
-       at the commit, and the parity field in force as well.
+       it answered, so it never believes a switch that was aborted. An abort,
+       a preemption before the ACK included, leaves the slots, the members in
+       force and the schedule as they were at the commit, and the parity
+       field in force as well.
      - The resize harness, with frames of 8 to 18 cycles (the unit's own
        spacing limit is 8) and two more cut points to reach a handshake
        early (see `What is cut`_).
@@ -195,19 +229,24 @@ Properties
      - As ``answers``.
    * - ``resize_handshake`` task ``cover``
      - A handshake that ends in DONE, one that ends NACKED, one that ends
-       in TIMEOUT, and a PREQ that ends with any result (reached at step 30;
-       a PREQ that the far end accepts needs members in force first, which
-       is beyond the depth).
+       in TIMEOUT, a PREQ that ends with any result (a PREQ that the far end
+       accepts needs members in force first, which is beyond the depth), an
+       automatic request that starts and a request that a preemption
+       aborts.
      - As ``answers``.
    * - ``resize_handshake`` task ``bound``
-     - Every handshake ends (DONE, REFUSED, NACKED or TIMEOUT) by the
-       (T + 2L + R + 3)-th frame start after its commit.
+     - Every handshake, from a commit or from the decision, ends (DONE,
+       REFUSED, NACKED, TIMEOUT or PREEMPTED) by the (T + 2L + R + 3)-th
+       frame start after its commit, and a preempted one also by the
+       (L + 2)-th frame start after the preemption.
      - The resize harness above, with frames of 16 to 18 cycles. Proved by
        induction with the invariants of `Proving the bound`_.
    * - ``resize_handshake`` task ``bound_long``
-     - The same with the product's bound, T + 2L + R + 2 frame starts.
-     - As ``bound``, with frames of 22 to 31 cycles, so that the commit check
-       spans one frame start.
+     - The same with the product's bound, T + 2L + R + 2 frame starts, for
+       commits, and T + 2L + R + 3 for automatic requests, whose check can
+       span two frame starts of 22 cycles.
+     - As ``bound``, with frames of 22 to 31 cycles, so that the check of a
+       commit spans one frame start.
 
 Every harness holds reset in the first cycle only. The mapper harnesses also
 exclude traces in which the mapper reports an overflow or an underflow of the
@@ -325,7 +364,26 @@ The resize proofs cut these signals of both ends to free values:
        middle step can take any number of cycles instead of 16.
 
 Cutting a signal to a free value only adds behavior, so a property that
-holds with the cut holds without it. The ``answers``, ``frame`` and ``cover``
+holds with the cut holds without it. One more signal is cut and then
+assumed, which narrows the behavior instead:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 16 50
+
+   * - Signal
+     - Tasks
+     - Assumed
+   * - ``u_check.slope_ok_r``, the check's slope verdict
+     - all
+     - True. Every slope of the harness passes the slope check at frames of
+       at most 31 cycles, since 25 × 256 × 31 is far below
+       (``cm_step_max`` − 8) × 9 × 2^13, so this is what the check gives.
+       Without the assumption the induction starts from states in which the
+       check's product is out of range and the automatic slope is halved.
+
+The halving of the automatic slope is therefore not reached in the proofs,
+and the resize unit tests cover it. The ``answers``, ``frame`` and ``cover``
 tasks also run frames of 8 to 18 cycles, which contains the 16 to 18 of the
 other tasks. They are not used for the bound, because the 22-cycle commit check
 can then span three frame starts.
@@ -343,7 +401,8 @@ property after 9 minutes, nor an earlier, false form of it after 25 minutes
 k-induction at depth 8, and the harness asserts a set of invariants beside
 the bound, which are proved with it. The main ones compare the frame starts
 f that a handshake has had with the most that its phase can still take. A is
-the number of frame starts up to the armed switch frame, that one included.
+the number of frame starts up to the armed switch frame, that one included,
+and C is that of the request, commit or automatic.
 
 .. list-table::
    :header-rows: 1
@@ -355,7 +414,8 @@ the number of frame starts up to the armed switch frame, that one included.
      - f ≤ C, and the frame starts counted fit, at least 16 cycles apart,
        into the cycles that the check has run. The harness reads those cycles
        from the state of the check (3 to settle, 1 to wait, 16 to multiply,
-       1 to decide and 1 with the result).
+       1 to decide and 1 with the result, and for an automatic request 1
+       before the check starts).
    * - REQ
      - f + ``timer_r`` ≤ T + C, and the timer is at zero only while the
        arming of S waits, at most two cycles after a frame start.
@@ -366,14 +426,42 @@ the number of frame starts up to the armed switch frame, that one included.
    * - REMOVE
      - f ≤ T + C + L + R until E is armed, then f + A ≤ the bound.
 
+After a preemption, with p the frame starts since it, the phases add these:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Phase
+     - Invariant
+   * - REQ
+     - The ACK was taken and the arming waits, p ≤ 1, and p = 1 only within
+       two cycles of a frame start.
+   * - SWITCH
+     - p + A ≤ L + 2, with one frame start more when the ramp's stop is not
+       fixed yet and S is next. The stop is not fixed yet only while p ≤ 1.
+   * - RAMP
+     - p = 0 while the stop is not fixed, otherwise p ≤ L + 1.
+   * - REMOVE
+     - As REQ until E is armed, then p + A ≤ L + 2.
+
 The others tie the unit's registers to each other and to the harness: the
-lead, the frame number that S is counted from, the target and slope against
-the harness's record of the request, a ramp that lies between the old and the
-new slots with a step of the slope or of the rest, the members armed for S,
-and the progress of the check. The depth of 8 covers the three registered
+lead, the frame number that S is counted from, the target, its parity field
+and slope against the harness's record of the request, the slots in force
+with their fraction, a ramp that lies between the old and the new slots with
+a step of the slope or of the rest, the members armed for S, the progress of
+the check, the first cycle of an automatic request, the preemption and the
+ramp's stop flag. Before S, the members and the parity field in force are
+those of the start, no S is named and the request channel shows the number
+of the open request. The ``held`` task proves its properties with the same
+invariants. The depth of 8 covers the three registered
 stages that work out the next ramp step between frame starts, so these need
 no invariant of their own. The bring-up is not a reconfiguration and is not
 in the proof. Simulation checks its bound with the others.
+
+A request that a preemption aborts in its check leaves the check running, so
+the requester can be idle while the check ends, and no new request starts
+until it has.
 
 The invariants are also one concurrent assertion of the harness,
 ``a_bound_invariants``, which every resize simulation test checks on both
@@ -592,6 +680,167 @@ that the stimulus keeps the rules above.
        run, a row in every cycle, no jump, a path erased in 80 % of the
        rows.
 
+Automatic shrink decision
+-------------------------
+
+``bl_resize_auto`` takes the far end's failure reports, counts for every path
+in force the judged reports in a row that mark it and shows the target that
+removes the failed paths. We prove it on its own at four paths, the smallest
+size at which two data members can fail together beside a parity path.
+``formal/bl_fv_resize_auto.sv`` drives it from free inputs and a small model
+of the requester, and ``formal/resize_auto.sby`` holds the tasks.
+
+Every input of the decision is free in every cycle: both resets,
+``auto_en``, the hold-off (0 to 4), ``slots_per_path``, the received frame
+with its report and flag, and the slots, members and parity field in force.
+The parity field has the form that the requester holds, all zero without PV
+and otherwise on a built path outside the data members, beside at least one
+data member. The requester model takes a target only while the decision shows
+it as due and valid and no automatic request is open, keeps the request open
+until a free end, and may preempt it once while the decision flags a newly
+failed path. It hands the decision the paths that the open request removes,
+as ``bl_resize`` does, and the restart of the counts is free.
+
+The harness keeps its own count for each path: the judged reports in a row
+that marked the path, from zero after a reset, while ``auto_en`` is clear and
+while the path is outside the membership in force. Unlike the decision's
+count it never starts over on a failed or preempted request. A path is
+licensed to leave when that count has reached the hold-off in force two
+cycles before, because the decision registers the hold-off and its failed
+flags, or when a preempted automatic request was removing it. Such a path
+stays licensed until the next target is taken. The count runs on the reports
+that the decision judged (``o_taken`` without ``o_set_aside``), and the
+``taken`` task checks on its own that these are the reports that the
+specification takes and sets aside. A report that is set aside changes no
+count by the specification, so it is left out of the harness's count too.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Check
+     - Holds when
+   * - ``keeps_member``
+     - A target shown as due and valid that is not impossible keeps at least
+       one data member, and every path of it is a data member in force.
+   * - ``earned``
+     - Every data member that such a target removes is licensed, and so is
+       the parity path of a parity removal.
+   * - ``due_earned``
+     - DUE is high only while a member or the parity path in force is
+       licensed.
+   * - ``slots``
+     - A data removal asks for min(S_in, floor(``slots_per_path`` × N_rem /
+       16)) slots, at least one, so never more than in force nor more than
+       the remaining members carry, and keeps the parity field. A parity
+       removal keeps the slots and members and clears the parity field.
+   * - ``impossible``
+     - A target is marked impossible exactly when it is a data removal that
+       leaves no member or no slot.
+   * - ``held``
+     - A target keeps its mask, parity field, slots and kind in every cycle
+       in which it stays valid, so the decision shows one target at a time.
+   * - ``preempt_new``
+     - During an open automatic request the decision flags a newly failed
+       path only for a licensed member outside that request.
+   * - ``taken``
+     - The decision takes and sets aside exactly the reports that the
+       specification does.
+
+The first seven are the ``decision`` task and the last is the ``taken``
+task. The ``cover`` task reaches the take of a data removal, of a parity
+removal, of an impossible target, of a removal of two paths at once and of a
+target that removes a path only because a preempted request was removing it.
+
+Runs
+~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 16 12 56
+
+   * - Task
+     - Engine
+     - Depth
+     - Result
+   * - ``decision``
+     - abc pdr
+     - unbounded
+     - pass, 203 s on the loaded machine
+   * - ``taken``
+     - abc pdr
+     - unbounded
+     - fails at step 3, listed in ``formal/known_failing.list``
+   * - ``cover``
+     - smtbmc yices
+     - 30
+     - pass, 5 s. The first four at step 7, the carried path at step 12.
+
+The ``taken`` task fails on two rules of the specification's decision that
+came after the unit. The decision takes a report while no data member is in
+force (step 1 of the trace, with members 0, RV set and the flag high), and
+it does not take the first report after ``auto_en`` is set when its RT equals
+that of the last report taken before ``auto_en`` was cleared. In an earlier
+form of the harness, whose count ran on the specification's reports, the
+first fault let a report taken in the cycle before a bring-up's S count for
+the new parity path. The ``decision`` task is not affected, because its
+count runs on the reports that the unit judged.
+
+Four copies of ``bl_resize_auto`` with a planted fault were run through the
+``decision`` task, and each failed:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 50
+
+   * - Fault
+     - Found
+   * - A path is failed one report before the hold-off
+     - ``due_earned`` at step 3, 12 s
+   * - The target slots are ``slots_per_path`` × N_rem / 8
+     - ``slots`` at step 8, 24 s
+   * - The target is shown after 2 steady cycles instead of 3
+     - ``keeps_member`` and ``earned`` at step 7, 16 s
+   * - The parity path is not part of the open request
+     - ``preempt_new`` at step 11, 24 s
+
+The proof leaves out the requester itself, which the resize proofs cover
+with the decision inside, and a hold-off above 4. The count of the harness
+saturates at 7, so larger hold-offs are left to simulation.
+
+Simulation
+~~~~~~~~~~
+
+``dv/unit/formal_sva/tb_fv_resize_auto.sv`` drives the harness with random
+reports, one every 12 to 40 cycles. Each path that the test marks as failed
+is set in 95 % of the reports and any other in 3 %, and 3 % of the reports
+set every path. RT repeats in 15 % of them, and RV and the flag are low in
+5 %. The requester takes a shown target in 30 % of the cycles, ends an open
+request in 0.5 % of them, applies the target of 70 % of those it ends, and
+preempts in half the cycles that flag a new failure. ``auto_en`` and the
+hold-off change together now and then, and either side is reset every
+50,000 cycles on average. The checks are concurrent assertions, beside the
+unit's own.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - Case
+   * - ``formal_sva_resize_auto``
+     - 400,000 cycles at four paths, hold-off 0 to 4, memberships without a
+       data member in 10 % of the changes, without the ``taken`` check. At
+       least 20 data removals and 2 each of parity removals, impossible
+       targets, removals of two paths, preemptions and set-aside reports,
+       and 1 carried removal.
+   * - ``formal_sva_resize_auto_8p``
+     - The same at eight paths with a hold-off of 0 to 12, and every
+       membership with a data member.
+   * - ``formal_sva_resize_auto_taken``
+     - As ``formal_sva_resize_auto`` with the ``taken`` check. It fails for
+       the reason above and is listed in ``dv/known_failing.list``.
+
 Results
 -------
 
@@ -740,7 +989,16 @@ Open proofs
 -----------
 
 The bound proofs leave out the bring-up, which is not a reconfiguration, and
-its bound is checked in simulation only (``formal_sva_resize*``). The
+its bound is checked in simulation only (``formal_sva_resize*``). A failure
+of a member during the bring-up's ramp preempts it as well, and that too is
+checked in simulation only.
+
+The resize proofs assume that the slope check passes, so an automatic
+request whose slope is halved, and whose check then runs 23 cycles for each
+slope tried, is not in them. Its bound is longer by the frame starts of the
+extra checks and by the slower ramp, and the resize unit tests cover it.
+The decision is proved with a hold-off of at most 4, and the resize proofs
+leave the hold-off free but reach only short runs of reports. The
 product's bound is proved on frames of 22 to 31 cycles (``bound_long``), the
 longest that the harness's frame counter holds, and not on the product's
 frames of some 512 cycles. Nothing in ``bl_resize`` depends on the frame
@@ -812,6 +1070,16 @@ concurrent assertions, with the real placement.
        from 0 to 3 slots on both paths in turn with a shrink to 0 slots that
        removes a path. At least 20 requests must end on the frame start of
        their bound.
+   * - ``formal_sva_resize_failing``
+     - As ``formal_sva_resize``, with failure reports at both ends and
+       ``auto_en`` set. Every 250 cycles on average the failed path of each
+       direction changes (none in a quarter of the changes). At least 50
+       automatic requests must end in DONE, and at least 20 requests must be
+       preempted before their ACK and 20 after it.
+   * - ``formal_sva_resize_failing_lossy``
+     - The same with 40 % of the request copies and of the answers lost. At
+       least 10 switches, 10 automatic requests done and 5 preemptions of
+       each kind.
 
 Every resize test also fails if fewer than half of its switches were followed
 to the far end's frame S.

@@ -83,7 +83,7 @@ module tb_fv_resize #(
   int unsigned refusals;
   int unsigned arrivals;
   int unsigned at_bound;
-  int unsigned fail_percent;
+  int unsigned fail_changes;  // changes of the failed paths in 5,000 cycles
   int unsigned min_auto;
   int unsigned min_preempted;
   int unsigned auto_done;
@@ -211,7 +211,7 @@ module tb_fv_resize #(
       rt        <= '0;
     end else begin
       for (int e = 0; e < 2; e++) begin
-        if ($urandom_range(4999) < fail_percent) begin
+        if ($urandom_range(4999) < fail_changes) begin
           bad[e] = '0;
           if ($urandom_range(3) != 0) bad[e][$urandom_range(NUM_PATHS - 1)] = 1'b1;
         end
@@ -281,10 +281,10 @@ module tb_fv_resize #(
     if (!$value$plusargs("min_timeouts=%d", min_timeouts)) min_timeouts = 0;
     if (!$value$plusargs("min_at_bound=%d", min_at_bound)) min_at_bound = 0;
     worst           = $test$plusargs("worst");
-    if (!$value$plusargs("fail=%d", fail_percent)) fail_percent = 0;
+    if (!$value$plusargs("fail=%d", fail_changes)) fail_changes = 0;
     if (!$value$plusargs("min_auto=%d", min_auto)) min_auto = 0;
     if (!$value$plusargs("min_preempted=%d", min_preempted)) min_preempted = 0;
-    auto_en         = (fail_percent != 0) ? 2'b11 : 2'b00;
+    auto_en         = (fail_changes != 0) ? 2'b11 : 2'b00;
     holdoff         = {8'd2, 8'd3};
     auto_shift      = '0;
     auto_done       = 0;
