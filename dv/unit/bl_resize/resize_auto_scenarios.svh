@@ -65,6 +65,7 @@
     logic                 en_d1;
     logic                 en_d2;
     logic [MAX_PATHS-1:0] members_d1;
+    logic [MAX_PATHS-1:0] members_d2;
     logic [MAX_PATHS-1:0] watched_d1;
     logic                 open_d1;
     logic                 rst_d1;
@@ -94,6 +95,7 @@
       en_d1      <= cfg[e].auto_en;
       en_d2      <= en_d1;
       members_d1 <= mask_old[e] & BUILT;
+      members_d2 <= members_d1;
       watched_d1 <= (mask_old[e] | par_onehot(par_old[e])) & BUILT;
       open_d1    <= auto_status[e].open;
       rst_d1     <= rst;
@@ -174,7 +176,7 @@
 
         // The report delivered three cycles ago: taken with its flag, RV and
         // a new RT; set aside when it marks every data member in force
-        take = en_d2 && frame_d2 && ok_d2 && report_d2.rv &&
+        take = en_d2 && members_d2 != 0 && frame_d2 && ok_d2 && report_d2.rv &&
             (!m_have_rt[e] || report_d2.rt != m_last_rt[e]);
         judge = 1'b0;
         if (take) begin
@@ -208,6 +210,7 @@
           end
         end
         if (!en_d1) m_carry[e] = '0;
+        if (!en_d2 || members_d2 == 0) m_have_rt[e] = 1'b0;
       end
 
       // Failed paths and DUE as of the unit's last cycle
@@ -436,8 +439,9 @@
     if (m_taken[0] != taken || m_count[0][p] != count || auto_status[0].due)
       fail("a report with RV clear was taken");
     if (rx_report[0].rv || !rx_report[0].rdef[p]) fail("the reports do not hold the last RDEF");
-    // The far end judging again but repeating its RT
-    rt_frozen[0] = 1'b1;
+    // The far end aligned again but judging no frame, so its reports
+    // repeat the last RT
+    judging_paused[0] = 1'b1;
     far_aligned[0] = 1'b1;
     wait_frames(0, 5);
     taken = m_taken[0];
@@ -445,7 +449,7 @@
     wait_frames(0, 12);
     if (m_taken[0] != taken || m_count[0][p] != count || auto_status[0].due)
       fail("a report with a repeated RT was taken");
-    rt_frozen[0] = 1'b0;
+    judging_paused[0] = 1'b0;
     wait_due(12);
     if (set_reports(p) < 8) fail("due earlier the hold-off");
     expect_outcome(AUTO_DONE, auto_bound(capacity(members) - capacity(members & ~path(p))));
@@ -533,6 +537,48 @@
     wait_due(12);
     expect_outcome(AUTO_DONE, auto_bound(2 * (capacity(members) - capacity(members & ~path(p))) + 1));
     if (want_slope[0] != 128) fail("the testbench expected another slope");
+  endtask
+
+  // With no slope that the check takes, every halving is tried and the
+  // request ends REFUSED; the counts start over and the retry comes after a
+  // fresh hold-off
+  task automatic run_auto_refused();
+    logic [MAX_PATHS-1:0] members;
+    int unsigned          p;
+    int unsigned          earlier;
+    members = BUILT;
+    p       = 1;
+    auto_config(0, 4, 256);
+    auto_bring_up(members, '0, capacity(members));
+    cfg[0].cm_step_max = 12'd8;
+    if (halvings(0) != 8) fail("the testbench expected eight halvings");
+    dark[0] = path(p);
+    expect_outcome(AUTO_REFUSED, 16);
+    if (last_result[0] != RSZ_REFUSED || !status[0].auto_req) fail("RSZ_STATUS of the refusal");
+    earlier = set_reports(p);
+    cfg[0].cm_step_max = 12'd64;
+    expect_outcome(AUTO_DONE, auto_bound(capacity(members)));
+    if (set_reports(p) - earlier < 4) fail("the retry came without a fresh hold-off");
+  endtask
+
+  // A failure during the bring-up ramp stops it; the automatic request then
+  // waits for the hold-off after the transmit reset
+  task automatic run_auto_bringup();
+    logic [MAX_PATHS-1:0] members;
+    members = BUILT;
+    auto_config(0, 4, 256);
+    bring_up(1, 4, path(0), 128);
+    commit(0, capacity(members), members, 32);
+    // Late enough that the slots reached carry a whole target
+    while (slots_q[0] < 16'h0800) @(posedge clk);
+    dark[0] = path(1);
+    expect_result(0, RSZ_PREEMPTED, 60);
+    if (last_pre_kind[0] != PREEMPT_STOPPED) fail("the bring-up ramp did not stop");
+    if (!auto_status[0].due || auto_status[0].open) fail("the request did not wait for the hold-off");
+    expect_outcome(AUTO_DONE, 2 * cfg[0].resize_timeout + GIVE_UP_EXTRA + auto_bound(capacity(members)));
+    if (frames[0] < 2 * cfg[0].resize_timeout + GIVE_UP_EXTRA) fail("the request ran in the hold-off");
+    if (auto_status[0].preempt != PREEMPT_STOPPED || !auto_status[0].preempt_sw)
+      fail("PREEMPT of the request after the bring-up");
   endtask
 
   // Times a software commit so that the failure is taken during its check
@@ -775,7 +821,10 @@
     if (NUM_PATHS == 1) begin
       dark[0] = path(0);
       expect_quiet(30);
-      if (m_aside[0] < 20) fail("the reports of a single member were not set aside");
+      // A corrupted report also hides the next one, whose RT then equals
+      // that of the last report taken
+      if (m_aside[0] < 12)
+        fail($sformatf("only %0d reports of a single member were set aside", m_aside[0]));
       return;
     end
     failed = '0;
@@ -809,6 +858,8 @@
       "auto_data_parity": run_auto_data_parity();
       "auto_impossible": run_auto_impossible();
       "auto_slope": run_auto_slope();
+      "auto_refused": run_auto_refused();
+      "auto_bringup": run_auto_bringup();
       "auto_pre_check": run_auto_preempt("check");
       "auto_pre_req": run_auto_preempt("req");
       "auto_pre_ramp256": run_auto_preempt("ramp256");
