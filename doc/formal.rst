@@ -31,8 +31,7 @@ failed property, an error, an undecided result or a run that exceeds
 beside the coverage builds) counts as a failure, and the
 script then exits non-zero. A task named in ``formal/known_failing.list`` is
 run with a limit of 120 seconds and reported as known, whatever it does,
-and does not fail the run. It holds one task at present, the report taking
-rule of the decision (see `Automatic shrink decision`_).
+and does not fail the run. The list is empty at present.
 
 The proofs need SymbiYosys, Yosys with ``read_slang``, Yices and ABC.
 
@@ -117,10 +116,12 @@ request is open.
 
 A preemption is followed as well. From the cycle after the unit preempts the
 open request, the harness counts its frame starts, and the request must have
-ended by the (L + 2)-th. A request preempted before its ACK is aborted at
-once. An armed S or E comes at most L + 1 frame starts after the preemption,
-and L + 2 when the ACK or the last ramp step came in the same frame and the
-arming waits for the next frame start. The stop of a ramp is fixed at the
+ended by the (L + 2)-th. A request preempted in its commit check is aborted
+when the check ends, at most C frame starts after its commit, and one that
+has sent REQ or PREQ but taken no ACK is aborted at once. An armed S or E
+comes at most L + 1 frame starts after the preemption, and L + 2 when the
+ACK or the last ramp step came in the same frame and the arming waits for
+the next frame start. The stop of a ramp is fixed at the
 first frame start after the preemption. A running ramp therefore takes its
 steps at the first two frame starts after the preemption, the second being
 the one it showed at the first, and stops there. Before S the ramp stops at
@@ -434,6 +435,8 @@ After a preemption, with p the frame starts since it, the phases add these:
 
    * - Phase
      - Invariant
+   * - CHECK
+     - p ≤ f, and f ≤ C holds as above. The check still runs.
    * - REQ
      - The ACK was taken and the arming waits, p ≤ 1, and p = 1 only within
        two cycles of a frame start.
@@ -458,10 +461,6 @@ invariants. The depth of 8 covers the three registered
 stages that work out the next ramp step between frame starts, so these need
 no invariant of their own. The bring-up is not a reconfiguration and is not
 in the proof. Simulation checks its bound with the others.
-
-A request that a preemption aborts in its check leaves the check running, so
-the requester can be idle while the check ends, and no new request starts
-until it has.
 
 The invariants are also one concurrent assertion of the harness,
 ``a_bound_invariants``, which every resize simulation test checks on both
@@ -770,21 +769,20 @@ Runs
    * - ``taken``
      - abc pdr
      - unbounded
-     - fails at step 3, listed in ``formal/known_failing.list``
+     - pass, 3 s
    * - ``cover``
      - smtbmc yices
      - 30
      - pass, 5 s. The first four at step 7, the carried path at step 12.
 
-The ``taken`` task fails on two rules of the specification's decision that
-came after the unit. The decision takes a report while no data member is in
-force (step 1 of the trace, with members 0, RV set and the flag high), and
-it does not take the first report after ``auto_en`` is set when its RT equals
-that of the last report taken before ``auto_en`` was cleared. In an earlier
-form of the harness, whose count ran on the specification's reports, the
-first fault let a report taken in the cycle before a bring-up's S count for
-the new parity path. The ``decision`` task is not affected, because its
-count runs on the reports that the unit judged.
+The ``taken`` task found two faults in the first version of the decision,
+against rules that the specification gained after it, and both are fixed.
+That version took a report while no data member was in force (step 1 of the
+trace, with members 0, RV set and the flag high), and it did not take the
+first report after ``auto_en`` was set again when its RT equalled that of the
+last report taken before. In an earlier form of the harness, whose count ran
+on the specification's reports, the first fault let a report taken in the
+cycle before a bring-up's S count for the new parity path.
 
 Four copies of ``bl_resize_auto`` with a planted fault were run through the
 ``decision`` task, and each failed:
@@ -829,17 +827,13 @@ unit's own.
    * - Test
      - Case
    * - ``formal_sva_resize_auto``
-     - 400,000 cycles at four paths, hold-off 0 to 4, memberships without a
-       data member in 10 % of the changes, without the ``taken`` check. At
-       least 20 data removals and 2 each of parity removals, impossible
-       targets, removals of two paths, preemptions and set-aside reports,
-       and 1 carried removal.
+     - 400,000 cycles at four paths, hold-off 0 to 4, and memberships
+       without a data member in 10 % of the software changes. At least 20
+       data removals and 2 each of parity removals, impossible targets,
+       removals of two paths, preemptions and set-aside reports, and 1
+       carried removal.
    * - ``formal_sva_resize_auto_8p``
-     - The same at eight paths with a hold-off of 0 to 12, and every
-       membership with a data member.
-   * - ``formal_sva_resize_auto_taken``
-     - As ``formal_sva_resize_auto`` with the ``taken`` check. It fails for
-       the reason above and is listed in ``dv/known_failing.list``.
+     - The same at eight paths with a hold-off of 0 to 12.
 
 Results
 -------

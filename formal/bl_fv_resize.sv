@@ -652,13 +652,14 @@ module bl_fv_resize
       inv_phase[d] = slope_ok || state == ST_IDLE;
 
       // Automatic requests, preemption and stopped ramps: the check of an
-      // automatic request is started in its first cycle, a preemption that
-      // does not abort leaves the ACK taken, and a ramp stops only when
-      // preempted
+      // automatic request is started in its first cycle, a preemption waits
+      // for the end of the check or leaves the ACK taken, and a ramp stops
+      // only when preempted
       if (auto && state != ST_IDLE && !is_handshake[d]) inv_phase[d] = 1'b0;
       if (kick && !(auto && state == ST_CHECK && check_idle)) inv_phase[d] = 1'b0;
       if (preempt && !(state inside {ST_SWITCH, ST_RAMP, ST_REMOVE} ||
-                       (state == ST_REQ && arm_pend))) begin
+                       (state == ST_REQ && arm_pend) ||
+                       (state == ST_CHECK && is_handshake[d] && !kick && !check_idle))) begin
         inv_phase[d] = 1'b0;
       end
       if (stop && !(state == ST_IDLE || (preempt && ramp_on && state inside {ST_SWITCH, ST_RAMP}))) begin
@@ -672,9 +673,8 @@ module bl_fv_resize
         inv_phase[d] = 1'b0;
       end
       case (state)
-        // A request preempted in its check leaves the check to run out
         ST_IDLE: begin
-          if (armed || arm_pend || !idle_slots) inv_phase[d] = 1'b0;
+          if (armed || arm_pend || !idle_slots || !check_idle) inv_phase[d] = 1'b0;
         end
         ST_CHECK: begin
           if (armed || !idle_slots) inv_phase[d] = 1'b0;
@@ -817,9 +817,12 @@ module bl_fv_resize
       inv_preempt[d] = 1'b1;
       if (preempt && request && !preempted) inv_preempt[d] = 1'b0;
       if (!preempted_r[d] && pframes != 0) inv_preempt[d] = 1'b0;
+      if (request && pframes > frames) inv_preempt[d] = 1'b0;
       if (preempted) begin
         if (!preempt) inv_preempt[d] = 1'b0;
         case (state)
+          // The check spans at most C frame starts, and C <= L + 1
+          ST_CHECK: ;
           ST_REQ: begin
             if (pframes > 1 || (pframes == 1 && gap_r[d] > GAP_W'(2))) inv_preempt[d] = 1'b0;
           end

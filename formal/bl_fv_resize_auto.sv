@@ -3,8 +3,7 @@ module bl_fv_resize_auto
   import bl_pkg::*;
 #(
     parameter int unsigned NUM_PATHS   = 4,
-    parameter int unsigned HOLDOFF_MAX = 4,
-    parameter bit          CHECK_TAKEN = 1'b1
+    parameter int unsigned HOLDOFF_MAX = 4
 ) (
     input logic                        i_clk,
     input logic                        i_tx_rst_n,
@@ -113,8 +112,9 @@ module bl_fv_resize_auto
 
   // Reports as the specification takes them: flag high, RV set, auto_en
   // set, a data member in force, and RT new unless it is the first since a
-  // reset or since auto_en was set. A report taken is judged in the next
-  // cycle against the membership then in force.
+  // reset, since auto_en was set or since a data member is in force again.
+  // A report taken is judged in the next cycle against the membership then
+  // in force.
   logic                 have_rt_r;
   logic                 last_rt_r;
   logic                 spec_take;
@@ -127,7 +127,7 @@ module bl_fv_resize_auto
   assign spec_aside = spec_take_r && members != '0 && (spec_rdef_r & members) == members;
 
   always_ff @(posedge i_clk) begin
-    if (rst || !i_auto_en) begin
+    if (rst || !i_auto_en || members == '0) begin
       have_rt_r <= 1'b0;
       last_rt_r <= 1'b0;
     end else if (spec_take) begin
@@ -415,18 +415,15 @@ module bl_fv_resize_auto
     $error("preempt_new failed");
   end
 
-  // A test can leave the taking rule out and run the decision checks alone
-  if (CHECK_TAKEN) begin : g_taken
-    property p_taken;
-      @(posedge i_clk) disable iff (rst) chk_taken;
-    endproperty
-    a_taken :
-    assert property (p_taken)
-    else begin
-      sva_errors++;
-      $error("taken failed: unit %0b/%0b, specification %0b/%0b", taken, set_aside, spec_take_r,
-             spec_aside);
-    end
+  property p_taken;
+    @(posedge i_clk) disable iff (rst) chk_taken;
+  endproperty
+  a_taken :
+  assert property (p_taken)
+  else begin
+    sva_errors++;
+    $error("taken failed: unit %0b/%0b, specification %0b/%0b", taken, set_aside, spec_take_r,
+           spec_aside);
   end
 `endif
 

@@ -1,8 +1,7 @@
 // Decision harness of the automatic shrink run as concurrent SVA, with random reports
 module tb_fv_resize_auto #(
     parameter int unsigned NUM_PATHS   = 4,
-    parameter int unsigned HOLDOFF_MAX = 4,
-    parameter bit          CHECK_TAKEN = 1'b1
+    parameter int unsigned HOLDOFF_MAX = 4
 );
   import bl_pkg::*;
 
@@ -25,8 +24,7 @@ module tb_fv_resize_auto #(
 
   bl_fv_resize_auto #(
       .NUM_PATHS  (NUM_PATHS),
-      .HOLDOFF_MAX(HOLDOFF_MAX),
-      .CHECK_TAKEN(CHECK_TAKEN)
+      .HOLDOFF_MAX(HOLDOFF_MAX)
   ) u_harness (
       .i_clk           (clk),
       .i_tx_rst_n      (tx_rst_n),
