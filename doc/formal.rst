@@ -970,6 +970,12 @@ there only ``a_bound_invariants`` fails). The harness with the bound one
 frame shorter, T + 2L + R + 2, fails ``bound`` in the induction step and
 ``formal_sva_resize_worst`` on its first shrink.
 
+A copy of ``bl_resize`` whose ramp never sees the stop runs a preempted ramp
+to its end. The ``bound`` task fails on it in the induction step, on the
+preemption invariants, in 27 s, and ``formal_sva_resize_failing`` fails at
+once on ``a_preempt_bounded``, the concurrent form of the preemption bound,
+and on ``a_bound_invariants``.
+
 Two copies of ``bl_deskew_ctl`` fail ``rows``: one reads the row before R
 (``o_rd_row`` one less) and one steps R by four words while its bounds step by
 two. Their base case passes, because no row leaves in the first six cycles,

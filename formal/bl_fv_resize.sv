@@ -974,6 +974,17 @@ module bl_fv_resize
       $error("request_bounded failed on end %0d", d);
     end
 
+    property p_preempt_bounded;
+      @(posedge i_clk) disable iff (!i_rst_n) open[d] && preempted_r[d] && is_handshake[d] |->
+        32'(preempt_frames_r[d]) < LEAD + 2;
+    endproperty
+    a_preempt_bounded :
+    assert property (p_preempt_bounded)
+    else begin
+      sva_errors++;
+      $error("preempt_bounded failed on end %0d", d);
+    end
+
     property p_bound_invariants;
       @(posedge i_clk) disable iff (!i_rst_n)
         inv_frame[d] && inv_phase[d] && inv_check[d] && inv_record[d] && inv_budget[d] &&
