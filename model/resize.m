@@ -486,8 +486,8 @@ begin
   endif;
 end;
 
--- The open reconfiguration ends with what is in force agreed; an abort
--- must find it unchanged
+-- The open reconfiguration ends with the configuration in force agreed. An
+-- abort must find it unchanged.
 procedure rq_finish(e : end_t; how : last_t);
 begin
   if how = L_SWITCH then
@@ -867,10 +867,10 @@ begin
   g_end1_txns := 0;
   g_end0_txns := 0;
 
-  -- Runs without failures, and the bounded run, reach no event; two paths
-  -- cannot fail two data members or a data member beside the parity
+  -- Runs without failures reach no event, and two paths cannot fail two
+  -- data members or a data member beside the parity
   for v : event_t do
-    if AUTO = 0 | END1_TXNS > 0 |
+    if AUTO = 0 |
        (NUM_PATHS = 2 & (v = EV_PREEMPT_AUTO | v = EV_TWO_DATA | v = EV_PARITY_NEXT)) then
       seen(v);
     endif;
