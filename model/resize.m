@@ -867,11 +867,12 @@ begin
   g_end1_txns := 0;
   g_end0_txns := 0;
 
-  -- Runs without failures reach no event, and two paths cannot fail two
-  -- data members or a data member beside the parity
+  -- Runs without failures reach no event. Two paths never have a second
+  -- path that can fail while the first one's request is open.
   for v : event_t do
     if AUTO = 0 |
-       (NUM_PATHS = 2 & (v = EV_PREEMPT_AUTO | v = EV_TWO_DATA | v = EV_PARITY_NEXT)) then
+       (NUM_PATHS = 2 & (v = EV_PREEMPT_CHECK | v = EV_PREEMPT_AUTO |
+                         v = EV_TWO_DATA | v = EV_PARITY_NEXT)) then
       seen(v);
     endif;
   endfor;
