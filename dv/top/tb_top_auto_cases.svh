@@ -1180,7 +1180,8 @@
 
   // AUTO_EN is cleared while the automatic request is open, by a commit
   // that keeps its target, and the request completes. A second member that
-  // fails meanwhile stays until AUTO_EN is set again.
+  // fails meanwhile stays until AUTO_EN is set again, and AUTO_EN cleared
+  // once more while that one is open, by a commit that is refused.
   task automatic test_shrink_disable_open();
     int unsigned p1 = pick_path('0);
     int unsigned p2 = pick_path(8'd1 << p1);
@@ -1213,13 +1214,22 @@
     read_auto_status(SIDE_A, status);
     if (status.due !== 1'b0) fail($sformatf("A: AUTO_STATUS %h with AUTO_EN cleared", status));
 
+    // set again, and cleared by a commit of the shadow as it stands: its
+    // target is refused, AUTO_EN is cleared all the same, and the open
+    // request completes
     auto_set(SIDE_A, 1'b1, shrink_holdoff, 256);
-    wait_removed(p2, "AUTO_EN set again", index);
+    wait_auto_flag(1'b1, 1'b1, 60 * frame_cycles, "second automatic request open", status);
+    auto_set(SIDE_A, 1'b0, shrink_holdoff, 256);
+    wait_cycles(SIDE_A, 8);
+    expect_rsz_status(SIDE_A, RESULT_REFUSED, 1'b1, kept1, "AUTO_EN cleared with the shadow as it stood");
+    reg_read(SIDE_A, REG_TX_AUTO + ACTIVE_OFFSET, data);
+    if (data[0] !== 1'b0) fail($sformatf("A: active TX_AUTO %h after a refused commit that cleared AUTO_EN", data));
+    wait_removed(p2, "AUTO_EN cleared at a refused commit", index);
     wait_outcome(SIDE_A, 100 * frame_cycles, "second automatic shrink", data);
     expect_in_force(RESULT_DONE, 1'b1, kept2, 8'h00, target2 << 8, "after the second shrink");
     expect_auto_fields(AUTO_DONE, PREEMPT_NONE, 1'b0, 8'd1 << p2, 1'b0, target2, 1'b0, "after the second shrink");
     expect_auto_counts(2, 0, 0, 0, 0, 0, "AUTO_EN cleared while open");
-    expect_shrink_rsz(0, 2, 0, 0, 0, "AUTO_EN cleared while open");
+    expect_shrink_rsz(0, 2, 1, 0, 0, "AUTO_EN cleared while open");
     heal_paths((8'd1 << p1) | (8'd1 << p2));
     final_phase("AUTO_EN cleared while open");
   endtask
