@@ -160,7 +160,8 @@ Far-end failure report (``bl_reasm`` to ``bl_resize`` and ``bl_csr_pm``)
    ``o_far_frame`` and hold until the next pulse. ``bl_resize`` takes them
    as ``i_rx_report`` and ``i_rx_report_ok`` with ``i_rx_frame``. The report
    is RV, RT and RDEF from row 0 of the lowest-indexed path that passed the
-   identifier check, and the flag is low when no path passed.
+   identifier check. The flag is low when no path passed, and the report
+   is then zero.
 
 Alignment flag (``bl_deskew`` to ``bl_reasm``)
    ``o_aligned`` of ``bl_deskew`` goes to ``i_aligned`` of ``bl_reasm``

@@ -164,7 +164,8 @@ deskew has aligned again sets it with a fresh RDEF and RT.
 The far end's report is the RV, RT and RDEF fields of row 0. Each path's fields are stored
 with the identifier check at row 0, and with ``o_far_frame`` ``o_far_report`` carries
 those of the lowest-indexed path that passed, with ``o_far_report_ok`` high. The flag is
-low when no path passed. Row 1 plays no part, so a path whose row-1 word is invalid still
+low when no path passed, and the report is then zero, so a reader that misses the flag
+still sees RV clear. Row 1 plays no part, so a path whose row-1 word is invalid still
 gives its report. A report hit on the line fails the ID CRC of its path, which is then
 skipped like any other failed path. The lowest-index select works on registers written at
 row 0 and ends in the output register, so it adds no logic to the identifier check.
@@ -287,7 +288,7 @@ flipped under the old CRC, and in one frame of ten the ``i_aligned`` input turns
 random word. The testbench keeps its own copy of the input register, judges each row 0
 there with its own prediction of the identifier checks and compares ``o_own_report`` with
 that model in every cycle. With every ``o_far_frame`` it expects the report of the first
-path that it predicts to pass, or the flag low. Directed frames corrupt the report of path
+path that it predicts to pass, or the flag low with a zero report. Directed frames corrupt the report of path
 0 alone and of every path, and drop the alignment for three frames with dead paths, so that
 nothing may be judged, then raise it again in the middle of a frame. Each test fails unless
 it judged a frame with RDEF set, saw RV fall, skipped a corrupted report and saw a frame

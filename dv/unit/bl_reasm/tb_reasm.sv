@@ -311,7 +311,8 @@ module tb_reasm;
             fail($sformatf(
                  "response channel %b %h, expected %b %h", far_rsp_ok, far_rsp_msg, f.rsp_ok, f.rsp
                  ));
-          if (far_report_ok !== f.report_ok || (f.report_ok && far_report !== f.report))
+          // With no path passed the report reads zero, so that its RV is clear
+          if (far_report_ok !== f.report_ok || far_report !== f.report)
             fail($sformatf(
                  "far report %b %h, expected %b %h",
                  far_report_ok,
