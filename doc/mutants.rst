@@ -52,7 +52,11 @@ table because later changes rewrote their lines, and M31, M32 and M33 were
 drawn in their place. The parity member added six rows, M34 to M39, drawn
 with ``--since`` so that only lines added or changed by that work were
 candidates: two each in the merge, the deskew and the resize control, one
-control and one data line each. The table now stands as follows.
+control and one data line each. The automatic shrink added six more, M40 to
+M45, drawn the same way from the lines that its RTL added or changed in the
+resize control, the merge and the register block, again one control and one
+data line each. The striping and the frame alignment drew none, since the
+feature changed only a few of their lines. The table now stands as follows.
 
 .. list-table::
    :header-rows: 1
@@ -62,10 +66,10 @@ control and one data line each. The table now stands as follows.
      - Rows
      - Rows by id
    * - Killed by a test
-     - 30
+     - 36
      - M01, M03, M04, M05, M06, M08, M10, M11, M12, M13, M15, M16, M17, M18,
        M19, M20, M21, M24, M25, M26, M28, M29, M30, M31, M33, M34, M36, M37,
-       M38, M39
+       M38, M39, M40, M41, M42, M43, M44, M45
    * - Proved equivalent
      - 4
      - M07, M14, M22, M27 (``make mutant-proofs``)
@@ -75,6 +79,53 @@ control and one data line each. The table now stands as follows.
 
 The kills were checked row by row with the runner while the tests were
 written, and the whole table runs in CI (``make mutants``).
+
+The rows of the automatic shrink were run in the simulator with the test
+named in the table, each in its own copy of the tree:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 40 22 30
+
+   * - Row
+     - Change
+     - Test
+     - Outcome
+   * - M40
+     - ``bl_resize``, ``&&`` to ``||`` in the REQ timeout, so a request
+       times out in its first cycle without a NACK
+     - ``resize_auto_paths_8p``
+     - Killed, the automatic request ends TIMEOUT instead of DONE
+   * - M41
+     - ``bl_resize_check``, ``||`` to ``&&`` in the slope verdict, so every
+       ramp fails the slope check
+     - ``resize_auto_paths_8p``
+     - Killed, the bring-up never ends
+   * - M42
+     - ``bl_reasm_report``, the far report of a frame in which no path passed
+       reads all ones instead of zero
+     - ``reasm_report_slow``
+     - Survived the first run, killed after the testbench was changed
+   * - M43
+     - ``bl_reasm_report``, the far report's select skips path 0
+     - ``reasm_report_slow``
+     - Killed, the far report comes from the wrong path
+   * - M44
+     - ``bl_csr_pm``, ``&&`` to ``||`` in the shadow write, so any write or
+       any shadow access writes the shadow
+     - ``csr_pm_random``
+     - Killed by an assertion of the unit
+   * - M45
+     - ``bl_csr_pm``, the members of a completed automatic shrink are ORed
+       with the built paths instead of masked by them
+     - ``csr_pm_random``
+     - Killed, ``o_cfg`` differs from the model
+
+M42 changes only the report that ``bl_reasm`` gives while its flag is low,
+which the testbench did not compare. Such a report is never taken, but a
+reader that ignored the flag would see RV set and every path failed, so the
+unit now specifies a zero report with the flag low and the testbench
+compares the report in every frame. No row of the six is waived.
 
 Equivalence proofs
 ------------------
