@@ -6,9 +6,11 @@ import concurrent.futures
 import fnmatch
 import os
 import shlex
+import shutil
 import signal
 import subprocess
 import sys
+import threading
 import time
 from dataclasses import dataclass, field
 from pathlib import Path
@@ -87,12 +89,26 @@ def read_known(path):
     return known
 
 
-def build_command(template, random_init_template, test, build_dir):
+def build_key(test):
+    """Tests with the same key compile to the same model and differ only in plusargs."""
+    compile_args = [a for a in test.args if not a.startswith("+") or a.startswith(("+define+", "+incdir+"))]
+    return (test.filelist, test.top, tuple(compile_args), test.random_init)
+
+
+def run_cycles(test):
+    for word in test.args:
+        if word.startswith("+run_cycles=") and word.split("=", 1)[1].isdigit():
+            return int(word.split("=", 1)[1])
+    return 0
+
+
+def build_command(template, random_init_template, test, build_dir, cache_dir=""):
     values = {
         "filelist": test.filelist,
         "top": test.top,
         "seed": test.seed,
         "build": str(build_dir),
+        "cache": str(cache_dir),
         "module": test.random_init,
     }
     extra = [f"+test_name={test.name}"] + test.args
@@ -121,7 +137,7 @@ def verdict(returncode, text):
     return True, ""
 
 
-def run_one(test, options, root):
+def run_one(test, options, root, cache_dir=""):
     build_dir = Path(options.out) / test.name
     log_path = build_dir / "sim.log"
     if test.error:
@@ -130,7 +146,7 @@ def run_one(test, options, root):
         return Result(test, False, f"file list {test.filelist} is missing", 0.0, "")
 
     build_dir.mkdir(parents=True, exist_ok=True)
-    command = build_command(options.command, options.random_init, test, build_dir)
+    command = build_command(options.command, options.random_init, test, build_dir, cache_dir)
     start = time.monotonic()
     with open(log_path, "w") as log:
         log.write("# " + shlex.join(command) + "\n")
@@ -159,7 +175,7 @@ def run_one(test, options, root):
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("--command", required=True,
-                        help="simulator command with {filelist} {top} {seed} {build} {args}")
+                        help="simulator command with {filelist} {top} {seed} {build} {cache} {args}")
     parser.add_argument("--random-init", default="",
                         help="options added for --random-init=MODULE, with {module} {seed}")
     parser.add_argument("--tests", default="*", help="globs of test names, space or comma separated")
@@ -180,12 +196,29 @@ def main():
         print("0 passed, 0 failed")
         return 1
 
+    # Each job slot has a cache folder of its own, because the simulator
+    # recompiles whenever two runs share one. A free slot takes the next test of
+    # the build it compiled last, or else of a build that no other slot holds,
+    # so most top-level tests reuse a compile. Top-level tests go first, the
+    # longest runs (+run_cycles) at their head.
     jobs = options.jobs or os.cpu_count() or 1
+    waiting = sorted(tests, key=lambda t: (not t.filelist.startswith("dv/top"), -run_cycles(t)))
+    held = {}
+    lock = threading.Lock()
     results = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
-        futures = [pool.submit(run_one, t, options, root) for t in tests]
-        for future in concurrent.futures.as_completed(futures):
-            result = future.result()
+
+    def next_test(number):
+        with lock:
+            if not waiting:
+                return None
+            mine = [i for i, t in enumerate(waiting) if build_key(t) == held.get(number)]
+            free = [i for i, t in enumerate(waiting) if build_key(t) not in held.values()]
+            test = waiting.pop((mine or free or [0])[0])
+            held[number] = build_key(test)
+            return test
+
+    def report(result):
+        with lock:
             results.append(result)
             name = result.test.name
             if result.passed:
@@ -193,6 +226,22 @@ def main():
             else:
                 label = "KNOWN " if name in known else "FAIL  "
                 print(f"{label} {name}: {result.reason} {result.log}".rstrip(), flush=True)
+
+    # A slot keeps the compile of its last build only, since a top-level one
+    # takes some 200 MB
+    def slot(number):
+        cache_dir = Path(options.out) / ".cache" / f"slot{number}"
+        compiled = None
+        while (test := next_test(number)) is not None:
+            if build_key(test) != compiled:
+                shutil.rmtree(cache_dir, ignore_errors=True)
+                cache_dir.mkdir(parents=True)
+                compiled = build_key(test)
+            report(run_one(test, options, root, cache_dir))
+
+    with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
+        for future in [pool.submit(slot, number) for number in range(jobs)]:
+            future.result()
 
     # Summary
     passed = [r for r in results if r.passed]
