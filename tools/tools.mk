@@ -6,7 +6,7 @@ SYN ?= gatesyn
 TEAM_TOOLS := $(SIM) $(SYN)
 
 # One test: the runner fills in the fields and puts the test's own options at {args}
-SIM_TEST_CMD := $(SIM) sim -f {filelist} --top {top} --seed {seed} {args}
+SIM_TEST_CMD := $(SIM) sim --cache {cache} -f {filelist} --top {top} --seed {seed} {args}
 ifeq ($(WAVES),1)
 SIM_TEST_CMD += -vcd {build}/waves.vcd
 endif
