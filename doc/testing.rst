@@ -17,3 +17,15 @@ TEST_TIMEOUT=<s>``, 600 s by default) kills the run and counts as a failure,
 as does a crash or a line of a list that cannot be read. Tests named in
 ``dv/known_failing.list`` still run; their failures are listed apart and do
 not fail ``make test``. The last line is ``N passed, N failed``.
+
+Tests run side by side, as many as ``TEST_JOBS`` gives (all cores by
+default), and each job slot keeps the simulator's compiled build in a folder
+of its own under ``build/test/.cache/``. Two runs that share such a folder make
+the simulator compile again, so the folders are never shared. A free slot
+takes the next test of the build it compiled last, or else the next test in
+line, so the top-level tests of one build compile it at most once per slot
+instead of once each. On release 1.1 that halved the CPU time of ``make
+test``, because a top-level compile took longer than most top-level runs.
+Lines with ``--random-init`` compile anew every time, since the simulator
+keeps no two-state build. The top-level tests start first, those with the
+most ``+run_cycles`` at their head, because they run longest.

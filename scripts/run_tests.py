@@ -198,24 +198,20 @@ def main():
 
     # Each job slot has a cache folder of its own, because the simulator
     # recompiles whenever two runs share one. A free slot takes the next test of
-    # the build it compiled last, or else of a build that no other slot holds,
-    # so most top-level tests reuse a compile. Top-level tests go first, the
-    # longest runs (+run_cycles) at their head.
+    # the build it compiled last, or else the next test in line, so a build is
+    # compiled at most once per slot while its tests last. Top-level tests go
+    # first, the longest runs (+run_cycles) at their head.
     jobs = options.jobs or os.cpu_count() or 1
     waiting = sorted(tests, key=lambda t: (not t.filelist.startswith("dv/top"), -run_cycles(t)))
-    held = {}
     lock = threading.Lock()
     results = []
 
-    def next_test(number):
+    def next_test(compiled):
         with lock:
             if not waiting:
                 return None
-            mine = [i for i, t in enumerate(waiting) if build_key(t) == held.get(number)]
-            free = [i for i, t in enumerate(waiting) if build_key(t) not in held.values()]
-            test = waiting.pop((mine or free or [0])[0])
-            held[number] = build_key(test)
-            return test
+            mine = [i for i, t in enumerate(waiting) if build_key(t) == compiled]
+            return waiting.pop((mine or [0])[0])
 
     def report(result):
         with lock:
@@ -232,7 +228,7 @@ def main():
     def slot(number):
         cache_dir = Path(options.out) / ".cache" / f"slot{number}"
         compiled = None
-        while (test := next_test(number)) is not None:
+        while (test := next_test(compiled)) is not None:
             if build_key(test) != compiled:
                 shutil.rmtree(cache_dir, ignore_errors=True)
                 cache_dir.mkdir(parents=True)
