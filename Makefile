@@ -36,6 +36,8 @@ TEST_TIMEOUT ?= 600
 COV_TIMEOUT ?= 3000
 # GB that the coverage builds may hold at once, 0 for the machine's memory less 3
 COV_MEMORY ?= 0
+# Wall-clock limit of one equivalence proof of a mutant row
+MUTANT_PROOF_TIMEOUT ?= 240
 
 .PHONY: help check-tools lint test elab model mutants mutant-proofs coverage formal clean
 
@@ -96,7 +98,7 @@ formal:
 
 # Mutant rows proved equivalent, each applied to a copy in the build folder
 mutant-proofs:
-	$(PYTHON) formal/mutants/run_proofs.py --out $(BUILD)/mutant_proofs
+	$(PYTHON) formal/mutants/run_proofs.py --out $(BUILD)/mutant_proofs --timeout $(MUTANT_PROOF_TIMEOUT)
 
 coverage:
 	@mkdir -p $(BUILD)/coverage
@@ -110,7 +112,8 @@ coverage:
 
 # Each row of the table is a deliberate test bug, applied to a copy of the tree
 mutants:
-	$(PYTHON) scripts/run_mutants.py --jobs $(if $(filter 0,$(TEST_JOBS)),$(shell nproc),$(TEST_JOBS))
+	$(PYTHON) scripts/run_mutants.py --jobs $(if $(filter 0,$(TEST_JOBS)),$(shell nproc),$(TEST_JOBS)) \
+		--proof-timeout $(MUTANT_PROOF_TIMEOUT)
 
 clean:
 	rm -rf $(BUILD)

@@ -52,9 +52,10 @@ def proof_of(row):
     return found[0] if len(found) == 1 else None
 
 
-def run_proof(row, root, proof):
+def run_proof(row, root, proof, timeout):
     out = os.path.join(root, "proofs")
-    command = [sys.executable, "formal/mutants/run_proofs.py", "--out", out, proof]
+    command = [sys.executable, "formal/mutants/run_proofs.py", "--out", out,
+               "--timeout", str(timeout), proof]
     result = subprocess.run(command, capture_output=True, text=True)
     log = result.stdout + result.stderr
     if result.returncode == 0 and re.search(r"^1 passed, 0 failed", log, re.MULTILINE):
@@ -62,10 +63,10 @@ def run_proof(row, root, proof):
     return row, "equivalence proof failed", log
 
 
-def run_one(row, root, timeout, find=None):
+def run_one(row, root, timeout, proof_timeout, find=None):
     proof = proof_of(row)
     if proof and not find:
-        return run_proof(row, root, proof)
+        return run_proof(row, root, proof, proof_timeout)
     copy = make_copy(row, root)
     problem = apply(row, copy)
     if problem:
@@ -103,6 +104,8 @@ def main():
     parser.add_argument("--all", action="store_true")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=900)
+    parser.add_argument("--proof-timeout", type=int, default=240,
+                        help="wall-clock seconds of one equivalence proof")
     parser.add_argument("--out", default="build/mutants")
     parser.add_argument("--ids", help="comma-separated row ids to run")
     parser.add_argument("--find", action="append", default=[],
@@ -136,7 +139,8 @@ def main():
     killed = 0
     failed = 0
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        futures = [pool.submit(run_one, row, os.path.abspath(args.out), args.timeout, find)
+        futures = [pool.submit(run_one, row, os.path.abspath(args.out), args.timeout,
+                               args.proof_timeout, find)
                    for row in rows]
         for future in concurrent.futures.as_completed(futures):
             row, outcome, log = future.result()
