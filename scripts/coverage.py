@@ -29,18 +29,28 @@ VERILATOR_COVERAGE = os.environ.get("VERILATOR_COVERAGE", "verilator_coverage")
 # compiles it once at -O2 for every build.
 COMPILER_WRAPPER = Path(__file__).resolve().parent / "coverage_cc.py"
 BUILD_OPTIONS = ["--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
-                 "--x-initial", "unique", "-Wno-fatal", "--build-jobs", "2"]
+                 "--x-initial", "unique", "-Wno-fatal"]
+
+# A top-level build spends most of its time on one file, the test sequences,
+# so it gets four compile jobs and the other files compile beside that one.
+UNIT_COMPILE_JOBS = 2
+TOP_COMPILE_JOBS = 4
 
 
 def make_flags(model_opt):
-    return ["-MAKEFLAGS", f"OPT_FAST={model_opt} OPT_SLOW=-O0 OPT_GLOBAL=-O2 "
-            f"OBJCACHE={COMPILER_WRAPPER}"]
+    flags = f"OPT_FAST={model_opt} OPT_SLOW=-O0 OPT_GLOBAL=-O2 OBJCACHE={COMPILER_WRAPPER}"
+    # At -O0 the whole model compiles as one file, which halved the CPU time of
+    # a unit build: each of the separate files parsed the same headers again.
+    # At -O1 one file took longer than the separate ones.
+    if model_opt == CHEAP_MODEL_OPT:
+        flags += " VM_PARALLEL_BUILDS=0"
+    return ["-MAKEFLAGS", flags]
 
 
-# A unit model compiles at -O0 in 10 to 45 % less CPU time than at -O1, but
-# its runs take four to ten times as long. The compile is paid once per build
-# and the run once per test, so only unit builds of a few test lines use -O0.
-# Top-level tests run for minutes, and their model keeps -O1.
+# A unit model compiles at -O0 in half the CPU time of -O1, but its runs take
+# four to ten times as long. The compile is paid once per build and the run
+# once per test, so only unit builds of a few test lines use -O0. Top-level
+# tests run for minutes, and their model keeps -O1.
 FAST_MODEL_OPT = "-O1"
 CHEAP_MODEL_OPT = "-O0"
 CHEAP_MODEL_TESTS = 4
@@ -51,6 +61,34 @@ RANDOM_INIT = ["+verilator+rand+reset+2"]
 
 # Verilator comments that mark one arm of a decision
 BRANCH_ARMS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
+
+
+def read_selection(path):
+    """Top-level tests that run in Verilator, each with the plusargs that replace its own."""
+    chosen = {}
+    if not path.is_file():
+        return chosen
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        words = line.split("#", 1)[0].split()
+        if not words:
+            continue
+        if not all(w.startswith("+") and "=" in w for w in words[1:]):
+            raise SystemExit(f"{path}:{number}: cannot read '{line.strip()}'")
+        chosen[words[0]] = words[1:]
+    return chosen
+
+
+def left_out(test, chosen):
+    """Why a test does not run in Verilator, or an empty string when it does."""
+    if not test.filelist.startswith("dv/top") or test.error or test.name in chosen:
+        return ""
+    return "top-level test that the selection does not name"
+
+
+def shorten(run_args, replacements):
+    """Run plusargs with those of the same name replaced."""
+    names = {word.split("=", 1)[0] for word in replacements}
+    return [w for w in run_args if w.split("=", 1)[0] not in names] + list(replacements)
 
 
 def split_args(test):
@@ -84,9 +122,11 @@ class Build:
         self.reason = ""
         self.seconds = 0.0
         self.cpu_seconds = 0.0
+        self.peak_gb = 0.0
 
     def command(self, extra_files):
-        return ([VERILATOR] + BUILD_OPTIONS + make_flags(self.model_opt)
+        jobs = TOP_COMPILE_JOBS if self.filelist.startswith("dv/top") else UNIT_COMPILE_JOBS
+        return ([VERILATOR] + BUILD_OPTIONS + ["--build-jobs", str(jobs)] + make_flags(self.model_opt)
                 + ["--top-module", self.top, "-Mdir", str(self.dir)]
                 + self.compile_args + ["-f", self.filelist] + extra_files)
 
@@ -101,7 +141,7 @@ class Build:
             with open(log_path, "w") as log:
                 log.write("# " + shlex.join(command) + "\n")
                 log.flush()
-                code, self.cpu_seconds = run_process(command, root, log, timeout)
+                code, self.cpu_seconds, self.peak_gb = run_process(command, root, log, timeout)
             self.seconds = time.monotonic() - start
             self.done = True
             if code is None:
@@ -116,14 +156,14 @@ class Build:
             return self.ok
 
 
-# Peak memory of one build in GB, Verilator and its two compile jobs together,
-# as measured with make coverage. A top-level build peaks at 2.8 to 3.4 GB at
-# any path count, two thirds of it GCC on the one file that holds the test
-# sequences. A unit build peaks below 1 GB, except the eight-path builds of
-# the merge at up to 2.2 GB. Builds are admitted against the machine's memory
-# rather than by count, so a larger testbench slows the run instead of the
-# kernel killing it.
-TOP_BUILD_GB = 4
+# Peak memory of one build in GB, Verilator and its compile jobs together,
+# as measured with make coverage. GCC takes up to 4.3 GB on the one file of a
+# top-level build that holds the test sequences, and its other compile jobs
+# well below 1 GB each. A unit build peaks below 1 GB, except the eight-path
+# builds of the merge at up to 2.2 GB. Builds are admitted against the
+# machine's memory rather than by count, so a larger testbench slows the run
+# instead of the kernel killing it.
+TOP_BUILD_GB = 6
 UNIT_BUILD_GB = 2.5
 # Left for the runs, each below 0.1 GB, and for the rest of the machine
 RUN_RESERVE_GB = 3
@@ -163,7 +203,8 @@ class MemoryBudget:
 
 
 def run_process(command, root, log, timeout):
-    """Exit code (None after a time-out) and CPU seconds of the process and its children."""
+    """Exit code (None after a time-out), CPU seconds of the process and its children,
+    and the GB of the largest of them."""
     try:
         process = subprocess.Popen(command, cwd=root, stdout=log, stderr=subprocess.STDOUT,
                                    stdin=subprocess.DEVNULL, start_new_session=True)
@@ -176,12 +217,12 @@ def run_process(command, root, log, timeout):
         pid, status, usage = os.wait4(process.pid, os.WNOHANG)
         if pid:
             process.returncode = os.waitstatus_to_exitcode(status)
-            return process.returncode, usage.ru_utime + usage.ru_stime
+            return process.returncode, usage.ru_utime + usage.ru_stime, usage.ru_maxrss / 1e6
         if time.monotonic() > deadline:
             os.killpg(process.pid, signal.SIGKILL)
             _, _, usage = os.wait4(process.pid, 0)
             process.returncode = -signal.SIGKILL
-            return None, usage.ru_utime + usage.ru_stime
+            return None, usage.ru_utime + usage.ru_stime, usage.ru_maxrss / 1e6
         time.sleep(0.2)
 
 
@@ -231,6 +272,7 @@ def run_test(test, build, options, root):
         return test, False, reason, 0.0, 0.0
 
     _, run_args = split_args(test)
+    run_args = shorten(run_args, options.chosen.get(test.name, []))
     command = [str(build.exe), f"+test_name={test.name}", f"+verilator+seed+{test.seed}",
                f"+verilator+coverage+file+{data}"] + run_args
     if test.random_init:
@@ -240,7 +282,7 @@ def run_test(test, build, options, root):
     with open(log_path, "w") as log:
         log.write("# " + shlex.join(command) + "\n")
         log.flush()
-        code, cpu = run_process(command, root, log, options.timeout)
+        code, cpu, _ = run_process(command, root, log, options.timeout)
     seconds = time.monotonic() - start
     where = os.path.relpath(log_path, root)
     if code is None:
@@ -346,6 +388,8 @@ def main():
     parser.add_argument("--out", default="build/coverage")
     parser.add_argument("--binds", default="dv/coverage/bind", help="folder of <unit>_cov.sv binds")
     parser.add_argument("--known", default="dv/known_failing.list")
+    parser.add_argument("--selection", default="dv/coverage/verilator.list",
+                        help="top-level tests that run, with plusargs that shorten them")
     parser.add_argument("--prefix", default="rtl/", help="files that count, by path prefix")
     parser.add_argument("--root", default=".")
     options = parser.parse_args()
@@ -356,7 +400,14 @@ def main():
     os.environ["COVERAGE_CC_CACHE"] = str(out / "obj" / "runtime")
     globs = options.tests.replace(",", " ").split() or ["*"]
     known = read_known(root / options.known)
-    tests = [t for t in read_lists(root) if any(fnmatch.fnmatchcase(t.name, g) for g in globs)]
+    options.chosen = read_selection(root / options.selection)
+    matched = [t for t in read_lists(root) if any(fnmatch.fnmatchcase(t.name, g) for g in globs)]
+    tests = [t for t in matched if not left_out(t, options.chosen)]
+    skipped = [(t, left_out(t, options.chosen)) for t in matched if left_out(t, options.chosen)]
+    unknown = sorted(set(options.chosen) - {t.name for t in read_lists(root)})
+    if unknown:
+        print(f"{options.selection} names tests that no list holds: {' '.join(unknown)}")
+        return 1
     if not tests:
         print(f"no test matches '{options.tests}'")
         print("0 passed, 0 failed")
@@ -365,7 +416,7 @@ def main():
     # Results of an earlier run must not stand in for this one
     out.mkdir(parents=True, exist_ok=True)
     for stale in ("merged.dat", "coverage.info", "cover_points.txt", "results.txt",
-                  "sources.txt", "times.txt", "cover_points_by_test.txt"):
+                  "sources.txt", "times.txt", "cover_points_by_test.txt", "left_out.txt"):
         (out / stale).unlink(missing_ok=True)
 
     # One build per file list, top, parameters and defines. The model's -O level
@@ -462,6 +513,9 @@ def main():
     with open(out / "sources.txt", "w") as listing:
         listing.write("".join(f"{name}\n" for name in sorted(compiled)))
 
+    with open(out / "left_out.txt", "w") as listing:
+        listing.write("".join(f"{t.name} {reason}\n" for t, reason in skipped))
+
     with open(out / "results.txt", "w") as listing:
         for test, passed, reason in sorted(results, key=lambda r: r[0].name):
             listing.write(f"{test.name} {'passed' if passed else 'failed'} {reason}".rstrip() + "\n")
@@ -471,7 +525,8 @@ def main():
         for key, build in sorted(builds.items(), key=lambda item: -item[1].seconds):
             names = " ".join(t.name for t in by_build[key])
             settings = " ".join(build.compile_args) or "-"
-            listing.write(f"build {build.seconds:8.1f} {build.cpu_seconds:8.1f} {build.dir.name} "
+            listing.write(f"build {build.seconds:8.1f} {build.cpu_seconds:8.1f} {build.peak_gb:4.1f} GB "
+                          f"{build.dir.name} "
                           f"{build.model_opt} {settings} : {names}\n")
         for test, _, _ in sorted(results, key=lambda r: -seconds_of.get(r[0].name, 0.0)):
             listing.write(f"run   {seconds_of.get(test.name, 0.0):8.1f} "
@@ -501,6 +556,9 @@ def main():
     if known_failed:
         print(f"{len(known_failed)} known failures are not counted below")
     passed = sum(1 for _, p, _ in results if p)
+    shortened = sorted(t.name for t in tests if options.chosen.get(t.name))
+    print(f"{len(skipped)} top-level tests run in the simulator only ({out / 'left_out.txt'}), "
+          f"{len(shortened)} shortened: {' '.join(shortened) or 'none'}")
     print(f"{passed} passed, {len(failed)} failed")
     return 1 if failed or status else 0
 

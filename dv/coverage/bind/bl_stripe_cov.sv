@@ -41,6 +41,14 @@ module bl_stripe_cov #(
   stripe_seq_wrap: cover property (@(posedge i_clk) disable iff (!counting)
       o_frame_start && top_half_r && !o_frame_seq[SEQ_W-1]);
 
+  // Frames sent over one, two and four members
+  stripe_members_1: cover property (@(posedge i_clk) disable iff (!counting)
+      o_frame_start && $countones(i_jc_next.mask) == 1);
+  stripe_members_2: cover property (@(posedge i_clk) disable iff (!counting)
+      o_frame_start && $countones(i_jc_next.mask) == 2);
+  stripe_members_4: cover property (@(posedge i_clk) disable iff (!counting)
+      o_frame_start && $countones(i_jc_next.mask) == 4);
+
   // Parity added and removed
   logic parity_taken_r;
   always_ff @(posedge i_clk) begin
