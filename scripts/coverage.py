@@ -141,7 +141,8 @@ class Build:
             with open(log_path, "w") as log:
                 log.write("# " + shlex.join(command) + "\n")
                 log.flush()
-                code, self.cpu_seconds, self.peak_gb = run_process(command, root, log, timeout)
+                code, self.cpu_seconds, self.peak_gb = run_process(command, root, log, timeout,
+                                                                   priority_of(self.filelist))
             self.seconds = time.monotonic() - start
             self.done = True
             if code is None:
@@ -167,6 +168,17 @@ TOP_BUILD_GB = 6
 UNIT_BUILD_GB = 2.5
 # Left for the runs, each below 0.1 GB, and for the rest of the machine
 RUN_RESERVE_GB = 3
+
+
+# The top-level build and then its runs are the longest chain of CI, one
+# compile of ten minutes on a single core first, so every other build and run
+# of coverage yields the CPU to them. CI starts its other steps at the same
+# nice level.
+BACKGROUND_NICE = 10
+
+
+def priority_of(filelist):
+    return 0 if filelist.startswith("dv/top") else BACKGROUND_NICE
 
 
 def build_weight(filelist):
@@ -202,15 +214,16 @@ class MemoryBudget:
             self.cond.notify_all()
 
 
-def run_process(command, root, log, timeout):
+def run_process(command, root, log, timeout, nice=0):
     """Exit code (None after a time-out), CPU seconds of the process and its children,
     and the GB of the largest of them."""
     try:
         process = subprocess.Popen(command, cwd=root, stdout=log, stderr=subprocess.STDOUT,
-                                   stdin=subprocess.DEVNULL, start_new_session=True)
+                                   stdin=subprocess.DEVNULL, start_new_session=True,
+                                   preexec_fn=(lambda: os.nice(nice)) if nice else None)
     except OSError as error:
         log.write(f"cannot start: {error}\n")
-        return 127, 0.0
+        return 127, 0.0, 0.0
     # wait4 rather than wait, for the CPU time of the whole process tree
     deadline = time.monotonic() + timeout
     while True:
@@ -282,7 +295,7 @@ def run_test(test, build, options, root):
     with open(log_path, "w") as log:
         log.write("# " + shlex.join(command) + "\n")
         log.flush()
-        code, cpu, _ = run_process(command, root, log, options.timeout)
+        code, cpu, _ = run_process(command, root, log, options.timeout, priority_of(test.filelist))
     seconds = time.monotonic() - start
     where = os.path.relpath(log_path, root)
     if code is None:
