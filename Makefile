@@ -32,7 +32,7 @@ LINT_WAIVERS := $(wildcard lint/*.vlt)
 TESTS ?= *
 TEST_JOBS ?= 0
 TEST_TIMEOUT ?= 600
-# The long top-level run takes about 17 minutes in Verilator on a loaded machine
+# Wall-clock limit of one coverage run in Verilator
 COV_TIMEOUT ?= 3000
 # GB that the coverage builds may hold at once, 0 for the machine's memory less 3
 COV_MEMORY ?= 0
@@ -46,10 +46,11 @@ help:
 	@echo "make lint     Verilator -Wall and slang on the builds: $(BUILDS)"
 	@echo "make test     every test of dv/**/tests.list in the simulator"
 	@echo "              TESTS=<globs> picks tests, TEST_JOBS=<n> runs n at once,"
-	@echo "              TEST_TIMEOUT=<s> stops a test after s seconds, WAVES=1 dumps waves"
+	@echo "              TEST_TIMEOUT=<s> stops a test after s seconds (600), WAVES=1 dumps waves"
 	@echo "make elab     synthesis design rules on the builds: $(BUILDS)"
 	@echo "make model    the protocol models (not part of CI)"
-	@echo "make coverage line and branch coverage of every test in Verilator, against 90 %"
+	@echo "make coverage line and branch coverage in Verilator, against 90 %: every unit test"
+	@echo "              and the top-level tests of dv/coverage/verilator.list"
 	@echo "              COV_TIMEOUT=<s> stops a Verilator test after s seconds (3000),"
 	@echo "              COV_MEMORY=<GB> caps the memory of the builds at once"
 	@echo "make formal   the small-size proofs of formal/*.sby"
