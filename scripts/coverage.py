@@ -123,6 +123,7 @@ class Build:
         self.seconds = 0.0
         self.cpu_seconds = 0.0
         self.peak_gb = 0.0
+        self.nice = BACKGROUND_NICE
 
     def command(self, extra_files):
         jobs = TOP_COMPILE_JOBS if self.filelist.startswith("dv/top") else UNIT_COMPILE_JOBS
@@ -142,7 +143,7 @@ class Build:
                 log.write("# " + shlex.join(command) + "\n")
                 log.flush()
                 code, self.cpu_seconds, self.peak_gb = run_process(command, root, log, timeout,
-                                                                   priority_of(self.filelist))
+                                                                   priority_of(self.filelist, self.nice))
             self.seconds = time.monotonic() - start
             self.done = True
             if code is None:
@@ -177,8 +178,8 @@ RUN_RESERVE_GB = 3
 BACKGROUND_NICE = 10
 
 
-def priority_of(filelist):
-    return 0 if filelist.startswith("dv/top") else BACKGROUND_NICE
+def priority_of(filelist, background):
+    return 0 if filelist.startswith("dv/top") else background
 
 
 def build_weight(filelist):
@@ -295,7 +296,8 @@ def run_test(test, build, options, root):
     with open(log_path, "w") as log:
         log.write("# " + shlex.join(command) + "\n")
         log.flush()
-        code, cpu, _ = run_process(command, root, log, options.timeout, priority_of(test.filelist))
+        code, cpu, _ = run_process(command, root, log, options.timeout,
+                                   priority_of(test.filelist, options.nice))
     seconds = time.monotonic() - start
     where = os.path.relpath(log_path, root)
     if code is None:
@@ -401,6 +403,8 @@ def main():
     parser.add_argument("--out", default="build/coverage")
     parser.add_argument("--binds", default="dv/coverage/bind", help="folder of <unit>_cov.sv binds")
     parser.add_argument("--known", default="dv/known_failing.list")
+    parser.add_argument("--nice", type=int, default=BACKGROUND_NICE,
+                        help="nice level of the unit builds and runs (default: %(default)s)")
     parser.add_argument("--selection", default="dv/coverage/verilator.list",
                         help="top-level tests that run, with plusargs that shorten them")
     parser.add_argument("--prefix", default="rtl/", help="files that count, by path prefix")
@@ -444,6 +448,7 @@ def main():
         key = (test.filelist, test.top, tuple(compile_args))
         if key not in builds:
             builds[key] = Build(test.filelist, test.top, compile_args, out)
+            builds[key].nice = options.nice
             if not test.filelist.startswith("dv/top") and lines_of[key] <= CHEAP_MODEL_TESTS:
                 builds[key].model_opt = CHEAP_MODEL_OPT
 
@@ -495,7 +500,7 @@ def main():
                 with lock:
                     run_futures.append(future)
 
-        with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, jobs // 2)) as build_pool:
+        with concurrent.futures.ThreadPoolExecutor(max_workers=max(2, jobs // 2)) as build_pool:
             list(build_pool.map(build_and_queue, order))
         concurrent.futures.wait(list(run_futures))
 
