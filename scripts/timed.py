@@ -9,14 +9,16 @@ import time
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
+    parser = argparse.ArgumentParser(description=__doc__,
+                                     usage="%(prog)s NAME [--record FILE] -- COMMAND...")
     parser.add_argument("name", help="name of the step in the report")
     parser.add_argument("--record", help="file that gets one line per step")
-    parser.add_argument("command", nargs=argparse.REMAINDER)
-    options = parser.parse_args()
-    command = options.command[1:] if options.command[:1] == ["--"] else options.command
-    if not command:
-        parser.error("no command given")
+    words = sys.argv[1:]
+    if "--" not in words or words.index("--") == len(words) - 1:
+        parser.error("no command given after --")
+    split = words.index("--")
+    options = parser.parse_args(words[:split])
+    command = words[split + 1:]
 
     # wait4 gives the CPU time of the step's whole process tree, every job of
     # make and every run that they waited for
