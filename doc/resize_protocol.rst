@@ -521,14 +521,16 @@ Model check
 ``model/resize.m`` is a Murphi model of two ends, each a requester and a
 responder, exchanging frames that carry one request-channel and one
 response-channel message. A frame in flight can lose either message (a
-corrupted copy fails its CRC and counts as lost). The ends run at their own
-pace, one end at most one frame ahead of the other, with one frame in flight
-each way. Five configurations at two slots per path and one slot per frame
-give growth with an add, a shrink with a removal after a two-frame ramp, pure
-member swaps, a parity add and removal through PREQ, and a slot resize with
-the parity in force:
+corrupted copy fails its CRC and counts as lost). Every frame also carries
+the members and parity of the next frame, as its JC does, and the far end
+takes each frame with the members and parity that the frame before
+announced. The ends run at their own pace, one end at most one frame ahead
+of the other, with one frame in flight each way. Five configurations at two
+slots per path and one slot per frame give growth with an add, a shrink with
+a removal after a two-frame ramp, pure member swaps, a parity add and
+removal through PREQ, and a slot resize with the parity in force:
 
-.. list-table:: Model configurations
+.. list-table:: Model configurations with two paths
    :header-rows: 1
 
    * - Configuration
@@ -556,11 +558,18 @@ the parity in force:
      - path 0
      - path 1
 
-Software commits any configuration that the commit checks would pass, so a
-change between 3 or 4 and 1 or 2, which changes the parity and the members
-together, is never committed. The responder's lock judgement is a free
-choice at each new REQ or PREQ, except that a parity removal is always
-answered ACK. The run script is ``model/run_models.sh`` (``make model``).
+Both ends start at configuration 0, and a transmit reset returns to it.
+Software commits any configuration of the table that the commit checks
+would pass, so a change between 3 or 4 and 1 or 2, which changes the parity
+and the members together, is never committed. A stopped ramp and the
+automatic shrink also reach configurations outside the table, such as 2
+slots on paths 0 and 1, or 2 slots on path 0 alone, and software commits
+from those too. The responder judges only the paths that a request adds to
+the members and parity it receives. Whether an added path is locked and in
+its window is a free choice at each new REQ or PREQ, and a request that adds
+nothing (a shrink, a slot change, a parity removal) is answered ACK. The run
+script is ``model/run_models.sh`` (``make model``), where ``MODEL_RUNS``
+picks runs by name and ``MODEL_THREADS`` sets the checker's threads.
 
 .. list-table:: Model sizes
    :header-rows: 1
@@ -572,8 +581,8 @@ answered ACK. The run script is ``model/run_models.sh`` (``make model``).
      - 4
      - Sequence numbers, more than LEAD + 1
    * - TXN_MOD
-     - 4
-     - Transaction numbers
+     - 4, and 6 in the runs with failures
+     - Transaction numbers (see model case 8)
    * - LEAD
      - 2
      - ``switch_lead``
@@ -586,6 +595,20 @@ answered ACK. The run script is ``model/run_models.sh`` (``make model``).
    * - HOLD
      - TIMEOUT + RSP_TIMEOUT
      - The hold-off after a transmit reset (2 × ``resize_timeout`` + 16)
+   * - BOUND
+     - TIMEOUT + 2 × LEAD + RAMP_MAX
+     - Frames a software request may stay open, RAMP_MAX being 2
+   * - AUTO_BOUND
+     - BOUND + 1
+     - The same for an automatic request, whose commit check may hold one
+       frame start
+   * - AUTO_HOLDOFF
+     - 1
+     - Reports received after the counts start over before a path can fail
+   * - FAIL_BOUND
+     - LEAD + 1 + AUTO_BOUND
+     - Frames from the last failure that joined until the failed path has
+       left or its request has ended
 
 The invariants, watched on direction 0 (requester of end 0, responder of end
 1):
@@ -594,62 +617,192 @@ The invariants, watched on direction 0 (requester of end 0, responder of end
   request copies in a row were lost after the ACK or it had a receive reset.
   It never believes a switch of another transaction, so never one that was
   aborted.
+* Every frame is sent with the members and parity that the frame before
+  announced, and its slots fit the members that the far end receives.
 * The requester takes an ACK only of its own transaction.
-* An abort (NACK or timeout) leaves the configuration in force.
+* An abort (NACK, timeout or preemption before S) leaves the configuration
+  in force.
 * One transaction per direction: the target and number of the open one stay
-  put, and the responder holds one record.
-* Every transaction ends within TIMEOUT + 2 × LEAD + RAMP_MAX frames, counted
-  by a frame counter in the model.
+  put, and the responder holds one record. The requester has one phase, an
+  automatic request opens only from IDLE, and a preempted request waits for
+  its named S or armed E in its own phase, so two reconfigurations never
+  overlap.
+* Every transaction ends within BOUND frames of its commit (AUTO_BOUND for
+  an automatic one), counted by a frame counter in the model. The checker's
+  own deadlock check is on as well.
 * The members in force always carry the slots in force, and a removal is
   armed only for a shrink.
 * The parity path is never a data member, an abort leaves the parity in
   force, and a PREQ moves neither the slots nor the members.
 
-.. list-table:: Runs (8 threads, on this machine while it ran other jobs at a load of about 40)
+Automatic trigger
+~~~~~~~~~~~~~~~~~
+
+In the runs with failures the paths of end 0 can fail, and end 0 then
+shrinks its own transmit direction with no software step. A failure is a
+free event that can come at any time for a path in force, once a report has
+been received since the counts last started over, and it stands for a path
+whose count reaches the hold-off. A report in which every data member in
+force is set is not taken, so a data member can fail only while another data
+member in force has not. The decision works as follows.
+
+* The target takes every failed data member out, cuts the slots to what the
+  remaining data members carry and keeps the parity. When no data member has
+  failed and the parity path has, the target removes the parity through
+  PREQ. A target without a data member is not sent, and the counts start
+  over.
+* The automatic request passes a commit check, with at most one frame start
+  inside it, and then the same three phases as a software request. It opens
+  as soon as the requester is free, and a software commit is refused from the
+  first failure until the automatic request ends.
+* A newly failed path preempts the open reconfiguration, software's or an
+  automatic one. In REQ it is aborted as on a timeout. Once S is named, S
+  still comes with its added paths and parity, since JC(S) may already be
+  out, but the ramp does not start. In RAMP the ramp stops at the slots in
+  force. A removal that was not armed yet is dropped, and an armed removal
+  frame E completes first. A failure during the automatic commit check just
+  joins its target. A failed parity path does not preempt an automatic
+  request that removes data members, since it could not join that target,
+  and its removal is the next request.
+* A NACK or a timeout of an automatic request starts every count over, and
+  the path can fail again after a fresh hold-off. A transmit reset of end 0
+  clears the decision and every count.
+
+The three-path run has one slot per path and the parity on path 2, so that
+two data members can fail together or a data member beside the parity:
+
+.. list-table:: Model configurations with three paths
+   :header-rows: 1
+
+   * - Configuration
+     - Slots
+     - Members
+     - Parity
+   * - 0
+     - 2
+     - paths 0 and 1
+     - path 2
+   * - 1
+     - 2
+     - paths 0 and 1
+     - none
+   * - 2
+     - 1
+     - paths 0 and 1
+     - path 2
+   * - 3
+     - 1
+     - path 0
+     - path 2
+   * - 4
+     - 3
+     - paths 0, 1 and 2
+     - none
+
+The runs with failures check the following as well.
+
+* An automatic request only removes. It keeps a data member, never raises
+  the slots and never adds the parity, so it never removes the last data
+  member.
+* A failed path is a path in force, and while one is pending a software
+  request stays open only while it waits for its named S or armed E.
+* A failed path leaves the configuration in force, or its automatic request
+  ends, within FAIL_BOUND frames of the last failure that joined the
+  request. A parity removal that follows the data members counts from the
+  end of their request, and the hold-off after a transmit reset is not
+  counted.
+* Twelve events must each be reached, or the run fails: a failure during
+  the automatic commit check, in REQ, between the naming of S and S, in a
+  ramp, while a removal is armed and during an automatic request, an
+  automatic request done and one timed out, an automatic parity removal, a
+  target not sent, two data members removed together, and a parity removal
+  after the data members. The two-path runs cannot reach the last two, a
+  failure during the automatic commit check or one during an automatic
+  request, so they skip these four.
+
+The model found three faults of the automatic shrink as first written,
+model cases 7 to 9. A switch frame S that was named is now kept after a
+preemption (case 7). Preempted requests use transaction numbers up without a
+round trip or a timeout, and an automatic request repeats its target, so
+with four numbers an old ACK came round to a new request of the same target
+within the far end's give-up time (case 8). The model now needs a report
+between a restart of the counts and the next failure and uses six numbers.
+A parity failure that preempted an automatic data removal only repeated it
+under a new number (case 9), so it now waits. The two-path runs pass, but
+the three-path run still finds case 8, with three numbers used per timeout,
+and fails. The RTL's 16 numbers do not settle it either, since up to
+NUM_PATHS preemptions fit between two timeouts. The specification has to
+bound the numbers that preemption can use, for example by letting the
+request that preempts another in REQ take over its number without an ABORT
+in between, so that the far end sees a REQ of the same number with a new
+target and judges it anew.
+
+Runs
+~~~~
+
+.. list-table:: Runs (two threads each, on this machine while it ran other jobs at a load of 20 to 60)
    :header-rows: 1
 
    * - Run
      - What moves
      - States
      - Time
+     - CPU time
    * - one_direction
      - End 0 requests, end 1 answers
-     - 1,005,660
-     - 245 s
-   * - transmit_reset
-     - As above, one transmit reset of end 0
-     - 5,426,860
-     - 1,449 s
-   * - receive_reset
-     - As above, one receive reset of end 1
-     - 2,686,716
-     - 542 s
-   * - two_ends
-     - Both ends request and answer at once
-     - 10,036,435
-     - 1,236 s, to depth 24
+     - 913,868
+     - 380 s
+     - 86 s
+   * - auto
+     - End 0 requests and its paths fail, end 1 answers
+     - 7,806,928
+     - 4,068 s
+     - 791 s
+   * - auto_three_paths
+     - As auto with three paths
+     - 1,870,535 until case 8
+     - 1,622 s
+     - 210 s
 
-The parity configurations took the state counts from 613,124, 3,272,324,
-1,660,872 and 3,239,215 to those above, at most 3.1 times as many. Before
-them the four runs took 8 s, 25 s, 14 s and 32 s on a quiet machine, about
-100,000 states per second, so there the largest run above should need under
-two minutes, inside the five-minute limit of ``model/run_models.sh``. The
-times above were taken with ``MODEL_TIME_LIMIT`` = 2400, which raises that
-limit for a loaded machine.
+Each run had two threads and ran beside up to two others of these runs,
+while other jobs kept the eight cores at a load of 20 to 60, with
+``MODEL_TIME_LIMIT`` raised to 7200. The times are far from those of a quiet
+machine, where the runs before the automatic trigger reached about 100,000
+states per second with eight threads. At that rate the largest run here
+would take about two minutes, inside the five-minute limit of
+``model/run_models.sh``, but this was not measured. The auto run explored
+every state with no failed assertion and missed only the event of a failure
+during the automatic commit check, which two paths cannot reach and which
+the two-path runs skip since. It was not run again after that change.
+auto_three_paths stopped at the trace of model case 8 after the states
+given. transmit_reset, receive_reset, two_ends, auto_transmit_reset and
+auto_receive_reset have not finished yet.
 
-Every run passes. The model fails, as it should, with the responder's
-give-up cut to TIMEOUT, with the hold-off cut to TIMEOUT, and with two
-transaction numbers. The two_ends run is bounded: the full product of both
+Every run passes except auto_three_paths, which stops at the trace of model
+case 8 and stays in the run list until the specification fixes the use of
+numbers. Before the automatic trigger was added, the model failed, as it
+should, with the responder's give-up cut to TIMEOUT, with the hold-off cut
+to TIMEOUT, and with two transaction numbers. These were not run again on
+the present model. The two_ends run is bounded: the full product of both
 directions runs past five minutes, and depth 24 covers about six frames per
-end, enough for one request of each end to meet the other's. The full runs
-check direction 0 with end 1's requester idle, which loses nothing for the
-invariants because the requester and responder of one direction never read
-the other direction's state, and frame losses are free per message anyway.
-The model leaves out the ramp arithmetic and the commit checks (a fixed
-five-entry table stands in), the sequence preset, rates more than one frame
-apart, and paths that lose lock after the ACK. Each counterexample it found
-is written down in ``dv/tests/cases/resize_model_cases.txt`` and replayed by
-a directed test.
+end, enough for one request of each end to meet the other's. No run lets
+both ends request while paths fail, since the decision reads nothing of the
+other direction. The full runs check direction 0 with end 1's requester
+idle, which loses nothing for the invariants because the requester and
+responder of one direction never read the other direction's state, and frame
+losses are free per message anyway. The model leaves out the ramp arithmetic
+and the commit checks (a fixed five-entry table stands in), the sequence
+preset and rates more than one frame apart. Of the automatic shrink it
+leaves out the report's transit and its RV and RT bits, hold-offs longer
+than one report, the halving of AUTO_SLOPE, AUTO_EN, the write-back into the
+shadow configuration, the receive reset of end 0 and failures of end 1's
+paths. In the model a ramp stops at the slots in force at the failure, and
+the RTL has to stop at the last step that ``bl_gmp_ctl`` has already read.
+The JC of the model announces one frame ahead, while the RTL plans JC(S) at
+S − 2, so the window of case 7 is two frames wide there. Each counterexample
+the model found is written down in
+``dv/tests/cases/resize_model_cases.txt``, and cases 1 to 6 are replayed by
+directed tests.
 
 We wrote no second model of a pipeline. The requester and responder read and
 write their state in the same cycle. The only work spread over cycles is the
