@@ -768,32 +768,41 @@ Each run had two threads and ran beside up to two others of these runs,
 while other jobs kept the eight cores at a load of 20 to 60, with
 ``MODEL_TIME_LIMIT`` raised to 7200. The times are far from those of a quiet
 machine, where the runs before the automatic trigger reached about 100,000
-states per second with eight threads. At that rate the largest run here
-would take about two minutes, inside the five-minute limit of
+states per second with eight threads. At that rate the auto run would take
+under a minute and a half, inside the five-minute limit of
 ``model/run_models.sh``, but this was not measured. The auto run explored
 every state with no failed assertion and missed only the event of a failure
 during the automatic commit check, which two paths cannot reach and which
 the two-path runs skip since. It was not run again after that change.
 auto_three_paths stopped at the trace of model case 8 after the states
-given. transmit_reset, receive_reset, two_ends, auto_transmit_reset and
-auto_receive_reset have not finished yet.
+given. one_direction and auto ran on the model before its last changes
+(the events, the commit limit of end 0 and the parity path that waits),
+none of which changes a state of a two-path run.
 
-Every run passes except auto_three_paths, which stops at the trace of model
-case 8 and stays in the run list until the specification fixes the use of
-numbers. Before the automatic trigger was added, the model failed, as it
-should, with the responder's give-up cut to TIMEOUT, with the hold-off cut
-to TIMEOUT, and with two transaction numbers. These were not run again on
-the present model. The two_ends run is bounded: the full product of both
-directions runs past five minutes, and depth 24 covers about six frames per
-end, enough for one request of each end to meet the other's. No run lets
-both ends request while paths fail, since the decision reads nothing of the
-other direction. The full runs check direction 0 with end 1's requester
-idle, which loses nothing for the invariants because the requester and
-responder of one direction never read the other direction's state, and frame
-losses are free per message anyway. The model leaves out the ramp arithmetic
-and the commit checks (a fixed five-entry table stands in), the sequence
-preset and rates more than one frame apart. Of the automatic shrink it
-leaves out the report's transit and its RV and RT bits, hold-offs longer
+The other runs have no result on the present model. auto_transmit_reset had
+explored 9,220,000 states in 4,730 s with no error and 330,000 states still
+queued when it was stopped. transmit_reset and receive_reset were stopped
+while their checkers were still being compiled, which took over 20 minutes
+each on the loaded machine, and two_ends and auto_receive_reset were not
+started. Before the automatic trigger, transmit_reset, receive_reset and
+two_ends passed with 5,426,860, 2,686,716 and 10,036,435 states.
+
+The runs that finished pass, except auto_three_paths, which stops at the
+trace of model case 8 and stays in the run list until the specification
+fixes the use of numbers. Before the automatic trigger was added, the model
+failed, as it should, with the responder's give-up cut to TIMEOUT, with the
+hold-off cut to TIMEOUT, and with two transaction numbers. These were not
+run again on the present model. The two_ends run is bounded: the full
+product of both directions runs past five minutes, and depth 24 covers about
+six frames per end, enough for one request of each end to meet the other's.
+No run lets both ends request while paths fail, since the decision reads
+nothing of the other direction. The full runs check direction 0 with end 1's
+requester idle, which loses nothing for the invariants because the requester
+and responder of one direction never read the other direction's state, and
+frame losses are free per message anyway. The model leaves out the ramp
+arithmetic and the commit checks (a fixed five-entry table stands in), the
+sequence preset and rates more than one frame apart. Of the automatic shrink
+it leaves out the report's transit and its RV and RT bits, hold-offs longer
 than one report, the halving of AUTO_SLOPE, AUTO_EN, the write-back into the
 shadow configuration, the receive reset of end 0 and failures of end 1's
 paths. In the model a ramp stops at the slots in force at the failure, and
