@@ -158,7 +158,8 @@
     end else begin
       failed_at = cycle;
     end
-    wait_path_left(SIDE_A, p, 200 * frame_cycles + 4 * up_timeout, what, index, events_before);
+    // some three times the bound
+    wait_path_left(SIDE_A, p, 150 * frame_cycles + up_timeout, what, index, events_before);
     if (index < 0) begin
       auto_show(SIDE_A, what);
       auto_show(SIDE_B, what);
