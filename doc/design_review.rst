@@ -551,3 +551,97 @@ The review of release 1.1 found one case that no test covered.
        assertion ``a_leader_stops``
      - passed in the simulator and in Verilator; the release 1.1 RTL fails
        the two jump tests and the three top-level tests
+
+Automatic shrink on path failure
+--------------------------------
+
+The automatic shrink was reviewed the same way before its design work, by
+one reviewer who saw the requirements and the whole plan. The findings A-1
+to A-6 were fixed in the plan.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 16 10
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Result
+   * - A-1
+     - The forward line goes dark for 1 ms. The far end reports every bit
+       set for some 880 frames and every count passes the hold-off, so when
+       light returns and one path locks after the alignment timeout, the
+       first aligned report removes it with no hold-off. The same follows a
+       far-end receive reset while one path relocks after a word slip, and
+       counts that survive this end's transmit reset.
+     - high
+     - The report carries RV, and a report with RV clear or with every data
+       member set is no report. Both resets and every automatic request that
+       is refused, NACKed, times out or is preempted start every count over.
+     - ``top_auto_dark_late_lock``, ``top_auto_far_rx_reset``,
+       ``top_shrink_all_dark``, ``resize_auto_*`` (set-aside, RV clear,
+       resets)
+     - RESULT_A1
+   * - A-2
+     - No parity, eight members at 80 slots: software ramps 80 to 8 at one
+       slot per frame and a member dies two frames after S. The failure
+       waits for the 72-frame ramp and its own request, about 90 frames of
+       loss, and at a slow slope without limit. A second failure a frame
+       later waits for the first's whole request.
+     - high
+     - A newly failed path preempts an open reconfiguration: aborted before
+       S, the ramp stopped after S with an unarmed removal dropped, an armed
+       E completed first. The automatic request then removes every failed
+       member together, and the bound counts from the last failure that
+       joined it.
+     - ``top_shrink_preempt_ramp_fast``, ``top_shrink_preempt_ramp_slow``,
+       ``top_shrink_preempt_request``, ``top_shrink_two_close``, the
+       preemption tests of ``resize_auto_*``
+     - RESULT_A2
+   * - A-3
+     - Minimum latency, no parity: a member one word past the window is
+       removed automatically and keeps sending as a late standby, and the
+       standby slew would hold R until the earliest member left the window.
+     - checked
+     - The standby slew acts only while every active member stays inside the
+       window at the final R, as the review found. The test then showed the
+       same fault in the hold for a late member, which held R until the
+       earliest member left the window. A late member now holds R only
+       while the earliest active member stays inside after the held row, and
+       is alarmed out of range otherwise.
+     - ``top_auto_window_min``, ``top_auto_window_relock_min``,
+       ``deskew_hold_room_pause``, ``deskew_hold_room_past``,
+       ``deskew_hold_room_relock``
+     - RESULT_A3
+   * - A-4
+     - Parity in force, seven data members and parity at 80 slots: the
+       decision removes a path and ramps to 68, but the shadow still holds
+       the old members, so a software commit of another field adds the path
+       back.
+     - medium
+     - A completed automatic request writes its slots, members and parity
+       into the shadow and active configuration, and the interface document
+       gives the outcome of an APB write or commit at the same edge.
+     - ``top_shrink_shadow``, ``csr_pm_auto``, ``csr_pm_auto_p2``
+     - RESULT_A4
+   * - A-5
+     - r = 0.7: one slot per frame moves Cm by 63.5 entities per frame, so
+       the commit check refuses the reset slope, and the refusal repeats
+       every frame while the dead path stays in.
+     - medium
+     - The decision halves the slope as often as the slope check needs.
+     - ``top_auto_half_slope``, the halving tests of ``resize_auto_*``
+     - RESULT_A5
+   * - A-6
+     - Forward direction at r = 0.6, reverse at r = 1: a word slip leaves
+       row 0 invalid for six judged frames, over which ten reports with the
+       bit set arrive, so a hold-off of eight removes a healthy path.
+     - medium
+     - The report carries RT, and only new judged frames count. A report
+       sums up the frames judged since the previous one, so a far end that
+       sends slower than it receives hides none either.
+     - ``top_auto_rates_slip``, ``reasm_report_fast``,
+       ``reasm_report_slow``
+     - RESULT_A6

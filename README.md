@@ -9,8 +9,9 @@ and rebuilds the packets. The whole block runs on one 450 MHz clock, with APB4
 for control, and targets ASAP7. The design borrows ideas from OTN and claims no
 conformance to it.
 
-This is release 1.1 (tag `v1.1`). It adds the parity member, which makes
-the loss of any one path hitless, to release 1.0.
+This tree holds release 1.1 (tag `v1.1`), which brought the parity member,
+and the automatic shrink on path failure, which is built and tested but not
+yet released as 1.2: the known issues list what remains before that.
 
 ```
  ingress AXIS ─► bl_encap_pace ─► bl_gmp_map ─► bl_stripe ─► 8 × line TX
@@ -63,6 +64,18 @@ through line models:
   path removal and addition through a three-phase handshake with the far end,
   with retries, timeout and abort, one reconfiguration at a time per
   direction. The handshake is model-checked with rumur (`make model`).
+- Automatic shrink on path failure: each receiver reports the paths it
+  finds bad in word 0 of its own transmit frames, and each transmitter
+  removes a member that the far end has reported bad for `AUTO_HOLDOFF`
+  judged frames in a row. It shrinks the container to what the remaining
+  data members carry, halving its slope where the line is slow, through the
+  ordinary handshake and with no software step. A new failure preempts an
+  open reconfiguration, a completed shrink is written back into the
+  configuration registers, and reports of a dark link or a realigning far
+  end are set aside. With parity in force every step is hitless.
+- In fixed-latency mode a path whose line suddenly delivers ahead of the
+  others stops pacing the read pointer, so only that path goes out of
+  range.
 
 ## Building and testing
 
@@ -139,12 +152,52 @@ SDC.
 | A path of A to B whose line delay falls by 2,500 cycles at once and which catches up at r = 0.92, fixed latency, with parity (7+1), without it (8 data members) and on a standby | only that path out of range, no other path's word invalid at R, latency unchanged; nothing lost or marked with parity or on a standby, otherwise marked or lost and never wrong | as expected in all three: the path out of range and alarmed once it had caught up, every other path valid on all of some 30,800 rows meanwhile, latency the same to the word (2,307 or 2,308 words); without parity 157 packets marked and 23 lost, none wrong. The release 1.1 RTL fails all three, with up to 2,502 invalid words on another path: with parity PAR_UNREC 2,114, 17 packets marked, 37 lost and one wrong and unmarked, on a standby 31 marked, 30 lost and one wrong and unmarked | `make test TESTS='top_pace_*'` |
 | Rebuild at four paths, parity at any index, one erased path per row (P-5) | merged rows unchanged | proved to depth 32 (a row in every cycle) and 13 (free cadence); its concurrent form passes in both simulators | `make formal`, `make test TESTS='formal_sva_rebuild*'` |
 
+| Automatic shrink, seven data members and parity at 80 slots, r = 1, 8 us skew, both latency modes: two data members lost for good, then the parity path | every step hitless, container at 68 then 57 slots, parity removed, each removal within the specification's bound | hitless (2,803 and 2,773 packets A to B, none lost or marked); 68 then 57 slots; removals 30,267, 29,830 and 22,445 cycles after the failure on the line against bounds of 31,750, 31,270 and 23,590 (minimum latency) | `make test TESTS='top_auto_parity_*'` |
+| Automatic shrink, eight data members at 80 slots, no parity: one member lost for good | only packets that touched it before E lost or marked, none wrong and unmarked, E within the bound | E 28,011 cycles (54.7 frames) after the failure on the line, bound 29,190 (minimum latency), and 28,022 against 30,150 (fixed); 556 and 500 packets marked, 157 and 151 lost, none wrong and unmarked, none after E | `make test TESTS='top_auto_noparity_*'` |
+| Automatic shrink at r = 0.7 (A-5) | half a slot per frame, within the bound | 25,798 cycles against 28,485 | `make test TESTS=top_auto_half_slope` |
+| The design review cases A-1 to A-6 of the automatic shrink, preemption, the shadow update, busy commits, lost and corrupted reports, resets and sequence wrap | the outcome the specification gives | the 20 `top_auto_*` and 20 `top_shrink_*` tests pass in the simulator on the final tree as run by their authors | `make test TESTS='top_auto_* top_shrink_*'` |
+| A path whose line delay falls by 2,500 cycles at once, fixed latency, r = 0.92 | only that path goes out of range; hitless with parity | hitless with parity and on a standby; without parity 157 packets marked and 23 lost, none wrong and unmarked; the other paths' latency unchanged | `make test TESTS='top_pace_*'` |
+
 `doc/coverage.rst`, `doc/formal.rst`, `doc/mutants.rst` and
 `doc/implementation.rst` give the details of the last rows.
 
 ## Known issues
 
 Each line is a test, target or feature that is not met yet, with its reason.
+
+- Release 1.2 is not tagged. Before it, these remain for the automatic
+  shrink: the handshake model's three-path run fails on its case 8 (below)
+  and five of its runs have no result yet; the cover points of the
+  decision's outcomes are not yet in the test plan; synthesis of the
+  default build and the layout of `bl_stripe` have not been repeated on the
+  final RTL; and no whole `.ci/run` was made on the final tree before this
+  landing.
+- Handshake model case 8: a preemption ends a transaction at once, so
+  transaction numbers are used up faster than the far end forgets them,
+  and an automatic request repeats the same target, so the ACK's echo does
+  not tell a stale answer from a new one. With every request copy lost the
+  numbers can come round while the far end still repeats an old ACK of the
+  same removal, which the new request then takes. The model shows it with
+  three paths (`make model`, run `auto_three_paths`). A removal is never
+  judged by the far end, so the stale ACK is for a target the far end
+  accepts anyway, but the rule that a requester takes only an answer of its
+  own transaction is broken, and the number rule must change.
+- Synthesis of the default build met the clock by 28 ps in the layout
+  estimate (522,324 cells) on the feature's RTL before the late-member hold
+  fix of the deskew and the striper's timing change; each unit's own
+  synthesis after them meets the clock (`bl_stripe` +8 ps, `bl_deskew`
+  +9 ps, `bl_reasm` +151 ps). `make pnr` passes for `bl_resize`,
+  `bl_csr_pm`, `bl_rx_align`, `bl_reasm` and `bl_deskew` on the final RTL,
+  and for `bl_stripe` on the RTL before its last timing change.
+- `top_par_two_lost` checks that at most two more packets are lost than
+  marked; on some random draws other than its own seed that check fails,
+  and the cause was not looked into.
+- Under the sudden delay drop of one path, release 1.1 delivered one wrong
+  and unmarked packet each in the parity and the standby case. The pacing
+  fix keeps that situation from arising, but its cause was not found.
+- A far end that sends slower than it receives sums up the frames of each
+  report, so the hold-off then counts reports rather than frames, and the
+  reaction time grows with the slower direction's frame period.
 
 - CI time on release 1.1 is not measured on a quiet machine. The parity
   member adds 29 top-level tests and their coverage builds, and coverage now
