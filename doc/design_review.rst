@@ -583,7 +583,7 @@ to A-6 were fixed in the plan.
      - ``top_auto_dark_late_lock``, ``top_auto_far_rx_reset``,
        ``top_shrink_all_dark``, ``resize_auto_*`` (set-aside, RV clear,
        resets)
-     - RESULT_A1
+     - passed in the simulator, as run by the tests' authors
    * - A-2
      - No parity, eight members at 80 slots: software ramps 80 to 8 at one
        slot per frame and a member dies two frames after S. The failure
@@ -599,7 +599,7 @@ to A-6 were fixed in the plan.
      - ``top_shrink_preempt_ramp_fast``, ``top_shrink_preempt_ramp_slow``,
        ``top_shrink_preempt_request``, ``top_shrink_two_close``, the
        preemption tests of ``resize_auto_*``
-     - RESULT_A2
+     - passed in the simulator, as run by the tests' authors
    * - A-3
      - Minimum latency, no parity: a member one word past the window is
        removed automatically and keeps sending as a late standby, and the
@@ -614,7 +614,7 @@ to A-6 were fixed in the plan.
      - ``top_auto_window_min``, ``top_auto_window_relock_min``,
        ``deskew_hold_room_pause``, ``deskew_hold_room_past``,
        ``deskew_hold_room_relock``
-     - RESULT_A3
+     - passed in the simulator, as run by the tests' authors
    * - A-4
      - Parity in force, seven data members and parity at 80 slots: the
        decision removes a path and ramps to 68, but the shadow still holds
@@ -625,7 +625,7 @@ to A-6 were fixed in the plan.
        into the shadow and active configuration, and the interface document
        gives the outcome of an APB write or commit at the same edge.
      - ``top_shrink_shadow``, ``csr_pm_auto``, ``csr_pm_auto_p2``
-     - RESULT_A4
+     - passed in the simulator, as run by the tests' authors
    * - A-5
      - r = 0.7: one slot per frame moves Cm by 63.5 entities per frame, so
        the commit check refuses the reset slope, and the refusal repeats
@@ -633,7 +633,7 @@ to A-6 were fixed in the plan.
      - medium
      - The decision halves the slope as often as the slope check needs.
      - ``top_auto_half_slope``, the halving tests of ``resize_auto_*``
-     - RESULT_A5
+     - passed in the simulator, as run by the tests' authors
    * - A-6
      - Forward direction at r = 0.6, reverse at r = 1: a word slip leaves
        row 0 invalid for six judged frames, over which ten reports with the
@@ -644,4 +644,4 @@ to A-6 were fixed in the plan.
        sends slower than it receives hides none either.
      - ``top_auto_rates_slip``, ``reasm_report_fast``,
        ``reasm_report_slow``
-     - RESULT_A6
+     - passed in the simulator, as run by the tests' authors
