@@ -136,9 +136,9 @@ SDC.
 | Mutant rows | every row killed or proved equivalent, at most two waived | 36 rows: 30 killed, 4 proved equivalent, 2 waived (M32, M35) | `make mutants`, `make mutant-proofs` |
 | Small-size proofs | proved, bounded ones with their depth | 18 tasks pass: the mapper's count (depth 44), order (22) and order under stall (20), map to demap (32), the deskew placement (44), the deskew rows at any skew without a bound (k-induction, depth 6) and with free pauses (`gaps`, k-induction, depth 6), the resize one-request rule and its bound without a bound on depth (k-induction, depth 8, at frames of 16 to 18 and of 22 to 31 cycles), its answers (32) and switch (38) with the parity field free, the parity rebuild at four paths (bounded: depth 32 with a row in every cycle, 13 at a free cadence), and the covers | `make formal` |
 | Line and branch coverage in Verilator | 90 % each | release 1.0: 99.0 % of lines (3,504 of 3,538) and 97.5 % of branches (1,466 of 1,504) over all 296 test lines, no exclusion, all 71 cover points reached. release 1.1: 99.2 % of lines (3,783 of 3,813) and 97.8 % of branches (1,575 of 1,611) over all 372 test lines, no exclusion, 84 of 85 cover points reached; the one missed, `p3_short_gaps`, is a test point that `top_par_gap` failed in that run on a bound that was too tight, since fixed and passing in both simulators (see the known issues) | `make coverage` |
-| Setup slack, default build, slow corner, 2,222 ps | ≥ 0 | +1 ps by synthesis's layout estimate (516,479 cells, 122 macros) on the release 1.1 RTL; the latest path runs inside the mapper (`u_gmp_map.gen_first_r` to `s1_value_r`), whose RTL did not change. Synthesis trades spare time for area once the clock is met, so the estimate shows little margin (+33 ps on release 1.0) | `make synth` |
+| Setup slack, default build, slow corner, 2,222 ps | ≥ 0 | +18 ps by synthesis's layout estimate (526,676 cells, 122 macros) on the RTL with the automatic shrink; +1 ps on release 1.1. Synthesis trades spare time for area once the clock is met, so the estimate shows little margin | `make synth` |
 | Decapsulator chain loop (DR-9), plain synthesis report | ≥ 0 | +529 ps | `make synth` |
-| Routed pnr build, per unit, WC setup and BC hold, every net routed, no DRC, equivalence | ≥ 0, 0, proved | all 12 units pass. The seven units that the parity member changed were laid out again on its final RTL: `bl_stripe` +753.1 / +23.3 ps, `bl_deskew` +347.0 / +17.9 ps, `bl_reasm` +1,140.2 / +13.3 ps, `bl_resize` +580.3 / +28.0 ps, `bl_rx_align` +1,122.8 / +29.4 ps, `bl_csr_pm` +814.0 / +28.0 ps, `bl_gmp_ctl` +411.7 / +30.7 ps (WC setup / BC hold), each proved equal to its RTL; the other five keep their release 1.0 figures (tightest WC setup +104 ps, `bl_gmp_demap`; tightest BC hold +7.1 ps, `bl_decap`) | `make pnr` |
+| Routed pnr build, per unit, WC setup and BC hold, every net routed, no DRC, equivalence | ≥ 0, 0, proved | all 12 units pass. The six units that the automatic shrink and the pacing fix changed were laid out again on their final RTL: `bl_stripe` +498.1 / +22.8 ps, `bl_deskew` +334.8 / +15.2 ps, `bl_reasm` +1,143.7 / +14.0 ps, `bl_resize` +522.7 / +27.5 ps, `bl_rx_align` +1,114.9 / +31.0 ps, `bl_csr_pm` +844.6 / +26.0 ps (WC setup / BC hold), each proved equal to its RTL; `bl_gmp_ctl` keeps its release 1.1 figures (+411.7 / +30.7 ps) and the other five those of release 1.0 (tightest WC setup +104 ps, `bl_gmp_demap`; tightest BC hold +7.1 ps, `bl_decap`) | `make pnr` |
 | Synthesized pnr build from unknown values, one top-level test | passes, control outputs known | passes on the release 1.1 RTL, every control output known from the second edge after reset (326,978 cells, clock met by 9 ps in the estimate) | `make pnr-gl` |
 | Loss of each path in turn with parity (7+1 at 80 slots, 3+1, 1+1, r = 1, 8 us skew, both latency modes): every data member, the parity path, the reference and the pacing path, each from a random word for 3 to 5 frames, then relocked | nothing lost, marked, duplicated or reordered; fixed latency the same to one word | none lost or marked (2,276 and 2,653 packets each way at 8 paths); REBUILT counts only on the dark path, PAR_UNREC 0; latency 3,866 words through every outage | `make test TESTS='top_par_loss_*'` |
 | A data member dark in mid-frame for up to a frame and a half, fixed latency, largest skew (P-1) | hitless with parity; without it marked or lost, never wrong and unmarked | hitless (880 packets, latency 3,866 words before and after); without parity 45 packets marked, 7 lost at header checks, none wrong | `make test TESTS='top_par_dark_fixed*'` |
@@ -168,10 +168,9 @@ Each line is a test, target or feature that is not met yet, with its reason.
 - Release 1.2 is not tagged. Before it, these remain for the automatic
   shrink: the handshake model's three-path run fails on its case 8 (below)
   and five of its runs have no result yet; the cover points of the
-  decision's outcomes are not yet in the test plan; synthesis of the
-  default build and the layout of `bl_stripe` have not been repeated on the
-  final RTL; and no whole `.ci/run` was made on the final tree before this
-  landing.
+  decision's outcomes are not yet in the test plan; and the CI time has
+  not been measured on a whole `.ci/run` of this tree, none of which was
+  made before this landing.
 - Handshake model case 8: a preemption ends a transaction at once, so
   transaction numbers are used up faster than the far end forgets them,
   and an automatic request repeats the same target, so the ACK's echo does
@@ -182,13 +181,6 @@ Each line is a test, target or feature that is not met yet, with its reason.
   judged by the far end, so the stale ACK is for a target the far end
   accepts anyway, but the rule that a requester takes only an answer of its
   own transaction is broken, and the number rule must change.
-- Synthesis of the default build met the clock by 28 ps in the layout
-  estimate (522,324 cells) on the feature's RTL before the late-member hold
-  fix of the deskew and the striper's timing change; each unit's own
-  synthesis after them meets the clock (`bl_stripe` +8 ps, `bl_deskew`
-  +9 ps, `bl_reasm` +151 ps). `make pnr` passes for `bl_resize`,
-  `bl_csr_pm`, `bl_rx_align`, `bl_reasm` and `bl_deskew` on the final RTL,
-  and for `bl_stripe` on the RTL before its last timing change.
 - `top_par_two_lost` checks that at most two more packets are lost than
   marked; on some random draws other than its own seed that check fails,
   and the cause was not looked into.
