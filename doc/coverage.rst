@@ -1,11 +1,12 @@
 Coverage
 ========
 
-We measure line and branch coverage of the RTL by building every test of every
-``dv/**/tests.list`` in Verilator with coverage on and merging the data of the
-runs. The target is 90% of the lines and 90% of the branches of the files
-under ``rtl/``, after the exclusions listed below, and every cover point of
-the test plan reached. Testbench code does not count.
+We measure line and branch coverage of the RTL in Verilator, because the
+simulator counts neither. Every unit test runs in Verilator, and so does a
+named set of top-level tests in the default build, whose data are merged. The
+target is 90% of the lines and 90% of the branches of the files under
+``rtl/``, after the exclusions listed below, and every cover point of the test
+plan reached. Testbench code does not count.
 
 Running it
 ----------
@@ -13,21 +14,22 @@ Running it
 ``make coverage`` runs the flow and fails if a test fails or does not build,
 if a figure is below 90%, if an RTL file was built by no test, or if a cover
 point was not reached. ``make coverage TESTS='deskew_*'`` takes a subset, as
-``make test`` does, but the figures then only describe that subset. The runner
-makes one build for each file list, top, parameter set and define set, and
-runs the tests of a build as soon as it is done, with as many jobs as there
-are cores. The results are in ``build/coverage/``:
+``make test`` does, but the figures then only describe that subset. The results
+are in ``build/coverage/``:
 
 =============================  ================================================
 File                           Content
 =============================  ================================================
 ``results.txt``                every test with ``passed`` or ``failed`` and why
+``left_out.txt``               the top-level tests that ran in the simulator
+                               only
 ``coverage.info``              LCOV trace of the RTL, readable by ``genhtml``
 ``cover_points.txt``           count of every cover property, with its file
                                and line
 ``cover_points_by_test.txt``   the passing tests that reached each cover
                                property
-``times.txt``                  wall-clock and CPU seconds of every build and
+``times.txt``                  wall-clock and CPU seconds and the largest
+                               process of every build, and the seconds of
                                every run
 ``run/<test>/``                the log and coverage data of one run
 ``obj/<build>/``               one build, with its ``build.log``
@@ -42,62 +44,104 @@ never skipped. Its data is left out of the merge. ``scripts/coverage_report.py
 build/coverage/coverage.info --uncovered`` lists every line and arm not
 reached, with its source.
 
+Which tests run in Verilator
+----------------------------
+
+Every line of a ``tests.list`` outside ``dv/top/`` runs in Verilator. A
+top-level test runs there only when ``dv/coverage/verilator.list`` names it,
+and the simulator alone runs the others. A name may be followed by plusargs
+that replace the test's own in Verilator, which is how a long run is cut
+short. A name that no test list holds fails the run.
+
+The reason is cost. Verilator inlines every task of ``tb_top`` at each of its
+call sites, so the test sequences become one coroutine of some 585,000 lines
+of C++, and GCC takes about ten minutes of CPU time and up to 4.5 GB to compile
+it, even at ``-O0``. Each parameter set of the top-level testbench needs a
+build of its own, and each of the eleven builds that the suite asks for paid
+that price again. A top-level run in Verilator also takes about as long as
+the same run in the simulator. So coverage compiles the default build only
+and runs the top-level tests that add to the figures:
+
+- every top-level test that a cover point of kind ``test`` names, and
+- the top-level tests that reach a line, branch or cover property that no
+  unit test and no other named test reaches.
+
+When we add a top-level test, it needs one line in ``verilator.list`` if a
+cover point names it or if it reaches something new, which
+``scripts/coverage_report.py --uncovered`` shows on a run with the test
+named. Otherwise it runs in the simulator only.
+
+The set is the 25 top-level tests that cover points name. We chose it from a
+run of all 59 top-level tests of the default build and most unit tests on
+this tree, and checked it against the per-test data of a run of the whole
+suite on release 1.1 (see "Results"). Once the unit tests and these 25 had
+run, no other top-level test of the default build reached a line, branch or
+cover property that they had not, so the other 34 run in the simulator only. Among them
+are ``top_long_8p_80s``, the clock-offset runs, ``top_relock20``, the resize
+error paths, the slips, the ramps and ``top_range_skew_8p``. The 22
+top-level tests of other builds (one, two and four paths, the pnr and formal
+sizes and the ``MAX_SLOTS`` range) run in the simulator only too, because
+each of their ten builds would cost another ten minutes of compile for a few
+runs. ``build/coverage/left_out.txt`` lists every one of them.
+
+``top_par_jitter_long`` runs 150,000 cycles of jitter in Verilator instead of
+600,000 (``+run_cycles=150000``). It passed on the same checks in the run
+from which we chose the set.
+
+Two cover points named tests of other builds, so their measure changed:
+
+- ``top_path_counts`` named ``top_paths_1``, ``_2`` and ``_4``. It now
+  counts frames that the striper sends over exactly one, two and four members
+  (``stripe_members_1``, ``_2``, ``_4``), which ``stripe_frames_1p``, ``_2p``
+  and ``_4p`` reach, and the top-level tests at those counts still run in
+  the simulator.
+- ``par_refusals_commit`` named ``top_prz_unbuilt_4p`` and
+  ``top_prz_one_path``, which refuse a parity on a path that is not built. That
+  refusal is now the point ``par_refusal_unbuilt_path``, both arms of the check
+  in ``bl_resize_check``, which ``resize_parity_limits`` and its two- and
+  eight-path forms reach. The point keeps its other three tests.
+
 How the runner builds
 ---------------------
 
-``scripts/coverage.py`` reads the same test lists and builds each test in
-Verilator with ``--coverage-line --coverage-user --assert``, one build for each file
-list, top and set of ``-G`` parameters and ``+define+`` options, so tests that
-differ only in plusargs share a build. The 296 test lines need 100 builds,
-nine of them of the top-level testbench (eight paths, one, two and four
-paths, and five sets of range parameters). Plusargs other than defines are passed to the run, with ``+test_name=<name>``
-and ``+verilator+seed+<seed>``. A test passes on the same rule as in
-``run_tests.py``. A build error, a failure or a time-out fails the coverage
-run and is listed by name.
+``scripts/coverage.py`` builds each test in Verilator with
+``--coverage-line --coverage-user --assert``, one build for each file list,
+top and set of ``-G`` parameters and ``+define+`` options, so tests that
+differ only in plusargs share a build. The top-level build starts first, and
+the tests of a build start as soon as it is done. Half as many builds as jobs
+run at once. Three settings keep the compile short:
 
-The top-level builds start first because they are the longest, the one with
-the most tests first, and the tests of a build start as soon as it is done. Half as many builds as jobs run at
-once, each with two compile jobs. Three settings keep the compile short:
-
-- The model of a top-level build, or of a unit build with more than four
-  test lines, is compiled at ``-O1``, and the model of any other build at
-  ``-O0``. The run-once code is compiled at ``-O0`` in every build. The
-  number of test lines is counted in the whole suite, so a subset builds
-  each model as the full run does, and ``times.txt`` names the level.
+- The model of a unit build of up to four test lines is compiled at ``-O0``
+  as one file (Verilator's ``VM_PARALLEL_BUILDS=0``). The model of the
+  top-level build and of the other unit builds is compiled at ``-O1`` in
+  separate files, with the run-once code at ``-O0``. The number of test lines
+  is counted in the whole suite, so a subset builds each model as the full
+  run does, and ``times.txt`` names the level.
 - Every build sends its compiles through ``scripts/coverage_cc.py``, set as
-  Verilator's ``OBJCACHE``. It compiles Verilator's own runtime (the same
-  for every build, since the options are the same) once at ``-O2`` and copies
-  the objects into the other builds. That runtime was about three quarters of
-  a small unit build, which went from 44 s to 10 s on a loaded machine.
-- The same wrapper compiles any generated file above 4 MB at ``-O0``. In the
-  top-level build that is the file holding the testbench's test sequences as
-  one coroutine, now about 260,000 lines (20 MB), which GCC compiles at
-  ``-O0`` in 103 s and 2.0 GB. That code mostly waits on clock edges, so the
-  run is no slower.
+  Verilator's ``OBJCACHE``. It compiles Verilator's own runtime (the same for
+  every build, since the options are the same) once at ``-O2`` and copies the
+  objects into the other builds.
+- The same wrapper compiles any generated file above 4 MB at ``-O0``, which
+  is the file of the test sequences in the top-level build (42 MB). That code
+  mostly waits on clock edges, so the run is no slower. The top-level build
+  gets four compile jobs, so its other files compile beside that one.
 
 No build uses ``-march=native``. Verilator warnings do not stop a coverage
 build, since ``make lint`` owns them.
 
-Builds are admitted against the machine's memory, largest first, so that a
-larger testbench slows the run rather than having the kernel kill a build.
-The figures in ``scripts/coverage.py`` come from the builds of ``make
-coverage`` below. A top-level build peaks at 2.8 GB to 3.4 GB, Verilator and
-its two compile jobs together, whatever its path count. A unit build peaks
-below 1 GB, except the eight-path builds of ``bl_reasm`` at up to 2.2 GB.
-Every run stays below 0.1 GB. The runner reserves 4 GB for a top-level build
-and 2.5 GB for a unit build, and leaves 3 GB for the runs and the rest of
-the machine, so eight jobs fit in 24 GB.
+Builds are admitted against the memory that ``COV_MEMORY`` allows, largest
+first, so that a larger testbench slows the run rather than having the kernel
+kill a build. The runner reserves 6 GB for a top-level build and 2.5 GB for a
+unit build. ``times.txt`` gives the largest process of each build: GCC on the
+test sequences reaches 4.5 GB, and a unit build stays below 1 GB, except the
+eight-path builds of ``bl_reasm`` at up to 2.2 GB. Every run stays below
+0.1 GB.
 
-Verilator inlines every task at each of its call sites, so the test sequences
-of ``tb_top`` become one coroutine that holds a copy of each helper for every
-call. A wait on an expression that reads a task's own variable becomes a
-trigger of its own in every copy. The APB master used to wait on
-``completed >= ticket``, which gave 1,432 triggers, and Verilator's scheduler
-then took 4 GB to elaborate ``tb_top`` without the resize error-path tests
-and up to 24 GB with them. The master now waits on one event per bus and
-checks each response in its own process, and ``verilator --lint-only`` of
-the whole testbench takes 0.34 GB and 48 s. A task of the top-level
-testbench should wait only on module signals and events.
+A task of the top-level testbench should wait only on module signals and
+events. A wait on an expression that reads a task's own variable becomes a
+trigger of its own at every call site, and the APB master once waited on
+``completed >= ticket``, which gave 1,432 triggers and took Verilator's
+scheduler up to 24 GB. The master now waits on one event per bus.
 
 The data of the passing tests is merged with ``verilator_coverage`` and
 written as an LCOV trace (``build/coverage/coverage.info``) for the files
@@ -241,81 +285,66 @@ short, 34 long and 93 holed of 160).
 Results
 -------
 
-The figures are those of ``make coverage`` in the last run of ``.ci/run``
-from a clean clone of the released tree, with all eight cores. All 296 test
-lines were built and run in 100 builds, and all 296 passed. The figures merge
-every run, with no exclusion in force. An earlier run of the tree before the
-last deskew and formal changes (288 test lines) gave the same totals within
-a few lines.
+No whole run of ``make coverage`` on this tree has ended yet on the shared
+machine, so the figures below are computed from the per-test data of a run
+of the whole suite on release 1.1, whose RTL is the same. That run kept the
+coverage data of each test, and 368 of its 372 test lines passed with data
+(two builds were stopped by the kernel for lack of memory, with
+``reasm_heavy_faults`` and ``top_range_max_slots_40``, and two tests had not
+run). We merged the data of the tests that coverage now runs, every unit test
+and the 25 named top-level tests, 313 of them with data, and of all 368 for
+comparison.
 
 =================  ==================  ==================
 Unit               Lines               Branches
 =================  ==================  ==================
-bl_csr_pm          314/315 (99.7%)     102/103 (99.0%)
+bl_csr_pm          341/342 (99.7%)     108/109 (99.1%)
 bl_decap           545/549 (99.3%)     159/163 (97.5%)
-bl_deskew          528/531 (99.4%)     213/219 (97.3%)
+bl_deskew          610/613 (99.5%)     250/257 (97.3%)
 bl_encap_pace      299/299 (100%)      165/165 (100%)
-bl_gmp_ctl         157/165 (95.2%)     83/91 (91.2%)
+bl_gmp_ctl         160/168 (95.2%)     87/95 (91.6%)
 bl_gmp_demap       313/315 (99.4%)     131/133 (98.5%)
 bl_gmp_map         230/230 (100%)      120/120 (100%)
-bl_imux_top        37/37 (100%)        3/3 (100%)
+bl_imux_top        41/41 (100%)        3/3 (100%)
 bl_rate_rec        109/118 (92.4%)     64/72 (88.9%)
-bl_reasm           264/264 (100%)      101/101 (100%)
-bl_resize          377/380 (99.2%)     164/169 (97.0%)
-bl_rx_align        166/166 (100%)      59/59 (100%)
-bl_stripe          112/115 (97.4%)     64/67 (95.5%)
+bl_reasm           346/346 (100%)      124/124 (100%)
+bl_resize          423/423 (100%)      188/193 (97.4%)
+bl_rx_align        183/183 (100%)      63/63 (100%)
+bl_stripe          130/132 (98.5%)     73/75 (97.3%)
 common             53/54 (98.1%)       38/39 (97.4%)
-Total              3504/3538 (99.0%)   1466/1504 (97.5%)
+Total              3783/3813 (99.2%)   1573/1611 (97.6%)
 =================  ==================  ==================
 
-Both totals are above 90%, so no exclusion is needed. The branches left are
-mostly saturation and clamp arms (the rate recovery's error and rate clamps,
-the justification control's fill clamps), the multiplier arms of the
-justification control's constant table, configuration clamps that no test
-programs out of range, and ``default`` arms of state machines that cannot be
-reached.
+All 368 tests together reached the same lines and two more branch arms
+(1,575 of 1,611, 97.8%), and both belong to builds of other parameters. The
+``else`` arm of the reference clamp in ``bl_deskew_ctl`` (``ref_pick``) is
+taken only when the reference member is not built, in ``top_paths_1``,
+``_2`` and ``_4``, and the ``else`` arm of ``if (handshake_r)`` at the end of
+a switch in ``bl_resize`` only in ``top_range_max_slots_1``.
 
-Cover points
-~~~~~~~~~~~~
+The cover points were reached as well, 86 of the 87, and the one missed is
+``top_path_counts``, whose cover properties ``stripe_members_1``, ``_2`` and
+``_4`` are new and were not in that run. Both totals are above 90%, so no
+exclusion is needed. The branches left are mostly saturation and clamp arms
+(the rate recovery's error and rate clamps, the justification control's
+fill clamps), the multiplier arms of the justification control's constant
+table, configuration clamps that no test programs out of range, and
+``default`` arms of state machines that cannot be reached.
 
-All 71 cover points of the plan were reached, and every top-level event was
-reached by a top-level test as well
-(``build/coverage/cover_points_by_test.txt`` lists the tests):
-
-==============================  ==========================================
-Cover property                  Top-level tests that reached it
-==============================  ==========================================
-``resize_done``                 ``top_resize_80_8_80`` and 18 others
-``resize_nacked``               ``top_rsz_nack_not_locked``,
-                                ``top_rsz_nack_not_hunted``
-``resize_timeout``              ``top_rsz_timeout_rx_reset``,
-                                ``top_rsz_timeout_rx_off``
-``resize_refused_busy``         ``top_rsz_commit_busy``,
-                                ``top_resize_during_add``, ``top_ramp_refused``,
-                                ``top_ramp_refused_r1``
-``resize_path_added``           ``top_resize_80_8_80``, ``top_rsz_both_ends``
-                                and three others
-``resize_path_removed``         ``top_remove_most_delayed``,
-                                ``top_resize_80_8_80``, ``top_rsz_both_ends``,
-                                ``top_rsz_lost_switch``
-``deskew_realign_min``          ``top_hw_reset_mid_traffic``,
-                                ``top_tx_soft_reset`` and seven others
-``deskew_realign_fixed``        ``top_relock20``
-``deskew_out_of_range``         ``top_skew_past_limit``
-``reasm_jc_lost_both_copies``   ``top_jc_lost``
-``gmp_ctl_seq_wrap_in_ramp``    ``top_seq_wrap_in_ramp``
-``encap_drop_short``,           ``top_basic_8p_80s``, ``top_paths_1``,
-``_long``, ``_holed``           ``top_paths_2``, ``top_paths_4``
-``decap_queue_half``            ``top_r2_1_clock_offset``,
-                                ``top_rate_clock_offset_neg``
-==============================  ==========================================
+The next whole run of ``make coverage``, alone or in ``.ci/run``, gives the
+figures of the set itself, with the new cover properties.
 
 Tests that differ between the simulators
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+----------------------------------------
 
-Every test of the merged tree passes in both simulators, and
-``dv/known_failing.list`` is empty. The last two that differed were traced
-to the testbench. ``formal_sva_resize`` fired ``a_request_bounded`` in
+Every test that runs in Verilator passes there and in the simulator, and
+``dv/known_failing.list`` is empty. In the run of all 59 top-level tests of
+the default build from which we chose the set, 55 passed at full length,
+``top_par_jitter_long`` passed at 150,000 cycles and ``top_long_8p_80s``
+passed cut to its 1,000-frame Cm average (``+run_cycles=0``). The two clock-offset runs, cut to 100,000 cycles, failed
+because the rate check needs 60 steady frames and they had 29. Both now run
+in the simulator only, at full length. The last two tests that differed were
+traced to the testbench. ``formal_sva_resize`` fired ``a_request_bounded`` in
 Verilator because the stated bound was one frame short for a commit check
 that spans two frame starts, and the simulator's draws never reached that
 case (the resize protocol document gives the bound, and
@@ -352,95 +381,59 @@ rewritten so that both simulators agree:
   (``rate_rec_2p_f16``, ``rate_rec_4p_f64``). A bound probe module now reads
   them inside the unit.
 
-State of the merged tree
-~~~~~~~~~~~~~~~~~~~~~~~~
-
-``make coverage`` completes on the merged tree and is part of CI, after the
-proofs. Before, every top-level build was killed by the kernel for lack of
-memory, because ``verilator --lint-only`` of ``tb_top`` peaked at 24
-GB. The cause was the APB master's wait on each call's own ticket, described
-under "How the runner builds", and not the design. With the master waiting
-on one event, the top-level testbench builds as one whole again, with every
-test sequence in it, and no build needs a define of its own.
-
 Time
-~~~~
+----
 
-In the last run of ``.ci/run`` from a clean clone, ``make coverage`` took
-1,357 s (23 minutes) with nothing else running, and the whole of CI 2,265 s
-(38 minutes), against the half hour that the requirements aim at. The builds
-set that time. Keeping ``build/coverage/obj`` between runs brought a rerun
-to 751 s, with 104 s of build time, because Verilator writes the same C++
-for the same sources, but a clean clone has no such folder.
+The times are CPU seconds, user and system, of each process tree, from
+``/usr/bin/time`` and from the runner's own accounting in ``times.txt``. The
+machine is shared with other work at a load average of 30 to 55, so its
+wall-clock times say little and only the CPU times compare.
 
-Before that, on the tree of 288 test lines, the run took 1,342 s from an
-empty build folder with little else on the machine, and 2,333 s on a loaded
-machine. The times below are from the first. The 99 builds took 5,295 s of build time, four at a time,
-and they set the wall time. The nine top-level builds took 190 s to 404 s
-each and ran first, and the 90 unit builds took 2,661 s together, the longest
-being the eight-path merge builds (``reasm_8p_f64`` 167 s). The runs took
-2,587 s in all, and the longest were these:
+Before, on release 1.1, ``make coverage`` ran all 372 test lines in 102
+builds, eleven of them top-level. Each top-level build spent ten minutes or
+more of CPU time in GCC on the file of the test sequences, so the eleven took
+some two hours of CPU time before their runs, and 81 top-level runs followed.
+The run of release 1.1 on the shared machine, at nice 19 beside the other
+steps, had not ended after four hours when it was stopped, so its total is
+not known.
 
-=============================  =========
-Top-level test                 Run (s)
-=============================  =========
-top_long_8p_80s                616
-top_rate_clock_offset_neg      183
-top_r2_1_clock_offset          133
-top_resize_80_8_80             107
-top_relock20                   90
-top_rsz_reset_tx_a             73
-=============================  =========
+After, ``make coverage`` makes 94 builds, one of them top-level, and runs 316
+test lines, the 291 unit lines and 25 top-level ones. In the run of all 59
+top-level tests of the default build, the 25 took 43% of the run time of the
+59. A unit build at ``-O0`` takes about half its former CPU time (see the
+last section). No whole run of the step ended on the shared machine during
+this work. At a load average of 40 to 70, with the memory nearly full, the
+one top-level build alone took over 50 minutes of wall-clock time, and the
+run was stopped, so the CPU time of the whole step is still to be measured.
+``.ci/run`` prints it.
 
-The longest chain is the eight-path build followed by ``top_long_8p_80s``,
-876 s, so the builds decide how long the flow takes. Every build peaked
-below 3.4 GB, and the machine never used more than 12 GB.
+The top-level build is the longest chain. Verilator itself takes about
+90 s, and GCC on the test sequences about ten minutes on one core and 4.5 GB,
+or over 15 minutes when the machine was short of memory. The runs of the
+top-level tests can start only after it, so CI keeps that build and those
+runs at the normal priority and everything else at nice 10.
 
-Two ways to shorten it were measured. Compiling the top-level model at
-``-O0`` cut the eight-path build from 339 s to 242 s, but
-``top_rsz_reset_tx_a`` then ran for 465 s instead of 54 s, so the model
-stays at ``-O1``. A second ``make coverage`` over a build folder that was
-kept took 751 s, because Verilator and make found every build up to date
-(104 s of build time in all) and only the runs were left. Verilator writes
-the same C++ for the same sources, so a CI that keeps ``build/coverage/obj``
-between runs only recompiles the builds whose sources changed.
+Changes that were measured and left out:
 
-Coverage beside the other checks
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-``.ci/run`` now starts ``make coverage`` first, in the background, and runs
-lint, elaboration, the tests, the mutants and the proofs beside it, in their
-old order. The coverage log is printed when it ends, and CI fails if any step
-failed. The steps before coverage leave most cores idle for minutes at a
-time, because lint and elaboration run one job and the proofs four, while
-the coverage builds can use any core that is free. Coverage's builds are held
-to 12 GB (``COV_MEMORY=12``), so three top-level builds run at once instead
-of four. A top-level test in the simulator peaked at 0.62 GB, so eight of
-them, the proofs and the coverage builds fit in the machine's 24 GB.
-
-On release 1.1 one clean-clone run of ``.ci/run`` took 74 minutes on a
-machine shared with other builds (load average 25 to 55). Its coverage
-reached 99.2 % of lines (3,783 of 3,813) and 97.8 % of branches (1,575 of
-1,611) over 372 test lines, and its top-level Verilator builds took eight
-minutes or more of CPU each. No quiet run was made, so the figures below
-are those of release 1.0.
-
-Before that, we did not run the whole of CI on the shared machine, so the gain is an
-estimate from the clean-clone run above: 908 s for the steps before coverage
-and 1,357 s for coverage, one after the other, with coverage keeping the
-eight cores busy. Side by side, CI takes at least the longest coverage chain
-(876 s) and at least the CPU time of all steps spread over eight cores. If
-the steps before coverage kept four cores busy on average, that is
-(1,357 × 8 + 908 × 4) / 8 = 1,811 s, 30 minutes instead of 38.
+- Compiling the file of the test sequences with clang 14 instead of GCC. It
+  took more than 15 GB and was stopped by the kernel.
+- ``-fno-localize``, which keeps the 74,000 inlined task variables out of
+  the coroutine's frame. The file shrank from 42 MB to 36 MB, but GCC still
+  took 496 s and 4.7 GB on it.
+- ``/*verilator no_inline_task*/`` on the APB tasks, which Verilator refuses
+  for a task that reads module variables.
+- The model's files of a unit build at ``-O1`` grouped into one file per
+  kind (``--output-groups 1``) or compiled without the precompiled header:
+  59 s and 58 s of CPU for ``tb_csr_pm`` against 66 s, too little to keep.
+- One file at ``-O1``: 108 s for ``tb_csr_pm`` against 66 s, because the
+  run-once code is then compiled at ``-O1`` as well.
 
 Model optimization of unit builds
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+---------------------------------
 
 A unit model compiles faster at ``-O0``, but its runs then take four to eleven
 times as long. We built the same unit builds at both levels and counted CPU
-time, user and system, of Verilator and its compiles together. The runner
-now writes these CPU seconds to ``times.txt`` beside the wall-clock times,
-which say little on a machine shared at a load average of 40 to 90.
+time, user and system, of Verilator and its compiles together.
 
 =================================  =====  =================  =================
 Build                              Lines  ``-O1``, build     ``-O0``, build
@@ -456,26 +449,14 @@ A build with many test lines gains little or loses, so only unit builds of
 up to four test lines use ``-O0``. That is 78 of the 92 unit builds, with 114
 test lines.
 
-On a subset of 13 unit builds and 27 tests (``reasm_*`` and the
-``formal_sva_*`` tests of the map, deskew and resize harnesses, four jobs),
-the whole runner took 843 s of CPU time with this rule (``/usr/bin/time``,
-at a load average of 27 to 41), against 1,752 s with every model at ``-O1``
-(load 40 to 90). The merged coverage trace of the subset was the same, line
-for line and count for count, and the tests drew the same random values.
+At ``-O0`` Verilator's generated makefile compiles the model's files one by
+one, each against a precompiled header of some 85 MB. Compiled as one file
+instead (``VM_PARALLEL_BUILDS=0``), ``tb_csr_pm`` with two paths took 27 s of
+CPU time against 50 s, Verilator's 3.5 s included, and its run was the same.
+Every ``-O0`` build is now compiled that way.
 
-Two other changes were measured and left out:
-
-- Coverage off in the testbench, through a Verilator configuration file with
-  ``coverage_off`` for every folder of the file list outside ``rtl/``. The
-  four-path top-level model shrank from 49.4 MB to 46.9 MB of C++, but the
-  subset above at ``-O1`` took 1,805 s of CPU time instead of 1,752 s, which
-  is within the spread of the machine. It also changed the order of the
-  random draws, as a new seed would (``formal_sva_resize`` ended 138
-  handshakes NACKED instead of 135).
-- Fewer builds. No test line forces a build of its own through a per-test
-  option, and ``--random-init`` only adds a plusarg in Verilator. Of the 102
-  builds, two could be saved by testbench changes: ``GUARD`` of
-  ``tb_fv_deskew`` only sets ``cfg.guard_words`` and could be a plusarg, and
-  ``tb_fv_map`` could always build its demapper and choose it by plusarg.
-  The other parameters set the size of the design, and
-  ``BL_STRIPE_UNDERRUN_TEST`` is a define of the RTL.
+Coverage off in the testbench, through a Verilator configuration file with
+``coverage_off`` for every folder outside ``rtl/``, was measured earlier and
+left out. The four-path top-level model shrank from 49.4 MB to 46.9 MB of
+C++, the CPU time did not move beyond the spread of the machine, and the
+order of the random draws changed as a new seed would.

@@ -66,34 +66,66 @@ through line models:
 
 ## Building and testing
 
-Every command runs from the repository root. CI (`.ci/run`) starts
+Every command runs from the repository root. CI (`.ci/run`) runs three
+chains side by side and fails if any step fails:
 
 ```
-make coverage COV_MEMORY=12
-```
-
-in the background and runs beside it
-
-```
-make lint elab test mutants
+make coverage COV_MEMORY=10
 make formal mutant-proofs
+make lint elab test mutants
 ```
 
-and fails if any of them fails. Release 1.0 took 38 minutes on an
-eight-core machine with the steps one after the other. Release 1.1 has not
-been timed on a quiet machine (see the known issues).
+Coverage's top-level Verilator build and runs keep the normal priority,
+because they are the longest chain, and every other process runs at nice 10
+and fills the cores around them. Since the chains slow each other, CI gives
+a test 1,200 s (`TEST_TIMEOUT`) and an equivalence proof of a mutant row
+600 s (`MUTANT_PROOF_TIMEOUT`). The log ends with the wall-clock and CPU time
+(user and system) of every step, their sum and the wall-clock time of the
+whole run, with the core count.
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the default, pnr and formal builds |
 | `make elab` | the synthesis tool's design rules (no latch, loop, undriven or multiply driven net) on the same builds |
-| `make test` | every test listed in a `dv/**/tests.list`, in the simulator |
-| `make mutants` | the 30 mutant rows, each a deliberate test bug applied to a copy, against its test or its equivalence proof |
+| `make test` | every test listed in a `dv/**/tests.list`, in the simulator, each job slot reusing its own compile of a build |
+| `make mutants` | the 36 mutant rows, each a deliberate test bug applied to a copy, against its test or its equivalence proof |
 | `make formal` | the small-size proofs of `formal/*.sby` |
 | `make mutant-proofs` | the equivalence proofs of the mutant rows that no test can catch |
-| `make coverage` | every test of the suite again in Verilator, with line, branch and cover-point coverage |
+| `make coverage` | every unit test and the top-level tests named in `dv/coverage/verilator.list` again in Verilator, with line, branch and cover-point coverage |
 | `make model` | the resize protocol models (outside CI) |
 | `make synth`, `make pnr`, `make pnr-gl` | synthesis of the default build, layout of the pnr build unit by unit, and the gate-level test of the synthesized pnr build (outside CI) |
+
+The CI time was measured step by step with `/usr/bin/time`, once on release
+1.1 in a clean clone with each step run alone and coverage beside them, and
+once on this tree, on an eight-core machine (`nproc` 8) shared with other
+work at a load average of 30 to 55. Its wall-clock times say little, so the
+table gives CPU time, user and system, which is what a two-core machine
+has to spend. A quiet clean-clone `.ci/run` of release 1.1 took 62 minutes
+on eight cores.
+
+| Step | Target | CPU, release 1.1 | CPU, now | What changed |
+|---|---|---|---|---|
+| lint | `make lint` | 21 s | 21 s | nothing (not run again) |
+| elaboration | `make elab` | 2 s | 2 s | nothing |
+| tests | `make test` | 5,119 s | 2,791 s | each job slot reuses its compile of a build |
+| mutant rows | `make mutants` | 125 s | 159 s | a longer limit for the equivalence proofs |
+| proofs | `make formal` | 1,866 s | 1,866 s | nothing (not run again) |
+| mutant proofs | `make mutant-proofs` | 125 s | 125 s | nothing (not run again) |
+| coverage | `make coverage` | not known | not known | one top-level build and 25 of its tests, the `-O0` unit models as one file |
+| all steps but coverage | | 7,258 s | 4,964 s | |
+
+`top_long_8p_80s` ran into its 600 s limit under that load in both test
+runs, and the release 1.1 run of the mutant rows stopped the proof of M07 at
+its 240 s limit, so those two figures of release 1.1 lack part of a run. On
+its own, `top_long_8p_80s` takes 286 s of CPU time in the simulator.
+
+Neither coverage run ended on that machine (see the coverage document,
+"Time"). Coverage now compiles one top-level build instead of eleven, each of
+which spent ten minutes or more of CPU time on one file, runs 25 top-level
+tests there instead of 81, and compiles its 78 unit builds at `-O0` as one
+file each, in about half the CPU time. The figures of a whole run, and the wall-clock time on a
+quiet machine, come from the next clean-clone `.ci/run`, whose log prints
+them.
 
 `make test TESTS='ram_*'` runs a subset and `make help` lists the options. The
 builds are named by the file lists `rtl/bl_imux.f` (default, eight paths),
@@ -122,7 +154,7 @@ SDC.
 | Every resize request ends within the stated bound, T + 2L + R + C + 1 frame starts (C the frame starts during the commit check) | proved, and reached in simulation | proved by k-induction; `formal_sva_resize_worst` ends 72 requests exactly on the bound in both simulators | `make formal`, `make test TESTS='formal_sva_resize*'` |
 | Mutant rows | every row killed or proved equivalent, at most two waived | 36 rows: 30 killed, 4 proved equivalent, 2 waived (M32, M35) | `make mutants`, `make mutant-proofs` |
 | Small-size proofs | proved, bounded ones with their depth | 18 tasks pass: the mapper's count (depth 44), order (22) and order under stall (20), map to demap (32), the deskew placement (44), the deskew rows at any skew without a bound (k-induction, depth 6) and with free pauses (`gaps`, k-induction, depth 6), the resize one-request rule and its bound without a bound on depth (k-induction, depth 8, at frames of 16 to 18 and of 22 to 31 cycles), its answers (32) and switch (38) with the parity field free, the parity rebuild at four paths (bounded: depth 32 with a row in every cycle, 13 at a free cadence), and the covers | `make formal` |
-| Line and branch coverage in Verilator | 90 % each | release 1.0: 99.0 % of lines (3,504 of 3,538) and 97.5 % of branches (1,466 of 1,504) over all 296 test lines, no exclusion, all 71 cover points reached. release 1.1: 99.2 % of lines (3,783 of 3,813) and 97.8 % of branches (1,575 of 1,611) over all 372 test lines, no exclusion, 84 of 85 cover points reached; the one missed, `p3_short_gaps`, is a test point that `top_par_gap` failed in that run on a bound that was too tight, since fixed and passing in both simulators (see the known issues) | `make coverage` |
+| Line and branch coverage in Verilator | 90 % each | 99.2 % of lines (3,783 of 3,813) and 97.6 % of branches (1,573 of 1,611) for the tests that coverage runs now, every unit test and the 25 top-level tests that cover points name, no exclusion. These are merged from the per-test data of a run of the whole suite on release 1.1, whose RTL is the same (313 of the 316 tests with data). The whole suite reached 97.8 % of branches in that run. 86 of 87 cover points reached. The one missed, `top_path_counts`, is measured by new cover properties that that run did not have, which `stripe_frames_1p`, `_2p` and `_4p` reach. No whole `make coverage` of this tree has ended yet | `make coverage` |
 | Setup slack, default build, slow corner, 2,222 ps | ≥ 0 | +1 ps by synthesis's layout estimate (516,479 cells, 122 macros) on the release 1.1 RTL; the latest path runs inside the mapper (`u_gmp_map.gen_first_r` to `s1_value_r`), whose RTL did not change. Synthesis trades spare time for area once the clock is met, so the estimate shows little margin (+33 ps on release 1.0) | `make synth` |
 | Decapsulator chain loop (DR-9), plain synthesis report | ≥ 0 | +529 ps | `make synth` |
 | Routed pnr build, per unit, WC setup and BC hold, every net routed, no DRC, equivalence | ≥ 0, 0, proved | all 12 units pass. The seven units that the parity member changed were laid out again on its final RTL: `bl_stripe` +753.1 / +23.3 ps, `bl_deskew` +347.0 / +17.9 ps, `bl_reasm` +1,140.2 / +13.3 ps, `bl_resize` +580.3 / +28.0 ps, `bl_rx_align` +1,122.8 / +29.4 ps, `bl_csr_pm` +814.0 / +28.0 ps, `bl_gmp_ctl` +411.7 / +30.7 ps (WC setup / BC hold), each proved equal to its RTL; the other five keep their release 1.0 figures (tightest WC setup +104 ps, `bl_gmp_demap`; tightest BC hold +7.1 ps, `bl_decap`) | `make pnr` |
@@ -145,18 +177,15 @@ SDC.
 
 Each line is a test, target or feature that is not met yet, with its reason.
 
-- CI time on release 1.1 is not measured on a quiet machine. The parity
-  member adds 29 top-level tests and their coverage builds, and coverage now
-  runs beside the other steps. The one run of `.ci/run` from a clean clone,
-  on a machine shared with other builds at a load average of 25 to 55, took
-  74 minutes against the half hour aimed at: lint, elaboration, the 372
-  tests and the mutant rows took 33 of them, and coverage, whose top-level
-  Verilator builds each took eight minutes or more of CPU, the whole run.
-  That run failed on two faults that are fixed since: the proof wrapper of
-  mutant row M22 lacked the new parity ports (the proofs were then run
-  alone on the fixed tree, 18 and 4 passed), and `top_par_gap` had a bound
-  on rebuilt words that Verilator's random draws exceeded. No run of the
-  whole of `.ci/run` on the final tree was made before landing.
+- No whole `.ci/run` of this tree has been timed on a quiet eight-core
+  machine. Each step was measured on its own on a shared machine, where
+  only the CPU times compare (see "Building and testing"), and the wall-clock
+  time of a quiet run is an estimate from them until the next clean-clone
+  run gives it.
+- Coverage runs 25 of the 81 top-level tests in Verilator (see the coverage
+  document, "Which tests run in Verilator"). The other 56 run in the
+  simulator only, so a difference between the simulators in one of them is
+  not seen until it is named in `dv/coverage/verilator.list`.
 - Mutant row M32 of the egress queue is waived: it is believed equivalent
   and a bounded proof found no difference to step 10, but no induction proof
   closed.
