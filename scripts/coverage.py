@@ -475,7 +475,7 @@ def main():
             seconds_of[test.name] = seconds
             cpu_of[test.name] = cpu
             if passed:
-                print(f"PASS   {test.name} ({seconds:.1f} s)", flush=True)
+                print(f"PASS   {test.name} ({seconds:.1f} s, {cpu:.1f} s of CPU)", flush=True)
             else:
                 label = "KNOWN " if test.name in known else "FAIL  "
                 print(f"{label} {test.name}: {reason}".rstrip(), flush=True)
@@ -494,6 +494,9 @@ def main():
                               options.build_timeout)
                 finally:
                     budget.give(taken)
+                # Printed at once, so that a run stopped early still shows its builds
+                print(f"BUILT  {build.dir.name} {build.model_opt} ({build.seconds:.0f} s, "
+                      f"{build.cpu_seconds:.0f} s of CPU, {build.peak_gb:.1f} GB)", flush=True)
             for test in by_build[key]:
                 future = run_pool.submit(run_test, test, build, options, root)
                 future.add_done_callback(report)
