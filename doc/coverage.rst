@@ -402,8 +402,12 @@ not known.
 After, ``make coverage`` makes 94 builds, one of them top-level, and runs 316
 test lines, the 291 unit lines and 25 top-level ones. In the run of all 59
 top-level tests of the default build, the 25 took 43% of the run time of the
-59. A unit build at ``-O0`` takes about half its former CPU time (see the
-last section). No whole run of the step ended on the shared machine during
+59. The unit builds of ``bl_csr_pm``, run with the runner of release 1.1
+and with this one on the same tree, took 333 s and 268 s of CPU time
+(eight builds, two jobs). Each ``-O0`` build went from 42 to 47 s down to 22
+to 27 s, and the ``-O1`` build stayed at 96 s. The one ``-O0`` build of 63 s
+compiled Verilator's runtime as well, which two builds that start together
+both do once. No whole run of the step ended on the shared machine during
 this work. At a load average of 40 to 70, with the memory nearly full, the
 one top-level build alone took over 50 minutes of wall-clock time, and the
 run was stopped, so the CPU time of the whole step is still to be measured.

@@ -123,7 +123,8 @@ Neither coverage run ended on that machine (see the coverage document,
 "Time"). Coverage now compiles one top-level build instead of eleven, each of
 which spent ten minutes or more of CPU time on one file, runs 25 top-level
 tests there instead of 81, and compiles its 78 unit builds at `-O0` as one
-file each, in about half the CPU time. The figures of a whole run, and the wall-clock time on a
+file each, in about half the CPU time (the eight builds of `bl_csr_pm` took
+268 s instead of 333 s). The figures of a whole run, and the wall-clock time on a
 quiet machine, come from the next clean-clone `.ci/run`, whose log prints
 them.
 
