@@ -404,7 +404,7 @@ test lines, the 291 unit lines and 25 top-level ones. In the run of all 59
 top-level tests of the default build, the 25 took 43% of the run time of the
 59. The unit builds of ``bl_csr_pm``, run with the runner of release 1.1
 and with this one on the same tree, took 333 s and 268 s of CPU time
-(eight builds, two jobs). Each ``-O0`` build went from 42 to 47 s down to 22
+(eight builds, two jobs). Each ``-O0`` build went from 42 to 48 s down to 22
 to 27 s, and the ``-O1`` build stayed at 96 s. The one ``-O0`` build of 63 s
 compiled Verilator's runtime as well, which two builds that start together
 both do once. No whole run of the step ended on the shared machine during
