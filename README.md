@@ -229,8 +229,8 @@ Each line is a test, target or feature that is not met yet, with its reason.
   only the CPU times compare (see "Building and testing"), and the wall-clock
   time of a quiet run is an estimate from them until the next clean-clone
   run gives it.
-- Coverage runs 25 of the 81 top-level tests in Verilator (see the coverage
-  document, "Which tests run in Verilator"). The other 56 run in the
+- Coverage runs 28 of the 121 top-level tests in Verilator (see the coverage
+  document, "Which tests run in Verilator"). The other 93 run in the
   simulator only, so a difference between the simulators in one of them is
   not seen until it is named in `dv/coverage/verilator.list`.
 - Mutant row M32 of the egress queue is waived: it is believed equivalent
