@@ -230,11 +230,16 @@ Properties
      - As ``answers``.
    * - ``resize_handshake`` task ``cover``
      - A handshake that ends in DONE, one that ends NACKED, one that ends
-       in TIMEOUT, a PREQ that ends with any result (a PREQ that the far end
-       accepts needs members in force first, which is beyond the depth), an
-       automatic request that starts and a request that a preemption
+       in TIMEOUT, and a PREQ that ends with any result (reached at step 30;
+       a PREQ that the far end accepts needs members in force first, which
+       is beyond the depth).
+     - As ``answers``, with the reports and ``auto_en`` tied low, as before
+       the automatic shrink.
+   * - ``resize_handshake`` task ``cover_auto``
+     - An automatic request that starts, and a request that a preemption
        aborts.
-     - As ``answers``.
+     - As ``answers``, with end 1 only answering (no commit, ``auto_en``
+       clear), which narrows the search but not the unit at end 0.
    * - ``resize_handshake`` task ``bound``
      - Every handshake, from a commit or from the decision, ends (DONE,
        REFUSED, NACKED, TIMEOUT or PREEMPTED) by the (T + 2L + R + 3)-th
@@ -942,6 +947,86 @@ The resize rows were measured again after the bound proofs came in, two
 tasks at a time at a load average of 15 to 30: ``held`` 37 s, ``answers``
 146 s, ``frame`` 258 s, ``cover`` 124 s (reached at steps 30, 33 and 34 as
 before) and both bound tasks 17 s. All passed.
+
+With the failure reports free the resize tasks grew, and three were changed
+to stay within the limit of ``make formal``. Under PDR ``held`` took 27
+minutes, so it is now proved by k-induction at depth 8 with the invariants
+of the bound. ``answers`` took 924 s with Yices, so it and ``frame`` now run
+``abc bmc3`` at the same depths. In the whole run the cover task with all six
+statements ran past 1,800 s, after it had reached the first four within 10
+minutes, so the two automatic statements are a task of their own,
+``cover_auto``, and ``cover`` keeps the reports off as before. The figures
+below are from one run of the whole ``make formal``, two tasks at a time, at
+a load average of 30 to 68 while another full proof run shared the machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 14 10 10 40
+
+   * - Run
+     - Engine
+     - Depth
+     - Result
+     - Time and reach
+   * - ``resize_handshake`` ``held``
+     - smtbmc yices
+     - unbounded
+     - pass
+     - 50 s, k-induction at depth 8.
+   * - ``resize_handshake`` ``answers``
+     - abc bmc3
+     - 32
+     - pass
+     - 223 s.
+   * - ``resize_handshake`` ``frame``
+     - abc bmc3
+     - 38
+     - pass
+     - 214 s.
+   * - ``resize_handshake`` ``cover``
+     - smtbmc yices
+     - 50
+     - pass
+     - 110 s, run again after the split. Reached at steps 30, 30, 33 and
+       34 as before.
+   * - ``resize_handshake`` ``cover_auto``
+     - smtbmc yices
+     - 50
+     - pass
+     - 448 s, run after the split. An automatic request starts at step 41
+       and a preemption aborts a request at step 42.
+   * - ``resize_handshake`` ``bound``
+     - smtbmc yices
+     - unbounded
+     - pass
+     - 50 s, k-induction at depth 8.
+   * - ``resize_handshake`` ``bound_long``
+     - smtbmc yices
+     - unbounded
+     - pass
+     - 72 s, k-induction at depth 8.
+   * - ``resize_auto`` ``decision``
+     - abc pdr
+     - unbounded
+     - pass
+     - 961 s (203 s with little else running).
+   * - ``resize_auto`` ``taken``
+     - abc pdr
+     - unbounded
+     - pass
+     - 6 s.
+   * - ``resize_auto`` ``cover``
+     - smtbmc yices
+     - 30
+     - pass
+     - 11 s, reached at step 12.
+
+The other tasks of that run passed in 1.0 to 2.9 times the times of the
+first table, and ``stripe_deskew`` ``gaps``, which the table does not list,
+in 1,134 s. The exception was ``stripe_deskew`` ``rows_cover``, an unchanged
+task, which ran past the 1,800 s limit at the highest load and had taken
+150 s before. Run again on its own at a load average of 15, it passed in
+100 s.
 
 As a check that the proofs can fail, a copy of ``bl_gmp_map`` that reads each
 lane's entity one place too far in the realignment buffer was run through the

@@ -107,7 +107,11 @@ module bl_fv_resize
       cfg[e].cm_step_max    = 12'd64;
       cfg[e].resize_timeout = 16'(TIMEOUT);
       cfg[e].switch_lead    = 4'(LEAD);
+`ifdef FV_REPORTS_OFF
+      cfg[e].auto_en        = 1'b0;
+`else
       cfg[e].auto_en        = i_auto_en[e];
+`endif
       cfg[e].auto_holdoff   = i_holdoff[e];
       cfg[e].auto_slope     = SLOPE_W'(256 >> i_auto_shift[e]);
       cmd[e]                = '0;
@@ -190,8 +194,13 @@ module bl_fv_resize
         .i_rx_in_window  (i_in_window[e]),
         .i_rx_members    (mask_old[1-e][NUM_PATHS-1:0]),
         .i_rx_parity     (par_old[1-e]),
+`ifdef FV_REPORTS_OFF
+        .i_rx_report     ('0),
+        .i_rx_report_ok  (1'b0),
+`else
         .i_rx_report     (i_report[e]),
         .i_rx_report_ok  (i_report_ok[e]),
+`endif
         .o_slots_q       (slots_q[e]),
         .o_slots_target  (),
         .o_slot_step_q   (),
@@ -219,7 +228,7 @@ module bl_fv_resize
   par_t          [1:0]                dec_par;
 
   for (genvar e = 0; e < 2; e++) begin : g_tap
-    assign unit_open[e]      = g_end[e].u_resize.state_r != 3'd0;
+    assign unit_open[e]      = g_end[e].u_resize.state_r != ST_IDLE;
     assign unit_auto[e]      = g_end[e].u_resize.auto_r;
     assign unit_preempt[e]   = g_end[e].u_resize.preempt_now;
     assign unit_slope_ok[e]  = g_end[e].u_resize.u_check.slope_ok_r;
@@ -884,6 +893,17 @@ module bl_fv_resize
       // cycles, 25 x 256 x 31 < (cm_step_max - 8) x 9 x 2^13
       assume (unit_slope_ok[e]);
 
+`ifdef FV_COVER_AUTO
+      // End 1 only answers, on a channel that loses nothing, at the frame
+      // starts, with every path locked
+      if (e == 1) begin
+        assume (!i_commit[e]);
+        assume (!i_auto_en[e]);
+      end
+      assume (!i_deliver[e] && !i_req_lost[e] && !i_rsp_lost[e]);
+      assume (i_locked[e] == '1 && i_in_window[e] == '1);
+`endif
+
       // At most REQ_LOSSES request copies lost in a row
       if (deliver[e] && req_lost_run_r[e] >= 2'(REQ_LOSSES)) assume (!i_req_lost[e]);
     end
@@ -952,12 +972,15 @@ module bl_fv_resize
   // An automatic request and a preemption that aborts.
   always_comb begin
     if (i_rst_n && !fv_init_r) begin
+`ifdef FV_COVER_AUTO
+      cover (opened[0] && is_auto[0]);
+      cover (aborted[0] && status[0].result == RSZ_PREEMPTED);
+`else
       cover (ended[0] && handshake_r[0] && status[0].result == RSZ_DONE);
       cover (ended[0] && parity_req_r[0]);
       cover (ended[0] && status[0].result == RSZ_NACKED);
       cover (ended[0] && status[0].result == RSZ_TIMEOUT);
-      cover (opened[0] && is_auto[0]);
-      cover (aborted[0] && status[0].result == RSZ_PREEMPTED);
+`endif
     end
   end
 `else

@@ -4,6 +4,7 @@ held
 answers
 frame
 cover
+cover_auto
 bound
 bound_long
 
@@ -17,6 +18,9 @@ frame: depth 38
 cover: mode cover
 cover: depth 50
 cover: skip 30
+cover_auto: mode cover
+cover_auto: depth 50
+cover_auto: skip 30
 bound: mode prove
 bound: depth 8
 bound_long: mode prove
@@ -27,6 +31,7 @@ held: smtbmc yices
 answers: abc bmc3
 frame: abc bmc3
 cover: smtbmc yices
+cover_auto: smtbmc yices
 bound: smtbmc yices
 bound_long: smtbmc yices
 
@@ -34,7 +39,8 @@ bound_long: smtbmc yices
 held: read_slang -D FORMAL -D SYNTHESIS -D FV_CHECK_HELD --top bl_fv_resize bl_pkg.sv bl_resize_check.sv bl_resize_rsp.sv bl_resize_auto.sv bl_resize_ramp.sv bl_resize_status.sv bl_resize.sv bl_fv_resize.sv
 answers: read_slang -D FORMAL -D SYNTHESIS -D FV_CHECK_ANSWERS -G FRAME_MIN=8 --top bl_fv_resize bl_pkg.sv bl_resize_check.sv bl_resize_rsp.sv bl_resize_auto.sv bl_resize_ramp.sv bl_resize_status.sv bl_resize.sv bl_fv_resize.sv
 frame: read_slang -D FORMAL -D SYNTHESIS -D FV_CHECK_FRAME -G FRAME_MIN=8 --top bl_fv_resize bl_pkg.sv bl_resize_check.sv bl_resize_rsp.sv bl_resize_auto.sv bl_resize_ramp.sv bl_resize_status.sv bl_resize.sv bl_fv_resize.sv
-cover: read_slang -D FORMAL -D SYNTHESIS -G FRAME_MIN=8 --top bl_fv_resize bl_pkg.sv bl_resize_check.sv bl_resize_rsp.sv bl_resize_auto.sv bl_resize_ramp.sv bl_resize_status.sv bl_resize.sv bl_fv_resize.sv
+cover: read_slang -D FORMAL -D SYNTHESIS -D FV_REPORTS_OFF -G FRAME_MIN=8 --top bl_fv_resize bl_pkg.sv bl_resize_check.sv bl_resize_rsp.sv bl_resize_auto.sv bl_resize_ramp.sv bl_resize_status.sv bl_resize.sv bl_fv_resize.sv
+cover_auto: read_slang -D FORMAL -D SYNTHESIS -D FV_COVER_AUTO -G FRAME_MIN=8 --top bl_fv_resize bl_pkg.sv bl_resize_check.sv bl_resize_rsp.sv bl_resize_auto.sv bl_resize_ramp.sv bl_resize_status.sv bl_resize.sv bl_fv_resize.sv
 bound: read_slang -D FORMAL -D SYNTHESIS -D FV_CHECK_BOUND --top bl_fv_resize bl_pkg.sv bl_resize_check.sv bl_resize_rsp.sv bl_resize_auto.sv bl_resize_ramp.sv bl_resize_status.sv bl_resize.sv bl_fv_resize.sv
 bound_long: read_slang -D FORMAL -D SYNTHESIS -D FV_CHECK_BOUND -G FRAME_MIN=22 -G FRAME_MAX=31 --top bl_fv_resize bl_pkg.sv bl_resize_check.sv bl_resize_rsp.sv bl_resize_auto.sv bl_resize_ramp.sv bl_resize_status.sv bl_resize.sv bl_fv_resize.sv
 prep -top bl_fv_resize
@@ -45,6 +51,7 @@ cutpoint w:g_end[*].u_resize.holding_r w:g_end[*].u_resize.u_check.pass_r w:g_en
 answers: cutpoint w:g_end[*].u_resize.started_r w:g_end[*].u_resize.u_check.iter_r
 frame: cutpoint w:g_end[*].u_resize.started_r w:g_end[*].u_resize.u_check.iter_r
 cover: cutpoint w:g_end[*].u_resize.started_r w:g_end[*].u_resize.u_check.iter_r
+cover_auto: cutpoint w:g_end[*].u_resize.started_r w:g_end[*].u_resize.u_check.iter_r
 memory_map
 opt -fast
 
