@@ -239,7 +239,9 @@ Properties
      - An automatic request that starts, and a request that a preemption
        aborts.
      - As ``answers``, with end 1 only answering (no commit, ``auto_en``
-       clear), which narrows the search but not the unit at end 0.
+       clear), every path locked and in the window, and a channel that loses
+       nothing and delivers at the frame starts. That narrows the search but
+       not the unit at end 0.
    * - ``resize_handshake`` task ``bound``
      - Every handshake, from a commit or from the decision, ends (DONE,
        REFUSED, NACKED, TIMEOUT or PREEMPTED) by the (T + 2L + R + 3)-th
@@ -359,19 +361,23 @@ The resize proofs cut these signals of both ends to free values:
        on 183/16 slots per member, a slope step of at most one slot on frames
        of at most 31 cycles). A free verdict adds refusals.
    * - ``started_r``, the end of the bring-up
-     - ``answers``, ``frame``, ``cover``
+     - ``answers``, ``frame``, both covers
      - The bring-up and the hold-off would put the first handshake some 500
        cycles after reset. A free flag lets any commit open a handshake or
        apply directly as a bring-up. A bring-up sends no message and is not
        followed by the epoch checks.
    * - ``u_check.iter_r``, the check's shift-and-add count
-     - ``answers``, ``frame``, ``cover``
+     - ``answers``, ``frame``, both covers
      - The check still runs its steps and ends once per commit, but its
        middle step can take any number of cycles instead of 16.
 
 Cutting a signal to a free value only adds behavior, so a property that
-holds with the cut holds without it. One more signal is cut and then
-assumed, which narrows the behavior instead:
+holds with the cut holds without it. The ``answers``, ``frame`` and both
+cover tasks also run frames of 8 to 18 cycles, which contains the 16 to 18 of
+the other tasks. They are not used for the bound, because the 22-cycle commit
+check can then span three frame starts.
+
+One more signal is cut and then assumed, which narrows the behavior instead:
 
 .. list-table::
    :header-rows: 1
@@ -389,10 +395,7 @@ assumed, which narrows the behavior instead:
        check's product is out of range and the automatic slope is halved.
 
 The halving of the automatic slope is therefore not reached in the proofs,
-and the resize unit tests cover it. The ``answers``, ``frame`` and ``cover``
-tasks also run frames of 8 to 18 cycles, which contains the 16 to 18 of the
-other tasks. They are not used for the bound, because the 22-cycle commit check
-can then span three frame starts.
+and the resize unit tests cover it.
 
 The model check of the resize protocol document (``make model``) covers the
 handshake with transmit and receive resets, which the proofs here leave out.
