@@ -1029,7 +1029,10 @@ first table, and ``stripe_deskew`` ``gaps``, which the table does not list,
 in 1,134 s. The exception was ``stripe_deskew`` ``rows_cover``, an unchanged
 task, which ran past the 1,800 s limit at the highest load and had taken
 150 s before. Run again on its own at a load average of 15, it passed in
-100 s.
+100 s. The seven resize tasks were then run once more on the final harness,
+three at a time at a load average of about 15, and all passed: ``held``
+91 s, ``answers`` 183 s, ``frame`` 176 s, ``cover`` 181 s, ``cover_auto``
+661 s, ``bound`` 57 s and ``bound_long`` 21 s.
 
 As a check that the proofs can fail, a copy of ``bl_gmp_map`` that reads each
 lane's entity one place too far in the realignment buffer was run through the
