@@ -773,7 +773,7 @@ Runs
    * - ``decision``
      - abc pdr
      - unbounded
-     - pass, 203 s on the loaded machine
+     - pass, 203 s with little else running and 961 s in the whole run
    * - ``taken``
      - abc pdr
      - unbounded
