@@ -230,11 +230,18 @@ Properties
      - As ``answers``.
    * - ``resize_handshake`` task ``cover``
      - A handshake that ends in DONE, one that ends NACKED, one that ends
-       in TIMEOUT, a PREQ that ends with any result (a PREQ that the far end
-       accepts needs members in force first, which is beyond the depth), an
-       automatic request that starts and a request that a preemption
+       in TIMEOUT, and a PREQ that ends with any result (reached at step 30;
+       a PREQ that the far end accepts needs members in force first, which
+       is beyond the depth).
+     - As ``answers``, with the reports and ``auto_en`` tied low, as before
+       the automatic shrink.
+   * - ``resize_handshake`` task ``cover_auto``
+     - An automatic request that starts, and a request that a preemption
        aborts.
-     - As ``answers``.
+     - As ``answers``, with end 1 only answering (no commit, ``auto_en``
+       clear), every path locked and in the window, and a channel that loses
+       nothing and delivers at the frame starts. That narrows the search but
+       not the unit at end 0.
    * - ``resize_handshake`` task ``bound``
      - Every handshake, from a commit or from the decision, ends (DONE,
        REFUSED, NACKED, TIMEOUT or PREEMPTED) by the (T + 2L + R + 3)-th
@@ -354,19 +361,23 @@ The resize proofs cut these signals of both ends to free values:
        on 183/16 slots per member, a slope step of at most one slot on frames
        of at most 31 cycles). A free verdict adds refusals.
    * - ``started_r``, the end of the bring-up
-     - ``answers``, ``frame``, ``cover``
+     - ``answers``, ``frame``, both covers
      - The bring-up and the hold-off would put the first handshake some 500
        cycles after reset. A free flag lets any commit open a handshake or
        apply directly as a bring-up. A bring-up sends no message and is not
        followed by the epoch checks.
    * - ``u_check.iter_r``, the check's shift-and-add count
-     - ``answers``, ``frame``, ``cover``
+     - ``answers``, ``frame``, both covers
      - The check still runs its steps and ends once per commit, but its
        middle step can take any number of cycles instead of 16.
 
 Cutting a signal to a free value only adds behavior, so a property that
-holds with the cut holds without it. One more signal is cut and then
-assumed, which narrows the behavior instead:
+holds with the cut holds without it. The ``answers``, ``frame`` and both
+cover tasks also run frames of 8 to 18 cycles, which contains the 16 to 18 of
+the other tasks. They are not used for the bound, because the 22-cycle commit
+check can then span three frame starts.
+
+One more signal is cut and then assumed, which narrows the behavior instead:
 
 .. list-table::
    :header-rows: 1
@@ -384,10 +395,7 @@ assumed, which narrows the behavior instead:
        check's product is out of range and the automatic slope is halved.
 
 The halving of the automatic slope is therefore not reached in the proofs,
-and the resize unit tests cover it. The ``answers``, ``frame`` and ``cover``
-tasks also run frames of 8 to 18 cycles, which contains the 16 to 18 of the
-other tasks. They are not used for the bound, because the 22-cycle commit check
-can then span three frame starts.
+and the resize unit tests cover it.
 
 The model check of the resize protocol document (``make model``) covers the
 handshake with transmit and receive resets, which the proofs here leave out.
@@ -766,7 +774,7 @@ Runs
    * - ``decision``
      - abc pdr
      - unbounded
-     - pass, 203 s on the loaded machine
+     - pass, 203 s with little else running and 961 s in the whole run
    * - ``taken``
      - abc pdr
      - unbounded
@@ -943,6 +951,89 @@ The resize rows were measured again after the bound proofs came in, two
 tasks at a time at a load average of 15 to 30: ``held`` 37 s, ``answers``
 146 s, ``frame`` 258 s, ``cover`` 124 s (reached at steps 30, 33 and 34 as
 before) and both bound tasks 17 s. All passed.
+
+With the failure reports free the resize tasks grew, and three were changed
+to stay within the limit of ``make formal``. Under PDR ``held`` took 27
+minutes, so it is now proved by k-induction at depth 8 with the invariants
+of the bound. ``answers`` took 924 s with Yices, so it and ``frame`` now run
+``abc bmc3`` at the same depths. In the whole run the cover task with all six
+statements ran past 1,800 s, after it had reached the first four within 10
+minutes, so the two automatic statements are a task of their own,
+``cover_auto``, and ``cover`` keeps the reports off as before. The figures
+below are from one run of the whole ``make formal``, two tasks at a time, at
+a load average of 30 to 68 while another full proof run shared the machine.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 14 10 10 40
+
+   * - Run
+     - Engine
+     - Depth
+     - Result
+     - Time and reach
+   * - ``resize_handshake`` ``held``
+     - smtbmc yices
+     - unbounded
+     - pass
+     - 50 s, k-induction at depth 8.
+   * - ``resize_handshake`` ``answers``
+     - abc bmc3
+     - 32
+     - pass
+     - 223 s.
+   * - ``resize_handshake`` ``frame``
+     - abc bmc3
+     - 38
+     - pass
+     - 214 s.
+   * - ``resize_handshake`` ``cover``
+     - smtbmc yices
+     - 50
+     - pass
+     - 110 s, run again after the split. Reached at steps 30, 30, 33 and
+       34 as before.
+   * - ``resize_handshake`` ``cover_auto``
+     - smtbmc yices
+     - 50
+     - pass
+     - 448 s, run after the split. An automatic request starts at step 41
+       and a preemption aborts a request at step 42.
+   * - ``resize_handshake`` ``bound``
+     - smtbmc yices
+     - unbounded
+     - pass
+     - 50 s, k-induction at depth 8.
+   * - ``resize_handshake`` ``bound_long``
+     - smtbmc yices
+     - unbounded
+     - pass
+     - 72 s, k-induction at depth 8.
+   * - ``resize_auto`` ``decision``
+     - abc pdr
+     - unbounded
+     - pass
+     - 961 s (203 s with little else running).
+   * - ``resize_auto`` ``taken``
+     - abc pdr
+     - unbounded
+     - pass
+     - 6 s.
+   * - ``resize_auto`` ``cover``
+     - smtbmc yices
+     - 30
+     - pass
+     - 11 s, reached at step 12.
+
+The other tasks of that run passed in 1.0 to 2.9 times the times of the
+first table, and ``stripe_deskew`` ``gaps``, which the table does not list,
+in 1,134 s. The exception was ``stripe_deskew`` ``rows_cover``, an unchanged
+task, which ran past the 1,800 s limit at the highest load and had taken
+150 s before. Run again on its own at a load average of 15, it passed in
+100 s. The seven resize tasks were then run once more on the final harness,
+three at a time at a load average of about 15, and all passed: ``held``
+91 s, ``answers`` 183 s, ``frame`` 176 s, ``cover`` 181 s, ``cover_auto``
+661 s, ``bound`` 57 s and ``bound_long`` 21 s.
 
 As a check that the proofs can fail, a copy of ``bl_gmp_map`` that reads each
 lane's entity one place too far in the realignment buffer was run through the
