@@ -7,11 +7,16 @@ module bl_reasm_cov #(
     input logic                 i_rst_n,
     input logic                 i_row_valid,
     input logic [$clog2(FRAME_WORDS)-1:0] i_row_word,
+    input logic                 i_aligned,
+    input logic                 i_report_sample,
     input logic                 o_pay_first,
     input logic [    SEQ_W-1:0] o_pay_seq,
     input logic                 o_realign_req,
     input logic                 o_far_req_ok,
     input logic                 o_far_rsp_ok,
+    input logic                 o_far_frame,
+    input logic                 o_far_report_ok,
+    input bl_pkg::report_t      o_own_report,
     input logic [NUM_PATHS-1:0] o_evt_jc_crc_err,
     input logic [NUM_PATHS-1:0] o_evt_id_bad,
     input logic                 o_evt_jc_lost,
@@ -80,6 +85,32 @@ module bl_reasm_cov #(
   end
   reasm_seq_wrap: cover property (@(posedge i_clk) disable iff (!counting)
       o_pay_first && top_half_r && !o_pay_seq[SEQ_W-1]);
+
+  // Failure reports. A row 0 is judged in the input register, one cycle after it is driven,
+  // while the deskew is aligned. A judge in the sampling cycle opens the next span.
+  logic       row0_r;
+  logic       judge;
+  logic [1:0] span_judged_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) row0_r <= 1'b0;
+    else row0_r <= i_row_valid && i_row_word == '0;
+  end
+
+  assign judge = row0_r && i_aligned;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) span_judged_r <= '0;
+    else if (i_report_sample) span_judged_r <= {1'b0, judge};
+    else if (judge && span_judged_r != 2'd2) span_judged_r <= span_judged_r + 1'b1;
+  end
+
+  reasm_report_span: cover property (@(posedge i_clk) disable iff (!counting)
+      i_report_sample && span_judged_r == 2'd2);
+  reasm_report_repeat: cover property (@(posedge i_clk) disable iff (!counting)
+      i_report_sample && span_judged_r == '0 && o_own_report.rv);
+  reasm_far_report_none: cover property (@(posedge i_clk) disable iff (!counting)
+      o_far_frame && !o_far_report_ok);
 endmodule
 
 bind bl_reasm bl_reasm_cov #(

@@ -7,7 +7,8 @@ module bl_resize_cov (
     input logic         [bl_pkg::MAX_PATHS-1:0] o_mask_old,
     input bl_pkg::par_t                        o_par_old,
     input bl_pkg::msg_t                        o_req_msg,
-    input bl_pkg::rsz_status_t                 o_status
+    input bl_pkg::rsz_status_t                 o_status,
+    input bl_pkg::auto_status_t                o_auto_status
 );
   import bl_pkg::*;
 
@@ -63,6 +64,61 @@ module bl_resize_cov (
       par_prev_r.valid && !o_par_old.valid);
   resize_parity_moved: cover property (@(posedge i_clk) disable iff (!counting)
       par_prev_r.valid && o_par_old.valid && par_prev_r.idx != o_par_old.idx);
+
+  // Automatic shrink outcomes
+  auto_removal_done: cover property (@(posedge i_clk) disable iff (!counting)
+      o_auto_status.evt_done && !o_auto_status.par_removed && o_auto_status.removed != '0);
+  auto_parity_removal_done: cover property (@(posedge i_clk) disable iff (!counting)
+      o_auto_status.evt_done && o_auto_status.par_removed);
+  auto_impossible: cover property (@(posedge i_clk) disable iff (!counting)
+      o_auto_status.evt_impossible);
+  auto_refused: cover property (@(posedge i_clk) disable iff (!counting)
+      o_auto_status.evt_refused);
+  auto_nacked: cover property (@(posedge i_clk) disable iff (!counting)
+      o_auto_status.evt_nacked);
+  auto_timeout: cover property (@(posedge i_clk) disable iff (!counting)
+      o_auto_status.evt_timeout);
+
+  // An automatic request is taken when AUTO_STATUS opens or shows an impossible target, and
+  // that is when PREEMPT shows what happened to the reconfiguration before it. A preemption
+  // with REQ or PREQ on the channel in its last cycle was aborted after the request went out.
+  logic open_prev_r;
+  logic req_prev_r;
+  logic after_req_r;
+  logic timeout_seen_r;
+  logic auto_take;
+
+  assign auto_take = (o_auto_status.open && !open_prev_r) || o_auto_status.evt_impossible;
+
+  always_ff @(posedge i_clk) begin
+    open_prev_r <= o_auto_status.open;
+    req_prev_r  <= o_req_msg.mtype inside {MSG_REQ, MSG_PREQ};
+    if (!i_tx_rst_n) begin
+      after_req_r    <= 1'b0;
+      timeout_seen_r <= 1'b0;
+    end else begin
+      if (result && o_status.result == RSZ_PREEMPTED) after_req_r <= req_prev_r;
+      if (o_auto_status.evt_timeout) timeout_seen_r <= 1'b1;
+      else if (auto_take) timeout_seen_r <= 1'b0;
+    end
+  end
+
+  auto_retry_after_timeout: cover property (@(posedge i_clk) disable iff (!counting)
+      auto_take && timeout_seen_r);
+
+  // Preemption of the open reconfiguration
+  auto_preempt_aborted_check: cover property (@(posedge i_clk) disable iff (!counting)
+      auto_take && o_auto_status.preempt == PREEMPT_ABORTED && !after_req_r);
+  auto_preempt_aborted_req: cover property (@(posedge i_clk) disable iff (!counting)
+      auto_take && o_auto_status.preempt == PREEMPT_ABORTED && after_req_r);
+  auto_preempt_stopped: cover property (@(posedge i_clk) disable iff (!counting)
+      auto_take && o_auto_status.preempt == PREEMPT_STOPPED);
+  auto_preempt_waited: cover property (@(posedge i_clk) disable iff (!counting)
+      auto_take && o_auto_status.preempt == PREEMPT_WAITED);
+  auto_preempt_auto: cover property (@(posedge i_clk) disable iff (!counting)
+      auto_take && o_auto_status.preempt != PREEMPT_NONE && !o_auto_status.preempt_sw);
+  auto_result_preempted: cover property (@(posedge i_clk) disable iff (!counting)
+      result && o_status.result == RSZ_PREEMPTED);
 endmodule
 
 bind bl_resize bl_resize_cov u_resize_cov (.*);
