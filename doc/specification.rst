@@ -394,12 +394,46 @@ Fixed latency
    waits.
 
 Alignment is complete when R is placed and the first aligned frame leaves the
-deskew, and ``RX_STATUS.ALIGNED`` then rises. Once aligned, R advances one
-row for each word written by the pacing path, which is the reference when it
-is locked and otherwise the lowest-indexed locked path with a stored offset.
-Losing, regaining, adding or removing a path therefore neither stalls R nor
-makes it jump. A path's offset is also stored whenever it locks inside the
-window while R runs, and it is discarded when the path unlocks.
+deskew, and ``RX_STATUS.ALIGNED`` then rises. Once aligned, R advances with
+the paths that pace it. Every locked path with a stored offset that is not
+out of range gives an estimate of the reference's write position, its own
+word position plus its offset, and R reads the next row as soon as the most
+advanced estimate has reached R plus the latency. Losing, regaining, adding or
+removing a path therefore neither stalls R nor makes it jump. A path's offset
+is also stored whenever it locks inside the window while R runs, and it is
+discarded when the path unlocks or goes out of range.
+
+A path whose line delay falls while it keeps lock delivers faster than the
+others until it has caught up, so its estimate runs ahead of theirs, and it
+must not take R with it. We call a path writing when it has written a word
+in the last eight cycles. A pacing path leads when it is writing, at least
+two other pacing paths are writing, and its estimate less each of theirs,
+taken modulo 2^(16 + log2 FRAME_WORDS) as a signed number, is more than
+``guard_words``. A leading path stops pacing at once. Its offset is discarded,
+the reference's zero offset included, and no new one is measured until the
+path has been out of range or unlocked, or R is placed anew. The reference
+keeps a measured offset from then on until the next realignment. For
+example, with a guard of 16, three pacing paths whose estimates are 1,000,
+1,004 and 1,021 give a leading third path, and 1,000, 1,004 and 1,020 do not.
+
+While it is inside the window, a path that has stopped pacing keeps its
+words valid, and a path that ran ahead for good leaves the window at the top
+and goes out of range like any other. Before it stops pacing, R and the
+window can run up to ``guard_words`` + 6 words ahead of the other paths, so
+a path whose margin is below 2 × ``guard_words`` + 6 words can lose words to
+it, and no other path can.
+
+A path that is the only one with an offset paces alone. When exactly two
+paths are writing with an offset, neither leads and R follows the more
+advanced estimate. Two estimates that disagree do not tell which path has
+moved, and the one behind is most often a line that has gone dark and stays
+locked until its loss-of-signal watchdog fires. Following it would stall R
+for the watchdog time, which at r = 1 the read never makes up, so in a link
+of two paths a path that runs ahead still takes R and the latency with it.
+Paths that are not writing do not count, so a dark line never makes a live
+path lead, even when all the others have gone dark together, as long as the
+guard is at least the cadence jitter plus 5 words (the deskew unit document,
+"Leading paths").
 
 Range is judged against R, never against the other paths. A locked, enabled
 path whose margin leaves the window raises the out-of-range alarm and is
@@ -420,7 +454,14 @@ moves backwards. It moves only as follows:
   lanes are errored meanwhile. The late flag sees a hold five cycles after
   it, so up to two more read slots hold and the margin can end up to four
   words past the guard (the deskew unit document, "Cadence jitter", gives
-  the skew this leaves under jitter).
+  the skew this leaves under jitter). A row is held only if the earliest
+  active member's margin after it is at most DESKEW_WORDS − ``guard_words``,
+  so a hold never pushes an active member out of the window. If the row
+  cannot be held, R runs on, and a member that is still late three read
+  slots later goes out of range. For example, at r = 1 with a guard of 16
+  and a member 3,964 words behind the earliest that pauses for 101 cycles,
+  R holds by 100 words, which puts the earliest member at the top of the
+  window, and the late member is then alarmed.
 * In minimum-latency mode the latency is also slewed down. In a cycle without
   an arrival on the pacing path one extra row is read, at most once in every
   ``slew_rows`` rows, as long as the latest active member keeps its guard
@@ -746,10 +787,10 @@ Late members with parity
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
 In minimum-latency mode without parity, a late member holds R for as long
-as the skew of the locked members fits the window, as described under
-`Deskew`_. With parity in force, a member (data or parity) whose margin falls
-below the guard may hold R by at most ``guard_words`` rows for each time it
-falls late. The count starts again once its margin is back at the guard, and
+as the skew of the locked members fits the window and the earliest active
+member stays inside, as described under `Deskew`_. With parity in force, a
+member (data or parity) whose margin falls below the guard may hold R by at
+most ``guard_words`` rows for each time it falls late. The count starts again once its margin is back at the guard, and
 a member that locks or relocks while R runs starts with the whole count.
 Beyond that its lanes are erased and rebuilt and R runs on. If the member is
 still late when its next word 0 is confirmed, it goes out of range as
@@ -963,8 +1004,11 @@ request in frames, ceil(256 × Δslots / slope). Then
 
 P is 0 when nothing is open or an open request is aborted after its
 commit check, 22 cycles for one aborted in its check, (L + 1) × T_a for an
-armed S or E that completes, and (L + 2) × T_a for a stopped ramp. K is the commit
-check, 22 cycles for each slope tried, so at most 198 cycles. The hold-off
+armed S or E that completes, and (L + 2) × T_a for a stopped ramp. K is the
+decision and the commit check. The decision shows its target 6 cycles after
+the report that completes the hold-off arrives, and the check starts in the
+cycle after the target is taken and answers 22 cycles later, so K is 6
+cycles plus 23 for each slope tried, at most 213 cycles. The hold-off
 term allows one report more than H, because the first report after the
 failure can span a frame in which the path was still good. A change with no ramp
 removes its paths at S, so its last term is zero. When a second failure
@@ -975,8 +1019,8 @@ last failure that joined it. Counted from the failure on the line, add D_ab
 For example, with eight paths at r = 1 (T_a = T_b = 512), 8 µs of skew, so
 that D_ab and D_ba are about 3,900 cycles, H = 8, L = 4, and a shrink of
 seven slots at one slot per frame (R_f = 7) with nothing open, the bound is
-8 × 512 + 512 + 3,900 + 22 + 512 + 3,900 + 512 + 3,900 + 5 × 512
-+ 11 × 512 = 25,546 cycles, about 50 frames or 57 µs.
+8 × 512 + 512 + 3,900 + 29 + 512 + 3,900 + 512 + 3,900 + 5 × 512
++ 11 × 512 = 25,553 cycles, about 50 frames or 57 µs.
 
 Registers
 ~~~~~~~~~

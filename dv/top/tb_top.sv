@@ -994,6 +994,7 @@ module tb_top;
   `include "tb_top_parity_rsz.svh"
   `include "tb_top_auto.svh"
   `include "tb_top_auto_cases.svh"
+  `include "tb_top_pacing.svh"
 
   initial begin
     int unsigned ppm;
@@ -1029,6 +1030,7 @@ module tb_top;
     setup_parity_rsz(test_name);
     setup_auto(test_name);
     setup_auto_cases(test_name);
+    setup_pacing(test_name);
 
     bring_up();
     case (test_name)
@@ -1057,6 +1059,7 @@ module tb_top;
         if (!handled) run_parity_rsz(test_name, handled);
         if (!handled) run_auto(test_name, handled);
         if (!handled) run_auto_cases(test_name, handled);
+        if (!handled) run_pacing(test_name, handled);
         if (!handled) test_traffic(1'b1);
       end
     endcase

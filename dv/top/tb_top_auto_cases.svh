@@ -236,6 +236,26 @@
   endfunction
 
   // Requests that A opened, each counted once however many frames carry it
+  // The request at `first` is replaced by one with `arg`: only its own REQ
+  // and ABORT copies come between. The ABORT can miss every frame, since
+  // the new request starts at once.
+  function automatic int expect_replaced(int first, string what, logic [15:0] arg);
+    logic [3:0] txn;
+    if (first < 0) return -1;
+    txn = sent_msgs[SIDE_A][first].req.txn;
+    for (int i = first; i < sent_msgs[SIDE_A].size(); i++) begin
+      msg_t now = sent_msgs[SIDE_A][i].req;
+      if (now.txn == txn && now.mtype inside {MSG_TYPE_REQ, MSG_TYPE_ABORT}) continue;
+      if (now.mtype != MSG_TYPE_REQ) begin
+        fail($sformatf("A: %s: type %0d number %0d follows REQ %0d", what, now.mtype, now.txn, txn));
+        return -1;
+      end
+      return expect_request(i, MSG_TYPE_REQ, arg, MSG_TYPE_SWITCH, what);
+    end
+    fail($sformatf("A: %s: nothing follows REQ %0d", what, txn));
+    return -1;
+  endfunction
+
   function automatic int unsigned requests_sent();
     int unsigned count = 0;
     for (int i = 0; i < sent_msgs[SIDE_A].size(); i++) begin
@@ -393,10 +413,12 @@
     logic [3:0] txn;
     logic [15:0] arg;
     int first;
-    int aborted;
     int index;
     shrink_start(8, 256);
-    set_resize_timeout(64);
+    // a longer timeout lengthens the hold-off after the reset, which must be
+    // over before the commit
+    set_resize_timeout(2 * SHRINK_TIMEOUT);
+    wait_until_seq(SIDE_A, 16'(4 * SHRINK_TIMEOUT + 17));
     u_line_ba.msg_hit_req = 1'b0;
     u_line_ba.msg_hit_rsp = 1'b1;
     u_line_ba.msg_hit_frames = 1000;
@@ -416,13 +438,10 @@
     expect_in_force(RESULT_DONE, 1'b1, kept, 8'h00, target << 8, "after the automatic shrink");
     expect_auto_fields(AUTO_DONE, PREEMPT_ABORTED, 1'b1, 8'd1 << p, 1'b0, target, 1'b0, "after the automatic shrink");
 
-    // REQ of software's target, its ABORT, then the automatic REQ
+    // REQ of software's target, then the automatic REQ
     first = find_request(0, MSG_TYPE_REQ, txn, arg);
     if (first < 0 || arg !== {8'(slots - 8), members}) fail($sformatf("A: software REQ %h not on the line", arg));
-    aborted = first_after(SIDE_A, first, MSG_TYPE_ABORT);
-    if (aborted < 0 || sent_msgs[SIDE_A][aborted].req.txn !== txn)
-      fail($sformatf("A: the preempted request %0d was not aborted on the line", txn));
-    else void'(expect_request(aborted, MSG_TYPE_REQ, {8'(target), kept}, MSG_TYPE_SWITCH, "automatic request"));
+    void'(expect_replaced(first, "automatic request", {8'(target), kept}));
     expect_auto_counts(1, 0, 0, 0, 0, 1, "preempted software request");
     expect_shrink_rsz(0, 1, 0, 0, 0, "preempted software request");
     expect_shrink_irq((32'd1 << IRQ_AUTO_DONE) | (32'd1 << IRQ_RSZ_PREEMPTED) | IRQ_RSZ_DONE,
@@ -473,11 +492,9 @@
                        "after the automatic shrink");
     first = find_request(0, MSG_TYPE_REQ, txn, arg);
     if (arg !== {8'(target), kept}) begin
-      // a REQ without the second member must be aborted before the one with both
-      if (!preempted || first < 0 || first_after(SIDE_A, first, MSG_TYPE_ABORT) < 0)
-        fail($sformatf("A: REQ %h on the line before the one that removes both", arg));
-      else void'(expect_request(first_after(SIDE_A, first, MSG_TYPE_ABORT), MSG_TYPE_REQ, {8'(target), kept},
-                                MSG_TYPE_SWITCH, "request removing both"));
+      // a REQ without the second member is replaced by the one with both
+      if (!preempted) fail($sformatf("A: REQ %h on the line before the one that removes both", arg));
+      else void'(expect_replaced(first, "request removing both", {8'(target), kept}));
     end else begin
       void'(expect_request(first, MSG_TYPE_REQ, {8'(target), kept}, MSG_TYPE_SWITCH, "request removing both"));
     end
@@ -492,16 +509,131 @@
     final_phase("two members lost a frame apart");
   endtask
 
+  // A second member fails while the automatic ramp of the first runs at a
+  // quarter slot per frame. That ramp stops, and the restarted request
+  // removes both from the slots it reached.
+  task automatic test_shrink_preempt_auto();
+    int unsigned p1 = pick_path('0);
+    int unsigned p2 = pick_path(8'd1 << p1);
+    logic [7:0] both = (8'd1 << p1) | (8'd1 << p2);
+    logic [7:0] kept = members & ~both;
+    logic [31:0] data;
+    logic [31:0] again;
+    auto_status_reg_t status;
+    int unsigned stop_q;
+    int unsigned target;
+    logic [3:0] txn_seen;
+    logic [15:0] arg_seen;
+    int first;
+    int index;
+    shrink_start(8, 64);
+    hurt_direction(SIDE_A);
+    fail_paths(8'd1 << p1, "first member lost");
+    wait_auto_flag(1'b1, 1'b1, 60 * frame_cycles, "first automatic request open", status);
+    do begin
+      wait_cycles(SIDE_A, 32);
+      reg_read(SIDE_A, REG_RSZ_SLOTS, data);
+    end while (data[14:0] >= 15'(slots << 8));
+    $display("cycle %0d: automatic ramp of A running at %0d/256 slots", cycle, data[14:0]);
+
+    fail_paths(8'd1 << p2, "second member lost in the automatic ramp");
+    do begin
+      wait_cycles(SIDE_A, 32);
+      read_auto_status(SIDE_A, status);
+    end while (status.removed !== both && u_mon_ab.path_left(p1) < 0);
+    $display("cycle %0d: A: AUTO_STATUS %h after the second failure", cycle, status);
+    wait_cycles(SIDE_A, frame_cycles + frame_cycles / 2);
+    reg_read(SIDE_A, REG_RSZ_SLOTS, data);
+    wait_cycles(SIDE_A, frame_cycles / 2);
+    reg_read(SIDE_A, REG_RSZ_SLOTS, again);
+    stop_q = data[14:0];
+    target = stop_q >> 8 < carried(popcount(kept)) ? stop_q >> 8 : carried(popcount(kept));
+    $display("cycle %0d: the first automatic ramp stopped at %0d/256 slots, target %0d slots", cycle, stop_q, target);
+    if (again !== data) fail($sformatf("A: RSZ_SLOTS moved from %h to %h after the stop", data, again));
+    if ((256 * slots - stop_q) % 64 != 0 || stop_q >= 256 * slots || stop_q <= 256 * carried(popcount(kept) + 1))
+      fail($sformatf("A: the first automatic ramp stopped at %0d/256 slots, not one of its steps", stop_q));
+
+    wait_removed(p1, "two members lost apart", index);
+    if (index >= 0 && u_mon_ab.path_left(p2) != index)
+      fail($sformatf("A: paths %0d and %0d left in different changes", p1, p2));
+    wait_outcome(SIDE_A, 100 * frame_cycles, "restarted automatic shrink", data);
+    expect_in_force(RESULT_DONE, 1'b1, kept, 8'h00, target << 8, "after the restarted shrink");
+    expect_auto_fields(AUTO_DONE, PREEMPT_STOPPED, 1'b0, both, 1'b0, target, 1'b0, "after the restarted shrink");
+    first = find_request(0, MSG_TYPE_REQ, txn_seen, arg_seen);
+    if (first < 0 || arg_seen !== {8'(carried(popcount(members) - 1)), members & ~(8'd1 << p1)})
+      fail($sformatf("A: first automatic REQ %h", arg_seen));
+    void'(expect_request(other_request(first, txn_seen), MSG_TYPE_REQ, {8'(target), kept}, MSG_TYPE_SWITCH,
+                         "restarted request"));
+    if (count_msgs(SIDE_A, 1'b0, MSG_TYPE_ABORT) != 0) fail("A: a stopped automatic ramp sent ABORT");
+    expect_auto_counts(1, 0, 0, 0, 0, 1, "automatic ramp preempted");
+    expect_auto_counters(SIDE_A, "automatic ramp preempted, against the model");
+    expect_shrink_rsz(0, 1, 0, 0, 0, "automatic ramp preempted");
+    expect_shrink_irq((32'd1 << IRQ_AUTO_DONE) | (32'd1 << IRQ_RSZ_PREEMPTED) | IRQ_RSZ_DONE,
+                      "automatic ramp preempted");
+    check_reaction(p2, index, OPEN_AFTER_ACK, target, 64, stop_q, "automatic ramp preempted");
+
+    heal_paths(both);
+    final_phase("second member lost in an automatic ramp");
+  endtask
+
   // -----------------------------------------------------------------------
   // Shadow update
   // -----------------------------------------------------------------------
+
+  // An APB write landed on the edge at which the shrink to `kept_next`
+  // updates the configuration. The JC new copy of frame E - 1 names E, and
+  // the update comes `offset` after the start of E on the pins.
+  task automatic land_on_update(logic [7:0] kept_next, realtime offset, logic [11:0] addr, logic [31:0] value,
+                                string what);
+    realtime period = period_a;
+    realtime start_e;
+    realtime landed;
+    int unsigned done_seen = shrink_done_at.size();
+    int unsigned wait_states;
+    logic [15:0] seq_e;
+    bit found = 1'b0;
+    reg_write(SIDE_A, REG_CMD, 32'd0);
+    wait_states = u_apb_a.last_wait_states;
+    for (int waited = 0; waited < 100 * frame_cycles && !found; waited++) begin
+      @(posedge clk_a);
+      for (int i = u_mon_ab.recent_jc.size() - 1; i >= 0 && i + 4 >= u_mon_ab.recent_jc.size(); i--) begin
+        logic [15:0] before_e = u_mon_ab.recent_seq[i] - 16'd1;
+        if (u_mon_ab.recent_jc[i].mask === kept_next && u_mon_ab.start_time.exists(int'(before_e))) begin
+          seq_e = u_mon_ab.recent_seq[i];
+          found = 1'b1;
+        end
+      end
+    end
+    if (!found) begin
+      fail($sformatf("A: %s: the JC of E never showed on the line", what));
+      return;
+    end
+    start_e = u_mon_ab.start_time[int'(16'(seq_e - 16'd1))] + FRAME_WORDS * period;
+    if (u_mon_ab.start_time.exists(int'(16'(seq_e - 16'd2))) &&
+        start_e - u_mon_ab.start_time[int'(16'(seq_e - 16'd2))] != 2 * FRAME_WORDS * period)
+      fail("A: frames are not FRAME_WORDS cycles apart on the pins, the update edge cannot be predicted");
+    while ($realtime + (2 + wait_states) * period < start_e + offset - period / 2) @(posedge clk_a);
+    reg_write(SIDE_A, addr, value);
+    landed = $realtime;
+    wait_cycles(SIDE_A, 4);
+    if (shrink_done_at.size() != done_seen + 1) begin
+      fail($sformatf("A: %s: %0d completions reported to the register block, 1 expected", what,
+                     shrink_done_at.size() - done_seen));
+      return;
+    end
+    $display("cycle %0d: %s of %h to 0x%03h at %.1f cycles from the update edge", cycle, what, value, addr,
+             (landed - shrink_done_at[done_seen]) / period);
+    if (landed - shrink_done_at[done_seen] > period / 2 || shrink_done_at[done_seen] - landed > period / 2)
+      fail($sformatf("%s missed the update edge by %.1f cycles", what, (landed - shrink_done_at[done_seen]) / period));
+  endtask
 
   // At r = 1 the frames are exactly FRAME_WORDS cycles apart. A first
   // shrink gives the offset of the completion from the start of E on the
   // pins. A software resize of the slots alone then keeps the removed path
   // out. For a second shrink an APB write of the TX_PATHS shadow is landed
   // on the edge of the update, which must win for the members and the
-  // parity field and leave the enables as written.
+  // parity field and leave the enables as written, and for a third one a
+  // commit.
   task automatic test_shrink_shadow();
     int unsigned p1 = pick_path('0);
     int unsigned p2 = pick_path(8'd1 << p1);
@@ -512,17 +644,14 @@
     int unsigned target2 = resized < carried(6) ? resized : carried(6);
     logic [7:0] enabled = paths & ~(8'd1 << p1);
     logic [31:0] written = {8'h00, 8'h80 | 8'(p1), kept1, enabled};
+    int unsigned p3 = pick_path((8'd1 << p1) | (8'd1 << p2));
+    logic [7:0] kept3 = kept2 & ~(8'd1 << p3);
+    int unsigned target3 = target2 < carried(5) ? target2 : carried(5);
     logic [31:0] data;
-    logic [31:0] paths_now;
     int index;
     int unsigned done_seen;
-    int unsigned wait_states;
     realtime offset;
-    realtime start_e;
-    realtime landed;
     realtime period = period_a;
-    logic [15:0] seq_e;
-    bit found;
     int first;
     shrink_start(8, 256);
     hurt_direction(SIDE_A);
@@ -564,49 +693,14 @@
     reg_write(SIDE_A, REG_TX_CONT, {data[31:7], 7'(resized)});
     reg_write(SIDE_A, REG_CMD, 32'd1 << CMD_COMMIT);
     $display("cycle %0d: A commits %0d slots, TX_PATHS untouched", cycle, resized);
+    wait_cycles(SIDE_A, 8);
     wait_resize(SIDE_A, 60 * frame_cycles, resized, kept1, "slot resize after the shrink");
     void'(expect_request(first, MSG_TYPE_REQ, {8'(resized), kept1}, MSG_TYPE_SWITCH, "slot resize after the shrink"));
 
-    // second shrink: wait for the JC that names E on the pins
-    reg_read(SIDE_A, REG_TX_PATHS, paths_now);
-    reg_write(SIDE_A, REG_TX_PATHS, paths_now);
-    wait_states = u_apb_a.last_wait_states;
-    done_seen = shrink_done_at.size();
+    // second shrink, with a TX_PATHS write on the edge of its update
+    hurt_direction(SIDE_A);
     fail_paths(8'd1 << p2, "second member lost");
-    found = 1'b0;
-    for (int waited = 0; waited < 100 * frame_cycles && !found; waited++) begin
-      @(posedge clk_a);
-      for (int i = u_mon_ab.recent_jc.size() - 1; i >= 0 && i + 4 >= u_mon_ab.recent_jc.size(); i--) begin
-        logic [15:0] before_e = u_mon_ab.recent_seq[i] - 16'd1;
-        if (u_mon_ab.recent_jc[i].mask === kept2 && u_mon_ab.start_time.exists(int'(before_e))) begin
-          seq_e = u_mon_ab.recent_seq[i];
-          found = 1'b1;
-        end
-      end
-    end
-    if (!found) begin
-      fail("A: the JC of the second shrink's E never showed on the line");
-      return;
-    end
-    start_e = u_mon_ab.start_time[int'(16'(seq_e - 16'd1))] + FRAME_WORDS * period;
-    if (u_mon_ab.start_time.exists(int'(16'(seq_e - 16'd2))) &&
-        start_e - u_mon_ab.start_time[int'(16'(seq_e - 16'd2))] != 2 * FRAME_WORDS * period)
-      fail("A: frames are not FRAME_WORDS cycles apart on the pins, the update edge cannot be predicted");
-    while ($realtime + (2 + wait_states) * period < start_e + offset - period / 2) @(posedge clk_a);
-    reg_write(SIDE_A, REG_TX_PATHS, written);
-    landed = $realtime;
-    wait_cycles(SIDE_A, 4);
-    if (shrink_done_at.size() != done_seen + 1) begin
-      fail($sformatf("A: %0d completions reported to the register block, 1 expected",
-                     shrink_done_at.size() - done_seen));
-      return;
-    end
-    $display("cycle %0d: TX_PATHS written %h at %.1f cycles from the update edge", cycle, written,
-             (landed - shrink_done_at[done_seen]) / period);
-    if (landed - shrink_done_at[done_seen] > period / 2 || shrink_done_at[done_seen] - landed > period / 2)
-      fail($sformatf("the TX_PATHS write missed the update edge by %.1f cycles",
-                     (landed - shrink_done_at[done_seen]) / period));
-
+    land_on_update(kept2, offset, REG_TX_PATHS, written, "TX_PATHS write");
     reg_read(SIDE_A, REG_TX_PATHS, data);
     if (data[23:0] !== {8'h00, kept2, enabled})
       fail($sformatf("A: shadow TX_PATHS %h after a write at the update, enables %b as written and members %b expected",
@@ -627,10 +721,35 @@
     wait_side_frames(SIDE_A, 3);
     if (requests_sent() != 3) fail($sformatf("A: %0d requests, 3 expected", requests_sent()));
     expect_in_force(RESULT_DONE, 1'b1, kept2, 8'h00, target2 << 8, "after a commit of the enables");
-    expect_auto_counts(2, 0, 0, 0, 0, 0, "shadow update");
-    expect_shrink_rsz(1, 2, 0, 0, 0, "shadow update");
 
-    heal_paths((8'd1 << p1) | (8'd1 << p2));
+    // third shrink, with a commit on the edge of its update: the active set
+    // takes the slope from the shadow and the target from the update, which
+    // is the target in force, so the commit is no request
+    reg_write(SIDE_A, REG_TX_CONT, 32'(target2) | (32'd128 << 16));
+    hurt_direction(SIDE_A);
+    fail_paths(8'd1 << p3, "third member lost");
+    land_on_update(kept3, offset, REG_CMD, 32'd1 << CMD_COMMIT, "commit");
+    for (int i = 0; i < 2; i++) begin
+      reg_read(SIDE_A, i == 0 ? REG_TX_CONT : REG_TX_CONT + ACTIVE_OFFSET, data);
+      if (data[6:0] !== 7'(target3) || data[24:16] !== 9'd128)
+        fail($sformatf("A: %s TX_CONT %h after a commit at the update, %0d slots at slope 128 expected",
+                       i != 0 ? "active" : "shadow", data, target3));
+      reg_read(SIDE_A, i == 0 ? REG_TX_PATHS : REG_TX_PATHS + ACTIVE_OFFSET, data);
+      if (data[23:0] !== {8'h00, kept3, paths})
+        fail($sformatf("A: %s TX_PATHS %h after a commit at the update, members %b expected",
+                       i != 0 ? "active" : "shadow", data, kept3));
+    end
+    wait_removed(p3, "third member lost", index);
+    wait_outcome(SIDE_A, 100 * frame_cycles, "third automatic shrink", data);
+    wait_side_frames(SIDE_A, 4);
+    if (requests_sent() != 4)
+      fail($sformatf("A: %0d requests, 4 expected after a commit at the update", requests_sent()));
+    expect_in_force(RESULT_DONE, 1'b1, kept3, 8'h00, target3 << 8, "after the third shrink");
+    expect_auto_fields(AUTO_DONE, PREEMPT_NONE, 1'b0, 8'd1 << p3, 1'b0, target3, 1'b0, "third shrink");
+    expect_auto_counts(3, 0, 0, 0, 0, 0, "shadow update");
+    expect_shrink_rsz(1, 3, 0, 0, 0, "shadow update");
+
+    heal_paths((8'd1 << p1) | (8'd1 << p2) | (8'd1 << p3));
     final_phase("shadow update");
   endtask
 
@@ -763,7 +882,7 @@
     wait_side_frames(SIDE_A, 3 * shrink_holdoff);
     expect_untouched(members, field, slots, 1'b1, "every data member lost");
     reg_read(SIDE_A, REG_AUTO_REPORT, report);
-    if (report.rx.rdef !== members || report.rx.rv !== 1'b1)
+    if (report.rx_rdef !== members || report.rx_rv !== 1'b1)
       fail($sformatf("A: AUTO_REPORT %h, RDEF %b with RV expected", report, members));
     if (auto_model[SIDE_A].set_asides == 0) fail("the model set no report aside");
     expect_shrink_irq(32'd1 << IRQ_AUTO_ALL_FAILED, "every data member lost");
@@ -773,14 +892,14 @@
     wait_side_frames(SIDE_A, 3 * shrink_holdoff);
     expect_untouched(members, field, slots, 1'b1, "A to B dark");
     reg_read(SIDE_A, REG_AUTO_REPORT, report);
-    if (report.rx.rv !== 1'b0) fail($sformatf("A: AUTO_REPORT %h with B's receiver dark", report));
+    if (report.rx_rv !== 1'b0) fail($sformatf("A: AUTO_REPORT %h with B's receiver dark", report));
 
     darken(SIDE_A, 1'b0);
     heal_paths(members);
     wait_side_frames(SIDE_A, 2 * shrink_holdoff);
     expect_untouched(members, field, slots, 1'b0, "A to B back");
     reg_read(SIDE_A, REG_AUTO_REPORT, report);
-    if (report.rx.rdef !== 8'h00 || report.rx.rv !== 1'b1)
+    if (report.rx_rdef !== 8'h00 || report.rx_rv !== 1'b1)
       fail($sformatf("A: AUTO_REPORT %h, an empty report with RV expected", report));
     final_phase("every data member lost");
   endtask
@@ -799,7 +918,7 @@
     wait_side_frames(SIDE_A, 3 * shrink_holdoff);
     expect_untouched(members, field, slots, 1'b1, "last data member lost");
     reg_read(SIDE_A, REG_AUTO_REPORT, report);
-    if (report.rx.rdef !== 8'd1 << p || report.rx.rv !== 1'b1)
+    if (report.rx_rdef !== 8'd1 << p || report.rx_rv !== 1'b1)
       fail($sformatf("A: AUTO_REPORT %h, RDEF %b with RV expected", report, 8'd1 << p));
     read_counter(SIDE_B, path_reg(p, PATH_REBUILT), rebuilt);
     if (rebuilt == 0) fail($sformatf("B: no word of path %0d was rebuilt", p));
@@ -878,13 +997,11 @@
 
     // each end's own report names the dark path that it receives
     reg_read(SIDE_A, REG_AUTO_REPORT, report);
-    if (report.tx !== report_t'{rv: 1'b1, rt: report.tx.rt, rdef: 8'h01} || report.rx.rdef !== 8'd1 << p ||
-        report.rx.rv !== 1'b1)
+    if (report.tx_rv !== 1'b1 || report.tx_rdef !== 8'h01 || report.rx_rdef !== 8'd1 << p || report.rx_rv !== 1'b1)
       fail($sformatf("A: AUTO_REPORT %h, own RDEF 01 and received RDEF %b expected, both with RV", report,
                      8'd1 << p));
     reg_read(SIDE_B, REG_AUTO_REPORT, report);
-    if (report.tx !== report_t'{rv: 1'b1, rt: report.tx.rt, rdef: 8'd1 << p} || report.rx.rdef !== 8'h01 ||
-        report.rx.rv !== 1'b1)
+    if (report.tx_rv !== 1'b1 || report.tx_rdef !== 8'd1 << p || report.rx_rdef !== 8'h01 || report.rx_rv !== 1'b1)
       fail($sformatf("B: AUTO_REPORT %h, own RDEF %b and received RDEF 01 expected, both with RV", report,
                      8'd1 << p));
     heal_path(SIDE_B, 0);
@@ -924,7 +1041,7 @@
     wait_side_frames(SIDE_A, 8);
     expect_untouched(members, 8'h00, slots, 1'b0, "reports with a bad ID CRC");
     reg_read(SIDE_A, REG_AUTO_REPORT, report);
-    if (report.rx.rdef !== 8'h00) fail($sformatf("A: AUTO_REPORT %h after the bad reports", report));
+    if (report.rx_rdef !== 8'h00) fail($sformatf("A: AUTO_REPORT %h after the bad reports", report));
     for (int q = 0; q < NUM_PATHS; q++) begin
       read_counter(SIDE_A, path_reg(q, PATH_ALIGN_ERR), value);
       align_err += value;
@@ -1063,7 +1180,8 @@
 
   // AUTO_EN is cleared while the automatic request is open, by a commit
   // that keeps its target, and the request completes. A second member that
-  // fails meanwhile stays until AUTO_EN is set again.
+  // fails meanwhile stays until AUTO_EN is set again, and AUTO_EN cleared
+  // once more while that one is open, by a commit that is refused.
   task automatic test_shrink_disable_open();
     int unsigned p1 = pick_path('0);
     int unsigned p2 = pick_path(8'd1 << p1);
@@ -1089,19 +1207,29 @@
     expect_in_force(RESULT_DONE, 1'b1, kept1, 8'h00, target1 << 8, "after the automatic shrink");
     expect_auto_fields(AUTO_DONE, PREEMPT_NONE, 1'b0, 8'd1 << p1, 1'b0, target1, 1'b0, "after the automatic shrink");
 
+    hurt_direction(SIDE_A);
     fail_paths(8'd1 << p2, "second member lost with AUTO_EN cleared");
     wait_side_frames(SIDE_A, 3 * shrink_holdoff);
     if (requests_sent() != 1) fail($sformatf("A: %0d requests, 1 expected with AUTO_EN cleared", requests_sent()));
     read_auto_status(SIDE_A, status);
     if (status.due !== 1'b0) fail($sformatf("A: AUTO_STATUS %h with AUTO_EN cleared", status));
 
+    // set again, and cleared by a commit of the shadow as it stands: its
+    // target is refused, AUTO_EN is cleared all the same, and the open
+    // request completes
     auto_set(SIDE_A, 1'b1, shrink_holdoff, 256);
-    wait_removed(p2, "AUTO_EN set again", index);
+    wait_auto_flag(1'b1, 1'b1, 60 * frame_cycles, "second automatic request open", status);
+    auto_set(SIDE_A, 1'b0, shrink_holdoff, 256);
+    wait_cycles(SIDE_A, 8);
+    expect_rsz_status(SIDE_A, RESULT_REFUSED, 1'b1, kept1, "AUTO_EN cleared with the shadow as it stood");
+    reg_read(SIDE_A, REG_TX_AUTO + ACTIVE_OFFSET, data);
+    if (data[0] !== 1'b0) fail($sformatf("A: active TX_AUTO %h after a refused commit that cleared AUTO_EN", data));
+    wait_removed(p2, "AUTO_EN cleared at a refused commit", index);
     wait_outcome(SIDE_A, 100 * frame_cycles, "second automatic shrink", data);
     expect_in_force(RESULT_DONE, 1'b1, kept2, 8'h00, target2 << 8, "after the second shrink");
     expect_auto_fields(AUTO_DONE, PREEMPT_NONE, 1'b0, 8'd1 << p2, 1'b0, target2, 1'b0, "after the second shrink");
     expect_auto_counts(2, 0, 0, 0, 0, 0, "AUTO_EN cleared while open");
-    expect_shrink_rsz(0, 2, 0, 0, 0, "AUTO_EN cleared while open");
+    expect_shrink_rsz(0, 2, 1, 0, 0, "AUTO_EN cleared while open");
     heal_paths((8'd1 << p1) | (8'd1 << p2));
     final_phase("AUTO_EN cleared while open");
   endtask
@@ -1153,7 +1281,8 @@
         reg_read(SIDE_A, REG_AUTO_REPORT, report);
         if (status.open !== 1'b1 || status.due !== 1'b1)
           fail($sformatf("A: AUTO_STATUS %h, the open request ended at the receive reset", status));
-        if (report.tx !== '0) fail($sformatf("A: AUTO_REPORT %h, own report not cleared by the receive reset", report));
+        if ({report.tx_rt, report.tx_rv, report.tx_rdef} !== '0)
+          fail($sformatf("A: AUTO_REPORT %h, own report not cleared by the receive reset", report));
       end else if (tx) begin
         reg_write(SIDE_B, REG_CMD, 32'd1 << CMD_COMMIT);
       end
@@ -1232,6 +1361,7 @@
       "top_shrink_preempt_ramp_slow": test_shrink_preempt_ramp(64);
       "top_shrink_preempt_request": test_shrink_preempt_request();
       "top_shrink_two_close": test_shrink_two_close();
+      "top_shrink_preempt_auto": test_shrink_preempt_auto();
       "top_shrink_shadow": test_shrink_shadow();
       "top_shrink_commit_due": test_shrink_commit_due();
       "top_shrink_data_parity": test_shrink_data_parity();

@@ -24,6 +24,7 @@ module bl_deskew_ctl
     input  logic                            i_parity_on,
     input  logic                            i_realign_req,
     // path state
+    input  logic [NUM_PATHS-1:0]            i_wr_valid,
     input  logic [NUM_PATHS-1:0][POS_W-1:0] i_wr_pos,
     input  logic [NUM_PATHS-1:0][POS_W-1:0] i_word_pos,
     input  logic [NUM_PATHS-1:0][POS_W-1:0] i_run_start,
@@ -38,8 +39,11 @@ module bl_deskew_ctl
     input  logic [NUM_PATHS-1:0][POS_W-1:0] i_margin,
     input  logic                            i_fit_members,
     input  logic [NUM_PATHS-1:0]            i_fit_standby,
+    input  logic [    POS_W-1:0]            i_room_max,
     output logic [    POS_W-1:0]            o_base,
     output logic [    POS_W-1:0]            o_limit,
+    output logic [    POS_W-1:0]            o_room_lim,
+    output logic [    POS_W-1:0]            o_pace_pos,
     output logic [NUM_PATHS-1:0]            o_lock_set,
     output logic [NUM_PATHS-1:0]            o_active,
     // pointers and reads
@@ -68,6 +72,7 @@ module bl_deskew_ctl
   localparam int unsigned SPARE_WORDS = 8;
   localparam int unsigned HOLD_CYCLES = 7;
   localparam int unsigned SETTLE_CYCLES = 15;
+  localparam int unsigned QUIET_CYCLES = 8;
 
   typedef logic [POS_W-1:0] pos_t;
 
@@ -78,10 +83,15 @@ module bl_deskew_ctl
     end
   endfunction
 
+  function automatic logic at_least_two(input logic [NUM_PATHS-1:0] set);
+    return (set & (set - 1'b1)) != '0;
+  endfunction
+
   // Configuration in use
   pos_t                                  guard_r;
   pos_t                                  win_hi_r;
   pos_t                                  limit_r;
+  pos_t                                  room_lim_r;
   pos_t                                  latency_r;
   logic                                  fixed_r;
   logic   [   PATH_W-1:0]                ref_r;
@@ -125,6 +135,17 @@ module bl_deskew_ctl
   logic   [NUM_PATHS-1:0]                ahead_r;
   logic                                  due;
 
+  // Leading paths
+  logic   [NUM_PATHS-1:0][          3:0] idle_r;
+  logic   [NUM_PATHS-1:0]                quiet;
+  pos_t   [NUM_PATHS-1:0]                lead_guard_r;
+  logic   [NUM_PATHS-1:0][NUM_PATHS-1:0] beyond_r;
+  logic   [NUM_PATHS-1:0]                writing_r;
+  logic   [NUM_PATHS-1:0]                others_r;
+  logic   [NUM_PATHS-1:0]                leading;
+  logic   [NUM_PATHS-1:0]                stopped_r;
+  logic                                  ref_lost_r;
+
   // Window edges
   logic   [   PATH_W-1:0]                pace_r;
   pos_t                                  delay_now_r;
@@ -138,7 +159,12 @@ module bl_deskew_ctl
   logic   [NUM_PATHS-1:0]                oor_r;
   logic   [NUM_PATHS-1:0]                oor_cond;
   logic   [NUM_PATHS-1:0]                good;
+  logic                                  want_hold;
   logic                                  fast_hold;
+  pos_t                                  room_diff;
+  logic                                  room_r;
+  logic   [          1:0]                refused_r;
+  logic                                  starved;
   logic                                  slow_hold;
   logic                                  slew_down;
   logic                                  member_down_r;
@@ -189,6 +215,7 @@ module bl_deskew_ctl
       guard_r     <= pos_t'(GUARD_MIN);
       win_hi_r    <= pos_t'(DESKEW_WORDS - GUARD_MIN);
       limit_r     <= '0;
+      room_lim_r  <= '0;
       latency_r   <= '0;
       fixed_r     <= 1'b0;
       ref_r       <= '0;
@@ -197,6 +224,7 @@ module bl_deskew_ctl
       guard_r   <= (i_cfg.guard_words < 8'(GUARD_MIN)) ? pos_t'(GUARD_MIN) : pos_t'(i_cfg.guard_words);
       win_hi_r <= pos_t'(DESKEW_WORDS) - guard_r;
       limit_r <= win_hi_r - guard_r - pos_t'(2);
+      room_lim_r <= win_hi_r - pos_t'(2);
       latency_r <= pos_t'({i_cfg.lat_frames, WORD_W'(0)}) + pos_t'(i_cfg.lat_words);
       fixed_r <= i_cfg.deskew_fixed;
       ref_r <= ref_pick;
@@ -226,10 +254,11 @@ module bl_deskew_ctl
     assign settled[p] = (settle_r[p] == 4'(SETTLE_CYCLES));
   end
 
-  // Offsets in use; the reference of the fixed latency has offset zero
+  // Offsets in use. The reference of the fixed latency has offset zero until
+  // it leads the other paths, and a measured one from then on.
   always_comb begin
     for (int p = 0; p < NUM_PATHS; p++) begin
-      if (fixed_ref_r[p]) begin
+      if (fixed_ref_r[p] && !ref_lost_r) begin
         offset[p]     = '0;
         has_offset[p] = 1'b1;
       end else begin
@@ -282,6 +311,71 @@ module bl_deskew_ctl
 
   assign due = |ahead_r;
 
+  // Leading paths. A line whose delay falls while it keeps lock delivers
+  // faster until it has caught up, so its estimate runs ahead. A path more
+  // than the guard ahead of every other writing pacing path, two of them at
+  // least, stops pacing until it has been out of range or unlocked. Two paths
+  // alone cannot tell which one moved, and a path quiet for QUIET_CYCLES is
+  // no witness, so lines that go dark together never stop the one left.
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      if (!i_rst_n || i_wr_valid[p]) idle_r[p] <= '0;
+      else if (!quiet[p]) idle_r[p] <= idle_r[p] + 4'd1;
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PATHS; p++) begin : g_quiet
+    assign quiet[p] = (idle_r[p] == 4'(QUIET_CYCLES));
+  end
+
+  // Estimate plus the guard, taken beside lead_d_r
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lead_guard_r <= '0;
+      writing_r    <= '0;
+      others_r     <= '0;
+    end else begin
+      for (int p = 0; p < NUM_PATHS; p++) begin
+        lead_guard_r[p] <= lead_r[p] + guard_r + pos_t'(1);
+        writing_r[p]    <= lead_d_ok_r[p] & ~quiet[p];
+        others_r[p]     <= at_least_two(lead_d_ok_r & ~quiet & ~(NUM_PATHS'(1) << p));
+      end
+    end
+  end
+
+  // The one compare stage: every estimate against every other
+  for (genvar p = 0; p < NUM_PATHS; p++) begin : g_beyond
+    for (genvar q = 0; q < NUM_PATHS; q++) begin : g_pair
+      pos_t diff;
+
+      assign diff = lead_d_r[p] - lead_guard_r[q];
+
+      always_ff @(posedge i_clk) begin
+        if (!i_rst_n) beyond_r[p][q] <= 1'b0;
+        else beyond_r[p][q] <= (p != q) && !diff[POS_W-1];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      leading[p] = placed_r & pace_set[p] & writing_r[p] & others_r[p] &
+                   ((writing_r & ~beyond_r[p] & ~(NUM_PATHS'(1) << p)) == '0);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      if (!i_rst_n || realign || !locked[p] || oor_r[p]) stopped_r[p] <= 1'b0;
+      else if (leading[p]) stopped_r[p] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || realign) ref_lost_r <= 1'b0;
+    else if ((leading & fixed_ref_r) != '0) ref_lost_r <= 1'b1;
+  end
+
   // Window edges. R moves by pairs and lags the pacing path by the pacing
   // pipeline, so its margins shift with rate and word phase. We judge every
   // path against the word-exact position the latency asks for instead: the
@@ -315,13 +409,14 @@ module bl_deskew_ctl
       // counts once rows leave.
       oor_cond[p] = judged[p] & (i_early[p] | (i_late[p] & overdue_r[p]) |
                                  (i_late[p] & aligned_r &
-                                  (fixed_r | (i_members[p] ? ~i_fit_members : ~i_fit_standby[p]))));
+                                  (fixed_r | (i_members[p] ? ~i_fit_members | starved : ~i_fit_standby[p]))));
     end
   end
 
   assign good        = judged & ~oor_r;
   assign late_member = judged & i_members & i_late;
-  assign fast_hold   = ~fixed_r & i_fit_members & |(late_member & may_hold_r);
+  assign want_hold   = ~fixed_r & i_fit_members & |(late_member & may_hold_r);
+  assign fast_hold   = want_hold & room_r;
   assign slow_hold = ~fixed_r & |(judged & ~i_members & i_late & i_fit_standby);
   assign slew_down = ~fixed_r & ~member_down_r & (|good) & ((good & ~i_spare) == '0);
   assign slew_ok   = (slew_count_r >= 9'(i_cfg.slew_rows));
@@ -331,6 +426,31 @@ module bl_deskew_ctl
   assign step_up   = decide & due;
   assign step_down = decide & ~due & slew_down & slew_ok;
   assign held      = decide & due & fast_hold;
+
+  // Room for a member hold. A held slot adds two words to D and moves every
+  // other path up by as much, so we hold only while the earliest active member
+  // would still be inside after it, at x + D + 2 <= DESKEW_WORDS - guard, where
+  // x is its lead on the pacing estimate. D is taken from the registers of the
+  // cycle after the last decision, so it is exact, and only x is some seven
+  // cycles old.
+  assign room_diff = i_room_max - (target_r - ptr_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) room_r <= 1'b0;
+    else room_r <= ~room_diff[POS_W-1];
+  end
+
+  // The late flag sees a hold five cycles after it, so a member is only put out
+  // of range once the hold has been refused in three slots running.
+  assign starved = (refused_r == 2'd3);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !placed_r) refused_r <= '0;
+    else if (decide) begin
+      if (!want_hold || room_r) refused_r <= '0;
+      else if (!starved) refused_r <= refused_r + 2'd1;
+    end
+  end
 
   // With parity in force a late member holds R by at most guard_words words
   // each time it falls late, a held slot counting two. The allowance is
@@ -443,8 +563,8 @@ module bl_deskew_ctl
     else if (decide) oor_r <= oor_cond;
   end
 
-  // Offsets: measured against the pacing path, dropped on unlock or alarm
-  assign want_offset = judged & ~has_offset & ~oor_r & i_id_ok & ~i_late & ~i_early;
+  // Offsets: measured against the pacing path, dropped on unlock, alarm or lead
+  assign want_offset = judged & ~has_offset & ~oor_r & ~stopped_r & i_id_ok & ~i_late & ~i_early;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -474,7 +594,7 @@ module bl_deskew_ctl
       has_offset_r[anchor] <= 1'b1;
     end else begin
       for (int p = 0; p < NUM_PATHS; p++) begin
-        if (!locked[p] || oor_r[p]) has_offset_r[p] <= 1'b0;
+        if (!locked[p] || oor_r[p] || leading[p]) has_offset_r[p] <= 1'b0;
       end
       if (meas_valid_r && want_offset[meas_path_r]) has_offset_r[meas_path_r] <= 1'b1;
     end
@@ -609,6 +729,8 @@ module bl_deskew_ctl
   assign o_win_hi    = edge_hi_r;
   assign o_base      = base;
   assign o_limit     = limit_r;
+  assign o_room_lim  = room_lim_r;
+  assign o_pace_pos  = lead_r[pace_r];
   assign o_lock_set  = locked;
   assign o_active    = good & i_members;
 
@@ -676,6 +798,36 @@ module bl_deskew_ctl
   endproperty
   a_target_neighbours :
   assert property (p_target_neighbours);
+
+  // A pacing path more than the guard ahead of every other writing pacing
+  // path, two of them at least, paces no more two cycles later. The lead is
+  // worked out here from the estimates, apart from the compare stage.
+  logic [NUM_PATHS-1:0] lead_seen;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      int witnesses;
+      bit ahead_of_all;
+      witnesses = 0;
+      ahead_of_all = 1'b1;
+      for (int q = 0; q < NUM_PATHS; q++) begin
+        if (q != p && lead_d_ok_r[q] && !quiet[q]) begin
+          witnesses++;
+          if (int'($signed(lead_d_r[p] - lead_d_r[q])) <= int'(guard_r)) ahead_of_all = 1'b0;
+        end
+      end
+      lead_seen[p] = placed_r && lead_d_ok_r[p] && !quiet[p] && witnesses >= 2 && ahead_of_all;
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PATHS; p++) begin : g_leader_stops
+    property p_leader_stops;
+      @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[1])
+        $past(lead_seen[p], 2) && !$past(realign, 2) && !$past(realign) |-> !pace_set[p];
+    endproperty
+    a_leader_stops :
+    assert property (p_leader_stops);
+  end
 
 `endif
 

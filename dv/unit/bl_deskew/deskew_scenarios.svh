@@ -324,6 +324,65 @@ task automatic run_late_member();
   $display("late member: latency %0d -> %0d cycles for %0d words", lat_before, latency, extra);
 endtask
 
+// Minimum latency: the latest member 100 words inside the limit falls late by
+// PUSH words, by a pause without loss or by a relock. R may hold for it only
+// while the earliest member stays inside, so the earliest keeps every word,
+// and the late member ends up alarmed exactly when it is past the limit. A
+// dark member is alarmed once the hold runs out of room, so the relock is
+// only judged after it.
+task automatic run_hold_room(input bit relock);
+  int late;
+  int push;
+  int lat_before;
+  bit past;
+  late = NUM_PATHS - 1;
+  push = 101;
+  void'($value$plusargs("PUSH=%d", push));
+  past = (push > 100);
+  members = all_paths();
+  // a watchdog longer than the pause and than the hold the window allows
+  cfg.los_cycles = 10'd400;
+  for (int p = 0; p < NUM_PATHS; p++) delay[p] = 20 + (skew_limit() - 100) * p / (NUM_PATHS - 1);
+  start(all_paths());
+  wait_aligned(40);
+  frames(2);
+  clear_counts();
+  expect_true(all_valid(all_paths()), "a path was invalid before the push");
+  lat_before = latency;
+  if (relock) begin
+    line_down(late);
+    line_restore(late, delay[late] + push);
+  end else begin
+    delay[late] += push;
+  end
+  cycles(delay[late]);
+  frames(8);
+  for (int p = 0; p < NUM_PATHS; p++) begin
+    if (p != late) begin
+      expect_true(invalid_rows[p] == 0, $sformatf("member %0d lost %0d words", p, invalid_rows[p]));
+      expect_true(oor_events[p] == 0, $sformatf("member %0d was alarmed", p));
+      expect_true(in_window[p], $sformatf("member %0d is outside the window", p));
+    end
+  end
+  if (past) begin
+    expect_true(oor_events[late] != 0, "the member past the limit was not alarmed");
+    expect_true(!in_window[late], "the member past the limit shows inside");
+  end else if (!relock) begin
+    expect_true(oor_events[late] == 0, "the member inside the limit was alarmed");
+  end
+  clear_counts();
+  frames(2);
+  if (past) begin
+    expect_true(valid_words[late] == 0, "the member past the limit is still valid");
+    expect_true(all_valid(all_paths() & ~(1 << late)), "another member lost words after the push");
+  end else begin
+    expect_true(all_valid(all_paths()), "a member inside the limit lost words after the push");
+    expect_true(oor_events[late] == 0, "the member inside the limit is still alarmed");
+  end
+  $display("hold room: push %0d, latency %0d -> %0d cycles, alarms of the late member %0d", push,
+           lat_before, latency, oor_events[late]);
+endtask
+
 // Fixed latency: the offset of a path that locks while R runs is stored
 task automatic run_offset_on_lock();
   int newcomer;
@@ -849,6 +908,164 @@ task automatic run_relock_hold(input int extra_cycles, input bit expect_oor);
   expect_true(now - relock_cycle < 8 * FRAME_WORDS * rate_den / rate_num, "relock took too long");
 endtask
 
+// Fixed latency on three paths of four, 1,800 words. One path's line delay
+// falls at once so that it ends 2,500 words earlier, and the line delivers
+// faster while it catches up. Before the change that path paced R ahead of
+// the other two until R read words they had not written. Now it stops pacing
+// when it leads them by the guard, and it goes out of range when it leaves
+// the window at the top. The other two stay valid and the latency returns.
+task automatic run_pace_jump(input int jumper);
+  int lat_before;
+  int lead_cycles;
+  logic [NUM_PATHS-1:0] used;
+  rate_num = 3;
+  rate_den = 4;
+  used = 4'b0111;
+  members = used;
+  cfg.deskew_fixed = 1'b1;
+  cfg.ref_member = 3'd0;
+  cfg.lat_frames = 8'(1800 / FRAME_WORDS);
+  cfg.lat_words = 12'(1800 % FRAME_WORDS);
+  for (int p = 0; p < NUM_PATHS; p++) delay[p] = 3500;
+  start(used);
+  wait_aligned(40);
+  frames(2);
+  lat_before = latency;
+  clear_counts();
+  latency_min = 1 << 30;
+  latency_max = 0;
+  track_latency = 1'b1;
+  lead_cycles = 2500 * rate_den / rate_num;
+  delay[jumper] = delay[jumper] - lead_cycles;
+  $display("cycle %0d: path %0d of three %0d cycles quicker", now, jumper, lead_cycles);
+  // The line makes up a quarter of a word a cycle
+  cycles(lead_cycles * rate_den + 4 * FRAME_WORDS);
+  track_latency = 1'b0;
+  $display("jump of path %0d: latency %0d cycles, %0d to %0d while it caught up, %0d after",
+           jumper, lat_before, latency_min, latency_max, latency);
+  for (int p = 0; p < 3; p++) begin
+    if (p == jumper) continue;
+    expect_true(invalid_rows[p] == 0, $sformatf("path %0d lost %0d words", p, invalid_rows[p]));
+    expect_true(oor_events[p] == 0 && in_window[p], $sformatf("path %0d was put out of range", p));
+  end
+  expect_true(oor_events[jumper] != 0 && !in_window[jumper],
+              "the path that ran ahead did not go out of range");
+  // While it caught up R ran at most the guard and the pacing pipeline ahead
+  expect_true(latency_min >= lat_before - (guard_used() + 6) * rate_den / rate_num, $sformatf(
+              "R ran ahead: latency down to %0d cycles from %0d", latency_min, lat_before));
+  expect_true(latency >= lat_before - 1 && latency <= lat_before + 1, $sformatf(
+              "latency %0d cycles after the jump, %0d before", latency, lat_before));
+  expect_true(realigns == 0, "realigned");
+  clear_counts();
+  frames(2);
+  expect_true(valid_words[jumper] == 0, "the path out of range is still valid");
+  for (int p = 0; p < 3; p++)
+    if (p != jumper) expect_true(invalid_rows[p] == 0, $sformatf("path %0d lost words later", p));
+endtask
+
+// Fixed latency on two paths of four. With only two offsets the more
+// advanced estimate paces, so a dark line that stays locked until its loss
+// of signal never stalls R. The reference goes dark and comes back; the
+// latency holds to the cycle and the other path loses nothing. Then the other
+// path's delay falls by 200 words, and R follows it, both staying valid.
+task automatic run_pace_two();
+  int lat_before;
+  int lead_cycles;
+  logic [NUM_PATHS-1:0] used;
+  rate_num = 3;
+  rate_den = 4;
+  used = 4'b0011;
+  members = used;
+  cfg.deskew_fixed = 1'b1;
+  cfg.ref_member = 3'd0;
+  cfg.lat_frames = 8'(1800 / FRAME_WORDS);
+  cfg.lat_words = 12'(1800 % FRAME_WORDS);
+  for (int p = 0; p < NUM_PATHS; p++) delay[p] = 400;
+  start(used);
+  wait_aligned(40);
+  frames(2);
+  lat_before = latency;
+  clear_counts();
+  latency_min = 1 << 30;
+  latency_max = 0;
+  track_latency = 1'b1;
+  // The reference goes dark: path 1 leads it by far more than the guard
+  // until its watchdog fires
+  line_down(0);
+  while (locked[0]) @(posedge clk);
+  frames(1);
+  line_restore(0, delay[0]);
+  wait (locked[0]);
+  frames(2);
+  track_latency = 1'b0;
+  $display("two paths, reference dark: latency %0d, %0d to %0d cycles", lat_before, latency_min,
+           latency_max);
+  expect_true(latency_min >= lat_before - 1 && latency_max <= lat_before + 1, $sformatf(
+              "latency %0d to %0d cycles with the reference dark, %0d before", latency_min,
+              latency_max, lat_before));
+  expect_true(invalid_rows[1] == 0, "path 1 lost words while the reference was dark");
+  expect_true(realigns == 0, "realigned");
+  clear_counts();
+  frames(2);
+  expect_true(all_valid(used), "a path is not valid after the reference came back");
+  // Path 1 runs 200 words ahead: with two paths R follows it
+  lead_cycles = 200 * rate_den / rate_num;
+  delay[1] = delay[1] - lead_cycles;
+  cycles(lead_cycles * rate_den + 2 * FRAME_WORDS);
+  clear_counts();
+  frames(2);
+  $display("two paths, path 1 200 words ahead: latency %0d cycles, %0d before", latency,
+           lat_before);
+  expect_true(latency <= lat_before - lead_cycles + 2 && latency >= lat_before - lead_cycles - 2,
+              $sformatf("latency %0d cycles, R did not follow the more advanced path", latency));
+  expect_true(all_valid(used), "a path lost words");
+  for (int p = 0; p < 2; p++) expect_true(oor_events[p] == 0, $sformatf("path %0d alarmed", p));
+  expect_true(realigns == 0, "realigned");
+endtask
+
+// Fixed latency on three paths of four. Two of them go dark at once and stay
+// locked until their loss of signal, so the third leads both by far more
+// than the guard. They write nothing, so the third is not held back, paces
+// alone before and after their watchdog, and the latency holds.
+task automatic run_pace_alone();
+  int lat_before;
+  logic [NUM_PATHS-1:0] used;
+  used = 4'b0111;
+  members = used;
+  cfg.deskew_fixed = 1'b1;
+  cfg.ref_member = 3'd0;
+  cfg.lat_frames = 8'(1800 / FRAME_WORDS);
+  cfg.lat_words = 12'(1800 % FRAME_WORDS);
+  for (int p = 0; p < NUM_PATHS; p++) delay[p] = 400 + 7 * p;
+  start(used);
+  wait_aligned(40);
+  frames(2);
+  lat_before = latency;
+  clear_counts();
+  latency_min = 1 << 30;
+  latency_max = 0;
+  track_latency = 1'b1;
+  line_down(0);
+  line_down(1);
+  while (locked[0] || locked[1]) @(posedge clk);
+  frames(2);
+  expect_true(rows > FRAME_WORDS, "R stopped with one path left");
+  line_restore(0, delay[0]);
+  line_restore(1, delay[1]);
+  wait (locked[0] && locked[1]);
+  frames(2);
+  track_latency = 1'b0;
+  $display("one path alone: latency %0d, %0d to %0d cycles", lat_before, latency_min, latency_max);
+  expect_true(latency_min >= lat_before - 1 && latency_max <= lat_before + 1, $sformatf(
+              "latency %0d to %0d cycles with one path left, %0d before", latency_min, latency_max,
+              lat_before));
+  expect_true(invalid_rows[2] == 0, "the path left alone lost words");
+  expect_true(realigns == 0, "realigned");
+  clear_counts();
+  frames(2);
+  expect_true(all_valid(used), "a path is not valid after the others came back");
+endtask
+
 task automatic run_scenario(input string name);
   case (name)
     "deskew_random": run_random();
@@ -874,6 +1091,13 @@ task automatic run_scenario(input string name);
     "deskew_member_down_no_slew_noparity": run_member_down(1'b0);
     "deskew_parity_relock_hold": run_relock_hold(28, 1'b0);
     "deskew_parity_relock_oor": run_relock_hold(100, 1'b1);
+    "deskew_pace_jump": run_pace_jump(1);
+    "deskew_pace_jump_ref": run_pace_jump(0);
+    "deskew_pace_two": run_pace_two();
+    "deskew_pace_alone": run_pace_alone();
+    "deskew_hold_room_pause", "deskew_hold_room_past", "deskew_hold_room_past_8paths":
+    run_hold_room(1'b0);
+    "deskew_hold_room_relock", "deskew_hold_room_relock_past": run_hold_room(1'b1);
     default: fail("unknown test");
   endcase
 endtask

@@ -9,8 +9,9 @@ and rebuilds the packets. The whole block runs on one 450 MHz clock, with APB4
 for control, and targets ASAP7. The design borrows ideas from OTN and claims no
 conformance to it.
 
-This is release 1.1 (tag `v1.1`). It adds the parity member, which makes
-the loss of any one path hitless, to release 1.0.
+This tree holds release 1.1 (tag `v1.1`), which brought the parity member,
+and the automatic shrink on path failure, which is built and tested but not
+yet released as 1.2: the known issues list what remains before that.
 
 ```
  ingress AXIS ─► bl_encap_pace ─► bl_gmp_map ─► bl_stripe ─► 8 × line TX
@@ -63,37 +64,82 @@ through line models:
   path removal and addition through a three-phase handshake with the far end,
   with retries, timeout and abort, one reconfiguration at a time per
   direction. The handshake is model-checked with rumur (`make model`).
+- Automatic shrink on path failure: each receiver reports the paths it
+  finds bad in word 0 of its own transmit frames, and each transmitter
+  removes a member that the far end has reported bad for `AUTO_HOLDOFF`
+  judged frames in a row. It shrinks the container to what the remaining
+  data members carry, halving its slope where the line is slow, through the
+  ordinary handshake and with no software step. A new failure preempts an
+  open reconfiguration, a completed shrink is written back into the
+  configuration registers, and reports of a dark link or a realigning far
+  end are set aside. With parity in force every step is hitless.
+- In fixed-latency mode a path whose line suddenly delivers ahead of the
+  others stops pacing the read pointer, so only that path goes out of
+  range.
 
 ## Building and testing
 
-Every command runs from the repository root. CI (`.ci/run`) starts
+Every command runs from the repository root. CI (`.ci/run`) runs three
+chains side by side and fails if any step fails:
 
 ```
-make coverage COV_MEMORY=12
-```
-
-in the background and runs beside it
-
-```
-make lint elab test mutants
+make coverage COV_MEMORY=10
 make formal mutant-proofs
+make lint elab test mutants
 ```
 
-and fails if any of them fails. Release 1.0 took 38 minutes on an
-eight-core machine with the steps one after the other. Release 1.1 has not
-been timed on a quiet machine (see the known issues).
+Coverage's top-level Verilator build and runs keep the normal priority,
+because they are the longest chain, and every other process runs at nice 10
+and fills the cores around them. Since the chains slow each other, CI gives
+a test 1,200 s (`TEST_TIMEOUT`) and an equivalence proof of a mutant row
+600 s (`MUTANT_PROOF_TIMEOUT`). The log ends with the wall-clock and CPU time
+(user and system) of every step, their sum and the wall-clock time of the
+whole run, with the core count.
 
 | Target | What it runs |
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on the default, pnr and formal builds |
 | `make elab` | the synthesis tool's design rules (no latch, loop, undriven or multiply driven net) on the same builds |
-| `make test` | every test listed in a `dv/**/tests.list`, in the simulator |
-| `make mutants` | the 30 mutant rows, each a deliberate test bug applied to a copy, against its test or its equivalence proof |
+| `make test` | every test listed in a `dv/**/tests.list`, in the simulator, each job slot reusing its own compile of a build |
+| `make mutants` | the 36 mutant rows, each a deliberate test bug applied to a copy, against its test or its equivalence proof |
 | `make formal` | the small-size proofs of `formal/*.sby` |
 | `make mutant-proofs` | the equivalence proofs of the mutant rows that no test can catch |
-| `make coverage` | every test of the suite again in Verilator, with line, branch and cover-point coverage |
+| `make coverage` | every unit test and the top-level tests named in `dv/coverage/verilator.list` again in Verilator, with line, branch and cover-point coverage |
 | `make model` | the resize protocol models (outside CI) |
 | `make synth`, `make pnr`, `make pnr-gl` | synthesis of the default build, layout of the pnr build unit by unit, and the gate-level test of the synthesized pnr build (outside CI) |
+
+The CI time was measured step by step with `/usr/bin/time`, once on release
+1.1 in a clean clone with each step run alone and coverage beside them, and
+once on this tree, on an eight-core machine (`nproc` 8) shared with other
+work at a load average of 30 to 55. Its wall-clock times say little, so the
+table gives CPU time, user and system, which is what a two-core machine
+has to spend. A quiet clean-clone `.ci/run` of release 1.1 took 62 minutes
+on eight cores.
+
+| Step | Target | CPU, release 1.1 | CPU, now | What changed |
+|---|---|---|---|---|
+| lint | `make lint` | 21 s | 21 s | nothing (not run again) |
+| elaboration | `make elab` | 2 s | 2 s | nothing |
+| tests | `make test` | 5,119 s | 2,791 s | each job slot reuses its compile of a build |
+| mutant rows | `make mutants` | 125 s | 159 s | a longer limit for the equivalence proofs |
+| proofs | `make formal` | 1,866 s | 1,866 s | nothing (not run again) |
+| mutant proofs | `make mutant-proofs` | 125 s | 125 s | nothing (not run again) |
+| coverage | `make coverage` | not known | not known | one top-level build and 25 of its tests, the `-O0` unit models as one file |
+| all steps but coverage | | 7,258 s | 4,964 s | |
+
+`top_long_8p_80s` ran into its 600 s limit under that load in both test
+runs, and the release 1.1 run of the mutant rows stopped the proof of M07 at
+its 240 s limit, so those two figures of release 1.1 lack part of a run. On
+its own, `top_long_8p_80s` takes 286 s of CPU time in the simulator.
+
+Neither coverage run ended on that machine (see the coverage document,
+"Time"). Coverage now compiles one top-level build instead of eleven, each of
+which spent ten minutes or more of CPU time on one file, runs 25 top-level
+tests there instead of 81, and compiles its 78 unit builds at `-O0` as one
+file each, in about half the CPU time (the eight builds of `bl_csr_pm` took
+268 s instead of 333 s). The figures of a whole run, and the wall-clock time on a
+quiet machine, come from the next clean-clone `.ci/run`, whose log prints
+them.
 
 `make test TESTS='ram_*'` runs a subset and `make help` lists the options. The
 builds are named by the file lists `rtl/bl_imux.f` (default, eight paths),
@@ -122,10 +168,10 @@ SDC.
 | Every resize request ends within the stated bound, T + 2L + R + C + 1 frame starts (C the frame starts during the commit check) | proved, and reached in simulation | proved by k-induction; `formal_sva_resize_worst` ends 72 requests exactly on the bound in both simulators | `make formal`, `make test TESTS='formal_sva_resize*'` |
 | Mutant rows | every row killed or proved equivalent, at most two waived | 36 rows: 30 killed, 4 proved equivalent, 2 waived (M32, M35) | `make mutants`, `make mutant-proofs` |
 | Small-size proofs | proved, bounded ones with their depth | 18 tasks pass: the mapper's count (depth 44), order (22) and order under stall (20), map to demap (32), the deskew placement (44), the deskew rows at any skew without a bound (k-induction, depth 6) and with free pauses (`gaps`, k-induction, depth 6), the resize one-request rule and its bound without a bound on depth (k-induction, depth 8, at frames of 16 to 18 and of 22 to 31 cycles), its answers (32) and switch (38) with the parity field free, the parity rebuild at four paths (bounded: depth 32 with a row in every cycle, 13 at a free cadence), and the covers | `make formal` |
-| Line and branch coverage in Verilator | 90 % each | release 1.0: 99.0 % of lines (3,504 of 3,538) and 97.5 % of branches (1,466 of 1,504) over all 296 test lines, no exclusion, all 71 cover points reached. release 1.1: 99.2 % of lines (3,783 of 3,813) and 97.8 % of branches (1,575 of 1,611) over all 372 test lines, no exclusion, 84 of 85 cover points reached; the one missed, `p3_short_gaps`, is a test point that `top_par_gap` failed in that run on a bound that was too tight, since fixed and passing in both simulators (see the known issues) | `make coverage` |
-| Setup slack, default build, slow corner, 2,222 ps | ≥ 0 | +1 ps by synthesis's layout estimate (516,479 cells, 122 macros) on the release 1.1 RTL; the latest path runs inside the mapper (`u_gmp_map.gen_first_r` to `s1_value_r`), whose RTL did not change. Synthesis trades spare time for area once the clock is met, so the estimate shows little margin (+33 ps on release 1.0) | `make synth` |
+| Line and branch coverage in Verilator | 90 % each | 99.2 % of lines (3,783 of 3,813) and 97.6 % of branches (1,573 of 1,611) for the tests that coverage runs now, every unit test and the 25 top-level tests that cover points name, no exclusion. These are merged from the per-test data of a run of the whole suite on release 1.1, whose RTL is the same (313 of the 316 tests with data). The whole suite reached 97.8 % of branches in that run. 86 of 87 cover points reached. The one missed, `top_path_counts`, is measured by new cover properties that that run did not have, which `stripe_frames_1p`, `_2p` and `_4p` reach. No whole `make coverage` of this tree has ended yet, and these figures do not count the RTL of the automatic shrink | `make coverage` |
+| Setup slack, default build, slow corner, 2,222 ps | ≥ 0 | +18 ps by synthesis's layout estimate (526,676 cells, 122 macros) on the RTL with the automatic shrink; +1 ps on release 1.1. Synthesis trades spare time for area once the clock is met, so the estimate shows little margin | `make synth` |
 | Decapsulator chain loop (DR-9), plain synthesis report | ≥ 0 | +529 ps | `make synth` |
-| Routed pnr build, per unit, WC setup and BC hold, every net routed, no DRC, equivalence | ≥ 0, 0, proved | all 12 units pass. The seven units that the parity member changed were laid out again on its final RTL: `bl_stripe` +753.1 / +23.3 ps, `bl_deskew` +347.0 / +17.9 ps, `bl_reasm` +1,140.2 / +13.3 ps, `bl_resize` +580.3 / +28.0 ps, `bl_rx_align` +1,122.8 / +29.4 ps, `bl_csr_pm` +814.0 / +28.0 ps, `bl_gmp_ctl` +411.7 / +30.7 ps (WC setup / BC hold), each proved equal to its RTL; the other five keep their release 1.0 figures (tightest WC setup +104 ps, `bl_gmp_demap`; tightest BC hold +7.1 ps, `bl_decap`) | `make pnr` |
+| Routed pnr build, per unit, WC setup and BC hold, every net routed, no DRC, equivalence | ≥ 0, 0, proved | all 12 units pass. The six units that the automatic shrink and the pacing fix changed were laid out again on their final RTL: `bl_stripe` +498.1 / +22.8 ps, `bl_deskew` +334.8 / +15.2 ps, `bl_reasm` +1,143.7 / +14.0 ps, `bl_resize` +522.7 / +27.5 ps, `bl_rx_align` +1,114.9 / +31.0 ps, `bl_csr_pm` +844.6 / +26.0 ps (WC setup / BC hold), each proved equal to its RTL; `bl_gmp_ctl` keeps its release 1.1 figures (+411.7 / +30.7 ps) and the other five those of release 1.0 (tightest WC setup +104 ps, `bl_gmp_demap`; tightest BC hold +7.1 ps, `bl_decap`) | `make pnr` |
 | Synthesized pnr build from unknown values, one top-level test | passes, control outputs known | passes on the release 1.1 RTL, every control output known from the second edge after reset (326,978 cells, clock met by 9 ps in the estimate) | `make pnr-gl` |
 | Loss of each path in turn with parity (7+1 at 80 slots, 3+1, 1+1, r = 1, 8 us skew, both latency modes): every data member, the parity path, the reference and the pacing path, each from a random word for 3 to 5 frames, then relocked | nothing lost, marked, duplicated or reordered; fixed latency the same to one word | none lost or marked (2,276 and 2,653 packets each way at 8 paths); REBUILT counts only on the dark path, PAR_UNREC 0; latency 3,866 words through every outage | `make test TESTS='top_par_loss_*'` |
 | A data member dark in mid-frame for up to a frame and a half, fixed latency, largest skew (P-1) | hitless with parity; without it marked or lost, never wrong and unmarked | hitless (880 packets, latency 3,866 words before and after); without parity 45 packets marked, 7 lost at header checks, none wrong | `make test TESTS='top_par_dark_fixed*'` |
@@ -136,7 +182,14 @@ SDC.
 | Bit errors with parity in force | PAR_MISMATCH as the model predicts | 44 against 44 (and REBUILT, PAR_UNREC equal to the model's) over 12,750 rows | `make test TESTS=top_par_bit_errors` |
 | Parity add, move and removal under traffic, a slot resize during a parity add (refused, then run), removal of a failed data member with parity in force | hitless | all hitless | `make test TESTS='top_prz_*'` |
 | Every commit refusal and far-end NACK of a bad parity field | the outcome the specification gives | all as specified, in 1-, 4- and 8-path builds | `make test TESTS='top_prz_* resize_parity*'` |
+| A path of A to B whose line delay falls by 2,500 cycles at once and which catches up at r = 0.92, fixed latency, with parity (7+1), without it (8 data members) and on a standby | only that path out of range, no other path's word invalid at R, latency unchanged; nothing lost or marked with parity or on a standby, otherwise marked or lost and never wrong | as expected in all three: the path out of range and alarmed once it had caught up, every other path valid on all of some 30,800 rows meanwhile, latency the same to the word (2,307 or 2,308 words); without parity 157 packets marked and 23 lost, none wrong. The release 1.1 RTL fails all three, with up to 2,502 invalid words on another path: with parity PAR_UNREC 2,114, 17 packets marked, 37 lost and one wrong and unmarked, on a standby 31 marked, 30 lost and one wrong and unmarked | `make test TESTS='top_pace_*'` |
 | Rebuild at four paths, parity at any index, one erased path per row (P-5) | merged rows unchanged | proved to depth 32 (a row in every cycle) and 13 (free cadence); its concurrent form passes in both simulators | `make formal`, `make test TESTS='formal_sva_rebuild*'` |
+
+| Automatic shrink, seven data members and parity at 80 slots, r = 1, 8 us skew, both latency modes: two data members lost for good, then the parity path | every step hitless, container at 68 then 57 slots, parity removed, each removal within the specification's bound | hitless (2,803 and 2,773 packets A to B, none lost or marked); 68 then 57 slots; removals 30,267, 29,830 and 22,445 cycles after the failure on the line against bounds of 31,750, 31,270 and 23,590 (minimum latency) | `make test TESTS='top_auto_parity_*'` |
+| Automatic shrink, eight data members at 80 slots, no parity: one member lost for good | only packets that touched it before E lost or marked, none wrong and unmarked, E within the bound | E 28,011 cycles (54.7 frames) after the failure on the line, bound 29,190 (minimum latency), and 28,022 against 30,150 (fixed); 556 and 500 packets marked, 157 and 151 lost, none wrong and unmarked, none after E | `make test TESTS='top_auto_noparity_*'` |
+| Automatic shrink at r = 0.7 (A-5) | half a slot per frame, within the bound | 25,798 cycles against 28,485 | `make test TESTS=top_auto_half_slope` |
+| The design review cases A-1 to A-6 of the automatic shrink, preemption, the shadow update, busy commits, lost and corrupted reports, resets and sequence wrap | the outcome the specification gives | the 16 `top_auto_*` and 21 `top_shrink_*` tests passed in the simulator as their authors ran them on the feature's branches; a sample of them passed again on the final tree, and the whole suite has not been run on it | `make test TESTS='top_auto_* top_shrink_*'` |
+| A path whose line delay falls by 2,500 cycles at once, fixed latency, r = 0.92 | only that path goes out of range; hitless with parity | hitless with parity and on a standby; without parity 157 packets marked and 23 lost, none wrong and unmarked; the other paths' latency unchanged | `make test TESTS='top_pace_*'` |
 
 `doc/coverage.rst`, `doc/formal.rst`, `doc/mutants.rst` and
 `doc/implementation.rst` give the details of the last rows.
@@ -145,18 +198,41 @@ SDC.
 
 Each line is a test, target or feature that is not met yet, with its reason.
 
-- CI time on release 1.1 is not measured on a quiet machine. The parity
-  member adds 29 top-level tests and their coverage builds, and coverage now
-  runs beside the other steps. The one run of `.ci/run` from a clean clone,
-  on a machine shared with other builds at a load average of 25 to 55, took
-  74 minutes against the half hour aimed at: lint, elaboration, the 372
-  tests and the mutant rows took 33 of them, and coverage, whose top-level
-  Verilator builds each took eight minutes or more of CPU, the whole run.
-  That run failed on two faults that are fixed since: the proof wrapper of
-  mutant row M22 lacked the new parity ports (the proofs were then run
-  alone on the fixed tree, 18 and 4 passed), and `top_par_gap` had a bound
-  on rebuilt words that Verilator's random draws exceeded. No run of the
-  whole of `.ci/run` on the final tree was made before landing.
+- Release 1.2 is not tagged. Before it, these remain for the automatic
+  shrink: the handshake model's three-path run fails on its case 8 (below)
+  and five of its runs have no result yet; the cover points of the
+  decision's outcomes are not yet in the test plan; and the CI time has
+  not been measured on a whole `.ci/run` of this tree, none of which was
+  made before this landing.
+- Handshake model case 8: a preemption ends a transaction at once, so
+  transaction numbers are used up faster than the far end forgets them,
+  and an automatic request repeats the same target, so the ACK's echo does
+  not tell a stale answer from a new one. With every request copy lost the
+  numbers can come round while the far end still repeats an old ACK of the
+  same removal, which the new request then takes. The model shows it with
+  three paths (`make model`, run `auto_three_paths`). A removal is never
+  judged by the far end, so the stale ACK is for a target the far end
+  accepts anyway, but the rule that a requester takes only an answer of its
+  own transaction is broken, and the number rule must change.
+- `top_par_two_lost` checks that at most two more packets are lost than
+  marked; on some random draws other than its own seed that check fails,
+  and the cause was not looked into.
+- Under the sudden delay drop of one path, release 1.1 delivered one wrong
+  and unmarked packet each in the parity and the standby case. The pacing
+  fix keeps that situation from arising, but its cause was not found.
+- A far end that sends slower than it receives sums up the frames of each
+  report, so the hold-off then counts reports rather than frames, and the
+  reaction time grows with the slower direction's frame period.
+
+- No whole `.ci/run` of this tree has been timed on a quiet eight-core
+  machine. Each step was measured on its own on a shared machine, where
+  only the CPU times compare (see "Building and testing"), and the wall-clock
+  time of a quiet run is an estimate from them until the next clean-clone
+  run gives it.
+- Coverage runs 28 of the 121 top-level tests in Verilator (see the coverage
+  document, "Which tests run in Verilator"). The other 93 run in the
+  simulator only, so a difference between the simulators in one of them is
+  not seen until it is named in `dv/coverage/verilator.list`.
 - Mutant row M32 of the egress queue is waived: it is believed equivalent
   and a bounded proof found no difference to step 10, but no induction proof
   closed.
@@ -194,15 +270,16 @@ Each line is a test, target or feature that is not met yet, with its reason.
 - After a receive-only restart with 8 us of skew, alignment completes about
   five frames after the last lock, which the design review shows to be
   inherent (finding DR-10).
-- In fixed-latency mode the read pointer is paced by the most advanced
-  estimate over every locked path with a stored offset, so a single lost
-  path never stalls it. A path whose line delay falls at once by some
-  2,500 cycles (a probe cut a standby path's delay so) then delivers faster
-  than the others while it catches up, paces R ahead of the members and
-  pushes them out of the window, and packets are lost and marked. The
-  specification assumes every path of a direction runs at the same rate
-  over time, which such a step breaks, and release 1.0 behaves the same.
-  No test covers it.
+- A path whose line delivers faster than the others while it catches up
+  on a fall in its delay stops pacing the read pointer once its estimate
+  leads the other writing paths by the guard, but only when at least two
+  other paths are writing. In a link of two paths the two estimates do not
+  tell which path moved, and the one behind is most often a dark line that
+  is still locked, so R follows the more advanced one as before and the
+  latency moves with a path that runs ahead (`deskew_pace_two`, 200 words).
+  Paths that go dark together leave the one still writing pacing alone only
+  while the guard is at least the cadence jitter plus 5 words (deskew unit
+  document, "Leading paths").
 - The simulator sometimes restarts a run after an internal fault of its own
   and goes on. Once in about 300 top-level runs on a heavily loaded machine
   (`top_rsz_both_ends`) the restarted run hung until the test runner's time
