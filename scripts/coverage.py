@@ -31,8 +31,9 @@ COMPILER_WRAPPER = Path(__file__).resolve().parent / "coverage_cc.py"
 BUILD_OPTIONS = ["--binary", "--timing", "--assert", "--coverage-line", "--coverage-user",
                  "--x-initial", "unique", "-Wno-fatal"]
 
-# A top-level build spends most of its time on one file, the test sequences,
-# so it gets four compile jobs and the other files compile beside that one.
+# A top-level build spends most of its time on the few large files of the test
+# groups' sequences, so it gets four compile jobs and the other files compile
+# beside those.
 UNIT_COMPILE_JOBS = 2
 TOP_COMPILE_JOBS = 4
 

@@ -9,9 +9,9 @@ import sys
 import tempfile
 from pathlib import Path
 
-# GCC spends minutes at -O1 on the one generated file that holds the top-level
-# testbench's test sequences as a single coroutine, while that code mostly waits
-# on events. Generated files above this size are compiled at -O0.
+# GCC spends minutes at -O1 on the generated files that hold the top-level
+# testbench's test sequences, one coroutine for each test group, while that code
+# mostly waits on events. Generated files above this size are compiled at -O0.
 LARGE_SOURCE_BYTES = 4_000_000
 
 

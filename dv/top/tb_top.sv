@@ -996,6 +996,105 @@ module tb_top;
   `include "tb_top_auto_cases.svh"
   `include "tb_top_pacing.svh"
 
+  // Test groups, each in a process of its own that takes its turn in this
+  // order. Verilator builds every process as one function, and a single
+  // process holding every group's sequences took its compiler some twenty
+  // minutes.
+  localparam int unsigned TEST_GROUPS = 10;
+  event group_go[TEST_GROUPS];
+  event groups_done;
+  bit   group_found;
+
+  initial begin
+    bit handled;
+    @(group_go[0]);
+    run_resize_errors(test_name, handled);
+    group_found = handled;
+    if (handled) -> groups_done;
+    else -> group_go[1];
+  end
+
+  initial begin
+    bit handled;
+    @(group_go[1]);
+    run_ranges(test_name, handled);
+    group_found = handled;
+    if (handled) -> groups_done;
+    else -> group_go[2];
+  end
+
+  initial begin
+    bit handled;
+    @(group_go[2]);
+    run_rate(test_name, handled);
+    group_found = handled;
+    if (handled) -> groups_done;
+    else -> group_go[3];
+  end
+
+  initial begin
+    bit handled;
+    @(group_go[3]);
+    run_line_faults(test_name, handled);
+    group_found = handled;
+    if (handled) -> groups_done;
+    else -> group_go[4];
+  end
+
+  initial begin
+    bit handled;
+    @(group_go[4]);
+    run_ramps(test_name, handled);
+    group_found = handled;
+    if (handled) -> groups_done;
+    else -> group_go[5];
+  end
+
+  initial begin
+    bit handled;
+    @(group_go[5]);
+    run_parity(test_name, handled);
+    group_found = handled;
+    if (handled) -> groups_done;
+    else -> group_go[6];
+  end
+
+  initial begin
+    bit handled;
+    @(group_go[6]);
+    run_parity_rsz(test_name, handled);
+    group_found = handled;
+    if (handled) -> groups_done;
+    else -> group_go[7];
+  end
+
+  initial begin
+    bit handled;
+    @(group_go[7]);
+    run_auto(test_name, handled);
+    group_found = handled;
+    if (handled) -> groups_done;
+    else -> group_go[8];
+  end
+
+  initial begin
+    bit handled;
+    @(group_go[8]);
+    run_auto_cases(test_name, handled);
+    group_found = handled;
+    if (handled) -> groups_done;
+    else -> group_go[9];
+  end
+
+  initial begin
+    bit handled;
+    @(group_go[9]);
+    run_pacing(test_name, handled);
+    group_found = handled;
+    if (handled) -> groups_done;
+    else -> groups_done;
+  end
+
   initial begin
     int unsigned ppm;
     int unsigned rate_num;
@@ -1049,18 +1148,10 @@ module tb_top;
       "top_relock20": test_relock20();
       "top_long_8p_80s": test_long();
       default: begin
-        bit handled;
-        run_resize_errors(test_name, handled);
-        if (!handled) run_ranges(test_name, handled);
-        if (!handled) run_rate(test_name, handled);
-        if (!handled) run_line_faults(test_name, handled);
-        if (!handled) run_ramps(test_name, handled);
-        if (!handled) run_parity(test_name, handled);
-        if (!handled) run_parity_rsz(test_name, handled);
-        if (!handled) run_auto(test_name, handled);
-        if (!handled) run_auto_cases(test_name, handled);
-        if (!handled) run_pacing(test_name, handled);
-        if (!handled) test_traffic(1'b1);
+        group_found = 1'b0;
+        -> group_go[0];
+        @(groups_done);
+        if (!group_found) test_traffic(1'b1);
       end
     endcase
     finish();
