@@ -78,14 +78,22 @@ package bl_pkg;
   // ---------------------------------------------------------------------
   // Resize and membership messages: 24 bits, then a 16-bit CRC
   // ---------------------------------------------------------------------
+  // An answer has bit 3 set, bit 2 for an answer to a PREQ and the answer
+  // code in bits 1:0. Codes 4, 5 and 7 are not sent.
   typedef enum logic [3:0] {
-    MSG_NONE   = 4'h0,
-    MSG_REQ    = 4'h1,
-    MSG_SWITCH = 4'h2,
-    MSG_ABORT  = 4'h3,
-    MSG_ACK    = 4'h4,
-    MSG_NACK   = 4'h5,
-    MSG_PREQ   = 4'h6
+    MSG_NONE         = 4'h0,
+    MSG_REQ          = 4'h1,
+    MSG_SWITCH       = 4'h2,
+    MSG_ABORT        = 4'h3,
+    MSG_PREQ         = 4'h6,
+    MSG_ACK          = 4'h8,
+    MSG_NACK         = 4'h9,
+    MSG_NACK_LOCK    = 4'hA,
+    MSG_NACK_WINDOW  = 4'hB,
+    MSG_PACK         = 4'hC,
+    MSG_PNACK        = 4'hD,
+    MSG_PNACK_LOCK   = 4'hE,
+    MSG_PNACK_WINDOW = 4'hF
   } msg_type_e;
 
   typedef struct packed {
@@ -109,14 +117,16 @@ package bl_pkg;
     logic [MAX_PATHS-1:0] mask;
   } preq_arg_t;
 
-  // NACK reasons
-  typedef enum logic [15:0] {
-    NACK_BUSY     = 16'h0001,
-    NACK_NOT_LOCK = 16'h0002,
-    NACK_WINDOW   = 16'h0003,
-    NACK_CAPACITY = 16'h0004,
-    NACK_BAD_REQ  = 16'h0005
-  } nack_reason_e;
+  // Answer code of an ACK or NACK, bits 1:0 of its type
+  typedef enum logic [1:0] {
+    ANSWER_ACCEPT   = 2'd0,
+    ANSWER_BAD_REQ  = 2'd1,
+    ANSWER_NOT_LOCK = 2'd2,
+    ANSWER_WINDOW   = 2'd3
+  } answer_e;
+
+  localparam int unsigned MSG_ANSWER_BIT = 3;
+  localparam int unsigned MSG_PREQ_BIT = 2;
 
   // ---------------------------------------------------------------------
   // Member frame overhead. Word 0 and word 1 of every member frame.
@@ -402,6 +412,11 @@ package bl_pkg;
     if (frame_words >= 1024) return 512;
     if (frame_words >= 256) return frame_words / 2;
     return 128;
+  endfunction
+
+  // Type of an answer to a REQ, or to a PREQ, with its answer code
+  function automatic msg_type_e msg_answer_type(input logic preq, input answer_e answer);
+    return msg_type_e'({1'b1, preq, answer});
   endfunction
 
   // Path of a parity field as a one-hot mask, empty when no parity is in force

@@ -4,8 +4,9 @@
 // ramp at the slope, added paths join at S and removed paths leave at a
 // second switch frame after the ramp. A change of the parity field alone
 // goes the same way with PREQ, has no ramp and ends at S. A newly failed
-// path preempts the open reconfiguration. The responder answers the far
-// end's requests from this end's receive state.
+// path preempts the open reconfiguration, and one preempted in REQ hands
+// its transaction number to the automatic request that follows. The
+// responder answers the far end's requests from this end's receive state.
 module bl_resize
   import bl_pkg::*;
 #(
@@ -143,6 +144,9 @@ module bl_resize
   logic                        ramp_r;
   logic                        up_r;
   logic        [          3:0] txn_r;
+  logic        [         15:0] req_arg_r;
+  logic                        req_preq_r;
+  logic                        takeover_r;
   last_e                       last_r;
   logic        [    SEQ_W-1:0] s_r;
   logic        [         15:0] timer_r;
@@ -208,12 +212,14 @@ module bl_resize
   logic                        dec_set_aside;
   logic        [MAX_PATHS-1:0] dec_failed;
   logic                        due;
+  logic                        busy;
   logic                        auto_go;
   logic                        auto_send;
   logic                        restart_counts;
 
   // Far-end answers, frame events and the end of a reconfiguration
   logic                        rsp_take;
+  logic                        answer_good;
   logic                        ack_good;
   logic                        nack_good;
   logic                        arm_now;
@@ -222,6 +228,7 @@ module bl_resize
   logic        [MAX_PATHS-1:0] mask_after;
   logic                        preempt_now;
   logic                        abort_now;
+  logic                        takeover_drop;
   logic                        ev_refuse;
   logic                        ev_halve;
   logic                        ev_nack;
@@ -261,14 +268,16 @@ module bl_resize
     commit_parity = started_r && commit_par != par_old_r;
     commit_ramp = commit_slots != cur_slots_r || (!commit_parity && cur_frac_r != '0);
 
-    // An automatic request due or open makes software's commits busy
+    // An automatic request due or open makes software's commits busy, and
+    // so does a number held for the automatic request after a preemption
     due = dec_due || (auto_r && state_r != RQ_IDLE);
+    busy = state_r != RQ_IDLE || due || takeover_r;
 
     // The first commit with slots above zero starts the container
     if (!started_r) begin
       check_start = commit && state_r == RQ_IDLE && commit_slots != '0;
     end else begin
-      check_start = commit && commit_changes && state_r == RQ_IDLE && !holding_r && !due;
+      check_start = commit && commit_changes && !busy && !holding_r;
     end
 
     // The decision's target, once the requester is free and out of the
@@ -277,11 +286,16 @@ module bl_resize
               dec_valid && !(commit && commit_changes);
     auto_send = auto_go && !dec_impossible;
 
+    // An answer is ours only with the type bit, number and argument of the
+    // request on the channel, so answers to a target that a takeover
+    // replaced are never taken, NACKs included
     rsp_take = i_rx_frame && i_rx_rsp_ok;
     req_arg = parity_r ? {tgt_par_r, mask_old_r} : {1'b0, tgt_slots_r, tgt_mask_r};
-    ack_good = rsp_take && i_rx_rsp_msg.mtype == MSG_ACK && i_rx_rsp_msg.txn == txn_r &&
-               i_rx_rsp_msg.arg == req_arg;
-    nack_good = rsp_take && i_rx_rsp_msg.mtype == MSG_NACK && i_rx_rsp_msg.txn == txn_r;
+    answer_good = rsp_take && i_rx_rsp_msg.mtype[MSG_ANSWER_BIT] &&
+                  i_rx_rsp_msg.mtype[MSG_PREQ_BIT] == req_preq_r && i_rx_rsp_msg.txn == txn_r &&
+                  i_rx_rsp_msg.arg == req_arg_r;
+    ack_good = answer_good && i_rx_rsp_msg.mtype[1:0] == ANSWER_ACCEPT;
+    nack_good = answer_good && i_rx_rsp_msg.mtype[1:0] != ANSWER_ACCEPT;
 
     // An arming waits until no frame has started for two cycles, so that
     // s_ahead_r counts from the frame that started last
@@ -339,6 +353,11 @@ module bl_resize
       RQ_REMOVE: ev_done = at_switch;
       default: ;
     endcase
+
+    // A held number ends with ABORT when no automatic request takes it over:
+    // the decision dropped it, its target is not sent, or its check refused it
+    takeover_drop = takeover_r && ((state_r == RQ_IDLE && (!dec_due || (auto_go && dec_impossible))) ||
+                                   ev_refuse);
 
     // Every count starts over when an automatic request fails, and when one
     // that follows a preemption starts
@@ -422,6 +441,9 @@ module bl_resize
       ramp_r         <= 1'b0;
       up_r           <= 1'b0;
       txn_r          <= '0;
+      req_arg_r      <= '0;
+      req_preq_r     <= 1'b0;
+      takeover_r     <= 1'b0;
       last_r         <= LAST_NONE;
       s_r            <= '0;
       timer_r        <= '0;
@@ -449,7 +471,7 @@ module bl_resize
 
       // A changed target while busy, holding or due is refused, the open one runs on
       if (commit && commit_changes &&
-          (state_r != RQ_IDLE || (started_r && holding_r) || due)) begin
+          (busy || (started_r && holding_r))) begin
         result_r       <= RSZ_REFUSED;
         result_pulse_r <= 1'b1;
         if (state_r == RQ_IDLE) auto_r <= 1'b0;
@@ -527,9 +549,13 @@ module bl_resize
               arm_mask_r <= tgt_mask_r;
               arm_par_r  <= tgt_par_r;
             end else begin
-              txn_r   <= txn_r + 1'b1;
-              timer_r <= i_cfg.resize_timeout;
-              state_r <= RQ_REQ;
+              // The number advances here only, unless taken over
+              if (!takeover_r) txn_r <= txn_r + 1'b1;
+              req_arg_r  <= req_arg;
+              req_preq_r <= parity_r;
+              takeover_r <= 1'b0;
+              timer_r    <= i_cfg.resize_timeout;
+              state_r    <= RQ_REQ;
             end
           end
         end
@@ -547,8 +573,10 @@ module bl_resize
               arm_mask_r <= mask_at_switch;
               arm_par_r  <= tgt_par_r;
             end else if (abort_now) begin
-              last_r  <= LAST_ABORT;
-              state_r <= RQ_IDLE;
+              // No ABORT: the channel repeats this request until the
+              // automatic one takes its number over
+              takeover_r <= 1'b1;
+              state_r    <= RQ_IDLE;
             end else if (ev_nack || ev_timeout) begin
               last_r         <= LAST_ABORT;
               result_r       <= ev_nack ? RSZ_NACKED : RSZ_TIMEOUT;
@@ -613,6 +641,11 @@ module bl_resize
         result_pulse_r <= 1'b1;
       end
 
+      if (takeover_drop) begin
+        takeover_r <= 1'b0;
+        last_r     <= LAST_ABORT;
+      end
+
       // A preemption is reported by the automatic request that follows it
       if (abort_now || ev_stop || (ev_done && (preempt_r || preempt_now))) begin
         pend_r      <= 1'b1;
@@ -648,10 +681,10 @@ module bl_resize
   // ---------------------------------------------------------------------
   always_comb begin
     o_req_msg = '0;
-    if (handshake_r && state_r == RQ_REQ) begin
-      o_req_msg.mtype = parity_r ? MSG_PREQ : MSG_REQ;
+    if ((handshake_r && state_r == RQ_REQ) || takeover_r) begin
+      o_req_msg.mtype = req_preq_r ? MSG_PREQ : MSG_REQ;
       o_req_msg.txn   = txn_r;
-      o_req_msg.arg   = req_arg;
+      o_req_msg.arg   = req_arg_r;
     end else if (handshake_r && (state_r == RQ_SWITCH || state_r == RQ_RAMP ||
                                  state_r == RQ_REMOVE)) begin
       o_req_msg.mtype = MSG_SWITCH;
@@ -751,7 +784,7 @@ module bl_resize
     o_status.result       = result_r;
     o_status.result_pulse = result_pulse_r;
     o_status.auto_req     = auto_r;
-    o_status.busy         = state_r != RQ_IDLE || due;
+    o_status.busy         = busy;
     o_status.far_busy     = far_open;
     o_status.slots_now    = slots_q;
     o_status.tx_members   = mask_old_r;
@@ -825,6 +858,57 @@ module bl_resize
   endproperty
   a_txn_held :
   assert property (p_txn_held);
+
+  // The number advances only when a request is first sent, and not for a
+  // request that takes a preempted one's number over
+  property p_number_advance;
+    @(posedge i_clk) disable iff (!i_tx_rst_n || !reset_seen_r[1])
+      $past(i_tx_rst_n) && !$stable(txn_r) |->
+      state_r == RQ_REQ && $past(state_r) == RQ_CHECK && !$past(takeover_r) &&
+      txn_r == $past(txn_r) + 1'b1;
+  endproperty
+  a_number_advance :
+  assert property (p_number_advance);
+
+  // A number is held only after a preemption in REQ with no answer taken.
+  // While it is held the channel repeats the preempted request unchanged,
+  // never ABORT, and the hold ends in a request of the same number or in
+  // ABORT of it.
+  property p_takeover_start;
+    @(posedge i_clk) disable iff (!i_tx_rst_n || !reset_seen_r[1])
+      $past(i_tx_rst_n) && $rose(takeover_r) |->
+      $past(state_r == RQ_REQ && abort_now && !ack_good && !arm_pend_r);
+  endproperty
+  a_takeover_start :
+  assert property (p_takeover_start);
+
+  property p_takeover_held;
+    @(posedge i_clk) disable iff (!i_tx_rst_n || !reset_seen_r[1])
+      $past(i_tx_rst_n) && takeover_r |->
+      $stable(o_req_msg) && o_req_msg.mtype inside {MSG_REQ, MSG_PREQ} &&
+      state_r inside {RQ_IDLE, RQ_CHECK} && !arm_pend_r && !armed_r && o_status.busy;
+  endproperty
+  a_takeover_held :
+  assert property (p_takeover_held);
+
+  property p_takeover_end;
+    @(posedge i_clk) disable iff (!i_tx_rst_n || !reset_seen_r[1])
+      $past(i_tx_rst_n) && $fell(takeover_r) |-> o_req_msg.txn == $past(o_req_msg.txn) &&
+      (state_r == RQ_REQ ? o_req_msg.mtype inside {MSG_REQ, MSG_PREQ} :
+                           o_req_msg.mtype == MSG_ABORT);
+  endproperty
+  a_takeover_end :
+  assert property (p_takeover_end);
+
+  // Only an answer of the request on the channel moves the requester
+  property p_answer_ours;
+    @(posedge i_clk) disable iff (!i_tx_rst_n || !reset_seen_r[0])
+      state_r == RQ_REQ && (ack_good || nack_good) |->
+      i_rx_rsp_msg.txn == o_req_msg.txn && i_rx_rsp_msg.arg == o_req_msg.arg &&
+      i_rx_rsp_msg.mtype[MSG_PREQ_BIT] == (o_req_msg.mtype == MSG_PREQ);
+  endproperty
+  a_answer_ours :
+  assert property (p_answer_ours);
 
   // A request starts only while none is open and none is due, and a
   // software commit never starts one while an automatic one is due

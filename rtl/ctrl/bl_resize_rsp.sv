@@ -2,7 +2,8 @@
 // transmit direction. A REQ or PREQ is judged once, on the paths it adds to
 // our receive members or as our receive parity, and the answer is repeated
 // every frame until the request channel shows the outcome, a newer request,
-// or nothing for too long.
+// or nothing for too long. Every answer echoes the request's argument, and
+// its type carries the request type and the answer code.
 module bl_resize_rsp
   import bl_pkg::*;
 #(
@@ -45,8 +46,7 @@ module bl_resize_rsp
   logic         [          3:0] txn_r;
   logic         [         15:0] arg_r;
   logic                         preq_r;
-  logic                         ack_r;
-  nack_reason_e                 reason_r;
+  answer_e                      answer_r;
   outcome_e                     outcome_r;
   logic         [    SEQ_W-1:0] s_r;
   logic         [  TIMER_W-1:0] timer_r;
@@ -117,8 +117,7 @@ module bl_resize_rsp
       txn_r     <= '0;
       arg_r     <= '0;
       preq_r    <= 1'b0;
-      ack_r     <= 1'b0;
-      reason_r  <= NACK_BAD_REQ;
+      answer_r  <= ANSWER_BAD_REQ;
       outcome_r <= OUT_UNKNOWN;
       s_r       <= '0;
       timer_r   <= '0;
@@ -145,6 +144,7 @@ module bl_resize_rsp
             end
           end
 
+          // A request of the open number with another type or argument is new
           MSG_REQ, MSG_PREQ: begin
             if (!same_open) begin
               open_r    <= 1'b1;
@@ -153,10 +153,10 @@ module bl_resize_rsp
               arg_r     <= i_req_msg.arg;
               preq_r    <= is_preq;
               outcome_r <= OUT_UNKNOWN;
-              ack_r     <= !(bad || not_locked || not_in_window);
-              if (bad) reason_r <= NACK_BAD_REQ;
-              else if (not_locked) reason_r <= NACK_NOT_LOCK;
-              else reason_r <= NACK_WINDOW;
+              if (bad) answer_r <= ANSWER_BAD_REQ;
+              else if (not_locked) answer_r <= ANSWER_NOT_LOCK;
+              else if (not_in_window) answer_r <= ANSWER_WINDOW;
+              else answer_r <= ANSWER_ACCEPT;
             end
           end
 
@@ -189,14 +189,9 @@ module bl_resize_rsp
   always_comb begin
     o_rsp_msg = '0;
     if (open_r) begin
-      o_rsp_msg.txn = txn_r;
-      if (ack_r) begin
-        o_rsp_msg.mtype = MSG_ACK;
-        o_rsp_msg.arg   = arg_r;
-      end else begin
-        o_rsp_msg.mtype = MSG_NACK;
-        o_rsp_msg.arg   = reason_r;
-      end
+      o_rsp_msg.mtype = msg_answer_type(preq_r, answer_r);
+      o_rsp_msg.txn   = txn_r;
+      o_rsp_msg.arg   = arg_r;
     end
   end
 
@@ -235,11 +230,20 @@ module bl_resize_rsp
     ) && $stable(
         arg_r
     ) |-> $stable(
-        ack_r
+        answer_r
     );
   endproperty
   a_answer_stable :
   assert property (p_answer_stable);
+
+  // An answer carries the request's type bit, number and argument
+  property p_answer_echoes;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0]) open_r |->
+      o_rsp_msg.mtype[MSG_ANSWER_BIT] && o_rsp_msg.mtype[MSG_PREQ_BIT] == preq_r &&
+      o_rsp_msg.txn == txn_r && o_rsp_msg.arg == arg_r;
+  endproperty
+  a_answer_echoes :
+  assert property (p_answer_echoes);
 
   property p_timer_running;
     @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0]) open_r |-> timer_r != '0;

@@ -619,17 +619,28 @@
         if (req_msg[0] != earlier) fail("a message went out for the request preempted in its check");
       end
       "req": begin
-        logic [3:0] txn;
+        msg_t        preempted;
+        int unsigned start;
         drop_rsp[1] = 1'b1;
         commit(0, capacity(members) - 2, members, 256);
         wait_frames(0, 3);
         if (req_msg[0].mtype != MSG_REQ) fail("no REQ open");
-        txn = req_msg[0].txn;
+        preempted = req_msg[0];
         dark[0] = path(p);
         expect_result(0, RSZ_PREEMPTED, 20);
         @(negedge clk);
-        if (req_msg[0].mtype != MSG_ABORT || req_msg[0].txn != txn) fail("no ABORT after the preemption");
-        if (last_pre_kind[0] != PREEMPT_ABORTED) fail("the request was not aborted");
+        if (last_pre_kind[0] != PREEMPT_ABORTED) fail("the request was not ended before its answer");
+        // The automatic request asks under the preempted request's number
+        start = frames[0];
+        while (req_msg[0] == preempted) begin
+          @(negedge clk);
+          if (frames[0] - start > 4) fail("the preempted REQ was held too long");
+        end
+        @(negedge clk);
+        if (req_msg[0].mtype != MSG_REQ || req_msg[0].txn != preempted.txn ||
+            takeovers[0] != 1 || held_aborts[0] != 0)
+          fail($sformatf("%s %0d follows the preempted REQ %0d", req_msg[0].mtype.name(),
+                         req_msg[0].txn, preempted.txn));
         drop_rsp[1] = 1'b0;
       end
       "ramp256", "ramp64": begin

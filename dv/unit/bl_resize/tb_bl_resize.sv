@@ -316,6 +316,10 @@ module tb_bl_resize;
   int                          stop_end     [2];
   bit                          stop_up      [2];
   auto_preempt_e               last_pre_kind[2];  // how the last preempted one ended
+  bit                          held         [2];  // a preempted request's number is held
+  msg_t                        held_msg     [2];
+  int unsigned                 takeovers    [2];  // held numbers taken over by a request
+  int unsigned                 held_aborts  [2];  // held numbers given up with ABORT
   bit                          last_pre_sw  [2];
   bit                          auto_open_tb [2];  // the open reconfiguration is automatic
 
@@ -366,6 +370,7 @@ module tb_bl_resize;
         armed_prev   <= 1'b0;
         start_prev   <= 1'b0;
         req_prev     <= '0;
+        held[e]      <= 1'b0;
       end else begin
         start_prev <= frame_start[e];
         seq_prev   <= frame_seq[e];
@@ -535,6 +540,29 @@ module tb_bl_resize;
           if (named[e][req_msg[e].txn])
             fail($sformatf("end %0d: ABORT after SWITCH of transaction %0d", e, req_msg[e].txn));
           aborted[e][req_msg[e].txn] <= 1'b1;
+        end
+
+        // A request preempted before its answer keeps its number: the
+        // channel repeats it, never ABORT, until a request of the same
+        // number takes it over or an ABORT of that number gives it up
+        if (status[e].result_pulse && status[e].result == RSZ_PREEMPTED &&
+            req_prev.mtype inside {MSG_REQ, MSG_PREQ}) begin
+          if (req_msg[e] != req_prev)
+            fail($sformatf("end %0d: %s %0d right after the preemption of %s %0d", e,
+                           req_msg[e].mtype.name(), req_msg[e].txn, req_prev.mtype.name(),
+                           req_prev.txn));
+          held[e]     <= 1'b1;
+          held_msg[e] <= req_prev;
+        end
+        if (held[e] && req_msg[e] != held_msg[e]) begin
+          if (req_msg[e].txn != held_msg[e].txn ||
+              !(req_msg[e].mtype inside {MSG_REQ, MSG_PREQ, MSG_ABORT}))
+            fail($sformatf("end %0d: %s %0d follows the held %s %0d", e, req_msg[e].mtype.name(),
+                           req_msg[e].txn, held_msg[e].mtype.name(), held_msg[e].txn));
+          if (req_msg[e].mtype == MSG_ABORT) held_aborts[e] <= held_aborts[e] + 1;
+          else takeovers[e] <= takeovers[e] + 1;
+          held[e] <= 1'b0;
+          checks  <= checks + 1;
         end
       end
     end
@@ -1036,8 +1064,8 @@ module tb_bl_resize;
     return ok;
   endfunction
 
-  // The far end's answer to a REQ or PREQ: 0 for ACK, or the NACK reason
-  function automatic int unsigned judge(input msg_t m, input logic [NUM_PATHS-1:0] members,
+  // The far end's answer to a REQ or PREQ, as its answer code
+  function automatic answer_e judge(input msg_t m, input logic [NUM_PATHS-1:0] members,
                                         input par_t rx_par, input logic [MAX_PATHS-1:0] enable,
                                         input logic [NUM_PATHS-1:0] lock,
                                         input logic [NUM_PATHS-1:0] window);
@@ -1048,27 +1076,47 @@ module tb_bl_resize;
     mask   = m.arg[7:0];
     high   = m.arg[15:8];
     judged = '0;
-    for (int p = NUM_PATHS; p < MAX_PATHS; p++) if (mask[p]) return NACK_BAD_REQ;
+    for (int p = NUM_PATHS; p < MAX_PATHS; p++) if (mask[p]) return ANSWER_BAD_REQ;
     if (m.mtype == MSG_REQ) begin
-      if (high > MAX_SLOTS || (high != 0 && mask == 0)) return NACK_BAD_REQ;
-      if (rx_par.valid && mask[rx_par.idx]) return NACK_BAD_REQ;
+      if (high > MAX_SLOTS || (high != 0 && mask == 0)) return ANSWER_BAD_REQ;
+      if (rx_par.valid && mask[rx_par.idx]) return ANSWER_BAD_REQ;
       for (int p = 0; p < NUM_PATHS; p++) judged[p] = mask[p] && !members[p];
     end else begin
       idx = high % 8;
-      if ((high / 8) % 16 != 0) return NACK_BAD_REQ;
+      if ((high / 8) % 16 != 0) return ANSWER_BAD_REQ;
       if (high >= 128) begin
-        if (idx >= NUM_PATHS || mask[idx] || mask == 0) return NACK_BAD_REQ;
+        if (idx >= NUM_PATHS || mask[idx] || mask == 0) return ANSWER_BAD_REQ;
         if (!(rx_par.valid && rx_par.idx == idx)) judged[idx] = 1'b1;
       end
     end
     for (int p = 0; p < NUM_PATHS; p++) begin
-      if (judged[p] && (!enable[p] || !lock[p])) return NACK_NOT_LOCK;
+      if (judged[p] && (!enable[p] || !lock[p])) return ANSWER_NOT_LOCK;
     end
     for (int p = 0; p < NUM_PATHS; p++) begin
-      if (judged[p] && !window[p]) return NACK_WINDOW;
+      if (judged[p] && !window[p]) return ANSWER_WINDOW;
     end
-    return 0;
+    return ANSWER_ACCEPT;
   endfunction
+
+  function automatic bit is_ack(input msg_t m);
+    return m.mtype[MSG_ANSWER_BIT] && m.mtype[1:0] == ANSWER_ACCEPT;
+  endfunction
+
+  function automatic bit is_nack(input msg_t m);
+    return m.mtype[MSG_ANSWER_BIT] && m.mtype[1:0] != ANSWER_ACCEPT;
+  endfunction
+
+  // The first NACK of end 1 to end 0's open request: its answer code, once
+  // its type bit, number and argument are found to echo the request
+  task automatic far_nack(output answer_e answer);
+    while (!is_nack(rsp_msg[1])) @(posedge clk);
+    answer = answer_e'(rsp_msg[1].mtype[1:0]);
+    if (rsp_msg[1].mtype[MSG_PREQ_BIT] != (req_msg[0].mtype == MSG_PREQ) ||
+        rsp_msg[1].txn != req_msg[0].txn || rsp_msg[1].arg != req_msg[0].arg)
+      fail($sformatf("%s %0d %h answers %s %0d %h", rsp_msg[1].mtype.name(), rsp_msg[1].txn,
+                     rsp_msg[1].arg, req_msg[0].mtype.name(), req_msg[0].txn, req_msg[0].arg));
+    checks = checks + 1;
+  endtask
 
   // ---------------------------------------------------------------------
   // Scenarios
@@ -1182,8 +1230,8 @@ module tb_bl_resize;
 
   // The far end refuses an added path that it has not locked or not in window
   task automatic run_nack(input bit window);
-    int unsigned  p;
-    nack_reason_e reason;
+    int unsigned p;
+    answer_e     answer;
     p = NUM_PATHS - 1;
     bring_up(0, 4, path(0), 256);
     bring_up(1, 4, path(0), 256);
@@ -1191,18 +1239,15 @@ module tb_bl_resize;
     if (window) in_window[1][p] = 1'b0;
     else locked[1][p] = 1'b0;
     commit(0, 8, path(0) | path(p), 256);
-    reason = NACK_BAD_REQ;
+    answer = ANSWER_ACCEPT;
     fork
       begin
         expect_result(0, RSZ_NACKED, cfg[0].resize_timeout + 2);
       end
-      begin
-        while (!(rsp_msg[1].mtype == MSG_NACK)) @(posedge clk);
-        reason = nack_reason_e'(rsp_msg[1].arg);
-      end
+      far_nack(answer);
     join
-    if (reason != (window ? NACK_WINDOW : NACK_NOT_LOCK))
-      fail($sformatf("NACK reason %s", reason.name()));
+    if (answer != (window ? ANSWER_WINDOW : ANSWER_NOT_LOCK))
+      fail($sformatf("NACK %s", answer.name()));
     if (status[1].far_busy) begin
       wait_frames(0, 8);
       if (status[1].far_busy) fail("the far end is still open after the NACK");
@@ -1259,18 +1304,15 @@ module tb_bl_resize;
   endtask
 
   // A request of end 0 that end 1 must refuse, with its reason
-  task automatic expect_nack(input logic [MAX_PATHS-1:0] mask, input nack_reason_e want);
-    nack_reason_e reason;
-    reason = NACK_BUSY;
+  task automatic expect_nack(input logic [MAX_PATHS-1:0] mask, input answer_e want);
+    answer_e answer;
+    answer = ANSWER_ACCEPT;
     commit(0, 8, mask, 256);
     fork
       expect_result(0, RSZ_NACKED, cfg[0].resize_timeout + 2);
-      begin
-        while (!(rsp_msg[1].mtype == MSG_NACK)) @(posedge clk);
-        reason = nack_reason_e'(rsp_msg[1].arg);
-      end
+      far_nack(answer);
     join
-    if (reason != want) fail($sformatf("NACK reason %s, expected %s", reason.name(), want.name()));
+    if (answer != want) fail($sformatf("NACK %s, expected %s", answer.name(), want.name()));
     wait_frames(0, 8);
   endtask
 
@@ -1298,15 +1340,15 @@ module tb_bl_resize;
 
     // A locked path in its window that the far end does not hunt is refused
     cfg[1].rx_path_enable = BUILT & ~path(last);
-    expect_nack(path(0) | path(2) | path(last), NACK_NOT_LOCK);
+    expect_nack(path(0) | path(2) | path(last), ANSWER_NOT_LOCK);
     cfg[1].rx_path_enable = BUILT;
     commit(0, 8, path(0) | path(2) | path(last), 256);
     expect_result(0, RSZ_DONE, open_bound[0] + 2);
 
     // An added path out of lock or out of its window is still refused
-    expect_nack(path(0) | path(1) | path(2) | path(last), NACK_NOT_LOCK);
+    expect_nack(path(0) | path(1) | path(2) | path(last), ANSWER_NOT_LOCK);
     locked[1][1] = 1'b1;
-    expect_nack(path(0) | path(1) | path(2) | path(last), NACK_WINDOW);
+    expect_nack(path(0) | path(1) | path(2) | path(last), ANSWER_WINDOW);
   endtask
 
   // A ramp across the sequence wrap
@@ -1412,7 +1454,7 @@ module tb_bl_resize;
       expect_result(0, RSZ_DONE, open_bound[0] + 2);
       while (status[0].busy) begin
         @(posedge clk);
-        if (rx_frame[0] && rx_rsp_ok[0] && rx_rsp_msg[0].mtype == MSG_NACK) nack_seen = 1'b1;
+        if (rx_frame[0] && rx_rsp_ok[0] && is_nack(rx_rsp_msg[0])) nack_seen = 1'b1;
       end
     join
     if (!nack_seen) fail("no late NACK reached the requester");
@@ -1462,7 +1504,7 @@ module tb_bl_resize;
     wait_hold(0);
     drop_rsp[1] = 1'b1;
     commit(0, 8, target, 256);
-    while (!(status[1].far_busy && rsp_msg[1].mtype == MSG_ACK)) @(posedge clk);
+    while (!(status[1].far_busy && is_ack(rsp_msg[1]))) @(posedge clk);
     wait_frames(0, 2);
     drop_req_lo[0] = 0;
     drop_req_hi[0] = 32'hFFFF;
@@ -1483,8 +1525,7 @@ module tb_bl_resize;
       end
       while (status[0].result != RSZ_NACKED) begin
         @(posedge clk);
-        if (rx_frame[0] && rx_rsp_ok[0] && rx_rsp_msg[0].mtype == MSG_ACK &&
-            rx_rsp_msg[0].txn == 4'd1)
+        if (rx_frame[0] && rx_rsp_ok[0] && is_ack(rx_rsp_msg[0]) && rx_rsp_msg[0].txn == 4'd1)
           stale++;
       end
     join
@@ -1523,8 +1564,8 @@ module tb_bl_resize;
       forever begin
         @(posedge clk);
         if (status[0].busy && rx_frame[0] && rx_rsp_ok[0] && rx_rsp_msg[0].txn != req_msg[0].txn) begin
-          if (rx_rsp_msg[0].mtype == MSG_NACK) late_nack++;
-          if (rx_rsp_msg[0].mtype == MSG_ACK && rx_rsp_msg[0].arg == {1'b0, 7'd8, target})
+          if (is_nack(rx_rsp_msg[0]) && rx_rsp_msg[0].arg == {1'b0, 7'd8, target}) late_nack++;
+          if (is_ack(rx_rsp_msg[0]) && rx_rsp_msg[0].arg == {1'b0, 7'd8, target})
             late_ack++;
         end
       end
@@ -1856,9 +1897,9 @@ module tb_bl_resize;
 
   // Requests of end 0 that end 1 answers, with the answer from the rules
   task automatic commit_answered(input logic [MAX_PATHS-1:0] mask, input par_t par);
-    msg_t m;
-    int unsigned want;
-    nack_reason_e reason;
+    msg_t    m;
+    answer_e want;
+    answer_e answer;
     m = '0;
     if (par_norm(par) != agreed_par[0]) begin
       m.mtype = MSG_PREQ;
@@ -1870,28 +1911,25 @@ module tb_bl_resize;
     want = judge(m, rx_members[1], rx_parity[1], cfg[1].rx_path_enable, locked[1], in_window[1]);
     cfg[0].tx_parity = par;
     commit(0, agreed_slots[0], mask, 256);
-    if (want == 0) begin
+    if (want == ANSWER_ACCEPT) begin
       expect_result(0, RSZ_DONE, open_bound[0] + 2);
       return;
     end
-    reason = NACK_BUSY;
+    answer = ANSWER_ACCEPT;
     fork
       expect_result(0, RSZ_NACKED, cfg[0].resize_timeout + 2);
-      begin
-        while (!(rsp_msg[1].mtype == MSG_NACK)) @(posedge clk);
-        reason = nack_reason_e'(rsp_msg[1].arg);
-      end
+      far_nack(answer);
     join
-    if (reason != want) fail($sformatf("NACK reason %s, expected %0d", reason.name(), want));
+    if (answer != want) fail($sformatf("NACK %s, expected %s", answer.name(), want.name()));
     wait_frames(0, 8);
   endtask
 
   // A forged request from end 0, answered by end 1 as the rules give
   int unsigned forge_txn;
-  int unsigned answers[6];
+  int unsigned answers[4];
 
   task automatic forge_check(input msg_t m);
-    int unsigned want;
+    answer_e     want;
     int unsigned start;
     want = judge(m, rx_members[1], rx_parity[1], cfg[1].rx_path_enable, locked[1], in_window[1]);
     @(negedge clk);
@@ -1902,10 +1940,10 @@ module tb_bl_resize;
       @(posedge clk);
       if (frames[0] - start > 12) fail($sformatf("no answer to %s %h", m.mtype.name(), m.arg));
     end
-    if (want == 0 ? rsp_msg[1].mtype != MSG_ACK || rsp_msg[1].arg != m.arg :
-        rsp_msg[1].mtype != MSG_NACK || rsp_msg[1].arg != 16'(want))
+    if (rsp_msg[1].mtype != msg_answer_type(m.mtype == MSG_PREQ, want) ||
+        rsp_msg[1].txn != m.txn || rsp_msg[1].arg != m.arg)
       fail($sformatf(
-           "%s %h on members %h, parity %h, locked %h, window %h: answer %s %h, expected %0d",
+           "%s %h on members %h, parity %h, locked %h, window %h: answer %s %h, expected %s",
            m.mtype.name(),
            m.arg,
            rx_members[1],
@@ -1914,7 +1952,7 @@ module tb_bl_resize;
            in_window[1],
            rsp_msg[1].mtype.name(),
            rsp_msg[1].arg,
-           want
+           want.name()
            ));
     answers[want]++;
     checks = checks + 1;
@@ -1986,7 +2024,7 @@ module tb_bl_resize;
     forge_check(forged(MSG_REQ, 8'd8, two | path(2)));
     forge_check(forged(MSG_REQ, 8'd8, two | path(3)));
     locked[1][2] = 1'b1;
-    if (answers[NACK_BAD_REQ] < 5) fail("the forged requests were not refused");
+    if (answers[ANSWER_BAD_REQ] < 5) fail("the forged requests were not refused");
 
     // Random requests against random receive states
     for (int n = 0; n < 400; n++) begin
@@ -2009,9 +2047,9 @@ module tb_bl_resize;
       end
       forge_check(forged(kind, high, mask));
     end
-    $display("answers: %0d ACK, %0d NOT_LOCK, %0d WINDOW, %0d BAD_REQ", answers[0],
-             answers[NACK_NOT_LOCK], answers[NACK_WINDOW], answers[NACK_BAD_REQ]);
-    if (answers[0] == 0 || answers[NACK_NOT_LOCK] == 0 || answers[NACK_WINDOW] == 0)
+    $display("answers: %0d ACK, %0d NOT_LOCK, %0d WINDOW, %0d BAD_REQ", answers[ANSWER_ACCEPT],
+             answers[ANSWER_NOT_LOCK], answers[ANSWER_WINDOW], answers[ANSWER_BAD_REQ]);
+    if (answers[ANSWER_ACCEPT] == 0 || answers[ANSWER_NOT_LOCK] == 0 || answers[ANSWER_WINDOW] == 0)
       fail("the random requests missed an answer");
   endtask
 
@@ -2028,7 +2066,7 @@ module tb_bl_resize;
     if (!$value$plusargs("watchdog=%d", watchdog_cycles)) watchdog_cycles = 400_000;
     strict_agreement = 1'b1;
     model_commits = 1'b0;
-    for (int r = 0; r < 6; r++) answers[r] = 0;
+    for (int r = 0; r < 4; r++) answers[r] = 0;
 
     cycle  = 0;
     checks = 0;
@@ -2082,6 +2120,8 @@ module tb_bl_resize;
       pre_seen[e]           = 1'b0;
       stop_fixed[e]         = 1'b0;
       last_pre_kind[e]      = PREEMPT_NONE;
+      takeovers[e]          = 0;
+      held_aborts[e]        = 0;
       last_pre_sw[e]        = 1'b0;
       auto_open_tb[e]       = 1'b0;
       agreed_mask[e]        = '0;
