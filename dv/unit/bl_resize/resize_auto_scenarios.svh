@@ -860,6 +860,341 @@
     if (mask_old[0] != path(0)) fail("the last data member left");
   endtask
 
+  // ---------------------------------------------------------------------
+  // Model cases 7 to 9 (dv/tests/cases/resize_model_cases.txt)
+  // ---------------------------------------------------------------------
+  // Waits until the testbench's model sees end 0's reconfiguration
+  // preempted, for at most the given frames
+  task automatic wait_preempt(input int unsigned max_frames, input string what);
+    int unsigned start;
+    start = frames[0];
+    while (!pre_seen[0]) begin
+      @(posedge clk);
+      if (frames[0] - start > max_frames) fail($sformatf("no preemption %s", what));
+    end
+  endtask
+
+  // Waits until end 0's request channel shows a REQ or PREQ other than `from`
+  task automatic wait_request(input msg_t from, input int unsigned max_frames, input string what,
+                              output msg_t seen);
+    int unsigned start;
+    start = frames[0];
+    while (!(req_msg[0].mtype inside {MSG_REQ, MSG_PREQ} && req_msg[0] != from)) begin
+      @(posedge clk);
+      if (frames[0] - start > max_frames) fail($sformatf("no request %s", what));
+    end
+    seen = req_msg[0];
+  endtask
+
+  // Case 7: the parity path fails between the naming of S and S. S still
+  // comes. A parity removal completes there, and a shrink keeps its members
+  // and stops after the step taken at S; the automatic parity removal
+  // follows the shrink.
+  task automatic run_auto_named_s(input string what);
+    logic [MAX_PATHS-1:0] members;
+    logic [MAX_PATHS-1:0] kept;
+    int unsigned          q;
+    int unsigned          start;
+    q       = NUM_PATHS - 1;
+    members = BUILT & ~path(q);
+    kept    = members & ~path(q - 1);
+    auto_config(0, 1, 256);
+    auto_bring_up(members, parity(q), capacity(members));
+    cfg[0].switch_lead = 4'd12;
+    if (what == "parity") begin
+      cfg[0].tx_parity = '0;
+      commit(0, capacity(members), members, 256);
+    end else begin
+      commit(0, capacity(kept), kept, 256);
+    end
+    start = frames[0];
+    while (!switch_armed[0]) begin
+      @(posedge clk);
+      if (frames[0] - start > open_bound[0]) fail("S was not named");
+    end
+    dark[0] = path(q);
+    wait_preempt(lead_of(0), "between the naming of S and S");
+    if (!switch_armed[0] || slots_q[0] != {SLOTS_W'(capacity(members)), 8'h00})
+      fail("the parity path failed outside the frames before S");
+    if (what == "parity") begin
+      expect_result(0, RSZ_DONE, lead_of(0) + 2);
+      if (last_pre_kind[0] != PREEMPT_WAITED || par_old[0] != '0 || mask_old[0] != members)
+        fail("the parity removal did not complete at S");
+      expect_quiet(12);
+    end else begin
+      expect_result(0, RSZ_PREEMPTED, lead_of(0) + 2);
+      if (last_pre_kind[0] != PREEMPT_STOPPED || mask_old[0] != members ||
+          slots_q[0] != {SLOTS_W'(capacity(members) - 1), 8'h00} || par_old[0] != parity(q))
+        fail("the shrink did not stop after its step at S");
+      expect_outcome(AUTO_DONE, auto_bound(0));
+      if (par_old[0] != '0 || mask_old[0] != members || !auto_status[0].par_removed ||
+          auto_status[0].preempt != PREEMPT_STOPPED || !auto_status[0].preempt_sw)
+        fail("the parity removal did not follow the stopped shrink");
+    end
+    if (takeovers[0] != 0 || held_aborts[0] != 0) fail("a number was held after the ACK");
+  endtask
+
+  // Case 9: the parity path fails while an automatic removal of a data
+  // member is in REQ, SWITCH or RAMP. The removal runs on under its number,
+  // and the parity removal follows under the next.
+  task automatic run_auto_parity_waits(input string where);
+    logic [MAX_PATHS-1:0] members;
+    int unsigned          q;
+    int unsigned          p;
+    int unsigned          start;
+    msg_t                 removal;
+    msg_t                 parity_req;
+    bit                   running;
+    q       = NUM_PATHS - 1;
+    p       = 1;
+    members = BUILT & ~path(q);
+    for (int e = 0; e < 2; e++) cfg[e].resize_timeout = 16'd30;
+    cfg[0].switch_lead = 4'd12;
+    auto_config(0, 1, (where == "ramp") ? 32 : 256);
+    auto_bring_up(members, parity(q), capacity(members));
+    if (where == "req") drop_rsp[1] = 1'b1;
+    dark[0] = path(p);
+    wait_request('0, 30, "removing the data member", removal);
+    if (removal.mtype != MSG_REQ) fail("the data member is not removed with REQ");
+
+    // The parity path fails in the phase named
+    start = frames[0];
+    case (where)
+      "req": ;
+      "switch": while (!switch_armed[0]) begin
+        @(posedge clk);
+        if (frames[0] - start > cfg[0].resize_timeout) fail("no switch frame named");
+      end
+      "ramp": while (!(status[0].busy && !switch_armed[0] &&
+                       slots_q[0] != {SLOTS_W'(capacity(members)), 8'h00})) begin
+        @(posedge clk);
+        if (frames[0] - start > 60) fail("no ramp");
+      end
+      default: fail("unknown phase");
+    endcase
+    dark[0] = path(p) | path(q);
+    start = frames[0];
+    while (!m_failed[0][q]) begin
+      @(posedge clk);
+      if (frames[0] - start > 12) fail("the parity path did not fail");
+    end
+    case (where)
+      "req": running = req_msg[0] == removal;
+      "switch": running = switch_armed[0] && req_msg[0].mtype == MSG_SWITCH;
+      default: running = slot_step_q[0] != 0 && slots_q[0] != {SLOTS_W'(capacity(members & ~path(p))), 8'h00};
+    endcase
+    if (!running) fail($sformatf("the parity path failed after the %s phase", where));
+    $display("cycle %0d: the parity path failed in the %s phase of REQ %0d, %s %0d on the channel",
+             cycle, where, removal.txn, req_msg[0].mtype.name(), req_msg[0].arg);
+    drop_rsp[1] = 1'b0;
+
+    // The removal ends under its own number, then the parity goes
+    fork
+      expect_outcome(AUTO_DONE, auto_bound(8 * capacity(members)));
+      forever begin
+        @(posedge clk);
+        if (req_msg[0].txn != removal.txn || req_msg[0].mtype == MSG_ABORT)
+          fail($sformatf("%s %0d during the removal %0d", req_msg[0].mtype.name(), req_msg[0].txn,
+                         removal.txn));
+      end
+    join_any
+    disable fork;
+    if (mask_old[0] != (members & ~path(p)) || par_old[0] != parity(q) || auto_preempts[0] != 0)
+      fail("the data removal did not run on");
+    wait_request(removal, 30, "removing the parity", parity_req);
+    if (parity_req.mtype != MSG_PREQ || parity_req.txn != removal.txn + 1'b1)
+      fail($sformatf("%s %0d after the removal %0d", parity_req.mtype.name(), parity_req.txn,
+                     removal.txn));
+    expect_outcome(AUTO_DONE, auto_bound(0));
+    if (par_old[0] != '0 || auto_starts[0] != 2 || auto_status[0].preempt != PREEMPT_NONE ||
+        takeovers[0] != 0)
+      fail("the parity removal did not follow as the next request");
+  endtask
+
+  // Case 8, the numbers: every request copy of end 0 is lost after the far
+  // end has ACKed an automatic removal that timed out. In every round a
+  // software commit is preempted in REQ, the automatic request takes its
+  // number over and is preempted by a second path in turn, and it times
+  // out. Each round uses one number, where aborting every preempted request
+  // would use three, and the round that comes back to the ACKed number and
+  // target finds the far end's answer long gone.
+  task automatic run_takeover_wrap();
+    logic [MAX_PATHS-1:0] members;
+    logic [MAX_PATHS-1:0] kept;
+    logic [MAX_PATHS-1:0] kept2;
+    msg_t                 first;
+    msg_t                 seen;
+    msg_t                 taken;
+    int unsigned          stale;
+    int unsigned          start;
+    int unsigned          timed_out_at;
+    bit                   far_gone;
+    if (NUM_PATHS < 8) fail("the wrap run needs eight paths");
+    members = BUILT;
+    kept    = members & ~path(7);
+    kept2   = kept & ~path(6);
+    for (int e = 0; e < 2; e++) begin
+      cfg[e].resize_timeout = 16'd8;
+      latency[e] = 60;
+    end
+    auto_config(0, 1, 256);
+    auto_bring_up(members, '0, capacity(members));
+
+    // The far end ACKs the first removal, and no answer reaches end 0
+    drop_rsp[1] = 1'b1;
+    dark[0] = path(7);
+    wait_request('0, 20, "removing path 7", first);
+    start = frames[0];
+    while (!(is_ack(rsp_msg[1]) && rsp_msg[1].txn == first.txn && rsp_msg[1].arg == first.arg)) begin
+      @(posedge clk);
+      if (frames[0] - start > 8) fail("the far end did not ACK the removal");
+    end
+    expect_outcome(AUTO_TIMEOUT, auto_bound(0));
+    timed_out_at = frames[0];
+    dark[0] = '0;
+    drop_req_lo[0] = 0;
+    drop_req_hi[0] = 32'hFFFF;
+    drop_rsp[1] = 1'b0;
+    stale = 0;
+    far_gone = 1'b0;
+
+    fork
+      begin
+        for (int round = 1; round <= 16; round++) begin
+          start = frames[0];
+          while (status[0].busy || auto_status[0].due) begin
+            @(posedge clk);
+            if (frames[0] - start > 20) fail("end 0 stays busy between the rounds");
+          end
+          seen = req_msg[0];
+          commit(0, capacity(members) - 1, members, 256);
+          wait_request(seen, 4, "of the software commit", seen);
+          if (seen.mtype != MSG_REQ || seen.txn != 4'(first.txn + round))
+            fail($sformatf("round %0d: REQ %0d, number %0d expected", round, seen.txn,
+                           4'(first.txn + round)));
+          dark[0] = path(7);
+          wait_request(seen, cfg[0].resize_timeout, "taking over the software commit", taken);
+          if (taken.txn != seen.txn || taken.arg != first.arg)
+            fail($sformatf("round %0d: REQ %0d %h takes over %0d, %h expected", round, taken.txn,
+                           taken.arg, seen.txn, first.arg));
+          // The number and target of the first removal are back
+          if (taken.txn == first.txn) far_gone = !status[1].far_busy;
+          dark[0] = path(7) | path(6);
+          wait_request(taken, cfg[0].resize_timeout, "taking over the automatic request", seen);
+          if (seen.txn != taken.txn || seen.arg != {1'b0, 7'(capacity(kept2)), kept2})
+            fail($sformatf("round %0d: REQ %0d %h after the second failure", round, seen.txn,
+                           seen.arg));
+          dark[0] = '0;
+          expect_outcome(AUTO_TIMEOUT, auto_bound(0));
+          if (req_msg[0].mtype != MSG_ABORT || req_msg[0].txn != seen.txn)
+            fail($sformatf("round %0d: no ABORT of number %0d after the timeout", round, seen.txn));
+        end
+      end
+      forever begin
+        @(posedge clk);
+        if (rx_frame[0] && rx_rsp_ok[0] && is_ack(rx_rsp_msg[0]) && rx_rsp_msg[0].txn == first.txn &&
+            rx_rsp_msg[0].arg == first.arg && status[0].busy)
+          stale++;
+      end
+    join_any
+    disable fork;
+    $display("%0d stale ACK copies of number %0d met later requests; the number came back %0d frames after its timeout",
+             stale, first.txn, frames[0] - timed_out_at);
+    if (stale == 0) fail("no stale ACK reached end 0 while it asked again");
+    if (!far_gone) fail("the far end still held the ACKed number when it came back");
+    if (takeovers[0] != 32 || held_aborts[0] != 0)
+      fail($sformatf("%0d numbers taken over and %0d given up, 32 and 0 expected", takeovers[0],
+                     held_aborts[0]));
+    if (outcome_count[0][RSZ_DONE] != 0 || outcome_count[0][RSZ_NACKED] != 0 ||
+        auto_outcomes[0][AUTO_TIMEOUT] != 17)
+      fail("an answer was taken while every request copy was lost");
+    drop_req_lo[0] = -1;
+    drop_req_hi[0] = -1;
+  endtask
+
+  // Case 8, the answers: the far end answers a growth NACK (the added path
+  // not locked) and, after a receive reset, ACK. Both answers are still on
+  // their way when a failure preempts the growth, and the automatic removal
+  // takes its number over. Neither old answer is taken, the far end answers
+  // the new target, and no ABORT comes between the two requests.
+  task automatic run_takeover_stale();
+    logic [MAX_PATHS-1:0] members;
+    logic [MAX_PATHS-1:0] grown;
+    int unsigned          a;
+    int unsigned          p;
+    int unsigned          start;
+    int unsigned          old_nacks;
+    int unsigned          old_acks;
+    int unsigned          new_acks;
+    msg_t                 growth;
+    msg_t                 removal;
+    a       = NUM_PATHS - 1;
+    p       = 1;
+    members = BUILT & ~path(a);
+    grown   = members | path(a);
+    for (int e = 0; e < 2; e++) cfg[e].resize_timeout = 16'd20;
+    latency[0] = 300;
+    latency[1] = 600;
+    auto_config(0, 1, 256);
+    auto_bring_up(members, '0, capacity(members));
+    locked[1][a] = 1'b0;
+
+    // The failure reaches end 0 before the NACK does
+    commit(0, capacity(members), grown, 256);
+    dark[0] = path(p);
+    wait_request('0, 4, "for the growth", growth);
+    start = frames[0];
+    while (!(is_nack(rsp_msg[1]) && rsp_msg[1].txn == growth.txn)) begin
+      @(posedge clk);
+      if (frames[0] - start > 12) fail("the far end did not NACK the growth");
+    end
+    if (rsp_msg[1].mtype != MSG_NACK_LOCK || rsp_msg[1].arg != growth.arg)
+      fail($sformatf("%s %h answers the growth", rsp_msg[1].mtype.name(), rsp_msg[1].arg));
+    wait_frames(1, 2);
+    locked[1][a] = 1'b1;
+    reset_rx(1, 2);
+    start = frames[0];
+    while (!(is_ack(rsp_msg[1]) && rsp_msg[1].txn == growth.txn && rsp_msg[1].arg == growth.arg))
+    begin
+      @(posedge clk);
+      if (frames[0] - start > 12) fail("the far end did not ACK the growth after its receive reset");
+    end
+
+    old_nacks = 0;
+    old_acks  = 0;
+    new_acks  = 0;
+    fork
+      begin
+        wait_request(growth, 20, "taking over the growth", removal);
+        if (outcome_count[0][RSZ_PREEMPTED] != 1) fail("the growth was not preempted");
+        if (removal.mtype != MSG_REQ || removal.txn != growth.txn ||
+            removal.arg != {1'b0, 7'(capacity(members & ~path(p))), members & ~path(p)})
+          fail($sformatf("%s %0d %h takes over REQ %0d %h", removal.mtype.name(), removal.txn,
+                         removal.arg, growth.txn, growth.arg));
+        expect_outcome(AUTO_DONE, auto_bound(capacity(members)));
+      end
+      forever begin
+        @(posedge clk);
+        if (req_msg[0] == removal && rx_frame[0] && rx_rsp_ok[0] && rx_rsp_msg[0].txn == growth.txn)
+        begin
+          if (rx_rsp_msg[0].arg == growth.arg && is_nack(rx_rsp_msg[0])) old_nacks++;
+          if (rx_rsp_msg[0].arg == growth.arg && is_ack(rx_rsp_msg[0])) old_acks++;
+          if (rx_rsp_msg[0].arg == removal.arg && is_ack(rx_rsp_msg[0])) new_acks++;
+        end
+      end
+    join_any
+    disable fork;
+    $display("REQ %0d for the removal met %0d old NACK and %0d old ACK copies, then %0d new ACK copies",
+             removal.txn, old_nacks, old_acks, new_acks);
+    if (old_nacks == 0 || old_acks == 0 || new_acks == 0)
+      fail("the old NACK, the old ACK and the new ACK must all reach the removal's REQ");
+    if (takeovers[0] != 1 || held_aborts[0] != 0 || outcome_count[0][RSZ_NACKED] != 0)
+      fail("the growth's number was not taken over");
+    if (mask_old[0] != (members & ~path(p))) fail("the failed path was not removed");
+    if (auto_status[0].preempt != PREEMPT_ABORTED || !auto_status[0].preempt_sw)
+      fail("PREEMPT of the removal after the takeover");
+  endtask
+
   task automatic run_auto(input string which);
     case (which)
       "auto_holdoff": run_auto_holdoff();
@@ -883,6 +1218,13 @@
       "auto_resets": run_auto_resets();
       "auto_wrap": run_auto_wrap();
       "auto_paths": run_auto_paths();
+      "auto_named_s_parity": run_auto_named_s("parity");
+      "auto_named_s_shrink": run_auto_named_s("shrink");
+      "auto_parity_waits_req": run_auto_parity_waits("req");
+      "auto_parity_waits_switch": run_auto_parity_waits("switch");
+      "auto_parity_waits_ramp": run_auto_parity_waits("ramp");
+      "takeover_wrap": run_takeover_wrap();
+      "takeover_stale": run_takeover_stale();
       default: fail($sformatf("unknown mode %s", which));
     endcase
   endtask
