@@ -219,6 +219,8 @@ module bl_fv_resize
 
   // Requester state and the decision's target, read inside each end
   logic          [1:0]                unit_open;
+  logic          [1:0]                unit_req;
+  logic          [1:0]                unit_takeover;
   logic          [1:0]                unit_auto;
   logic          [1:0]                unit_preempt;
   logic          [1:0]                unit_slope_ok;
@@ -229,6 +231,8 @@ module bl_fv_resize
 
   for (genvar e = 0; e < 2; e++) begin : g_tap
     assign unit_open[e]      = g_end[e].u_resize.state_r != ST_IDLE;
+    assign unit_req[e]       = g_end[e].u_resize.state_r == ST_REQ;
+    assign unit_takeover[e]  = g_end[e].u_resize.takeover_r;
     assign unit_auto[e]      = g_end[e].u_resize.auto_r;
     assign unit_preempt[e]   = g_end[e].u_resize.preempt_now;
     assign unit_slope_ok[e]  = g_end[e].u_resize.u_check.slope_ok_r;
@@ -261,10 +265,11 @@ module bl_fv_resize
 
   // Reference of each direction. A transaction is one reconfiguration of
   // the requester, from a commit or from the automatic shrink, and every REQ
-  // or PREQ opens a new epoch. Messages in the channel and
-  // the far end's record carry the epoch they belong to, so that a message
-  // of an older request can be told from one of the open request even when
-  // the transaction numbers have wrapped.
+  // or PREQ opens a new epoch, as does a request that takes over the number
+  // of a preempted one with another type or argument. Messages in the
+  // channel and the far end's record carry the epoch they belong to, so
+  // that a message of an older request can be told from one of the open
+  // request even when the transaction numbers have wrapped.
   logic [1:0]                busy;
   logic [1:0]                open;
   logic [1:0]                open_r;
@@ -275,6 +280,9 @@ module bl_fv_resize
   logic [1:0][  COUNT_W-1:0] preempt_frames_r;
   logic [1:0]                asked;
   logic [1:0]                asked_r;
+  msg_t [1:0]                req_msg_r;
+  logic [1:0]                unit_req_r;
+  logic [1:0]                entered_req;
   logic [1:0]                new_request;
   logic [1:0][          3:0] txn_r;
   logic [1:0][  SLOTS_W-1:0] commit_slots_r;
@@ -358,7 +366,8 @@ module bl_fv_resize
       is_auto[d] = unit_auto[d];
       preempting[d] = unit_preempt[d];
       asked[d] = req_msg[d].mtype inside {MSG_REQ, MSG_PREQ};
-      new_request[d] = asked[d] && !asked_r[d];
+      new_request[d] = asked[d] && (!asked_r[d] || req_msg[d] != req_msg_r[d]);
+      entered_req[d] = unit_req[d] && !unit_req_r[d];
       epoch_now[d] = epoch_r[d] + EPOCH_W'(new_request[d]);
       ended[d] = status[d].result_pulse && open_r[d] && !open[d];
       aborted[d] = ended[d] && (status[d].result inside {RSZ_NACKED, RSZ_TIMEOUT} ||
@@ -367,11 +376,12 @@ module bl_fv_resize
       switched[d] = frame_start[d] && switch_armed[d] && seq_ge(frame_seq[d], switch_seq[d]) &&
           !s_passed_r[d];
 
-      // An answer of the open number that end d takes from end 1 - d
+      // An answer, ACK or NACK, with the type bit, number and argument of the
+      // request on end d's channel, as end d takes it from end 1 - d
       take_answer[d] = rx_frame[d] && rx_rsp_ok[d] && asked[d] &&
-          rx_rsp_msg[d].txn == req_msg[d].txn &&
-          ((rx_rsp_msg[d].mtype == MSG_ACK && rx_rsp_msg[d].arg == req_msg[d].arg) ||
-           rx_rsp_msg[d].mtype == MSG_NACK);
+          rx_rsp_msg[d].mtype[MSG_ANSWER_BIT] &&
+          rx_rsp_msg[d].mtype[MSG_PREQ_BIT] == (req_msg[d].mtype == MSG_PREQ) &&
+          rx_rsp_msg[d].txn == req_msg[d].txn && rx_rsp_msg[d].arg == req_msg[d].arg;
 
       // Requests of end d that the responder of end 1 - d takes
       far_takes_req[d] = rx_frame[1-d] && rx_req_ok[1-d] &&
@@ -417,6 +427,8 @@ module bl_fv_resize
         preempted_r[d]        <= 1'b0;
         preempt_frames_r[d]   <= '0;
         asked_r[d]            <= 1'b0;
+        req_msg_r[d]          <= '0;
+        unit_req_r[d]         <= 1'b0;
         frames_open_r[d]      <= '0;
         bound_r[d]            <= '0;
         named_r[d]            <= 1'b0;
@@ -433,6 +445,8 @@ module bl_fv_resize
       end else begin
         open_r[d]  <= open[d];
         asked_r[d] <= asked[d];
+        req_msg_r[d] <= req_msg[d];
+        unit_req_r[d] <= unit_req[d];
         epoch_r[d] <= epoch_now[d];
 
         // Target taken, from the commit or from the decision: old and new
@@ -480,7 +494,9 @@ module bl_fv_resize
           if (preempted_r[d] && frame_start[d]) preempt_frames_r[d] <= preempt_frames_r[d] + 1'b1;
         end
 
-        if (new_request[d]) begin
+        // A request that takes over a number with the same type and
+        // argument is sent from the cycle it enters REQ
+        if (new_request[d] || entered_req[d]) begin
           handshake_r[d]  <= 1'b1;
           txn_r[d]        <= req_msg[d].txn;
           parity_req_r[d] <= req_msg[d].mtype == MSG_PREQ;
@@ -727,6 +743,20 @@ module bl_fv_resize
         end
       end
 
+      // The request on the channel: in REQ the target's own, and while the
+      // number of a request preempted in REQ is held, that request unchanged
+      if (state == ST_REQ &&
+          (g_end[d].u_resize.req_preq_r != parity ||
+           g_end[d].u_resize.req_arg_r != (parity ?
+               {g_end[d].u_resize.tgt_par_r, g_end[d].u_resize.mask_old_r} :
+               {1'b0, unit_tgt_slots, unit_tgt_mask}))) begin
+        inv_phase[d] = 1'b0;
+      end
+      if (unit_takeover[d] && !(state inside {ST_IDLE, ST_CHECK} && is_handshake[d] && !arm_pend &&
+                                asked_r[d] && req_msg_r[d] == req_msg[d])) begin
+        inv_phase[d] = 1'b0;
+      end
+
       // Members at S: the union of old and new while a ramp runs
       if (state inside {ST_CHECK, ST_REQ} && arm_pend &&
           g_end[d].u_resize.arm_mask_r != switch_mask) begin
@@ -790,7 +820,7 @@ module bl_fv_resize
           end
         end
         if (state == ST_CHECK && handshake_r[d]) inv_held[d] = 1'b0;
-        if (state == ST_REQ && asked_r[d] &&
+        if (state == ST_REQ && asked_r[d] && !entered_req[d] &&
             !(handshake_r[d] && g_end[d].u_resize.txn_r == txn_r[d])) begin
           inv_held[d] = 1'b0;
         end
@@ -914,12 +944,23 @@ module bl_fv_resize
   always_ff @(posedge i_clk) begin
     if (i_rst_n && !fv_init_r) begin
 `ifdef FV_CHECK_HELD
-      // One request at a time: its number and target stay put
+      // One request at a time: its number and target stay put. Outside REQ
+      // the channel holds the request preempted there for the automatic
+      // request, which keeps its number, and a request leaves the channel
+      // only for SWITCH or ABORT of its own number.
       if (asked[0]) begin
         assert (busy[0]);
-        assert (req_msg[0].mtype == req_expected[0].mtype);
-        assert (req_msg[0].arg == req_expected[0].arg);
+        if (unit_req[0]) begin
+          assert (req_msg[0].mtype == req_expected[0].mtype);
+          assert (req_msg[0].arg == req_expected[0].arg);
+        end else begin
+          assert (asked_r[0] && req_msg[0] == req_msg_r[0]);
+        end
         if (asked_r[0]) assert (req_msg[0].txn == txn_r[0]);
+      end
+      if (asked_r[0] && !asked[0]) begin
+        assert (req_msg[0].mtype inside {MSG_SWITCH, MSG_ABORT});
+        assert (req_msg[0].txn == req_msg_r[0].txn);
       end
       if (aborted[0]) assert (!named_r[0]);
       assert (inv_held[0]);
@@ -1025,14 +1066,27 @@ module bl_fv_resize
 
     property p_request_held;
       @(posedge i_clk) disable iff (!i_rst_n) asked[d] |->
-        busy[d] && req_msg[d].mtype == req_expected[d].mtype &&
-        req_msg[d].arg == req_expected[d].arg && (!asked_r[d] || req_msg[d].txn == txn_r[d]);
+        busy[d] && (unit_req[d] ? req_msg[d].mtype == req_expected[d].mtype &&
+                                  req_msg[d].arg == req_expected[d].arg :
+                                  asked_r[d] && req_msg[d] == req_msg_r[d]) &&
+        (!asked_r[d] || req_msg[d].txn == txn_r[d]);
     endproperty
     a_request_held :
     assert property (p_request_held)
     else begin
       sva_errors++;
       $error("request_held failed on end %0d", d);
+    end
+
+    property p_request_closed;
+      @(posedge i_clk) disable iff (!i_rst_n) asked_r[d] && !asked[d] |->
+        req_msg[d].mtype inside {MSG_SWITCH, MSG_ABORT} && req_msg[d].txn == req_msg_r[d].txn;
+    endproperty
+    a_request_closed :
+    assert property (p_request_closed)
+    else begin
+      sva_errors++;
+      $error("request_closed failed on end %0d", d);
     end
 
     property p_answer_current;

@@ -127,8 +127,8 @@ module tb_tlm_selftest;
       check(rows.size() == FRAME_WORDS - 2, "row count");
 
       sending.push_back(jc_sched[n].mask | random_mask(1) | 8'(parity_at >= 0 ? 1 << parity_at : 0));
-      req = '{mtype: 4'($urandom_range(5)), txn: 4'($urandom), arg: 16'($urandom)};
-      rsp = '{mtype: 4'($urandom_range(5)), txn: 4'($urandom), arg: 16'($urandom)};
+      req = '{mtype: 4'($urandom), txn: 4'($urandom), arg: 16'($urandom)};
+      rsp = '{mtype: 4'($urandom), txn: 4'($urandom), arg: 16'($urandom)};
       req_sched.push_back(req);
       rsp_sched.push_back(rsp);
       report_sched.push_back('{rv: 1'($urandom), rt: 1'($urandom), rdef: 8'($urandom) & 8'((1 << NUM_PATHS) - 1)});

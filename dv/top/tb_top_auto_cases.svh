@@ -235,34 +235,34 @@
     return index;
   endfunction
 
-  // Requests that A opened, each counted once however many frames carry it
-  // The request at `first` is replaced by one with `arg`: only its own REQ
-  // and ABORT copies come between. The ABORT can miss every frame, since
-  // the new request starts at once.
+  // The request at `first` is preempted before its answer and replaced by
+  // one with `arg` under the same number: only copies of the first come
+  // between, and never an ABORT
   function automatic int expect_replaced(int first, string what, logic [15:0] arg);
-    logic [3:0] txn;
+    msg_t old;
     if (first < 0) return -1;
-    txn = sent_msgs[SIDE_A][first].req.txn;
+    old = sent_msgs[SIDE_A][first].req;
     for (int i = first; i < sent_msgs[SIDE_A].size(); i++) begin
       msg_t now = sent_msgs[SIDE_A][i].req;
-      if (now.txn == txn && now.mtype inside {MSG_TYPE_REQ, MSG_TYPE_ABORT}) continue;
-      if (now.mtype != MSG_TYPE_REQ) begin
-        fail($sformatf("A: %s: type %0d number %0d follows REQ %0d", what, now.mtype, now.txn, txn));
+      if (now == old) continue;
+      if (now.mtype != MSG_TYPE_REQ || now.txn != old.txn) begin
+        fail($sformatf("A: %s: type %0d number %0d follows REQ %0d", what, now.mtype, now.txn, old.txn));
         return -1;
       end
       return expect_request(i, MSG_TYPE_REQ, arg, MSG_TYPE_SWITCH, what);
     end
-    fail($sformatf("A: %s: nothing follows REQ %0d", what, txn));
+    fail($sformatf("A: %s: nothing follows REQ %0d", what, old.txn));
     return -1;
   endfunction
 
+  // Requests that A opened, each counted once however many frames carry it.
+  // One that takes over a preempted request's number counts as well.
   function automatic int unsigned requests_sent();
     int unsigned count = 0;
     for (int i = 0; i < sent_msgs[SIDE_A].size(); i++) begin
       msg_t now = sent_msgs[SIDE_A][i].req;
       if (!(now.mtype inside {MSG_TYPE_REQ, MSG_TYPE_PREQ})) continue;
-      if (i == 0 || sent_msgs[SIDE_A][i-1].req.mtype != now.mtype || sent_msgs[SIDE_A][i-1].req.txn != now.txn)
-        count++;
+      if (i == 0 || sent_msgs[SIDE_A][i-1].req != now) count++;
     end
     return count;
   endfunction

@@ -27,6 +27,7 @@
   longint unsigned auto_done_cycle[SIDES];
   longint unsigned auto_failed_cycle[SIDES][NUM_PATHS];
   int              auto_open_txn[SIDES] = '{-1, -1};   // transaction of the model's open request, once sent
+  logic [15:0]     auto_open_arg[SIDES];                // its argument, the last one asked under that number
   int unsigned     auto_msgs_seen[SIDES];
   longint unsigned auto_ended_cycle[SIDES];
 
@@ -136,8 +137,10 @@
   endfunction
 
   // The request channel of `side`: the first REQ or PREQ after the model's
-  // request became due carries its number, and an ABORT of that number
-  // ends it, NACKed when the far end answered NACK to it, else timed out
+  // request became due carries its number, which a request preempted before
+  // its answer hands on, and an ABORT of that number ends it. It was NACKed
+  // when the far end answered NACK to the last argument asked under it, and
+  // timed out otherwise.
   function automatic void auto_follow_messages(int side);
     bl_tlm_auto model = auto_model[side];
     int far = side == SIDE_A ? SIDE_B : SIDE_A;
@@ -145,12 +148,17 @@
       msg_t req = sent_msgs[side][auto_msgs_seen[side]].req;
       auto_msgs_seen[side]++;
       if (!model.open) continue;
-      if (req.mtype inside {MSG_TYPE_REQ, 4'd6} && auto_open_txn[side] < 0) begin
+      if (req.mtype inside {MSG_TYPE_REQ, 4'd6} && (auto_open_txn[side] < 0 || int'(req.txn) == auto_open_txn[side]))
+      begin
         auto_open_txn[side] = int'(req.txn);
+        auto_open_arg[side] = req.arg;
       end else if (req.mtype == MSG_TYPE_ABORT && int'(req.txn) == auto_open_txn[side]) begin
         bit nacked = 0;
-        for (int i = 0; i < sent_msgs[far].size(); i++)
-          if (sent_msgs[far][i].rsp.mtype == MSG_TYPE_NACK && sent_msgs[far][i].rsp.txn == req.txn) nacked = 1;
+        for (int i = 0; i < sent_msgs[far].size(); i++) begin
+          msg_t rsp = sent_msgs[far][i].rsp;
+          if (rsp.mtype[3] && rsp.mtype[1:0] != 2'd0 && rsp.txn == req.txn && rsp.arg == auto_open_arg[side])
+            nacked = 1;
+        end
         model.ended(nacked ? bl_pkg::AUTO_NACKED : bl_pkg::AUTO_TIMEOUT);
         auto_open_txn[side] = -1;
         auto_ended_cycle[side] = cycle;

@@ -1,9 +1,11 @@
 // Parity member reconfigurations, refusals and NACKs under traffic, included in tb_top
 
-  // Parity request and the NACK reasons beside NOT_LOCK
+  // Parity request and the answers to it, which echo its argument
   localparam logic [3:0] MSG_TYPE_PREQ = 4'd6;
-  localparam logic [15:0] NACK_OUT_OF_WINDOW = 16'd3;
-  localparam logic [15:0] NACK_BAD_REQUEST = 16'd5;
+  localparam logic [3:0] MSG_TYPE_PACK = 4'd12;
+  localparam logic [3:0] MSG_TYPE_PNACK = 4'd13;
+  localparam logic [3:0] MSG_TYPE_PNACK_LOCK = 4'd14;
+  localparam logic [3:0] MSG_TYPE_PNACK_WINDOW = 4'd15;
 
   // Membership of A's direction as the test drives it, for the checks
   int unsigned prz_slots;
@@ -129,14 +131,12 @@
   // Index in the far end's response channel of its first answer to `txn`
   function automatic int first_answer(int side, logic [3:0] txn);
     for (int i = 0; i < sent_msgs[side].size(); i++)
-      if (sent_msgs[side][i].rsp.txn == txn &&
-          (sent_msgs[side][i].rsp.mtype == MSG_TYPE_ACK || sent_msgs[side][i].rsp.mtype == MSG_TYPE_NACK))
-        return i;
+      if (sent_msgs[side][i].rsp.txn == txn && sent_msgs[side][i].rsp.mtype[3]) return i;
     return -1;
   endfunction
 
-  // The far end's answer to transaction `txn` of `side`: its type and
-  // argument, repeated unchanged in every copy
+  // The far end's answer to transaction `txn` of `side`: its type and the
+  // request's argument, repeated unchanged in every copy
   function automatic void check_answer(int side, logic [3:0] txn, logic [3:0] answer, logic [15:0] arg,
                                        string what);
     int far = other_side(side);
@@ -147,7 +147,7 @@
     end
     for (int i = index; i < sent_msgs[far].size(); i++) begin
       msg_t rsp = sent_msgs[far][i].rsp;
-      if (rsp.txn != txn || !(rsp.mtype inside {MSG_TYPE_ACK, MSG_TYPE_NACK})) continue;
+      if (rsp.txn != txn || !rsp.mtype[3]) continue;
       if (rsp.mtype !== answer || rsp.arg !== arg) begin
         fail($sformatf("%s: %s: answer type %0d argument %h to transaction %0d in frame %0d, type %0d argument %h expected",
                        side_name(far), what, rsp.mtype, rsp.arg, txn, sent_msgs[far][i].seq, answer, arg));
@@ -168,10 +168,10 @@
   // A's own parity request on the line: a PREQ with the target, never a REQ,
   // the far end's answer, then SWITCH or ABORT of the same number
   function automatic void check_preq(logic [7:0] field, logic [7:0] mask_in_force, logic [3:0] answer,
-                                     logic [15:0] answer_arg, string what);
+                                     string what);
     int index = first_msg(SIDE_A, 1'b0, MSG_TYPE_PREQ);
     logic [3:0] txn;
-    logic [3:0] closing = answer == MSG_TYPE_ACK ? MSG_TYPE_SWITCH : MSG_TYPE_ABORT;
+    logic [3:0] closing = answer == MSG_TYPE_PACK ? MSG_TYPE_SWITCH : MSG_TYPE_ABORT;
     int closed;
     if (index < 0) begin
       fail($sformatf("A: %s: no PREQ on the line", what));
@@ -182,7 +182,7 @@
       fail($sformatf("A: %s: PREQ argument %h, %h expected", what, sent_msgs[SIDE_A][index].req.arg,
                      {field, mask_in_force}));
     if (count_msgs(SIDE_A, 1'b0, MSG_TYPE_REQ) != 0) fail($sformatf("A: %s: a REQ for a parity change", what));
-    check_answer(SIDE_A, txn, answer, answer == MSG_TYPE_ACK ? {field, mask_in_force} : answer_arg, what);
+    check_answer(SIDE_A, txn, answer, {field, mask_in_force}, what);
     closed = first_after(SIDE_A, index, closing);
     if (closed < 0 || sent_msgs[SIDE_A][closed].req.txn !== txn)
       fail($sformatf("A: %s: the PREQ(%0d) is not followed by %s of the same number", what, txn,
@@ -231,7 +231,7 @@
     expect_membership(SIDE_A, RESULT_DONE, 1'b0, prz_slots, prz_members, prz_parity, what);
     expect_line_parity(SIDE_A, prz_members, prz_parity, what);
     expect_rx_parity(SIDE_B, prz_members, prz_parity, what);
-    check_preq(field, prz_members, MSG_TYPE_ACK, '0, what);
+    check_preq(field, prz_members, MSG_TYPE_PACK, what);
     expect_far_idle(SIDE_B, what);
     expect_rsz_counters(SIDE_A, prz_done, prz_refused, prz_nacked, prz_timeout);
     check_resize_irq(SIDE_A, IRQ_RSZ_DONE, what);
@@ -260,8 +260,8 @@
     expect_rows_repaired(what);
   endtask
 
-  // A parity request of A that the far end refuses
-  task automatic parity_nacked(logic [7:0] field, logic [15:0] reason, string what);
+  // A parity request of A that the far end refuses with the answer given
+  task automatic parity_nacked(logic [7:0] field, logic [3:0] answer, string what);
     logic [31:0] status;
     sent_msgs[SIDE_A].delete();
     sent_msgs[SIDE_B].delete();
@@ -270,8 +270,9 @@
     prz_nacked++;
     expect_membership(SIDE_A, RESULT_NACKED, 1'b0, prz_slots, prz_members, prz_parity, what);
     wait_side_frames(SIDE_A, 4);
-    check_preq(field, prz_members, MSG_TYPE_NACK, reason, what);
-    if (count_msgs(SIDE_B, 1'b1, MSG_TYPE_ACK) != 0) fail($sformatf("B: %s: an ACK was sent", what));
+    check_preq(field, prz_members, answer, what);
+    if (count_msgs(SIDE_B, 1'b1, MSG_TYPE_PACK) != 0 || count_msgs(SIDE_B, 1'b1, MSG_TYPE_ACK) != 0)
+      fail($sformatf("B: %s: an ACK was sent", what));
     expect_line_parity(SIDE_A, prz_members, prz_parity, what);
     expect_far_idle(SIDE_B, what);
     expect_rsz_counters(SIDE_A, prz_done, prz_refused, prz_nacked, prz_timeout);
@@ -358,10 +359,11 @@
     u_line_ab.msg_put_seq = -1;
   endtask
 
-  // An injected request answered by B, then closed by an injected ABORT.
-  // A is idle, so it ignores the answer.
+  // An injected request answered by B with the answer given and the
+  // request's argument, then closed by an injected ABORT. A is idle, so it
+  // ignores the answer.
   task automatic far_answer(logic [3:0] mtype, logic [3:0] txn, logic [15:0] arg, logic [3:0] answer,
-                            logic [15:0] answer_arg, string what);
+                            string what);
     int unsigned waited = 0;
     msg_t message;
     sent_msgs[SIDE_B].delete();
@@ -375,7 +377,7 @@
       waited += 16;
       if (waited > 40 * frame_cycles) break;
     end
-    check_answer(SIDE_A, txn, answer, answer_arg, what);
+    check_answer(SIDE_A, txn, answer, arg, what);
     message.mtype = MSG_TYPE_ABORT;
     message.arg = 16'h0000;
     put_request(message, 3);
@@ -459,7 +461,7 @@
     expect_membership(SIDE_A, RESULT_DONE, 1'b0, prz_slots, prz_members, prz_parity, "parity add after the refusal");
     expect_line_parity(SIDE_A, prz_members, prz_parity, "parity add after the refusal");
     expect_rx_parity(SIDE_B, prz_members, prz_parity, "parity add after the refusal");
-    check_preq(field, prz_members, MSG_TYPE_ACK, '0, "parity add after the refusal");
+    check_preq(field, prz_members, MSG_TYPE_PACK, "parity add after the refusal");
     expect_rsz_counters(SIDE_A, prz_done, prz_refused, prz_nacked, prz_timeout);
     check_resize_irq(SIDE_A, IRQ_RSZ_DONE | IRQ_RSZ_REFUSED, "parity add with a refused resize");
 
@@ -540,11 +542,11 @@
       expect_parity_refused(prz_slots, prz_members, parity_field(p), paths, $sformatf("parity on unbuilt path %0d", p));
 
     field = parity_field(NUM_PATHS);
-    far_answer(MSG_TYPE_PREQ, 4'd9, {field, prz_members}, MSG_TYPE_NACK, NACK_BAD_REQUEST, "PREQ of an unbuilt path");
-    far_answer(MSG_TYPE_PREQ, 4'd10, {parity_field(NUM_PATHS - 1), prz_members | (8'd1 << NUM_PATHS)}, MSG_TYPE_NACK,
-               NACK_BAD_REQUEST, "PREQ with an unbuilt path in the mask");
-    far_answer(MSG_TYPE_PREQ, 4'd11, {parity_field(NUM_PATHS - 1), prz_members}, MSG_TYPE_ACK,
-               {parity_field(NUM_PATHS - 1), prz_members}, "PREQ of a built standby");
+    far_answer(MSG_TYPE_PREQ, 4'd9, {field, prz_members}, MSG_TYPE_PNACK, "PREQ of an unbuilt path");
+    far_answer(MSG_TYPE_PREQ, 4'd10, {parity_field(NUM_PATHS - 1), prz_members | (8'd1 << NUM_PATHS)}, MSG_TYPE_PNACK,
+               "PREQ with an unbuilt path in the mask");
+    far_answer(MSG_TYPE_PREQ, 4'd11, {parity_field(NUM_PATHS - 1), prz_members}, MSG_TYPE_PACK,
+               "PREQ of a built standby");
     expect_rsz_counters(SIDE_A, prz_done, prz_refused, prz_nacked, prz_timeout);
     expect_rsz_counters(SIDE_B, 0, 0, 0, 0);
 
@@ -608,19 +610,18 @@
     start_quiet();
     expect_rx_parity(SIDE_B, prz_members, prz_parity, "after the bring-up");
 
-    far_answer(MSG_TYPE_PREQ, 4'd9, {field | 8'h10, prz_members}, MSG_TYPE_NACK, NACK_BAD_REQUEST,
-               "PREQ with a reserved bit");
-    far_answer(MSG_TYPE_PREQ, 4'd10, {8'h40, prz_members}, MSG_TYPE_NACK, NACK_BAD_REQUEST,
+    far_answer(MSG_TYPE_PREQ, 4'd9, {field | 8'h10, prz_members}, MSG_TYPE_PNACK, "PREQ with a reserved bit");
+    far_answer(MSG_TYPE_PREQ, 4'd10, {8'h40, prz_members}, MSG_TYPE_PNACK,
                "PREQ without parity and with a reserved bit");
-    far_answer(MSG_TYPE_PREQ, 4'd11, {parity_field(1), prz_members}, MSG_TYPE_NACK, NACK_BAD_REQUEST,
+    far_answer(MSG_TYPE_PREQ, 4'd11, {parity_field(1), prz_members}, MSG_TYPE_PNACK,
                "PREQ with parity on a data member");
-    far_answer(MSG_TYPE_PREQ, 4'd12, {field, 8'h00}, MSG_TYPE_NACK, NACK_BAD_REQUEST, "PREQ with an empty mask");
+    far_answer(MSG_TYPE_PREQ, 4'd12, {field, 8'h00}, MSG_TYPE_PNACK, "PREQ with an empty mask");
     far_answer(MSG_TYPE_REQ, 4'd13, {8'(prz_slots), prz_members | parity_mask()}, MSG_TYPE_NACK,
-               NACK_BAD_REQUEST, "REQ holding the parity path in force");
-    far_answer(MSG_TYPE_PREQ, 4'd14, {field, prz_members}, MSG_TYPE_ACK, {field, prz_members}, "PREQ of a standby");
-    far_answer(MSG_TYPE_PREQ, 4'd15, {8'h00, prz_members}, MSG_TYPE_ACK, {8'h00, prz_members}, "PREQ of a removal");
+               "REQ holding the parity path in force");
+    far_answer(MSG_TYPE_PREQ, 4'd14, {field, prz_members}, MSG_TYPE_PACK, "PREQ of a standby");
+    far_answer(MSG_TYPE_PREQ, 4'd15, {8'h00, prz_members}, MSG_TYPE_PACK, "PREQ of a removal");
     far_answer(MSG_TYPE_REQ, 4'd1, {8'(prz_slots), prz_members | (8'd1 << spare)}, MSG_TYPE_ACK,
-               {8'(prz_slots), prz_members | (8'd1 << spare)}, "REQ adding a standby");
+               "REQ adding a standby");
 
     expect_membership(SIDE_A, RESULT_DONE, 1'b0, prz_slots, prz_members, prz_parity, "after the injected requests");
     expect_rsz_counters(SIDE_A, 0, 0, 0, 0);
@@ -640,14 +641,14 @@
     set_rx_paths(SIDE_B, paths & ~(8'd1 << added));
     $display("cycle %0d: B stops hunting path %0d", cycle, added);
     wait_rx_locked(SIDE_B, paths & ~(8'd1 << added), 8'h00, "path not hunted");
-    parity_nacked(field, NACK_NOT_LOCKED, "parity add on a path not hunted");
+    parity_nacked(field, MSG_TYPE_PNACK_LOCK, "parity add on a path not hunted");
     set_rx_paths(SIDE_B, paths);
     wait_rx_locked(SIDE_B, paths, paths, "path hunted again");
 
     u_line_ab.los[added] = 1'b1;
     $display("cycle %0d: path %0d of A to B lost", cycle, added);
     wait_rx_locked(SIDE_B, paths & ~(8'd1 << added), 8'h00, "path lost");
-    parity_nacked(field, NACK_NOT_LOCKED, "parity add on a path not locked");
+    parity_nacked(field, MSG_TYPE_PNACK_LOCK, "parity add on a path not locked");
     u_line_ab.los[added] = 1'b0;
     wait_rx_locked(SIDE_B, paths, paths, "path back");
 
@@ -668,7 +669,7 @@
     if (status[added] !== 1'b1 || status[8+added] !== 1'b0)
       fail($sformatf("B: RX_STATUS %h, path %0d must be locked and out of the window", status, added));
 
-    parity_nacked(field, NACK_OUT_OF_WINDOW, "parity add on a path out of the window");
+    parity_nacked(field, MSG_TYPE_PNACK_WINDOW, "parity add on a path out of the window");
 
     // The line goes dark while its delay shrinks, so that the path relocks
     // at the new delay instead of catching up in a burst

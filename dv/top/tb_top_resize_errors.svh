@@ -1,13 +1,15 @@
 // Resize handshake error paths under traffic, included in tb_top
 
-  // Message types and NACK reason on the wire
+  // Message types on the wire. An answer to a REQ echoes its argument, and
+  // its type gives the answer.
   localparam logic [3:0] MSG_TYPE_NONE = 4'd0;
   localparam logic [3:0] MSG_TYPE_REQ = 4'd1;
   localparam logic [3:0] MSG_TYPE_SWITCH = 4'd2;
   localparam logic [3:0] MSG_TYPE_ABORT = 4'd3;
-  localparam logic [3:0] MSG_TYPE_ACK = 4'd4;
-  localparam logic [3:0] MSG_TYPE_NACK = 4'd5;
-  localparam logic [15:0] NACK_NOT_LOCKED = 16'd2;
+  localparam logic [3:0] MSG_TYPE_ACK = 4'd8;
+  localparam logic [3:0] MSG_TYPE_NACK = 4'd9;
+  localparam logic [3:0] MSG_TYPE_NACK_LOCK = 4'd10;
+  localparam logic [3:0] MSG_TYPE_NACK_WINDOW = 4'd11;
 
   // RSZ_STATUS
   localparam logic [2:0] RESULT_IDLE = 3'd0;
@@ -635,19 +637,22 @@
     commit_target(SIDE_A, slots, grown);
     expect_outcome(SIDE_A, RESULT_NACKED, slots, members, "add of a path the far end has not locked");
 
-    // NACK(NOT_LOCK) of A's request, never an ACK, then ABORT from A
+    // NACK_LOCK of A's request with its argument, never an ACK or another
+    // answer, then ABORT from A
     index = first_msg(SIDE_A, 1'b0, MSG_TYPE_REQ);
-    nack = first_msg(SIDE_B, 1'b1, MSG_TYPE_NACK);
+    nack = first_msg(SIDE_B, 1'b1, MSG_TYPE_NACK_LOCK);
     if (index < 0 || nack < 0) begin
-      fail("no REQ from A or no NACK from B on the line");
+      fail("no REQ from A or no NACK_LOCK from B on the line");
     end else begin
       txn = sent_msgs[SIDE_A][index].req.txn;
       if (sent_msgs[SIDE_A][index].req.arg !== {8'(slots), grown})
         fail($sformatf("REQ argument %h, %h expected", sent_msgs[SIDE_A][index].req.arg, {8'(slots), grown}));
-      if (sent_msgs[SIDE_B][nack].rsp.txn !== txn || sent_msgs[SIDE_B][nack].rsp.arg !== NACK_NOT_LOCKED)
-        fail($sformatf("B answered NACK(%0d, reason %0d), NACK(%0d, reason %0d) expected",
-                       sent_msgs[SIDE_B][nack].rsp.txn, sent_msgs[SIDE_B][nack].rsp.arg, txn, NACK_NOT_LOCKED));
-      if (count_msgs(SIDE_B, 1'b1, MSG_TYPE_ACK) != 0) fail("B sent an ACK");
+      if (sent_msgs[SIDE_B][nack].rsp.txn !== txn || sent_msgs[SIDE_B][nack].rsp.arg !== {8'(slots), grown})
+        fail($sformatf("B answered NACK_LOCK(%0d, %h), NACK_LOCK(%0d, %h) expected",
+                       sent_msgs[SIDE_B][nack].rsp.txn, sent_msgs[SIDE_B][nack].rsp.arg, txn, {8'(slots), grown}));
+      if (count_msgs(SIDE_B, 1'b1, MSG_TYPE_ACK) != 0 || count_msgs(SIDE_B, 1'b1, MSG_TYPE_NACK) != 0 ||
+          count_msgs(SIDE_B, 1'b1, MSG_TYPE_NACK_WINDOW) != 0)
+        fail("B sent an answer other than NACK_LOCK");
     end
     wait_side_frames(SIDE_A, 8);
     index = first_msg(SIDE_A, 1'b0, MSG_TYPE_ABORT);

@@ -448,7 +448,7 @@ module tb_reasm;
 
   function automatic msg_t random_msg();
     msg_t m;
-    m.mtype = msg_type_e'($urandom % 6);
+    do m.mtype = msg_type_e'($urandom % 16); while (m.mtype inside {4'h4, 4'h5, 4'h7});
     m.txn   = 4'($urandom);
     m.arg   = 16'($urandom);
     return m;

@@ -201,7 +201,7 @@ module tb_stripe #(
 
   function automatic msg_t make_msg();
     msg_t value;
-    value.mtype = msg_type_e'($urandom_range(5));
+    do value.mtype = msg_type_e'($urandom_range(15)); while (value.mtype inside {4'h4, 4'h5, 4'h7});
     value.txn   = 4'($urandom());
     value.arg   = 16'($urandom());
     return value;
