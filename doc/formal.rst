@@ -127,7 +127,9 @@ steps at the first two frame starts after the preemption, the second being
 the one it showed at the first, and stops there. Before S the ramp stops at
 S, or at the frame start after S when S is itself the first.
 
-Every new REQ or PREQ opens an epoch, a small count kept in the harness. The messages
+Every new REQ or PREQ opens an epoch, a small count kept in the harness, and so
+does a request that takes over a preempted request's number with another
+type or argument. The messages
 in the channel and the far end's record carry the epoch that they belong to,
 so a message of an older request can be told from one of the open request even
 when the 4-bit transaction numbers have wrapped.
@@ -205,17 +207,20 @@ Properties
      - As ``rows``, with the pause and confirmation flags free.
    * - ``resize_handshake`` task ``held``
      - One request at a time per direction: while the request channel shows
-       REQ or PREQ the requester is busy, the type and argument match the
-       target taken from the commit or the decision (PREQ with the target
-       parity field and the members in force for a parity change, REQ
-       otherwise) and the transaction number does not change. An abort
-       (NACK, timeout or a preemption before the ACK) never follows a named
-       switch frame.
+       REQ or PREQ the requester is busy, in REQ the type and argument match
+       the target taken from the commit or the decision (PREQ with the
+       target parity field and the members in force for a parity change, REQ
+       otherwise), outside REQ the channel repeats the request preempted
+       there unchanged, and the transaction number does not change, across
+       a takeover included. A request leaves the channel only for SWITCH or
+       ABORT of its own number. An abort (NACK, timeout or a preemption
+       before the ACK) never follows a named switch frame.
      - The resize harness above. Proved by induction with the invariants of
        `Proving the bound`_.
    * - ``resize_handshake`` task ``answers``
-     - The requester takes an answer only from the far end's record of the
-       open request, and the far end closes on SWITCH only from the request
+     - The requester takes an answer (matching in type bit, number and
+       echo, ACK or NACK alike) only from the far end's record of the open
+       request, and the far end closes on SWITCH only from the request
        it answered, so it never believes a switch that was aborted. An abort,
        a preemption before the ACK included, leaves the slots, the members in
        force and the schedule as they were at the commit, and the parity

@@ -156,6 +156,13 @@ Address map
 
 Everything else up to 0xFFF is unmapped and left free for later registers.
 
+``VERSION`` tells software which overhead the two ends send. Release 1.2
+changed word 0 of the member frame (RDEF, RV and RT under the ID CRC) and the
+message type codes of the resize handshake, whose answers now carry the
+request type and the answer in the type and echo the request's argument (see
+the specification's frame format). An end of release 1.1 and one of release
+1.2 therefore do not interwork.
+
 Control and commands
 ~~~~~~~~~~~~~~~~~~~~
 

@@ -10,8 +10,8 @@ state of this end's receive side. The two directions are independent, and
 each has at most one reconfiguration open at a time.
 
 The halves talk through two message channels in word 1 of every member
-frame. The request channel carries this end's REQ, SWITCH and ABORT, and the
-response channel carries this end's ACK and NACK. ``bl_stripe`` puts the
+frame. The request channel carries this end's REQ, PREQ, SWITCH and ABORT,
+and the response channel carries this end's answers. ``bl_stripe`` puts the
 messages into every frame with a CRC, and ``bl_reasm`` hands back the far
 end's messages once per received frame, with a flag that is low when no
 copy passed its CRC. There is no retry timer: every message is repeated in
@@ -21,47 +21,106 @@ retried by the next one.
 Messages
 --------
 
-A message is ``msg_t`` of ``bl_pkg``: a type, a 4-bit transaction number and
-a 16-bit argument.
+A message is ``msg_t`` of ``bl_pkg``: a 4-bit type, a 4-bit transaction
+number and a 16-bit argument.
 
 .. list-table::
    :header-rows: 1
-   :widths: 12 14 74
+   :widths: 16 8 12 64
 
    * - Type
+     - Code
      - Channel
      - Argument and meaning
    * - NONE
+     - 0
      - both
      - 0. No transaction since the transmit reset (request channel), or no
        open answer (response channel).
    * - REQ
+     - 1
      - request
      - Target slots in bits 15:8 and target member mask in bits 7:0
        (``req_arg_t``). Asks the far end whether it can follow.
    * - PREQ
+     - 6
      - request
      - Target parity field in bits 15:8 and the member mask in force in bits
        7:0 (``preq_arg_t``). Asks the same for a change of the parity alone.
    * - SWITCH
+     - 2
      - request
      - The switch frame S, a transmit sequence number. The far end said
        yes, and the change starts at frame S.
    * - ABORT
+     - 3
      - request
-     - 0. The transaction ended without a change (NACK or timeout).
-   * - ACK
+     - 0. The transaction ended without a change (NACK, timeout, or a
+       number held after a preemption that no request took over).
+   * - ACK, PACK
+     - 8, 12
      - response
      - The REQ or PREQ argument, echoed. The far end can follow this target.
-   * - NACK
+   * - NACK, PNACK
+     - 9, 13
      - response
-     - The reason (``nack_reason_e``), see below.
+     - The argument, echoed. Bad request.
+   * - NACK_LOCK, PNACK_LOCK
+     - 10, 14
+     - response
+     - The argument, echoed. An added path is not hunted or not locked.
+   * - NACK_WINDOW, PNACK_WINDOW
+     - 11, 15
+     - response
+     - The argument, echoed. An added path is locked but outside the deskew
+       window.
+
+An answer has bit 3 of its type set, bit 2 set when it answers a PREQ, and
+its answer code (``answer_e``) in bits 1:0: 0 accepted, 1 bad request, 2 not
+locked, 3 outside the window. Codes 4, 5 and 7 are not sent. For example,
+the far end refuses REQ(7, 0x301F) for path 4 out of lock with
+NACK_LOCK(7, 0x301F), and accepts PREQ(8, 0x8203) with PACK(8, 0x8203).
+
+Transaction numbers
+~~~~~~~~~~~~~~~~~~~
 
 The transaction number counts this end's requests, starting from 1 after
-the transmit reset and wrapping after 15. Every message of one
-reconfiguration carries the same number. The requester takes an answer only
-when its number matches the open request, and an ACK only when its echo
-matches the target as well.
+the transmit reset and wrapping from 15 to 0. It advances only when a REQ or
+PREQ is first sent, so a commit that is refused or preempted in its check
+uses none, and every message of one reconfiguration carries the same
+number. The requester takes an answer, ACK or NACK alike, only when its
+request type bit, its number and its echoed argument all match the request
+on the channel.
+
+A request that a newly failed path preempts in REQ before an answer was
+taken, software's or an automatic one, REQ or PREQ, hands its number on. No
+ABORT is sent. The request channel keeps
+repeating the preempted REQ or PREQ while the automatic request that follows
+is checked, and when the check passes it changes to the automatic request's
+REQ or PREQ under the same number. The far end judges a request of the open
+number with another type or argument anew, so it answers the new target,
+and the answers to the old target, which keep arriving for a round trip, no
+longer match the echo and are never taken. When no automatic request takes
+the number over, because its check refuses it, its target is not sent, or
+the decision drops it first (``auto_en`` cleared, or a receive reset), the
+channel sends ABORT of the number, as after a timeout, and the number is
+used up.
+
+So the requester moves past a number only after an answer to it was taken,
+after its timeout, or after a held number was given up. An answer can only
+come from a far end that received the request, and every later request that
+the far end does not receive costs a timeout. A held number is given up only
+when the automatic check is refused, which needs a misconfiguration (a data
+member or the parity path in force with its ``tx_path_enable`` bit clear,
+``auto_slope`` of zero, or ``cm_step_max`` below 9), when the target is not
+sent (``slots_per_path`` so low that the remaining members carry less than a
+slot), or when the decision is cleared. Each of these starts every count
+over, so it happens at most once per hold-off. Hence 15 numbers cannot come
+round within the far end's give-up time of ``resize_timeout`` + 16 frames,
+and an answer that the far end still repeats is never taken by a newer
+request of the same number. Only such a misconfiguration, with a hold-off of
+a few frames, can give numbers up faster. That is a limit: the protocol does
+not guard against it.
 
 Normal operation
 ----------------
@@ -124,7 +183,7 @@ committed field without PV is taken as all zero, the form the JC carries.
 For example, with paths 0 and 1 as members and path 2 enabled as a standby,
 software sets ``PAR_EN`` and ``PAR_IDX`` = 2 and commits with the slots and
 members unchanged. The requester opens transaction 8 and sends PREQ(8,
-0x8203). The far end judges path 2 alone, answers ACK(8, 0x8203), and the
+0x8203). The far end judges path 2 alone, answers PACK(8, 0x8203), and the
 requester names S as for any request. ``o_par_new`` shows 0x82 from the
 arming, and from the frame start of S ``o_par_old`` and ``RSZ_STATUS`` show
 0x82 too, JC(S) carries it, and the result is DONE. A later commit that
@@ -205,19 +264,20 @@ Requester
        hold-off and with no automatic request due, or the automatic target
        once it is valid: to CHECK
    * - CHECK
-     - last outcome
+     - last outcome, or the held request
      - The check result, 22 cycles after the start, or later until two frame
-       starts have been seen: to REQ, to SWITCH for the bring-up, back to
-       IDLE (REFUSED, or PREEMPTED after a preemption during the check), or
-       a new check at half the slope for an automatic request refused for
-       its slope alone
+       starts have been seen: to REQ (under the held number after a
+       preemption in REQ, else the next one), to SWITCH for the bring-up,
+       back to IDLE (REFUSED, or PREEMPTED after a preemption during the
+       check), or a new check at half the slope for an automatic request
+       refused for its slope alone
    * - REQ
      - REQ or PREQ
-     - ACK with matching number and echo: to SWITCH. A preemption: IDLE
-       (PREEMPTED). NACK with matching number: IDLE (NACKED). The
-       ``resize_timeout``-th frame start: IDLE (TIMEOUT). An ACK wins over
-       the others in the same cycle, and a preemption over a NACK or the
-       timeout.
+     - ACK matching in type bit, number and echo: to SWITCH. A preemption:
+       IDLE (PREEMPTED), with the number held. A NACK matching the same way:
+       IDLE (NACKED). The ``resize_timeout``-th frame start: IDLE (TIMEOUT).
+       An ACK wins over the others in the same cycle, and a preemption over
+       a NACK or the timeout.
    * - SWITCH
      - SWITCH(S)
      - Frame start of S: to RAMP, to REMOVE, to IDLE (DONE), or to IDLE
@@ -230,9 +290,12 @@ Requester
      - SWITCH(S)
      - Frame start of E: to IDLE (DONE)
 
-After a NACK, a timeout or a preemption in REQ the request channel repeats
-ABORT; after a switch it repeats SWITCH(S), a stopped ramp included. Out of
-transmit reset it sends NONE.
+After a NACK or a timeout the request channel repeats ABORT, and after a
+switch SWITCH(S), a stopped ramp included. After a preemption in REQ it
+repeats the preempted request until the automatic request takes its number
+over, or ABORT when the number is given up (see `Transaction numbers`_). Out
+of transmit reset it sends NONE. ``RSZ_STATUS.BUSY`` stays high while a
+number is held.
 
 Bring-up
 ~~~~~~~~
@@ -251,8 +314,8 @@ Hold-off after a transmit reset
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 A transmit reset starts the transaction numbers again. The far end may still
-be repeating an ACK to a request from before the reset, and a new request
-with the same number and target would take it. So for 2 × ``resize_timeout``
+be repeating an answer to a request from before the reset, and a new request
+with the same number, type and target would take it. So for 2 × ``resize_timeout``
 \+ 16 transmit frames after the reset, a commit that would open a request is
 refused (REFUSED, with BUSY low). The bring-up is not held off. The bound
 covers a round trip plus the far end's give-up time, as long as
@@ -309,8 +372,8 @@ The requester takes the target in IDLE once the bring-up is done, the
 hold-off after a transmit reset is over and the target is valid. A software
 commit in the same cycle is refused and the automatic target waits one
 cycle. An impossible target raises ``evt_impossible`` and starts every count
-over without leaving IDLE. Any other target goes to CHECK with
-``auto_slope``. The check returns its slope verdict apart from the others
+over without leaving IDLE, and a held number is given up with ABORT. Any
+other target goes to CHECK with ``auto_slope``. The check returns its slope verdict apart from the others
 (``o_slope_ok``), and a check that fails on the slope alone is started again
 at half the slope, 22 cycles a try, down to a slope of 1. From there the
 request runs as any other and shows ``RSZ_STATUS.AUTO``. While a request is
@@ -337,10 +400,12 @@ does depends on its state:
      - Action
      - Ends with
    * - CHECK
-     - Waits for the check to end, sends nothing, and goes to IDLE
+     - Waits for the check to end, sends nothing, uses no number, and goes
+       to IDLE
      - PREEMPTED, ABORTED
-   * - REQ, no ACK taken
-     - Goes to IDLE and repeats ABORT of its number, as on a timeout
+   * - REQ, no answer taken
+     - Goes to IDLE and holds its number: the channel repeats the request
+       until the automatic request takes the number over, with no ABORT
      - PREEMPTED, ABORTED
    * - REQ with the ACK taken, SWITCH, RAMP
      - The armed S completes and the ramp stops as described under
@@ -391,7 +456,8 @@ outcome and S.
      - Repeat the answer and restart the give-up count
    * - REQ or PREQ, otherwise
      - Judge it (see `Judging a request`_) and open a new record (an
-       open one is dropped)
+       open one is dropped). A request of the open number with another type
+       or argument, as after a takeover, is judged anew like any other.
    * - SWITCH of the open number
      - Close with outcome SWITCH and keep S
    * - ABORT of the open number
@@ -403,8 +469,9 @@ outcome and S.
    * - Anything else
      - Ignored (see `Unexpected messages`_)
 
-The answer to one transaction is decided once, when its first REQ arrives,
-and is repeated unchanged. If no message of the open transaction arrives for
+The answer to one request is decided once, when its first copy arrives,
+and is repeated unchanged. It carries the request's number and argument,
+and its type gives the request type and the answer (see `Messages`_). If no message of the open transaction arrives for
 ``resize_timeout`` + 16 received frames, the responder gives up and drops
 the record. The extra 16 frames cover the far end's switch lead (at most 15),
 so the record outlives both the REQ phase and every SWITCH copy sent before
@@ -434,13 +501,13 @@ The answer is the first that applies:
    * - Slots above MAX_SLOTS, a mask bit at or above NUM_PATHS, slots
        above zero with an empty mask, or a mask that holds the path of
        ``i_rx_parity``
-     - NACK BAD_REQ
+     - NACK
    * - An added path that is not in ``rx_path_enable`` or not locked
        (``i_rx_locked``)
-     - NACK NOT_LOCK
+     - NACK_LOCK
    * - An added path that is locked but not inside the read window
        (``i_rx_in_window``)
-     - NACK WINDOW
+     - NACK_WINDOW
    * - Otherwise
      - ACK
 
@@ -471,18 +538,18 @@ mask of a PREQ is the requester's member mask in force and is not judged.
    * - Reserved bits of the parity field set, a mask bit at or above
        NUM_PATHS, or PV set with PIDX at or above NUM_PATHS, PIDX in the
        mask, or an empty mask
-     - NACK BAD_REQ
+     - PNACK
    * - An added parity path that is not in ``rx_path_enable`` or not locked
-     - NACK NOT_LOCK
+     - PNACK_LOCK
    * - An added parity path that is locked but not inside the read window
-     - NACK WINDOW
+     - PNACK_WINDOW
    * - Otherwise, a parity removal and a PREQ for the parity in force
        included
-     - ACK
+     - PACK
 
 For example, with receive parity 0x82 (path 2), a PREQ for 0x83 moves the
 parity to path 3 and is judged on path 3 alone. A PREQ for 0x00 removes it
-and is answered ACK even while path 2 is unlocked, so a failed parity path
+and is answered PACK even while path 2 is unlocked, so a failed parity path
 can always be taken out.
 
 Commit checks
@@ -631,11 +698,13 @@ change with no ramp ends at S.
 
 An automatic request keeps this bound, counted from the cycle it leaves
 IDLE, with C counting the frame starts within all its checks, 22 cycles for
-each slope tried. A preemption shortens the preempted request: it ends in
-IDLE at once in REQ, when the check ends in CHECK, at its armed frame within
-L + 1 frame starts, and by the second frame start after the preemption in a
-ramp (at S, or the frame start after S, before the ramp has begun). The
-automatic request starts four cycles later, once its target is valid. The
+each slope tried. One that takes over a held number counts its T from its
+own first REQ or PREQ, like any other. A preemption shortens the preempted
+request: it ends in IDLE at once in REQ, when the check ends in CHECK, at
+its armed frame within L + 1 frame starts, and by the second frame start
+after the preemption in a ramp (at S, or the frame start after S, before the
+ramp has begun). The automatic request starts four cycles later, once its
+target is valid. The
 specification's "Reaction time" adds the hold-off and the report's way
 from the far end.
 
@@ -643,7 +712,7 @@ Two settings must hold for the handshake to work as stated:
 
 * ``resize_timeout`` must be longer than the round trip in frames, so that a
   lossless ACK arrives in time and late answers are gone before a number
-  comes round again.
+  comes round again (see `Transaction numbers`_ for the limit).
 * Both ends should use the same ``resize_timeout``, since the responder's
   give-up time is taken from its own register.
 
@@ -658,12 +727,14 @@ The model treats every message that a state does not expect as an error,
 except the following, which the protocol ignores and which the model shows
 can occur:
 
-* a NONE, or an answer with another number, in the REQ phase (the far end
-  has not seen the request yet, or answers an earlier one)
+* a NONE, or an answer with another number, type bit or argument, in the
+  REQ phase (the far end has not seen the request yet, answers an earlier
+  one, or answers the target of a request whose number was taken over)
 * an answer of the open number after S was named, even a NACK: it comes
   from a far end that lost its record in a receive reset and judged a late
   REQ copy again (model case 1)
-* any answer while idle (late or repeated)
+* any answer while idle or in the check of a request that takes over a
+  number (late or repeated)
 * SWITCH or ABORT while no answer is open, even one that disagrees with the
   outcome on record: it belongs to a newer transaction whose requests were
   all lost while the numbers wrapped (model case 5), or to one from before a
@@ -672,7 +743,8 @@ can occur:
 The model finds none of the remaining cases, which are: an answer of another
 number after S was named, a SWITCH of another number while an answer is
 open, a SWITCH of a transaction that was NACKed (without a receive reset),
-and a message type on the wrong channel. The RTL ignores these as well.
+and a message type on the wrong channel. The RTL ignores these as well, and
+so it does the type codes 4, 5 and 7, which no end sends.
 
 Resets
 ------
@@ -1001,13 +1073,20 @@ What we decided
   it later and NONE keeps its one meaning (transmitter restarted).
 * The first answer of a transaction decides, and the responder judges a
   transaction once.
-* An ACK echoes the target. It costs nothing (the argument field is free)
-  and stops a stale ACK of the same number for another target.
+* Every answer echoes the request's argument, and its type carries the
+  request type, the answer and the reason, so a NACK is matched as strictly
+  as an ACK. It costs nothing, since the argument field is free, and stops
+  a stale answer of the same number for another target or type.
+* A request preempted in REQ before its answer hands its number to the
+  automatic request that follows instead of sending ABORT. Preemptions then
+  use no numbers, and a number moves on only after an answer, a timeout or
+  a refused or unsent automatic request (model case 8).
 * The responder waits ``resize_timeout`` + 16 frames before it gives up, and
   the requester holds off 2 × ``resize_timeout`` + 16 frames after a
   transmit reset (model cases 2 and 3).
-* NACK BUSY is never sent: one open request per direction is kept by the
-  requester, so the responder has nothing to be busy with.
+* There is no NACK for a busy far end or for capacity. One open request per
+  direction is kept by the requester, so the responder has nothing to be
+  busy with, and capacity is checked at the commit.
 * A shrink removes its paths at a second armed frame after the ramp, and a
   change of members only switches all of them at S.
 * A parity change has a request of its own and never travels with a change
@@ -1044,7 +1123,9 @@ ones stay until it ends, each result
 matches the target or leaves the configuration alone, each reconfiguration
 ends within its bound, the far end knows S when frame S arrives (unless more
 than the lead of copies in a row were lost), and never believes a switch that
-was aborted. The slots of every frame are those that ``bl_gmp_ctl``'s
+was aborted. A request preempted before its answer stays on the channel
+unchanged, never followed by ABORT, until a request of the same number takes
+it over or an ABORT of that number gives it up. The slots of every frame are those that ``bl_gmp_ctl``'s
 prediction of two frames before gives, from ``o_slots_q``, ``o_slot_step_q``,
 ``o_slots_target`` and the schedule, with one miss of at most a step allowed
 for a ramp stopped on a fraction.
@@ -1095,7 +1176,8 @@ table above and, for a ramp, the slots where the stop must land.
    * - ``resize_judge_added``
      - A member out of lock and window does not stop a growth or its own
        removal. An added path that this end does not hunt is refused
-       NOT_LOCK, and one out of lock or window NOT_LOCK or WINDOW
+       NACK_LOCK, and one out of lock or window NACK_LOCK or NACK_WINDOW,
+       each answer echoing the request
    * - ``resize_dr8_slope``
      - One slot per frame refused at T_f = 853 (r = 0.6) and run at
        T_f = 588 (r = 0.8715), and the limit itself: refused at T_f = 646,
@@ -1120,7 +1202,7 @@ table above and, for a ramp, the slots where the stop must land.
      - Bring-ups refused for their parity, then one with parity and no
        message, followed by the far end's receive parity
    * - ``resize_parity_nack`` (and 8 paths)
-     - NACK NOT_LOCK and WINDOW for an added parity path and ACK for a
+     - PNACK_LOCK and PNACK_WINDOW for an added parity path and PACK for a
        removal of an unlocked one, then forged PREQ and REQ copies (reserved
        bits, paths not built, parity in the mask, empty mask, REQ on the
        receive parity path) and 400 random ones, each answer compared with
@@ -1150,7 +1232,8 @@ table above and, for a ramp, the slots where the stop must land.
        for the hold-off after the transmit reset
    * - ``resize_auto_pre_check``, ``_pre_req``
      - A software request preempted in its check (no message) and in REQ
-       (ABORT), then the automatic request
+       (held, no ABORT), then the automatic request, which takes over the
+       held number
    * - ``resize_auto_pre_ramp256``, ``_pre_ramp64``
      - A software shrink stopped in its ramp, where the JCs planned it, then
        the automatic request from the slots reached
@@ -1172,3 +1255,22 @@ table above and, for a ramp, the slots where the stop must land.
      - Data members failed one after the other down to the last, which stays,
        then the parity path where there is one, with 10 % of reports
        corrupted; with one path every report is set aside
+   * - ``resize_auto_named_s_parity``, ``_shrink``
+     - Model case 7: the parity path fails between the naming of S and S.
+       A parity removal completes at S; a shrink keeps its members, stops
+       after the step taken at S, and the automatic parity removal follows
+   * - ``resize_takeover_wrap`` (8 paths)
+     - Model case 8: with every request copy lost after the far end ACKed
+       an automatic removal, 16 rounds of a software commit preempted in
+       REQ, its number taken over twice and a timeout use one number each,
+       and the ACKed number and target come back long after the far end gave
+       up
+   * - ``resize_takeover_stale``
+     - Model case 8: a growth that the far end NACKed and, after a receive
+       reset, ACKed is preempted before either answer arrives; the automatic
+       removal asks under its number with no ABORT between, ignores both old
+       answers and completes on the far end's new ACK
+   * - ``resize_auto_parity_waits_req``, ``_switch``, ``_ramp``
+     - Model case 9: the parity path fails while an automatic data removal
+       is in REQ, SWITCH or RAMP; the removal runs on under its number and
+       the parity removal follows under the next

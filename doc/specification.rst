@@ -126,7 +126,13 @@ significant bit of a word.
      - Parity path index, zero when PV is zero
    * - msg 23:20
      - type
-     - 0 none, 1 REQ, 2 SWITCH, 3 ABORT, 4 ACK, 5 NACK, 6 PREQ
+     - Requests: 0 none, 1 REQ, 2 SWITCH, 3 ABORT, 6 PREQ. Answers have bit
+       3 set, bit 2 set for an answer to a PREQ and the answer in bits 1:0
+       (0 accepted, 1 bad request, 2 added path not hunted or not locked,
+       3 added path outside the deskew window): 8 ACK, 9 NACK, 10 NACK_LOCK,
+       11 NACK_WINDOW, and 12 PACK, 13 PNACK, 14 PNACK_LOCK, 15 PNACK_WINDOW
+       for a PREQ. Codes 4, 5 and 7 are not sent, and a received one is
+       ignored.
    * - msg 19:16
      - txn
      - Transaction number
@@ -134,9 +140,8 @@ significant bit of a word.
      - arg
      - REQ: target slots in 15:8 and target mask in 7:0. PREQ: target
        parity field (PV, reserved, PIDX as in JC 7:0) in 15:8 and the member
-       mask in force in 7:0. SWITCH: the
-       sequence number S. NACK: the reason (1 busy, 2 path not locked,
-       3 path outside the deskew window, 4 over capacity, 5 bad request).
+       mask in force in 7:0. SWITCH: the sequence number S. Every answer,
+       accepting or not, echoes the argument of the request it answers.
        The other types and the transaction numbers are used as the resize
        protocol note describes.
 
@@ -609,14 +614,14 @@ end, where the receive members are the mask of the JC in force on its
 receive side (the member mask that ``RX_JC`` shows). Every added path must be enabled
 in the far end's ``RX_PATHS``, locked, and inside its deskew read window
 (``guard_words`` ≤ Wp − R ≤ DESKEW_WORDS − ``guard_words``, see `Deskew`_).
-Otherwise the far end answers NACK NOT_LOCK (not enabled or not locked) or
-NACK WINDOW (locked but outside the window). Paths that stay members are not
+Otherwise the far end answers NACK_LOCK (not enabled or not locked) or
+NACK_WINDOW (locked but outside the window). Paths that stay members are not
 judged, because they already carry the container and a loss of one of them
 is handled by alignment and the merge whatever the resize does. Paths that
 are being removed are not judged either, so a failed path can always be
 taken out. A request whose slots exceed MAX_SLOTS, whose mask holds a path
 that is not built, or whose slots are above zero with an empty mask is
-answered NACK BAD_REQ before any path is judged. The message rules, retries, timeout,
+answered NACK (bad request) before any path is judged. The message rules, retries, timeout,
 abort and the model-checking results are in the resize protocol note
 (``doc/resize_protocol.rst``).
 
@@ -701,14 +706,15 @@ each reconfiguration changes one of the two. The bring-up after a transmit
 reset takes slots, members and parity together without a handshake, with
 the same checks.
 
-The far end answers a PREQ with NACK BAD_REQ when its reserved bits are not
-zero, when its mask holds a path that is not built, or when PV is set and
-PIDX is not built, is set in the mask or the mask is empty. A PREQ whose
+The far end answers a PREQ with PNACK (bad request) when its reserved bits
+are not zero, when its mask holds a path that is not built, or when PV is set
+and PIDX is not built, is set in the mask or the mask is empty. A PREQ whose
 parity path differs from the receive parity in force (the parity field that
 ``RX_JC`` shows) adds that path, which is judged exactly like an added data
-path: enabled in ``RX_PATHS``, locked, and inside the deskew window, or NACK
-NOT_LOCK or NACK WINDOW. A parity removal is not judged. A REQ whose target
-mask holds the receive parity path in force is answered NACK BAD_REQ.
+path: enabled in ``RX_PATHS``, locked, and inside the deskew window, or
+PNACK_LOCK or PNACK_WINDOW. A parity removal is not judged, and an accepted
+PREQ is answered PACK. A REQ whose target mask holds the receive parity path
+in force is answered NACK (bad request).
 
 Transmit
 ~~~~~~~~
@@ -817,8 +823,10 @@ failed path are lost or marked from the failure until the path leaves at
 the removal frame E, and none after E.
 
 The far end's responder sees an ordinary REQ or PREQ and answers it by the
-rules of `Resize and membership`_, so the messages and the protocol do not
-change. Only the requester gains a second source of targets.
+rules of `Resize and membership`_, so the responder does not change. The
+requester gains a second source of targets, and an automatic request that
+follows a request preempted before its answer takes over that request's
+transaction number (see `Preemption`_).
 
 The failure report
 ~~~~~~~~~~~~~~~~~~
@@ -936,13 +944,20 @@ parity removal follows as the next request.
 
    * - Open reconfiguration
      - What happens
-   * - In the commit check, or REQ or PREQ sent and no ACK taken
-     - Aborted as on a timeout, nothing changed. Once a REQ or PREQ has
-       been sent, the request channel repeats ABORT of its number until the
-       next request. A request in its commit check is aborted when the
-       check ends, at most 22 cycles later. Nothing was sent then, and the
+   * - In the commit check
+     - Aborted when the check ends, at most 22 cycles later, nothing
+       changed. Nothing was sent and no transaction number was used, so the
        channel keeps the last outcome. ``AUTO_STATUS.PREEMPT`` shows
        ABORTED.
+   * - REQ or PREQ sent and no answer taken
+     - Ended at once, nothing changed, and no ABORT is sent. The request
+       channel repeats the preempted REQ or PREQ while the automatic request
+       is checked, and that request then asks under the same transaction
+       number. The far end judges a request of the open number with another
+       argument anew, and answers to the old argument are never taken. If
+       the automatic request is refused at its check or not sent, the
+       channel sends ABORT of the number instead. ``AUTO_STATUS.PREEMPT``
+       shows ABORTED.
    * - ACK taken, S armed or named, the ramp running
      - An armed frame always completes, so the members change at S as
        planned. The ramp then ends on the slots that the JCs have already
@@ -1002,8 +1017,8 @@ request in frames, ceil(256 × Δslots / slope). Then
              + (L + 1) × T_a                           up to S
              + (R_f + L) × T_a   if R_f > 0            ramp and E
 
-P is 0 when nothing is open or an open request is aborted after its
-commit check, 22 cycles for one aborted in its check, (L + 1) × T_a for an
+P is 0 when nothing is open or an open request is preempted in REQ or
+PREQ, 22 cycles for one aborted in its check, (L + 1) × T_a for an
 armed S or E that completes, and (L + 2) × T_a for a stopped ramp. K is the
 decision and the commit check. The decision shows its target 6 cycles after
 the report that completes the hold-off arrives, and the check starts in the
