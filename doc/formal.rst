@@ -1040,6 +1040,15 @@ three at a time at a load average of about 15, and all passed: ``held``
 91 s, ``answers`` 183 s, ``frame`` 176 s, ``cover`` 181 s, ``cover_auto``
 661 s, ``bound`` 57 s and ``bound_long`` 21 s.
 
+After the takeover of a preempted request's number and the answers that
+echo the request, the harness holds the unit's request registers and the
+held number in ``inv_phase``, and every resize task and the three tasks of
+``resize_auto`` were run again, one at a time beside a few test jobs. All
+passed: ``held`` 17 s, ``bound`` 14 s, ``bound_long`` 16 s, ``answers`` 57 s,
+``frame`` 55 s, ``cover`` 56 s (reached at steps 30, 30, 33 and 34),
+``cover_auto`` 290 s (steps 41 and 42), ``decision`` 112 s, ``taken`` 1 s and
+``cover`` 3 s.
+
 As a check that the proofs can fail, a copy of ``bl_gmp_map`` that reads each
 lane's entity one place too far in the realignment buffer was run through the
 ``order`` task, which found the fault at step 11 in 10 s. In simulation, a
