@@ -1043,7 +1043,7 @@ three at a time at a load average of about 15, and all passed: ``held``
 After the takeover of a preempted request's number and the answers that
 echo the request, the harness holds the unit's request registers and the
 held number in ``inv_phase``, and every resize task and the three tasks of
-``resize_auto`` were run again, one at a time beside a few test jobs. All
+``resize_auto`` were run again, one at a time on the shared machine. All
 passed: ``held`` 17 s, ``bound`` 14 s, ``bound_long`` 16 s, ``answers`` 57 s,
 ``frame`` 55 s, ``cover`` 56 s (reached at steps 30, 30, 33 and 34),
 ``cover_auto`` 290 s (steps 41 and 42), ``decision`` 112 s, ``taken`` 1 s and
