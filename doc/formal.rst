@@ -127,7 +127,9 @@ steps at the first two frame starts after the preemption, the second being
 the one it showed at the first, and stops there. Before S the ramp stops at
 S, or at the frame start after S when S is itself the first.
 
-Every new REQ or PREQ opens an epoch, a small count kept in the harness. The messages
+Every new REQ or PREQ opens an epoch, a small count kept in the harness, and so
+does a request that takes over a preempted request's number with another
+type or argument. The messages
 in the channel and the far end's record carry the epoch that they belong to,
 so a message of an older request can be told from one of the open request even
 when the 4-bit transaction numbers have wrapped.
@@ -205,17 +207,20 @@ Properties
      - As ``rows``, with the pause and confirmation flags free.
    * - ``resize_handshake`` task ``held``
      - One request at a time per direction: while the request channel shows
-       REQ or PREQ the requester is busy, the type and argument match the
-       target taken from the commit or the decision (PREQ with the target
-       parity field and the members in force for a parity change, REQ
-       otherwise) and the transaction number does not change. An abort
-       (NACK, timeout or a preemption before the ACK) never follows a named
-       switch frame.
+       REQ or PREQ the requester is busy, in REQ the type and argument match
+       the target taken from the commit or the decision (PREQ with the
+       target parity field and the members in force for a parity change, REQ
+       otherwise), outside REQ the channel repeats the request preempted
+       there unchanged, and the transaction number does not change, across
+       a takeover included. A request leaves the channel only for SWITCH or
+       ABORT of its own number. An abort (NACK, timeout or a preemption
+       before the ACK) never follows a named switch frame.
      - The resize harness above. Proved by induction with the invariants of
        `Proving the bound`_.
    * - ``resize_handshake`` task ``answers``
-     - The requester takes an answer only from the far end's record of the
-       open request, and the far end closes on SWITCH only from the request
+     - The requester takes an answer (matching in type bit, number and
+       echo, ACK or NACK alike) only from the far end's record of the open
+       request, and the far end closes on SWITCH only from the request
        it answered, so it never believes a switch that was aborted. An abort,
        a preemption before the ACK included, leaves the slots, the members in
        force and the schedule as they were at the commit, and the parity
@@ -1034,6 +1039,15 @@ task, which ran past the 1,800 s limit at the highest load and had taken
 three at a time at a load average of about 15, and all passed: ``held``
 91 s, ``answers`` 183 s, ``frame`` 176 s, ``cover`` 181 s, ``cover_auto``
 661 s, ``bound`` 57 s and ``bound_long`` 21 s.
+
+After the takeover of a preempted request's number and the answers that
+echo the request, the harness holds the unit's request registers and the
+held number in ``inv_phase``, and every resize task and the three tasks of
+``resize_auto`` were run again, one at a time on the shared machine. All
+passed: ``held`` 17 s, ``bound`` 14 s, ``bound_long`` 16 s, ``answers`` 57 s,
+``frame`` 55 s, ``cover`` 56 s (reached at steps 30, 30, 33 and 34),
+``cover_auto`` 290 s (steps 41 and 42), ``decision`` 112 s, ``taken`` 1 s and
+``cover`` 3 s.
 
 As a check that the proofs can fail, a copy of ``bl_gmp_map`` that reads each
 lane's entity one place too far in the realignment buffer was run through the
