@@ -240,6 +240,14 @@ End to end             the corner cases of the requirements: resize 80 to 8
                        to 80, removing the most delayed path, skew one word
                        past the limit, sequence wrap in a ramp, both JC
                        copies lost, a resize requested during a path add
+Automatic shrink       each design review case A-1 to A-6 by its test, a
+                       removal, a parity removal, an impossible target, a
+                       refusal, a NACK, a timeout and the retry after it,
+                       the slope halved, each preemption case, a number
+                       taken over, reports set aside, repeated (RT) or with
+                       RV clear, a frame with no report at the merge, a
+                       report over several frames, the shadow update of the
+                       register block and the writes that meet it
 Top-level events       each resize outcome, a path added and a path removed
                        in service, a realignment in each latency mode, the
                        out-of-range alarm, JC lost on both copies, a

@@ -119,6 +119,13 @@ module bl_resize_cov (
       auto_take && o_auto_status.preempt != PREEMPT_NONE && !o_auto_status.preempt_sw);
   auto_result_preempted: cover property (@(posedge i_clk) disable iff (!counting)
       result && o_status.result == RSZ_PREEMPTED);
+
+  // A preempted request's number taken over by the automatic one, seen on the
+  // channel as a new target under the same number with no ABORT between
+  auto_takeover: cover property (@(posedge i_clk) disable iff (!counting)
+      $past(o_req_msg.mtype) inside {MSG_REQ, MSG_PREQ} && o_req_msg.mtype inside {MSG_REQ, MSG_PREQ} &&
+      o_req_msg.txn == $past(o_req_msg.txn) &&
+      (o_req_msg.arg != $past(o_req_msg.arg) || o_req_msg.mtype != $past(o_req_msg.mtype)));
 endmodule
 
 bind bl_resize bl_resize_cov u_resize_cov (.*);
