@@ -495,7 +495,7 @@ module tb_reasm;
   endfunction
 
   // Builds, drives and predicts one frame of every path
-  task automatic send_frame(input fault_t f);
+  task automatic drive_frame(input fault_t f);
     entity_t                         src         [          $];
     row_t                            rows        [          $];
     entity_q                         words       [         MP];
@@ -769,6 +769,27 @@ module tb_reasm;
 
     tx_seq        = tx_seq + 1'b1;
     jc_now        = jc_next;
+  endtask
+
+  // One process drives every frame. Verilator copies a task into each of its
+  // call sites, and the fifty calls of the frame task made the test sequence
+  // a function of a million lines that took GCC over 15 minutes.
+  fault_t frame_fault;
+  event   frame_go;
+  event   frame_done;
+
+  initial begin
+    forever begin
+      @(frame_go);
+      drive_frame(frame_fault);
+      -> frame_done;
+    end
+  end
+
+  task automatic send_frame(input fault_t f);
+    frame_fault = f;
+    -> frame_go;
+    @(frame_done);
   endtask
 
   // JC with the given mask and parity path, or no parity when parity_path is negative
