@@ -7,6 +7,9 @@
   int unsigned pace_victim;
   int unsigned pace_cut = 2500;
   int unsigned pace_latency = 2300;
+  bit          pace_pause;          // the latest member pauses instead
+  int unsigned pace_pause_cycles = 1000;
+  int unsigned pace_los_cycles = 1023;
 
   // Words at B's read pointer that were invalid while the cut path caught up,
   // by path
@@ -30,7 +33,8 @@
   endtask
 
   function automatic bit is_pace_test(string name);
-    return name inside {"top_pace_jump_fixed", "top_pace_jump_fixed_noparity", "top_pace_jump_standby"};
+    return name inside {"top_pace_jump_fixed", "top_pace_jump_fixed_noparity", "top_pace_jump_standby",
+                        "top_pace_pause_hold"};
   endfunction
 
   // Fixed latency at B with every path of A to B within 420 cycles of the
@@ -42,6 +46,19 @@
     int unsigned order[$];
     pace_test = is_pace_test(name);
     if (!pace_test) return;
+
+    // Minimum latency, eight data members: R holds for the latest one
+    if (name == "top_pace_pause_hold") begin
+      pace_pause = 1'b1;
+      pace_victim = latest_path(u_line_ab.delay_cycles);
+      ref_member[SIDE_B] = earliest_path(u_line_ab.delay_cycles);
+      delays_changed();
+      if (up_timeout < 40000) up_timeout = 40000;
+      $display("%s: path %0d of A to B to pause for %0d cycles, members %b, %0d slots", name, pace_victim,
+               pace_pause_cycles, members, slots);
+      return;
+    end
+
     for (int p = 0; p < NUM_PATHS; p++) order.push_back(p);
     order.shuffle();
     for (int p = 0; p < NUM_PATHS; p++) u_line_ab.delay_cycles[p] = 2600 + 60 * order[p];
@@ -164,8 +181,73 @@
     final_checks(1'b1);
   endtask
 
+  // The latest member of A to B pauses in mid-frame without losing a word,
+  // shorter than the loss-of-signal watchdog. R holds for it as a late member
+  // for the whole pause, which stretches that frame's period at the rate
+  // recovery. The words after the pause that R reads before the member's next
+  // word 0 leave errored, so packets are marked and some lost at header
+  // checks, but none may leave wrong and unmarked.
+  task automatic test_pace_pause_hold();
+    int latency_before;
+    int latency_after;
+    int unsigned waited = 0;
+    longint unsigned marked_before;
+    longint unsigned value;
+    traffic(1'b1);
+    wait_ramp_done();
+    reg_write(SIDE_B, REG_RX_LOS, 32'(pace_los_cycles));
+    reg_write(SIDE_B, REG_CMD, 32'd1 << CMD_COMMIT);
+    run_packets(packets_per_phase / 4, 200 * packets_per_phase + 100000);
+    measure_latency(4, latency_before);
+    $display("latency at B before the pause: %0d words", latency_before);
+    clear_counters();
+    marked_before = u_egress_b.marked;
+    sb_ab.unprotect();
+    traffic(1'b1);
+    jc_watch = 1'b1;
+
+    u_line_ab.gap_words = 0;
+    u_line_ab.gap_cycles = pace_pause_cycles;
+    u_line_ab.gap_word = $urandom_range(100, 300);
+    u_line_ab.gap_seq = 16'(u_mon_ab.tx_seq[pace_victim] + 2);
+    u_line_ab.gap_path = pace_victim;
+    $display("cycle %0d: path %0d of A to B to pause for %0d cycles at word %0d of frame %0d", cycle, pace_victim,
+             pace_pause_cycles, u_line_ab.gap_word, u_line_ab.gap_seq);
+    while (u_line_ab.gap_path >= 0) begin
+      @(posedge clk_a);
+      if (++waited > 8 * frame_cycles) begin
+        fail("the line never made the pause");
+        u_line_ab.gap_path = -1;
+        break;
+      end
+    end
+    wait_cycles(SIDE_A, u_line_ab.max_delay() + pace_pause_cycles + 4 * frame_cycles);
+
+    // R held for the whole pause, and nothing unlocked or realigned
+    measure_latency(4, latency_after);
+    $display("latency at B after the pause: %0d words", latency_after);
+    if (latency_after < latency_before + int'(pace_pause_cycles) - 64)
+      fail($sformatf("B: latency %0d words after a pause of %0d cycles, %0d before, so R did not hold",
+                     latency_after, pace_pause_cycles, latency_before));
+    for (int p = 0; p < NUM_PATHS; p++) expect_counter(SIDE_B, path_reg(p, PATH_LOS), 0, $sformatf("path %0d LOS", p));
+    expect_counter(SIDE_B, CNT_REALIGN, 0, "REALIGN");
+    read_counter(SIDE_B, CNT_DEMAP_OVF, value);
+    $display("cycle %0d: B DEMAP_OVF %0d", cycle, value);
+
+    recover("after the pause");
+    jc_watch = 1'b0;
+    quiesce(4 * (DESKEW_WORDS + 8 * FRAME_WORDS) + 20000);
+    u_egress_b.drain();
+    $display("%s", sb_ab.summary());
+    if (u_egress_b.marked == marked_before) fail("B: the words read before the next word 0 left no packet marked");
+    clear_counters();
+    run_packets(packets_per_phase / 4, 200 * packets_per_phase + 100000);
+    final_checks(1'b1);
+  endtask
+
   task automatic run_pacing(string name, output bit handled);
     handled = pace_test;
     if (!pace_test) return;
-    test_pace_jump();
+    if (pace_pause) test_pace_pause_hold();
+    else test_pace_jump();
   endtask
