@@ -77,7 +77,9 @@ the RAM rows, the pair registers and a beat between the assembly and the FIFO. A
 served when a whole beat has reached the read side, so the rate recovery reads only while
 the fill is at least 72 entities (see the rate recovery note). A pop that finds no beat
 pulses ``o_evt_underflow`` and gives none. A pair that finds the RAM full is dropped whole,
-the fill loses its 16 entities and ``o_evt_overflow`` pulses once. An unpaired beat waits for
+the fill loses its 16 entities and ``o_evt_overflow`` pulses once. The delineation reads
+across the gap as if nothing were missing, so the first entity of the next pair written is
+flagged errored, and the packet that lost bytes leaves marked. An unpaired beat waits for
 its partner, which the container's idle fill always brings, so only the last 15 entities
 before the container stops stay behind.
 
@@ -200,3 +202,8 @@ first row in the first cycle out of reset.
      - no reader until pairs are dropped, then the head of the stream read back and an
        empty FIFO read
      - 132 each
+   * - gmp_demap_overflow_mark, gmp_demap_overflow_mark_2p
+     - no reader until pairs are dropped, then the reader keeps pace while frames go on:
+       the stream misses whole pairs only, as many as overflows were counted, and the
+       entity after them is flagged
+     - 470 and 191

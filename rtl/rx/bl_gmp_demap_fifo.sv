@@ -2,7 +2,9 @@
 // Beats are paired on the write side and written as one row, so the RAM sees at most
 // one write and one read every two cycles. The read side prefetches rows into two pair
 // registers and serves a returning row straight to the output, which keeps one pop per
-// cycle with a fixed latency of one cycle.
+// cycle with a fixed latency of one cycle. A pair that finds the RAM full is dropped, and
+// the first entity of the next pair written is flagged, so the packet that lost bytes
+// leaves marked.
 module bl_gmp_demap_fifo
   import bl_pkg::*;
 #(
@@ -33,6 +35,7 @@ module bl_gmp_demap_fifo
   logic [   PTR_W-1:0] wr_ptr_r;
   logic                row_write;
   logic                row_full;
+  logic                drop_mark_r;
 
   // Read side
   logic [   PTR_W-1:0] req_ptr_r;
@@ -79,6 +82,14 @@ module bl_gmp_demap_fifo
     end
   end
 
+  // Dropped pair
+  // The decapsulator reads across the gap, so the entity after it carries the mark.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) drop_mark_r <= 1'b0;
+    else if (o_drop) drop_mark_r <= 1'b1;
+    else if (row_write) drop_mark_r <= 1'b0;
+  end
+
   // Storage
   bl_ram_2slot #(
       .WIDTH(BEAT_W),
@@ -104,7 +115,7 @@ module bl_gmp_demap_fifo
       .i_rst_n   (i_rst_n),
       .i_wr_valid(row_write),
       .i_wr_row  (wr_ptr_r[ROW_AW-1:0]),
-      .i_wr_data ({i_push_err, wr_err_r}),
+      .i_wr_data ({i_push_err, wr_err_r | ERR_W'(drop_mark_r)}),
       .i_rd_valid(row_request),
       .i_rd_row  (req_ptr_r[ROW_AW-1:0]),
       .o_rd_valid(ret_err_valid),

@@ -89,6 +89,9 @@ module tb_gmp_demap;
   int unsigned                seq_ctr;
   bit                         gapless_start;
   bit                         gapless_frames;  // every frame right behind the last
+  bit                         gaps_allowed;    // pairs may be missing from the stream
+  int unsigned                gaps;
+  longint unsigned            skipped;
 
   // Frames as the mapper last saw them
   bl_tlm_pkg::jc_t            jc_rx_prev;
@@ -128,11 +131,41 @@ module tb_gmp_demap;
       beats_seen++;
       beats_total++;
       for (int e = 0; e < BEAT_ENTITIES; e++) begin
+        bit after_gap;
+        after_gap = 1'b0;
         if (exp_ent.size() == 0) begin
           fail($sformatf("beat %0d entity %0d: nothing expected", beats_seen, e));
           break;
         end
-        if (beat_data[ENTITY_W*e+:ENTITY_W] !== exp_ent[0] || beat_err[e] !== exp_err[0])
+
+        // Dropped pairs: the stream goes on further down, after whole pairs
+        if (gaps_allowed && beat_data[ENTITY_W*e+:ENTITY_W] !== exp_ent[0]) begin
+          int found;
+          found = -1;
+          foreach (exp_ent[i]) begin
+            if (exp_ent[i] === beat_data[ENTITY_W*e+:ENTITY_W]) begin
+              found = i;
+              break;
+            end
+          end
+          if (found > 0) begin
+            if (found % (2 * BEAT_ENTITIES) != 0)
+              fail($sformatf("beat %0d entity %0d: %0d entities missing, not whole pairs", beats_seen, e, found));
+            gaps++;
+            skipped += found;
+            repeat (found) begin
+              void'(exp_ent.pop_front());
+              void'(exp_err.pop_front());
+            end
+            after_gap = 1'b1;
+          end
+        end
+
+        if (after_gap) begin
+          if (beat_data[ENTITY_W*e+:ENTITY_W] !== exp_ent[0] || beat_err[e] !== 1'b1)
+            fail($sformatf("beat %0d entity %0d: got %h err %b after dropped pairs, expected %h marked", beats_seen,
+                           e, beat_data[ENTITY_W*e+:ENTITY_W], beat_err[e], exp_ent[0]));
+        end else if (beat_data[ENTITY_W*e+:ENTITY_W] !== exp_ent[0] || beat_err[e] !== exp_err[0])
           fail($sformatf(
                "beat %0d entity %0d: got %h err %b, expected %h err %b",
                beats_seen,
@@ -306,6 +339,8 @@ module tb_gmp_demap;
     exp_frame_lost.delete();
     entities_expected = 0;
     beats_seen = 0;
+    gaps = 0;
+    skipped = 0;
     jc_rx_prev = '0;
   endtask
 
@@ -333,7 +368,7 @@ module tb_gmp_demap;
   // Entities still held that no reader may take are the last partial beat and pair
   task automatic check_leftover();
     longint unsigned left;
-    left = entities_expected - 8 * beats_seen;
+    left = entities_expected - 8 * beats_seen - skipped;
     if (longint'(fill) != left)
       fail($sformatf("fill %0d after drain, %0d entities not yet read", fill, left));
     if (fill >= POP_MIN_FILL) fail($sformatf("fill %0d left after drain", fill));
@@ -425,13 +460,34 @@ module tb_gmp_demap;
       if (beats_seen < DEMAP_BEATS) fail($sformatf("only %0d beats kept", beats_seen));
       exp_ent.delete();
       exp_err.delete();
+    end else if (mode == "overflow_mark") begin
+      // No reader until pairs are dropped, then the reader keeps pace while frames go
+      // on: the stream misses whole pairs only, and the entity after them is marked
+      gaps_allowed = 1'b1;
+      popping = 1'b0;
+      while (entities_expected < 8 * DEMAP_BEATS + 40 * 8) begin
+        bl_tlm_pkg::jc_t jc;
+        jc = random_jc();
+        if (jc.mask == '0) continue;
+        jc.cm = 16'(bl_tlm_pkg::payload_entities(jc.mask, FRAME_WORDS));
+        run_frame(jc, 1'b0, PAY_ROWS);
+      end
+      repeat (20) @(posedge clk);
+      if (overflows == 0) fail("no overflow event with a full FIFO");
+      popping = 1'b1;
+      run_traffic(frames);
+      drain(40);
+      check_leftover();
+      if (gaps == 0) fail("no pair missing from the stream after the overflows");
+      if (skipped != 2 * BEAT_ENTITIES * overflows)
+        fail($sformatf("%0d entities missing from the stream, %0d overflows", skipped, overflows));
     end else begin
       fail($sformatf("unknown mode %s", mode));
     end
 
     if (exp_frame_cm.size() != 0) fail($sformatf("%0d frame reports missing", exp_frame_cm.size()));
-    $display("%s: %0d frames, %0d beats, %0d overflows, %0d underflows", test_name, frames_seen,
-             beats_total, overflows, underflows);
+    $display("%s: %0d frames, %0d beats, %0d overflows, %0d underflows, %0d gaps of %0d entities", test_name,
+             frames_seen, beats_total, overflows, underflows, gaps, skipped);
     if (errors == 0) $display("TEST PASSED: %s", test_name);
     else begin
       $display("TEST FAILED: %s: %s", test_name, first_error);
