@@ -515,14 +515,48 @@
     final_checks(1'b1);
   endtask
 
+  // Packets that a delineation as the specification gives it finds in the
+  // beats that B's decapsulator takes, and how many of them are marked.
+  // Started by the test after its random draws, so that they stay as they were.
+  // The netlist of the gate-level run keeps no demapper ports.
+  bl_tlm_decap     par_delin;
+  longint unsigned par_delin_out;
+  longint unsigned par_delin_marked;
+
+  task automatic par_follow_delin();
+`ifndef BL_GATE_LEVEL
+    par_delin = new();
+    par_delin.restart(1'b0, 0);
+    forever begin
+      @(posedge clk_b);
+      if (u_dut_b.beat_valid === 1'b1) begin
+        for (int e = 0; e < BEAT_W / ENTITY_W; e++)
+          par_delin.push_entity(u_dut_b.beat_data[ENTITY_W*e+:ENTITY_W], u_dut_b.beat_err[e]);
+        par_delin.process();
+        while (par_delin.out.size() > 0) begin
+          bl_tlm_pkt pkt = par_delin.out.pop_front();
+          par_delin_out++;
+          if (pkt.err) par_delin_marked++;
+        end
+      end
+    end
+`endif
+  endtask
+
   // Two data members of A to B dark at once: the rows where both are
   // missing cannot be rebuilt and their packets leave marked, and both paths
-  // come back without a realignment
+  // come back without a realignment. A header on an erased entity sends the
+  // delineation to hunt, and the units up to the next lock are lost, so
+  // how many packets are lost against those marked depends on where the
+  // headers fall. B must lose and mark exactly the packets that the
+  // specification's delineation does on the same beats.
   task automatic test_par_two_lost();
     int unsigned first_path;
     int unsigned second_path;
     bl_tlm_par_counts seen;
     longint unsigned marked_before;
+    longint unsigned out_before;
+    longint unsigned marked_at_loss;
     int unsigned waited = 0;
     int unsigned start_word = $urandom_range(2, FRAME_WORDS - 1);
     logic [31:0] sticky;
@@ -530,10 +564,15 @@
     while (int'(first_path) == parity_path);
     do second_path = $urandom_range(0, NUM_PATHS - 1);
     while (int'(second_path) == parity_path || second_path == first_path);
+    out_before = u_egress_b.packets;
+    marked_before = u_egress_b.marked;
+    fork
+      par_follow_delin();
+    join_none
     par_warm_up();
     clear_counters();
     reg_write(SIDE_B, REG_IRQ_STATUS, 32'hFFFF_FFFF);
-    marked_before = u_egress_b.marked;
+    marked_at_loss = u_egress_b.marked;
     sb_ab.unprotect();
     traffic(1'b1);
     jc_watch = 1'b1;
@@ -569,9 +608,15 @@
     quiesce(4 * (DESKEW_WORDS + 8 * FRAME_WORDS) + 20000);
     u_egress_b.drain();
     $display("%s", sb_ab.summary());
-    if (u_egress_b.marked == marked_before) fail("B: two paths dark and no packet left marked");
-    if (sb_ab.lost > sb_ab.marked + 2)
-      fail($sformatf("B: %0d packets lost against %0d marked", sb_ab.lost, sb_ab.marked));
+    if (u_egress_b.marked == marked_at_loss) fail("B: two paths dark and no packet left marked");
+`ifndef BL_GATE_LEVEL
+    $display("B: %0d packets out, %0d marked; the delineation of the specification gives %0d and %0d",
+             u_egress_b.packets - out_before, u_egress_b.marked - marked_before, par_delin_out, par_delin_marked);
+    if (u_egress_b.packets - out_before != par_delin_out || u_egress_b.marked - marked_before != par_delin_marked)
+      fail($sformatf("B: %0d packets out and %0d marked, the specification's delineation gives %0d and %0d",
+                     u_egress_b.packets - out_before, u_egress_b.marked - marked_before, par_delin_out,
+                     par_delin_marked));
+`endif
     clear_counters();
     run_packets(packets_per_phase / 4, 200 * packets_per_phase + 100000);
     final_checks(1'b1);
