@@ -518,7 +518,8 @@ top-level parity tests during integration.
 Review of release 1.1
 ---------------------
 
-The review of release 1.1 found one case that no test covered.
+The review of release 1.1 found one case that no test covered (V-1). The
+wrong packet that release 1.1 let out in that case led to a second (V-2).
 
 .. list-table::
    :header-rows: 1
@@ -551,6 +552,33 @@ The review of release 1.1 found one case that no test covered.
        assertion ``a_leader_stops``
      - passed in the simulator and in Verilator; the release 1.1 RTL fails
        the two jump tests and the three top-level tests
+   * - V-2
+     - In the V-1 case release 1.1 let one wrong packet out unmarked with
+       parity and one on a standby. When the leading path left the window, R
+       waited some 2,350 cycles in frame 125 for the other paths. The rate
+       recovery read frame 126 with the period of frame 125, 2,896 cycles
+       instead of 556, so at a fifth of its rate, and the demap FIFO dropped
+       33 pairs of beats. It marked nothing, although the specification asks
+       for the next entity written to be marked, so the packet across the
+       first gap (7,222 bytes, wrong from byte 4,716 on) left unmarked and
+       the next header check failed. Every word at the deskew and the merge
+       was right or flagged. Any hold of R near a frame long does the same
+       without the pacing fault: a data member that pauses for 1,000 cycles
+       in minimum latency without parity, under a watchdog of 1,023 cycles,
+       makes 24 drops and one wrong packet, and the relock after an outage
+       of every path drops pairs at the end of the first frame after
+       alignment.
+     - high
+     - The demap FIFO flags the first entity of the next pair written after
+       a dropped pair. The overflow after a long hold remains (see the known
+       issues in the README).
+     - ``top_pace_pause_hold``, ``gmp_demap_overflow_mark``,
+       ``gmp_demap_overflow_mark_2p``, ``top_pace_jump_fixed``,
+       ``top_pace_jump_standby``
+     - passed in the simulator. On the release 1.1 RTL with the flag alone
+       the two packets leave marked and none is wrong. The RTL before the
+       flag fails ``top_pace_pause_hold`` (3,973 bytes, wrong from byte
+       2,480 on) and both overflow tests
 
 Automatic shrink on path failure
 --------------------------------
