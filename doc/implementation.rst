@@ -731,6 +731,62 @@ RTL. The tightest figures of these seven are the WC setup slack of
 1 ps to spare by the layout estimate (516,479 cells, 122 macros), with the
 latest path inside the mapper, whose RTL did not change.
 
+Release 1.2
+~~~~~~~~~~~
+
+The automatic shrink and the pacing fix changed ``bl_stripe``,
+``bl_deskew``, ``bl_reasm``, ``bl_resize``, ``bl_rx_align`` and
+``bl_csr_pm``, and the mark after a demap FIFO drop changed
+``bl_gmp_demap``. Each was laid out again with ``make pnr-<unit>`` on its
+final RTL, every net routed, no violation left by the detailed router, TNS of
+0 at both corners and the routed netlist proved equal to its RTL. The number
+takeover of the resize handshake changed ``bl_resize`` once more, so it was
+laid out a second time. ``bl_gmp_ctl`` keeps its release 1.1 figures and
+the other four units those of release 1.0, since their RTL did not change.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Unit
+     - WC setup (ps)
+     - BC hold (ps)
+   * - ``bl_stripe``
+     - 498.1
+     - 22.8
+   * - ``bl_deskew``
+     - 334.8
+     - 15.2
+   * - ``bl_reasm``
+     - 1143.7
+     - 14.0
+   * - ``bl_rx_align``
+     - 1114.9
+     - 31.0
+   * - ``bl_csr_pm``
+     - 844.6
+     - 26.0
+   * - ``bl_resize``
+     - 494.2
+     - 27.6
+   * - ``bl_gmp_demap``
+     - 247.4
+     - 10.2
+
+``bl_resize`` has 8,919 instances on a die of 36.9 um with 4,260 routed
+nets, WC hold 27.4 ps and BC setup 943.7 ps. ``bl_gmp_demap`` has 225,737
+instances and 16 macros on a die of 282.4 um with 54,507 routed nets, WC hold
+51.1 ps and BC setup 1011.9 ps. The tightest figures of the whole pnr build are
+now the WC setup slack of ``bl_gmp_demap`` (247.4 ps, up from 104.3 ps in
+release 1.0) and the BC hold slack of ``bl_decap`` (7.1 ps, release 1.0).
+
+``make synth`` of the default build on the final RTL meets the clock with
+6 ps to spare by the layout estimate (523,147 cells, 143,450 of them
+registers, 122 macros). The latest path is inside the mapper, from the
+``cm - P`` table into the next row's compare, whose RTL did not change since
+release 1.0. The decapsulator's chain loop has 249.9 ps of slack in the plain
+report.
+
 Equivalence
 -----------
 
@@ -794,6 +850,11 @@ After the deskew target pointer change (commit 4efcd86), ``make
 pnr-top-netlist`` gave 321,333 cells (88,797 registers) and 60 macros, with
 the clock met by 37 ps in the layout estimate, and ``make pnr-gl`` passed
 again with every control output known from the second edge after reset.
+
+On the final RTL of release 1.2, ``make pnr-top-netlist`` gave 329,009 cells
+(90,243 registers), with the clock met by 7 ps in the layout estimate, and
+``make pnr-gl`` passed with every control output known from the second edge
+after reset (204 packets each way, all good).
 
 We also ran the synthesis tool's reset check on the netlist. It holds reset
 low for 20 cycles with every other input unknown and counts the register bits
