@@ -54,9 +54,10 @@ that replace the test's own in Verilator, which is how a long run is cut
 short. A name that no test list holds fails the run.
 
 The reason is cost. Verilator inlines every task of ``tb_top`` at each of its
-call sites, so the test sequences become one coroutine of some 585,000 lines
-of C++, and GCC takes about ten minutes of CPU time and up to 4.5 GB to compile
-it, even at ``-O0``. Each parameter set of the top-level testbench needs a
+call sites, so the test sequences of a test group become one coroutine of up
+to 22 MB of C++ (each group runs in a process of its own, see "Time"), and
+GCC takes some 20 minutes of CPU time for the whole top-level build, even with
+those files at ``-O0``. Each parameter set of the top-level testbench needs a
 build of its own, and each of the eleven builds that the suite asks for paid
 that price again. A top-level run in Verilator also takes about as long as
 the same run in the simulator. So coverage compiles the default build only
@@ -71,7 +72,9 @@ cover point names it or if it reaches something new, which
 ``scripts/coverage_report.py --uncovered`` shows on a run with the test
 named. Otherwise it runs in the simulator only.
 
-The set is the 25 top-level tests that cover points name. We chose it from a
+The set is the 38 top-level tests that cover points name. The first 25 were
+chosen as follows, and the automatic shrink added the three pacing tests and
+the ten tests of the design review cases A-1 to A-6. We chose it from a
 run of all 59 top-level tests of the default build and most unit tests on
 this tree, and checked it against the per-test data of a run of the whole
 suite on release 1.1 (see "Results"). Once the unit tests and these 25 had
@@ -295,54 +298,42 @@ short, 34 long and 93 holed of 160).
 Results
 -------
 
-No whole run of ``make coverage`` on this tree has ended yet on the shared
-machine, so the figures below are computed from the per-test data of a run
-of the whole suite on release 1.1, whose RTL is the same. That run kept the
-coverage data of each test, and 368 of its 372 test lines passed with data
-(two builds were stopped by the kernel for lack of memory, with
-``reasm_heavy_faults`` and ``top_range_max_slots_40``, and two tests had not
-run). We merged the data of the tests that coverage now runs, every unit test
-and the 25 named top-level tests, 313 of them with data, and of all 368 for
-comparison.
+These are the figures of the ``.ci/run`` of the final tree of release 1.2
+(README, "Building and testing"). All 392 test lines of the run passed in
+Verilator, the 354 unit lines and the 38 named top-level tests.
 
 =================  ==================  ==================
 Unit               Lines               Branches
 =================  ==================  ==================
-bl_csr_pm          341/342 (99.7%)     108/109 (99.1%)
+bl_csr_pm          409/410 (99.8%)     114/115 (99.1%)
 bl_decap           545/549 (99.3%)     159/163 (97.5%)
-bl_deskew          610/613 (99.5%)     250/257 (97.3%)
+bl_deskew          676/679 (99.6%)     278/286 (97.2%)
 bl_encap_pace      299/299 (100%)      165/165 (100%)
 bl_gmp_ctl         160/168 (95.2%)     87/95 (91.6%)
-bl_gmp_demap       313/315 (99.4%)     131/133 (98.5%)
+bl_gmp_demap       317/319 (99.4%)     135/137 (98.5%)
 bl_gmp_map         230/230 (100%)      120/120 (100%)
 bl_imux_top        41/41 (100%)        3/3 (100%)
 bl_rate_rec        109/118 (92.4%)     64/72 (88.9%)
-bl_reasm           346/346 (100%)      124/124 (100%)
-bl_resize          423/423 (100%)      188/193 (97.4%)
+bl_reasm           389/389 (100%)      147/147 (100%)
+bl_resize          693/693 (100%)      329/334 (98.5%)
 bl_rx_align        183/183 (100%)      63/63 (100%)
-bl_stripe          130/132 (98.5%)     73/75 (97.3%)
+bl_stripe          148/149 (99.3%)     77/78 (98.7%)
 common             53/54 (98.1%)       38/39 (97.4%)
-Total              3783/3813 (99.2%)   1573/1611 (97.6%)
+Total              4252/4281 (99.3%)   1779/1817 (97.9%)
 =================  ==================  ==================
 
-All 368 tests together reached the same lines and two more branch arms
-(1,575 of 1,611, 97.8%), and both belong to builds of other parameters. The
-``else`` arm of the reference clamp in ``bl_deskew_ctl`` (``ref_pick``) is
-taken only when the reference member is not built, in ``top_paths_1``,
-``_2`` and ``_4``, and the ``else`` arm of ``if (handshake_r)`` at the end of
-a switch in ``bl_resize`` only in ``top_range_max_slots_1``.
-
-The cover points were reached as well, 86 of the 87, and the one missed is
-``top_path_counts``, whose cover properties ``stripe_members_1``, ``_2`` and
-``_4`` are new and were not in that run. Both totals are above 90%, so no
-exclusion is needed. The branches left are mostly saturation and clamp arms
-(the rate recovery's error and rate clamps, the justification control's
+Every one of the 114 cover points was reached. Both totals are above 90%, so
+no exclusion is needed. The branches left are mostly saturation and clamp
+arms (the rate recovery's error and rate clamps, the justification control's
 fill clamps), the multiplier arms of the justification control's constant
 table, configuration clamps that no test programs out of range, and
-``default`` arms of state machines that cannot be reached.
-
-The next whole run of ``make coverage``, alone or in ``.ci/run``, gives the
-figures of the set itself, with the new cover properties.
+``default`` arms of state machines that cannot be reached. On release 1.1, a
+run of the whole suite with every top-level build reached two branch arms
+that the set does not, both in builds of other parameters: the ``else`` arm
+of the reference clamp in ``bl_deskew_ctl`` (``ref_pick``), taken only when
+the reference member is not built, and the ``else`` arm of ``if
+(handshake_r)`` at the end of a switch in ``bl_resize``, taken only in
+``top_range_max_slots_1``.
 
 Tests that differ between the simulators
 ----------------------------------------
@@ -394,48 +385,54 @@ rewritten so that both simulators agree:
 Time
 ----
 
-The times are CPU seconds, user and system, of each process tree, from
-``/usr/bin/time`` and from the runner's own accounting in ``times.txt``. The
-machine is shared with other work at a load average of 30 to 55, so its
-wall-clock times say little and only the CPU times compare.
+The times are CPU seconds, user and system, of each process tree, from the
+runner's own accounting in ``times.txt`` and from ``scripts/timed.py`` in
+``.ci/run``.
 
-Before, on release 1.1, ``make coverage`` ran all 372 test lines in 102
-builds, eleven of them top-level. Each top-level build spent ten minutes or
-more of CPU time in GCC on the file of the test sequences, so the eleven took
-some two hours of CPU time before their runs, and 81 top-level runs followed.
-The run of release 1.1 on the shared machine, at nice 19 beside the other
-steps, had not ended after four hours when it was stopped, so its total is
-not known.
+On release 1.1, ``make coverage`` ran all 372 test lines in 102 builds,
+eleven of them top-level. Each top-level build spent ten minutes or more of
+CPU time in GCC on the file of the test sequences, and the run had not ended
+after four hours at nice 19 on a shared machine.
 
-After, ``make coverage`` makes 94 builds, one of them top-level, and runs 316
-test lines, the 291 unit lines and 25 top-level ones. In the run of all 59
-top-level tests of the default build, the 25 took 43% of the run time of the
-59. The unit builds of ``bl_csr_pm``, run with the runner of release 1.1
-and with this one on the same tree, took 333 s and 268 s of CPU time
-(eight builds, two jobs). Each ``-O0`` build went from 42 to 48 s down to 22
-to 27 s, and the ``-O1`` build stayed at 96 s. The one ``-O0`` build of 63 s
-compiled Verilator's runtime as well, which two builds that start together
-both do once. No whole run of the step ended on the shared machine during
-this work. At a load average of 40 to 70, with the memory nearly full, the
-one top-level build alone took over 50 minutes of wall-clock time, and the
-run was stopped, so the CPU time of the whole step is still to be measured.
-``.ci/run`` prints it.
-
-The top-level build is the longest chain. Verilator itself takes about
-90 s, and GCC on the test sequences about ten minutes on one core and 4.5 GB,
-or over 15 minutes when the machine was short of memory. The runs of the
-top-level tests can start only after it, so CI keeps that build and those
+In the ``.ci/run`` of the final tree of release 1.2, ``make coverage`` took
+1,449 s of wall-clock time and 4,687 s of CPU time on eight cores, for 97
+builds and 392 runs. The one top-level build took 1,124 s of wall-clock time,
+1,411 s of CPU time and 2.6 GB, and the runs of the 38 top-level tests
+followed it. It is the longest chain of CI, so CI keeps that build and those
 runs at the normal priority and everything else at nice 10.
+
+Two changes to the testbenches made the difference in this release, both for
+the same reason: Verilator copies a task into each of its call sites, and
+GCC's time on one coroutine grows faster than its length.
+
+- The top-level test sequences had grown into one coroutine of over a million
+  lines of C++ (76 MB). GCC compiled it for over 35 minutes of CPU time at
+  ``-O0`` before the run was stopped. ``tb_top`` now runs each test group in a
+  process of its own, the groups taking their turn in the order of before,
+  so each group is a coroutine of its own and a file of its own, the largest
+  22 MB. On a shared machine the whole top-level build then took 1,705 s of
+  CPU time, of which the test sequences took about two thirds, and its peak
+  fell from 4.3 GB to 2.6 GB.
+- The merge's testbench called its frame task at fifty places, and its six
+  builds took 2,601 s of CPU time and up to 8.6 GB. One process now drives
+  every frame, and the same six builds took 257 s and 0.5 GB.
+
+With the first change alone, ``make coverage`` took 7,692 s of CPU time on a
+machine shared with other work at a load average of 30 to 40. Both changes
+keep every test's sequence and checks, and every test passed in both
+simulators after them.
 
 Changes that were measured and left out:
 
 - Compiling the file of the test sequences with clang 14 instead of GCC. It
-  took more than 15 GB and was stopped by the kernel.
+  took more than 15 GB and was stopped by the kernel, and again at 19 GB on
+  the 76 MB file of this release.
 - ``-fno-localize``, which keeps the 74,000 inlined task variables out of
   the coroutine's frame. The file shrank from 42 MB to 36 MB, but GCC still
   took 496 s and 4.7 GB on it.
-- ``/*verilator no_inline_task*/`` on the APB tasks, which Verilator refuses
-  for a task that reads module variables.
+- ``/*verilator no_inline_task*/`` on the APB tasks, and later on all 227
+  tasks of the top-level testbench, which Verilator refuses for every task
+  that reads a module variable, and so for nearly all of them.
 - The model's files of a unit build at ``-O1`` grouped into one file per
   kind (``--output-groups 1``) or compiled without the precompiled header:
   59 s and 58 s of CPU for ``tb_csr_pm`` against 66 s, too little to keep.

@@ -9,9 +9,8 @@ and rebuilds the packets. The whole block runs on one 450 MHz clock, with APB4
 for control, and targets ASAP7. The design borrows ideas from OTN and claims no
 conformance to it.
 
-This tree holds release 1.1 (tag `v1.1`), which brought the parity member,
-and the automatic shrink on path failure, which is built and tested but not
-yet released as 1.2: the known issues list what remains before that.
+This tree holds release 1.2 (tag `v1.2`), which brought the automatic
+shrink on path failure. Release 1.1 brought the parity member.
 
 ```
  ingress AXIS ─► bl_encap_pace ─► bl_gmp_map ─► bl_stripe ─► 8 × line TX
@@ -101,45 +100,51 @@ whole run, with the core count.
 | `make lint` | Verilator `-Wall` and slang on the default, pnr and formal builds |
 | `make elab` | the synthesis tool's design rules (no latch, loop, undriven or multiply driven net) on the same builds |
 | `make test` | every test listed in a `dv/**/tests.list`, in the simulator, each job slot reusing its own compile of a build |
-| `make mutants` | the 36 mutant rows, each a deliberate test bug applied to a copy, against its test or its equivalence proof |
+| `make mutants` | the 42 mutant rows, each a deliberate test bug applied to a copy, against its test or its equivalence proof |
 | `make formal` | the small-size proofs of `formal/*.sby` |
 | `make mutant-proofs` | the equivalence proofs of the mutant rows that no test can catch |
 | `make coverage` | every unit test and the top-level tests named in `dv/coverage/verilator.list` again in Verilator, with line, branch and cover-point coverage |
 | `make model` | the resize protocol models (outside CI) |
 | `make synth`, `make pnr`, `make pnr-gl` | synthesis of the default build, layout of the pnr build unit by unit, and the gate-level test of the synthesized pnr build (outside CI) |
 
-The CI time was measured step by step with `/usr/bin/time`, once on release
-1.1 in a clean clone with each step run alone and coverage beside them, and
-once on this tree, on an eight-core machine (`nproc` 8) shared with other
-work at a load average of 30 to 55. Its wall-clock times say little, so the
-table gives CPU time, user and system, which is what a two-core machine
-has to spend. A quiet clean-clone `.ci/run` of release 1.1 took 62 minutes
-on eight cores.
+One `.ci/run` of the final tree of release 1.2, in a clean clone with an
+empty HOME, passed every step in 24 minutes (1,452 s) of wall-clock time and
+163 minutes (9,781 s) of CPU time, user and system, on an eight-core machine
+(`nproc` 8). One other job, a model check of `make model`, ran beside it for
+part of the time. The CPU time is what a two-core machine has to spend, so
+such a machine needs at least 82 minutes. Before the CI work, a quiet
+clean-clone `.ci/run` of release 1.1 took 62 minutes on eight cores, and its
+coverage step had not ended after four hours at nice 19 on a shared machine.
 
-| Step | Target | CPU, release 1.1 | CPU, now | What changed |
+| Step | Target | Wall, release 1.2 | CPU, release 1.2 | CPU before (shared machine) |
 |---|---|---|---|---|
-| lint | `make lint` | 21 s | 21 s | nothing (not run again) |
-| elaboration | `make elab` | 2 s | 2 s | nothing |
-| tests | `make test` | 5,119 s | 2,791 s | each job slot reuses its compile of a build |
-| mutant rows | `make mutants` | 125 s | 159 s | a longer limit for the equivalence proofs |
-| proofs | `make formal` | 1,866 s | 1,866 s | nothing (not run again) |
-| mutant proofs | `make mutant-proofs` | 125 s | 125 s | nothing (not run again) |
-| coverage | `make coverage` | not known | not known | one top-level build and 25 of its tests, the `-O0` unit models as one file |
-| all steps but coverage | | 7,258 s | 4,964 s | |
+| lint | `make lint` | 48 s | 23 s | 19 s |
+| elaboration | `make elab` | 3 s | 1 s | 2 s |
+| tests, 478 lines | `make test` | 639 s | 3,419 s | 3,578 s (466 lines) |
+| mutant rows, 42 | `make mutants` | 68 s | 127 s | 172 s |
+| proofs, 22 tasks | `make formal` | 1,123 s | 1,435 s | 1,728 s |
+| mutant proofs, 4 | `make mutant-proofs` | 120 s | 90 s | 99 s |
+| coverage, 392 lines | `make coverage` | 1,449 s | 4,687 s | 7,692 s, with the first change below only |
+| whole run | `.ci/run` | 1,452 s | 9,781 s | 13,290 s |
 
-`top_long_8p_80s` ran into its 600 s limit under that load in both test
-runs, and the release 1.1 run of the mutant rows stopped the proof of M07 at
-its 240 s limit, so those two figures of release 1.1 lack part of a run. On
-its own, `top_long_8p_80s` takes 286 s of CPU time in the simulator.
-
-Neither coverage run ended on that machine (see the coverage document,
-"Time"). Coverage now compiles one top-level build instead of eleven, each of
-which spent ten minutes or more of CPU time on one file, runs 25 top-level
-tests there instead of 81, and compiles its 78 unit builds at `-O0` as one
-file each, in about half the CPU time (the eight builds of `bl_csr_pm` took
-268 s instead of 333 s). The figures of a whole run, and the wall-clock time on a
-quiet machine, come from the next clean-clone `.ci/run`, whose log prints
-them.
+The last column was measured on this tree before the testbench changes
+below and before the last fixes of release 1.2, at a load average of 30 to 55 from other work. Coverage was measured
+apart, with the first of the two changes in. Without it, the coverage step
+of that run was stopped after 44 minutes, with its top-level build still
+compiling. Most of the earlier savings came from
+the test runner, whose job slots each reuse their own compile of a build
+(the tests took 5,119 s of CPU on release 1.1), and from coverage, which now
+builds the default top level once instead of eleven builds, runs the 38
+top-level tests that the cover points name and the 354 unit test lines, and
+compiles its small unit builds at `-O0` as one file. This release adds two
+changes to the testbenches that Verilator builds. Verilator copies a task
+into every call site, so the top-level test sequences had become one
+function of a million lines of C++ that GCC compiled for over 35 minutes of
+CPU. Each test group now runs in a process of its own, and the top-level
+build takes 1,411 s of CPU and 2.6 GB. The merge's testbench drives its
+frames from one process, which took its six builds from 2,600 s to some
+260 s of CPU and from 8.6 GB to 0.5 GB. The coverage document ("Time") has
+the details.
 
 `make test TESTS='ram_*'` runs a subset and `make help` lists the options. The
 builds are named by the file lists `rtl/bl_imux.f` (default, eight paths),
@@ -166,13 +171,13 @@ SDC.
 | Resize 80 to 8 to 80 slots at one slot per frame, one path removed and added, under traffic | nothing lost, duplicated or reordered | 5,270 and 6,809 packets, all good | `make test TESTS=top_resize_80_8_80` |
 | Resize error paths under traffic: lost messages in each phase, silent far end, NACK, commit while busy, both ends at once, each reset in mid-ramp | the outcome the specification gives, nothing lost | all 15 tests pass | `make test TESTS='top_rsz_*'` |
 | Every resize request ends within the stated bound, T + 2L + R + C + 1 frame starts (C the frame starts during the commit check) | proved, and reached in simulation | proved by k-induction; `formal_sva_resize_worst` ends 72 requests exactly on the bound in both simulators | `make formal`, `make test TESTS='formal_sva_resize*'` |
-| Mutant rows | every row killed or proved equivalent, at most two waived | 36 rows: 30 killed, 4 proved equivalent, 2 waived (M32, M35) | `make mutants`, `make mutant-proofs` |
-| Small-size proofs | proved, bounded ones with their depth | 18 tasks pass: the mapper's count (depth 44), order (22) and order under stall (20), map to demap (32), the deskew placement (44), the deskew rows at any skew without a bound (k-induction, depth 6) and with free pauses (`gaps`, k-induction, depth 6), the resize one-request rule and its bound without a bound on depth (k-induction, depth 8, at frames of 16 to 18 and of 22 to 31 cycles), its answers (32) and switch (38) with the parity field free, the parity rebuild at four paths (bounded: depth 32 with a row in every cycle, 13 at a free cadence), and the covers | `make formal` |
-| Line and branch coverage in Verilator | 90 % each | 99.2 % of lines (3,783 of 3,813) and 97.6 % of branches (1,573 of 1,611) for the tests that coverage runs now, every unit test and the 25 top-level tests that cover points name, no exclusion. These are merged from the per-test data of a run of the whole suite on release 1.1, whose RTL is the same (313 of the 316 tests with data). The whole suite reached 97.8 % of branches in that run. 86 of 87 cover points reached. The one missed, `top_path_counts`, is measured by new cover properties that that run did not have, which `stripe_frames_1p`, `_2p` and `_4p` reach. No whole `make coverage` of this tree has ended yet, and these figures do not count the RTL of the automatic shrink | `make coverage` |
-| Setup slack, default build, slow corner, 2,222 ps | ≥ 0 | +18 ps by synthesis's layout estimate (526,676 cells, 122 macros) on the RTL with the automatic shrink; +1 ps on release 1.1. Synthesis trades spare time for area once the clock is met, so the estimate shows little margin | `make synth` |
-| Decapsulator chain loop (DR-9), plain synthesis report | ≥ 0 | +529 ps | `make synth` |
-| Routed pnr build, per unit, WC setup and BC hold, every net routed, no DRC, equivalence | ≥ 0, 0, proved | all 12 units pass. The six units that the automatic shrink and the pacing fix changed were laid out again on their final RTL: `bl_stripe` +498.1 / +22.8 ps, `bl_deskew` +334.8 / +15.2 ps, `bl_reasm` +1,143.7 / +14.0 ps, `bl_resize` +522.7 / +27.5 ps, `bl_rx_align` +1,114.9 / +31.0 ps, `bl_csr_pm` +844.6 / +26.0 ps (WC setup / BC hold), each proved equal to its RTL; `bl_gmp_ctl` keeps its release 1.1 figures (+411.7 / +30.7 ps) and the other five those of release 1.0 (tightest WC setup +104 ps, `bl_gmp_demap`; tightest BC hold +7.1 ps, `bl_decap`) | `make pnr` |
-| Synthesized pnr build from unknown values, one top-level test | passes, control outputs known | passes on the release 1.1 RTL, every control output known from the second edge after reset (326,978 cells, clock met by 9 ps in the estimate) | `make pnr-gl` |
+| Mutant rows | every row killed or proved equivalent, at most two waived | 42 rows: 36 killed, 4 proved equivalent, 2 waived (M32, M35) | `make mutants`, `make mutant-proofs` |
+| Small-size proofs | proved, bounded ones with their depth | 22 tasks pass: the mapper's count (depth 44), order (22) and order under stall (20), map to demap (32), the deskew placement (44), the deskew rows at any skew without a bound (k-induction, depth 6) and with free pauses (`gaps`, k-induction, depth 6), the resize one-request rule and its bound without a bound on depth (k-induction, depth 8, at frames of 16 to 18 and of 22 to 31 cycles), its answers (32) and switch (38) with the parity field free, the parity rebuild at four paths (bounded: depth 32 with a row in every cycle, 13 at a free cadence), the automatic shrink's decision at four paths without a bound on depth (PDR) and its one-request rule, and the covers | `make formal` |
+| Line and branch coverage in Verilator | 90 % each | 99.3 % of lines (4,252 of 4,281) and 97.9 % of branches (1,779 of 1,817), no exclusion, and 114 of 114 cover points, in the `.ci/run` of the final tree above: every unit test line and the 38 top-level tests of `dv/coverage/verilator.list`, all passing in Verilator | `make coverage` |
+| Setup slack, default build, slow corner, 2,222 ps | ≥ 0 | +6 ps by synthesis's layout estimate (523,147 cells, 122 macros) on the final RTL of release 1.2, the latest path inside the mapper, whose RTL has not changed since release 1.0; +1 ps on release 1.1. Synthesis trades spare time for area once the clock is met, so the estimate shows little margin | `make synth` |
+| Decapsulator chain loop (DR-9), plain synthesis report | ≥ 0 | +249.9 ps (+529 ps on release 1.0) | `make synth` |
+| Routed pnr build, per unit, WC setup and BC hold, every net routed, no DRC, equivalence | ≥ 0, 0, proved | all 12 units pass. The seven units that release 1.2 changed were laid out again on their final RTL: `bl_stripe` +498.1 / +22.8 ps, `bl_deskew` +334.8 / +15.2 ps, `bl_reasm` +1,143.7 / +14.0 ps, `bl_resize` +494.2 / +27.6 ps, `bl_rx_align` +1,114.9 / +31.0 ps, `bl_csr_pm` +844.6 / +26.0 ps and `bl_gmp_demap` +247.4 / +10.2 ps (WC setup / BC hold), each proved equal to its RTL; `bl_gmp_ctl` keeps its release 1.1 figures (+411.7 / +30.7 ps) and the other four those of release 1.0 (tightest BC hold +7.1 ps, `bl_decap`) | `make pnr` |
+| Synthesized pnr build from unknown values, one top-level test | passes, control outputs known | passes on the final RTL of release 1.2, every control output known from the second edge after reset (329,009 cells, clock met by 7 ps in the estimate) | `make pnr-gl` |
 | Loss of each path in turn with parity (7+1 at 80 slots, 3+1, 1+1, r = 1, 8 us skew, both latency modes): every data member, the parity path, the reference and the pacing path, each from a random word for 3 to 5 frames, then relocked | nothing lost, marked, duplicated or reordered; fixed latency the same to one word | none lost or marked (2,276 and 2,653 packets each way at 8 paths); REBUILT counts only on the dark path, PAR_UNREC 0; latency 3,866 words through every outage | `make test TESTS='top_par_loss_*'` |
 | A data member dark in mid-frame for up to a frame and a half, fixed latency, largest skew (P-1) | hitless with parity; without it marked or lost, never wrong and unmarked | hitless (880 packets, latency 3,866 words before and after); without parity 45 packets marked, 7 lost at header checks, none wrong | `make test TESTS='top_par_dark_fixed*'` |
 | Short gaps that lose 8 to 40 words, pauses that lose none (P-3) | hitless with parity; without it marked or lost, never wrong and unmarked | hitless with parity (1,062 packets); without it 206 marked, 50 lost at header checks, none wrong; pauses hitless (964 packets) | `make test TESTS='top_par_gap* top_par_pause'` |
@@ -189,7 +194,7 @@ SDC.
 | Automatic shrink, seven data members and parity at 80 slots, r = 1, 8 us skew, both latency modes: two data members lost for good, then the parity path | every step hitless, container at 68 then 57 slots, parity removed, each removal within the specification's bound | hitless (2,803 and 2,773 packets A to B, none lost or marked); 68 then 57 slots; removals 30,267, 29,830 and 22,445 cycles after the failure on the line against bounds of 31,750, 31,270 and 23,590 (minimum latency) | `make test TESTS='top_auto_parity_*'` |
 | Automatic shrink, eight data members at 80 slots, no parity: one member lost for good | only packets that touched it before E lost or marked, none wrong and unmarked, E within the bound | E 28,011 cycles (54.7 frames) after the failure on the line, bound 29,190 (minimum latency), and 28,022 against 30,150 (fixed); 556 and 500 packets marked, 157 and 151 lost, none wrong and unmarked, none after E | `make test TESTS='top_auto_noparity_*'` |
 | Automatic shrink at r = 0.7 (A-5) | half a slot per frame, within the bound | 25,798 cycles against 28,485 | `make test TESTS=top_auto_half_slope` |
-| The design review cases A-1 to A-6 of the automatic shrink, preemption, the shadow update, busy commits, lost and corrupted reports, resets and sequence wrap | the outcome the specification gives | the 16 `top_auto_*` and 21 `top_shrink_*` tests pass in the simulator; the whole `make test`, 466 tests, passed on the final tree | `make test TESTS='top_auto_* top_shrink_*'` |
+| The design review cases A-1 to A-6 of the automatic shrink, preemption, the shadow update, busy commits, lost and corrupted reports, resets and sequence wrap | the outcome the specification gives | the 16 `top_auto_*` and 21 `top_shrink_*` tests pass in the simulator, and the ten that the cover points of A-1 to A-6 name pass in Verilator as well; the whole `make test`, 478 test lines, passed on the final tree | `make test TESTS='top_auto_* top_shrink_*'` |
 | A path whose line delay falls by 2,500 cycles at once, fixed latency, r = 0.92 | only that path goes out of range; hitless with parity | hitless with parity and on a standby; without parity 157 packets marked and 23 lost, none wrong and unmarked; the other paths' latency unchanged | `make test TESTS='top_pace_*'` |
 
 `doc/coverage.rst`, `doc/formal.rst`, `doc/mutants.rst` and
@@ -199,22 +204,8 @@ SDC.
 
 Each line is a test, target or feature that is not met yet, with its reason.
 
-- Release 1.2 is not tagged. Before it, these remain for the automatic
-  shrink: the handshake model's three-path run fails on its case 8 (below)
-  and five of its runs have no result yet; the cover points of the
-  decision's outcomes are not yet in the test plan; and the CI time has
-  not been measured on a whole `.ci/run` of this tree, none of which was
-  made before this landing.
-- Handshake model case 8: a preemption ends a transaction at once, so
-  transaction numbers are used up faster than the far end forgets them,
-  and an automatic request repeats the same target, so the ACK's echo does
-  not tell a stale answer from a new one. With every request copy lost the
-  numbers can come round while the far end still repeats an old ACK of the
-  same removal, which the new request then takes. The model shows it with
-  three paths (`make model`, run `auto_three_paths`). A removal is never
-  judged by the far end, so the stale ACK is for a target the far end
-  accepts anyway, but the rule that a requester takes only an answer of its
-  own transaction is broken, and the number rule must change.
+- Handshake model: see the resize protocol note, "Runs", for the result of
+  each run of `make model` on the final rules.
 - After R holds for the better part of a frame, the rate recovery reads the
   next frame with the held frame's period, so the demap FIFO overflows and
   packets are marked or lost where the line lost no word. A data member
@@ -232,15 +223,20 @@ Each line is a test, target or feature that is not met yet, with its reason.
   report, so the hold-off then counts reports rather than frames, and the
   reaction time grows with the slower direction's frame period.
 
-- No whole `.ci/run` of this tree has been timed on a quiet eight-core
-  machine. Each step was measured on its own on a shared machine, where
-  only the CPU times compare (see "Building and testing"), and the wall-clock
-  time of a quiet run is an estimate from them until the next clean-clone
-  run gives it.
-- Coverage runs 28 of the 121 top-level tests in Verilator (see the coverage
-  document, "Which tests run in Verilator"). The other 93 run in the
+- Coverage runs 38 of the 124 top-level tests in Verilator (see the coverage
+  document, "Which tests run in Verilator"). The other 86 run in the
   simulator only, so a difference between the simulators in one of them is
   not seen until it is named in `dv/coverage/verilator.list`.
+- The transaction numbers of the resize handshake come round within the far
+  end's give-up time only if numbers are given up without an answer or a
+  timeout faster than once per hold-off. An automatic request gives up the
+  number it took over only when its check refuses it or its target is not
+  sent, which needs a misconfiguration (a path in force with its transmit
+  enable clear, an `auto_slope` of 0, a `cm_step_max` below 9, or a
+  `slots_per_path` too low to carry a slot) or a decision cleared by
+  `auto_en` or a receive reset, and starts every count over. The protocol
+  does not guard against a misconfiguration with a hold-off of a few frames
+  (resize protocol note, "Transaction numbers").
 - Mutant row M32 of the egress queue is waived: it is believed equivalent
   and a bounded proof found no difference to step 10, but no induction proof
   closed.
