@@ -406,8 +406,8 @@ the same reason: Verilator copies a task into each of its call sites, and
 GCC's time on one coroutine grows faster than its length.
 
 - The top-level test sequences had grown into one coroutine of over a million
-  lines of C++ (76 MB). GCC compiled it for over 35 minutes of CPU time at
-  ``-O0`` before the run was stopped. ``tb_top`` now runs each test group in a
+  lines of C++ (76 MB). GCC had compiled it for 33 minutes of CPU time at
+  ``-O0``, unfinished, when the run was stopped. ``tb_top`` now runs each test group in a
   process of its own, the groups taking their turn in the order of before,
   so each group is a coroutine of its own and a file of its own, the largest
   22 MB. On a shared machine the whole top-level build then took 1,705 s of

@@ -139,8 +139,8 @@ top-level tests that the cover points name and the 354 unit test lines, and
 compiles its small unit builds at `-O0` as one file. This release adds two
 changes to the testbenches that Verilator builds. Verilator copies a task
 into every call site, so the top-level test sequences had become one
-function of a million lines of C++ that GCC compiled for over 35 minutes of
-CPU. Each test group now runs in a process of its own, and the top-level
+function of a million lines of C++ that GCC had compiled for 33 minutes of
+CPU, unfinished, when that run was stopped. Each test group now runs in a process of its own, and the top-level
 build takes 1,411 s of CPU and 2.6 GB. The merge's testbench drives its
 frames from one process, which took its six builds from 2,600 s to some
 260 s of CPU and from 8.6 GB to 0.5 GB. The coverage document ("Time") has
