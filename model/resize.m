@@ -11,16 +11,22 @@
 -- The ends are symmetric, so this loses nothing. Only the paths of end 0
 -- fail, and end 0 then shrinks its container by itself. Variables named g_*
 -- and fields named ghost_* only feed the invariants.
+--
+-- Sequence and transaction numbers are only ever compared with each other
+-- within one direction, so the model keeps them relative to the requester's
+-- own: the frame last started is always 0, and so is the open transaction.
+-- A frame start, or a request under a new number, shifts every number of
+-- that direction down by one. This merges states that differ only by a
+-- rotation of the numbers and loses no behaviour.
 
 const
   NUM_PATHS   : 2;   -- paths per direction, the last one the parity path
   AUTO        : 1;   -- 0 leaves out path failures and the automatic shrink
   SEQ_MOD     : 4;   -- transmit sequence numbers, more than LEAD + 1
-  TXN_MOD     : (AUTO = 1 ? 6 : 4);  -- transaction numbers
+  TXN_MOD     : 4;   -- transaction numbers
   LEAD        : 2;   -- SWITCH_LEAD in frames
   TIMEOUT     : 4;   -- requester frames in the REQ phase before it aborts, above the round trip
   RSP_TIMEOUT : TIMEOUT + LEAD + 1;  -- received frames without news before the responder gives up
-  PIPE_DEPTH  : 1;   -- frames in flight per direction
   SKEW        : 1;   -- frames one end may run ahead of the other
   END1_TXNS   : 2;   -- transactions end 1 may start (0 leaves direction 1 idle)
   END0_TXNS   : 0;   -- software commits end 0 may make (0 for no limit)
@@ -36,6 +42,8 @@ const
   BOUND       : TIMEOUT + 2 * LEAD + RAMP_MAX;
   AUTO_BOUND  : BOUND + 1;  -- an automatic request also waits for its commit check
   FAIL_BOUND  : LEAD + 1 + AUTO_BOUND;  -- an armed frame of the preempted request first
+  TAKEOVER    : 1;   -- 0 for the rule before: ABORT on a preemption in REQ, and a new number
+  ECHO_CHECK  : 1;   -- 0 takes an answer on its type and number alone
 
 type
   end_t   : 0..1;
@@ -61,13 +69,22 @@ type
 
   kind_t  : enum { M_NONE, M_REQ, M_PREQ, M_SWITCH, M_ABORT, M_ACK, M_NACK };
 
+  -- Argument of a REQ (slots and mask) or a PREQ (parity, 1 or 0, and the
+  -- mask in force), echoed by both answers
+  arg_t : record
+    high : 0..MAX_SLOTS;
+    mask : mask_t;
+  end;
+
   msg_t : record
     kind        : kind_t;
     txn         : txn_t;
-    target      : cfg_t;     -- REQ or PREQ target, echoed by ACK
-    preq        : boolean;   -- ACK: the echo is that of a PREQ
+    high        : 0..MAX_SLOTS;  -- argument of REQ, PREQ and both answers
+    mask        : mask_t;
+    preq        : boolean;   -- answers: the request was a PREQ
     s           : seq_t;     -- SWITCH argument
     ghost_gen   : gen_t;     -- direction 0 only
+    ghost_tgt   : boolean;   -- direction 0: sent for, or judged on, the open target
   end;
 
   frame_t : record
@@ -80,27 +97,20 @@ type
     ghost_seq     : seq_t;
   end;
 
-  pipe_t : record
-    count : 0..PIPE_DEPTH;
-    slot  : array [0..PIPE_DEPTH - 1] of frame_t;
-  end;
-
   rq_phase_t : enum { RQ_IDLE, RQ_CHECK, RQ_REQ, RQ_SWITCH, RQ_RAMP, RQ_REMOVE };
 
   -- Events of the automatic shrink that every run with failures must reach
   event_t : enum { EV_PREEMPT_CHECK, EV_PREEMPT_REQ, EV_PREEMPT_SWITCH,
                    EV_PREEMPT_RAMP, EV_PREEMPT_REMOVE, EV_PREEMPT_AUTO,
                    EV_AUTO_DONE, EV_AUTO_TIMEOUT, EV_AUTO_PARITY, EV_NOT_SENT,
-                   EV_TWO_DATA, EV_PARITY_NEXT };
+                   EV_TWO_DATA, EV_PARITY_NEXT, EV_STALE_ANSWER };
   last_t     : enum { L_NONE, L_SWITCH, L_ABORT };
 
   requester_t : record
     phase   : rq_phase_t;
-    seq     : seq_t;      -- sequence number of the last frame started
     cur     : cfg_t;      -- configuration agreed last
     now     : cfg_t;      -- configuration in force
-    txn     : txn_t;      -- current or last transaction
-    target  : cfg_t;
+    target  : cfg_t;      -- in CHECK, that of a preempted request whose number is kept
     s       : seq_t;      -- switch frame, kept for the idle repeat
     e       : seq_t;      -- frame that removes paths after a ramp
     timer   : 0..TIMEOUT;
@@ -110,6 +120,7 @@ type
     auto    : boolean;    -- the open request is automatic
     stop    : boolean;    -- preempted before S: S still comes, the ramp does not
     checked : boolean;    -- a frame has started during the automatic commit check
+    keep    : boolean;    -- the check holds the number of a preempted request
     failed  : mask_t;     -- paths in force whose hold-off has passed
     reports : 0..AUTO_HOLDOFF;  -- reports taken since the counts started over
   end;
@@ -120,7 +131,7 @@ type
     open    : boolean;
     have    : boolean;   -- a record of the last transaction is kept
     txn     : txn_t;
-    target  : cfg_t;
+    arg     : arg_t;
     preq    : boolean;
     ack     : boolean;
     outcome : outcome_t;
@@ -132,7 +143,8 @@ var
   rq   : array [end_t] of requester_t;
   rs   : array [end_t] of responder_t;   -- rs[f] answers rq[1 - f]
   rx   : array [end_t] of jc_t;          -- rx[f]: members and parity that end f receives
-  pipe : array [end_t] of pipe_t;        -- pipe[e] carries the frames of end e
+  wire : array [end_t] of frame_t;       -- wire[e]: the frame of end e in flight
+  sent : array [end_t] of boolean;       -- a frame of end e is in flight
 
   -- ghost state of direction 0
   g_epoch     : 0..1;         -- transmit resets of end 0
@@ -140,6 +152,9 @@ var
   g_age       : 0..AUTO_BOUND; -- frames since the open request of requester 0 started
   g_fail_age  : 0..FAIL_BOUND; -- frames since the last failure joined, while one is in force
   g_rs_gen    : gen_t;        -- transaction answered by responder 1
+  g_rs_tgt    : boolean;      -- responder 1 judged the open target of requester 0
+  g_took      : boolean;      -- the open request of end 0 took over a preempted one's number
+  g_took_txn  : txn_t;        -- that number
   g_rs_resets : 0..1;         -- receive resets of end 1
   g_rsreset   : boolean;      -- receive reset of end 1 since the last commit at end 0
   g_watch     : boolean;      -- the switch frame of the current transaction is watched
@@ -227,9 +242,52 @@ begin
   return exists p : path_t do a.mask[p] & !b.mask[p] end;
 end;
 
-function seq_add(a : seq_t; n : 0..SEQ_MOD) : seq_t;
+function seq_down(a : seq_t; n : seq_t) : seq_t;
 begin
-  return (a + n) % SEQ_MOD;
+  return (a + SEQ_MOD - n) % SEQ_MOD;
+end;
+
+function txn_down(a : txn_t; n : txn_t) : txn_t;
+begin
+  return (a + TXN_MOD - n) % TXN_MOD;
+end;
+
+-- Frames of end e start: the sequence numbers of direction e move down
+procedure shift_seq(e : end_t; n : seq_t);
+begin
+  if !isundefined(rq[e].s) then
+    rq[e].s := seq_down(rq[e].s, n);
+  endif;
+  if !isundefined(rq[e].e) then
+    rq[e].e := seq_down(rq[e].e, n);
+  endif;
+  if !isundefined(rs[1 - e].s) then
+    rs[1 - e].s := seq_down(rs[1 - e].s, n);
+  endif;
+  if sent[e] & !isundefined(wire[e].req.s) then
+    wire[e].req.s := seq_down(wire[e].req.s, n);
+  endif;
+  if sent[e] & !isundefined(wire[e].ghost_seq) then
+    wire[e].ghost_seq := seq_down(wire[e].ghost_seq, n);
+  endif;
+end;
+
+-- Requester e takes new numbers: the transaction numbers of direction e
+-- move down
+procedure shift_txn(e : end_t; n : txn_t);
+begin
+  if !isundefined(rs[1 - e].txn) then
+    rs[1 - e].txn := txn_down(rs[1 - e].txn, n);
+  endif;
+  if sent[e] & !isundefined(wire[e].req.txn) then
+    wire[e].req.txn := txn_down(wire[e].req.txn, n);
+  endif;
+  if sent[1 - e] & !isundefined(wire[1 - e].rsp.txn) then
+    wire[1 - e].rsp.txn := txn_down(wire[1 - e].rsp.txn, n);
+  endif;
+  if e = 0 & !isundefined(g_took_txn) then
+    g_took_txn := txn_down(g_took_txn, n);
+  endif;
 end;
 
 -- No reset has touched direction 0 (direction 1 is never reset)
@@ -256,24 +314,36 @@ begin
   return a = b & a < 2;
 end;
 
+-- Requester 0 takes a new target: every request and answer of direction 0
+-- in flight, and the responder's record, are now for another target
+procedure age_target0();
+begin
+  if sent[0] & !isundefined(wire[0].req.ghost_tgt) then
+    wire[0].req.ghost_tgt := false;
+  endif;
+  if sent[1] & !isundefined(wire[1].rsp.ghost_tgt) then
+    wire[1].rsp.ghost_tgt := false;
+  endif;
+  if !isundefined(g_rs_tgt) then
+    g_rs_tgt := false;
+  endif;
+end;
+
 -- Requester 0 starts a transaction, or is reset: every message and record
 -- of direction 0 now belongs to an older one
 procedure age_direction0();
 begin
-  for i : 0..PIPE_DEPTH - 1 do
-    if i < pipe[0].count then
-      if pipe[0].slot[i].req.kind != M_NONE then
-        pipe[0].slot[i].req.ghost_gen := older(pipe[0].slot[i].req.ghost_gen);
-      endif;
-      pipe[0].slot[i].ghost_mark := false;
-      undefine pipe[0].slot[i].ghost_seq;
+  age_target0();
+  if sent[0] then
+    if wire[0].req.kind != M_NONE then
+      wire[0].req.ghost_gen := older(wire[0].req.ghost_gen);
     endif;
-    if i < pipe[1].count then
-      if pipe[1].slot[i].rsp.kind != M_NONE then
-        pipe[1].slot[i].rsp.ghost_gen := older(pipe[1].slot[i].rsp.ghost_gen);
-      endif;
-    endif;
-  endfor;
+    wire[0].ghost_mark := false;
+    undefine wire[0].ghost_seq;
+  endif;
+  if sent[1] & wire[1].rsp.kind != M_NONE then
+    wire[1].rsp.ghost_gen := older(wire[1].rsp.ghost_gen);
+  endif;
   if !isundefined(g_rs_gen) then
     g_rs_gen := older(g_rs_gen);
   endif;
@@ -287,19 +357,54 @@ begin
   return rq[e].cur.par != rq[e].target.par;
 end;
 
--- Messages as sent
+-- Argument of the open request: slots and mask, or parity and the mask
+-- in force
+function req_arg(e : end_t) : arg_t;
+var a : arg_t;
+begin
+  a.mask := rq[e].target.mask;
+  if rq_preq(e) then
+    a.high := (rq[e].target.par ? 1 : 0);
+  else
+    a.high := rq[e].target.slots;
+  endif;
+  return a;
+end;
+
+function msg_arg(m : msg_t) : arg_t;
+var a : arg_t;
+begin
+  a.high := m.high;
+  a.mask := m.mask;
+  return a;
+end;
+
+-- An answer is taken only when the request type, the number and the echo
+-- all match the open request
+function answers(e : end_t; m : msg_t) : boolean;
+begin
+  return m.txn = 0 & m.preq = rq_preq(e) & (ECHO_CHECK = 0 | msg_arg(m) = req_arg(e));
+end;
+
+-- Messages as sent. The open transaction is always number 0, and the frame
+-- last started is always sequence number 0.
 function req_msg(e : end_t) : msg_t;
 var m : msg_t;
+var a : arg_t;
 begin
   undefine m;
-  switch rq[e].phase
-  case RQ_REQ:
+  if rq[e].phase = RQ_REQ | (rq[e].phase = RQ_CHECK & rq[e].keep) then
     m.kind := (rq_preq(e) ? M_PREQ : M_REQ);
-    m.txn := rq[e].txn;
-    m.target := rq[e].target;
-  case RQ_SWITCH, RQ_RAMP, RQ_REMOVE:
+    m.txn := 0;
+    a := req_arg(e);
+    m.high := a.high;
+    m.mask := a.mask;
+    if e = 0 then
+      m.ghost_tgt := true;
+    endif;
+  elsif rq[e].phase = RQ_SWITCH | rq[e].phase = RQ_RAMP | rq[e].phase = RQ_REMOVE then
     m.kind := M_SWITCH;
-    m.txn := rq[e].txn;
+    m.txn := 0;
     m.s := rq[e].s;
   else
     switch rq[e].last
@@ -307,13 +412,13 @@ begin
       m.kind := M_NONE;
     case L_SWITCH:
       m.kind := M_SWITCH;
-      m.txn := rq[e].txn;
+      m.txn := 0;
       m.s := rq[e].s;
     else
       m.kind := M_ABORT;
-      m.txn := rq[e].txn;
+      m.txn := 0;
     endswitch;
-  endswitch;
+  endif;
   if e = 0 & m.kind != M_NONE then
     m.ghost_gen := 0;
   endif;
@@ -325,16 +430,14 @@ var m : msg_t;
 begin
   undefine m;
   if rs[f].open then
+    m.kind := (rs[f].ack ? M_ACK : M_NACK);
     m.txn := rs[f].txn;
-    if rs[f].ack then
-      m.kind := M_ACK;
-      m.target := rs[f].target;
-      m.preq := rs[f].preq;
-    else
-      m.kind := M_NACK;
-    endif;
+    m.high := rs[f].arg.high;
+    m.mask := rs[f].arg.mask;
+    m.preq := rs[f].preq;
     if f = 1 then
       m.ghost_gen := g_rs_gen;
+      m.ghost_tgt := g_rs_tgt;
     endif;
   else
     m.kind := M_NONE;
@@ -348,7 +451,7 @@ var j : jc_t;
 begin
   j.mask := rq[e].now.mask;
   j.par := rq[e].now.par;
-  if rq[e].phase = RQ_SWITCH & seq_add(rq[e].seq, 1) = rq[e].s then
+  if rq[e].phase = RQ_SWITCH & rq[e].s = 1 then
     for p : path_t do
       if ramp_frames(rq[e].cur, rq[e].target) = 0 then
         j.mask[p] := rq[e].target.mask[p];
@@ -357,7 +460,7 @@ begin
       endif;
     endfor;
     j.par := rq[e].target.par;
-  elsif rq[e].phase = RQ_REMOVE & seq_add(rq[e].seq, 1) = rq[e].e then
+  elsif rq[e].phase = RQ_REMOVE & rq[e].e = 1 then
     j.mask := rq[e].target.mask;
   endif;
   return j;
@@ -368,7 +471,7 @@ procedure seen(v : event_t);
 begin
   switch v
   case EV_PREEMPT_CHECK:  cover "failure during the automatic check" true;
-  case EV_PREEMPT_REQ:    cover "failure aborts a request before S" true;
+  case EV_PREEMPT_REQ:    cover "failure takes over the number of a request before S" true;
   case EV_PREEMPT_SWITCH: cover "failure after S was named, before S" true;
   case EV_PREEMPT_RAMP:   cover "failure stops a ramp" true;
   case EV_PREEMPT_REMOVE: cover "failure waits for an armed removal" true;
@@ -379,6 +482,7 @@ begin
   case EV_NOT_SENT:       cover "target without a data member not sent" true;
   case EV_TWO_DATA:       cover "two data members removed together" true;
   case EV_PARITY_NEXT:    cover "parity removal after the data members" true;
+  case EV_STALE_ANSWER:   cover "answer to a preempted target ignored" true;
   endswitch;
 end;
 
@@ -454,6 +558,7 @@ begin
     rq[e].phase := RQ_CHECK;
     rq[e].auto := true;
     rq[e].checked := false;
+    rq[e].keep := false;
     if e = 0 then
       g_age := 0;
     endif;
@@ -470,16 +575,35 @@ begin
   endif;
 end;
 
+-- A request that takes over a preempted one's number keeps it, and
+-- otherwise the next number is taken
 procedure open_request(e : end_t; t : cfg_t);
+var keep : boolean;
+var was_preq : boolean;
+var was_arg : arg_t;
 begin
+  keep := rq[e].phase = RQ_CHECK & rq[e].keep;
+  if keep then
+    was_preq := rq_preq(e);
+    was_arg := req_arg(e);
+  endif;
   rq[e].phase := RQ_REQ;
-  rq[e].txn := (rq[e].txn + 1) % TXN_MOD;
   rq[e].target := t;
   rq[e].timer := 0;
   undefine rq[e].s;
   undefine rq[e].checked;
+  undefine rq[e].keep;
+  if keep then
+    if e = 0 & (was_preq != rq_preq(e) | was_arg != req_arg(e)) then
+      age_target0();
+    endif;
+  else
+    shift_txn(e, 1);
+    if e = 0 then
+      age_direction0();
+    endif;
+  endif;
   if e = 0 then
-    age_direction0();
     g_rsreset := false;
   else
     g_end1_txns := g_end1_txns + 1;
@@ -502,12 +626,15 @@ begin
   undefine rq[e].ramp;
   undefine rq[e].auto;
   undefine rq[e].checked;
+  undefine rq[e].keep;
   undefine rq[e].stop;
   if how = L_ABORT then
     undefine rq[e].s;
   endif;
   if e = 0 then
     undefine g_age;
+    g_took := false;
+    undefine g_took_txn;
   endif;
 end;
 
@@ -551,8 +678,24 @@ begin
     seen(EV_PREEMPT_CHECK);
   case RQ_REQ:
     seen(EV_PREEMPT_REQ);
-    rq_finish(e, L_ABORT);
-    auto_start(e);
+    if TAKEOVER = 1 then
+      -- no ABORT: the automatic request keeps the number, and the request
+      -- channel repeats the preempted REQ or PREQ while the check runs
+      rq[e].phase := RQ_CHECK;
+      rq[e].auto := true;
+      rq[e].checked := false;
+      rq[e].keep := true;
+      undefine rq[e].timer;
+      undefine rq[e].last;
+      if e = 0 then
+        g_age := 0;
+        g_took := true;
+        g_took_txn := 0;
+      endif;
+    else
+      rq_finish(e, L_ABORT);
+      auto_start(e);
+    endif;
   case RQ_SWITCH:
     -- JC(S) may already carry the members and parity of S
     seen(EV_PREEMPT_SWITCH);
@@ -571,7 +714,7 @@ end;
 procedure rq_after_ramp(e : end_t);
 begin
   if rq[e].now.mask != rq[e].target.mask then
-    rq[e].e := seq_add(rq[e].seq, LEAD + 1);
+    rq[e].e := LEAD + 1;
     rq[e].phase := RQ_REMOVE;
   else
     rq_close(e, L_SWITCH);
@@ -585,7 +728,7 @@ var free : boolean;
 begin
   at_s := false;
   free := rq[e].hold = 0;
-  rq[e].seq := seq_add(rq[e].seq, 1);
+  shift_seq(e, 1);
   if rq[e].hold > 0 then
     rq[e].hold := rq[e].hold - 1;
   endif;
@@ -606,7 +749,7 @@ begin
       rq_close(e, L_ABORT);
     endif;
   case RQ_SWITCH:
-    if rq[e].seq = rq[e].s then
+    if rq[e].s = 0 then
       at_s := true;
       rq[e].ramp := ramp_frames(rq[e].cur, rq[e].target);
       -- added paths join at S; removed paths stay until the ramp has ended,
@@ -643,7 +786,7 @@ begin
       rq_after_ramp(e);
     endif;
   case RQ_REMOVE:
-    if rq[e].seq = rq[e].e then
+    if rq[e].e = 0 then
       rq[e].now.mask := rq[e].target.mask;
       forget_left(e);
       rq_close(e, L_SWITCH);
@@ -660,34 +803,40 @@ begin
   switch m.kind
   case M_NONE:
     -- the responder has not seen the request yet, or has finished
-  case M_ACK:
+  case M_ACK, M_NACK:
     if rq[e].phase = RQ_REQ then
-      if m.txn = rq[e].txn & m.target = rq[e].target & m.preq = rq_preq(e) then
+      if answers(e, m) then
         if e = 0 then
-          assert m.ghost_gen = 0 "ACK taken from another transaction";
-          g_watch := !g_rsreset;
-          g_lossrun := 0;
+          assert m.ghost_gen = 0 "answer taken from another transaction";
+          assert m.ghost_tgt "answer taken that was judged for another target";
         endif;
-        rq[e].s := seq_add(rq[e].seq, LEAD + 1);
-        undefine rq[e].timer;
-        rq[e].stop := false;
-        rq[e].phase := RQ_SWITCH;
+        if m.kind = M_ACK then
+          if e = 0 then
+            g_watch := !g_rsreset;
+            g_lossrun := 0;
+          endif;
+          rq[e].s := LEAD + 1;
+          undefine rq[e].timer;
+          rq[e].stop := false;
+          rq[e].phase := RQ_SWITCH;
+        else
+          rq_close(e, L_ABORT);
+        endif;
+      elsif e = 0 & g_took & m.txn = 0 then
+        -- the far end still answers the preempted target
+        seen(EV_STALE_ANSWER);
       endif;
       -- else an answer to an earlier transaction: ignored
     elsif rq[e].phase != RQ_IDLE & rq[e].phase != RQ_CHECK then
-      assert m.txn = rq[e].txn "ACK of another transaction after the switch was named";
+      if m.kind = M_ACK then
+        assert m.txn = 0 "ACK of another transaction after the switch was named";
+      elsif m.txn = 0 then
+        -- the first answer decides; a different later one comes only from a
+        -- responder that lost its record in a receive reset
+        assert !no_resets(e) "NACK after the switch was named";
+      endif;
     endif;
     -- idle or checking: a late or repeated answer, ignored
-  case M_NACK:
-    if rq[e].phase = RQ_REQ then
-      if m.txn = rq[e].txn then
-        rq_close(e, L_ABORT);
-      endif;
-    elsif rq[e].phase != RQ_IDLE & rq[e].phase != RQ_CHECK & m.txn = rq[e].txn then
-      -- the first answer decides; a different later one comes only from a
-      -- responder that lost its record in a receive reset
-      assert !no_resets(e) "NACK after the switch was named";
-    endif;
   else
     error "request-channel message on the response channel";
   endswitch;
@@ -699,7 +848,7 @@ begin
   rs[f].open := false;
   rs[f].have := false;
   undefine rs[f].txn;
-  undefine rs[f].target;
+  undefine rs[f].arg;
   undefine rs[f].preq;
   undefine rs[f].ack;
   undefine rs[f].outcome;
@@ -707,6 +856,7 @@ begin
   undefine rs[f].timer;
   if f = 1 then
     undefine g_rs_gen;
+    undefine g_rs_tgt;
   endif;
 end;
 
@@ -715,27 +865,34 @@ begin
   rs[f].open := false;
   rs[f].outcome := o;
   undefine rs[f].timer;
-  undefine rs[f].target;
+  undefine rs[f].arg;
   undefine rs[f].preq;
   undefine rs[f].ack;
+  if f = 1 then
+    undefine g_rs_tgt;
+  endif;
 end;
 
 -- Only the paths that a request adds to the members and parity received are
 -- judged, and whether they are locked and in the window is a free choice, so
 -- path state needs no variables of its own. A request that adds nothing is
--- answered ACK.
+-- answered ACK. A REQ is judged on its mask and a PREQ on its parity alone.
 procedure rs_new(f : end_t; m : msg_t; ready : boolean);
 var adds : boolean;
 begin
-  assert !(m.target.par & m.target.mask[PAR_PATH]) &
-         !(m.kind = M_REQ & rx[f].par & m.target.mask[PAR_PATH])
-    "request with the parity path as a data member";
-  adds := (exists p : path_t do m.target.mask[p] & !rx[f].mask[p] end) |
-          (m.target.par & !rx[f].par);
+  if m.kind = M_PREQ then
+    assert !(m.high = 1 & m.mask[PAR_PATH])
+      "parity request with the parity path as a data member";
+    adds := m.high = 1 & !rx[f].par;
+  else
+    assert !(rx[f].par & m.mask[PAR_PATH])
+      "request with the parity path as a data member";
+    adds := exists p : path_t do m.mask[p] & !rx[f].mask[p] end;
+  endif;
   rs[f].open := true;
   rs[f].have := true;
   rs[f].txn := m.txn;
-  rs[f].target := m.target;
+  rs[f].arg := msg_arg(m);
   rs[f].preq := m.kind = M_PREQ;
   rs[f].ack := ready | !adds;
   rs[f].outcome := O_UNKNOWN;
@@ -743,6 +900,7 @@ begin
   rs[f].timer := 0;
   if f = 1 then
     g_rs_gen := m.ghost_gen;
+    g_rs_tgt := m.ghost_tgt;
   endif;
 end;
 
@@ -760,7 +918,7 @@ begin
       endif;
     case M_REQ, M_PREQ:
       news := true;
-      if !(rs[f].open & m.txn = rs[f].txn & m.target = rs[f].target &
+      if !(rs[f].open & m.txn = rs[f].txn & msg_arg(m) = rs[f].arg &
            rs[f].preq = (m.kind = M_PREQ)) then
         rs_new(f, m, ready);
       endif;
@@ -770,6 +928,7 @@ begin
         assert rs[f].ack | !no_resets(1 - f) "SWITCH after a NACK";
         if f = 1 then
           assert same_gen(m.ghost_gen, g_rs_gen) "SWITCH taken for another transaction";
+          assert g_rs_tgt | !no_resets(0) "SWITCH taken on a record of another target";
         endif;
         rs[f].s := m.s;
         rs_close(f, O_SWITCH);
@@ -821,10 +980,8 @@ end;
 procedure rq_reset(e : end_t);
 begin
   rq[e].phase := RQ_IDLE;
-  rq[e].seq := 0;
   rq[e].cur := sw_cfg(0);
   rq[e].now := sw_cfg(0);
-  rq[e].txn := 0;
   rq[e].last := L_NONE;
   for p : path_t do
     rq[e].failed[p] := false;
@@ -837,6 +994,7 @@ begin
   undefine rq[e].ramp;
   undefine rq[e].auto;
   undefine rq[e].checked;
+  undefine rq[e].keep;
   undefine rq[e].stop;
 end;
 
@@ -844,7 +1002,7 @@ startstate
 begin
   undefine rq;
   undefine rs;
-  undefine pipe;
+  undefine wire;
   for e : end_t do
     rq_reset(e);
     rq[e].hold := 0;
@@ -852,13 +1010,16 @@ begin
     rs[e].have := false;
     rx[e].mask := rq[e].now.mask;
     rx[e].par := rq[e].now.par;
-    pipe[e].count := 0;
+    sent[e] := false;
   endfor;
   g_epoch := 0;
   g_restart := false;
   undefine g_age;
   undefine g_fail_age;
   undefine g_rs_gen;
+  undefine g_rs_tgt;
+  g_took := false;
+  undefine g_took_txn;
   g_rs_resets := 0;
   g_rsreset := false;
   g_watch := false;
@@ -868,11 +1029,13 @@ begin
   g_end0_txns := 0;
 
   -- Runs without failures reach no event. Two paths never have a second
-  -- path that can fail while the first one's request is open.
+  -- path that can fail while the first one's request is open, and without
+  -- the takeover no answer is ever to a preempted target.
   for v : event_t do
     if AUTO = 0 |
        (NUM_PATHS = 2 & (v = EV_PREEMPT_CHECK | v = EV_PREEMPT_AUTO |
-                         v = EV_TWO_DATA | v = EV_PARITY_NEXT)) then
+                         v = EV_TWO_DATA | v = EV_PARITY_NEXT)) |
+       (TAKEOVER = 0 & v = EV_STALE_ANSWER) then
       seen(v);
     endif;
   endfor;
@@ -918,12 +1081,18 @@ ruleset e : end_t do
       open_request(e, t);
     else
       seen(EV_NOT_SENT);
-      -- the last data member has failed: the target is not sent
-      rq[e].phase := RQ_IDLE;
-      undefine rq[e].auto;
-      undefine rq[e].checked;
-      if e = 0 then
-        undefine g_age;
+      -- the last data member has failed: the target is not sent, and a
+      -- number kept from a preempted request is used up by an ABORT
+      if rq[e].keep then
+        rq_finish(e, L_ABORT);
+      else
+        rq[e].phase := RQ_IDLE;
+        undefine rq[e].auto;
+        undefine rq[e].checked;
+        undefine rq[e].keep;
+        if e = 0 then
+          undefine g_age;
+        endif;
       endif;
       restart_counts(e);
     endif;
@@ -955,7 +1124,7 @@ end;
 -- End e starts a transmit frame
 ruleset e : end_t do
   rule "transmit frame"
-    pipe[e].count < PIPE_DEPTH &
+    !sent[e] &
     (e = 0 ? g_ahead < SKEW : g_ahead > -SKEW) &
     !(rq[e].phase = RQ_CHECK & rq[e].checked)
   ==>
@@ -975,10 +1144,10 @@ ruleset e : end_t do
     endif;
     fr.ghost_mark := e = 0 & at_s & g_watch;
     if fr.ghost_mark then
-      fr.ghost_seq := rq[e].seq;
+      fr.ghost_seq := 0;
     endif;
-    pipe[e].slot[pipe[e].count] := fr;
-    pipe[e].count := pipe[e].count + 1;
+    wire[e] := fr;
+    sent[e] := true;
   end;
 end;
 
@@ -986,18 +1155,13 @@ end;
 -- lost, and a new request is found ready or not.
 ruleset f : end_t; req_ok : boolean; rsp_ok : boolean; ready : boolean do
   rule "receive frame"
-    pipe[1 - f].count > 0
+    sent[1 - f]
   ==>
   var fr : frame_t;
   begin
-    fr := pipe[1 - f].slot[0];
-    for i : 0..PIPE_DEPTH - 1 do
-      if i < PIPE_DEPTH - 1 then
-        pipe[1 - f].slot[i] := pipe[1 - f].slot[i + 1];
-      endif;
-    endfor;
-    undefine pipe[1 - f].slot[PIPE_DEPTH - 1];
-    pipe[1 - f].count := pipe[1 - f].count - 1;
+    fr := wire[1 - f];
+    undefine wire[1 - f];
+    sent[1 - f] := false;
 
     -- Agreement: the frame is sent with the members and parity that the
     -- previous frame announced, and the slots fit the members received
@@ -1039,18 +1203,26 @@ ruleset f : end_t; req_ok : boolean; rsp_ok : boolean; ready : boolean do
 end;
 
 -- Transmit reset of end 0: the requester and the decision restart, and
--- handshakes are held off
-rule "transmit reset"
-  TX_RESET = 1 & g_epoch = 0
-==>
-begin
-  g_epoch := 1;
-  g_restart := true;
-  age_direction0();
-  rq_reset(0);
-  rq[0].hold := HOLD;
-  undefine g_age;
-  undefine g_fail_age;
+-- handshakes are held off. The sequence and transaction numbers start
+-- again, so those of direction 0 still in flight or on record at end 1
+-- take any place relative to the new ones.
+ruleset seq_jump : seq_t; txn_jump : txn_t do
+  rule "transmit reset"
+    TX_RESET = 1 & g_epoch = 0
+  ==>
+  begin
+    g_epoch := 1;
+    g_restart := true;
+    age_direction0();
+    rq_reset(0);
+    shift_seq(0, seq_jump);
+    shift_txn(0, txn_jump);
+    rq[0].hold := HOLD;
+    undefine g_age;
+    undefine g_fail_age;
+    g_took := false;
+    undefine g_took_txn;
+  end;
 end;
 
 -- Receive reset of end 1: the responder forgets its record
@@ -1064,6 +1236,9 @@ begin
   g_watch := false;
   g_lossrun := 0;
 end;
+
+invariant "number kept across a takeover"
+  !g_took | g_took_txn = 0;
 
 invariant "requester fields"
   forall e : end_t do
