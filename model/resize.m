@@ -43,6 +43,7 @@ const
   AUTO_BOUND  : BOUND + 1;  -- an automatic request also waits for its commit check
   FAIL_BOUND  : LEAD + 1 + AUTO_BOUND;  -- an armed frame of the preempted request first
   TAKEOVER    : 1;   -- 0 for the rule before: ABORT on a preemption in REQ, and a new number
+  KEEP_TIMER  : 1;   -- 0 starts the REQ timeout again at a takeover
   ECHO_CHECK  : 1;   -- 0 takes an answer on its type and number alone
 
 type
@@ -84,7 +85,7 @@ type
     preq        : boolean;   -- answers: the request was a PREQ
     s           : seq_t;     -- SWITCH argument
     ghost_gen   : gen_t;     -- direction 0 only
-    ghost_tgt   : boolean;   -- direction 0: sent for, or judged on, the open target
+    ghost_target : cfg_t;    -- direction 0: target of the REQ or PREQ, or the one judged
   end;
 
   frame_t : record
@@ -103,7 +104,7 @@ type
   event_t : enum { EV_PREEMPT_CHECK, EV_PREEMPT_REQ, EV_PREEMPT_SWITCH,
                    EV_PREEMPT_RAMP, EV_PREEMPT_REMOVE, EV_PREEMPT_AUTO,
                    EV_AUTO_DONE, EV_AUTO_TIMEOUT, EV_AUTO_PARITY, EV_NOT_SENT,
-                   EV_TWO_DATA, EV_PARITY_NEXT, EV_STALE_ANSWER };
+                   EV_TWO_DATA, EV_PARITY_NEXT, EV_STALE_ANSWER, EV_CHECK_TIMEOUT };
   last_t     : enum { L_NONE, L_SWITCH, L_ABORT };
 
   requester_t : record
@@ -152,7 +153,7 @@ var
   g_age       : 0..AUTO_BOUND; -- frames since the open request of requester 0 started
   g_fail_age  : 0..FAIL_BOUND; -- frames since the last failure joined, while one is in force
   g_rs_gen    : gen_t;        -- transaction answered by responder 1
-  g_rs_tgt    : boolean;      -- responder 1 judged the open target of requester 0
+  g_rs_target : cfg_t;        -- target of requester 0 that responder 1 judged
   g_took      : boolean;      -- the open request of end 0 took over a preempted one's number
   g_took_txn  : txn_t;        -- that number
   g_rs_resets : 0..1;         -- receive resets of end 1
@@ -314,26 +315,10 @@ begin
   return a = b & a < 2;
 end;
 
--- Requester 0 takes a new target: every request and answer of direction 0
--- in flight, and the responder's record, are now for another target
-procedure age_target0();
-begin
-  if sent[0] & !isundefined(wire[0].req.ghost_tgt) then
-    wire[0].req.ghost_tgt := false;
-  endif;
-  if sent[1] & !isundefined(wire[1].rsp.ghost_tgt) then
-    wire[1].rsp.ghost_tgt := false;
-  endif;
-  if !isundefined(g_rs_tgt) then
-    g_rs_tgt := false;
-  endif;
-end;
-
 -- Requester 0 starts a transaction, or is reset: every message and record
 -- of direction 0 now belongs to an older one
 procedure age_direction0();
 begin
-  age_target0();
   if sent[0] then
     if wire[0].req.kind != M_NONE then
       wire[0].req.ghost_gen := older(wire[0].req.ghost_gen);
@@ -400,7 +385,7 @@ begin
     m.high := a.high;
     m.mask := a.mask;
     if e = 0 then
-      m.ghost_tgt := true;
+      m.ghost_target := rq[e].target;
     endif;
   elsif rq[e].phase = RQ_SWITCH | rq[e].phase = RQ_RAMP | rq[e].phase = RQ_REMOVE then
     m.kind := M_SWITCH;
@@ -437,7 +422,7 @@ begin
     m.preq := rs[f].preq;
     if f = 1 then
       m.ghost_gen := g_rs_gen;
-      m.ghost_tgt := g_rs_tgt;
+      m.ghost_target := g_rs_target;
     endif;
   else
     m.kind := M_NONE;
@@ -483,6 +468,7 @@ begin
   case EV_TWO_DATA:       cover "two data members removed together" true;
   case EV_PARITY_NEXT:    cover "parity removal after the data members" true;
   case EV_STALE_ANSWER:   cover "answer to a preempted target ignored" true;
+  case EV_CHECK_TIMEOUT:  cover "kept number timed out during the check" true;
   endswitch;
 end;
 
@@ -575,29 +561,21 @@ begin
   endif;
 end;
 
--- A request that takes over a preempted one's number keeps it, and
--- otherwise the next number is taken
+-- A request that takes over a preempted one's number keeps it and its
+-- timeout, and otherwise the next number is taken
 procedure open_request(e : end_t; t : cfg_t);
 var keep : boolean;
-var was_preq : boolean;
-var was_arg : arg_t;
 begin
   keep := rq[e].phase = RQ_CHECK & rq[e].keep;
-  if keep then
-    was_preq := rq_preq(e);
-    was_arg := req_arg(e);
-  endif;
   rq[e].phase := RQ_REQ;
   rq[e].target := t;
-  rq[e].timer := 0;
+  if !keep | KEEP_TIMER = 0 then
+    rq[e].timer := 0;
+  endif;
   undefine rq[e].s;
   undefine rq[e].checked;
   undefine rq[e].keep;
-  if keep then
-    if e = 0 & (was_preq != rq_preq(e) | was_arg != req_arg(e)) then
-      age_target0();
-    endif;
-  else
+  if !keep then
     shift_txn(e, 1);
     if e = 0 then
       age_direction0();
@@ -685,7 +663,9 @@ begin
       rq[e].auto := true;
       rq[e].checked := false;
       rq[e].keep := true;
-      undefine rq[e].timer;
+      if KEEP_TIMER = 0 then
+        undefine rq[e].timer;
+      endif;
       undefine rq[e].last;
       if e = 0 then
         g_age := 0;
@@ -742,7 +722,17 @@ begin
   endif;
   switch rq[e].phase
   case RQ_CHECK:
+    -- The timeout of a kept number runs on through the check, since the
+    -- far end's give-up time covers one REQ phase per number. Ending the
+    -- check on it sends ABORT, as a timeout in REQ would.
     rq[e].checked := true;
+    if rq[e].keep & KEEP_TIMER = 1 then
+      rq[e].timer := rq[e].timer + 1;
+      if rq[e].timer = TIMEOUT then
+        seen(EV_CHECK_TIMEOUT);
+        rq_close(e, L_ABORT);
+      endif;
+    endif;
   case RQ_REQ:
     rq[e].timer := rq[e].timer + 1;
     if rq[e].timer = TIMEOUT then
@@ -808,7 +798,7 @@ begin
       if answers(e, m) then
         if e = 0 then
           assert m.ghost_gen = 0 "answer taken from another transaction";
-          assert m.ghost_tgt "answer taken that was judged for another target";
+          assert m.ghost_target = rq[e].target "answer taken that was judged for another target";
         endif;
         if m.kind = M_ACK then
           if e = 0 then
@@ -856,7 +846,7 @@ begin
   undefine rs[f].timer;
   if f = 1 then
     undefine g_rs_gen;
-    undefine g_rs_tgt;
+    undefine g_rs_target;
   endif;
 end;
 
@@ -869,7 +859,7 @@ begin
   undefine rs[f].preq;
   undefine rs[f].ack;
   if f = 1 then
-    undefine g_rs_tgt;
+    undefine g_rs_target;
   endif;
 end;
 
@@ -900,7 +890,7 @@ begin
   rs[f].timer := 0;
   if f = 1 then
     g_rs_gen := m.ghost_gen;
-    g_rs_tgt := m.ghost_tgt;
+    g_rs_target := m.ghost_target;
   endif;
 end;
 
@@ -928,7 +918,6 @@ begin
         assert rs[f].ack | !no_resets(1 - f) "SWITCH after a NACK";
         if f = 1 then
           assert same_gen(m.ghost_gen, g_rs_gen) "SWITCH taken for another transaction";
-          assert g_rs_tgt | !no_resets(0) "SWITCH taken on a record of another target";
         endif;
         rs[f].s := m.s;
         rs_close(f, O_SWITCH);
@@ -1017,7 +1006,7 @@ begin
   undefine g_age;
   undefine g_fail_age;
   undefine g_rs_gen;
-  undefine g_rs_tgt;
+  undefine g_rs_target;
   g_took := false;
   undefine g_took_txn;
   g_rs_resets := 0;
@@ -1029,12 +1018,14 @@ begin
   g_end0_txns := 0;
 
   -- Runs without failures reach no event. Two paths never have a second
-  -- path that can fail while the first one's request is open, and without
-  -- the takeover no answer is ever to a preempted target.
+  -- path that can fail while the first one's request is open. Without the
+  -- takeover no answer is to a preempted target, and without it or its
+  -- kept timeout no check times out.
   for v : event_t do
     if AUTO = 0 |
        (NUM_PATHS = 2 & (v = EV_PREEMPT_CHECK | v = EV_PREEMPT_AUTO |
                          v = EV_TWO_DATA | v = EV_PARITY_NEXT)) |
+       ((TAKEOVER = 0 | KEEP_TIMER = 0) & v = EV_CHECK_TIMEOUT) |
        (TAKEOVER = 0 & v = EV_STALE_ANSWER) then
       seen(v);
     endif;

@@ -39,6 +39,7 @@ fault_table=(
   "two_numbers|TXN_MOD     : 2;|answer taken from another transaction|one_direction"
   "old_numbers|TAKEOVER    : 0;|answer taken from another transaction|auto_three_paths auto"
   "no_echo|ECHO_CHECK  : 0;|answer taken that was judged for another target|auto"
+  "timer_restart|KEEP_TIMER  : 0;|responder does not know the switch frame|auto"
 )
 
 load_now() { cut -d ' ' -f 1 /proc/loadavg; }
