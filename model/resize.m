@@ -45,6 +45,7 @@ const
   TAKEOVER    : 1;   -- 0 for the rule before: ABORT on a preemption in REQ, and a new number
   KEEP_TIMER  : 1;   -- 0 starts the REQ timeout again at a takeover
   ECHO_CHECK  : 1;   -- 0 takes an answer on its type and number alone
+  BOUNDS      : 1;   -- 0 leaves out the frame counts of the two bound checks
 
 type
   end_t   : 0..1;
@@ -575,15 +576,15 @@ begin
   undefine rq[e].s;
   undefine rq[e].checked;
   undefine rq[e].keep;
+  -- a receive reset since the first REQ of a kept number still counts
   if !keep then
     shift_txn(e, 1);
     if e = 0 then
       age_direction0();
+      g_rsreset := false;
     endif;
   endif;
-  if e = 0 then
-    g_rsreset := false;
-  else
+  if e = 1 then
     g_end1_txns := g_end1_txns + 1;
   endif;
 end;
@@ -712,11 +713,11 @@ begin
   if rq[e].hold > 0 then
     rq[e].hold := rq[e].hold - 1;
   endif;
-  if e = 0 & rq[e].phase != RQ_IDLE then
+  if BOUNDS = 1 & e = 0 & rq[e].phase != RQ_IDLE then
     assert g_age < (rq[e].auto ? AUTO_BOUND : BOUND) "transaction exceeds its bound";
     g_age := g_age + 1;
   endif;
-  if e = 0 & wants(e) & free then
+  if BOUNDS = 1 & e = 0 & wants(e) & free then
     assert g_fail_age < FAIL_BOUND "failed path stays beyond its bound";
     g_fail_age := g_fail_age + 1;
   endif;
