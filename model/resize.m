@@ -13,11 +13,13 @@
 -- and fields named ghost_* only feed the invariants.
 --
 -- Sequence and transaction numbers are only ever compared with each other
--- within one direction, so the model keeps them relative to the requester's
--- own: the frame last started is always 0, and so is the open transaction.
--- A frame start, or a request under a new number, shifts every number of
--- that direction down by one. This merges states that differ only by a
--- rotation of the numbers and loses no behaviour.
+-- within one direction, so the model counts them from the requester's own.
+-- The open transaction is always number 0, and a request under a new number
+-- shifts every transaction number of that direction down by one. While S or
+-- E is named, the frame last started is sequence number 0 and each frame
+-- start shifts the direction's sequence numbers down by one. This merges
+-- states that differ only by a rotation of the numbers and loses no
+-- behaviour.
 
 const
   NUM_PATHS   : 2;   -- paths per direction, the last one the parity path
@@ -272,6 +274,25 @@ begin
   if sent[e] & !isundefined(wire[e].ghost_seq) then
     wire[e].ghost_seq := seq_down(wire[e].ghost_seq, n);
   endif;
+end;
+
+-- Outside SWITCH and REMOVE no sequence number of direction e is compared
+-- with the frame last started: S of an earlier transaction is only ever
+-- compared with copies of itself. So there the numbers are turned to put
+-- the first one defined at 0, which merges the states that differ only in
+-- where the frames have got to since.
+procedure settle_seq(e : end_t);
+var n : seq_t;
+begin
+  n := 0;
+  if !isundefined(rq[e].s) then
+    n := rq[e].s;
+  elsif !isundefined(rs[1 - e].s) then
+    n := rs[1 - e].s;
+  elsif sent[e] & !isundefined(wire[e].req.s) then
+    n := wire[e].req.s;
+  endif;
+  shift_seq(e, n);
 end;
 
 -- Requester e takes new numbers: the transaction numbers of direction e
@@ -709,7 +730,11 @@ var free : boolean;
 begin
   at_s := false;
   free := rq[e].hold = 0;
-  shift_seq(e, 1);
+  if rq[e].phase = RQ_SWITCH | rq[e].phase = RQ_REMOVE then
+    shift_seq(e, 1);
+  else
+    settle_seq(e);
+  endif;
   if rq[e].hold > 0 then
     rq[e].hold := rq[e].hold - 1;
   endif;
@@ -1195,10 +1220,10 @@ ruleset f : end_t; req_ok : boolean; rsp_ok : boolean; ready : boolean do
 end;
 
 -- Transmit reset of end 0: the requester and the decision restart, and
--- handshakes are held off. The sequence and transaction numbers start
--- again, so those of direction 0 still in flight or on record at end 1
--- take any place relative to the new ones.
-ruleset seq_jump : seq_t; txn_jump : txn_t do
+-- handshakes are held off. The transaction numbers start again, so those
+-- of direction 0 still in flight or on record at end 1 take any place
+-- relative to the new ones.
+ruleset txn_jump : txn_t do
   rule "transmit reset"
     TX_RESET = 1 & g_epoch = 0
   ==>
@@ -1207,7 +1232,6 @@ ruleset seq_jump : seq_t; txn_jump : txn_t do
     g_restart := true;
     age_direction0();
     rq_reset(0);
-    shift_seq(0, seq_jump);
     shift_txn(0, txn_jump);
     rq[0].hold := HOLD;
     undefine g_age;
