@@ -742,7 +742,34 @@ the members and parity it receives. Whether an added path is locked and in
 its window is a free choice at each new REQ or PREQ, and a request that adds
 nothing (a shrink, a slot change, a parity removal) is answered ACK. The run
 script is ``model/run_models.sh`` (``make model``), where ``MODEL_RUNS``
-picks runs by name and ``MODEL_THREADS`` sets the checker's threads.
+picks runs by name, ``MODEL_THREADS`` sets the checker's threads and
+``MODEL_FAULTS`` checks the planted faults of `Runs`_ instead.
+
+The messages carry what the RTL's carry. The argument of a REQ is its slots
+and mask, that of a PREQ its parity (1 or 0 for PV) and the mask in force,
+and ACK and NACK both echo the argument with a bit for the request type. A
+REQ for one slot and a PREQ that adds the parity then have the same
+argument for the same mask, as a REQ for zero slots and a PREQ that removes
+the parity do in the RTL, and only the type bit tells their answers apart.
+The requester
+takes an answer only when the type bit, the number and the echo all match
+its open request, and the responder judges a REQ or PREQ of its open number
+anew when the type or the argument differs.
+
+The model counts sequence and transaction numbers from the requester's own,
+since they are only ever compared with each other within one direction. The
+open transaction is always number 0, and a request under a new number moves
+every transaction number of that direction down by one. While S or E is
+named, the frame last started is sequence number 0 and each frame start
+moves the sequence numbers of that direction down by one. In the other
+phases no sequence number is compared with the current frame (an earlier S
+is only compared with copies of itself), so the model turns them to put the
+first one defined at 0. This merges states that differ only by a rotation
+of the numbers and loses no behaviour. We added it because the states of a
+direction otherwise repeat once for every value of the frame counter. A
+transmit reset starts the transaction numbers of end 0 again, and the model
+lets those still in flight or on record at end 1 take any place relative to
+the new ones, as the real counters can.
 
 .. list-table:: Model sizes
    :header-rows: 1
@@ -754,8 +781,8 @@ picks runs by name and ``MODEL_THREADS`` sets the checker's threads.
      - 4
      - Sequence numbers, more than LEAD + 1
    * - TXN_MOD
-     - 4, and 6 in the runs with failures
-     - Transaction numbers (see model case 8)
+     - 4
+     - Transaction numbers, in every run (see model case 8)
    * - LEAD
      - 2
      - ``switch_lead``
@@ -792,14 +819,17 @@ The invariants, watched on direction 0 (requester of end 0, responder of end
   aborted.
 * Every frame is sent with the members and parity that the frame before
   announced, and its slots fit the members that the far end receives.
-* The requester takes an ACK only of its own transaction.
-* An abort (NACK, timeout or preemption before S) leaves the configuration
+* The requester takes an answer, ACK or NACK, only of its own transaction,
+  and never one that the far end judged for another target, the target
+  that a takeover replaced included.
+* A takeover never changes the transaction number.
+* An abort (NACK or timeout) and a takeover before S leave the configuration
   in force.
-* One transaction per direction: the target and number of the open one stay
-  put, and the responder holds one record. The requester has one phase, an
-  automatic request opens only from IDLE, and a preempted request waits for
-  its named S or armed E in its own phase, so two reconfigurations never
-  overlap.
+* One transaction per direction: the number of the open one stays put and
+  its target changes only in a takeover, and the responder holds one record.
+  The requester has one phase, an automatic request opens only from IDLE or
+  by a takeover, and a preempted request waits for its named S or armed E in
+  its own phase, so two reconfigurations never overlap.
 * Every transaction ends within BOUND frames of its commit (AUTO_BOUND for
   an automatic one), counted by a frame counter in the model. The checker's
   own deadlock check is on as well.
@@ -829,17 +859,33 @@ member in force has not. The decision works as follows.
   as soon as the requester is free, and a software commit is refused from the
   first failure until the automatic request ends.
 * A newly failed path preempts the open reconfiguration, software's or an
-  automatic one. In REQ it is aborted as on a timeout. Once S is named, S
-  still comes with its added paths and parity, since JC(S) may already be
-  out, but the ramp does not start. In RAMP the ramp stops at the slots in
-  force. A removal that was not armed yet is dropped, and an armed removal
-  frame E completes first. A failure during the automatic commit check just
+  automatic one. In REQ the automatic request takes over the number, with
+  no ABORT between. While its check runs the request channel repeats the
+  preempted REQ or PREQ, and then it carries the new target under the same
+  number. The preempted request's timeout runs on through the check and the
+  new REQ phase, and if it runs out during the check the automatic request
+  ends with ABORT of the number, as a timeout in REQ would end it. Once S
+  is named, S still comes with its added paths and parity, since JC(S) may
+  already be out, but the ramp does not start. In RAMP the ramp stops at
+  the slots in force. A removal that was not armed yet is dropped, and an
+  armed removal frame E completes first. A failure during the automatic commit check just
   joins its target. A failed parity path does not preempt an automatic
   request that removes data members, since it could not join that target,
   and its removal is the next request.
 * A NACK or a timeout of an automatic request starts every count over, and
   the path can fail again after a fresh hold-off. A transmit reset of end 0
   clears the decision and every count.
+
+After a takeover the far end keeps answering the preempted target until the
+new REQ or PREQ reaches it, which takes a round trip and, with losses,
+longer. The requester ignores these answers, a stale NACK included, since
+their echo or type bit differs. A target can change more than once under
+one number, and even come back: in the three-path run a software REQ for one
+slot on path 0 with the parity was replaced by a parity removal and then by
+a removal of path 1, whose target is that same REQ again. The far end then
+answers the first copy it judged, which is right, since its argument is the
+open one. The check of the judged target compares whole targets for this
+reason.
 
 The three-path run has one slot per path and the parity on path 2, so that
 two data members can fail together or a data member beside the parity:
@@ -884,36 +930,62 @@ The runs with failures check the following as well.
   request. A parity removal that follows the data members counts from the
   end of their request, and the hold-off after a transmit reset is not
   counted.
-* Twelve events must each be reached, or the run fails: a failure during
-  the automatic commit check, in REQ, between the naming of S and S, in a
-  ramp, while a removal is armed and during an automatic request, an
-  automatic request done and one timed out, an automatic parity removal, a
-  target not sent, two data members removed together, and a parity removal
-  after the data members. The two-path runs cannot reach the last two, a
-  failure during the automatic commit check or one during an automatic
-  request, so they skip these four.
+* Fourteen events must each be reached, or the run fails: a failure during
+  the automatic commit check, a takeover in REQ, a failure between the
+  naming of S and S, in a ramp, while a removal is armed and during an
+  automatic request, an automatic request done and one timed out, an
+  automatic parity removal, a target not sent, two data members removed
+  together, a parity removal after the data members, an answer to a
+  preempted target ignored, and a kept number timing out during the check.
+  The two-path runs cannot reach two data members removed together, a
+  parity removal after the data members, a failure during the automatic
+  commit check or one during an automatic request, so they skip these four.
 
 The model found three faults of the automatic shrink as first written,
 model cases 7 to 9. A switch frame S that was named is now kept after a
-preemption (case 7). Preempted requests use transaction numbers up without a
-round trip or a timeout, and an automatic request repeats its target, so
-with four numbers an old ACK came round to a new request of the same target
-within the far end's give-up time (case 8). The model now needs a report
-between a restart of the counts and the next failure and uses six numbers.
-A parity failure that preempted an automatic data removal only repeated it
-under a new number (case 9), so it now waits. The two-path runs pass, but
-the three-path run still finds case 8, with three numbers used per timeout,
-and fails. The RTL's 16 numbers do not settle it either, since up to
-NUM_PATHS preemptions fit between two timeouts. The specification has to
-bound the numbers that preemption can use, for example by letting the
-request that preempts another in REQ take over its number without an ABORT
-in between, so that the far end sees a REQ of the same number with a new
-target and judges it anew.
+preemption (case 7). Preempted requests used transaction numbers up without
+a round trip or a timeout, and an automatic request repeats its target, so
+an old ACK came round to a new request of the same target within the far
+end's give-up time (case 8). The takeover of the number settles this. A
+number now ends only with an answer taken, a timeout, or an automatic
+request that is not sent after a takeover, so the use of numbers is bounded
+by the timeout again, as before the automatic trigger, and every run passes
+with four numbers. A parity failure that preempted an automatic data
+removal only repeated it under a new number (case 9), so it now waits.
+
+The rule as first given did not say whether the timeout starts again when
+the automatic request takes over a number, and a restart breaks the far
+end's record (model case 10). In the auto run a software PREQ that removes the parity
+reached the far end once and every later copy was lost. The parity path
+failed two frames later, and the automatic request asked for the same
+parity removal under the same number, so the far end's old record still
+matched it. The ACK came on the last frame of the new timeout, and frame S
+fell eight frames after the far end's last copy, past its give-up time of
+TIMEOUT + LEAD + 1, so the far end did not know S. The give-up time covers
+one REQ phase per number, so the model keeps the preempted request's timeout
+running, and the RTL has to do the same. ``resize_timeout`` + 16 then still
+covers the REQ phase of a number and every SWITCH copy. Keeping the timeout
+only when the target is unchanged would not do, since a target can come
+back under the same number, as described above.
+
+A number can also be used up by an automatic request that is refused at its
+check or not sent after a takeover. The model leaves out refusals, and a
+failure there never takes the last data member, so after a takeover the
+target is always sent. It therefore does not reach the misconfiguration
+under which numbers come round faster (see the specification), and the
+only ABORT of a kept number it reaches is that of a timeout during the
+check.
 
 Runs
 ~~~~
 
-.. list-table:: Runs (two threads each, on this machine while it ran other jobs at a load of 20 to 60)
+Every run below passed on the present model. They ran one after another
+with ``MODEL_THREADS=4`` at ``nice -n 10``, while other jobs shared the
+eight cores, and the load is the one-minute load average at the start of
+each run. The times are those of the checker alone, whose C compiles in
+about 17 s at a load of 3.
+
+.. list-table:: Runs, four threads each
    :header-rows: 1
 
    * - Run
@@ -921,62 +993,153 @@ Runs
      - States
      - Time
      - CPU time
+     - Load
    * - one_direction
      - End 0 requests, end 1 answers
-     - 913,868
-     - 380 s
-     - 86 s
+     - 50,798
+     - 2 s
+     - 4 s
+     - 32
+   * - transmit_reset
+     - As one_direction, with a transmit reset of end 0
+     - 190,860
+     - 7 s
+     - 16 s
+     - 24
+   * - receive_reset
+     - As one_direction, with a receive reset of end 1
+     - 138,482
+     - 5 s
+     - 9 s
+     - 20
+   * - two_ends
+     - Each end makes one request and answers the other's
+     - 616,816
+     - 21 s
+     - 43 s
+     - 16
    * - auto
      - End 0 requests and its paths fail, end 1 answers
-     - 7,806,928
-     - 4,068 s
-     - 791 s
+     - 324,329
+     - 13 s
+     - 27 s
+     - 15
+   * - auto_transmit_reset
+     - As auto, with a transmit reset of end 0
+     - 880,704
+     - 40 s
+     - 85 s
+     - 14
+   * - auto_receive_reset
+     - As auto, with a receive reset of end 1
+     - 846,451
+     - 32 s
+     - 73 s
+     - 13
    * - auto_three_paths
-     - As auto with three paths
-     - 1,870,535 until case 8
-     - 1,622 s
-     - 210 s
+     - As auto with three paths, without the bound checks
+     - 1,600,464
+     - 52 s
+     - 170 s
+     - 12
 
-Each run had two threads and ran beside up to two others of these runs,
-while other jobs kept the eight cores at a load of 20 to 60, with
-``MODEL_TIME_LIMIT`` raised to 7200. The times are far from those of a quiet
-machine, where the runs before the automatic trigger reached about 100,000
-states per second with eight threads. At that rate the auto run would take
-under a minute and a half, inside the five-minute limit of
-``model/run_models.sh``, but this was not measured. The auto run explored
-every state with no failed assertion and missed only the event of a failure
-during the automatic commit check, which two paths cannot reach and which
-the two-path runs skip since. It was not run again after that change.
-auto_three_paths stopped at the trace of model case 8 after the states
-given. one_direction and auto ran on the model before its last changes
-(the events, the commit limit of end 0 and the parity path that waits),
-none of which changes a state of a two-path run.
+The times depend mostly on the other jobs. A run took up to six times as
+long while the load stood at 40 to 50, when the four threads got less than
+one core between them. With the cores free the checker finds 30,000 to
+40,000 states per second.
 
-The other runs have no result on the present model. auto_transmit_reset had
-explored 9,220,000 states in 4,730 s with no error and 330,000 states still
-queued when it was stopped. transmit_reset and receive_reset were stopped
-while their checkers were still being compiled, which took over 20 minutes
-each on the loaded machine, and two_ends and auto_receive_reset were not
-started. Before the automatic trigger, transmit_reset, receive_reset and
-two_ends passed with 5,426,860, 2,686,716 and 10,036,435 states.
+Three runs are cut, and each cut leaves out the following.
 
-The runs that finished pass, except auto_three_paths, which stops at the
-trace of model case 8 and stays in the run list until the specification
-fixes the use of numbers. Before the automatic trigger was added, the model
-failed, as it should, with the responder's give-up cut to TIMEOUT, with the
-hold-off cut to TIMEOUT, and with two transaction numbers. These were not
-run again on the present model. The two_ends run is bounded: the full
-product of both directions runs past five minutes, and depth 24 covers about
-six frames per end, enough for one request of each end to meet the other's.
-No run lets both ends request while paths fail, since the decision reads
-nothing of the other direction. The full runs check direction 0 with end 1's
-requester idle, which loses nothing for the invariants because the requester
-and responder of one direction never read the other direction's state, and
-frame losses are free per message anyway. The model leaves out the ramp
-arithmetic and the commit checks (a fixed five-entry table stands in), the
-sequence preset and rates more than one frame apart. Of the automatic shrink
-it leaves out the report's transit and its RV and RT bits, hold-offs longer
-than one report, the halving of AUTO_SLOPE, AUTO_EN, the write-back into the
+* two_ends lets each end make one software request (``END0_TXNS`` and
+  ``END1_TXNS`` of 1) and searches every state, where it used to search to
+  a depth of 24 steps, about six frames per end, with no limit on requests.
+  It leaves out a second request of either end, so a request of one end
+  meets at most one request of the other, but that meeting can now fall
+  anywhere in either one, and the whole timeout, switch and ramp fit in.
+* auto_three_paths leaves out the two bound checks (``BOUNDS`` of 0): that
+  a transaction ends within BOUND or AUTO_BOUND frames, and that a failed
+  path leaves or its request ends within FAIL_BOUND frames. Their frame
+  counters nearly double the states. The two-path runs with failures keep
+  both checks. We ran the three-path run with them once by hand, and it
+  passed with 2,825,831 states in 76 s (306 s of CPU, four threads, load 5),
+  but it took 345 s when the load rose from 2 to 43 during the run.
+* Only two_ends lets end 1 request. The other runs keep end 1's requester
+  idle, which loses nothing for the invariants, because the requester and
+  responder of one direction never read the other direction's state, and
+  frame losses are free per message anyway. No run lets both ends request
+  while paths fail, since the decision reads nothing of the other
+  direction, and no run has both resets.
+
+The reset runs with failures no longer limit the commits of end 0. The
+limit of three commits kept a count of them in every state and made the
+space larger, 1,950,754 states for auto_transmit_reset against 1,079,872
+without it, measured on the model before the sequence numbers were settled
+outside the switch phases.
+
+The runs got smaller and faster for three reasons besides the cuts. The
+relative numbering merges states: one_direction has 50,798 states, where it
+had 913,868 before this and the new message fields. The checker's C was
+4.7 MB and took over 20 minutes to compile under load. Most of it was the
+routine that prints a state, whose size grows steeply with the nesting of
+records and arrays, so a frame in flight is now one record per direction
+with the message arguments as plain fields, and the C is 1.6 MB. And the
+commit limits of the reset runs are gone.
+
+.. list-table:: Planted faults (``MODEL_FAULTS=all``)
+   :header-rows: 1
+
+   * - Fault
+     - Constant
+     - Run
+     - Error found
+     - States
+   * - give_up
+     - ``RSP_TIMEOUT`` = TIMEOUT
+     - one_direction
+     - responder does not know the switch frame (case 2)
+     - 3,416
+   * - hold_off
+     - ``HOLD`` = TIMEOUT
+     - transmit_reset
+     - answer taken from another transaction (case 3)
+     - 10,323
+   * - two_numbers
+     - ``TXN_MOD`` = 2
+     - one_direction
+     - answer taken from another transaction (case 4)
+     - 5,328
+   * - old_numbers
+     - ``TAKEOVER`` = 0
+     - auto_three_paths, auto
+     - answer taken from another transaction (case 8)
+     - 58,840 and 135,700
+   * - no_echo
+     - ``ECHO_CHECK`` = 0
+     - auto
+     - answer taken that was judged for another target
+     - 15,130
+   * - timer_restart
+     - ``KEEP_TIMER`` = 0
+     - auto
+     - responder does not know the switch frame
+     - 158,478
+
+Each fault sets one constant of a copy of the model, and the run script
+passes it only if every run listed stops on the error given, each within a
+few seconds. ``TAKEOVER`` of 0 brings back the rule before the takeover, an
+ABORT on a preemption in REQ and a new number for the automatic request.
+With four numbers it finds case 8 in the two-path run too, where a
+preempted software request and two timeouts bring the numbers round to the
+ACK of a software shrink while the far end still holds it.
+``ECHO_CHECK`` of 0 takes answers on their type and number alone, and
+``KEEP_TIMER`` of 0 starts the timeout again at a takeover (the trace
+above). These constants exist in the model only.
+
+The model leaves out the ramp arithmetic and the commit checks (a fixed
+five-entry table stands in), the sequence preset and rates more than one
+frame apart. Of the automatic shrink it leaves out the report's transit and
+its RV and RT bits, hold-offs longer than one report, the halving of
+AUTO_SLOPE, a refused automatic check, AUTO_EN, the write-back into the
 shadow configuration, the receive reset of end 0 and failures of end 1's
 paths. In the model a ramp stops at the slots in force at the failure, and
 the RTL has to stop at the last step that ``bl_gmp_ctl`` has already read.
