@@ -393,8 +393,7 @@ begin
   return m.txn = 0 & m.preq = rq_preq(e) & (ECHO_CHECK = 0 | msg_arg(m) = req_arg(e));
 end;
 
--- Messages as sent. The open transaction is always number 0, and the frame
--- last started is always sequence number 0.
+-- Messages as sent. The open transaction is always number 0.
 function req_msg(e : end_t) : msg_t;
 var m : msg_t;
 var a : arg_t;
