@@ -1048,7 +1048,8 @@ long while the load stood at 40 to 50, when the four threads got less than
 one core between them. With the cores free the checker finds 30,000 to
 40,000 states per second.
 
-Three runs are cut, and each cut leaves out the following.
+Two runs are cut, and every run keeps some parts still. Each of these
+leaves out the following.
 
 * two_ends lets each end make one software request (``END0_TXNS`` and
   ``END1_TXNS`` of 1) and searches every state, where it used to search to
