@@ -1043,10 +1043,11 @@ about 17 s at a load of 3.
      - 170 s
      - 12
 
-The times depend mostly on the other jobs. A run took up to six times as
-long while the load stood at 40 to 50, when the four threads got less than
-one core between them. With the cores free the checker finds 30,000 to
-40,000 states per second.
+The times depend mostly on the other jobs. A second pass of all eight runs
+at a load of 1 to 2 found the same states in 1 to 39 s each, with the same
+CPU times, and a run took up to six times as long while the load stood at
+40 to 50, when the four threads got less than one core between them. With
+the cores free the checker finds 30,000 to 50,000 states per second.
 
 Two runs are cut, and every run keeps some parts still. Each of these
 leaves out the following.
