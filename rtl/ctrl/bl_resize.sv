@@ -229,6 +229,8 @@ module bl_resize
   logic                        preempt_now;
   logic                        abort_now;
   logic                        takeover_drop;
+  logic                        held_expiring;
+  logic                        held_timeout;
   logic                        ev_refuse;
   logic                        ev_halve;
   logic                        ev_nack;
@@ -311,8 +313,16 @@ module bl_resize
     // in the check once the check is done, and after the ACK the armed
     // frames complete and the ramp stops
     preempt_now = dec_new_failed && !preempt_r && state_r != RQ_IDLE;
+
+    // A held number keeps the preempted request's timeout running, so that
+    // no REQ phase of one number outlasts the far end's record. When it runs
+    // out in the automatic check, the check ends and the request times out.
+    held_expiring = takeover_r && (timer_r == '0 || (i_tx_frame_start && timer_r <= 16'd1));
+    held_timeout = state_r == RQ_CHECK && held_expiring && check_done && !kick_r;
+
     abort_now = !arm_pend_r &&
-        ((state_r == RQ_CHECK && (preempt_now || preempt_r) && check_done && !kick_r) ||
+        ((state_r == RQ_CHECK && (preempt_now || preempt_r) && check_done && !kick_r &&
+          !held_timeout) ||
          (state_r == RQ_REQ && preempt_now && !ack_good));
 
     ev_refuse = 1'b0;
@@ -325,7 +335,9 @@ module bl_resize
     ev_ramp = 1'b0;
     case (state_r)
       RQ_CHECK: begin
-        if (!abort_now && !arm_now && check_done && !(check_pass && check_slope_ok)) begin
+        if (held_timeout) begin
+          ev_timeout = 1'b1;
+        end else if (!abort_now && !arm_now && check_done && !(check_pass && check_slope_ok)) begin
           if (auto_r && check_pass && slope_r > SLOPE_W'(1)) ev_halve = 1'b1;
           else ev_refuse = 1'b1;
         end
@@ -357,7 +369,7 @@ module bl_resize
     // A held number ends with ABORT when no automatic request takes it over:
     // the decision dropped it, its target is not sent, or its check refused it
     takeover_drop = takeover_r && ((state_r == RQ_IDLE && (!dec_due || (auto_go && dec_impossible))) ||
-                                   ev_refuse);
+                                   ev_refuse || held_timeout);
 
     // Every count starts over when an automatic request fails, and when one
     // that follows a preemption starts
@@ -493,6 +505,8 @@ module bl_resize
       end
       if (abort_now) preempt_sw_r <= !auto_r;
 
+      if (takeover_r && i_tx_frame_start && timer_r != '0) timer_r <= timer_r - 1'b1;
+
       case (state_r)
         RQ_IDLE: begin
           if (check_start) begin
@@ -531,7 +545,11 @@ module bl_resize
         // container is empty. It ends in DONE without an event, since it
         // is the container's start and not a reconfiguration.
         RQ_CHECK: begin
-          if (abort_now) begin
+          if (held_timeout) begin
+            result_r       <= RSZ_TIMEOUT;
+            result_pulse_r <= 1'b1;
+            state_r        <= RQ_IDLE;
+          end else if (abort_now) begin
             state_r <= RQ_IDLE;
           end else if (arm_now) begin
             state_r <= RQ_SWITCH;
@@ -554,7 +572,7 @@ module bl_resize
               req_arg_r  <= req_arg;
               req_preq_r <= parity_r;
               takeover_r <= 1'b0;
-              timer_r    <= i_cfg.resize_timeout;
+              if (!takeover_r) timer_r <= i_cfg.resize_timeout;
               state_r    <= RQ_REQ;
             end
           end
@@ -899,6 +917,15 @@ module bl_resize
   endproperty
   a_takeover_end :
   assert property (p_takeover_end);
+
+  // A held number's timeout never starts again, in the check or in the REQ
+  // phase that takes the number over
+  property p_held_timer;
+    @(posedge i_clk) disable iff (!i_tx_rst_n || !reset_seen_r[1])
+      $past(i_tx_rst_n) && $past(takeover_r) |-> timer_r <= $past(timer_r);
+  endproperty
+  a_held_timer :
+  assert property (p_held_timer);
 
   // Only an answer of the request on the channel moves the requester
   property p_answer_ours;
