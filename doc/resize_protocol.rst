@@ -106,6 +106,16 @@ the decision drops it first (``auto_en`` cleared, or a receive reset), the
 channel sends ABORT of the number, as after a timeout, and the number is
 used up.
 
+The held number keeps the preempted request's REQ timeout. It runs on
+through the automatic check and the REQ phase that follows, and is not
+started again, so one number spends at most ``resize_timeout`` frames in
+REQ however often it is taken over. When the timeout runs out during the
+check, the check ends, the channel sends ABORT of the number and the
+automatic request ends as a timeout, counted and with every count started
+over. A timeout started again at the takeover would let the requester take
+a late ACK and name S after the far end had given up its record, so the far
+end would not know S (model case 10).
+
 So the requester moves past a number only after an answer to it was taken,
 after its timeout, or after a held number was given up. An answer can only
 come from a far end that received the request, and every later request that
@@ -268,9 +278,10 @@ Requester
      - The check result, 22 cycles after the start, or later until two frame
        starts have been seen: to REQ (under the held number after a
        preemption in REQ, else the next one), to SWITCH for the bring-up,
-       back to IDLE (REFUSED, or PREEMPTED after a preemption during the
-       check), or a new check at half the slope for an automatic request
-       refused for its slope alone
+       back to IDLE (REFUSED, PREEMPTED after a preemption during the
+       check, or TIMEOUT when the timeout of a held number runs out), or a
+       new check at half the slope for an automatic request refused for its
+       slope alone
    * - REQ
      - REQ or PREQ
      - ACK matching in type bit, number and echo: to SWITCH. A preemption:
@@ -698,8 +709,9 @@ change with no ramp ends at S.
 
 An automatic request keeps this bound, counted from the cycle it leaves
 IDLE, with C counting the frame starts within all its checks, 22 cycles for
-each slope tried. One that takes over a held number counts its T from its
-own first REQ or PREQ, like any other. A preemption shortens the preempted
+each slope tried. One that takes over a held number has the rest of the
+preempted request's T, counted from that request's first REQ or PREQ, so it
+ends sooner. A preemption shortens the preempted
 request: it ends in IDLE at once in REQ, when the check ends in CHECK, at
 its armed frame within L + 1 frame starts, and by the second frame start
 after the preemption in a ramp (at S, or the frame start after S, before the
