@@ -621,6 +621,9 @@
       "req": begin
         msg_t        preempted;
         int unsigned start;
+        // The held number keeps the software request's timeout, which must
+        // cover the hold-off and the automatic request's round trip as well
+        for (int e = 0; e < 2; e++) cfg[e].resize_timeout = 16'd40;
         drop_rsp[1] = 1'b1;
         commit(0, capacity(members) - 2, members, 256);
         wait_frames(0, 3);
@@ -1132,7 +1135,9 @@
     p       = 1;
     members = BUILT & ~path(a);
     grown   = members | path(a);
-    for (int e = 0; e < 2; e++) cfg[e].resize_timeout = 16'd20;
+    // The removal keeps the growth's timeout, which must cover the NACK, the
+    // far end's receive reset, its ACK and the removal's own round trip
+    for (int e = 0; e < 2; e++) cfg[e].resize_timeout = 16'd60;
     latency[0] = 300;
     latency[1] = 600;
     auto_config(0, 1, 256);
