@@ -954,10 +954,13 @@ parity removal follows as the next request.
        channel repeats the preempted REQ or PREQ while the automatic request
        is checked, and that request then asks under the same transaction
        number. The far end judges a request of the open number with another
-       argument anew, and answers to the old argument are never taken. If
-       the automatic request is refused at its check or not sent, the
-       channel sends ABORT of the number instead. ``AUTO_STATUS.PREEMPT``
-       shows ABORTED.
+       argument anew, and answers to the old argument are never taken. The
+       automatic request keeps the preempted request's REQ timeout, which
+       is not started again. If the automatic request is refused at its
+       check or not sent, or that timeout runs out during the check, the
+       channel sends ABORT of the number instead, and in the last case the
+       automatic request ends as a timeout. ``AUTO_STATUS.PREEMPT`` shows
+       ABORTED.
    * - ACK taken, S armed or named, the ramp running
      - An armed frame always completes, so the members change at S as
        planned. The ramp then ends on the slots that the JCs have already
