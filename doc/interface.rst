@@ -652,7 +652,8 @@ For twice ``resize_timeout`` plus 16 frames after a transmit reset, every
 commit that changes slots, members or the parity field is refused, apart from
 the bring-up, so that an answer from before the reset cannot complete a new
 request. Both ends should use the same ``resize_timeout``, and it must exceed
-the round trip of a message in frames. The resize protocol note gives the
+twice the round trip of a message in frames, because an automatic request
+that takes over a preempted request's number keeps that request's timeout. The resize protocol note gives the
 reasons.
 
 When an automatic shrink completes, the register block writes its slots,

@@ -722,9 +722,11 @@ from the far end.
 
 Two settings must hold for the handshake to work as stated:
 
-* ``resize_timeout`` must be longer than the round trip in frames, so that a
-  lossless ACK arrives in time and late answers are gone before a number
-  comes round again (see `Transaction numbers`_ for the limit).
+* ``resize_timeout`` must be longer than twice the round trip in frames, so
+  that a lossless ACK arrives in time, also for an automatic request that
+  takes over a number late in its REQ phase and keeps its timeout, and late
+  answers are gone before a number comes round again (see `Transaction
+  numbers`_ for the limit).
 * Both ends should use the same ``resize_timeout``, since the responder's
   give-up time is taken from its own register.
 
