@@ -756,6 +756,8 @@ module bl_fv_resize
                                 asked_r[d] && req_msg_r[d] == req_msg[d])) begin
         inv_phase[d] = 1'b0;
       end
+      // A held number keeps its REQ timeout, never above the setting
+      if (unit_takeover[d] && timer > 16'(TIMEOUT)) inv_phase[d] = 1'b0;
 
       // Members at S: the union of old and new while a ramp runs
       if (state inside {ST_CHECK, ST_REQ} && arm_pend &&
