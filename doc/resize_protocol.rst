@@ -1439,3 +1439,20 @@ table above and, for a ramp, the slots where the stop must land.
      - Model case 9: the parity path fails while an automatic data removal
        is in REQ, SWITCH or RAMP; the removal runs on under its number and
        the parity removal follows under the next
+   * - ``resize_takeover_timer``, ``_late``
+     - Model case 10: the far end takes one copy of a parity removal's PREQ
+       and every later request copy is lost. The parity path fails and the
+       automatic request takes the number over with the same PREQ. With the
+       far end's last ACK copies let through only as it gives up its record,
+       the kept timeout has run out: ABORT, an automatic TIMEOUT, and the
+       retry under the next number after a fresh hold-off. With the ACK let
+       through two frames before the kept timeout ends (``_late``), S is
+       named and the far end knows it. No REQ phase of a number lasts more
+       than ``resize_timeout`` frame starts.
+   * - ``resize_takeover_timer_check``
+     - Model case 10: a software shrink is preempted in REQ just before the
+       last frame start of its timeout, and the automatic removal's check
+       halves the slope three times. The kept timeout runs out in the check,
+       ABORT follows the held REQ with no request of the new target, and the
+       removal ends as an automatic TIMEOUT and is retried under the next
+       number

@@ -621,6 +621,9 @@
       "req": begin
         msg_t        preempted;
         int unsigned start;
+        // The automatic request keeps what is left of the preempted
+        // request's timeout, and that must cover its round trip
+        for (int e = 0; e < 2; e++) cfg[e].resize_timeout = 16'd30;
         drop_rsp[1] = 1'b1;
         commit(0, capacity(members) - 2, members, 256);
         wait_frames(0, 3);
@@ -1132,7 +1135,9 @@
     p       = 1;
     members = BUILT & ~path(a);
     grown   = members | path(a);
-    for (int e = 0; e < 2; e++) cfg[e].resize_timeout = 16'd20;
+    // The removal keeps the growth's timeout, which must last until the
+    // new ACK comes back behind the old answers
+    for (int e = 0; e < 2; e++) cfg[e].resize_timeout = 16'd40;
     latency[0] = 300;
     latency[1] = 600;
     auto_config(0, 1, 256);
@@ -1195,6 +1200,322 @@
       fail("PREEMPT of the removal after the takeover");
   endtask
 
+  // ---------------------------------------------------------------------
+  // Model case 10 (dv/tests/cases/resize_model_cases.txt)
+  // ---------------------------------------------------------------------
+  // REQ phase of one number on end 0's channel: frame starts from its first
+  // REQ or PREQ until SWITCH or ABORT of that number, a takeover included
+  bit               phase_watch;
+  bit               phase_open;
+  logic [      3:0] phase_txn;
+  int unsigned      phase_starts;
+  int unsigned      phase_first;  // frames[0] at its first request
+  int unsigned      phase_longest;
+
+  always @(posedge clk) begin
+    if (!tx_rst_n[0] || !phase_watch) begin
+      phase_open = 1'b0;
+    end else if (req_msg[0].mtype inside {MSG_REQ, MSG_PREQ}) begin
+      if (!phase_open || req_msg[0].txn != phase_txn) begin
+        phase_open   = 1'b1;
+        phase_txn    = req_msg[0].txn;
+        phase_starts = 0;
+        phase_first  = frames[0];
+      end
+      if (frame_start[0]) begin
+        phase_starts++;
+        if (phase_starts > phase_longest) phase_longest = phase_starts;
+        if (phase_starts > cfg[0].resize_timeout)
+          fail($sformatf("REQ phase of number %0d runs past %0d frame starts", phase_txn,
+                         cfg[0].resize_timeout));
+      end
+    end else if (phase_open && req_msg[0].txn == phase_txn &&
+                 req_msg[0].mtype inside {MSG_SWITCH, MSG_ABORT}) begin
+      phase_open = 1'b0;
+      checks     = checks + 1;
+    end
+  end
+
+  // Cycle at which the report that brings path p of end 0 to its hold-off
+  // is delivered, or -1 while that report is not on its way yet
+  function automatic longint failure_due(input int unsigned p);
+    int unsigned count;
+    bit          have_rt;
+    bit          last_rt;
+    count   = m_count[0][p];
+    have_rt = m_have_rt[0];
+    last_rt = m_last_rt[0];
+    for (int i = 0; i < in_flight[1].size(); i++) begin
+      if (in_flight[1][i].lost || in_flight[1][i].report_bad || !in_flight[1][i].report.rv) continue;
+      if (have_rt && in_flight[1][i].report.rt == last_rt) continue;
+      have_rt = 1'b1;
+      last_rt = in_flight[1][i].report.rt;
+      if (in_flight[1][i].report.rdef[p]) count++;
+      else count = 0;
+      if (count >= cfg[0].auto_holdoff) return longint'(in_flight[1][i].due);
+    end
+    return -1;
+  endfunction
+
+  // Case 10: end 0 removes its parity path with PREQ(n). The far end takes
+  // one copy and ACKs it, and every later request copy is lost, as is every
+  // answer until the test lets them through. The parity path fails a few
+  // frames later and the automatic parity removal takes n over with the
+  // same PREQ. With "late" the answers pass two frame starts before the
+  // kept timeout runs out: the ACK is taken, and the far end must still
+  // know S. With "out" the failure comes late and the answers pass only as
+  // the far end gives up, after the kept timeout: ABORT(n), an automatic
+  // TIMEOUT, and the retry under n + 1 after a fresh hold-off.
+  task automatic run_takeover_timer(input string how);
+    logic [MAX_PATHS-1:0] members;
+    int unsigned          q;
+    int unsigned          timeout;
+    int unsigned          start;
+    int unsigned          release_at;
+    int unsigned          timeouts;
+    int unsigned          earlier;
+    int unsigned          late_acks;
+    int unsigned          first;
+    msg_t                 preq;
+    msg_t                 retry;
+    logic [SEQ_W-1:0]     s;
+    q       = NUM_PATHS - 1;
+    members = BUILT & ~path(q);
+    timeout = (how == "late") ? 24 : 40;
+    for (int e = 0; e < 2; e++) cfg[e].resize_timeout = 16'(timeout);
+    cfg[0].switch_lead = 4'd6;
+    auto_config(0, 3, 256);
+    auto_bring_up(members, parity(q), capacity(members));
+    phase_watch   = 1'b1;
+    phase_longest = 0;
+
+    // One PREQ copy reaches the far end
+    drop_rsp[1] = 1'b1;
+    cfg[0].tx_parity = '0;
+    commit(0, capacity(members), members, 256);
+    wait_request('0, 4, "removing the parity", preq);
+    if (preq.mtype != MSG_PREQ) fail("the parity removal does not ask with PREQ");
+    start = frames[0];
+    while (!status[1].far_busy) begin
+      @(posedge clk);
+      if (frames[0] - start > 8) fail("the far end did not take the PREQ");
+    end
+    drop_req_lo[0] = delivered_seq[0] + 1;
+    drop_req_hi[0] = 32'hFFFF;
+    if (!is_ack(rsp_msg[1]) || rsp_msg[1].txn != preq.txn || rsp_msg[1].arg != preq.arg)
+      fail("the far end did not ACK the PREQ");
+
+    // The parity path fails and the automatic request takes n over
+    wait_frames(0, (how == "late") ? 2 : 22);
+    dark[0] = path(q);
+    expect_result(0, RSZ_PREEMPTED, 12);
+    if (last_pre_kind[0] != PREEMPT_ABORTED) fail("the PREQ was not ended before its answer");
+    start = frames[0];
+    while (!auto_status[0].open) begin
+      @(posedge clk);
+      if (frames[0] - start > 4) fail("no automatic request after the preemption");
+    end
+    if (!auto_status[0].par_removed) fail("the automatic request does not remove the parity");
+    if (req_msg[0] != preq || phase_txn != preq.txn)
+      fail($sformatf("%s %0d after the preempted PREQ %0d", req_msg[0].mtype.name(),
+                     req_msg[0].txn, preq.txn));
+    first = phase_first;
+    $display("PREQ %0d preempted %0d frames after its first copy", preq.txn, frames[0] - first);
+
+    release_at = first + timeout - 2;
+    timeouts   = auto_outcomes[0][AUTO_TIMEOUT];
+    if (how == "late") begin
+      // S is named late; the SWITCH copies pass again
+      while (frames[0] < release_at) @(posedge clk);
+      drop_rsp[1] = 1'b0;
+      start = frames[0];
+      while (req_msg[0].mtype != MSG_SWITCH) begin
+        @(posedge clk);
+        if (frames[0] - start > 3) fail("the late ACK was not taken");
+      end
+      drop_req_hi[0] = int'(frame_seq[0]);
+      s = req_msg[0].arg;
+      if (req_msg[0].txn != preq.txn) fail("SWITCH of another number");
+      $display("ACK taken and S = %0d named %0d frames after the first PREQ copy", s,
+               frames[0] - first);
+      expect_outcome(AUTO_DONE, auto_bound(0));
+      // The testbench's own check at frame S must have run
+      wait_frames(0, 4);
+      if (gap[0]) fail("SWITCH copies were lost, so the check at S was skipped");
+      if (!far_known[1] || far_seq[1] != s) fail("the far end does not know S");
+      if (par_old[0] != '0 || takeovers[0] != 1 || held_aborts[0] != 0)
+        fail("the parity removal did not land under the taken-over number");
+    end else begin
+      // The answers pass from the moment the far end gives up its record,
+      // so only its last ACK copies, still on their way, reach end 0. A
+      // timeout started again at the takeover would still be running and
+      // take them, as in the model's trace. Should S be named, its SWITCH
+      // copies pass, so that the check at frame S is not skipped.
+      fork
+        begin
+          while (status[1].far_busy) @(posedge clk);
+          drop_rsp[1] = 1'b0;
+          release_at = frames[0];
+        end
+        begin
+          while (!(req_msg[0].mtype == MSG_SWITCH && req_msg[0].txn == preq.txn)) @(posedge clk);
+          drop_req_hi[0] = int'(frame_seq[0]);
+        end
+      join_none
+      start = frames[0];
+      while (!(auto_status[0].evt_done || auto_status[0].evt_timeout || auto_status[0].evt_nacked))
+      begin
+        @(posedge clk);
+        if (frames[0] - start > timeout + 4) fail("the kept timeout did not run out");
+      end
+      @(negedge clk);
+      earlier = set_reports(q);
+      // A late S first reaches the far end, so that its check there runs
+      if (auto_status[0].outcome != AUTO_TIMEOUT) begin
+        wait_frames(0, 8);
+        fail($sformatf("automatic outcome %s, expected AUTO_TIMEOUT", auto_status[0].outcome.name()));
+      end
+      if (last_result[0] != RSZ_TIMEOUT || !status[0].auto_req)
+        fail("RSZ_STATUS does not show an automatic timeout");
+      if (auto_outcomes[0][AUTO_TIMEOUT] != timeouts + 1)
+        fail("the automatic timeouts did not move by one");
+      if (req_msg[0].mtype != MSG_ABORT || req_msg[0].txn != preq.txn)
+        fail($sformatf("%s %0d after the timeout of number %0d", req_msg[0].mtype.name(),
+                       req_msg[0].txn, preq.txn));
+      if (phase_longest != timeout)
+        fail($sformatf("the kept timeout ran %0d frame starts", phase_longest));
+
+      // The retry under the next number after a fresh hold-off. Its copies
+      // are still lost for a while, so it gets a longer timeout.
+      cfg[0].resize_timeout = 16'd40;
+      wait_request(req_msg[0], 30, "retrying the parity removal", retry);
+      if (retry.mtype != MSG_PREQ || retry.txn != preq.txn + 1'b1 || retry.arg != preq.arg)
+        fail($sformatf("%s %0d %h retries PREQ %0d %h", retry.mtype.name(), retry.txn, retry.arg,
+                       preq.txn, preq.arg));
+      if (set_reports(q) - earlier < cfg[0].auto_holdoff)
+        fail("the retry came without a fresh hold-off");
+
+      // The last answers of n meet the retry and are not taken
+      start = frames[0];
+      while (drop_rsp[1]) begin
+        @(posedge clk);
+        if (frames[0] - start > 2 * timeout) fail("the far end kept its record");
+      end
+      late_acks = 0;
+      while (frames[0] < release_at + 4) begin
+        @(posedge clk);
+        if (rx_frame[0] && rx_rsp_ok[0] && is_ack(rx_rsp_msg[0]) && rx_rsp_msg[0].txn == preq.txn)
+          late_acks++;
+      end
+      $display("the far end gave up %0d frames after the first PREQ copy; %0d ACK copies of number %0d arrived after that",
+               release_at - first, late_acks, preq.txn);
+      if (late_acks == 0) fail("no ACK copy of the far end's last ones reached end 0");
+      if (named[0][preq.txn] || outcome_count[0][RSZ_DONE] != 0 || req_msg[0] != retry)
+        fail("an answer of the timed-out number was taken");
+      disable fork;
+      drop_req_lo[0] = -1;
+      drop_req_hi[0] = -1;
+      expect_outcome(AUTO_DONE, auto_bound(0));
+      if (par_old[0] != '0) fail("the retry did not remove the parity");
+    end
+    $display("longest REQ phase %0d frame starts, timeout %0d", phase_longest, timeout);
+    phase_watch = 1'b0;
+    drop_req_lo[0] = -1;
+    drop_req_hi[0] = -1;
+  endtask
+
+  // Case 10 in the check: a software shrink in REQ gets no answer, and a
+  // failure preempts it just before the last frame start of its timeout.
+  // The automatic removal takes the number over, and its check halves the
+  // slope three times, so the kept timeout runs out while it runs. The
+  // check ends, ABORT(n) follows the held REQ(n) with no REQ of the new
+  // target between, and the removal ends as an automatic timeout.
+  task automatic run_takeover_timer_check();
+    logic [MAX_PATHS-1:0] members;
+    int unsigned          p;
+    int unsigned          timeout;
+    int unsigned          start;
+    int unsigned          timeouts;
+    int unsigned          last_start;
+    int unsigned          ended;
+    longint               due;
+    msg_t                 shrink;
+    msg_t                 retry;
+    members = BUILT;
+    p       = 1;
+    timeout = 8;
+    for (int e = 0; e < 2; e++) cfg[e].resize_timeout = 16'(timeout);
+    auto_config(0, 1, 256);
+    auto_bring_up(members, '0, capacity(members));
+    cfg[0].cm_step_max = 12'd9;
+    if (halvings(0) != 3) fail("the testbench expected three halvings");
+    // The failure report is on its way for longer than the timeout
+    latency[1] = (timeout + 4) * period[0];
+    wait_frames(0, 12);
+    phase_watch   = 1'b1;
+    phase_longest = 0;
+
+    drop_rsp[1] = 1'b1;
+    dark[0] = path(p);
+    start = frames[0];
+    do begin
+      @(posedge clk);
+      due = failure_due(p);
+      if (frames[0] - start > 12) fail("no failure report on its way");
+    end while (due < 0);
+    if (due - longint'(cycle) < longint'(timeout * period[0]))
+      fail("the failure report is too close to time the commit");
+    // The last frame start of the timeout comes 20 to 83 cycles after the
+    // report, while the check runs
+    while (!(frame_start[0] && longint'(cycle + timeout * period[0]) >= due + 20)) @(posedge clk);
+    commit(0, capacity(members) - 1, members, 32);
+    wait_request('0, 2, "for the shrink", shrink);
+    if (shrink.mtype != MSG_REQ) fail("the shrink does not ask with REQ");
+
+    expect_result(0, RSZ_PREEMPTED, timeout);
+    if (last_pre_kind[0] != PREEMPT_ABORTED) fail("the shrink was not ended before its answer");
+    timeouts = auto_outcomes[0][AUTO_TIMEOUT];
+    last_start = 0;
+    start = frames[0];
+    while (!auto_status[0].evt_timeout) begin
+      @(posedge clk);
+      if (frame_start[0]) last_start = cycle;
+      if (req_msg[0] != shrink && !(req_msg[0].mtype == MSG_ABORT && req_msg[0].txn == shrink.txn))
+        fail($sformatf("%s %0d %h follows the held REQ %0d %h", req_msg[0].mtype.name(),
+                       req_msg[0].txn, req_msg[0].arg, shrink.txn, shrink.arg));
+      if (frames[0] - start > timeout) fail("the automatic request did not time out");
+    end
+    ended = cycle;
+    @(negedge clk);
+    $display("cycle %0d: REQ %0d preempted; cycle %0d: last frame start of its timeout; cycle %0d: automatic timeout",
+             pre_cycle[0], shrink.txn, last_start, ended);
+    if (!(pre_cycle[0] < last_start && last_start < ended))
+      fail("the kept timeout did not run out in the automatic check");
+    if (phase_longest != timeout) fail($sformatf("the kept timeout ran %0d frame starts", phase_longest));
+    if (auto_status[0].outcome != AUTO_TIMEOUT || auto_outcomes[0][AUTO_TIMEOUT] != timeouts + 1)
+      fail("AUTO_STATUS does not show one more timeout");
+    wait_cycles(2);
+    if (last_result[0] != RSZ_TIMEOUT || !status[0].auto_req)
+      fail("RSZ_STATUS does not show an automatic timeout");
+    if (req_msg[0].mtype != MSG_ABORT || req_msg[0].txn != shrink.txn || held_aborts[0] != 1 ||
+        takeovers[0] != 0)
+      fail("no ABORT of the held number after the timeout");
+
+    // The removal again under the next number, at the halved slope. The
+    // answers queue behind the slow reports, so the retry gets a longer
+    // timeout.
+    for (int e = 0; e < 2; e++) cfg[e].resize_timeout = 16'd24;
+    drop_rsp[1] = 1'b0;
+    latency[1]  = 150;
+    wait_request(req_msg[0], 20, "retrying the removal", retry);
+    if (retry.mtype != MSG_REQ || retry.txn != shrink.txn + 1'b1)
+      fail($sformatf("%s %0d retries the removal after REQ %0d", retry.mtype.name(), retry.txn,
+                     shrink.txn));
+    expect_outcome(AUTO_DONE, auto_bound(8 * capacity(members)));
+    if ((mask_old[0] & path(p)) != 0 || want_slope[0] != 32) fail("the retry did not remove the path");
+    phase_watch = 1'b0;
+  endtask
+
   task automatic run_auto(input string which);
     case (which)
       "auto_holdoff": run_auto_holdoff();
@@ -1225,6 +1546,9 @@
       "auto_parity_waits_ramp": run_auto_parity_waits("ramp");
       "takeover_wrap": run_takeover_wrap();
       "takeover_stale": run_takeover_stale();
+      "takeover_timer_late": run_takeover_timer("late");
+      "takeover_timer_out": run_takeover_timer("out");
+      "takeover_timer_check": run_takeover_timer_check();
       default: fail($sformatf("unknown mode %s", which));
     endcase
   endtask

@@ -554,9 +554,12 @@ module tb_bl_resize;
           held[e]     <= 1'b1;
           held_msg[e] <= req_prev;
         end
+        // A takeover for the same target repeats the held message, so its
+        // SWITCH can follow the held one directly
         if (held[e] && req_msg[e] != held_msg[e]) begin
           if (req_msg[e].txn != held_msg[e].txn ||
-              !(req_msg[e].mtype inside {MSG_REQ, MSG_PREQ, MSG_ABORT}))
+              !(req_msg[e].mtype inside {MSG_REQ, MSG_PREQ, MSG_ABORT} ||
+                (req_msg[e].mtype == MSG_SWITCH && auto_open_tb[e])))
             fail($sformatf("end %0d: %s %0d follows the held %s %0d", e, req_msg[e].mtype.name(),
                            req_msg[e].txn, held_msg[e].mtype.name(), held_msg[e].txn));
           if (req_msg[e].mtype == MSG_ABORT) held_aborts[e] <= held_aborts[e] + 1;
