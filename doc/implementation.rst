@@ -741,7 +741,8 @@ The automatic shrink and the pacing fix changed ``bl_stripe``,
 final RTL, every net routed, no violation left by the detailed router, TNS of
 0 at both corners and the routed netlist proved equal to its RTL. The number
 takeover of the resize handshake changed ``bl_resize`` once more, so it was
-laid out a second time. ``bl_gmp_ctl`` keeps its release 1.1 figures and
+laid out a second time, and a third time after the takeover kept the
+preempted request's timeout. ``bl_gmp_ctl`` keeps its release 1.1 figures and
 the other four units those of release 1.0, since their RTL did not change.
 
 .. list-table::
@@ -767,14 +768,14 @@ the other four units those of release 1.0, since their RTL did not change.
      - 844.6
      - 26.0
    * - ``bl_resize``
-     - 494.2
-     - 27.6
+     - 543.3
+     - 26.9
    * - ``bl_gmp_demap``
      - 247.4
      - 10.2
 
-``bl_resize`` has 8,919 instances on a die of 36.9 um with 4,260 routed
-nets, WC hold 27.4 ps and BC setup 943.7 ps. ``bl_gmp_demap`` has 225,737
+``bl_resize`` has 8,838 instances on a die of 36.8 um with 4,267 routed
+nets, WC hold 26.7 ps and BC setup 946.8 ps. ``bl_gmp_demap`` has 225,737
 instances and 16 macros on a die of 282.4 um with 54,507 routed nets, WC hold
 51.1 ps and BC setup 1011.9 ps. The tightest figures of the whole pnr build are
 now the WC setup slack of ``bl_gmp_demap`` (247.4 ps, up from 104.3 ps in
