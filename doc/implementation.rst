@@ -782,7 +782,7 @@ now the WC setup slack of ``bl_gmp_demap`` (247.4 ps, up from 104.3 ps in
 release 1.0) and the BC hold slack of ``bl_decap`` (7.1 ps, release 1.0).
 
 ``make synth`` of the default build on the final RTL meets the clock with
-6 ps to spare by the layout estimate (523,147 cells, 143,450 of them
+6 ps to spare by the layout estimate (524,560 cells, 143,450 of them
 registers, 122 macros). The latest path is inside the mapper, from the
 ``cm - P`` table into the next row's compare, whose RTL did not change since
 release 1.0. The decapsulator's chain loop has 249.9 ps of slack in the plain
@@ -852,8 +852,8 @@ pnr-top-netlist`` gave 321,333 cells (88,797 registers) and 60 macros, with
 the clock met by 37 ps in the layout estimate, and ``make pnr-gl`` passed
 again with every control output known from the second edge after reset.
 
-On the final RTL of release 1.2, ``make pnr-top-netlist`` gave 329,009 cells
-(90,243 registers), with the clock met by 7 ps in the layout estimate, and
+On the final RTL of release 1.2, ``make pnr-top-netlist`` gave 332,207 cells
+(90,243 registers), with the clock met by 4 ps in the layout estimate, and
 ``make pnr-gl`` passed with every control output known from the second edge
 after reset (204 packets each way, all good).
 
