@@ -783,10 +783,12 @@ release 1.0) and the BC hold slack of ``bl_decap`` (7.1 ps, release 1.0).
 
 ``make synth`` of the default build on the final RTL meets the clock with
 6 ps to spare by the layout estimate (524,560 cells, 143,450 of them
-registers, 122 macros). The latest path is inside the mapper, from the
-``cm - P`` table into the next row's compare, whose RTL did not change since
-release 1.0. The decapsulator's chain loop has 249.9 ps of slack in the plain
-report.
+registers, 122 macros). The latest path runs from the JC-lost flag of the
+merge's rebuild stage into the demapper's table of multiples, across two
+units. The decapsulator's chain loop has 399.2 ps of slack in the plain
+report. The run before the last change to ``bl_resize`` gave the same 6 ps
+with its latest path inside the mapper, so the estimate moves its latest
+path between runs without a change of the RTL on it.
 
 Equivalence
 -----------
