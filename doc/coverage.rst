@@ -299,8 +299,8 @@ Results
 -------
 
 These are the figures of the ``.ci/run`` of the final tree of release 1.2
-(README, "Building and testing"). All 392 test lines of the run passed in
-Verilator, the 354 unit lines and the 38 named top-level tests.
+(README, "Building and testing"). All 395 test lines of the run passed in
+Verilator, the 357 unit lines and the 38 named top-level tests.
 
 =================  ==================  ==================
 Unit               Lines               Branches
@@ -315,11 +315,11 @@ bl_gmp_map         230/230 (100%)      120/120 (100%)
 bl_imux_top        41/41 (100%)        3/3 (100%)
 bl_rate_rec        109/118 (92.4%)     64/72 (88.9%)
 bl_reasm           389/389 (100%)      147/147 (100%)
-bl_resize          693/693 (100%)      329/334 (98.5%)
+bl_resize          702/702 (100%)      335/340 (98.5%)
 bl_rx_align        183/183 (100%)      63/63 (100%)
 bl_stripe          148/149 (99.3%)     77/78 (98.7%)
 common             53/54 (98.1%)       38/39 (97.4%)
-Total              4252/4281 (99.3%)   1779/1817 (97.9%)
+Total              4261/4290 (99.3%)   1785/1823 (97.9%)
 =================  ==================  ==================
 
 Every one of the 114 cover points was reached. Both totals are above 90%, so
@@ -395,9 +395,9 @@ CPU time in GCC on the file of the test sequences, and the run had not ended
 after four hours at nice 19 on a shared machine.
 
 In the ``.ci/run`` of the final tree of release 1.2, ``make coverage`` took
-1,449 s of wall-clock time and 4,687 s of CPU time on eight cores, for 97
-builds and 392 runs. The one top-level build took 1,124 s of wall-clock time,
-1,411 s of CPU time and 2.6 GB, and the runs of the 38 top-level tests
+1,450 s of wall-clock time and 4,846 s of CPU time on eight cores, for 97
+builds and 395 runs. The one top-level build took 1,113 s of wall-clock time,
+1,453 s of CPU time and 2.6 GB, and the runs of the 38 top-level tests
 followed it. It is the longest chain of CI, so CI keeps that build and those
 runs at the normal priority and everything else at nice 10.
 

@@ -109,23 +109,25 @@ whole run, with the core count.
 
 One `.ci/run` of the final tree of release 1.2, in a clean clone with an
 empty HOME, passed every step in 24 minutes (1,452 s) of wall-clock time and
-163 minutes (9,781 s) of CPU time, user and system, on an eight-core machine
-(`nproc` 8). One other job, a model check of `make model`, ran beside it for
-part of the time. The CPU time is what a two-core machine has to spend, so
-such a machine needs at least 82 minutes. Before the CI work, a quiet
+177 minutes (10,644 s) of CPU time, user and system, on an eight-core machine
+(`nproc` 8). For its first quarter of an hour a synthesis run and a
+gate-level run shared the machine at nice 19. An earlier run of the same
+steps, three small fixes before, took 1,452 s and 9,781 s with only a model
+check beside it. The CPU time is what a two-core machine has to spend, so
+such a machine needs about 90 minutes. Before the CI work, a quiet
 clean-clone `.ci/run` of release 1.1 took 62 minutes on eight cores, and its
 coverage step had not ended after four hours at nice 19 on a shared machine.
 
 | Step | Target | Wall, release 1.2 | CPU, release 1.2 | CPU before (shared machine) |
 |---|---|---|---|---|
-| lint | `make lint` | 48 s | 23 s | 19 s |
-| elaboration | `make elab` | 3 s | 1 s | 2 s |
-| tests, 478 lines | `make test` | 639 s | 3,419 s | 3,578 s (466 lines) |
-| mutant rows, 42 | `make mutants` | 68 s | 127 s | 172 s |
-| proofs, 22 tasks | `make formal` | 1,123 s | 1,435 s | 1,728 s |
-| mutant proofs, 4 | `make mutant-proofs` | 120 s | 90 s | 99 s |
-| coverage, 392 lines | `make coverage` | 1,449 s | 4,687 s | 7,692 s, with the first change below only |
-| whole run | `.ci/run` | 1,452 s | 9,781 s | 13,290 s |
+| lint | `make lint` | 37 s | 19 s | 19 s |
+| elaboration | `make elab` | 4 s | 1 s | 2 s |
+| tests, 481 lines | `make test` | 705 s | 4,071 s | 3,578 s (466 lines) |
+| mutant rows, 42 | `make mutants` | 82 s | 149 s | 172 s |
+| proofs, 22 tasks | `make formal` | 1,312 s | 1,461 s | 1,728 s |
+| mutant proofs, 4 | `make mutant-proofs` | 92 s | 97 s | 99 s |
+| coverage, 395 lines | `make coverage` | 1,450 s | 4,846 s | 7,692 s, with the first change below only |
+| whole run | `.ci/run` | 1,452 s | 10,644 s | 13,290 s |
 
 The last column was measured on this tree before the testbench changes
 below and before the last fixes of release 1.2, at a load average of 30 to 55 from other work. Coverage was measured
@@ -135,13 +137,13 @@ compiling. Most of the earlier savings came from
 the test runner, whose job slots each reuse their own compile of a build
 (the tests took 5,119 s of CPU on release 1.1), and from coverage, which now
 builds the default top level once instead of eleven builds, runs the 38
-top-level tests that the cover points name and the 354 unit test lines, and
+top-level tests that the cover points name and the 357 unit test lines, and
 compiles its small unit builds at `-O0` as one file. This release adds two
 changes to the testbenches that Verilator builds. Verilator copies a task
 into every call site, so the top-level test sequences had become one
 function of a million lines of C++ that GCC had compiled for 33 minutes of
 CPU, unfinished, when that run was stopped. Each test group now runs in a process of its own, and the top-level
-build takes 1,411 s of CPU and 2.6 GB. The merge's testbench drives its
+build takes 1,453 s of CPU and 2.6 GB. The merge's testbench drives its
 frames from one process, which took its six builds from 2,600 s to some
 260 s of CPU and from 8.6 GB to 0.5 GB. The coverage document ("Time") has
 the details.
@@ -174,7 +176,7 @@ SDC.
 | Resize handshake model, with lost and corrupted messages, resets and the automatic trigger | no error, no deadlock, every run within five minutes | all eight runs pass with four transaction numbers (1,600,464 states in 52 s for the three-path run with failures, the largest), and each of six planted faults, the rule before the number takeover among them, is found (resize protocol note, "Runs") | `make model` |
 | Mutant rows | every row killed or proved equivalent, at most two waived | 42 rows: 36 killed, 4 proved equivalent, 2 waived (M32, M35) | `make mutants`, `make mutant-proofs` |
 | Small-size proofs | proved, bounded ones with their depth | 22 tasks pass: the mapper's count (depth 44), order (22) and order under stall (20), map to demap (32), the deskew placement (44), the deskew rows at any skew without a bound (k-induction, depth 6) and with free pauses (`gaps`, k-induction, depth 6), the resize one-request rule and its bound without a bound on depth (k-induction, depth 8, at frames of 16 to 18 and of 22 to 31 cycles), its answers (32) and switch (38) with the parity field free, the parity rebuild at four paths (bounded: depth 32 with a row in every cycle, 13 at a free cadence), the automatic shrink's decision at four paths without a bound on depth (PDR) and its one-request rule, and the covers | `make formal` |
-| Line and branch coverage in Verilator | 90 % each | 99.3 % of lines (4,252 of 4,281) and 97.9 % of branches (1,779 of 1,817), no exclusion, and 114 of 114 cover points, in the `.ci/run` of the final tree above: every unit test line and the 38 top-level tests of `dv/coverage/verilator.list`, all passing in Verilator | `make coverage` |
+| Line and branch coverage in Verilator | 90 % each | 99.3 % of lines (4,261 of 4,290) and 97.9 % of branches (1,785 of 1,823), no exclusion, and 114 of 114 cover points, in the `.ci/run` of the final tree above: every unit test line and the 38 top-level tests of `dv/coverage/verilator.list`, all passing in Verilator | `make coverage` |
 | Setup slack, default build, slow corner, 2,222 ps | ≥ 0 | +6 ps by synthesis's layout estimate (524,560 cells, 122 macros) on the final RTL of release 1.2, the latest path from the merge's JC-lost flag into the demapper's table of multiples; +1 ps on release 1.1. Synthesis trades spare time for area once the clock is met, so the estimate shows little margin | `make synth` |
 | Decapsulator chain loop (DR-9), plain synthesis report | ≥ 0 | +399.2 ps (+529 ps on release 1.0) | `make synth` |
 | Routed pnr build, per unit, WC setup and BC hold, every net routed, no DRC, equivalence | ≥ 0, 0, proved | all 12 units pass. The seven units that release 1.2 changed were laid out again on their final RTL: `bl_stripe` +498.1 / +22.8 ps, `bl_deskew` +334.8 / +15.2 ps, `bl_reasm` +1,143.7 / +14.0 ps, `bl_resize` +543.3 / +26.9 ps, `bl_rx_align` +1,114.9 / +31.0 ps, `bl_csr_pm` +844.6 / +26.0 ps and `bl_gmp_demap` +247.4 / +10.2 ps (WC setup / BC hold), each proved equal to its RTL; `bl_gmp_ctl` keeps its release 1.1 figures (+411.7 / +30.7 ps) and the other four those of release 1.0 (tightest BC hold +7.1 ps, `bl_decap`) | `make pnr` |
@@ -195,7 +197,7 @@ SDC.
 | Automatic shrink, seven data members and parity at 80 slots, r = 1, 8 us skew, both latency modes: two data members lost for good, then the parity path | every step hitless, container at 68 then 57 slots, parity removed, each removal within the specification's bound | hitless (2,803 and 2,773 packets A to B, none lost or marked); 68 then 57 slots; removals 30,267, 29,830 and 22,445 cycles after the failure on the line against bounds of 31,750, 31,270 and 23,590 (minimum latency) | `make test TESTS='top_auto_parity_*'` |
 | Automatic shrink, eight data members at 80 slots, no parity: one member lost for good | only packets that touched it before E lost or marked, none wrong and unmarked, E within the bound | E 28,011 cycles (54.7 frames) after the failure on the line, bound 29,190 (minimum latency), and 28,022 against 30,150 (fixed); 556 and 500 packets marked, 157 and 151 lost, none wrong and unmarked, none after E | `make test TESTS='top_auto_noparity_*'` |
 | Automatic shrink at r = 0.7 (A-5) | half a slot per frame, within the bound | 25,798 cycles against 28,485 | `make test TESTS=top_auto_half_slope` |
-| The design review cases A-1 to A-6 of the automatic shrink, preemption, the shadow update, busy commits, lost and corrupted reports, resets and sequence wrap | the outcome the specification gives | the 16 `top_auto_*` and 21 `top_shrink_*` tests pass in the simulator, and the ten that the cover points of A-1 to A-6 name pass in Verilator as well; the whole `make test`, 478 test lines, passed on the final tree | `make test TESTS='top_auto_* top_shrink_*'` |
+| The design review cases A-1 to A-6 of the automatic shrink, preemption, the shadow update, busy commits, lost and corrupted reports, resets and sequence wrap | the outcome the specification gives | the 16 `top_auto_*` and 21 `top_shrink_*` tests pass in the simulator, and the ten that the cover points of A-1 to A-6 name pass in Verilator as well; the whole `make test`, 481 test lines, passed on the final tree | `make test TESTS='top_auto_* top_shrink_*'` |
 | A path whose line delay falls by 2,500 cycles at once, fixed latency, r = 0.92 | only that path goes out of range; hitless with parity | hitless with parity and on a standby; without parity 157 packets marked and 23 lost, none wrong and unmarked; the other paths' latency unchanged | `make test TESTS='top_pace_*'` |
 
 `doc/coverage.rst`, `doc/formal.rst`, `doc/mutants.rst` and
