@@ -159,6 +159,10 @@ SDC.
 
 ## Measured results
 
+The figures of the tests are those that the tests printed in the `.ci/run`
+of the final tree of release 1.2 described above, and the synthesis, layout
+and gate-level figures come from runs on the same RTL.
+
 | Figure | Target | Measured | Target by |
 |---|---|---|---|
 | Loss at 8 paths, 80 slots, 64 to 9,216 B, 8 us skew, 2 million cycles | none | none (50,049 packets each way) | `make test TESTS=top_long_8p_80s` |
@@ -167,8 +171,8 @@ SDC.
 | Latency over 20 relocks, fixed-latency mode | identical to 1 word | 2,055 to 2,056 words | `make test TESTS=top_relock20` |
 | Alignment after the last path's lock (line outages) | 4 frames | 76 cycles (a frame is 557); 1,120 cycles with the reference late | `make test TESTS=top_relock20` |
 | Recovered rate against the NumPy loop model, every frame, at the top | within the stated bound of 2^-8 entity | equal in every updated frame, both sides, in the long run, the clock offset runs of either sign and the 80-8-80 run | `make test TESTS='top_long_8p_80s top_r2_1_clock_offset top_rate_clock_offset_neg top_resize_80_8_80'` |
-| Steady-state demap FIFO wander | ±32 entities | −4 to +4 (long run), −19 to +18 (clock offsets), −5 to +5 (80-8-80) | the same four tests |
-| Egress with the receiver 100 ppm slower or faster, 64 B packets back to back | no loss | none in 329,270 and 329,264 packets | `make test TESTS='top_r2_1_clock_offset top_rate_clock_offset_neg'` |
+| Steady-state demap FIFO wander | ±32 entities | −4 to +4 (long run), −17 to +17 (clock offsets), −5 to +5 (80-8-80) | the same four tests |
+| Egress with the receiver 100 ppm slower or faster, 64 B packets back to back | no loss | none in 329,272 and 329,266 packets | `make test TESTS='top_r2_1_clock_offset top_rate_clock_offset_neg'` |
 | Egress queue fill in that case | at most 231 beats, the specification's worst case | 171 beats | `make test TESTS=top_r2_1_clock_offset` |
 | Resize 80 to 8 to 80 slots at one slot per frame, one path removed and added, under traffic | nothing lost, duplicated or reordered | 5,270 and 6,809 packets, all good | `make test TESTS=top_resize_80_8_80` |
 | Resize error paths under traffic: lost messages in each phase, silent far end, NACK, commit while busy, both ends at once, each reset in mid-ramp | the outcome the specification gives, nothing lost | all 15 tests pass | `make test TESTS='top_rsz_*'` |
@@ -181,24 +185,24 @@ SDC.
 | Decapsulator chain loop (DR-9), plain synthesis report | ≥ 0 | +399.2 ps (+529 ps on release 1.0) | `make synth` |
 | Routed pnr build, per unit, WC setup and BC hold, every net routed, no DRC, equivalence | ≥ 0, 0, proved | all 12 units pass. The seven units that release 1.2 changed were laid out again on their final RTL: `bl_stripe` +498.1 / +22.8 ps, `bl_deskew` +334.8 / +15.2 ps, `bl_reasm` +1,143.7 / +14.0 ps, `bl_resize` +543.3 / +26.9 ps, `bl_rx_align` +1,114.9 / +31.0 ps, `bl_csr_pm` +844.6 / +26.0 ps and `bl_gmp_demap` +247.4 / +10.2 ps (WC setup / BC hold), each proved equal to its RTL; `bl_gmp_ctl` keeps its release 1.1 figures (+411.7 / +30.7 ps) and the other four those of release 1.0 (tightest BC hold +7.1 ps, `bl_decap`) | `make pnr` |
 | Synthesized pnr build from unknown values, one top-level test | passes, control outputs known | passes on the final RTL of release 1.2, every control output known from the second edge after reset (332,207 cells, clock met by 4 ps in the estimate) | `make pnr-gl` |
-| Loss of each path in turn with parity (7+1 at 80 slots, 3+1, 1+1, r = 1, 8 us skew, both latency modes): every data member, the parity path, the reference and the pacing path, each from a random word for 3 to 5 frames, then relocked | nothing lost, marked, duplicated or reordered; fixed latency the same to one word | none lost or marked (2,276 and 2,653 packets each way at 8 paths); REBUILT counts only on the dark path, PAR_UNREC 0; latency 3,866 words through every outage | `make test TESTS='top_par_loss_*'` |
-| A data member dark in mid-frame for up to a frame and a half, fixed latency, largest skew (P-1) | hitless with parity; without it marked or lost, never wrong and unmarked | hitless (880 packets, latency 3,866 words before and after); without parity 45 packets marked, 7 lost at header checks, none wrong | `make test TESTS='top_par_dark_fixed*'` |
-| Short gaps that lose 8 to 40 words, pauses that lose none (P-3) | hitless with parity; without it marked or lost, never wrong and unmarked | hitless with parity (1,062 packets); without it 206 marked, 50 lost at header checks, none wrong; pauses hitless (964 packets) | `make test TESTS='top_par_gap* top_par_pause'` |
+| Loss of each path in turn with parity (7+1 at 80 slots, 3+1, 1+1, r = 1, 8 us skew, both latency modes): every data member, the parity path, the reference and the pacing path, each from a random word for 3 to 5 frames, then relocked | nothing lost, marked, duplicated or reordered; fixed latency the same to one word | none lost or marked (2,237 and 2,623 packets each way at 8 paths); REBUILT counts only on the dark path, PAR_UNREC 0; latency 3,866 words through every outage | `make test TESTS='top_par_loss_*'` |
+| A data member dark in mid-frame for up to a frame and a half, fixed latency, largest skew (P-1) | hitless with parity; without it marked or lost, never wrong and unmarked | hitless (891 packets, latency 3,866 words before and after); without parity 41 packets marked, 4 lost at header checks, none wrong | `make test TESTS='top_par_dark_fixed*'` |
+| Short gaps that lose 8 to 40 words, pauses that lose none (P-3) | hitless with parity; without it marked or lost, never wrong and unmarked | hitless with parity (1,046 packets); without it 204 marked, 51 lost at header checks, none wrong; pauses hitless (965 packets) | `make test TESTS='top_par_gap* top_par_pause'` |
 | Minimum latency with cadence jitter of up to 8 cycles and parity, 600,000 cycles (P-4) | no rebuilt word, no alarm | none; 13,164 packets each way, all good | `make test TESTS=top_par_jitter_long` |
-| A far-end transmit line that stops pulling, with parity | hitless | hitless (704 packets); the member is dropped as stuck and comes back once its enable is cleared and set | `make test TESTS=top_par_tx_stuck` |
-| Two data members dark at once, three draws | affected packets marked, PAR_UNREC counts, both rejoin without realignment; packets lost and marked exactly as the specification's delineation finds them in the beats B takes | 33 marked and 14 lost, 15 and 26, 22 and 31 (seeds 94, 5, 18), each equal to the delineation model, PAR_UNREC 1,870, 1,652 and 2,008, no realignment. Headers on erased entities send the delineation to hunt, so more are lost than marked on some draws | `make test TESTS='top_par_two_lost*'` |
+| A far-end transmit line that stops pulling, with parity | hitless | hitless (693 packets); the member is dropped as stuck and comes back once its enable is cleared and set | `make test TESTS=top_par_tx_stuck` |
+| Two data members dark at once, three draws | affected packets marked, PAR_UNREC counts, both rejoin without realignment; packets lost and marked exactly as the specification's delineation finds them in the beats B takes | 38 marked and 24 lost, 27 and 19, 40 and 20 (seeds 94, 5, 18), each equal to the delineation model, PAR_UNREC 2,504, 1,972 and 2,378, no realignment. Headers on erased entities send the delineation to hunt, so more are lost than marked on some draws | `make test TESTS='top_par_two_lost*'` |
 | Bit errors with parity in force | PAR_MISMATCH as the model predicts | 44 against 44 (and REBUILT, PAR_UNREC equal to the model's) over 12,750 rows | `make test TESTS=top_par_bit_errors` |
 | Parity add, move and removal under traffic, a slot resize during a parity add (refused, then run), removal of a failed data member with parity in force | hitless | all hitless | `make test TESTS='top_prz_*'` |
 | Every commit refusal and far-end NACK of a bad parity field | the outcome the specification gives | all as specified, in 1-, 4- and 8-path builds | `make test TESTS='top_prz_* resize_parity*'` |
-| A path of A to B whose line delay falls by 2,500 cycles at once and which catches up at r = 0.92, fixed latency, with parity (7+1), without it (8 data members) and on a standby | only that path out of range, no other path's word invalid at R, latency unchanged; nothing lost or marked with parity or on a standby, otherwise marked or lost and never wrong | as expected in all three: the path out of range and alarmed once it had caught up, every other path valid on all of some 30,800 rows meanwhile, latency the same to the word (2,307 or 2,308 words); without parity 157 packets marked and 23 lost, none wrong. The release 1.1 RTL fails all three, with up to 2,502 invalid words on another path: with parity PAR_UNREC 2,114, 17 packets marked, 37 lost and one wrong and unmarked, on a standby 31 marked, 30 lost and one wrong and unmarked. The wrong packets came from demap FIFO overflows that marked nothing (V-2), and with the overflow flagged they leave marked | `make test TESTS='top_pace_jump*'` |
-| R held for a whole pause: the latest of eight data members pauses for 1,000 cycles without losing a word, minimum latency, r = 1, 80 slots, watchdog 1,023 cycles (V-2) | marked or lost, never wrong and unmarked | latency 1,626 then 2,630 words, no loss of signal or realignment; DEMAP_OVF 24, 8 packets marked, 2 lost, none wrong. Before the overflow flag one packet left wrong and unmarked | `make test TESTS=top_pace_pause_hold` |
+| A path of A to B whose line delay falls by 2,500 cycles at once and which catches up at r = 0.92, fixed latency, with parity (7+1), without it (8 data members) and on a standby | only that path out of range, no other path's word invalid at R, latency unchanged; nothing lost or marked with parity or on a standby, otherwise marked or lost and never wrong | as expected in all three: the path out of range and alarmed once it had caught up, every other path valid on all of some 30,800 rows meanwhile, latency the same to the word (2,307 or 2,308 words); without parity 143 packets marked and 34 lost, none wrong. The release 1.1 RTL fails all three, with up to 2,502 invalid words on another path: with parity PAR_UNREC 2,114, 17 packets marked, 37 lost and one wrong and unmarked, on a standby 31 marked, 30 lost and one wrong and unmarked. The wrong packets came from demap FIFO overflows that marked nothing (V-2), and with the overflow flagged they leave marked | `make test TESTS='top_pace_jump*'` |
+| R held for a whole pause: the latest of eight data members pauses for 1,000 cycles without losing a word, minimum latency, r = 1, 80 slots, watchdog 1,023 cycles (V-2) | marked or lost, never wrong and unmarked | latency 1,626 then 2,630 words, no loss of signal or realignment; DEMAP_OVF 24, 7 packets marked, 2 lost, none wrong. Before the overflow flag one packet left wrong and unmarked | `make test TESTS=top_pace_pause_hold` |
 | Rebuild at four paths, parity at any index, one erased path per row (P-5) | merged rows unchanged | proved to depth 32 (a row in every cycle) and 13 (free cadence); its concurrent form passes in both simulators | `make formal`, `make test TESTS='formal_sva_rebuild*'` |
 
-| Automatic shrink, seven data members and parity at 80 slots, r = 1, 8 us skew, both latency modes: two data members lost for good, then the parity path | every step hitless, container at 68 then 57 slots, parity removed, each removal within the specification's bound | hitless (2,803 and 2,773 packets A to B, none lost or marked); 68 then 57 slots; removals 30,267, 29,830 and 22,445 cycles after the failure on the line against bounds of 31,750, 31,270 and 23,590 (minimum latency) | `make test TESTS='top_auto_parity_*'` |
-| Automatic shrink, eight data members at 80 slots, no parity: one member lost for good | only packets that touched it before E lost or marked, none wrong and unmarked, E within the bound | E 28,011 cycles (54.7 frames) after the failure on the line, bound 29,190 (minimum latency), and 28,022 against 30,150 (fixed); 556 and 500 packets marked, 157 and 151 lost, none wrong and unmarked, none after E | `make test TESTS='top_auto_noparity_*'` |
-| Automatic shrink at r = 0.7 (A-5) | half a slot per frame, within the bound | 25,798 cycles against 28,485 | `make test TESTS=top_auto_half_slope` |
+| Automatic shrink, seven data members and parity at 80 slots, r = 1, 8 us skew, both latency modes: two data members lost for good, then the parity path | every step hitless, container at 68 then 57 slots, parity removed, each removal within the specification's bound | hitless (2,803 and 2,762 packets A to B, none lost or marked); 68 then 57 slots; removals 30,373, 29,804 and 22,435 cycles after the failure on the line against bounds of 31,750, 31,238 and 23,590 (minimum latency), and 30,165, 30,009 and 22,364 against 32,710, 32,198 and 24,518 (fixed) | `make test TESTS='top_auto_parity_*'` |
+| Automatic shrink, eight data members at 80 slots, no parity: one member lost for good | only packets that touched it before E lost or marked, none wrong and unmarked, E within the bound | E 28,083 cycles (54.8 frames) after the failure on the line, bound 29,190 (minimum latency), and 27,859 against 30,150 (fixed); 537 and 482 packets marked, 185 and 173 lost, none wrong and unmarked, none after E | `make test TESTS='top_auto_noparity_*'` |
+| Automatic shrink at r = 0.7 (A-5) | half a slot per frame, within the bound | 26,120 cycles against 28,167 | `make test TESTS=top_auto_half_slope` |
 | The design review cases A-1 to A-6 of the automatic shrink, preemption, the shadow update, busy commits, lost and corrupted reports, resets and sequence wrap | the outcome the specification gives | the 16 `top_auto_*` and 21 `top_shrink_*` tests pass in the simulator, and the ten that the cover points of A-1 to A-6 name pass in Verilator as well; the whole `make test`, 481 test lines, passed on the final tree | `make test TESTS='top_auto_* top_shrink_*'` |
-| A path whose line delay falls by 2,500 cycles at once, fixed latency, r = 0.92 | only that path goes out of range; hitless with parity | hitless with parity and on a standby; without parity 157 packets marked and 23 lost, none wrong and unmarked; the other paths' latency unchanged | `make test TESTS='top_pace_*'` |
+| A path whose line delay falls by 2,500 cycles at once, fixed latency, r = 0.92 | only that path goes out of range; hitless with parity | hitless with parity and on a standby; without parity 143 packets marked and 34 lost, none wrong and unmarked; the other paths' latency unchanged | `make test TESTS='top_pace_*'` |
 
 `doc/coverage.rst`, `doc/formal.rst`, `doc/mutants.rst` and
 `doc/implementation.rst` give the details of the last rows.
