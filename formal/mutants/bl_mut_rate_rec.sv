@@ -61,8 +61,11 @@ module bl_mut_rate_rec
       assert (`SAME(period_r));
       assert (`SAME(seen_r));
       assert (`SAME(tf_r));
+      assert (`SAME(tf_cap_r));
+      assert (`SAME(measured_r));
       assert (`SAME(cm_r));
       assert (`SAME(lost_r));
+      assert (`SAME(stretched_r));
       assert (`SAME(fill_r));
       assert (`SAME(err_r));
       assert (`SAME(p_term_r));
@@ -83,6 +86,7 @@ module bl_mut_rate_rec
 
       // The two clamps differ only at a zero modulus, which needs tf_r at 0
       assert (u_original.tf_r >= 18'(FRAME_WORDS));
+      assert (u_original.tf_cap_r >= 19'(FRAME_WORDS));
     end
   end
 

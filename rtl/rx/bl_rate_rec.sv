@@ -2,7 +2,9 @@
 // a modulus of 8 x T_f, the measured receive frame period, and pops one beat of the demap
 // FIFO on each wrap, so the read rate is Cm / T_f entities per cycle without a divider.
 // The correction is a proportional plus integral loop on the FIFO fill error, updated once
-// per frame over a few sequential steps. Reading starts once the FIFO holds its target.
+// per frame over a few sequential steps. Reading starts once the FIFO holds its target. A
+// measured period may grow by at most an eighth per frame, so a held or dark frame does
+// not slow the reads for the whole next frame.
 module bl_rate_rec
   import bl_pkg::*;
 #(
@@ -82,12 +84,16 @@ module bl_rate_rec
   logic                      seen_r;
   logic                      period_full;
   logic        [   TF_W-1:0] tf_r;
+  logic        [     TF_W:0] tf_cap_r;
+  logic                      measured_r;
   logic        [   TF_W-1:0] period_clamped;
+  logic                      period_capped;
   logic                      period_ok;
 
   // Frame sample
   logic        [   CM_W-1:0] cm_r;
   logic                      lost_r;
+  logic                      stretched_r;
   logic        [       15:0] fill_r;
 
   // Loop
@@ -121,22 +127,36 @@ module bl_rate_rec
   // A frame cut short by a realignment cannot be shorter than a whole frame at full line
   // rate, so the period is clamped to keep one odd frame harmless.
   assign period_clamped = (period_r < TF_MIN) ? TF_MIN : period_r;
+  // A frame stretched by a hold of R or an outage would slow the next frame's reads far
+  // below the line, so growth is capped at an eighth per frame. Shrinking is taken at once.
+  assign period_capped  = measured_r && ((TF_W + 1)'(period_clamped) > tf_cap_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      period_r <= '0;
-      seen_r   <= 1'b0;
-      tf_r     <= TF_MIN;
+      period_r   <= '0;
+      seen_r     <= 1'b0;
+      tf_r       <= TF_MIN;
+      measured_r <= 1'b0;
     end else begin
       if (i_frame) begin
         period_r <= TF_W'(1);
         seen_r   <= 1'b1;
-        if (period_ok) tf_r <= period_clamped;
+        if (period_ok) begin
+          tf_r       <= period_capped ? tf_cap_r[TF_W-1:0] : period_clamped;
+          measured_r <= 1'b1;
+        end
       end else if (!period_full) begin
         period_r <= period_r + 1'b1;
       end
       if (state_r == ST_RUN && period_full) seen_r <= 1'b0;
+      if (period_full) measured_r <= 1'b0;
     end
+  end
+
+  // The cap trails T_f by a cycle, which is settled long before the next report.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) tf_cap_r <= (TF_W + 1)'(TF_MIN) + (TF_W + 1)'(TF_MIN >> 3);
+    else tf_cap_r <= (TF_W + 1)'(tf_r) + (TF_W + 1)'(tf_r >> 3);
   end
 
   // ---------------------------------------------------------------------
@@ -182,13 +202,15 @@ module bl_rate_rec
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      cm_r   <= '0;
-      lost_r <= 1'b0;
-      fill_r <= '0;
+      cm_r        <= '0;
+      lost_r      <= 1'b0;
+      stretched_r <= 1'b0;
+      fill_r      <= '0;
     end else if (i_frame) begin
-      cm_r   <= i_frame_cm;
-      lost_r <= i_frame_lost;
-      fill_r <= i_fill;
+      cm_r        <= i_frame_cm;
+      lost_r      <= i_frame_lost;
+      stretched_r <= period_ok && period_capped;
+      fill_r      <= i_fill;
     end
   end
 
@@ -211,8 +233,11 @@ module bl_rate_rec
           p_term_r <= TERM_W'(err_r) <<< (FRAC_W - 32'(i_cfg.rr_kp_shift));
           i_term_r <= TERM_W'(err_r) <<< (FRAC_W - 32'(i_cfg.rr_ki_shift));
         end
+        // The fill lost to a stretched frame is data that never came, not a rate error, so
+        // the integrator starts over rather than wind up across repeated outages.
         UPD_INT: begin
-          if (!lost_r) integ_r <= sat_int(integ_sum);
+          if (stretched_r) integ_r <= '0;
+          else if (!lost_r) integ_r <= sat_int(integ_sum);
         end
         UPD_DELTA: delta_r <= sat_delta(delta_sum);
         UPD_RATE: begin
@@ -343,6 +368,40 @@ module bl_rate_rec
   endproperty
   a_tf_range :
   assert property (p_tf_range);
+
+  // T_f plus an eighth, recomputed here rather than taken from the cap register
+  logic [TF_W:0] tf_grown;
+
+  assign tf_grown = (TF_W + 1)'(tf_r) + (TF_W + 1)'(tf_r >> 3);
+
+  property p_cap_settled;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0]) i_frame |-> tf_cap_r == tf_grown;
+  endproperty
+  a_cap_settled :
+  assert property (p_cap_settled);
+
+  property p_tf_growth;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[1]) $past(
+        measured_r
+    ) |-> (TF_W + 1)'(tf_r) <= $past(
+        tf_grown
+    );
+  endproperty
+  a_tf_growth :
+  assert property (p_tf_growth);
+
+  property p_stretch_clears;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0])
+        (upd_r == UPD_INT && stretched_r) |=> integ_r == '0;
+  endproperty
+  a_stretch_clears :
+  assert property (p_stretch_clears);
+
+  property p_tf_restart;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0]) period_full |=> !measured_r;
+  endproperty
+  a_tf_restart :
+  assert property (p_tf_restart);
 `endif
 
 endmodule
