@@ -54,11 +54,11 @@
       rate_trace_path[side] = $sformatf("build/rate_top/%s_%s.csv", name, side_name(side));
       rate_trace_fd[side] = $fopen(rate_trace_path[side], "w");
       if (rate_trace_fd[side] == 0) fail($sformatf("cannot open %s", rate_trace_path[side]));
-      else $fdisplay(rate_trace_fd[side], "frame,cm,lost,fill,period,pops,cycles,steady,updated,rate_q8");
+      else $fdisplay(rate_trace_fd[side], "frame,cm,lost,fill,period,pops,cycles,steady,updated,rate_q8,tf");
       rate_exact_path[side] = $sformatf("build/rate_top/%s_%s_exact.csv", name, side_name(side));
       rate_exact_fd[side] = $fopen(rate_exact_path[side], "w");
       if (rate_exact_fd[side] == 0) fail($sformatf("cannot open %s", rate_exact_path[side]));
-      else $fdisplay(rate_exact_fd[side], "frame,cm,lost,fill,period,pops,cycles,steady,updated,rate_q8");
+      else $fdisplay(rate_exact_fd[side], "frame,cm,lost,fill,period,pops,cycles,steady,updated,rate_q8,tf");
       rate_fill_low[side] = 0;
       rate_fill_high[side] = 0;
     end
@@ -69,15 +69,17 @@
   // and the fill has reached its target, and the loop runs from the next
   // report on. The rate itself is not at the ports, so this trace carries -1
   // and is judged from the pops; the exact trace beside it reads the rate
-  // register.
+  // and T_f registers.
   function automatic void rate_sample(int side, logic rst_n, logic frame, logic [15:0] cm, logic lost,
-                                      logic [15:0] fill, logic rd_en, logic upd_clamp, longint unsigned rate_q8);
+                                      logic [15:0] fill, logic rd_en, logic upd_clamp, longint unsigned rate_q8,
+                                      longint unsigned tf);
     bit steady;
     if (!rate_record || rate_trace_fd[side] == 0) return;
     if (rst_n === 1'b1 && rate_exact_pending[side]) begin
       if (upd_clamp === 1'b1) rate_exact_updated[side] = 1'b1;
       if (rate_exact_wait[side] == 0) begin
-        $fdisplay(rate_exact_fd[side], "%s,%0d,%0d", rate_exact_line[side], rate_exact_updated[side], rate_q8);
+        $fdisplay(rate_exact_fd[side], "%s,%0d,%0d,%0d", rate_exact_line[side], rate_exact_updated[side], rate_q8,
+                  tf);
         rate_exact_pending[side] = 1'b0;
       end else rate_exact_wait[side]--;
     end
@@ -111,7 +113,7 @@
         if (error < rate_fill_low[side]) rate_fill_low[side] = error;
         if (error > rate_fill_high[side]) rate_fill_high[side] = error;
       end
-      $fdisplay(rate_trace_fd[side], "%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,-1", rate_reports[side], cm, lost, fill,
+      $fdisplay(rate_trace_fd[side], "%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,%0d,-1,-1", rate_reports[side], cm, lost, fill,
                 rate_seen[side] ? rate_since_report[side] : 0, rate_pops[side],
                 rate_seen[side] ? rate_since_report[side] : 0, steady, rate_running[side]);
       if (rate_exact_pending[side]) fail($sformatf("%s: frame reports closer than the trace delay", side_name(side)));
@@ -137,12 +139,14 @@
   always @(posedge clk_a)
     rate_sample(SIDE_A, u_dut_a.u_rate_rec.i_rst_n, u_dut_a.u_rate_rec.i_frame, 16'(u_dut_a.u_rate_rec.i_frame_cm),
                 u_dut_a.u_rate_rec.i_frame_lost, u_dut_a.u_rate_rec.i_fill, u_dut_a.u_rate_rec.o_rd_en,
-                u_dut_a.u_rate_rec.probe.clamped, longint'(u_dut_a.u_rate_rec.probe.rate));
+                u_dut_a.u_rate_rec.probe.clamped, longint'(u_dut_a.u_rate_rec.probe.rate),
+                longint'(u_dut_a.u_rate_rec.probe.tf));
 
   always @(posedge clk_b)
     rate_sample(SIDE_B, u_dut_b.u_rate_rec.i_rst_n, u_dut_b.u_rate_rec.i_frame, 16'(u_dut_b.u_rate_rec.i_frame_cm),
                 u_dut_b.u_rate_rec.i_frame_lost, u_dut_b.u_rate_rec.i_fill, u_dut_b.u_rate_rec.o_rd_en,
-                u_dut_b.u_rate_rec.probe.clamped, longint'(u_dut_b.u_rate_rec.probe.rate));
+                u_dut_b.u_rate_rec.probe.clamped, longint'(u_dut_b.u_rate_rec.probe.rate),
+                longint'(u_dut_b.u_rate_rec.probe.tf));
 
   // The test marks its own disturbances (ramps and membership changes); the
   // fill is judged again RATE_SETTLE_FRAMES frames after the last one ends

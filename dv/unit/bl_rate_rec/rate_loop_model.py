@@ -11,8 +11,8 @@ import sys
 
 import numpy as np
 
-COLUMNS = ("frame", "cm", "lost", "fill", "period", "updated", "rate_q8", "pops", "cycles",
-           "steady")
+COLUMNS = ("frame", "cm", "lost", "fill", "period", "updated", "rate_q8", "tf", "pops",
+           "cycles", "steady")
 
 ERR_MIN, ERR_MAX = -4096.0, 4095.0
 INT_MIN, INT_MAX = -2048.0, 2048.0 - 2.0**-16
@@ -32,23 +32,44 @@ def read_trace(path):
     return data
 
 
-def moduli(data, frame_words):
-    """8 x T_f in cycles at each report, T_f being the last measured period clamped to at
-    least one frame at full line rate. A period of 0 marks a report that closed no measured
-    period (the first one after a start), and a period that reached the counter's end is no
-    measurement either; both keep the previous value."""
-    spans = np.zeros(data.size)
+def frame_periods(data, frame_words):
+    """T_f in cycles after each report, from the raw cycle count between reports. The count
+    is floored at one frame at full line rate and, once a period has been taken, capped at
+    the previous T_f plus floor(T_f / 8). A period of 0 marks a report that closed no
+    measured period (the first one after a start), and a period that reached the counter's
+    end is no measurement either. Both keep T_f, and the next period is taken with the floor
+    alone. Also returns which reports had their period capped."""
+    periods = np.zeros(data.size, dtype=np.int64)
+    stretched = np.zeros(data.size, dtype=bool)
     last = frame_words
+    measured = False
     for i, row in enumerate(data):
         period = int(row["period"])
         if 0 < period < PERIOD_FULL:
-            last = max(period, frame_words)
-        spans[i] = 8.0 * last
-    return spans
+            period = max(period, frame_words)
+            stretched[i] = measured and period > last + last // 8
+            last = min(period, last + last // 8) if measured else period
+            measured = True
+        else:
+            measured = False
+        periods[i] = last
+    return periods, stretched
 
 
-def model_rates(data, spans, kp_shift, ki_shift, target):
-    """Rate in entities per frame after each frame's update, NaN where none was made."""
+def check_periods(data, periods, failures):
+    """T_f of the RTL where the trace has it (-1 where it does not), exactly."""
+    traced = data["tf"] >= 0
+    wrong = traced & (data["tf"] != periods)
+    if wrong.any():
+        bad = int(np.flatnonzero(wrong)[0])
+        failures.append(f"frame {int(data['frame'][bad])}: RTL T_f {int(data['tf'][bad])}, model "
+                        f"{int(periods[bad])} from a measured {int(data['period'][bad])} cycles")
+    return int(traced.sum())
+
+
+def model_rates(data, spans, stretched, kp_shift, ki_shift, target):
+    """Rate in entities per frame after each frame's update, NaN where none was made. The
+    integrator is cleared by a frame whose period was capped."""
     kp = 2.0**-kp_shift
     ki = 2.0**-ki_shift
     rates = np.full(data.size, np.nan)
@@ -62,7 +83,9 @@ def model_rates(data, spans, kp_shift, ki_shift, target):
             integ = 0.0
             running = True
         err = float(np.clip(float(row["fill"]) - target, ERR_MIN, ERR_MAX))
-        if not row["lost"]:
+        if stretched[i]:
+            integ = 0.0
+        elif not row["lost"]:
             integ = float(np.clip(integ + ki * err, INT_MIN, INT_MAX))
         delta = float(np.clip(integ + kp * err, DELTA_MIN, DELTA_MAX))
         rates[i] = float(np.clip(float(row["cm"]) + delta, 0.0, spans[i] - RATE_ULP))
@@ -85,7 +108,7 @@ def wander_check(data, updated, args, failures):
     return low, high, int(steady.sum())
 
 
-def check_pops(data, spans, rates, updated, args):
+def check_pops(data, spans, rates, updated, args, failures):
     """Only the DDA's pops are seen. The RTL rate lies within 2^-8 below the model's and has 8
     fraction bits, so it is the model's rate truncated to 8 fraction bits. Between two reports
     the DDA pops that rate over the modulus per cycle, so the pops counted from a start point
@@ -94,7 +117,6 @@ def check_pops(data, spans, rates, updated, args):
     the rate since the start point. L is not specified, so we look for one L in
     [0, --update-latency] that fits every frame. A rate that is wrong even by a small part of an
     entity per frame adds up over the frames and fits no L."""
-    failures = []
     if updated.sum() < args.min_updates:
         failures.append(f"only {int(updated.sum())} loop updates in the trace")
     expected_rate = np.floor(rates * 256.0) / 256.0
@@ -102,6 +124,7 @@ def check_pops(data, spans, rates, updated, args):
 
     latency_low, latency_high = 0.0, float(args.update_latency)
     samples = []
+    fitted = True
     index = 0
     while index < data.size:
         # one running stretch: consecutive updated reports
@@ -135,9 +158,10 @@ def check_pops(data, spans, rates, updated, args):
                                 f"pops and the model's rate since frame "
                                 f"{int(data['frame'][index + 1])} fit no update latency in "
                                 f"{latency_low:.1f} to {latency_high:.1f} cycles")
+                fitted = False
                 break
             latency_low, latency_high = new_low, new_high
-        if failures:
+        if not fitted:
             break
         index = stop + 1
 
@@ -197,11 +221,14 @@ def main():
         return 1
 
     failures = []
-    spans = moduli(data, args.frame_words)
-    rates = model_rates(data, spans, args.kp_shift, args.ki_shift, args.target)
+    periods, stretched = frame_periods(data, args.frame_words)
+    spans = 8.0 * periods
+    rates = model_rates(data, spans, stretched, args.kp_shift, args.ki_shift, args.target)
     updated = data["updated"] != 0
+    traced = check_periods(data, periods, failures)
+    print(f"rate model: T_f compared in {traced} frames, {int(stretched.sum())} periods capped")
     if args.rate_from_pops:
-        return check_pops(data, spans, rates, updated, args)
+        return check_pops(data, spans, rates, updated, args, failures)
     rtl = data["rate_q8"] / 256.0
 
     # Rate of every updated frame: truncated, so at most the model's and within the bound

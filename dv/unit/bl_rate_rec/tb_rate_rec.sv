@@ -55,6 +55,12 @@ module tb_rate_rec;
   int unsigned     lost_every;
   int unsigned     settle;
   int unsigned     outage_cycles;
+  int unsigned     hold_cycles;
+  int unsigned     hold_every;
+  int unsigned     hold_count;
+  int unsigned     step_num;
+  int unsigned     step_den;
+  int unsigned     step_frames;
 
   // Line and frame model
   longint unsigned cycle;
@@ -93,6 +99,12 @@ module tb_rate_rec;
   int unsigned     pending_wait;
   bit              pending_updated;
   string           pending_line;
+  longint unsigned pending_period;
+
+  // Periods the unit took below what it measured
+  int unsigned     capped_run;
+  int unsigned     capped_run_max;
+  int unsigned     capped_total;
 
   task automatic fail(input string what);
     errors++;
@@ -155,6 +167,8 @@ module tb_rate_rec;
     if (mode == "ramp") start = frames_warm + 2 * (slots_milli / 1000 - 8) + settle;
     if (mode == "slew") start = frames_warm + frames_warm / 2 + settle;
     if (mode == "outage") start = frames_warm + settle;
+    if (mode == "hold") start = frames_warm + (hold_count - 1) * hold_every + settle;
+    if (mode == "step") start = frames_warm + step_frames + settle;
     return start;
   endfunction
 
@@ -245,12 +259,19 @@ module tb_rate_rec;
     end
   end
 
-  // Trace: inputs as the DUT saw them at the report, the rate it set a few cycles later
+  // Trace: inputs as the DUT saw them at the report, the rate and T_f it set a few cycles
+  // later
   always @(posedge clk) begin
     if (rst_n && pending) begin
       if (dut.probe.clamped) pending_updated = 1'b1;
       if (pending_wait == 0) begin
-        $fdisplay(trace_fd, "%s,%0d,%0d", pending_line, pending_updated, dut.probe.rate);
+        $fdisplay(trace_fd, "%s,%0d,%0d,%0d", pending_line, pending_updated, dut.probe.rate,
+                  dut.probe.tf);
+        if (pending_period > 0 && longint'(dut.probe.tf) < pending_period) begin
+          capped_total++;
+          capped_run++;
+          if (capped_run > capped_run_max) capped_run_max = capped_run;
+        end else capped_run = 0;
         pending = 1'b0;
       end else pending_wait--;
     end
@@ -273,7 +294,11 @@ module tb_rate_rec;
       pending = 1'b1;
       pending_wait = TRACE_DELAY;
       pending_updated = 1'b0;
-      pops_since = 0;
+      // period as the unit may take it, or 0 where it takes none
+      pending_period = cycle - last_report;
+      if (pending_period < FRAME_WORDS) pending_period = FRAME_WORDS;
+      if (reports == 0 || pending_period >= 2 ** 18 - 1) pending_period = 0;
+      pops_since  = 0;
       last_report = cycle;
       reports++;
     end
@@ -313,6 +338,12 @@ module tb_rate_rec;
     if (!$value$plusargs("lost_every=%d", lost_every)) lost_every = 0;
     if (!$value$plusargs("settle=%d", settle)) settle = frames_warm;
     if (!$value$plusargs("outage_cycles=%d", outage_cycles)) outage_cycles = 270_000;
+    if (!$value$plusargs("hold_cycles=%d", hold_cycles)) hold_cycles = 1000;
+    if (!$value$plusargs("hold_every=%d", hold_every)) hold_every = 0;
+    if (!$value$plusargs("hold_count=%d", hold_count)) hold_count = 1;
+    if (!$value$plusargs("step_num=%d", step_num)) step_num = rate_num;
+    if (!$value$plusargs("step_den=%d", step_den)) step_den = rate_den;
+    if (!$value$plusargs("step_frames=%d", step_frames)) step_frames = 0;
     trace_path = {"build/rate_rec/", test_name, ".csv"};
 
     cycle = 0;
@@ -334,6 +365,9 @@ module tb_rate_rec;
     wander_max = 0;
     ramp_err_max = 0;
     last_report = 0;
+    capped_run = 0;
+    capped_run_max = 0;
+    capped_total = 0;
 
     cfg = '0;
     cfg.rr_kp_shift = 4'(kp_shift);
@@ -348,7 +382,7 @@ module tb_rate_rec;
     if (rc != 0) fail("cannot make the trace folder");
     trace_fd = $fopen(trace_path, "w");
     if (trace_fd == 0) fail($sformatf("cannot open %s", trace_path));
-    $fdisplay(trace_fd, "frame,cm,lost,fill,period,pops,cycles,steady,updated,rate_q8");
+    $fdisplay(trace_fd, "frame,cm,lost,fill,period,pops,cycles,steady,updated,rate_q8,tf");
 
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -364,6 +398,46 @@ module tb_rate_rec;
       line_on = 1'b1;
     end
 
+    // Holds: no rows for a while, then rows again at the line rate, the line having lost
+    // nothing. The reads must run on through a hold shorter than the stop.
+    if (mode == "hold") begin
+      for (int unsigned k = 0; k < hold_count; k++) begin
+        wait (frame_count == frames_warm + k * hold_every && word == (FRAME_WORDS / 4 + 37 * k) % FRAME_WORDS);
+        line_on = 1'b0;
+        repeat (hold_cycles) @(posedge clk);
+        line_on = 1'b1;
+        if (dut.probe.filling) fail($sformatf("reading stopped in hold %0d", k));
+      end
+    end
+
+    // True step of the line rate, and back after step_frames frames unless that is 0
+    if (mode == "step") begin
+      int unsigned old_num;
+      int unsigned old_den;
+      real factor;
+      int unsigned bound;
+      old_num = rate_num;
+      old_den = rate_den;
+      factor  = (real'(old_num) * real'(step_den)) / (real'(old_den) * real'(step_num));
+      bound   = int'($ceil($ln(factor) / $ln(9.0 / 8.0)));
+      wait (frame_count == frames_warm && word == 0);
+      rate_num = step_num;
+      rate_den = step_den;
+      if (step_frames != 0) begin
+        wait (frame_count == frames_warm + step_frames && word == 0);
+        rate_num = old_num;
+        rate_den = old_den;
+      end
+      wait (reports > last_frame());
+      $display("%s: period step by %.4f, %0d frames capped in a row at most, bound %0d frames",
+               test_name, factor, capped_run_max, bound);
+      if (factor > 1.0 && capped_run_max + 1 > bound)
+        fail($sformatf(
+             "T_f took %0d frames to reach the stepped period, bound %0d", capped_run_max + 1, bound
+             ));
+      if (factor > 9.0 / 8.0 && capped_run_max == 0) fail("the step was never capped");
+    end
+
     wait (reports > last_frame());
     repeat (TRACE_DELAY + 4) @(posedge clk);
     $fclose(trace_fd);
@@ -372,6 +446,10 @@ module tb_rate_rec;
     if (wander_max - wander_min == 0) fail("no steady window was measured");
     $display("%s: %0d reports, %0d pops, steady fill from %0d to %0d, ramp error up to %0d",
              test_name, reports, pops_total, wander_min, wander_max, ramp_err_max);
+    $display("%s: %0d periods capped, at most %0d in a row", test_name, capped_total,
+             capped_run_max);
+    if (mode == "hold" && capped_total < hold_count)
+      fail($sformatf("%0d holds but only %0d periods capped", hold_count, capped_total));
 
     cmd = $sformatf(
         {
