@@ -268,9 +268,31 @@ integral loop on the FIFO fill error, updated once per frame, with gains set
 by ``rr_kp_shift`` and ``rr_ki_shift``. Cm feeds the rate forward, so a ramp
 is followed within a frame and the loop only removes the residual. A frame
 that lost its JC leaves the integrator unchanged. The equations and the
-quantization bound are in the rate recovery unit note
-(``doc/units/rate_rec.rst``), and a NumPy double-precision model of the loop
-is the reference that the design is compared with frame by frame.
+quantization bound are in the rate recovery unit note, and a NumPy
+double-precision model of the loop is the reference that the design is
+compared with frame by frame.
+
+T_f is taken from the cycles T_meas(n) between frame reports n − 1 and n,
+but it may grow by at most an eighth per frame:
+
+   T_f(n) = max(FRAME_WORDS, min(T_meas(n), T_f(n−1) + floor(T_f(n−1) / 8)))
+
+The first period measured after a start (reset, or the stop after 2^18 − 1
+cycles without a report) is taken with the FRAME_WORDS floor alone. A
+shorter period is taken at once. A report whose period was capped also
+clears the integrator, because the fill that the stretched frame lost is
+data that never arrived, not a rate error.
+
+A true step of the line's frame period by a factor f > 1 is followed in
+steps of an eighth, so T_f reaches the new period within
+ceil(log(f) / log(9/8)) frames (2 frames for r = 0.92 to 0.80, 5 frames for
+r = 1 to 0.6). The truncation of T_f / 8 can add one frame where f lies just
+below a power of 9/8. Meanwhile the reads run ahead of the data and the
+fill falls. Where it reaches 72 entities the pops are held there, so the
+demap FIFO never underflows and the egress sees gaps instead. Once T_f has
+caught up, the loop refills the FIFO to its target with its usual time
+constant, about 30 frames at the reset gains, and overshoots it by a few
+hundred entities at most.
 
 Alignment
 ---------

@@ -40,11 +40,13 @@ Ports
 Loop
 ----
 
-T_f is the number of cycles between the last two frame reports. It is clamped to at least
-FRAME_WORDS, because no frame can arrive faster than one row per cycle, and a frame cut
-short by a realignment would otherwise set a wildly high rate for one frame. At every frame
-report n the loop takes the report's Cm(n), the fill F(n) seen in that cycle and T_f(n),
-and computes in turn, one step per cycle:
+T_f comes from T_meas(n), the number of cycles between frame reports n − 1 and n. It is
+clamped to at least FRAME_WORDS, because no frame can arrive faster than one row per cycle,
+and a frame cut short by a realignment would otherwise set a wildly high rate for one frame.
+It may also grow by no more than an eighth per frame, so a frame stretched by a hold or an
+outage does not slow the reads for the whole next frame (see "Stretched frames" below). At
+every frame report n the loop takes the report's Cm(n), the fill F(n) seen in that cycle
+and T_f(n), and computes in turn, one step per cycle:
 
 .. list-table::
    :header-rows: 1
@@ -53,6 +55,10 @@ and computes in turn, one step per cycle:
    * - Step
      - Equation
      - Format
+   * - period
+     - T_f(n) = max(FRAME_WORDS, min(T_meas(n), T_f(n−1) + floor(T_f(n−1) / 8))), taken in
+       the report's cycle
+     - cycles, 18 bits
    * - error
      - e(n) = clamp(F(n) − F_t, −4096, 4095)
      - integer entities, 13 bits signed
@@ -61,7 +67,7 @@ and computes in turn, one step per cycle:
      - Q13.16 entities per frame
    * - integrator
      - I(n) = clamp(I(n−1) + i(n), −2048, 2048 − 2^−16), unchanged when the frame lost
-       its JC
+       its JC, and 0 when T_f(n) was capped below max(FRAME_WORDS, T_meas(n))
      - Q12.16, 28 bits signed
    * - correction
      - δ(n) = clamp(I(n) + p(n), −4096, 4096 − 2^−16)
@@ -72,6 +78,12 @@ and computes in turn, one step per cycle:
    * - DDA
      - add ρ(n) every cycle, pop and subtract 8 × T_f(n) on reaching it
      - 30-bit accumulator
+
+The cap T_f + (T_f >> 3) is a shift and one 18-bit add. We register it in the cycle after
+T_f changes (``tf_cap_r``), so the report cycle only compares the measured period with it and
+picks one of the two, which adds one 19-bit compare to the path that loaded T_f before. The
+next report is at least FRAME_WORDS cycles away, so the cap has always settled by then, and
+the update steps that follow are unchanged.
 
 The fill target F_t is half the demap FIFO, 4 × DEMAP_BEATS entities (1,024 at
 FRAME_WORDS = 512, 512 for frames below 256 words and 2,048 from 1,024 words on). The
@@ -106,7 +118,9 @@ Starting, holding and stopping
 After reset we do not read. Once a frame report has been seen and the fill has reached
 F_t, the DDA starts at the last report's Cm with δ = 0 and the integrator cleared, and the
 loop runs from the next report on. Until a second report has measured a period, T_f is
-taken as FRAME_WORDS, the fastest line.
+taken as FRAME_WORDS, the fastest line. That first measured period is taken with the
+FRAME_WORDS floor alone and not capped, because the FRAME_WORDS placeholder says nothing about
+the line (a line at r = 0.6 would otherwise need five frames to be believed).
 
 A wrap that finds fewer than 72 entities in the FIFO is held, and the accumulator keeps its
 value until the pop can be made. The 72 entities cover a partial beat, an unpaired beat,
@@ -115,7 +129,48 @@ pop always finds a whole beat and the FIFO never underflows through us.
 
 When no frame report comes for 2^18 − 1 cycles (a lost line or a realignment that never
 completed), we stop reading, clear the integrator and wait for the FIFO to reach its target
-again, as after reset.
+again, as after reset. The saturated period counter also drops the cap, so the first period
+measured after the stop is again taken with the floor alone.
+
+Stretched frames
+----------------
+
+A frame report that comes late because R held, or because no path delivered anything for a
+while, is not a sign that the line slowed down. Before the cap we took such a period as it
+was, and the next frame was read at a fraction of the line's rate, which overflowed the demap
+FIFO. A data member that paused for 1,000 cycles in minimum latency, or the relock after an
+outage of every path, was enough.
+
+The cap handles every such case without any signal from the deskew. A hold of R for a late
+member or a provisional run, a slew, or an outage of every path before or after a
+realignment all look the same to us, as one long period that is capped at an eighth above
+the last one. A deskew slew of one row in eight stretches the frame by at most an eighth and
+stays within the cap (the largest ratio in ``rate_rec_slew8`` is 1.122). A real line does not
+slow by an eighth in one frame. A true step of the line period by a factor f is followed in
+at most ceil(log(f) / log(9/8)) frames. Meanwhile the reads run ahead and the fill falls,
+at worst to the 72-entity floor, where the pops are held. The FIFO does not underflow.
+
+We looked at counting only the cycles in which R may move, and rejected it. It needs a hold
+signal carried from the deskew through the merge to this unit, and it cannot tell an outage
+of every path from the cadence of a slow line.
+
+When a period is capped we also clear the integrator. The fill that the stretched frame lost
+is data that never arrived rather than a rate error, and the integrator would otherwise
+carry the deficit as a negative rate and repay it as an overshoot. Over the 20 outages of
+``top_relock20`` a kept integrator wound up to about −116 entities per frame and the fill then
+overshot by more than 1,000 entities and overflowed the FIFO. With the clear, each outage costs
+the same overshoot of some 150 entities, however many come in a row.
+
+For example, take 80 slots at r = 0.92, so frames of 556 or 557 cycles, Cm = 3,865 and a
+fill of F_t at 1,024 entities (``rate_rec_hold``). The line holds for 1,000 cycles at row
+128 of a frame. The reads go on at the full rate and drain the FIFO to the floor within some
+140 cycles, and from then on the pops are held. The next report measures 1,556 cycles and
+sees a fill error of −939. T_f becomes 556 + 69 = 625 instead of 1,556 and δ is p alone at
+−58.7, so the next frame reads about 3,390 entities in its 557 cycles while 3,865 arrive. The
+fill rises by 465 to an error of −474. The next report measures 557 cycles, which is
+taken at once, and from there the loop closes the error at 25 to 40 entities per frame. It
+crosses the target 20 frames after the hold and overshoots by at most 146. With T_f at 1,556
+the same frame would have been read at 36 % of the line and the FIFO overflowed.
 
 Fill wander
 -----------
@@ -134,10 +189,14 @@ Results
 Each test runs the unit on a testbench model of the demap FIFO, fed by rows at the line
 rate whose data entities follow the placement rule, and writes one trace line per frame
 report. At the end the testbench runs ``dv/unit/bl_rate_rec/rate_loop_model.py`` on the
-trace. The model recomputes the loop in double precision from the traced Cm, lost flag,
-fill and period and fails the test when any updated frame's rate falls outside the bound,
-when the sampled fill leaves ±32 entities in the steady window, or when the pops differ
-from the traced rate by more than 4 beats. The table shows the runs of ``make test`` at 8
+trace. The trace carries the raw cycle count between reports as well as the T_f that the
+unit took. The model applies the floor and the cap to the raw count itself, recomputes the
+loop in double precision from the traced Cm, lost flag and fill, and fails the test when
+any T_f differs from its own, when any updated frame's rate falls outside the bound, when
+the sampled fill leaves ±32 entities in the steady window, or when the pops differ from the
+traced rate by more than 4 beats. The testbench itself fails a test on any overflow or
+underflow of its FIFO model, and in the step tests when T_f needs more frames than the bound
+to reach the new period. The table shows the runs of ``make test TESTS='rate_rec_*'`` at 8
 paths and 512-word frames unless noted, with the reset gains unless noted.
 
 .. list-table::
@@ -202,8 +261,43 @@ paths and 512-word frames unless noted, with the reset gains unless noted.
    * - rate_rec_2p_f16
      - 2 paths, 16-word frames, every 9th frame lost
      - 0
-     - 6
-     - −6 to 9
+     - 5
+     - −6 to 8
+   * - rate_rec_hold
+     - no rows for 1,000 cycles once
+     - 0
+     - 15
+     - −14 to 33
+   * - rate_rec_hold_r1
+     - the same at r = 1
+     - 0
+     - 7
+     - −4 to 22
+   * - rate_rec_hold_repeat
+     - no rows for 1,000 cycles every 4 frames, 8 times
+     - 0
+     - 14
+     - −16 to 32
+   * - rate_rec_gap
+     - no rows for 20,000 cycles, then rows again
+     - 0
+     - 13
+     - −16 to 32
+   * - rate_rec_gap_repeat
+     - no rows for 12,000 cycles every 18 frames, 20 times
+     - 0
+     - 16
+     - −13 to 33
+   * - rate_rec_step_r80
+     - 60 slots, r = 0.92 to 0.80 for 100 frames, then back
+     - 0
+     - 10
+     - −16 to 21
+   * - rate_rec_step_r60
+     - 45 slots, r = 1 to 0.6
+     - 0
+     - 16
+     - −19 to 33
 
 The slew is the hardest case for the loop. The period grows while rows are held, and the
 DDA only learns it one frame later, so the fill dips by about one frame's worth of held
@@ -211,3 +305,17 @@ rows before the loop and the new T_f catch up, and it overshoots by as much when
 ends. The sampled fill moved by −235 to +228 entities at one row in 16 and by −475 to +428
 at one row in 8, which the 1,024-entity target absorbs. Slews steeper than one row in 8
 have not been run.
+
+Every hold and gap was capped once, and the capped frame was followed by one taken in full.
+After each one the sampled fill fell to between −939 and −954 and overshot by at most 153
+entities. The step from r = 0.92 to 0.80 (f = 1.15) was capped for one frame against a bound
+of two, and the step from r = 1 to 0.6 (f = 1.667) for four frames against a bound of five.
+In the second one the fill sat on the floor for those frames and overshot by 296 afterwards.
+No test overflowed or underflowed the FIFO. At 16-word frames the cadence jitter of up to 3
+cycles is more than an eighth of a 17-cycle frame, so the cap also acts on jitter there
+(two frames in ``rate_rec_2p_f16``) at no visible cost.
+
+The old period rule fails ``rate_rec_hold``, ``rate_rec_hold_r1``, ``rate_rec_hold_repeat``,
+``rate_rec_gap`` and ``rate_rec_gap_repeat`` on a FIFO overflow in the frame after the first
+hold or gap. The two step tests fail on their check that the cap acted, and ``rate_rec_2p_f16``
+fails the model's comparison of T_f, because the old rule takes the jitter in full.
