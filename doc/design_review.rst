@@ -570,11 +570,14 @@ wrong packet that release 1.1 let out in that case led to a second (V-2).
        alignment.
      - high
      - The demap FIFO flags the first entity of the next pair written after
-       a dropped pair. The overflow after a long hold remains (see the known
-       issues in the README).
+       a dropped pair. The rate recovery caps the growth of its measured
+       period at an eighth per frame and clears its integrator on a capped
+       period, so a long hold no longer overflows the FIFO (rate recovery
+       unit note, "Stretched frames").
      - ``top_pace_pause_hold``, ``gmp_demap_overflow_mark``,
        ``gmp_demap_overflow_mark_2p``, ``top_pace_jump_fixed``,
-       ``top_pace_jump_standby``
+       ``top_pace_jump_standby``, ``top_relock20``, ``rate_rec_hold*``,
+       ``rate_rec_gap*``
      - passed in the simulator. On the release 1.1 RTL with the flag alone
        the two packets leave marked and none is wrong. The RTL before the
        flag fails ``top_pace_pause_hold`` (3,973 bytes, wrong from byte

@@ -195,7 +195,7 @@ and gate-level figures come from runs on the same RTL.
 | Parity add, move and removal under traffic, a slot resize during a parity add (refused, then run), removal of a failed data member with parity in force | hitless | all hitless | `make test TESTS='top_prz_*'` |
 | Every commit refusal and far-end NACK of a bad parity field | the outcome the specification gives | all as specified, in 1-, 4- and 8-path builds | `make test TESTS='top_prz_* resize_parity*'` |
 | A path of A to B whose line delay falls by 2,500 cycles at once and which catches up at r = 0.92, fixed latency, with parity (7+1), without it (8 data members) and on a standby | only that path out of range, no other path's word invalid at R, latency unchanged; nothing lost or marked with parity or on a standby, otherwise marked or lost and never wrong | as expected in all three: the path out of range and alarmed once it had caught up, every other path valid on all of some 30,800 rows meanwhile, latency the same to the word (2,307 or 2,308 words); without parity 143 packets marked and 34 lost, none wrong. The release 1.1 RTL fails all three, with up to 2,502 invalid words on another path: with parity PAR_UNREC 2,114, 17 packets marked, 37 lost and one wrong and unmarked, on a standby 31 marked, 30 lost and one wrong and unmarked. The wrong packets came from demap FIFO overflows that marked nothing (V-2), and with the overflow flagged they leave marked | `make test TESTS='top_pace_jump*'` |
-| R held for a whole pause: the latest of eight data members pauses for 1,000 cycles without losing a word, minimum latency, r = 1, 80 slots, watchdog 1,023 cycles (V-2) | marked or lost, never wrong and unmarked | latency 1,626 then 2,630 words, no loss of signal or realignment; DEMAP_OVF 24, 7 packets marked, 2 lost, none wrong. Before the overflow flag one packet left wrong and unmarked | `make test TESTS=top_pace_pause_hold` |
+| R held for a whole pause: the latest of eight data members pauses for 1,000 cycles without losing a word, minimum latency, r = 1, 80 slots, watchdog 1,023 cycles (V-2) | marked or lost, never wrong and unmarked | latency 1,626 then 2,630 words, no loss of signal or realignment; DEMAP_OVF 0, 6 packets marked, none lost or wrong, since the rate recovery caps the growth of its measured period (24 drops, 7 marked and 2 lost before). Before the overflow flag one packet left wrong and unmarked | `make test TESTS=top_pace_pause_hold` |
 | Rebuild at four paths, parity at any index, one erased path per row (P-5) | merged rows unchanged | proved to depth 32 (a row in every cycle) and 13 (free cadence); its concurrent form passes in both simulators | `make formal`, `make test TESTS='formal_sva_rebuild*'` |
 
 | Automatic shrink, seven data members and parity at 80 slots, r = 1, 8 us skew, both latency modes: two data members lost for good, then the parity path | every step hitless, container at 68 then 57 slots, parity removed, each removal within the specification's bound | hitless (2,803 and 2,762 packets A to B, none lost or marked); 68 then 57 slots; removals 30,373, 29,804 and 22,435 cycles after the failure on the line against bounds of 31,750, 31,238 and 23,590 (minimum latency), and 30,165, 30,009 and 22,364 against 32,710, 32,198 and 24,518 (fixed) | `make test TESTS='top_auto_parity_*'` |
@@ -211,19 +211,12 @@ and gate-level figures come from runs on the same RTL.
 
 Each line is a test, target or feature that is not met yet, with its reason.
 
-- After R holds for the better part of a frame, the rate recovery reads the
-  next frame with the held frame's period, so the demap FIFO overflows and
-  packets are marked or lost where the line lost no word. A data member
-  that pauses for 1,000 cycles in minimum latency without parity, under a
-  watchdog of 1,023 cycles, makes 24 drops (`top_pace_pause_hold`), and the
-  relock after an outage of every path drops pairs at the end of the first
-  frame after alignment. The packet that loses bytes leaves marked (design
-  review case V-2). The change proposed for the rate recovery takes a
-  measured period that exceeds the previous one by more than an eighth as
-  the previous one plus an eighth, since no line slows that fast and a
-  deskew slew of one row in 8 stays within it. It changes the loop's
-  equations, so the specification, the rate recovery unit note and the
-  loop model must change with it.
+- A data member that pauses for 1,000 cycles in minimum latency without
+  parity still leaves 6 packets marked (`top_pace_pause_hold`), although
+  the line loses no word. The words of the paused member that R reads
+  before its next word 0 are invalid under the deskew's short-gap rule. The
+  demap FIFO no longer overflows there, because the rate recovery caps the
+  growth of its measured period at an eighth per frame.
 - A far end that sends slower than it receives sums up the frames of each
   report, so the hold-off then counts reports rather than frames, and the
   reaction time grows with the slower direction's frame period.
