@@ -789,6 +789,38 @@ none leaves with wrong bytes unmarked. When R reads a provisional word
 before the next word 0 has arrived, that word stays erased even when the run
 is confirmed later.
 
+In minimum-latency mode without parity in force, R does not read a
+provisional word early. It holds for a member whose word at R belongs to a
+provisional run, at once and row after row, as it holds for a late member
+(`Deskew`_), and under the same window condition: the skew of the locked
+members must fit the window, and every held row must leave the earliest
+active member inside. The hold ends when the run is confirmed, and the words
+after the pause then leave valid. It also ends when the run is broken, as by
+a word 0 off the counted position after lost words. R then runs on, and the
+words of the broken run leave errored and the frame's packets marked, as
+without the hold. A pause that loses no word therefore loses no packet as
+long as the window allows the hold. If the room runs out first, R runs on
+and the rest of the provisional words leave errored.
+
+For example, take the latest member at r = 1, at its guard, pausing for
+1,000 cycles after word 200 of frame s without losing a word. R holds for
+it as a late member during the pause. The member then writes words 201 on as
+a provisional run, and R holds at word 201 until word 0 of frame s + 1
+confirms the run, which takes another 311 words. Every word leaves valid,
+and the latency has grown by about 1,311 words. In general a pause raises
+the latency by up to the pause plus the rest of its frame. The latency is
+given back only by the slew down described under `Deskew`_, which at
+r = 1 never finds a free read slot, so at r = 1 it stays until the next
+alignment.
+
+With parity in force R does not hold for a provisional run. Its words are
+erased and rebuilt, and a late member's hold keeps its cap (`Late members
+with parity`_). In fixed-latency mode R never holds, so a pause loses nothing
+when the member's margin after the pause is at least the distance from the
+pause to its next word 0 plus ``guard_words``. The run is then confirmed
+before R reaches the first word after the pause. A member with less margin
+loses the words that R reads before the confirmation.
+
 Late members with parity
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
