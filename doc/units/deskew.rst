@@ -99,6 +99,16 @@ loss (an early word 0 that breaks the run, bad frames, then hunt) the path
 is invalid until it has locked again. A provisional word that R reads before
 the confirmation stays invalid, because validity is decided at the read.
 
+In minimum-latency mode without parity in force R does not read such a word.
+The path flags the pair at R when it lies in a provisional run
+(``o_provisional``), and R holds for a member with that flag exactly as for
+a late member: only while the members' skew fits and the room check passes,
+two words of D per held slot. The hold ends when the run is confirmed or
+broken, or when the room runs out. The flag stays up for one cycle after the
+confirmation, because the valid flag also waits for ``confirmed_d_r``, and
+the read would otherwise leave one pair invalid. With parity in force, and
+in fixed latency, nothing holds for a provisional run.
+
 We keep the range of the run that a pause ended, and its words stay valid
 at R. The range can end between the two words of a pair, so the path gives
 the control one valid flag for each word of the pair at R. The range is
@@ -109,11 +119,24 @@ filled the buffer by then.
 
 For example, take a path that is 140 words ahead of R and pauses for twelve
 cycles between words 256 and 257 of frame s, losing nothing. Words up to 256
-stay valid. R reads words 257 to about 370 of frame s before word 0 of frame
-s + 1 arrives, so they leave invalid, and the rest of the frame is read after
-the confirmation and leaves valid. Had five words been lost, word 0 of frame
-s + 1 would arrive five words early and break the run, and the path would be
-invalid from word 257 of frame s until its relock, some five frames later.
+stay valid. In fixed latency, or with parity in force, R reads words 257 to
+about 370 of frame s before word 0 of frame s + 1 arrives, so they leave
+invalid, and the rest of the frame is read after the confirmation and leaves
+valid. In minimum latency without parity R waits at word 257 for about 130
+words until the confirmation, and every word leaves valid. Had five words
+been lost, word 0 of frame s + 1 would arrive five words early and break the
+run, the hold would end there, and the path would be invalid from word 257
+of frame s until its relock, some five frames later.
+
+The hold costs latency. Take the latest member at r = 1, at its guard, that
+pauses for 1,000 cycles after word 200. R holds for 1,000 cycles as for a
+late member, reads on to word 200 while the member writes its first 16
+words, and then holds at word 201 until word 1 of the next frame is written,
+another 297 words. The latency grows by 1,297 words, and in general by up to
+the pause plus the rest of the frame. The slew down gives it back below
+r = 1, but at r = 1 it finds no free slot, so the latency stays until the
+next alignment. In fixed latency a pause loses nothing when the member's
+margin after it is at least the distance to its next word 0 plus the guard.
 
 Alignment
 ---------
@@ -512,6 +535,10 @@ check it is a write-stream path again, into ``prev_start_r``, and the
 increment of R follows at +54 ps. The figures move by some 20 ps between
 runs on small changes.
 
+The hold at a provisional run adds one AND per path and one OR term beside
+the late-member term in front of ``fast_hold``, all from registers. It has
+not been through synthesis yet.
+
 .. list-table::
    :header-rows: 1
    :widths: 34 22 22 22
@@ -647,12 +674,31 @@ below pass in the simulator and in Verilator (the coverage build).
      - A member ahead of the window is out of range, and a standby half the
        window later than the other members is still slewed in with no
        member word lost
-   * - ``deskew_gap_confirm``
+   * - ``deskew_gap_confirm``, ``_parity``
      - Pauses of 12 cycles without loss on a path 140 words ahead of R
        (between the words of a pair) and on the earliest path (before a
-       pair). Provisional words read before the next word 0 are invalid,
-       those read after it valid, the two frames before each pause valid, no
-       other path loses a word
+       pair), in fixed latency and in minimum latency with parity.
+       Provisional words read before the next word 0 are invalid, those read
+       after it valid, the two frames before each pause valid, no other path
+       loses a word, the latency unchanged
+   * - ``deskew_gap_hold``
+     - The same in minimum latency without parity: R holds at the
+       provisional run and every word of every path is valid. The latency
+       grows by the distance to the next word 0 pair less the path's margin
+       (130 cycles) and is slewed down afterwards
+   * - ``deskew_gap_hold_long``
+     - The latest of four members pauses for 1,000 cycles after word 200 at
+       r = 1: no word invalid, no alarm, the latency grows by 1,298 cycles
+       against 1,297 from the pause and the rest of the frame
+   * - ``deskew_gap_hold_broken``
+     - The same pause of 100 cycles with five words lost: the hold ends at
+       the early word 0 (latency up by 390 cycles against 392), the member is
+       invalid until its relock and valid after it, no other word lost
+   * - ``deskew_gap_hold_room``
+     - Two members 380 words apart in 512 words, the latest pauses for 12
+       cycles: R holds by the 100 words of room, the provisional words read
+       after that are invalid, the earliest member loses nothing and no path
+       is alarmed
    * - ``deskew_gap_lost``
      - The same pauses with five words lost: invalid from the pause until
        the relock, the two frames before each pause valid, every path valid

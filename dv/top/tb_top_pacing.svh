@@ -184,14 +184,14 @@
   // The latest member of A to B pauses in mid-frame without losing a word,
   // shorter than the loss-of-signal watchdog. R holds for it as a late member
   // for the whole pause, which stretches that frame's period at the rate
-  // recovery. The words after the pause that R reads before the member's next
-  // word 0 leave errored, so packets are marked and some lost at header
-  // checks, but none may leave wrong and unmarked.
+  // recovery, and then at its provisional run until the member's next word 0
+  // confirms it. No word is lost at R, so no packet may be lost or marked.
   task automatic test_pace_pause_hold();
     int latency_before;
     int latency_after;
     int unsigned waited = 0;
     longint unsigned marked_before;
+    int unsigned lost_before;
     longint unsigned value;
     traffic(1'b1);
     wait_ramp_done();
@@ -202,7 +202,7 @@
     $display("latency at B before the pause: %0d words", latency_before);
     clear_counters();
     marked_before = u_egress_b.marked;
-    sb_ab.unprotect();
+    lost_before = sb_ab.lost;
     traffic(1'b1);
     jc_watch = 1'b1;
 
@@ -223,12 +223,16 @@
     end
     wait_cycles(SIDE_A, u_line_ab.max_delay() + pace_pause_cycles + 4 * frame_cycles);
 
-    // R held for the whole pause, and nothing unlocked or realigned
+    // R held for the pause and the rest of its frame at most, and nothing
+    // unlocked or realigned
     measure_latency(4, latency_after);
     $display("latency at B after the pause: %0d words", latency_after);
     if (latency_after < latency_before + int'(pace_pause_cycles) - 64)
       fail($sformatf("B: latency %0d words after a pause of %0d cycles, %0d before, so R did not hold",
                      latency_after, pace_pause_cycles, latency_before));
+    if (latency_after > latency_before + int'(pace_pause_cycles) + FRAME_WORDS - int'(u_line_ab.gap_word) + 8)
+      fail($sformatf("B: latency %0d words after a pause of %0d cycles at word %0d, %0d before", latency_after,
+                     pace_pause_cycles, u_line_ab.gap_word, latency_before));
     for (int p = 0; p < NUM_PATHS; p++) expect_counter(SIDE_B, path_reg(p, PATH_LOS), 0, $sformatf("path %0d LOS", p));
     expect_counter(SIDE_B, CNT_REALIGN, 0, "REALIGN");
     read_counter(SIDE_B, CNT_DEMAP_OVF, value);
@@ -239,7 +243,9 @@
     quiesce(4 * (DESKEW_WORDS + 8 * FRAME_WORDS) + 20000);
     u_egress_b.drain();
     $display("%s", sb_ab.summary());
-    if (u_egress_b.marked == marked_before) fail("B: the words read before the next word 0 left no packet marked");
+    if (u_egress_b.marked != marked_before || sb_ab.lost != lost_before)
+      fail($sformatf("B: %0d packets left marked and %0d lost after a pause that lost no word",
+                     u_egress_b.marked - marked_before, sb_ab.lost - lost_before));
     clear_counters();
     run_packets(packets_per_phase / 4, 200 * packets_per_phase + 100000);
     final_checks(1'b1);

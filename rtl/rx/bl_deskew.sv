@@ -54,6 +54,7 @@ module bl_deskew
   logic [NUM_PATHS-1:0]            late;
   logic [NUM_PATHS-1:0]            early;
   logic [NUM_PATHS-1:0]            spare;
+  logic [NUM_PATHS-1:0]            provisional;
   logic [NUM_PATHS-1:0]            rd_ret;
   logic [    POS_W-1:0]            ptr;
   logic [    POS_W-1:0]            ptr_lo;
@@ -101,37 +102,38 @@ module bl_deskew
         .FRAME_WORDS (FRAME_WORDS),
         .DESKEW_WORDS(DESKEW_WORDS)
     ) u_path (
-        .i_clk       (i_clk),
-        .i_rst_n     (i_rst_n),
-        .i_enable    (i_cfg.rx_path_enable[p]),
-        .i_wr_valid  (i_wr_valid[p]),
-        .i_wr_data   (i_wr_data[p]),
-        .i_wr_seq    (i_wr_seq[p]),
-        .i_wr_word   (i_wr_word[p]),
-        .i_wr_gap    (i_wr_gap[p]),
-        .i_wr_confirm(i_wr_confirm[p]),
-        .i_locked    (i_locked[p]),
-        .i_id_ok     (i_id_ok[p]),
-        .i_ptr       (ptr),
-        .i_ptr_lo    (ptr_lo),
-        .i_ptr_hi    (ptr_hi),
-        .i_ptr_spare (ptr_spare),
-        .i_win_lo    (win_lo),
-        .i_win_hi    (win_hi),
-        .i_rd_req    (rd_req),
-        .i_rd_row    (rd_row),
-        .i_out_second(out_second),
-        .o_rd_ret    (rd_ret[p]),
-        .o_word      (o_row_data[p]),
-        .o_wr_pos    (wr_pos[p]),
-        .o_word_pos  (word_pos[p]),
-        .o_run_start (run_start[p]),
-        .o_frame_tick(frame_tick[p]),
-        .o_valid     (path_valid[p]),
-        .o_valid_high(path_valid_high[p]),
-        .o_late      (late[p]),
-        .o_early     (early[p]),
-        .o_spare     (spare[p])
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_enable     (i_cfg.rx_path_enable[p]),
+        .i_wr_valid   (i_wr_valid[p]),
+        .i_wr_data    (i_wr_data[p]),
+        .i_wr_seq     (i_wr_seq[p]),
+        .i_wr_word    (i_wr_word[p]),
+        .i_wr_gap     (i_wr_gap[p]),
+        .i_wr_confirm (i_wr_confirm[p]),
+        .i_locked     (i_locked[p]),
+        .i_id_ok      (i_id_ok[p]),
+        .i_ptr        (ptr),
+        .i_ptr_lo     (ptr_lo),
+        .i_ptr_hi     (ptr_hi),
+        .i_ptr_spare  (ptr_spare),
+        .i_win_lo     (win_lo),
+        .i_win_hi     (win_hi),
+        .i_rd_req     (rd_req),
+        .i_rd_row     (rd_row),
+        .i_out_second (out_second),
+        .o_rd_ret     (rd_ret[p]),
+        .o_word       (o_row_data[p]),
+        .o_wr_pos     (wr_pos[p]),
+        .o_word_pos   (word_pos[p]),
+        .o_run_start  (run_start[p]),
+        .o_frame_tick (frame_tick[p]),
+        .o_valid      (path_valid[p]),
+        .o_valid_high (path_valid_high[p]),
+        .o_late       (late[p]),
+        .o_early      (early[p]),
+        .o_spare      (spare[p]),
+        .o_provisional(provisional[p])
     );
   end
 
@@ -182,6 +184,7 @@ module bl_deskew
       .i_late          (late),
       .i_early         (early),
       .i_spare         (spare),
+      .i_provisional   (provisional),
       .i_wr_confirm    (i_wr_confirm),
       .i_rd_ret        (rd_ret[0]),
       .i_margin        (margin),

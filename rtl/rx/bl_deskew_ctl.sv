@@ -33,6 +33,7 @@ module bl_deskew_ctl
     input  logic [NUM_PATHS-1:0]            i_late,
     input  logic [NUM_PATHS-1:0]            i_early,
     input  logic [NUM_PATHS-1:0]            i_spare,
+    input  logic [NUM_PATHS-1:0]            i_provisional,
     input  logic [NUM_PATHS-1:0]            i_wr_confirm,
     input  logic                            i_rd_ret,
     // skew measurement
@@ -160,6 +161,7 @@ module bl_deskew_ctl
   logic   [NUM_PATHS-1:0]                oor_cond;
   logic   [NUM_PATHS-1:0]                good;
   logic                                  want_hold;
+  logic                                  want_confirm;
   logic                                  fast_hold;
   pos_t                                  room_diff;
   logic                                  room_r;
@@ -416,7 +418,7 @@ module bl_deskew_ctl
   assign good        = judged & ~oor_r;
   assign late_member = judged & i_members & i_late;
   assign want_hold   = ~fixed_r & i_fit_members & |(late_member & may_hold_r);
-  assign fast_hold   = want_hold & room_r;
+  assign fast_hold   = (want_hold | want_confirm) & room_r;
   assign slow_hold = ~fixed_r & |(judged & ~i_members & i_late & i_fit_standby);
   assign slew_down = ~fixed_r & ~member_down_r & (|good) & ((good & ~i_spare) == '0);
   assign slew_ok   = (slew_count_r >= 9'(i_cfg.slew_rows));
@@ -426,6 +428,12 @@ module bl_deskew_ctl
   assign step_up   = decide & due;
   assign step_down = decide & ~due & slew_down & slew_ok;
   assign held      = decide & due & fast_hold;
+
+  // Provisional run at R. Without parity R waits for the member's next word 0
+  // rather than read words that would leave errored, under the same window
+  // condition as a late member. With parity they are rebuilt instead.
+  assign want_confirm = ~fixed_r & ~i_parity_on & i_fit_members &
+                        |(good & i_members & i_provisional);
 
   // Room for a member hold. A held slot adds two words to D and moves every
   // other path up by as much, so we hold only while the earliest active member
@@ -798,6 +806,16 @@ module bl_deskew_ctl
   endproperty
   a_target_neighbours :
   assert property (p_target_neighbours);
+
+  // A pair that a member has in a provisional run is read only with parity
+  // in force, in fixed latency or when the window refuses the hold.
+  property p_provisional_held;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0])
+      do_read && (good & i_members & i_provisional) != '0 |->
+        fixed_r || i_parity_on || !i_fit_members || !room_r;
+  endproperty
+  a_provisional_held :
+  assert property (p_provisional_held);
 
   // A pacing path more than the guard ahead of every other writing pacing
   // path, two of them at least, paces no more two cycles later. The lead is

@@ -50,7 +50,8 @@ module bl_deskew_path
     output logic                o_valid_high,
     output logic                o_late,
     output logic                o_early,
-    output logic                o_spare
+    output logic                o_spare,
+    output logic                o_provisional
 );
 
   localparam logic [RUN_W-1:0] RUN_FULL = RUN_W'(DESKEW_WORDS);
@@ -97,6 +98,7 @@ module bl_deskew_path
   logic [     POS_W-1:0] wp_d_r;
   logic [     POS_W-1:0] start_d_r;
   logic                  confirmed_d_r;
+  logic                  provisional_d_r;
   logic                  restarted_r;
 
   // Buffer write, two cycles behind the run state
@@ -260,15 +262,17 @@ module bl_deskew_path
   // its older words invalid at once.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      wp_d_r        <= '0;
-      start_d_r     <= '0;
-      confirmed_d_r <= 1'b0;
-      restarted_r   <= 1'b0;
+      wp_d_r          <= '0;
+      start_d_r       <= '0;
+      confirmed_d_r   <= 1'b0;
+      provisional_d_r <= 1'b0;
+      restarted_r     <= 1'b0;
     end else begin
-      wp_d_r        <= wp_r;
-      start_d_r     <= start_r;
-      confirmed_d_r <= confirmed_r;
-      restarted_r   <= pair_done & (pair_break | ~pair_joins);
+      wp_d_r          <= wp_r;
+      start_d_r       <= start_r;
+      confirmed_d_r   <= confirmed_r;
+      provisional_d_r <= provisional_r;
+      restarted_r     <= pair_done & (pair_break | ~pair_joins);
     end
   end
 
@@ -379,6 +383,14 @@ module bl_deskew_path
     end
   end
 
+  // Pair at R in a provisional run. The flag stays up for the cycle after a
+  // confirmation, because the valid flag waits for confirmed_d_r as well, and
+  // the control would otherwise read the pair one cycle too early.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) o_provisional <= 1'b0;
+    else o_provisional <= (provisional_r | provisional_d_r) & ~diff_run[POS_W-1];
+  end
+
   // Word-exact write position for pacing and offsets
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) o_word_pos <= '0;
@@ -424,6 +436,12 @@ module bl_deskew_path
   endproperty
   a_provisional_unconfirmed :
   assert property (p_provisional_unconfirmed);
+
+  property p_provisional_invalid;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) o_provisional |-> !o_valid_high;
+  endproperty
+  a_provisional_invalid :
+  assert property (p_provisional_invalid);
 
   property p_high_valid_covers_low;
     @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) o_valid_high |-> o_valid;

@@ -628,11 +628,21 @@ task automatic run_active_members();
 endtask
 
 // Short pauses in the middle of a frame, no word lost. Path 1 sits about 140
-// words ahead of R, so R reads the start of its provisional run before the
-// next word 0 and the end after it. Path 2 is the earliest path and pauses
-// twice, two frames apart. Its runs are confirmed before R gets there, and the
-// words before each pause stay valid.
-task automatic run_gap_confirm();
+// words ahead of R, so R reaches the start of its provisional run before the
+// next word 0. Path 2 is the earliest path and pauses twice, two frames apart.
+// Its runs are confirmed before R gets there, and the words before each pause
+// stay valid. In fixed latency and with parity in force R reads path 1's
+// provisional words before the word 0 and they leave invalid. In minimum
+// latency without parity R waits for the word 0 instead: nothing is invalid,
+// and the latency grows by the rest of path 1's frame less its margin.
+localparam int GAP_FIXED = 0;
+localparam int GAP_PARITY = 1;
+localparam int GAP_HOLD = 2;
+
+task automatic run_gap_confirm(input int mode);
+  int lat_before;
+  real margin;
+  real expected;
   rate_num = 15;
   rate_den = 16;
   members  = all_paths();
@@ -640,16 +650,30 @@ task automatic run_gap_confirm();
   delay[1] = 2880;
   delay[2] = 10;
   delay[3] = 2970;
+  if (mode == GAP_FIXED) begin
+    // Path 0 is the latest path, so L = guard puts R where minimum latency would
+    cfg.deskew_fixed = 1'b1;
+    cfg.ref_member = 3'd0;
+    cfg.lat_words = 12'(guard_used());
+  end else if (mode == GAP_PARITY) begin
+    members[3] = 1'b0;
+    parity.valid = 1'b1;
+    parity.idx = 3'd3;
+  end
   start(all_paths());
   wait_aligned(40);
   frames(1);
   clear_counts();
+  lat_before = latency;
+  latency_max = 0;
+  track_latency = 1'b1;
   // Path 1 pauses between the words of a pair, path 2 before a pair
   arm_pause(1, {tx_seq + 16'd2, WORD_W'(FRAME_WORDS / 2 + 1)}, 12, 0);
   arm_pause(2, {tx_seq + 16'd3, WORD_W'(FRAME_WORDS / 2)}, 12, 0);
   // A second pause extends the kept range of path 2 over the first
   arm_pause(2, {tx_seq + 16'd5, WORD_W'(FRAME_WORDS / 4 + 1)}, 12, 0);
   frames(14);
+  track_latency = 1'b0;
   for (int p = 1; p <= 2; p++) begin
     expect_true(confirm_time[p][0] >= 0, $sformatf("path %0d never saw its next word 0", p));
     expect_true(gap_bad[p] == 0, $sformatf("path %0d: %0d provisional words misjudged", p,
@@ -659,15 +683,134 @@ task automatic run_gap_confirm();
     expect_true(late_valid[p] > 0, $sformatf("path %0d: no confirmed word valid", p));
   end
   expect_true(confirm_time[2][1] >= 0, "path 2 never saw the word 0 after its second pause");
-  expect_true(early_invalid[1] > 0, "path 1: no provisional word was read before its word 0");
-  expect_true(invalid_rows[1] <= early_invalid[1] + 2 * CONFIRM_SLACK,
-              $sformatf("path 1: %0d invalid rows for %0d provisional", invalid_rows[1],
-                        early_invalid[1]));
+  if (mode == GAP_HOLD) begin
+    // R waits at the pause until path 1 has written its next word 0 pair, so
+    // the hold is that distance less path 1's margin, taken from the delays.
+    // The line drains the pause's backlog meanwhile, which takes up to 12
+    // cycles off the hold. The slew down gives the latency back later.
+    margin = real'(delay[0] - delay[1]) * rate_num / rate_den + guard_used();
+    expected = (FRAME_WORDS / 2 + 3 - margin) * rate_den / rate_num;
+    expect_true(early_invalid[1] == 0 && invalid_rows[1] == 0,
+                $sformatf("path 1: %0d provisional words read before its word 0", invalid_rows[1]));
+    expect_true(latency_max - lat_before >= int'(expected) - 4 &&
+                latency_max - lat_before <= int'(expected) + 16, $sformatf(
+                "latency grew by %0d cycles for a hold of %0.1f", latency_max - lat_before,
+                expected));
+  end else begin
+    expect_true(early_invalid[1] > 0, "path 1: no provisional word was read before its word 0");
+    expect_true(invalid_rows[1] <= early_invalid[1] + 2 * CONFIRM_SLACK,
+                $sformatf("path 1: %0d invalid rows for %0d provisional", invalid_rows[1],
+                          early_invalid[1]));
+    expect_true(latency >= lat_before - 1 && latency <= lat_before + 1,
+                $sformatf("latency moved from %0d to %0d cycles", lat_before, latency));
+  end
   expect_true(early_invalid[2] == 0 && invalid_rows[2] == 0, "path 2 lost words");
   expect_true(invalid_rows[0] == 0 && invalid_rows[3] == 0, "a path without a pause lost words");
+  for (int p = 0; p < NUM_PATHS; p++)
+    expect_true(oor_events[p] == 0, $sformatf("path %0d was alarmed", p));
   expect_true(realigns == 0, "realigned");
   $display("pause without loss: path 1 %0d invalid, %0d valid after its word 0; path 2 %0d valid",
            early_invalid[1], late_valid[1], late_valid[2]);
+  $display("latency %0d -> %0d cycles, %0d at most", lat_before, latency, latency_max);
+endtask
+
+// Minimum latency at r = 1 without parity. The latest member pauses after word
+// 200 of a frame for PAUSE cycles and loses LOST words. R holds for it as a
+// late member during the pause and then at its provisional run. A run that is
+// confirmed loses nothing, and the latency grows by the pause plus the rest
+// of the frame. A run that the early word 0 breaks ends the hold there, and
+// the member is invalid until its relock. The other members lose nothing.
+task automatic run_gap_hold();
+  int late;
+  int pause;
+  int lost;
+  int lat_before;
+  int rest;
+  int grown;
+  late = NUM_PATHS - 1;
+  pause = 1000;
+  lost = 0;
+  void'($value$plusargs("PAUSE=%d", pause));
+  void'($value$plusargs("LOST=%d", lost));
+  cfg.los_cycles = 10'd1023;
+  members = all_paths();
+  for (int p = 0; p < NUM_PATHS; p++) delay[p] = 10 + 2 * p;
+  start(all_paths());
+  wait_aligned(40);
+  frames(2);
+  clear_counts();
+  lat_before = latency;
+  arm_pause(late, {tx_seq + 16'd2, WORD_W'(201)}, pause, lost);
+  // R holds at the guard during the pause, then at word 201 up to the end of
+  // the next word 0 pair, or up to the early word 0 of a run that lost words.
+  // The member's margin was the guard before and is that distance after.
+  rest = FRAME_WORDS - 201 + 2 - lost - guard_used();
+  while (pause_armed[late][0]) @(posedge clk);
+  cycles(pause + rest + delay[late]);
+  frames(1);
+  grown = latency - lat_before;
+  $display("pause of %0d cycles, %0d words lost: latency %0d -> %0d cycles, hold %0d expected",
+           pause, lost, lat_before, latency, pause + rest);
+  expect_true(grown >= pause + rest - 8 && grown <= pause + rest + 4,
+              $sformatf("latency grew by %0d cycles, %0d expected", grown, pause + rest));
+  for (int p = 0; p < NUM_PATHS; p++) begin
+    if (p != late) expect_true(invalid_rows[p] == 0, $sformatf("member %0d lost words", p));
+    expect_true(oor_events[p] == 0, $sformatf("path %0d was alarmed", p));
+  end
+  expect_true(gap_bad[late] == 0, $sformatf("%0d words after the pause misjudged", gap_bad[late]));
+  expect_true(old_invalid[late] == 0, "words before the pause invalid");
+  if (lost == 0) begin
+    expect_true(invalid_rows[late] == 0, $sformatf("the paused member lost %0d words",
+                                                   invalid_rows[late]));
+    expect_true(late_valid[late] > FRAME_WORDS / 2, "too few words after the pause checked");
+  end else begin
+    frames(12);
+    expect_true(early_invalid[late] >= 4 * FRAME_WORDS,
+                $sformatf("only %0d words after the loss checked", early_invalid[late]));
+    clear_counts();
+    frames(2);
+    expect_true(all_valid(all_paths()), "the member is not valid again after its relock");
+  end
+  expect_true(realigns == 0, "realigned");
+  expect_true(row_errors == 0, "a wrong word was passed as valid");
+endtask
+
+// Minimum latency, two members in a 512-word buffer, the latest 380 words
+// behind the earliest, so a hold has 100 words of room. The latest pauses for
+// 12 cycles after word 200 without losing a word. R holds at its provisional
+// run until the earliest member reaches the top of the window, then runs on,
+// and the provisional words it reads before the word 0 leave invalid. The
+// earliest member loses nothing and no path is alarmed.
+task automatic run_gap_hold_room();
+  int late;
+  int lat_before;
+  late = NUM_PATHS - 1;
+  members = all_paths();
+  for (int p = 0; p < NUM_PATHS; p++) delay[p] = 20 + (skew_limit() - 100) * p / (NUM_PATHS - 1);
+  start(all_paths());
+  wait_aligned(40);
+  frames(2);
+  clear_counts();
+  lat_before = latency;
+  arm_pause(late, {tx_seq + 16'd2, WORD_W'(201)}, 12, 0);
+  frames(4);
+  $display("pause with 100 words of room: latency %0d -> %0d cycles, %0d provisional words invalid",
+           lat_before, latency, early_invalid[late]);
+  expect_true(latency - lat_before <= 100 + 2, $sformatf(
+              "latency grew by %0d cycles with 100 words of room", latency - lat_before));
+  expect_true(latency - lat_before >= 100 - 8, $sformatf(
+              "latency grew by %0d cycles only, R did not hold", latency - lat_before));
+  expect_true(early_invalid[late] > 0, "no provisional word was read before the word 0");
+  expect_true(gap_bad[late] == 0, $sformatf("%0d words after the pause misjudged", gap_bad[late]));
+  expect_true(late_valid[late] > 0, "no confirmed word valid");
+  for (int p = 0; p < NUM_PATHS; p++) begin
+    if (p != late) begin
+      expect_true(invalid_rows[p] == 0, $sformatf("member %0d lost words", p));
+      expect_true(in_window[p], $sformatf("member %0d is outside the window", p));
+    end
+    expect_true(oor_events[p] == 0, $sformatf("path %0d was alarmed", p));
+  end
+  expect_true(realigns == 0, "realigned");
 endtask
 
 // The same pauses, but five words are lost in each. The paths stay invalid
@@ -1082,7 +1225,11 @@ task automatic run_scenario(input string name);
     "deskew_skew_readout", "deskew_skew_readout_8paths": run_skew_readout();
     "deskew_active_members", "deskew_active_members_8paths": run_active_members();
     "deskew_window_edge_4096", "deskew_window_edge_512", "deskew_window_edge_32": run_window_edge();
-    "deskew_gap_confirm": run_gap_confirm();
+    "deskew_gap_confirm": run_gap_confirm(GAP_FIXED);
+    "deskew_gap_confirm_parity": run_gap_confirm(GAP_PARITY);
+    "deskew_gap_hold": run_gap_confirm(GAP_HOLD);
+    "deskew_gap_hold_long", "deskew_gap_hold_broken": run_gap_hold();
+    "deskew_gap_hold_room": run_gap_hold_room();
     "deskew_gap_lost": run_gap_lost();
     "deskew_parity_member": run_parity_member();
     "deskew_parity_capped_hold": run_dead_member(1'b1);
