@@ -411,10 +411,16 @@ discarded when the path unlocks or goes out of range.
 A path whose line delay falls while it keeps lock delivers faster than the
 others until it has caught up, so its estimate runs ahead of theirs, and it
 must not take R with it. We call a path writing when it has written a word
-in the last eight cycles. A pacing path leads when it is writing, at least
-two other pacing paths are writing, and its estimate less each of theirs,
-taken modulo 2^(16 + log2 FRAME_WORDS) as a signed number, is more than
-``guard_words``. A leading path stops pacing at once. Its offset is discarded,
+in the last eight cycles. A pacing path leads when it is writing, its
+estimate less that of every other writing pacing path, taken modulo
+2^(16 + log2 FRAME_WORDS) as a signed number, is more than ``guard_words``,
+and either at least two other pacing paths are writing or the path has
+jumped and its one writing witness has not. A path has jumped when, at the
+time that its previous word 0 and the frame period before it predict for its
+next word 0, it has written more than ``guard_words`` words past that word
+0. Only a frame that was within ``guard_words`` of its own prediction
+updates the period, and a frame with a pause is not checked. A leading path
+stops pacing at once. Its offset is discarded,
 the reference's zero offset included, and no new one is measured until the
 path has been out of range or unlocked, or R is placed anew. The reference
 keeps a measured offset from then on until the next realignment. For
@@ -429,12 +435,16 @@ a path whose margin is below 2 × ``guard_words`` + 6 words can lose words to
 it, and no other path can.
 
 A path that is the only one with an offset paces alone. When exactly two
-paths are writing with an offset, neither leads and R follows the more
-advanced estimate. Two estimates that disagree do not tell which path has
-moved, and the one behind is most often a line that has gone dark and stays
-locked until its loss-of-signal watchdog fires. Following it would stall R
-for the watchdog time, which at r = 1 the read never makes up, so in a link
-of two paths a path that runs ahead still takes R and the latency with it.
+paths are writing with an offset, the path that moved is the one that has
+jumped, so in a link of two paths the path that runs ahead stops pacing, the
+latency stays the same to the word, and only that path goes out of range
+once it leaves the window. A dark line that stays locked until its watchdog
+fires never jumps. Until the jump is seen at the end of a frame, R and the
+window can run ahead of the other path by what the moving line makes up in
+two frame periods plus ``guard_words`` + 6 words, so the other path must
+have that much margin above the guard to lose nothing. A line that makes up
+no more than ``guard_words`` words in a frame period, and two paths that
+move at once, are not told apart, and R follows the more advanced estimate.
 Paths that are not writing do not count, so a dark line never makes a live
 path lead, even when all the others have gone dark together, as long as the
 guard is at least the cadence jitter plus 5 words (the deskew unit document,

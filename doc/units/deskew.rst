@@ -216,13 +216,15 @@ the others, and R would follow it and read words that the other paths have
 not written yet. Such a path must stop pacing.
 
 A path is writing when it has written a word in the last eight cycles
-(``QUIET_CYCLES``). A pacing path p leads when it is writing, at least two
-other pacing paths are writing, and for every one of them q
+(``QUIET_CYCLES``). A pacing path p leads when it is writing and, for every
+other writing pacing path q,
 
    Ep − Eq > ``guard_words``,
 
 where E is the estimate and the difference is taken modulo the position
-size as a signed number. In the next cycle a leading path loses its offset,
+size as a signed number, and when either at least two other pacing paths are
+writing or p has jumped and its one witness q has not (see `Two paths`_
+below). In the next cycle a leading path loses its offset,
 so it stops pacing. While it stays locked and inside the window it is not
 measured again (``stopped_r``), so it cannot take R with it a second time.
 Its words stay valid meanwhile, because they are written at their own
@@ -257,13 +259,72 @@ J + 5 under a cadence jitter of J words. With a smaller guard the path left
 can be stopped, R then waits for the watchdog of the dark paths, and the
 link realigns.
 
-With exactly two writing pacing paths neither leads, and the more advanced
-estimate paces as in release 1.1. Two estimates that disagree do not tell
-which path moved, and the one behind is most often a dark line still being
-timed. Following it would hold R for ``los_cycles``, which at r = 1 the read
-never makes up. In a link of two paths a line that delivers faster therefore
-still takes R and the latency with it, by 200 words for a line that makes
-up 200 words, while both paths stay valid.
+Two paths
+~~~~~~~~~
+
+With a single witness the two estimates alone do not tell which path moved,
+so each path also checks its own cadence. At every word 0 pair that it
+writes in lock, the path takes the period of its last frame in step and
+predicts when its next word 0 pair is due, and where it will then be (one
+frame further). When that time comes it compares its word position with the
+prediction. A path more than ``guard_words`` past it has jumped, and the
+flag (``o_jumped``) holds until the next check. A frame in step is one whose
+check found the path within ``guard_words`` of the prediction, and only such
+a frame updates the period, so a line that keeps delivering faster shows as
+jumped at every check until it has caught up. A word 0 pair that arrives
+before its check is still pending arms the next check from itself once the
+pending one has run. A pause (``i_wr_gap``) drops the pending check and
+clears the flag, and its frame does not update the period. After a lock the
+period is first taken at the second word 0 pair and checked from the third.
+
+For example, at r = 0.92 with a guard of 16 a frame takes about 556.5
+cycles. A line that suddenly delivers one word a cycle writes 556 words in
+that time, so its check finds it about 44 words past the prediction. If the
+change comes late in a frame, the first check sees only part of that, and
+the next check, one frame later, sees the whole frame's gain. Meanwhile the
+other path is checked in step, so the first path leads as soon as it is
+flagged and more than the guard ahead, and it stops pacing. R then waits
+for the other path, and the latency comes back to the word.
+
+The cases where the rule could be wrong are these.
+
+* A dark path that is still locked writes nothing. It is no witness after
+  ``QUIET_CYCLES``, and its own check comes due with the path behind its
+  prediction, so it is never flagged. The live path keeps pacing.
+* A paused or slow path is behind its prediction too, so it is never
+  flagged, and the path ahead of it is only stopped if it has jumped itself.
+  R therefore follows the path ahead, as it should.
+* Both paths moving at once are both flagged, neither leads, and R follows
+  the more advanced estimate as before.
+* A path that relocks gets a new offset and starts its history afresh, so it
+  is not flagged for three word 0 pairs. A path that locks while its line is
+  already delivering faster takes the faster period as its own and is never
+  flagged, so it can still take R with it.
+* Slews and holds move R, not the paths, so they do not touch the check.
+* Cadence jitter of J words can put a check up to about 4 × J words off,
+  because the prediction comes from two earlier word 0 pairs. A path in step
+  never leads its witness by more than J, so a false flag does harm only
+  while the witness is more than the guard behind and writing, after a pause
+  for example. R then follows the witness. The rule is sound while
+  ``guard_words`` is more than 4 × J.
+* A line that makes up no more than ``guard_words`` words in a frame period
+  is never flagged, so at r = 1 nothing changes (a line cannot deliver
+  faster) and a catch-up of less than the guard per frame still takes R
+  with it in a link of two paths.
+* In minimum-latency mode the rule is the same. Before the first check sees
+  the jump, R runs ahead of the witness, which is usually the latest member
+  at the guard, so R holds for it as a late member and the latency rises by
+  the run-ahead instead. The slew down gives that back below r = 1.
+* The parity path in force paces like a member and can be the mover or the
+  witness. In a link of one data member and its parity path the data
+  member's lanes are rebuilt from the parity path while either is out of
+  range, so the cut is hitless.
+
+Before the mover is flagged, R runs ahead of its witness by what the line
+makes up until the check, at most two frame periods of it, plus the guard
+and the six words above. At r = 0.92 that is about 89 + 22 words, and at
+r = 3/4 about 341 + 22 words. A witness with less margin than that loses
+words, or is put out of range in fixed latency.
 
 Cadence jitter
 --------------
@@ -536,8 +597,11 @@ increment of R follows at +54 ps. The figures move by some 20 ps between
 runs on small changes.
 
 The hold at a provisional run adds one AND per path and one OR term beside
-the late-member term in front of ``fast_hold``, all from registers. It has
-not been through synthesis yet.
+the late-member term in front of ``fast_hold``, all from registers. The
+cadence check adds to each path three 16-bit counters, a 25-bit predicted
+position and two 25-bit subtractions between registers, and its flag only
+enters the lead term, so the read decision itself is unchanged. These two
+changes have not been through synthesis yet.
 
 .. list-table::
    :header-rows: 1
@@ -733,11 +797,14 @@ below pass in the simulator and in Verilator (the coverage build).
        ahead) and comes back to within a cycle, the path goes out of range
        when it leaves the window, and the other two lose no word. Before the
        change the other two lost 1,926 and 4,265 words
-   * - ``deskew_pace_two``
-     - Two paths. The reference is dark until its watchdog fires while the
-       other leads it by up to 48 words: latency to the cycle, no word lost.
-       Then the other path makes up 200 words and R follows it (latency
-       265 cycles lower), both valid
+   * - ``deskew_pace_two``, ``_parity``
+     - Two paths, as two data members and as a member with its parity path.
+       The reference is dark until its watchdog fires while the other leads
+       it: latency to the cycle, no word lost. Then the other path makes up
+       2,500 words at r = 3/4: it stops pacing, the latency dips by at most
+       199 cycles and comes back to within a cycle, the path goes out of
+       range, and the reference loses no word. Before the cadence check R
+       followed the path (by 265 cycles for 200 words)
    * - ``deskew_hold_room_pause``
      - Minimum latency at r = 1, the latest of two members 380 words behind
        (512 words, 100 inside the limit) pauses for 97 cycles without losing

@@ -34,7 +34,7 @@
 
   function automatic bit is_pace_test(string name);
     return name inside {"top_pace_jump_fixed", "top_pace_jump_fixed_noparity", "top_pace_jump_standby",
-                        "top_pace_pause_hold"};
+                        "top_pace_jump_two", "top_pace_jump_two_noparity", "top_pace_pause_hold"};
   endfunction
 
   // Fixed latency at B with every path of A to B within 420 cycles of the
@@ -68,7 +68,7 @@
     ref_member[SIDE_A] = earliest_path(u_line_ba.delay_cycles);
     latency_words = pace_latency;
     case (name)
-      "top_pace_jump_fixed": begin
+      "top_pace_jump_fixed", "top_pace_jump_two": begin
         do parity_path = $urandom_range(0, NUM_PATHS - 1);
         while (parity_path == int'(pace_victim));
         members = ALL_PATHS & ~(8'd1 << parity_path);

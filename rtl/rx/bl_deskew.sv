@@ -55,6 +55,8 @@ module bl_deskew
   logic [NUM_PATHS-1:0]            early;
   logic [NUM_PATHS-1:0]            spare;
   logic [NUM_PATHS-1:0]            provisional;
+  logic [NUM_PATHS-1:0]            jumped;
+  logic [    POS_W-1:0]            guard;
   logic [NUM_PATHS-1:0]            rd_ret;
   logic [    POS_W-1:0]            ptr;
   logic [    POS_W-1:0]            ptr_lo;
@@ -113,6 +115,7 @@ module bl_deskew
         .i_wr_confirm (i_wr_confirm[p]),
         .i_locked     (i_locked[p]),
         .i_id_ok      (i_id_ok[p]),
+        .i_guard      (guard),
         .i_ptr        (ptr),
         .i_ptr_lo     (ptr_lo),
         .i_ptr_hi     (ptr_hi),
@@ -133,7 +136,8 @@ module bl_deskew
         .o_late       (late[p]),
         .o_early      (early[p]),
         .o_spare      (spare[p]),
-        .o_provisional(provisional[p])
+        .o_provisional(provisional[p]),
+        .o_jumped     (jumped[p])
     );
   end
 
@@ -185,6 +189,7 @@ module bl_deskew
       .i_early         (early),
       .i_spare         (spare),
       .i_provisional   (provisional),
+      .i_jumped        (jumped),
       .i_wr_confirm    (i_wr_confirm),
       .i_rd_ret        (rd_ret[0]),
       .i_margin        (margin),
@@ -195,6 +200,7 @@ module bl_deskew
       .o_limit         (limit),
       .o_room_lim      (room_lim),
       .o_pace_pos      (pace_pos),
+      .o_guard         (guard),
       .o_lock_set      (lock_set),
       .o_active        (active),
       .o_ptr           (ptr),

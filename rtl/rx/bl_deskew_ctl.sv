@@ -34,6 +34,7 @@ module bl_deskew_ctl
     input  logic [NUM_PATHS-1:0]            i_early,
     input  logic [NUM_PATHS-1:0]            i_spare,
     input  logic [NUM_PATHS-1:0]            i_provisional,
+    input  logic [NUM_PATHS-1:0]            i_jumped,
     input  logic [NUM_PATHS-1:0]            i_wr_confirm,
     input  logic                            i_rd_ret,
     // skew measurement
@@ -45,6 +46,7 @@ module bl_deskew_ctl
     output logic [    POS_W-1:0]            o_limit,
     output logic [    POS_W-1:0]            o_room_lim,
     output logic [    POS_W-1:0]            o_pace_pos,
+    output logic [    POS_W-1:0]            o_guard,
     output logic [NUM_PATHS-1:0]            o_lock_set,
     output logic [NUM_PATHS-1:0]            o_active,
     // pointers and reads
@@ -143,6 +145,8 @@ module bl_deskew_ctl
   logic   [NUM_PATHS-1:0][NUM_PATHS-1:0] beyond_r;
   logic   [NUM_PATHS-1:0]                writing_r;
   logic   [NUM_PATHS-1:0]                others_r;
+  logic   [NUM_PATHS-1:0]                other_r;
+  logic   [NUM_PATHS-1:0]                witness_jumped;
   logic   [NUM_PATHS-1:0]                leading;
   logic   [NUM_PATHS-1:0]                stopped_r;
   logic                                  ref_lost_r;
@@ -315,10 +319,12 @@ module bl_deskew_ctl
 
   // Leading paths. A line whose delay falls while it keeps lock delivers
   // faster until it has caught up, so its estimate runs ahead. A path more
-  // than the guard ahead of every other writing pacing path, two of them at
-  // least, stops pacing until it has been out of range or unlocked. Two paths
-  // alone cannot tell which one moved, and a path quiet for QUIET_CYCLES is
-  // no witness, so lines that go dark together never stop the one left.
+  // than the guard ahead of every other writing pacing path stops pacing
+  // until it has been out of range or unlocked. Against a single witness the
+  // lead only counts when the path's own cadence check has seen it jump and
+  // the witness's has not, since either of the two could have moved. A path
+  // quiet for QUIET_CYCLES is no witness, so lines that go dark together
+  // never stop the one left.
   always_ff @(posedge i_clk) begin
     for (int p = 0; p < NUM_PATHS; p++) begin
       if (!i_rst_n || i_wr_valid[p]) idle_r[p] <= '0;
@@ -336,11 +342,13 @@ module bl_deskew_ctl
       lead_guard_r <= '0;
       writing_r    <= '0;
       others_r     <= '0;
+      other_r      <= '0;
     end else begin
       for (int p = 0; p < NUM_PATHS; p++) begin
         lead_guard_r[p] <= lead_r[p] + guard_r + pos_t'(1);
         writing_r[p]    <= lead_d_ok_r[p] & ~quiet[p];
         others_r[p]     <= at_least_two(lead_d_ok_r & ~quiet & ~(NUM_PATHS'(1) << p));
+        other_r[p]      <= (lead_d_ok_r & ~quiet & ~(NUM_PATHS'(1) << p)) != '0;
       end
     end
   end
@@ -361,7 +369,9 @@ module bl_deskew_ctl
 
   always_comb begin
     for (int p = 0; p < NUM_PATHS; p++) begin
-      leading[p] = placed_r & pace_set[p] & writing_r[p] & others_r[p] &
+      witness_jumped[p] = (writing_r & i_jumped & ~(NUM_PATHS'(1) << p)) != '0;
+      leading[p] = placed_r & pace_set[p] & writing_r[p] &
+                   (others_r[p] | (other_r[p] & i_jumped[p] & ~witness_jumped[p])) &
                    ((writing_r & ~beyond_r[p] & ~(NUM_PATHS'(1) << p)) == '0);
     end
   end
@@ -739,6 +749,7 @@ module bl_deskew_ctl
   assign o_limit     = limit_r;
   assign o_room_lim  = room_lim_r;
   assign o_pace_pos  = lead_r[pace_r];
+  assign o_guard     = guard_r;
   assign o_lock_set  = locked;
   assign o_active    = good & i_members;
 
@@ -845,6 +856,41 @@ module bl_deskew_ctl
     endproperty
     a_leader_stops :
     assert property (p_leader_stops);
+  end
+
+  // Against a single writing witness the same holds for a path whose cadence
+  // check has seen it jump when the witness's has not. The jump flags are
+  // taken a cycle after the estimates, as the compare stage takes them.
+  logic [NUM_PATHS-1:0]                lead_one_seen;
+  logic [NUM_PATHS-1:0][NUM_PATHS-1:0] witness_set;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      int witnesses;
+      bit ahead_of_all;
+      witnesses = 0;
+      ahead_of_all = 1'b1;
+      witness_set[p] = '0;
+      for (int q = 0; q < NUM_PATHS; q++) begin
+        if (q != p && lead_d_ok_r[q] && !quiet[q]) begin
+          witnesses++;
+          witness_set[p][q] = 1'b1;
+          if (int'($signed(lead_d_r[p] - lead_d_r[q])) <= int'(guard_r)) ahead_of_all = 1'b0;
+        end
+      end
+      lead_one_seen[p] = placed_r && lead_d_ok_r[p] && !quiet[p] && witnesses == 1 && ahead_of_all;
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PATHS; p++) begin : g_jumper_stops
+    property p_jumper_stops;
+      @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[1])
+        $past(lead_one_seen[p], 2) && $past(i_jumped[p]) &&
+          ($past(i_jumped) & $past(witness_set[p], 2)) == '0 &&
+          !$past(realign, 2) && !$past(realign) |-> !pace_set[p];
+    endproperty
+    a_jumper_stops :
+    assert property (p_jumper_stops);
   end
 
 `endif

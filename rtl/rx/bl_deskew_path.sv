@@ -27,6 +27,7 @@ module bl_deskew_path
     input  logic                i_wr_confirm,
     input  logic                i_locked,
     input  logic                i_id_ok,
+    input  logic [   POS_W-1:0] i_guard,
     // read pointers: R, R + 2, R + DESKEW_WORDS, R + guard + spare
     input  logic [   POS_W-1:0] i_ptr,
     input  logic [   POS_W-1:0] i_ptr_lo,
@@ -51,10 +52,13 @@ module bl_deskew_path
     output logic                o_late,
     output logic                o_early,
     output logic                o_spare,
-    output logic                o_provisional
+    output logic                o_provisional,
+    output logic                o_jumped
 );
 
   localparam logic [RUN_W-1:0] RUN_FULL = RUN_W'(DESKEW_WORDS);
+  localparam int unsigned PERIOD_W = 16;
+  localparam logic [PERIOD_W-1:0] PERIOD_MAX = '1;
 
   // Pair assembly
   logic                  hold_valid_r;
@@ -129,6 +133,27 @@ module bl_deskew_path
   logic [     POS_W-1:0] diff_win_hi;
   logic [     POS_W-1:0] word_pos_d1_r;
   logic [     POS_W-1:0] word_pos_d2_r;
+
+  // Own cadence against the previous frame
+  logic                  frame_start;
+  logic [  PERIOD_W-1:0] since_r;
+  logic [  PERIOD_W-1:0] period_r;
+  logic                  period_ok_r;
+  logic                  framed_r;
+  logic                  paused_r;
+  logic                  in_step_r;
+  logic                  armed_r;
+  logic                  early_tick_r;
+  logic [  PERIOD_W-1:0] due_r;
+  logic [     POS_W-1:0] expect_r;
+  logic [     POS_W-1:0] tick_end_r;
+  logic                  checked_r;
+  logic [     POS_W-1:0] ahead_r;
+  logic [     POS_W-1:0] beyond_hi;
+  logic [     POS_W-1:0] beyond_lo;
+  logic                  frame_ok;
+  logic [  PERIOD_W-1:0] period_nxt;
+  logic                  period_ok_nxt;
 
   // Pair assembly
   assign in_pos   = {i_wr_seq, i_wr_word};
@@ -276,7 +301,100 @@ module bl_deskew_path
     end
   end
 
-  assign o_frame_tick = pair_done & (i_wr_word[WORD_W-1:1] == '0) & i_locked;
+  assign frame_start  = pair_done & (i_wr_word[WORD_W-1:1] == '0) & i_locked;
+  assign o_frame_tick = frame_start;
+
+  // Own cadence. At each word 0 pair in lock we predict, from the period of
+  // the last frame in step, when the next one is due and where the path will
+  // be. A path whose line delivers faster is more than the guard past that
+  // position when the time comes (o_jumped). Only frames in step update the
+  // period, so a line that keeps delivering faster shows it at every check,
+  // and a frame with a pause neither updates it nor is checked.
+  assign frame_ok = framed_r & ~paused_r & (since_r != PERIOD_MAX);
+
+  always_comb begin
+    period_nxt    = period_r;
+    period_ok_nxt = period_ok_r;
+    if (frame_ok && (in_step_r || !period_ok_r)) begin
+      period_nxt    = since_r;
+      period_ok_nxt = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !i_enable || !i_locked) begin
+      since_r      <= '0;
+      period_r     <= '0;
+      period_ok_r  <= 1'b0;
+      framed_r     <= 1'b0;
+      paused_r     <= 1'b0;
+      in_step_r    <= 1'b0;
+      armed_r      <= 1'b0;
+      early_tick_r <= 1'b0;
+      due_r        <= '0;
+      expect_r     <= '0;
+      tick_end_r   <= '0;
+      checked_r    <= 1'b0;
+      ahead_r      <= '0;
+      o_jumped     <= 1'b0;
+    end else begin
+      if (since_r != PERIOD_MAX) since_r <= since_r + 1'b1;
+      checked_r <= 1'b0;
+
+      // Word 0 pair: arm the next check unless this one is still pending
+      if (frame_start) begin
+        since_r    <= PERIOD_W'(1);
+        framed_r   <= 1'b1;
+        paused_r   <= 1'b0;
+        in_step_r  <= 1'b0;
+        tick_end_r <= pair_end;
+        if (armed_r) begin
+          early_tick_r <= 1'b1;
+        end else begin
+          period_r    <= period_nxt;
+          period_ok_r <= period_ok_nxt;
+          armed_r     <= period_ok_nxt;
+          due_r       <= period_nxt - 1'b1;
+          expect_r    <= pair_end + POS_W'(FRAME_WORDS);
+        end
+      end
+
+      // Prediction due: how far past its expected position the path is
+      if (armed_r) begin
+        if (due_r != '0) begin
+          due_r <= due_r - 1'b1;
+        end else begin
+          armed_r   <= 1'b0;
+          checked_r <= 1'b1;
+          ahead_r   <= o_word_pos - expect_r;
+        end
+      end
+
+      // A word 0 pair that came before its check arms the next one from itself
+      if (checked_r) begin
+        o_jumped <= ~beyond_hi[POS_W-1];
+        if (early_tick_r) begin
+          early_tick_r <= 1'b0;
+          armed_r      <= (period_r > since_r);
+          due_r        <= period_r - since_r;
+          expect_r     <= tick_end_r + POS_W'(FRAME_WORDS);
+        end else begin
+          in_step_r <= beyond_hi[POS_W-1] & ~beyond_lo[POS_W-1];
+        end
+      end
+
+      // A pause leaves the frame out of the history
+      if (i_wr_valid && i_wr_gap) begin
+        paused_r     <= 1'b1;
+        armed_r      <= 1'b0;
+        early_tick_r <= 1'b0;
+        o_jumped     <= 1'b0;
+      end
+    end
+  end
+
+  assign beyond_hi = ahead_r - i_guard - POS_W'(1);
+  assign beyond_lo = ahead_r + i_guard;
 
   // Buffer write. The request goes out two cycles after the run state has
   // moved, so that a read judged on the old state is issued before the write

@@ -1106,24 +1106,37 @@ task automatic run_pace_jump(input int jumper);
     if (p != jumper) expect_true(invalid_rows[p] == 0, $sformatf("path %0d lost words later", p));
 endtask
 
-// Fixed latency on two paths of four. With only two offsets the more
-// advanced estimate paces, so a dark line that stays locked until its loss
-// of signal never stalls R. The reference goes dark and comes back; the
-// latency holds to the cycle and the other path loses nothing. Then the other
-// path's delay falls by 200 words, and R follows it, both staying valid.
+// Fixed latency on two paths of four, as two data members or as one data
+// member and its parity path (+PARITY=1). The reference goes dark and comes
+// back: it writes nothing, so it is no witness, and the latency holds to the
+// cycle while path 1 loses nothing. Then path 1's line delay falls so that it
+// makes up 2,500 words at a quarter of a word a cycle. Its own cadence check
+// sees it arrive early and path 0's does not, so it stops pacing and goes out
+// of range when it leaves the window. Path 0 loses no word, and the latency
+// comes back to within a cycle. Until the check has seen a frame, R runs
+// ahead by up to two frames of what the line makes up, plus the guard and
+// the pacing pipeline.
 task automatic run_pace_two();
   int lat_before;
   int lead_cycles;
+  int run_ahead;
+  bit with_parity;
   logic [NUM_PATHS-1:0] used;
   rate_num = 3;
   rate_den = 4;
   used = 4'b0011;
   members = used;
+  with_parity = $test$plusargs("PARITY");
+  if (with_parity) begin
+    members = 4'b0001;
+    parity.valid = 1'b1;
+    parity.idx = 3'd1;
+  end
   cfg.deskew_fixed = 1'b1;
   cfg.ref_member = 3'd0;
   cfg.lat_frames = 8'(1800 / FRAME_WORDS);
   cfg.lat_words = 12'(1800 % FRAME_WORDS);
-  for (int p = 0; p < NUM_PATHS; p++) delay[p] = 400;
+  for (int p = 0; p < NUM_PATHS; p++) delay[p] = 3500;
   start(used);
   wait_aligned(40);
   frames(2);
@@ -1151,19 +1164,34 @@ task automatic run_pace_two();
   clear_counts();
   frames(2);
   expect_true(all_valid(used), "a path is not valid after the reference came back");
-  // Path 1 runs 200 words ahead: with two paths R follows it
-  lead_cycles = 200 * rate_den / rate_num;
+
+  // Path 1 makes up 2,500 words
+  clear_counts();
+  latency_min = 1 << 30;
+  latency_max = 0;
+  track_latency = 1'b1;
+  lead_cycles = 2500 * rate_den / rate_num;
   delay[1] = delay[1] - lead_cycles;
-  cycles(lead_cycles * rate_den + 2 * FRAME_WORDS);
+  $display("cycle %0d: path 1 of two %0d cycles quicker", now, lead_cycles);
+  cycles(lead_cycles * rate_den + 4 * FRAME_WORDS);
+  track_latency = 1'b0;
+  run_ahead = (2 * FRAME_WORDS * (rate_den - rate_num) / rate_num + guard_used() + 6) * rate_den /
+      rate_num;
+  $display("two paths, path 1 2,500 words ahead: latency %0d cycles before, %0d to %0d meanwhile, %0d after",
+           lat_before, latency_min, latency_max, latency);
+  expect_true(invalid_rows[0] == 0, $sformatf("path 0 lost %0d words", invalid_rows[0]));
+  expect_true(oor_events[0] == 0 && in_window[0], "path 0 was put out of range");
+  expect_true(oor_events[1] != 0 && !in_window[1], "the path that ran ahead did not go out of range");
+  expect_true(latency_min >= lat_before - run_ahead, $sformatf(
+              "R ran ahead: latency down to %0d cycles from %0d", latency_min, lat_before));
+  expect_true(latency >= lat_before - 1 && latency <= lat_before + 1, $sformatf(
+              "latency %0d cycles after the jump, %0d before", latency, lat_before));
+  expect_true(realigns == 0, "realigned");
   clear_counts();
   frames(2);
-  $display("two paths, path 1 200 words ahead: latency %0d cycles, %0d before", latency,
-           lat_before);
-  expect_true(latency <= lat_before - lead_cycles + 2 && latency >= lat_before - lead_cycles - 2,
-              $sformatf("latency %0d cycles, R did not follow the more advanced path", latency));
-  expect_true(all_valid(used), "a path lost words");
-  for (int p = 0; p < 2; p++) expect_true(oor_events[p] == 0, $sformatf("path %0d alarmed", p));
-  expect_true(realigns == 0, "realigned");
+  expect_true(valid_words[1] == 0, "the path out of range is still valid");
+  expect_true(invalid_rows[0] == 0, "path 0 lost words later");
+  expect_true(row_errors == 0, "a wrong word was passed as valid");
 endtask
 
 // Fixed latency on three paths of four. Two of them go dark at once and stay

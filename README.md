@@ -284,16 +284,17 @@ Each line is a test, target or feature that is not met yet, with its reason.
 - After a receive-only restart with 8 us of skew, alignment completes about
   five frames after the last lock, which the design review shows to be
   inherent (finding DR-10).
-- A path whose line delivers faster than the others while it catches up
-  on a fall in its delay stops pacing the read pointer once its estimate
-  leads the other writing paths by the guard, but only when at least two
-  other paths are writing. In a link of two paths the two estimates do not
-  tell which path moved, and the one behind is most often a dark line that
-  is still locked, so R follows the more advanced one as before and the
-  latency moves with a path that runs ahead (`deskew_pace_two`, 200 words).
-  Paths that go dark together leave the one still writing pacing alone only
-  while the guard is at least the cadence jitter plus 5 words (deskew unit
-  document, "Leading paths").
+- With a single writing witness, a path that runs ahead is told apart by
+  its own cadence check, which misses three cases: a line that makes up no
+  more than the guard in a frame period is never flagged, a path that locks
+  while its line already delivers faster takes the faster period as its
+  own, and a cadence jitter above a quarter of the guard can flag a path in
+  step while its witness lags after a pause. R then follows the more
+  advanced path and the latency moves with it. Until the check sees a jump,
+  R runs ahead of the witness by up to two frame periods of the catch-up
+  (89 words at r = 0.92). Paths that go dark together leave the one still
+  writing pacing alone only while the guard is at least the cadence jitter
+  plus 5 words (deskew unit document, "Two paths" and "Leading paths").
 - The simulator sometimes restarts a run after an internal fault of its own
   and goes on. Once in about 300 top-level runs on a heavily loaded machine
   (`top_rsz_both_ends`) the restarted run hung until the test runner's time
