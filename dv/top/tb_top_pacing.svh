@@ -237,6 +237,7 @@
     expect_counter(SIDE_B, CNT_REALIGN, 0, "REALIGN");
     read_counter(SIDE_B, CNT_DEMAP_OVF, value);
     $display("cycle %0d: B DEMAP_OVF %0d", cycle, value);
+    if (value != 0) fail($sformatf("B: the demap FIFO overflowed %0d times after the pause", value));
 
     recover("after the pause");
     jc_watch = 1'b0;
