@@ -433,10 +433,16 @@ discarded when the path unlocks or goes out of range.
 A path whose line delay falls while it keeps lock delivers faster than the
 others until it has caught up, so its estimate runs ahead of theirs, and it
 must not take R with it. We call a path writing when it has written a word
-in the last eight cycles. A pacing path leads when it is writing, at least
-two other pacing paths are writing, and its estimate less each of theirs,
-taken modulo 2^(16 + log2 FRAME_WORDS) as a signed number, is more than
-``guard_words``. A leading path stops pacing at once. Its offset is discarded,
+in the last eight cycles. A pacing path leads when it is writing, its
+estimate less that of every other writing pacing path, taken modulo
+2^(16 + log2 FRAME_WORDS) as a signed number, is more than ``guard_words``,
+and either at least two other pacing paths are writing or the path has
+jumped and its one writing witness has not. A path has jumped when, at the
+time that its previous word 0 and the frame period before it predict for its
+next word 0, it has written more than ``guard_words`` words past that word
+0. Only a frame that was within ``guard_words`` of its own prediction
+updates the period, and a frame with a pause is not checked. A leading path
+stops pacing at once. Its offset is discarded,
 the reference's zero offset included, and no new one is measured until the
 path has been out of range or unlocked, or R is placed anew. The reference
 keeps a measured offset from then on until the next realignment. For
@@ -451,12 +457,16 @@ a path whose margin is below 2 × ``guard_words`` + 6 words can lose words to
 it, and no other path can.
 
 A path that is the only one with an offset paces alone. When exactly two
-paths are writing with an offset, neither leads and R follows the more
-advanced estimate. Two estimates that disagree do not tell which path has
-moved, and the one behind is most often a line that has gone dark and stays
-locked until its loss-of-signal watchdog fires. Following it would stall R
-for the watchdog time, which at r = 1 the read never makes up, so in a link
-of two paths a path that runs ahead still takes R and the latency with it.
+paths are writing with an offset, the path that moved is the one that has
+jumped, so in a link of two paths the path that runs ahead stops pacing, the
+latency stays the same to the word, and only that path goes out of range
+once it leaves the window. A dark line that stays locked until its watchdog
+fires never jumps. Until the jump is seen at the end of a frame, R and the
+window can run ahead of the other path by what the moving line makes up in
+two frame periods plus ``guard_words`` + 6 words, so the other path must
+have that much margin above the guard to lose nothing. A line that makes up
+no more than ``guard_words`` words in a frame period, and two paths that
+move at once, are not told apart, and R follows the more advanced estimate.
 Paths that are not writing do not count, so a dark line never makes a live
 path lead, even when all the others have gone dark together, as long as the
 guard is at least the cadence jitter plus 5 words (the deskew unit document,
@@ -810,6 +820,38 @@ parity they leave errored, so the packets that hold them leave marked and
 none leaves with wrong bytes unmarked. When R reads a provisional word
 before the next word 0 has arrived, that word stays erased even when the run
 is confirmed later.
+
+In minimum-latency mode without parity in force, R does not read a
+provisional word early. It holds for a member whose word at R belongs to a
+provisional run, at once and row after row, as it holds for a late member
+(`Deskew`_), and under the same window condition: the skew of the locked
+members must fit the window, and every held row must leave the earliest
+active member inside. The hold ends when the run is confirmed, and the words
+after the pause then leave valid. It also ends when the run is broken, as by
+a word 0 off the counted position after lost words. R then runs on, and the
+words of the broken run leave errored and the frame's packets marked, as
+without the hold. A pause that loses no word therefore loses no packet as
+long as the window allows the hold. If the room runs out first, R runs on
+and the rest of the provisional words leave errored.
+
+For example, take the latest member at r = 1, at its guard, pausing for
+1,000 cycles after word 200 of frame s without losing a word. R holds for
+it as a late member during the pause. The member then writes words 201 on as
+a provisional run, and R holds at word 201 until word 0 of frame s + 1
+confirms the run, which takes another 311 words. Every word leaves valid,
+and the latency has grown by about 1,311 words. In general a pause raises
+the latency by up to the pause plus the rest of its frame. The latency is
+given back only by the slew down described under `Deskew`_, which at
+r = 1 never finds a free read slot, so at r = 1 it stays until the next
+alignment.
+
+With parity in force R does not hold for a provisional run. Its words are
+erased and rebuilt, and a late member's hold keeps its cap (`Late members
+with parity`_). In fixed-latency mode R never holds, so a pause loses nothing
+when the member's margin after the pause is at least the distance from the
+pause to its next word 0 plus ``guard_words``. The run is then confirmed
+before R reaches the first word after the pause. A member with less margin
+loses the words that R reads before the confirmation.
 
 Late members with parity
 ~~~~~~~~~~~~~~~~~~~~~~~~

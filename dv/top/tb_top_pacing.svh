@@ -34,7 +34,7 @@
 
   function automatic bit is_pace_test(string name);
     return name inside {"top_pace_jump_fixed", "top_pace_jump_fixed_noparity", "top_pace_jump_standby",
-                        "top_pace_pause_hold"};
+                        "top_pace_jump_two", "top_pace_jump_two_noparity", "top_pace_pause_hold"};
   endfunction
 
   // Fixed latency at B with every path of A to B within 420 cycles of the
@@ -68,7 +68,7 @@
     ref_member[SIDE_A] = earliest_path(u_line_ba.delay_cycles);
     latency_words = pace_latency;
     case (name)
-      "top_pace_jump_fixed": begin
+      "top_pace_jump_fixed", "top_pace_jump_two": begin
         do parity_path = $urandom_range(0, NUM_PATHS - 1);
         while (parity_path == int'(pace_victim));
         members = ALL_PATHS & ~(8'd1 << parity_path);
@@ -184,14 +184,14 @@
   // The latest member of A to B pauses in mid-frame without losing a word,
   // shorter than the loss-of-signal watchdog. R holds for it as a late member
   // for the whole pause, which stretches that frame's period at the rate
-  // recovery. The words after the pause that R reads before the member's next
-  // word 0 leave errored, so packets are marked and some lost at header
-  // checks, but none may leave wrong and unmarked.
+  // recovery, and then at its provisional run until the member's next word 0
+  // confirms it. No word is lost at R, so no packet may be lost or marked.
   task automatic test_pace_pause_hold();
     int latency_before;
     int latency_after;
     int unsigned waited = 0;
     longint unsigned marked_before;
+    int unsigned lost_before;
     longint unsigned value;
     traffic(1'b1);
     wait_ramp_done();
@@ -202,7 +202,7 @@
     $display("latency at B before the pause: %0d words", latency_before);
     clear_counters();
     marked_before = u_egress_b.marked;
-    sb_ab.unprotect();
+    lost_before = sb_ab.lost;
     traffic(1'b1);
     jc_watch = 1'b1;
 
@@ -223,23 +223,30 @@
     end
     wait_cycles(SIDE_A, u_line_ab.max_delay() + pace_pause_cycles + 4 * frame_cycles);
 
-    // R held for the whole pause, and nothing unlocked or realigned
+    // R held for the pause and the rest of its frame at most, and nothing
+    // unlocked or realigned
     measure_latency(4, latency_after);
     $display("latency at B after the pause: %0d words", latency_after);
     if (latency_after < latency_before + int'(pace_pause_cycles) - 64)
       fail($sformatf("B: latency %0d words after a pause of %0d cycles, %0d before, so R did not hold",
                      latency_after, pace_pause_cycles, latency_before));
+    if (latency_after > latency_before + int'(pace_pause_cycles) + FRAME_WORDS - int'(u_line_ab.gap_word) + 8)
+      fail($sformatf("B: latency %0d words after a pause of %0d cycles at word %0d, %0d before", latency_after,
+                     pace_pause_cycles, u_line_ab.gap_word, latency_before));
     for (int p = 0; p < NUM_PATHS; p++) expect_counter(SIDE_B, path_reg(p, PATH_LOS), 0, $sformatf("path %0d LOS", p));
     expect_counter(SIDE_B, CNT_REALIGN, 0, "REALIGN");
     read_counter(SIDE_B, CNT_DEMAP_OVF, value);
     $display("cycle %0d: B DEMAP_OVF %0d", cycle, value);
+    if (value != 0) fail($sformatf("B: the demap FIFO overflowed %0d times after the pause", value));
 
     recover("after the pause");
     jc_watch = 1'b0;
     quiesce(4 * (DESKEW_WORDS + 8 * FRAME_WORDS) + 20000);
     u_egress_b.drain();
     $display("%s", sb_ab.summary());
-    if (u_egress_b.marked == marked_before) fail("B: the words read before the next word 0 left no packet marked");
+    if (u_egress_b.marked != marked_before || sb_ab.lost != lost_before)
+      fail($sformatf("B: %0d packets left marked and %0d lost after a pause that lost no word",
+                     u_egress_b.marked - marked_before, sb_ab.lost - lost_before));
     clear_counters();
     run_packets(packets_per_phase / 4, 200 * packets_per_phase + 100000);
     final_checks(1'b1);
