@@ -1241,6 +1241,7 @@ package bl_tlm_pkg;
     int unsigned     damaged;
     int unsigned     lost;
     int unsigned     marked_open;
+    int unsigned     marked_protected;
     int unsigned     errors;
     string           first_error;
     longint unsigned id_after_last;
@@ -1306,8 +1307,11 @@ package bl_tlm_pkg;
         if (match >= 0) begin
           bl_tlm_pkt found = take(match);
           marked++;
+          if (found.id >= protect_from) marked_protected++;
           return found;
         end
+        // Too damaged to match: it stands for the packet next in line
+        if (expected.size() > 0 && expected[0].id >= protect_from) marked_protected++;
         marked++;
         marked_open++;
         return null;
