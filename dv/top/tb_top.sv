@@ -996,12 +996,13 @@ module tb_top;
   `include "tb_top_auto_cases.svh"
   `include "tb_top_pacing.svh"
   `include "tb_top_pause.svh"
+  `include "tb_top_misconfig.svh"
 
   // Test groups, each in a process of its own that takes its turn in this
   // order. Verilator builds every process as one function, and a single
   // process holding every group's sequences took its compiler some twenty
   // minutes.
-  localparam int unsigned TEST_GROUPS = 11;
+  localparam int unsigned TEST_GROUPS = 12;
   event group_go[TEST_GROUPS];
   event groups_done;
   bit   group_found;
@@ -1101,6 +1102,15 @@ module tb_top;
     @(group_go[10]);
     run_pause(test_name, handled);
     group_found = handled;
+    if (handled) -> groups_done;
+    else -> group_go[11];
+  end
+
+  initial begin
+    bit handled;
+    @(group_go[11]);
+    run_misconfig(test_name, handled);
+    group_found = handled;
     -> groups_done;
   end
 
@@ -1140,6 +1150,7 @@ module tb_top;
     setup_auto_cases(test_name);
     setup_pacing(test_name);
     setup_pause(test_name);
+    setup_misconfig(test_name);
 
     bring_up();
     case (test_name)

@@ -85,10 +85,10 @@
     u_line_ab.gap_seq = 16'(u_mon_ab.tx_seq[path] + frames_ahead);
     pause_total[path] += cycles;
 
-    // Short gaps: the words after the pause stay provisional until the next
-    // word 0 confirms them, and one that R reads before then stays erased.
-    // R never holds in fixed latency, so the margin after the pause must
-    // exceed the distance to that word 0 plus the guard.
+    // R never holds in fixed latency, so a pause loses nothing only when the
+    // member's margin after it is at least the distance to its next word 0
+    // plus the guard (specification, "Short gaps"). The test plan must keep
+    // to that.
     if (deskew_fixed) begin
       int margin = pause_fixed_margin(path);
       int needed = int'(FRAME_WORDS - u_line_ab.gap_word) + int'(pause_guard);
