@@ -117,20 +117,27 @@ a late ACK and name S after the far end had given up its record, so the far
 end would not know S (model case 10).
 
 So the requester moves past a number only after an answer to it was taken,
-after its timeout, or after a held number was given up. An answer can only
-come from a far end that received the request, and every later request that
-the far end does not receive costs a timeout. A held number is given up only
-when the automatic check is refused, which needs a misconfiguration (a data
-member or the parity path in force with its ``tx_path_enable`` bit clear,
-``auto_slope`` of zero, or ``cm_step_max`` below 9), when the target is not
-sent (``slots_per_path`` so low that the remaining members carry less than a
-slot), or when the decision is cleared. Each of these starts every count
-over, so it happens at most once per hold-off. Hence 15 numbers cannot come
-round within the far end's give-up time of ``resize_timeout`` + 16 frames,
-and an answer that the far end still repeats is never taken by a newer
-request of the same number. Only such a misconfiguration, with a hold-off of
-a few frames, can give numbers up faster. That is a limit: the protocol does
-not guard against it.
+after its timeout, or after a held number was given up. In normal use a
+number that was given up is followed by a fresh hold-off before the next
+one can be, because each give-up starts every count over. A
+misconfiguration with a hold-off of one report can give numbers up much
+faster, though: software commits a change without a ramp, the next failure
+preempts it in REQ, the automatic check refuses its target and ABORT gives
+the number up, and this repeats every few frames. We therefore hold every
+number that is given up without an answer, after a REQ timeout or with the
+ABORT of a held number, for 2 × ``resize_timeout`` + 16 transmit frame
+starts. That is the responder's give-up time (it drops its record on the
+``resize_timeout`` + 16-th received frame after the last REQ or PREQ copy it
+took) plus a round trip for the answers it sent before, the same bound as
+the hold-off after a transmit reset.
+
+Each number has its own down counter of frame starts, loaded at the
+give-up and cleared by the transmit reset. The requester only ever opens
+the next number, so it reads one counter (``RSZ_STATUS.TXN_HELD``). A
+software commit that meets a held number is refused at once, and an
+automatic request runs its check again until the number is free, with
+BUSY set. A takeover uses the held number of the preempted request and
+does not look at the next one.
 
 Normal operation
 ----------------

@@ -628,6 +628,7 @@ abort and the model-checking results are in the resize protocol note
 A commit is refused at once, without a message, when:
 
 * a reconfiguration of this end is already open
+* the next transaction number is held (see `Transaction numbers`_)
 * ``slots`` exceeds MAX_SLOTS, or 16 × ``slots`` exceeds the member count
   times ``slots_per_path``
 * ``slots`` is above zero and the member mask is empty
@@ -638,6 +639,84 @@ A commit is refused at once, without a message, when:
 The two directions are independent, and each allows one reconfiguration at a
 time. Sequence numbers are compared modulo 2^16, and ``SEQ_LOAD`` presets the
 transmit sequence so that wrap can be tested.
+
+Transaction numbers
+~~~~~~~~~~~~~~~~~~~
+
+Every request carries a 4-bit transaction number. It starts from 1 after
+the transmit reset and advances by one, from 15 to 0 at the wrap, when a REQ
+or PREQ is first sent, and a request always opens with the next number.
+The far end answers by number, type and argument, and it keeps its record of
+a request, repeating the answer, until ``resize_timeout`` + 16 of this end's
+frames have arrived without a REQ or PREQ copy. It drops the record sooner
+on an ABORT of that number or a request of another. The answers it sent
+before then take up to a round trip to come back, so a number must not open
+a new request while an answer to its earlier use can still arrive.
+
+A number that is given up without an answer is therefore held out of use.
+That happens when
+
+* its REQ or PREQ times out, or
+* it was held after a preemption in REQ (see `Preemption`_) and no automatic
+  request took it over, so that ABORT of it is sent: the automatic check
+  refused the target, the target was not sent, the decision was cleared, or
+  the kept timeout ran out during the check.
+
+The hold lasts 2 × ``resize_timeout`` + 16 transmit frame starts, the far
+end's give-up time plus a round trip, as after a transmit reset. It is
+counted from the cycle of the give-up, and the number can open a request
+again from the cycle after the last of those frame starts. For example, with
+``resize_timeout`` = 10, number 5 given up in frame 200 is held until the
+36th frame start after the give-up, frame 236, has passed. A transmit reset
+clears every hold.
+
+While the next number is held, ``RSZ_STATUS.TXN_HELD`` is set and
+
+* a software commit that would open a request is refused at once, with
+  ``RESULT`` REFUSED and BUSY low, counted in ``RSZ_REFUSED`` like any other
+  refusal, and
+* an automatic request whose check passes stays in its check, which is run
+  again until the number is free. Meanwhile BUSY is set and software commits
+  that change the target are refused, as while any request is open. A
+  preemption in that time aborts it when the running check ends.
+
+A request that takes over a preempted request's number uses that number and
+does not wait. In normal operation a number comes round only after 15 other
+requests, so the hold is seen only when numbers are given up quickly. That
+needs one of the settings below, each with an automatic shrink that
+preempts software requests in REQ at a short ``auto_holdoff``. None of them
+breaks the handshake: every number given up is held, so no answer to it is
+taken by a later request of the same number.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Setting
+     - Outcome
+   * - A data member or the parity path in force with its
+       ``tx_path_enable`` bit clear
+     - Software commits are refused at the check. The automatic check
+       refuses the target (``AUTO_REFUSED``), a held number is given up with
+       ABORT and held, and every count starts over.
+   * - ``auto_slope`` of 0
+     - The automatic check refuses the slope, which is not halved from zero
+       (``AUTO_REFUSED``). A held number is given up with ABORT and held.
+   * - ``cm_step_max`` below 9
+     - Every ramp is refused at the slope check. Software changes without a
+       ramp (members only or parity) still run. The automatic check halves
+       the slope down to 1 and then refuses it (``AUTO_REFUSED``), and a
+       held number is given up with ABORT and held.
+   * - ``slots_per_path`` so low that the remaining data members carry less
+       than one slot
+     - The automatic target is not sent (``AUTO_IMPOSSIBLE``). A held
+       number is given up with ABORT and held.
+   * - ``auto_en`` cleared while a number is held
+     - The decision is cleared and no automatic request follows. The held
+       number is given up with ABORT and held.
+   * - Receive reset while a number is held
+     - The decision and its counts are cleared. The held number is given up
+       with ABORT and held.
 
 Transmit pacing
 ---------------
@@ -915,7 +994,9 @@ refused slope of 1 or a slope of zero ends the request as REFUSED.
 Once the check passes, the request runs as an ordinary shrink: REQ, ACK,
 SWITCH(S), the ramp from S and the removal at E, or PREQ and S for a parity
 removal. An automatic request that is due during the hold-off after a
-transmit reset waits for its end.
+transmit reset waits for its end, and one whose next transaction number is
+held waits in its check until the number is free (see `Transaction
+numbers`_).
 
 An automatic request that is refused, NACKed or times out is counted in
 ``AUTO_REFUSED``, ``AUTO_NACKED`` or ``AUTO_TIMEOUT`` and ends there, and
@@ -959,7 +1040,8 @@ parity removal follows as the next request.
        is not started again. If the automatic request is refused at its
        check or not sent, or that timeout runs out during the check, the
        channel sends ABORT of the number instead, and in the last case the
-       automatic request ends as a timeout. ``AUTO_STATUS.PREEMPT`` shows
+       automatic request ends as a timeout. A number given up in this way
+       is held (see `Transaction numbers`_). ``AUTO_STATUS.PREEMPT`` shows
        ABORTED.
    * - ACK taken, S armed or named, the ramp running
      - An armed frame always completes, so the members change at S as
@@ -1026,7 +1108,8 @@ armed S or E that completes, and (L + 2) × T_a for a stopped ramp. K is the
 decision and the commit check. The decision shows its target 6 cycles after
 the report that completes the hold-off arrives, and the check starts in the
 cycle after the target is taken and answers 22 cycles later, so K is 6
-cycles plus 23 for each slope tried, at most 213 cycles. The hold-off
+cycles plus 23 for each slope tried, at most 213 cycles, when the next
+transaction number is free. A held number adds the rest of its hold. The hold-off
 term allows one report more than H, because the first report after the
 failure can span a frame in which the path was still good. A change with no ramp
 removes its paths at S, so its last term is zero. When a second failure
@@ -1046,7 +1129,8 @@ Registers
 The configuration register ``TX_AUTO`` holds ``auto_en``, ``auto_holdoff``
 and ``auto_slope``. ``AUTO_REPORT`` shows the report that this end sends and
 the last one received, ``AUTO_STATUS`` the last automatic action, and
-``RSZ_STATUS`` marks an automatic reconfiguration and the PREEMPTED result.
+``RSZ_STATUS`` marks an automatic reconfiguration, the PREEMPTED result and
+a held next transaction number.
 Counters and sticky bits count automatic shrinks completed, refused, NACKed,
 timed out and impossible, reports set aside and preemptions. The interface
 document gives the layouts.
