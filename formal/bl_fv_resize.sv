@@ -230,13 +230,13 @@ module bl_fv_resize
   par_t          [1:0]                dec_par;
 
   for (genvar e = 0; e < 2; e++) begin : g_tap
-    assign unit_open[e]      = g_end[e].u_resize.state_r != ST_IDLE;
-    assign unit_req[e]       = g_end[e].u_resize.state_r == ST_REQ;
-    assign unit_takeover[e]  = g_end[e].u_resize.takeover_r;
-    assign unit_auto[e]      = g_end[e].u_resize.auto_r;
-    assign unit_preempt[e]   = g_end[e].u_resize.preempt_now;
-    assign unit_slope_ok[e]  = g_end[e].u_resize.u_check.slope_ok_r;
-    assign unit_pend_kind[e] = g_end[e].u_resize.pend_kind_r;
+    assign unit_open[e]      = g_end[e].u_resize.u_req.state_r != ST_IDLE;
+    assign unit_req[e]       = g_end[e].u_resize.u_req.state_r == ST_REQ;
+    assign unit_takeover[e]  = g_end[e].u_resize.u_req.takeover_r;
+    assign unit_auto[e]      = g_end[e].u_resize.u_req.auto_r;
+    assign unit_preempt[e]   = g_end[e].u_resize.u_req.preempt_now;
+    assign unit_slope_ok[e]  = g_end[e].u_resize.u_req.u_check.slope_ok_r;
+    assign unit_pend_kind[e] = g_end[e].u_resize.u_req.pend_kind_r;
     assign dec_slots[e]      = g_end[e].u_resize.dec_slots;
     assign dec_mask[e]       = g_end[e].u_resize.dec_mask;
     assign dec_par[e]        = g_end[e].u_resize.dec_par;
@@ -595,31 +595,31 @@ module bl_fv_resize
     int                   arm_frames;
     int                   pframes;
 
-    assign state = g_end[d].u_resize.state_r;
-    assign started = g_end[d].u_resize.started_r;
-    assign armed = g_end[d].u_resize.armed_r;
-    assign arm_pend = g_end[d].u_resize.arm_pend_r;
-    assign ramp_on = g_end[d].u_resize.ramp_r;
-    assign up = g_end[d].u_resize.up_r;
-    assign timer = g_end[d].u_resize.timer_r;
-    assign slope = g_end[d].u_resize.slope_r;
-    assign step = g_end[d].u_resize.u_ramp.step_r;
-    assign cur_slots = g_end[d].u_resize.cur_slots_r;
-    assign cur_frac = g_end[d].u_resize.cur_frac_r;
-    assign unit_tgt_slots = g_end[d].u_resize.tgt_slots_r;
-    assign cur_mask = g_end[d].u_resize.cur_mask_r;
-    assign unit_tgt_mask = g_end[d].u_resize.tgt_mask_r;
-    assign slots_now = g_end[d].u_resize.u_ramp.slots_q_r;
-    assign last_seq = g_end[d].u_resize.last_seq_r;
-    assign tf_seen = g_end[d].u_resize.tf_seen_r;
-    assign check_state = g_end[d].u_resize.u_check.state_r;
-    assign check_done = g_end[d].u_resize.u_check.done_r;
-    assign is_handshake[d] = g_end[d].u_resize.handshake_r;
-    assign auto = g_end[d].u_resize.auto_r;
-    assign kick = g_end[d].u_resize.kick_r;
-    assign preempt = g_end[d].u_resize.preempt_r;
-    assign stop = g_end[d].u_resize.u_ramp.stop_r;
-    assign parity = g_end[d].u_resize.parity_r;
+    assign state = g_end[d].u_resize.u_req.state_r;
+    assign started = g_end[d].u_resize.u_req.started_r;
+    assign armed = g_end[d].u_resize.u_req.armed_r;
+    assign arm_pend = g_end[d].u_resize.u_req.arm_pend_r;
+    assign ramp_on = g_end[d].u_resize.u_req.ramp_r;
+    assign up = g_end[d].u_resize.u_req.up_r;
+    assign timer = g_end[d].u_resize.u_req.timer_r;
+    assign slope = g_end[d].u_resize.u_req.slope_r;
+    assign step = g_end[d].u_resize.u_req.u_ramp.step_r;
+    assign cur_slots = g_end[d].u_resize.u_req.cur_slots_r;
+    assign cur_frac = g_end[d].u_resize.u_req.cur_frac_r;
+    assign unit_tgt_slots = g_end[d].u_resize.u_req.tgt_slots_r;
+    assign cur_mask = g_end[d].u_resize.u_req.cur_mask_r;
+    assign unit_tgt_mask = g_end[d].u_resize.u_req.tgt_mask_r;
+    assign slots_now = g_end[d].u_resize.u_req.u_ramp.slots_q_r;
+    assign last_seq = g_end[d].u_resize.u_frame.last_seq_r;
+    assign tf_seen = g_end[d].u_resize.u_frame.tf_seen_r;
+    assign check_state = g_end[d].u_resize.u_req.u_check.state_r;
+    assign check_done = g_end[d].u_resize.u_req.u_check.done_r;
+    assign is_handshake[d] = g_end[d].u_resize.u_req.handshake_r;
+    assign auto = g_end[d].u_resize.u_req.auto_r;
+    assign kick = g_end[d].u_resize.u_req.kick_r;
+    assign preempt = g_end[d].u_resize.u_req.preempt_r;
+    assign stop = g_end[d].u_resize.u_req.u_ramp.stop_r;
+    assign parity = g_end[d].u_resize.u_req.parity_r;
 
     assign current_q = {cur_slots, cur_frac};
     assign target_q = {unit_tgt_slots, SLOT_FRAC_W'(0)};
@@ -633,7 +633,7 @@ module bl_fv_resize
     assign idle_slots = slots_now == current_q;
     assign check_idle = check_state == CK_IDLE && !check_done;
     assign slope_ok = slope inside {SLOPE_W'(64), SLOPE_W'(128), SLOPE_W'(256)};
-    assign ahead = g_end[d].u_resize.switch_seq_r - last_seq;
+    assign ahead = g_end[d].u_resize.u_req.switch_seq_r - last_seq;
     assign ahead_ok = ahead >= SEQ_W'(1) && ahead <= SEQ_W'(LEAD + 1);
     assign request = is_handshake[d] && open[d] && open_r[d];
     assign preempted = request && preempted_r[d];
@@ -645,9 +645,9 @@ module bl_fv_resize
     // an automatic request starts a cycle after the target is taken.
     always_comb begin
       case (check_state)
-        CK_SETTLE: elapsed = 5'(g_end[d].u_resize.u_check.settle_r) + 5'd1;
+        CK_SETTLE: elapsed = 5'(g_end[d].u_resize.u_req.u_check.settle_r) + 5'd1;
         CK_WAIT:   elapsed = 5'd4;
-        CK_MUL:    elapsed = 5'(g_end[d].u_resize.u_check.iter_r) + 5'd5;
+        CK_MUL:    elapsed = 5'(g_end[d].u_resize.u_req.u_check.iter_r) + 5'd5;
         CK_DECIDE: elapsed = 5'd21;
         default:   elapsed = kick ? 5'd0 : 5'd22;
       endcase
@@ -656,12 +656,12 @@ module bl_fv_resize
 
     // Frame ticker, arming and bring-up
     always_comb begin
-      inv_frame[d] = g_end[d].u_resize.start_d_r == start_d_r[d] &&
-          g_end[d].u_resize.lead_r == 4'(LEAD) && g_end[d].u_resize.lead_next_r == 5'(LEAD + 1) &&
+      inv_frame[d] = g_end[d].u_resize.u_frame.start_d_r == start_d_r[d] &&
+          g_end[d].u_resize.u_frame.lead_r == 4'(LEAD) && g_end[d].u_resize.u_frame.lead_next_r == 5'(LEAD + 1) &&
           tf_seen != 2'd3 && 32'(cur_slots) <= SLOTS_LIMIT && 32'(unit_tgt_slots) <= SLOTS_LIMIT;
       if (tf_seen != '0 && last_seq != frame_seq[d] - 1'b1) inv_frame[d] = 1'b0;
       if (live_r == '1 && !start_d_r[d] &&
-          g_end[d].u_resize.s_ahead_r != last_seq + SEQ_W'(LEAD + 1)) begin
+          g_end[d].u_resize.u_frame.s_ahead_r != last_seq + SEQ_W'(LEAD + 1)) begin
         inv_frame[d] = 1'b0;
       end
       if (started && tf_seen != 2'd2) inv_frame[d] = 1'b0;
@@ -694,7 +694,7 @@ module bl_fv_resize
 
       // Nothing is in force before the bring-up reaches S
       if ((!started || (state == ST_CHECK && !is_handshake[d])) &&
-          (g_end[d].u_resize.mask_old_r != '0 || g_end[d].u_resize.par_old_r != '0)) begin
+          (g_end[d].u_resize.u_req.mask_old_r != '0 || g_end[d].u_resize.u_req.par_old_r != '0)) begin
         inv_phase[d] = 1'b0;
       end
       case (state)
@@ -746,9 +746,9 @@ module bl_fv_resize
       // The request on the channel: in REQ the target's own, and while the
       // number of a request preempted in REQ is held, that request unchanged
       if (state == ST_REQ &&
-          (g_end[d].u_resize.req_preq_r != parity ||
-           g_end[d].u_resize.req_arg_r != (parity ?
-               {g_end[d].u_resize.tgt_par_r, g_end[d].u_resize.mask_old_r} :
+          (g_end[d].u_resize.u_req.req_preq_r != parity ||
+           g_end[d].u_resize.u_req.req_arg_r != (parity ?
+               {g_end[d].u_resize.u_req.tgt_par_r, g_end[d].u_resize.u_req.mask_old_r} :
                {1'b0, unit_tgt_slots, unit_tgt_mask}))) begin
         inv_phase[d] = 1'b0;
       end
@@ -761,22 +761,22 @@ module bl_fv_resize
 
       // Members at S: the union of old and new while a ramp runs
       if (state inside {ST_CHECK, ST_REQ} && arm_pend &&
-          g_end[d].u_resize.arm_mask_r != switch_mask) begin
+          g_end[d].u_resize.u_req.arm_mask_r != switch_mask) begin
         inv_phase[d] = 1'b0;
       end
-      if (state == ST_SWITCH && g_end[d].u_resize.mask_new_r != switch_mask) inv_phase[d] = 1'b0;
-      if (state == ST_RAMP && g_end[d].u_resize.mask_old_r != switch_mask) inv_phase[d] = 1'b0;
+      if (state == ST_SWITCH && g_end[d].u_resize.u_req.mask_new_r != switch_mask) inv_phase[d] = 1'b0;
+      if (state == ST_RAMP && g_end[d].u_resize.u_req.mask_old_r != switch_mask) inv_phase[d] = 1'b0;
 
       // The check itself
       case (check_state)
         CK_SETTLE: begin
-          if (g_end[d].u_resize.u_check.settle_r == 2'd3) inv_phase[d] = 1'b0;
+          if (g_end[d].u_resize.u_req.u_check.settle_r == 2'd3) inv_phase[d] = 1'b0;
         end
         CK_WAIT: begin
-          if (g_end[d].u_resize.u_check.iter_r != '0) inv_phase[d] = 1'b0;
+          if (g_end[d].u_resize.u_req.u_check.iter_r != '0) inv_phase[d] = 1'b0;
         end
         CK_MUL: begin
-          if (32'(g_end[d].u_resize.u_check.iter_r) > 15) inv_phase[d] = 1'b0;
+          if (32'(g_end[d].u_resize.u_req.u_check.iter_r) > 15) inv_phase[d] = 1'b0;
         end
         CK_IDLE, CK_DECIDE: ;
         default: inv_phase[d] = 1'b0;
@@ -803,7 +803,7 @@ module bl_fv_resize
         inv_record[d] = arm_frames == (auto ? CHECK_FRAMES_AUTO : CHECK_FRAMES) + TIMEOUT &&
             bound_r[d] == COUNT_W'(arm_frames + 2 * LEAD + 1) + ramp &&
             unit_tgt_slots == tgt_slots_r[d] && current_q == old_q_r[d] &&
-            g_end[d].u_resize.tgt_par_r == tgt_par_r[d] &&
+            g_end[d].u_resize.u_req.tgt_par_r == tgt_par_r[d] &&
             parity == (tgt_par_r[d] != old_par_r[d]) &&
             slope == SLOPE_W'(256 >> tgt_shift_r[d]);
       end
@@ -814,16 +814,16 @@ module bl_fv_resize
     always_comb begin
       inv_held[d] = 1'b1;
       if (request) begin
-        if (g_end[d].u_resize.tgt_mask_r != tgt_mask_r[d]) inv_held[d] = 1'b0;
+        if (g_end[d].u_resize.u_req.tgt_mask_r != tgt_mask_r[d]) inv_held[d] = 1'b0;
         if (state inside {ST_CHECK, ST_REQ}) begin
-          if (g_end[d].u_resize.mask_old_r != old_mask_r[d] ||
-              g_end[d].u_resize.par_old_r != old_par_r[d] || named_r[d]) begin
+          if (g_end[d].u_resize.u_req.mask_old_r != old_mask_r[d] ||
+              g_end[d].u_resize.u_req.par_old_r != old_par_r[d] || named_r[d]) begin
             inv_held[d] = 1'b0;
           end
         end
         if (state == ST_CHECK && handshake_r[d]) inv_held[d] = 1'b0;
         if (state == ST_REQ && asked_r[d] && !entered_req[d] &&
-            !(handshake_r[d] && g_end[d].u_resize.txn_r == txn_r[d])) begin
+            !(handshake_r[d] && g_end[d].u_resize.u_req.txn_r == txn_r[d])) begin
           inv_held[d] = 1'b0;
         end
       end
