@@ -268,6 +268,11 @@ the ramp ends PREEMPTED. ``o_slots_target`` shows 38 from f + 1 on.
 Requester
 ---------
 
+The requester is ``bl_resize_req``. It holds the commit check
+(``bl_resize_check``), the ramp (``bl_resize_ramp``) and the holds of the
+transaction numbers (``bl_resize_hold``), and ``bl_resize_frame`` next to it
+measures the transmit frames and counts the hold-off after a transmit reset.
+
 .. list-table::
    :header-rows: 1
    :widths: 12 20 68
@@ -288,7 +293,8 @@ Requester
        back to IDLE (REFUSED, PREEMPTED after a preemption during the
        check, or TIMEOUT when the timeout of a held number runs out), or a
        new check at half the slope for an automatic request refused for its
-       slope alone
+       slope alone. An automatic request whose next number is held runs
+       its check again until the number is free.
    * - REQ
      - REQ or PREQ
      - ACK matching in type bit, number and echo: to SWITCH. A preemption:
@@ -579,6 +585,7 @@ once, with result REFUSED and no message, when:
 
 * a reconfiguration is open, or an automatic request is due (BUSY stays
   high and the open one runs on)
+* the next transaction number is held (BUSY low, ``TXN_HELD`` high)
 * the hold-off after a transmit reset runs
 * ``slots`` exceeds MAX_SLOTS, or is above zero with an empty mask
 * the mask holds a path that is not built or not in ``tx_path_enable``
@@ -716,7 +723,9 @@ change with no ramp ends at S.
 
 An automatic request keeps this bound, counted from the cycle it leaves
 IDLE, with C counting the frame starts within all its checks, 22 cycles for
-each slope tried. One that takes over a held number has the rest of the
+each slope tried. While its next number is held it runs its check again,
+so the rest of the hold, at most 2T + 16 frame starts, and one more check
+come on top. One that takes over a held number has the rest of the
 preempted request's T, counted from that request's first REQ or PREQ, so it
 ends sooner. A preemption shortens the preempted
 request: it ends in IDLE at once in REQ, when the check ends in CHECK, at
@@ -733,7 +742,7 @@ Two settings must hold for the handshake to work as stated:
   that a lossless ACK arrives in time, also for an automatic request that
   takes over a number late in its REQ phase and keeps its timeout, and late
   answers are gone before a number comes round again (see `Transaction
-  numbers`_ for the limit).
+  numbers`_).
 * Both ends should use the same ``resize_timeout``, since the responder's
   give-up time is taken from its own register.
 
@@ -1470,6 +1479,21 @@ table above and, for a ramp, the slots where the stop must land.
        through two frames before the kept timeout ends (``_late``), S is
        named and the far end knows it. No REQ phase of a number lasts more
        than ``resize_timeout`` frame starts.
+   * - ``resize_txn_hold_enable``, ``_slope0``, ``_step_max``, ``_spp``,
+       ``_auto_en``, ``_rx_reset``
+     - Hold-off of one report, answers lost. In 16 rounds a software
+       commit is preempted in REQ and its held number given up with ABORT,
+       under a member with its ``tx_path_enable`` bit clear, ``auto_slope``
+       of 0, ``cm_step_max`` of 8, ``slots_per_path`` of 4, ``auto_en``
+       cleared after the preemption, or a receive reset after it. The first
+       number comes round in about 18 frames and is held: a commit is
+       refused with BUSY low, and the number opens a request again 136
+       frames (2 × 60 + 16) after its give-up, for a software commit
+       (``_spp``, ``_auto_en``, ``_rx_reset``) or an automatic request that
+       waits in its check with software refused busy (the others). In every
+       test the testbench keeps its own hold of each number and compares
+       ``TXN_HELD`` every cycle, and its commit rules refuse a commit while
+       the next number is held.
    * - ``resize_takeover_timer_check``
      - Model case 10: a software shrink is preempted in REQ just before the
        last frame start of its timeout, and the automatic removal's check

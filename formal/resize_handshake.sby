@@ -36,13 +36,13 @@ bound: smtbmc yices
 bound_long: smtbmc yices
 
 [script]
-held: read_slang -D FORMAL -D SYNTHESIS -D FV_CHECK_HELD --top bl_fv_resize bl_pkg.sv bl_resize_check.sv bl_resize_rsp.sv bl_resize_auto.sv bl_resize_ramp.sv bl_resize_status.sv bl_resize_frame.sv bl_resize_req.sv bl_resize.sv bl_fv_resize.sv
-answers: read_slang -D FORMAL -D SYNTHESIS -D FV_CHECK_ANSWERS -G FRAME_MIN=8 --top bl_fv_resize bl_pkg.sv bl_resize_check.sv bl_resize_rsp.sv bl_resize_auto.sv bl_resize_ramp.sv bl_resize_status.sv bl_resize_frame.sv bl_resize_req.sv bl_resize.sv bl_fv_resize.sv
-frame: read_slang -D FORMAL -D SYNTHESIS -D FV_CHECK_FRAME -G FRAME_MIN=8 --top bl_fv_resize bl_pkg.sv bl_resize_check.sv bl_resize_rsp.sv bl_resize_auto.sv bl_resize_ramp.sv bl_resize_status.sv bl_resize_frame.sv bl_resize_req.sv bl_resize.sv bl_fv_resize.sv
-cover: read_slang -D FORMAL -D SYNTHESIS -D FV_REPORTS_OFF -G FRAME_MIN=8 --top bl_fv_resize bl_pkg.sv bl_resize_check.sv bl_resize_rsp.sv bl_resize_auto.sv bl_resize_ramp.sv bl_resize_status.sv bl_resize_frame.sv bl_resize_req.sv bl_resize.sv bl_fv_resize.sv
-cover_auto: read_slang -D FORMAL -D SYNTHESIS -D FV_COVER_AUTO -G FRAME_MIN=8 --top bl_fv_resize bl_pkg.sv bl_resize_check.sv bl_resize_rsp.sv bl_resize_auto.sv bl_resize_ramp.sv bl_resize_status.sv bl_resize_frame.sv bl_resize_req.sv bl_resize.sv bl_fv_resize.sv
-bound: read_slang -D FORMAL -D SYNTHESIS -D FV_CHECK_BOUND --top bl_fv_resize bl_pkg.sv bl_resize_check.sv bl_resize_rsp.sv bl_resize_auto.sv bl_resize_ramp.sv bl_resize_status.sv bl_resize_frame.sv bl_resize_req.sv bl_resize.sv bl_fv_resize.sv
-bound_long: read_slang -D FORMAL -D SYNTHESIS -D FV_CHECK_BOUND -G FRAME_MIN=22 -G FRAME_MAX=31 --top bl_fv_resize bl_pkg.sv bl_resize_check.sv bl_resize_rsp.sv bl_resize_auto.sv bl_resize_ramp.sv bl_resize_status.sv bl_resize_frame.sv bl_resize_req.sv bl_resize.sv bl_fv_resize.sv
+held: read_slang -D FORMAL -D SYNTHESIS -D FV_CHECK_HELD --top bl_fv_resize bl_pkg.sv bl_resize_check.sv bl_resize_rsp.sv bl_resize_auto.sv bl_resize_ramp.sv bl_resize_status.sv bl_resize_frame.sv bl_resize_hold.sv bl_resize_req.sv bl_resize.sv bl_fv_resize.sv
+answers: read_slang -D FORMAL -D SYNTHESIS -D FV_CHECK_ANSWERS -G FRAME_MIN=8 --top bl_fv_resize bl_pkg.sv bl_resize_check.sv bl_resize_rsp.sv bl_resize_auto.sv bl_resize_ramp.sv bl_resize_status.sv bl_resize_frame.sv bl_resize_hold.sv bl_resize_req.sv bl_resize.sv bl_fv_resize.sv
+frame: read_slang -D FORMAL -D SYNTHESIS -D FV_CHECK_FRAME -G FRAME_MIN=8 --top bl_fv_resize bl_pkg.sv bl_resize_check.sv bl_resize_rsp.sv bl_resize_auto.sv bl_resize_ramp.sv bl_resize_status.sv bl_resize_frame.sv bl_resize_hold.sv bl_resize_req.sv bl_resize.sv bl_fv_resize.sv
+cover: read_slang -D FORMAL -D SYNTHESIS -D FV_REPORTS_OFF -G FRAME_MIN=8 --top bl_fv_resize bl_pkg.sv bl_resize_check.sv bl_resize_rsp.sv bl_resize_auto.sv bl_resize_ramp.sv bl_resize_status.sv bl_resize_frame.sv bl_resize_hold.sv bl_resize_req.sv bl_resize.sv bl_fv_resize.sv
+cover_auto: read_slang -D FORMAL -D SYNTHESIS -D FV_COVER_AUTO -G FRAME_MIN=8 --top bl_fv_resize bl_pkg.sv bl_resize_check.sv bl_resize_rsp.sv bl_resize_auto.sv bl_resize_ramp.sv bl_resize_status.sv bl_resize_frame.sv bl_resize_hold.sv bl_resize_req.sv bl_resize.sv bl_fv_resize.sv
+bound: read_slang -D FORMAL -D SYNTHESIS -D FV_CHECK_BOUND --top bl_fv_resize bl_pkg.sv bl_resize_check.sv bl_resize_rsp.sv bl_resize_auto.sv bl_resize_ramp.sv bl_resize_status.sv bl_resize_frame.sv bl_resize_hold.sv bl_resize_req.sv bl_resize.sv bl_fv_resize.sv
+bound_long: read_slang -D FORMAL -D SYNTHESIS -D FV_CHECK_BOUND -G FRAME_MIN=22 -G FRAME_MAX=31 --top bl_fv_resize bl_pkg.sv bl_resize_check.sv bl_resize_rsp.sv bl_resize_auto.sv bl_resize_ramp.sv bl_resize_status.sv bl_resize_frame.sv bl_resize_hold.sv bl_resize_req.sv bl_resize.sv bl_fv_resize.sv
 prep -top bl_fv_resize
 # The hold-off after a transmit reset and the commit check's verdict are left
 # free, and its slope verdict is cut and assumed to pass. Where the run must
@@ -63,6 +63,7 @@ rtl/ctrl/bl_resize_auto.sv
 rtl/ctrl/bl_resize_ramp.sv
 rtl/ctrl/bl_resize_status.sv
 rtl/ctrl/bl_resize_frame.sv
+rtl/ctrl/bl_resize_hold.sv
 rtl/ctrl/bl_resize_req.sv
 rtl/ctrl/bl_resize.sv
 formal/bl_fv_resize.sv

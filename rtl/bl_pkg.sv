@@ -285,6 +285,7 @@ package bl_pkg;
     logic                 auto_req;
     logic                 busy;
     logic                 far_busy;
+    logic                 txn_held;
     logic [SLOTS_Q_W-1:0] slots_now;
     logic [MAX_PATHS-1:0] tx_members;
     par_t                 tx_parity;

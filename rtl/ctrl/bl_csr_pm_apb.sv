@@ -105,6 +105,7 @@ module bl_csr_pm_apb
   localparam int unsigned RSZ_BUSY_BIT = 4;
   localparam int unsigned RSZ_FAR_BUSY_BIT = 5;
   localparam int unsigned RSZ_AUTO_BIT = 6;
+  localparam int unsigned RSZ_TXN_HELD_BIT = 7;
   localparam int unsigned RSZ_MEMBERS_LSB = 8;
   localparam int unsigned RSZ_PARITY_LSB = 16;
   localparam int unsigned AUTO_PAR_REMOVED_BIT = 8;
@@ -226,6 +227,7 @@ module bl_csr_pm_apb
           rd_value[RSZ_BUSY_BIT] = i_rsz_status.busy;
           rd_value[RSZ_FAR_BUSY_BIT] = i_rsz_status.far_busy;
           rd_value[RSZ_AUTO_BIT] = i_rsz_status.auto_req;
+          rd_value[RSZ_TXN_HELD_BIT] = i_rsz_status.txn_held;
           rd_value[RSZ_MEMBERS_LSB+:MAX_PATHS] = i_rsz_status.tx_members & PATH_MASK;
           rd_value[RSZ_PARITY_LSB+:PAR_W] = i_rsz_status.tx_parity;
         end

@@ -98,6 +98,7 @@ module bl_resize
   rsz_result_e                 result;
   logic                        result_pulse;
   logic                        busy;
+  logic                        txn_held;
 
   // Decision
   logic                        dec_due;
@@ -171,7 +172,8 @@ module bl_resize
       .o_req_msg       (o_req_msg),
       .o_result        (result),
       .o_result_pulse  (result_pulse),
-      .o_busy          (busy)
+      .o_busy          (busy),
+      .o_txn_held      (txn_held)
   );
 
   // Decision of the automatic shrink
@@ -282,6 +284,7 @@ module bl_resize
     o_status.auto_req     = auto_req;
     o_status.busy         = busy;
     o_status.far_busy     = far_open;
+    o_status.txn_held     = txn_held;
     o_status.slots_now    = slots_q;
     o_status.tx_members   = mask_old;
     o_status.tx_parity    = par_old;

@@ -69,7 +69,8 @@ module bl_resize_req
     output msg_t                          o_req_msg,
     output rsz_result_e                   o_result,
     output logic                          o_result_pulse,
-    output logic                          o_busy
+    output logic                          o_busy,
+    output logic                          o_txn_held
 );
 
   localparam logic [MAX_PATHS-1:0] BUILT = MAX_PATHS'((1 << NUM_PATHS) - 1);
@@ -181,6 +182,8 @@ module bl_resize_req
   logic                        preempt_now;
   logic                        abort_now;
   logic                        takeover_drop;
+  logic                        give_up;
+  logic                        next_held;
   logic                        held_expiring;
   logic                        held_timeout;
   logic                        ev_refuse;
@@ -231,7 +234,7 @@ module bl_resize_req
     if (!started_r) begin
       check_start = commit && state_r == RQ_IDLE && commit_slots != '0;
     end else begin
-      check_start = commit && commit_changes && !busy && !i_holding;
+      check_start = commit && commit_changes && !busy && !i_holding && !next_held;
     end
 
     // The decision's target, once the requester is free and out of the
@@ -323,6 +326,9 @@ module bl_resize_req
     takeover_drop = takeover_r && ((state_r == RQ_IDLE && (!i_dec_due || (auto_go && i_dec_impossible))) ||
                                    ev_refuse || held_timeout);
 
+    // A number ends without an answer at its timeout or when its hold is dropped
+    give_up = ev_timeout || takeover_drop;
+
     // Every count starts over when an automatic request fails, and when one
     // that follows a preemption starts
     restart_counts = (auto_r && (ev_refuse || ev_nack || ev_timeout)) || (auto_send && pend_r);
@@ -399,9 +405,10 @@ module bl_resize_req
       result_pulse_r <= 1'b0;
       kick_r         <= 1'b0;
 
-      // A changed target while busy, holding or due is refused, the open one runs on
+      // A changed target while busy, holding, due or with the next number held
+      // is refused, and the open one runs on
       if (commit && commit_changes &&
-          (busy || (started_r && i_holding))) begin
+          (busy || (started_r && (i_holding || next_held)))) begin
         result_r       <= RSZ_REFUSED;
         result_pulse_r <= 1'b1;
         if (state_r == RQ_IDLE) auto_r <= 1'b0;
@@ -484,6 +491,9 @@ module bl_resize_req
               arm_pend_r <= 1'b1;
               arm_mask_r <= tgt_mask_r;
               arm_par_r  <= tgt_par_r;
+            end else if (!takeover_r && next_held) begin
+              // Check again until the next number is free
+              kick_r <= 1'b1;
             end else begin
               // The number advances here only, unless taken over
               if (!takeover_r) txn_r <= txn_r + 1'b1;
@@ -592,6 +602,18 @@ module bl_resize_req
     end
   end
 
+  // Holds of numbers given up
+  bl_resize_hold u_hold (
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_frame_start(i_tx_frame_start),
+      .i_timeout    (i_cfg.resize_timeout),
+      .i_give_up    (give_up),
+      .i_give_up_txn(txn_r),
+      .i_next_txn   (txn_r + 4'd1),
+      .o_next_held  (next_held)
+  );
+
   // Slot ramp
   bl_resize_ramp u_ramp (
       .i_clk        (i_clk),
@@ -669,6 +691,7 @@ module bl_resize_req
   assign o_result = result_r;
   assign o_result_pulse = result_pulse_r;
   assign o_busy = busy;
+  assign o_txn_held = next_held;
 
   // A refused or aborted target never reaches the prediction, and a
   // stopping ramp shows where its last step lands

@@ -1516,6 +1516,164 @@
     phase_watch = 1'b0;
   endtask
 
+  // Numbers given up quickly under a setting that refuses or drops the
+  // automatic request. In each of 16 rounds a software commit is preempted
+  // in REQ by a failure of one judged frame, and its held number is given up
+  // with ABORT, so the numbers come round to the first one well inside its
+  // hold of 2 x resize_timeout + 16 frame starts. That number must not open
+  // a request before its hold ends, and opens the next one after it: a
+  // software commit, or an automatic request that waits in its check.
+  task automatic run_txn_hold(input string setting, input string reuse);
+    logic [MAX_PATHS-1:0] members;
+    logic [MAX_PATHS-1:0] target;
+    int unsigned          slots;
+    int unsigned          target_slots;
+    int unsigned          p;
+    int unsigned          q;
+    int unsigned          limit;
+    int unsigned          start;
+    int unsigned          first_give_up;
+    int unsigned          rounds_frames;
+    logic [3:0]           first;
+    msg_t                 seen;
+    msg_t                 prior;
+    if (NUM_PATHS < 4) fail("the hold run needs four paths");
+    p = 1;
+    q = NUM_PATHS - 1;
+    for (int e = 0; e < 2; e++) cfg[e].resize_timeout = 16'd60;
+    limit = 2 * cfg[0].resize_timeout + GIVE_UP_EXTRA;
+    auto_config(0, 1, 256);
+
+    // A commit that passes its own check under the setting
+    members      = BUILT;
+    slots        = capacity(members);
+    target       = members;
+    target_slots = slots - 1;
+    case (setting)
+      "enable": begin
+        target       = members & ~path(q);
+        target_slots = capacity(target);
+      end
+      "step_max": begin
+        members      = BUILT & ~path(q);
+        slots        = capacity(members);
+        target       = BUILT;
+        target_slots = slots;
+      end
+      "spp": target_slots = 0;
+      "slope0", "auto_en", "rx_reset": ;
+      default: fail($sformatf("unknown setting %s", setting));
+    endcase
+    auto_bring_up(members, '0, slots);
+    case (setting)
+      "enable": cfg[0].tx_path_enable[q] = 1'b0;
+      "slope0": cfg[0].auto_slope = '0;
+      "step_max": cfg[0].cm_step_max = 12'd8;
+      "spp": cfg[0].slots_per_path = SLOTS_PER_PATH_W'(4);
+      default: ;
+    endcase
+    drop_rsp[1] = 1'b1;
+    dark_frames[0] = 0;
+    dark[0] = path(p);
+
+    first = 4'(req_msg[0].txn + 1'b1);
+    first_give_up = 0;
+    start = frames[0];
+    for (int round = 0; round < 16; round++) begin
+      while (status[0].busy || auto_status[0].due) @(negedge clk);
+      if (status[0].txn_held) fail($sformatf("round %0d: the next number is held already", round));
+      prior = req_msg[0];
+      commit(0, target_slots, target, 256);
+      wait_request(prior, 4, "of the software commit", seen);
+      if (seen.txn != 4'(first + round))
+        fail($sformatf("round %0d: REQ %0d, number %0d expected", round, seen.txn, 4'(first + round)));
+
+      $display("cycle %0d: round %0d, REQ %0d", cycle, round, seen.txn);
+
+      // One bad report preempts it
+      dark_frames[0] = 3;
+      while (!(status[0].result_pulse && status[0].result == RSZ_PREEMPTED)) begin
+        @(posedge clk);
+        if (frames[0] - start > limit) fail("no preemption");
+      end
+      @(negedge clk);
+      if (setting == "auto_en") cfg[0].auto_en = 1'b0;
+      if (setting == "rx_reset") reset_rx(0, 2);
+      while (req_msg[0] == seen) begin
+        @(negedge clk);
+        if (frames[0] - start > limit) fail("the held number was neither taken over nor given up");
+      end
+      if (req_msg[0].mtype != MSG_ABORT || req_msg[0].txn != seen.txn)
+        fail($sformatf("round %0d: %s %0d follows the held REQ %0d", round, req_msg[0].mtype.name(),
+                       req_msg[0].txn, seen.txn));
+      if (round == 0) first_give_up = frames[0];
+      cfg[0].auto_en = 1'b1;
+    end
+    wait_cycles(2);
+    rounds_frames = frames[0] - first_give_up;
+    $display("16 numbers given up in %0d frames, hold %0d frames", rounds_frames, limit);
+    if (give_ups[0] != 16 || held_aborts[0] != 16 || takeovers[0] != 0)
+      fail($sformatf("%0d numbers given up, %0d by ABORT of a held number, %0d taken over",
+                     give_ups[0], held_aborts[0], takeovers[0]));
+    while (auto_status[0].due || status[0].busy) @(negedge clk);
+    if (!status[0].txn_held || 4'(req_msg[0].txn + 1'b1) != first)
+      fail("the first number is not held when it comes round");
+
+    // A software commit is refused at once
+    prior = req_msg[0];
+    commit(0, target_slots, target, 256);
+    expect_result(0, RSZ_REFUSED, 2);
+    @(negedge clk);
+    if (status[0].busy || !status[0].txn_held || req_msg[0] != prior || held_refusals[0] != 1)
+      fail($sformatf("the commit with the next number held was not refused at once: busy %0b, held %0b, %s %0d, %0d refusals",
+                     status[0].busy, status[0].txn_held, req_msg[0].mtype.name(), req_msg[0].txn,
+                     held_refusals[0]));
+
+    case (reuse)
+      "software": begin
+        while (status[0].txn_held) @(negedge clk);
+        prior = req_msg[0];
+        commit(0, target_slots, target, 256);
+        wait_request(prior, 4, "reusing the number", seen);
+      end
+      "auto": begin
+        // Set right, a failure opens an automatic request, which waits in
+        // its check with BUSY set and software refused
+        case (setting)
+          "enable": cfg[0].tx_path_enable[q] = 1'b1;
+          "slope0": cfg[0].auto_slope = SLOPE_W'(256);
+          "step_max": cfg[0].cm_step_max = 12'd64;
+          "spp": cfg[0].slots_per_path = SLOTS_PER_PATH_W'(168);
+          default: ;
+        endcase
+        dark_frames[0] = 3;
+        while (!auto_status[0].open) @(negedge clk);
+        if (!status[0].txn_held) fail("the hold ended prior the automatic request");
+        wait_frames(0, 2);
+        if (!status[0].busy || req_msg[0] != prior) fail("the automatic request did not wait");
+        commit(0, target_slots, target, 256);
+        @(negedge clk);
+        if (last_result[0] != RSZ_REFUSED || !status[0].busy)
+          fail("a commit during the wait was not refused busy");
+        while (req_msg[0] == prior) begin
+          @(negedge clk);
+          if (!status[0].txn_held && frames[0] - first_give_up > limit + 2)
+            fail("the automatic request did not follow the hold");
+        end
+        seen = req_msg[0];
+        if (!status[0].auto_req) fail("the request after the hold is not the automatic one");
+      end
+      default: fail($sformatf("unknown reuse %s", reuse));
+    endcase
+    if (seen.txn != first) fail($sformatf("REQ %0d after the hold, number %0d expected", seen.txn, first));
+    if (frames[0] - first_give_up < limit)
+      fail($sformatf("number %0d came back %0d frames after its give-up, the hold is %0d", first,
+                     frames[0] - first_give_up, limit));
+    $display("number %0d came back %0d frames after its give-up", first, frames[0] - first_give_up);
+    drop_rsp[1] = 1'b0;
+    checks = checks + 1;
+  endtask
+
   task automatic run_auto(input string which);
     case (which)
       "auto_holdoff": run_auto_holdoff();
@@ -1549,6 +1707,13 @@
       "takeover_timer_late": run_takeover_timer("late");
       "takeover_timer_out": run_takeover_timer("out");
       "takeover_timer_check": run_takeover_timer_check();
+      "txn_hold": begin
+        string setting;
+        string reuse;
+        if (!$value$plusargs("setting=%s", setting)) setting = "slope0";
+        if (!$value$plusargs("reuse=%s", reuse)) reuse = "software";
+        run_txn_hold(setting, reuse);
+      end
       default: fail($sformatf("unknown mode %s", which));
     endcase
   endtask

@@ -320,6 +320,9 @@ module tb_bl_resize;
   msg_t                        held_msg     [2];
   int unsigned                 takeovers    [2];  // held numbers taken over by a request
   int unsigned                 held_aborts  [2];  // held numbers given up with ABORT
+  int unsigned                 hold_left    [2]                                             [16];
+  int unsigned                 give_ups     [2];  // numbers given up without an answer
+  int unsigned                 held_refusals[2];  // commits refused for a held number
   bit                          last_pre_sw  [2];
   bit                          auto_open_tb [2];  // the open reconfiguration is automatic
 
@@ -669,6 +672,48 @@ module tb_bl_resize;
   int unsigned predictions[2];
   int unsigned fraction_misses[2];
   int unsigned fraction_total;
+
+  function automatic bit tb_next_held(input int e);
+    logic [3:0] next;
+    next = req_msg[e].txn + 1'b1;
+    return hold_left[e][next] != 0;
+  endfunction
+
+  // Holds of numbers given up without an answer, as the specification
+  // gives them: an ABORT that follows the number's REQ or PREQ with no NACK
+  // taken starts 2 x resize_timeout + 16 frame starts, counted from the
+  // cycle of the give-up, which is the cycle before the ABORT shows. The
+  // status bit must show the hold of the next number in every cycle.
+  for (genvar e = 0; e < 2; e++) begin : g_hold
+    msg_t req_prev;
+
+    always @(posedge clk) begin
+      req_prev <= req_msg[e];
+      if (!tx_rst_n[e]) begin
+        for (int t = 0; t < 16; t++) hold_left[e][t] = 0;
+      end else begin
+        if (req_msg[e].mtype == MSG_ABORT && req_prev.mtype inside {MSG_REQ, MSG_PREQ} &&
+            req_prev.txn == req_msg[e].txn &&
+            !(status[e].result_pulse && status[e].result == RSZ_NACKED)) begin
+          hold_left[e][req_msg[e].txn] = 2 * cfg[e].resize_timeout + GIVE_UP_EXTRA;
+          give_ups[e] <= give_ups[e] + 1;
+        end
+        if (frame_start[e]) begin
+          for (int t = 0; t < 16; t++) if (hold_left[e][t] != 0) hold_left[e][t]--;
+        end
+      end
+    end
+
+    always @(negedge clk) begin
+      if (tx_rst_n[e] && status[e].txn_held != tb_next_held(e))
+        fail($sformatf("end %0d: TXN_HELD %0b, number %0d has %0d frame starts of its hold left", e,
+                       status[e].txn_held, 4'(req_msg[e].txn + 1'b1),
+                       hold_left[e][4'(req_msg[e].txn + 1'b1)]));
+      if (tx_rst_n[e] && status[e].result_pulse && status[e].result == RSZ_REFUSED &&
+          !status[e].busy && !status[e].auto_req && status[e].txn_held)
+        held_refusals[e] <= held_refusals[e] + 1;
+    end
+  end
 
   for (genvar e = 0; e < 2; e++) begin : g_predict
     logic start_prev;
@@ -1064,6 +1109,7 @@ module tb_bl_resize;
     end
     if (started && target != agreed_par[e] && (slots != agreed_slots[e] || mask != agreed_mask[e]))
       ok = 0;
+    if (started && tb_next_held(e)) ok = 0;
     return ok;
   endfunction
 
@@ -2125,6 +2171,8 @@ module tb_bl_resize;
       last_pre_kind[e]      = PREEMPT_NONE;
       takeovers[e]          = 0;
       held_aborts[e]        = 0;
+      give_ups[e]           = 0;
+      held_refusals[e]      = 0;
       last_pre_sw[e]        = 1'b0;
       auto_open_tb[e]       = 1'b0;
       agreed_mask[e]        = '0;

@@ -1,0 +1,86 @@
+// Holds of the requester's transaction numbers. A number given up without
+// an answer is kept out of use for twice the timeout plus 16 transmit frame
+// starts, the far end's give-up time and a round trip, by a down counter of
+// its own. The requester only ever opens the next number, so one flag is read.
+module bl_resize_hold (
+    input  logic        i_clk,
+    input  logic        i_rst_n,
+    input  logic        i_frame_start,
+    input  logic [15:0] i_timeout,
+    input  logic        i_give_up,
+    input  logic [ 3:0] i_give_up_txn,
+    input  logic [ 3:0] i_next_txn,
+    output logic        o_next_held
+);
+
+  localparam int unsigned NUM_TXN = 16;
+  localparam int unsigned HOLD_W = 18;
+  localparam int unsigned HOLD_EXTRA = 16;
+
+  logic [NUM_TXN-1:0][HOLD_W-1:0] count_r;
+  logic [NUM_TXN-1:0][HOLD_W-1:0] count_nxt;
+  logic [NUM_TXN-1:0]             held_r;
+  logic [ HOLD_W-1:0]             limit;
+
+  assign limit = {1'b0, i_timeout, 1'b0} + HOLD_W'(HOLD_EXTRA);
+
+  always_comb begin
+    for (int i = 0; i < NUM_TXN; i++) begin
+      count_nxt[i] = count_r[i];
+      if (i_give_up && i_give_up_txn == 4'(i)) begin
+        count_nxt[i] = limit;
+      end else if (i_frame_start && count_r[i] != '0) begin
+        count_nxt[i] = count_r[i] - 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      count_r <= '0;
+      held_r  <= '0;
+    end else begin
+      for (int i = 0; i < NUM_TXN; i++) begin
+        count_r[i] <= count_nxt[i];
+        held_r[i]  <= count_nxt[i] != '0;
+      end
+    end
+  end
+
+  assign o_next_held = held_r[i_next_txn];
+
+  // ---------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------
+`ifndef SYNTHESIS
+  logic [1:0] reset_seen_r;
+
+  initial reset_seen_r = '0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n || reset_seen_r[0]) reset_seen_r <= {reset_seen_r[0], 1'b1};
+  end
+
+  // A hold starts only at a give-up and runs down by one per frame start
+  for (genvar k = 0; k < NUM_TXN; k++) begin : g_check
+    logic [HOLD_W-1:0] count;
+    assign count = count_r[k];
+
+    property p_hold_steps;
+      @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[1])
+        $past(i_rst_n) && !($past(i_give_up) && $past(i_give_up_txn) == 4'(k)) |->
+        count == $past(count) - HOLD_W'($past(i_frame_start) && $past(count) != '0);
+    endproperty
+    a_hold_steps :
+    assert property (p_hold_steps);
+  end
+
+  property p_hold_flag;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0])
+      o_next_held == (count_r[i_next_txn] != '0);
+  endproperty
+  a_hold_flag :
+  assert property (p_hold_flag);
+`endif
+
+endmodule

@@ -232,16 +232,6 @@ Each line is a test, target or feature that is not met yet, with its reason.
   document, "Which tests run in Verilator"). The other 86 run in the
   simulator only, so a difference between the simulators in one of them is
   not seen until it is named in `dv/coverage/verilator.list`.
-- The transaction numbers of the resize handshake come round within the far
-  end's give-up time only if numbers are given up without an answer or a
-  timeout faster than once per hold-off. An automatic request gives up the
-  number it took over only when its check refuses it or its target is not
-  sent, which needs a misconfiguration (a path in force with its transmit
-  enable clear, an `auto_slope` of 0, a `cm_step_max` below 9, or a
-  `slots_per_path` too low to carry a slot) or a decision cleared by
-  `auto_en` or a receive reset, and starts every count over. The protocol
-  does not guard against a misconfiguration with a hold-off of a few frames
-  (resize protocol note, "Transaction numbers").
 - The resize proofs check that a held number stays on the channel and is
   not changed, but they do not force the takeover itself: an ABORT right
   after a preemption in REQ would still pass them. The RTL's assertions and
