@@ -61,15 +61,28 @@ module bl_resize_hold (
     if (!i_rst_n || reset_seen_r[0]) reset_seen_r <= {reset_seen_r[0], 1'b1};
   end
 
-  // A hold starts only at a give-up and runs down by one per frame start
-  for (genvar k = 0; k < NUM_TXN; k++) begin : g_check
-    logic [HOLD_W-1:0] count;
-    assign count = count_r[k];
+  // A hold starts only at a give-up and runs down by one per frame start.
+  // The inputs are registered here rather than read through $past, the
+  // same way the counters take them.
+  logic [NUM_TXN-1:0][HOLD_W-1:0] count_prev_r;
+  logic                           frame_start_prev_r;
+  logic                           give_up_prev_r;
+  logic [          3:0]           give_up_txn_prev_r;
+  logic                           rst_n_prev_r;
 
+  always_ff @(posedge i_clk) begin
+    rst_n_prev_r       <= i_rst_n;
+    count_prev_r       <= count_r;
+    frame_start_prev_r <= i_frame_start;
+    give_up_prev_r     <= i_give_up;
+    give_up_txn_prev_r <= i_give_up_txn;
+  end
+
+  for (genvar k = 0; k < NUM_TXN; k++) begin : g_check
     property p_hold_steps;
       @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[1])
-        $past(i_rst_n) && !($past(i_give_up) && $past(i_give_up_txn) == 4'(k)) |->
-        count == $past(count) - HOLD_W'($past(i_frame_start) && $past(count) != '0);
+        rst_n_prev_r && !(give_up_prev_r && give_up_txn_prev_r == 4'(k)) |->
+        count_r[k] == count_prev_r[k] - HOLD_W'(frame_start_prev_r && count_prev_r[k] != '0);
     endproperty
     a_hold_steps :
     assert property (p_hold_steps);
