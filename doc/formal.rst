@@ -217,6 +217,14 @@ Properties
        before the ACK) never follows a named switch frame.
      - The resize harness above. Proved by induction with the invariants of
        `Proving the bound`_.
+   * - ``resize_handshake`` task ``takeover``
+     - After a preemption in REQ with no answer taken, the request channel
+       sends no ABORT of the held number before the automatic request's REQ
+       or PREQ of that number, unless the number was given up first: the
+       decision cleared while idle, the automatic target not sent, the
+       automatic check refused, or the kept timeout run out in the check.
+     - The resize harness above. Proved by induction with the invariants of
+       `Proving the bound`_ and those of `Takeover of a held number`_.
    * - ``resize_handshake`` task ``answers``
      - The requester takes an answer (matching in type bit, number and
        echo, ACK or NACK alike) only from the far end's record of the open
@@ -402,6 +410,17 @@ One more signal is cut and then assumed, which narrows the behavior instead:
 The halving of the automatic slope is therefore not reached in the proofs,
 and the resize unit tests cover it.
 
+Every resize task assumes that the next transaction number is free
+(``next_held`` of the requester low). With a timeout of 4 a hold lasts 24
+frame starts, and the 15 other numbers cannot be used in that time at
+these frame lengths, since each takes a commit check and an answer, a
+preemption and a second check, or a timeout. We did not prove that bound, so
+the assumption stands as a cut. Without it the induction starts in an
+automatic check that waits out a hold, which breaks the bound invariants.
+The hold itself is checked by the assertions of ``bl_resize_hold`` and by
+the ``resize_txn_hold_*`` unit tests, which also compare ``TXN_HELD`` with
+the testbench's own hold in every resize test.
+
 The model check of the resize protocol document (``make model``) covers the
 handshake with transmit and receive resets, which the proofs here leave out.
 
@@ -478,6 +497,56 @@ in the proof. Simulation checks its bound with the others.
 The invariants are also one concurrent assertion of the harness,
 ``a_bound_invariants``, which every resize simulation test checks on both
 ends.
+
+Takeover of a held number
+-------------------------
+
+The ``held`` task checks that a held number stays on the channel unchanged,
+but an ABORT right after a preemption in REQ passes it, because the number
+is then no longer held. The ``takeover`` task watches the channel from the
+preemption itself instead. The harness starts a watch in the cycle the
+requester goes from REQ to IDLE on a preemption and ends it with the REQ
+phase that follows. It notes the cycle in which one of the specified
+give-up cases holds while it watches, and an ABORT on the channel during
+the watch must come in the cycle after such a note. Its invariants tie the
+watch to ``takeover_r``, the note to the ABORT that follows it, a takeover
+in CHECK to an automatic request with nothing armed, and the end of a check
+to a cycle without a restart. The same property is the concurrent assertion
+``a_takeover_given_up`` (with ``a_takeover_watched`` and
+``a_takeover_started`` for the invariants), which every resize simulation
+test checks on both ends. ``formal_sva_resize_failing`` and
+``_failing_lossy`` count the takeovers and the held numbers given up and
+fail below three of each.
+
+We checked that the property catches the old rule on a copy of the tree
+outside the repository, in which ``bl_resize_req`` sets ``last_r`` to ABORT
+instead of holding the number when a preemption ends REQ:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Run
+     - RTL
+     - Copy that sends ABORT
+   * - ``takeover`` (k-induction, depth 8)
+     - pass, 9 s
+     - base case passes (no preemption within 8 cycles of reset), the
+       induction fails on ``take_abort`` without a give-up: not proved
+   * - BMC of the main assertion alone with the assumptions and cut points
+       of ``cover_auto``, depth 48, run on the copy only
+     - not run
+     - fails at step 44: the ABORT follows the preemption of step 42 with
+       no give-up (665 s at a load average of 80)
+   * - ``formal_sva_resize_failing`` and ``_failing_lossy``, simulator
+     - pass (4 and 7, 6 and 10 takeovers, 27 to 42 given up)
+     - fail: 66 and 94 assertion failures, all of them
+       ``takeover_given_up`` and ``takeover_watched``, none of the older
+       properties
+   * - The same tests in Verilator (the coverage build)
+     - pass (4 and 7 takeovers, 42 and 28 given up)
+     - fail: ``a_takeover_given_up`` on end 1, at the first failure, in
+       both tests
 
 Parity rebuild
 --------------

@@ -891,6 +891,64 @@ module bl_fv_resize
     end
   end
 
+  // Takeover of a held number. After a preemption in REQ with no answer
+  // taken, the channel may send ABORT of that number only once it has been
+  // given up: the decision cleared, the automatic target not sent, the
+  // automatic check refused, or the kept timeout run out in the check. The
+  // watch ends with the REQ or PREQ that takes the number over.
+  logic [1:0] take_watch_r;
+  logic [1:0] req_preempt_r;
+  logic [1:0] take_watch;
+  logic [1:0] give_up_cond;
+  logic [1:0] given_up_r;
+  logic [1:0] take_abort;
+
+  for (genvar d = 0; d < 2; d++) begin : g_take
+    logic [         2:0] state;
+    logic                check_done;
+    logic                check_pass;
+    logic                slope_ok;
+    logic [ SLOPE_W-1:0] slope;
+    logic [        15:0] timer;
+    logic                kick;
+    logic                preempt;
+
+    assign state      = g_end[d].u_resize.u_req.state_r;
+    assign check_done = g_end[d].u_resize.u_req.u_check.done_r;
+    assign check_pass = g_end[d].u_resize.u_req.u_check.pass_r;
+    assign slope_ok   = g_end[d].u_resize.u_req.u_check.slope_ok_r;
+    assign slope      = g_end[d].u_resize.u_req.slope_r;
+    assign timer      = g_end[d].u_resize.u_req.timer_r;
+    assign kick       = g_end[d].u_resize.u_req.kick_r;
+    assign preempt    = g_end[d].u_resize.u_req.preempt_r;
+
+    always_comb begin
+      take_watch[d] = take_watch_r[d] || (req_preempt_r[d] && state == ST_IDLE);
+      give_up_cond[d] = 1'b0;
+      if (state == ST_IDLE) begin
+        give_up_cond[d] = !g_end[d].u_resize.dec_due ||
+            (g_end[d].u_resize.u_req.auto_go && g_end[d].u_resize.dec_impossible);
+      end else if (state == ST_CHECK && check_done && !kick) begin
+        give_up_cond[d] = timer == '0 || (frame_start[d] && timer <= 16'd1) ||
+            (!(check_pass && slope_ok) && !(check_pass && slope > SLOPE_W'(1)) &&
+             !preempt && !unit_preempt[d]);
+      end
+      take_abort[d] = take_watch[d] && req_msg[d].mtype == MSG_ABORT;
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        req_preempt_r[d] <= 1'b0;
+        take_watch_r[d]  <= 1'b0;
+        given_up_r[d]    <= 1'b0;
+      end else begin
+        req_preempt_r[d] <= unit_req[d] && unit_preempt[d];
+        take_watch_r[d]  <= take_watch[d] && state != ST_REQ && !take_abort[d];
+        given_up_r[d]    <= take_watch[d] && state != ST_REQ && !take_abort[d] && give_up_cond[d];
+      end
+    end
+  end
+
   // Environment and checks
 `ifdef FORMAL
   logic fv_init_r = 1'b1;
@@ -973,6 +1031,25 @@ module bl_fv_resize
         assert (req_msg[0].txn == req_msg_r[0].txn);
       end
       if (aborted[0]) assert (!named_r[0]);
+      assert (inv_held[0]);
+      assert (inv_frame[0]);
+      assert (inv_phase[0]);
+      assert (inv_check[0]);
+      assert (inv_record[0]);
+      assert (inv_budget[0]);
+      assert (inv_preempt[0]);
+`endif
+
+`ifdef FV_CHECK_TAKEOVER
+      // A held number leaves the channel for ABORT only once given up
+      if (take_abort[0]) assert (given_up_r[0]);
+      if (given_up_r[0]) assert (take_abort[0]);
+      if (take_watch[0] && !given_up_r[0]) assert (unit_takeover[0] || unit_req[0]);
+      if (unit_takeover[0]) assert (take_watch[0]);
+      if (unit_takeover[0] && g_take[0].state == ST_CHECK) begin
+        assert (g_end[0].u_resize.u_req.auto_r && !g_end[0].u_resize.u_req.arm_pend_r);
+      end
+      if (g_take[0].check_done) assert (!g_take[0].kick);
       assert (inv_held[0]);
       assert (inv_frame[0]);
       assert (inv_phase[0]);
@@ -1152,6 +1229,37 @@ module bl_fv_resize
     else begin
       sva_errors++;
       $error("abort_keeps_config failed on end %0d", d);
+    end
+
+    property p_takeover_given_up;
+      @(posedge i_clk) disable iff (!i_rst_n) take_abort[d] |-> given_up_r[d];
+    endproperty
+    a_takeover_given_up :
+    assert property (p_takeover_given_up)
+    else begin
+      sva_errors++;
+      $error("takeover_given_up failed on end %0d", d);
+    end
+
+    property p_takeover_watched;
+      @(posedge i_clk) disable iff (!i_rst_n)
+        take_watch[d] && !given_up_r[d] |-> unit_takeover[d] || unit_req[d];
+    endproperty
+    a_takeover_watched :
+    assert property (p_takeover_watched)
+    else begin
+      sva_errors++;
+      $error("takeover_watched failed on end %0d", d);
+    end
+
+    property p_takeover_started;
+      @(posedge i_clk) disable iff (!i_rst_n) unit_takeover[d] |-> take_watch[d];
+    endproperty
+    a_takeover_started :
+    assert property (p_takeover_started)
+    else begin
+      sva_errors++;
+      $error("takeover_started failed on end %0d", d);
     end
   end
 `endif

@@ -1,6 +1,7 @@
 # Two resize controllers back to back over a lossy channel, with free failure reports
 [tasks]
 held
+takeover
 answers
 frame
 cover
@@ -11,6 +12,8 @@ bound_long
 [options]
 held: mode prove
 held: depth 8
+takeover: mode prove
+takeover: depth 8
 answers: mode bmc
 answers: depth 32
 frame: mode bmc
@@ -28,6 +31,7 @@ bound_long: depth 8
 
 [engines]
 held: smtbmc yices
+takeover: smtbmc yices
 answers: abc bmc3
 frame: abc bmc3
 cover: smtbmc yices
@@ -37,6 +41,7 @@ bound_long: smtbmc yices
 
 [script]
 held: read_slang -D FORMAL -D SYNTHESIS -D FV_CHECK_HELD --top bl_fv_resize bl_pkg.sv bl_resize_check.sv bl_resize_rsp.sv bl_resize_auto.sv bl_resize_ramp.sv bl_resize_status.sv bl_resize_frame.sv bl_resize_hold.sv bl_resize_req.sv bl_resize.sv bl_fv_resize.sv
+takeover: read_slang -D FORMAL -D SYNTHESIS -D FV_CHECK_TAKEOVER --top bl_fv_resize bl_pkg.sv bl_resize_check.sv bl_resize_rsp.sv bl_resize_auto.sv bl_resize_ramp.sv bl_resize_status.sv bl_resize_frame.sv bl_resize_hold.sv bl_resize_req.sv bl_resize.sv bl_fv_resize.sv
 answers: read_slang -D FORMAL -D SYNTHESIS -D FV_CHECK_ANSWERS -G FRAME_MIN=8 --top bl_fv_resize bl_pkg.sv bl_resize_check.sv bl_resize_rsp.sv bl_resize_auto.sv bl_resize_ramp.sv bl_resize_status.sv bl_resize_frame.sv bl_resize_hold.sv bl_resize_req.sv bl_resize.sv bl_fv_resize.sv
 frame: read_slang -D FORMAL -D SYNTHESIS -D FV_CHECK_FRAME -G FRAME_MIN=8 --top bl_fv_resize bl_pkg.sv bl_resize_check.sv bl_resize_rsp.sv bl_resize_auto.sv bl_resize_ramp.sv bl_resize_status.sv bl_resize_frame.sv bl_resize_hold.sv bl_resize_req.sv bl_resize.sv bl_fv_resize.sv
 cover: read_slang -D FORMAL -D SYNTHESIS -D FV_REPORTS_OFF -G FRAME_MIN=8 --top bl_fv_resize bl_pkg.sv bl_resize_check.sv bl_resize_rsp.sv bl_resize_auto.sv bl_resize_ramp.sv bl_resize_status.sv bl_resize_frame.sv bl_resize_hold.sv bl_resize_req.sv bl_resize.sv bl_fv_resize.sv

@@ -90,6 +90,9 @@ module tb_fv_resize #(
   int unsigned preempt_aborts;
   int unsigned preempt_stops;
   int unsigned preempt_max;
+  int unsigned takeovers;
+  int unsigned given_up;
+  int unsigned min_takeovers;
   logic [1:0][NUM_PATHS-1:0] bad;
   logic [1:0]                rt;
 
@@ -132,6 +135,8 @@ module tb_fv_resize #(
           if (u_harness.aborted[d]) preempt_aborts <= preempt_aborts + 1;
           else preempt_stops <= preempt_stops + 1;
         end
+        if (u_harness.take_watch[d] && u_harness.unit_req[d]) takeovers <= takeovers + 1;
+        if (u_harness.take_abort[d]) given_up <= given_up + 1;
         if (u_harness.preempted_r[d] && u_harness.preempt_frames_r[d] > preempt_max) begin
           preempt_max <= u_harness.preempt_frames_r[d];
         end
@@ -284,6 +289,9 @@ module tb_fv_resize #(
     if (!$value$plusargs("fail=%d", fail_changes)) fail_changes = 0;
     if (!$value$plusargs("min_auto=%d", min_auto)) min_auto = 0;
     if (!$value$plusargs("min_preempted=%d", min_preempted)) min_preempted = 0;
+    if (!$value$plusargs("min_takeovers=%d", min_takeovers)) min_takeovers = 0;
+    takeovers       = 0;
+    given_up        = 0;
     auto_en         = (fail_changes != 0) ? 2'b11 : 2'b00;
     holdoff         = {8'd2, 8'd3};
     auto_shift      = '0;
@@ -320,7 +328,10 @@ module tb_fv_resize #(
     $display("%0d parity changes switched", parity_switches);
     $display("%0d automatic requests done, %0d preempted before S and %0d after, at most %0d frame starts after a preemption",
              auto_done, preempt_aborts, preempt_stops, preempt_max);
+    $display("%0d held numbers taken over and %0d given up with ABORT", takeovers, given_up);
     if (auto_done < min_auto) fail($sformatf("only %0d automatic requests done", auto_done));
+    if (takeovers < min_takeovers || given_up < min_takeovers)
+      fail($sformatf("only %0d takeovers and %0d held numbers given up", takeovers, given_up));
     if (preempt_aborts < min_preempted || preempt_stops < min_preempted) begin
       fail($sformatf("only %0d and %0d preemptions", preempt_aborts, preempt_stops));
     end

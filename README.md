@@ -232,11 +232,6 @@ Each line is a test, target or feature that is not met yet, with its reason.
   document, "Which tests run in Verilator"). The other 86 run in the
   simulator only, so a difference between the simulators in one of them is
   not seen until it is named in `dv/coverage/verilator.list`.
-- The resize proofs check that a held number stays on the channel and is
-  not changed, but they do not force the takeover itself: an ABORT right
-  after a preemption in REQ would still pass them. The RTL's assertions and
-  the unit tests of model cases 8 and 10 catch it, and the handshake model
-  checks the rule, which leaves out an automatic check that is refused.
 - Mutant row M32 of the egress queue is waived: it is believed equivalent
   and a bounded proof found no difference to step 10, but no induction proof
   closed.
