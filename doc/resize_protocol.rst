@@ -129,7 +129,10 @@ ABORT of a held number, for 2 × ``resize_timeout`` + 16 transmit frame
 starts. That is the responder's give-up time (it drops its record on the
 ``resize_timeout`` + 16-th received frame after the last REQ or PREQ copy it
 took) plus a round trip for the answers it sent before, the same bound as
-the hold-off after a transmit reset.
+the hold-off after a transmit reset. An answered number is not held, and
+the model shows that it can still come round while the far end holds its
+record when the numbers after it are given up at once (model case 11, see
+`Model check`_).
 
 Each number has its own down counter of frame starts, loaded at the
 give-up and cleared by the transmit reset. The requester only ever opens
@@ -1071,12 +1074,28 @@ only when the target is unchanged would not do, since a target can come
 back under the same number, as described above.
 
 A number can also be used up by an automatic request that is refused at its
-check or not sent after a takeover. The model leaves out refusals, and a
-failure there never takes the last data member, so after a takeover the
-target is always sent. It therefore does not reach the misconfiguration
-under which numbers come round faster (see the specification), and the
-only ABORT of a kept number it reaches is that of a timeout during the
-check.
+check or not sent after a takeover. ``REFUSALS`` of 1 lets every automatic
+check refuse its target, as under the misconfigurations of the
+specification's "Transaction numbers", and only then does the model hold a
+number given up without an answer, for ``NUM_HOLD`` = TIMEOUT +
+RSP_TIMEOUT frames, the model's form of 2 × ``resize_timeout`` + 16. A
+software commit and an automatic request open only the next number when it
+is free, and an automatic check that passes while it is held runs again.
+The other runs leave refusals and holds out, which only adds behaviour.
+
+With refusals the model finds model case 11. A request is answered and
+switched, every SWITCH copy is lost, and three more numbers are given up
+in the same frame by software requests preempted in REQ whose automatic
+checks are refused. The next request then has the answered number again,
+while the far end still holds its record, and its ABORT closes that record.
+The holds of the RTL cover only numbers given up without an answer, as
+decided, so an answered number whose closing copies are lost can still come
+round within the far end's give-up time when the numbers after it are given
+up at once. This is open. ``HOLD_ALL`` of 1 holds every number for the same
+time when its transaction ends, answered or not. That run did not finish
+within five minutes and is not in the run script. By hand it found no
+error in the 2,850,000 states it explored in 300 s (four threads, load
+about 80).
 
 Runs
 ~~~~
@@ -1144,6 +1163,28 @@ about 17 s at a load of 3.
      - 52 s
      - 170 s
      - 12
+
+After the holds went in, ``make model`` was run again with
+``MODEL_THREADS=4`` at a load of 26 falling to 3. The eight runs above passed
+with the same state counts, in 0 to 40 s each, since they leave the holds
+out. The new run fails on model case 11:
+
+.. list-table:: Run with refused automatic checks
+   :header-rows: 1
+
+   * - Run
+     - What moves
+     - States
+     - Time
+     - CPU time
+     - Result
+   * - auto_refused
+     - As auto, with every automatic check free to refuse its target and
+       the holds of numbers given up
+     - 243,599
+     - 4 s
+     - 16 s
+     - ABORT taken for another transaction (case 11)
 
 The times depend mostly on the other jobs. A second pass of all eight runs
 at a load of 1 to 2 found the same states in 1 to 39 s each, with the same

@@ -48,6 +48,9 @@ const
   KEEP_TIMER  : 1;   -- 0 starts the REQ timeout again at a takeover
   ECHO_CHECK  : 1;   -- 0 takes an answer on its type and number alone
   BOUNDS      : 1;   -- 0 leaves out the frame counts of the two bound checks
+  REFUSALS    : 0;   -- 1 lets the automatic commit check refuse its target
+  NUM_HOLD    : TIMEOUT + RSP_TIMEOUT;  -- frames a number given up without an answer stays out of use
+  HOLD_ALL    : 0;   -- 1 holds every number when its transaction ends, answered or not
 
 type
   end_t   : 0..1;
@@ -127,6 +130,7 @@ type
     keep    : boolean;    -- the check holds the number of a preempted request
     failed  : mask_t;     -- paths in force whose hold-off has passed
     reports : 0..AUTO_HOLDOFF;  -- reports taken since the counts started over
+    held    : array [txn_t] of 0..NUM_HOLD;  -- frames left in the hold of each number
   end;
 
   outcome_t : enum { O_UNKNOWN, O_SWITCH, O_ABORT };
@@ -298,7 +302,12 @@ end;
 -- Requester e takes new numbers: the transaction numbers of direction e
 -- move down
 procedure shift_txn(e : end_t; n : txn_t);
+var held : array [txn_t] of 0..NUM_HOLD;
 begin
+  held := rq[e].held;
+  for t : txn_t do
+    rq[e].held[t] := held[(t + n) % TXN_MOD];
+  endfor;
   if !isundefined(rs[1 - e].txn) then
     rs[1 - e].txn := txn_down(rs[1 - e].txn, n);
   endif;
@@ -545,6 +554,22 @@ begin
   endif;
 end;
 
+-- The open number is given up without an answer and held out of use. Runs
+-- without refusals leave the holds out: a hold only delays requests, so
+-- those runs check a superset of what the RTL does.
+procedure give_up(e : end_t);
+begin
+  if REFUSALS = 1 then
+    rq[e].held[0] := NUM_HOLD;
+  endif;
+end;
+
+-- The next number, the only one a request opens, is free
+function next_free(e : end_t) : boolean;
+begin
+  return rq[e].held[1 % TXN_MOD] = 0;
+end;
+
 -- A path that has left the configuration in force is no longer acted on
 procedure forget_left(e : end_t);
 begin
@@ -619,6 +644,9 @@ begin
   assert rq[e].now = rq[e].cur "transaction ends off the agreed configuration";
   rq[e].phase := RQ_IDLE;
   rq[e].last := how;
+  if HOLD_ALL = 1 then
+    give_up(e);
+  endif;
   undefine rq[e].target;
   undefine rq[e].e;
   undefine rq[e].timer;
@@ -728,7 +756,14 @@ var at_s : boolean;
 var free : boolean;
 begin
   at_s := false;
-  free := rq[e].hold = 0;
+  free := rq[e].hold = 0 & next_free(e);
+  for t : txn_t do
+    if rq[e].held[t] > 0 then
+      rq[e].held[t] := rq[e].held[t] - 1;
+    endif;
+  endfor;
+  cover "automatic request waits for a held number"
+    REFUSALS = 0 | (rq[0].phase = RQ_CHECK & !rq[0].keep & !next_free(0));
   if rq[e].phase = RQ_SWITCH | rq[e].phase = RQ_REMOVE then
     shift_seq(e, 1);
   else
@@ -755,12 +790,14 @@ begin
       rq[e].timer := rq[e].timer + 1;
       if rq[e].timer = TIMEOUT then
         seen(EV_CHECK_TIMEOUT);
+        give_up(e);
         rq_close(e, L_ABORT);
       endif;
     endif;
   case RQ_REQ:
     rq[e].timer := rq[e].timer + 1;
     if rq[e].timer = TIMEOUT then
+      give_up(e);
       rq_close(e, L_ABORT);
     endif;
   case RQ_SWITCH:
@@ -1001,6 +1038,9 @@ begin
     rq[e].failed[p] := false;
   endfor;
   rq[e].reports := 0;
+  for t : txn_t do
+    rq[e].held[t] := 0;
+  endfor;
   undefine rq[e].target;
   undefine rq[e].s;
   undefine rq[e].e;
@@ -1061,7 +1101,7 @@ end;
 -- request to send
 ruleset e : end_t; i : sw_t do
   rule "commit"
-    rq[e].phase = RQ_IDLE & rq[e].hold = 0 & !wants(e) &
+    rq[e].phase = RQ_IDLE & rq[e].hold = 0 & !wants(e) & next_free(e) &
     commit_legal(rq[e].cur, sw_cfg(i)) &
     (e = 0 | g_end1_txns < END1_TXNS) &
     (e = 1 | END0_TXNS = 0 | g_end0_txns < END0_TXNS)
@@ -1078,28 +1118,23 @@ ruleset e : end_t; i : sw_t do
   end;
 end;
 
--- The automatic commit check ends, at most one frame start after it began
-ruleset e : end_t do
+-- The automatic commit check ends, at most one frame start after it began.
+-- With REFUSALS it may refuse the target, as under a misconfiguration. A
+-- check that passes while the next number is held runs again.
+ruleset e : end_t; refuse : boolean do
   rule "automatic check"
-    rq[e].phase = RQ_CHECK
+    rq[e].phase = RQ_CHECK & (!refuse | REFUSALS = 1)
   ==>
   var t : cfg_t;
   begin
-    if auto_sendable(e) then
-      t := auto_target(e);
-      assert data_count(t.mask) > 0 "automatic target without a data member";
-      if t.par != rq[e].now.par then
-        seen(EV_AUTO_PARITY);
+    if refuse | !auto_sendable(e) then
+      if !refuse then
+        seen(EV_NOT_SENT);
       endif;
-      if data_count(rq[e].now.mask) - data_count(t.mask) = 2 then
-        seen(EV_TWO_DATA);
-      endif;
-      open_request(e, t);
-    else
-      seen(EV_NOT_SENT);
-      -- the last data member has failed: the target is not sent, and a
-      -- number kept from a preempted request is used up by an ABORT
+      -- the target is refused or, with the last data member failed, not
+      -- sent, and a number kept from a preempted request is given up
       if rq[e].keep then
+        give_up(e);
         rq_finish(e, L_ABORT);
       else
         rq[e].phase := RQ_IDLE;
@@ -1111,6 +1146,21 @@ ruleset e : end_t do
         endif;
       endif;
       restart_counts(e);
+    elsif !rq[e].keep & !next_free(e) then
+      rq[e].checked := false;
+      if e = 0 then
+        g_age := 0;
+      endif;
+    else
+      t := auto_target(e);
+      assert data_count(t.mask) > 0 "automatic target without a data member";
+      if t.par != rq[e].now.par then
+        seen(EV_AUTO_PARITY);
+      endif;
+      if data_count(rq[e].now.mask) - data_count(t.mask) = 2 then
+        seen(EV_TWO_DATA);
+      endif;
+      open_request(e, t);
     endif;
   end;
 end;

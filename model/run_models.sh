@@ -29,6 +29,7 @@ runs=(
   "auto_transmit_reset END0_TXNS=0 END1_TXNS=0 RX_RESET=0"
   "auto_receive_reset END0_TXNS=0 END1_TXNS=0 TX_RESET=0"
   "auto_three_paths NUM_PATHS=3 END1_TXNS=0 TX_RESET=0 RX_RESET=0 BOUNDS=0"
+  "auto_refused REFUSALS=1 END1_TXNS=0 TX_RESET=0 RX_RESET=0"
 )
 
 # Planted faults: name, the constant that the fault sets, the error that must

@@ -179,7 +179,7 @@ and gate-level figures come from runs on the same RTL.
 | Every resize request ends within the stated bound, T + 2L + R + C + 1 frame starts (C the frame starts during the commit check) | proved, and reached in simulation | proved by k-induction; `formal_sva_resize_worst` ends 72 requests exactly on the bound in both simulators | `make formal`, `make test TESTS='formal_sva_resize*'` |
 | Resize handshake model, with lost and corrupted messages, resets and the automatic trigger | no error, no deadlock, every run within five minutes | all eight runs pass with four transaction numbers (1,600,464 states in 52 s for the three-path run with failures, the largest), and each of six planted faults, the rule before the number takeover among them, is found (resize protocol note, "Runs") | `make model` |
 | Mutant rows | every row killed or proved equivalent, at most two waived | 42 rows: 36 killed, 4 proved equivalent, 2 waived (M32, M35) | `make mutants`, `make mutant-proofs` |
-| Small-size proofs | proved, bounded ones with their depth | 22 tasks pass: the mapper's count (depth 44), order (22) and order under stall (20), map to demap (32), the deskew placement (44), the deskew rows at any skew without a bound (k-induction, depth 6) and with free pauses (`gaps`, k-induction, depth 6), the resize one-request rule and its bound without a bound on depth (k-induction, depth 8, at frames of 16 to 18 and of 22 to 31 cycles), its answers (32) and switch (38) with the parity field free, the parity rebuild at four paths (bounded: depth 32 with a row in every cycle, 13 at a free cadence), the automatic shrink's decision at four paths without a bound on depth (PDR) and its one-request rule, and the covers | `make formal` |
+| Small-size proofs | proved, bounded ones with their depth | 22 tasks pass: the mapper's count (depth 44), order (22) and order under stall (20), map to demap (32), the deskew placement (44), the deskew rows at any skew without a bound (k-induction, depth 6) and with free pauses (`gaps`, k-induction, depth 6), the resize one-request rule and its bound without a bound on depth (k-induction, depth 8, at frames of 16 to 18 and of 22 to 31 cycles), its answers (32) and switch (38) with the parity field free, the parity rebuild at four paths (bounded: depth 32 with a row in every cycle, 13 at a free cadence), the automatic shrink's decision at four paths without a bound on depth (PDR) and its one-request rule, and the covers. The resize takeover task (k-induction, depth 8) came later and passes with the seven other resize tasks, run on their own | `make formal` |
 | Line and branch coverage in Verilator | 90 % each | 99.3 % of lines (4,261 of 4,290) and 97.9 % of branches (1,785 of 1,823), no exclusion, and 114 of 114 cover points, in the `.ci/run` of the final tree above: every unit test line and the 38 top-level tests of `dv/coverage/verilator.list`, all passing in Verilator | `make coverage` |
 | Setup slack, default build, slow corner, 2,222 ps | ≥ 0 | +6 ps by synthesis's layout estimate (524,560 cells, 122 macros) on the final RTL of release 1.2, the latest path from the merge's JC-lost flag into the demapper's table of multiples; +1 ps on release 1.1. Synthesis trades spare time for area once the clock is met, so the estimate shows little margin | `make synth` |
 | Decapsulator chain loop (DR-9), plain synthesis report | ≥ 0 | +399.2 ps (+529 ps on release 1.0) | `make synth` |
@@ -232,6 +232,15 @@ Each line is a test, target or feature that is not met yet, with its reason.
   document, "Which tests run in Verilator"). The other 86 run in the
   simulator only, so a difference between the simulators in one of them is
   not seen until it is named in `dv/coverage/verilator.list`.
+- A transaction number given up without an answer is held for 2 ×
+  `resize_timeout` + 16 frame starts, but an answered number is not held.
+  Under a misconfiguration that lets the automatic check refuse every
+  target, with a hold-off of one report, an answered number whose SWITCH or
+  ABORT copies are all lost can come round through numbers given up at once
+  while the far end still holds its record (handshake model case 11, run
+  `auto_refused`, which fails). Holding every number when its transaction
+  ends removes the trace in the part of the state space searched so far,
+  but that run does not finish within five minutes.
 - Mutant row M32 of the egress queue is waived: it is believed equivalent
   and a bounded proof found no difference to step 10, but no induction proof
   closed.
