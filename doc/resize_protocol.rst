@@ -117,20 +117,30 @@ a late ACK and name S after the far end had given up its record, so the far
 end would not know S (model case 10).
 
 So the requester moves past a number only after an answer to it was taken,
-after its timeout, or after a held number was given up. An answer can only
-come from a far end that received the request, and every later request that
-the far end does not receive costs a timeout. A held number is given up only
-when the automatic check is refused, which needs a misconfiguration (a data
-member or the parity path in force with its ``tx_path_enable`` bit clear,
-``auto_slope`` of zero, or ``cm_step_max`` below 9), when the target is not
-sent (``slots_per_path`` so low that the remaining members carry less than a
-slot), or when the decision is cleared. Each of these starts every count
-over, so it happens at most once per hold-off. Hence 15 numbers cannot come
-round within the far end's give-up time of ``resize_timeout`` + 16 frames,
-and an answer that the far end still repeats is never taken by a newer
-request of the same number. Only such a misconfiguration, with a hold-off of
-a few frames, can give numbers up faster. That is a limit: the protocol does
-not guard against it.
+after its timeout, or after a held number was given up. In normal use a
+number that was given up is followed by a fresh hold-off before the next
+one can be, because each give-up starts every count over. A
+misconfiguration with a hold-off of one report can give numbers up much
+faster, though: software commits a change without a ramp, the next failure
+preempts it in REQ, the automatic check refuses its target and ABORT gives
+the number up, and this repeats every few frames. We therefore hold every
+number that is given up without an answer, after a REQ timeout or with the
+ABORT of a held number, for 2 × ``resize_timeout`` + 16 transmit frame
+starts. That is the responder's give-up time (it drops its record on the
+``resize_timeout`` + 16-th received frame after the last REQ or PREQ copy it
+took) plus a round trip for the answers it sent before, the same bound as
+the hold-off after a transmit reset. An answered number is not held, and
+the model shows that it can still come round while the far end holds its
+record when the numbers after it are given up at once (model case 11, see
+`Model check`_).
+
+Each number has its own down counter of frame starts, loaded at the
+give-up and cleared by the transmit reset. The requester only ever opens
+the next number, so it reads one counter (``RSZ_STATUS.TXN_HELD``). A
+software commit that meets a held number is refused at once, and an
+automatic request runs its check again until the number is free, with
+BUSY set. A takeover uses the held number of the preempted request and
+does not look at the next one.
 
 Normal operation
 ----------------
@@ -261,6 +271,11 @@ the ramp ends PREEMPTED. ``o_slots_target`` shows 38 from f + 1 on.
 Requester
 ---------
 
+The requester is ``bl_resize_req``. It holds the commit check
+(``bl_resize_check``), the ramp (``bl_resize_ramp``) and the holds of the
+transaction numbers (``bl_resize_hold``), and ``bl_resize_frame`` next to it
+measures the transmit frames and counts the hold-off after a transmit reset.
+
 .. list-table::
    :header-rows: 1
    :widths: 12 20 68
@@ -281,7 +296,8 @@ Requester
        back to IDLE (REFUSED, PREEMPTED after a preemption during the
        check, or TIMEOUT when the timeout of a held number runs out), or a
        new check at half the slope for an automatic request refused for its
-       slope alone
+       slope alone. An automatic request whose next number is held runs
+       its check again until the number is free.
    * - REQ
      - REQ or PREQ
      - ACK matching in type bit, number and echo: to SWITCH. A preemption:
@@ -572,6 +588,7 @@ once, with result REFUSED and no message, when:
 
 * a reconfiguration is open, or an automatic request is due (BUSY stays
   high and the open one runs on)
+* the next transaction number is held (BUSY low, ``TXN_HELD`` high)
 * the hold-off after a transmit reset runs
 * ``slots`` exceeds MAX_SLOTS, or is above zero with an empty mask
 * the mask holds a path that is not built or not in ``tx_path_enable``
@@ -709,7 +726,9 @@ change with no ramp ends at S.
 
 An automatic request keeps this bound, counted from the cycle it leaves
 IDLE, with C counting the frame starts within all its checks, 22 cycles for
-each slope tried. One that takes over a held number has the rest of the
+each slope tried. While its next number is held it runs its check again,
+so the rest of the hold, at most 2T + 16 frame starts, and one more check
+come on top. One that takes over a held number has the rest of the
 preempted request's T, counted from that request's first REQ or PREQ, so it
 ends sooner. A preemption shortens the preempted
 request: it ends in IDLE at once in REQ, when the check ends in CHECK, at
@@ -726,7 +745,7 @@ Two settings must hold for the handshake to work as stated:
   that a lossless ACK arrives in time, also for an automatic request that
   takes over a number late in its REQ phase and keeps its timeout, and late
   answers are gone before a number comes round again (see `Transaction
-  numbers`_ for the limit).
+  numbers`_).
 * Both ends should use the same ``resize_timeout``, since the responder's
   give-up time is taken from its own register.
 
@@ -1055,12 +1074,28 @@ only when the target is unchanged would not do, since a target can come
 back under the same number, as described above.
 
 A number can also be used up by an automatic request that is refused at its
-check or not sent after a takeover. The model leaves out refusals, and a
-failure there never takes the last data member, so after a takeover the
-target is always sent. It therefore does not reach the misconfiguration
-under which numbers come round faster (see the specification), and the
-only ABORT of a kept number it reaches is that of a timeout during the
-check.
+check or not sent after a takeover. ``REFUSALS`` of 1 lets every automatic
+check refuse its target, as under the misconfigurations of the
+specification's "Transaction numbers", and only then does the model hold a
+number given up without an answer, for ``NUM_HOLD`` = TIMEOUT +
+RSP_TIMEOUT frames, the model's form of 2 × ``resize_timeout`` + 16. A
+software commit and an automatic request open only the next number when it
+is free, and an automatic check that passes while it is held runs again.
+The other runs leave refusals and holds out, which only adds behaviour.
+
+With refusals the model finds model case 11. A request is answered and
+switched, every SWITCH copy is lost, and three more numbers are given up
+in the same frame by software requests preempted in REQ whose automatic
+checks are refused. The next request then has the answered number again,
+while the far end still holds its record, and its ABORT closes that record.
+The holds of the RTL cover only numbers given up without an answer, as
+decided, so an answered number whose closing copies are lost can still come
+round within the far end's give-up time when the numbers after it are given
+up at once. This is open. ``HOLD_ALL`` of 1 holds every number for the same
+time when its transaction ends, answered or not. That run did not finish
+within five minutes and is not in the run script. By hand it found no
+error in the 2,850,000 states it explored in 300 s (four threads, load
+about 80).
 
 Runs
 ~~~~
@@ -1128,6 +1163,28 @@ about 17 s at a load of 3.
      - 52 s
      - 170 s
      - 12
+
+After the holds went in, ``make model`` was run again with
+``MODEL_THREADS=4`` at a load of 26 falling to 3. The eight runs above passed
+with the same state counts, in 0 to 40 s each, since they leave the holds
+out. The new run fails on model case 11:
+
+.. list-table:: Run with refused automatic checks
+   :header-rows: 1
+
+   * - Run
+     - What moves
+     - States
+     - Time
+     - CPU time
+     - Result
+   * - auto_refused
+     - As auto, with every automatic check free to refuse its target and
+       the holds of numbers given up
+     - 243,599
+     - 4 s
+     - 16 s
+     - ABORT taken for another transaction (case 11)
 
 The times depend mostly on the other jobs. A second pass of all eight runs
 at a load of 1 to 2 found the same states in 1 to 39 s each, with the same
@@ -1463,6 +1520,21 @@ table above and, for a ramp, the slots where the stop must land.
        through two frames before the kept timeout ends (``_late``), S is
        named and the far end knows it. No REQ phase of a number lasts more
        than ``resize_timeout`` frame starts.
+   * - ``resize_txn_hold_enable``, ``_slope0``, ``_step_max``, ``_spp``,
+       ``_auto_en``, ``_rx_reset``
+     - Hold-off of one report, answers lost. In 16 rounds a software
+       commit is preempted in REQ and its held number given up with ABORT,
+       under a member with its ``tx_path_enable`` bit clear, ``auto_slope``
+       of 0, ``cm_step_max`` of 8, ``slots_per_path`` of 4, ``auto_en``
+       cleared after the preemption, or a receive reset after it. The first
+       number comes round in about 18 frames and is held: a commit is
+       refused with BUSY low, and the number opens a request again 136
+       frames (2 × 60 + 16) after its give-up, for a software commit
+       (``_spp``, ``_auto_en``, ``_rx_reset``) or an automatic request that
+       waits in its check with software refused busy (the others). In every
+       test the testbench keeps its own hold of each number and compares
+       ``TXN_HELD`` every cycle, and its commit rules refuse a commit while
+       the next number is held.
    * - ``resize_takeover_timer_check``
      - Model case 10: a software shrink is preempted in REQ just before the
        last frame start of its timeout, and the automatic removal's check
