@@ -56,7 +56,10 @@ control and one data line each. The automatic shrink added six more, M40 to
 M45, drawn the same way from the lines that its RTL added or changed in the
 resize control, the merge and the register block, again one control and one
 data line each. The striping and the frame alignment drew none, since the
-feature changed only a few of their lines. The table now stands as follows.
+feature changed only a few of their lines. M46 to M49 were drawn the same way
+from the lines that the rate recovery's cap and the deskew's two-path rule and
+provisional hold added. Of these, only M48 has an outcome so far, and the
+other three are left out of the table below until they are run.
 
 .. list-table::
    :header-rows: 1
@@ -71,8 +74,8 @@ feature changed only a few of their lines. The table now stands as follows.
        M19, M20, M21, M24, M25, M26, M28, M29, M30, M31, M33, M34, M36, M37,
        M38, M39, M40, M41, M42, M43, M44, M45
    * - Proved equivalent
-     - 4
-     - M07, M14, M22, M27 (``make mutant-proofs``)
+     - 5
+     - M07, M14, M22, M27, M48 (``make mutant-proofs``)
    * - Waived
      - 2
      - M32, M35 (``dv/mutants/waivers.tsv``)
@@ -180,10 +183,21 @@ mutant as the language defines it, and a tool that keeps the error will not
 build the row at all. M07 builds without a warning, since the index of the extra pass is only
 known inside the loop.
 
-All four proofs use the default build's parameters (eight paths, 512-word
-frames) and run with ``smtbmc bitwuzla`` in mode ``prove``, which closed
-M22 in a quarter of the time that yices took. The times are for one proof
-alone on the shared machine under load, except M07 and M14, which are from
+M48 is built the same way, with three differences. Every register except
+``start_d_r`` is exposed, and the induction takes two steps, because one step
+may start with ``start_d_r`` apart and ``confirmed_d_r`` set. After two steps
+``start_d_r`` either holds the agreeing ``start_r`` of the cycle before or was
+reset together with ``confirmed_d_r``. The deskew buffer would be far too large
+as registers at the default depth, so its read register is cut to an input
+that both copies share. Nothing that drives the RAM reads ``start_d_r``, and
+every register on its write and read side is compared, so both RAMs see the
+same requests and return the same data. The proof assumes that the two RAM
+arrays power up with the same contents.
+
+All five proofs use the default build's parameters (eight paths, 512-word
+frames, a deskew buffer of 4,096 words) and run with ``smtbmc bitwuzla`` in
+mode ``prove``, which closed M22 in a quarter of the time that yices took. The times are for one proof
+alone on the shared machine under load, except M07, M14 and M48, which are from
 a run of ``make mutant-proofs`` with two proofs at a time. M07 spends most of its time in the induction step.
 
 .. list-table::
@@ -224,10 +238,22 @@ a run of ``make mutant-proofs`` with two proofs at a time. M07 spends most of it
        input and drives nothing.
      - 1
      - 17 s
+   * - M48
+     - ``bl_deskew_path``, ``start_d_r`` resets to all ones instead of zero
+     - ``start_d_r`` is rewritten from ``start_r`` in every cycle after
+       reset. Its only reader is ``run_ok``, which also needs
+       ``confirmed_d_r``, and that is zero in the cycle after reset.
+     - 2
+     - 3 s
 
 As a check that the miters can fail, the same set-up was run on M21 and
 M28, which do change their unit's behaviour. Neither passes: the induction
 is undecided, and a bounded run finds registers of the two copies apart at
 step 4 (M21) and step 2 (M28). The script of M07 and M14 was checked the same
 way on M06 and M13, which tests kill. M06 fails at step 0, and the induction
-of M13 fails, with a bounded run finding the copies apart at step 1.
+of M13 fails, with a bounded run finding the copies apart at step 1. The M48
+proof was run with ``confirmed_d_r`` dropped from ``run_ok`` in the mutant
+copy, and again with both ``confirmed_r`` and ``confirmed_d_r`` dropped from
+``run_ok`` in both copies, so that only the reset value differed. Both
+inductions fail, and bounded runs find ``o_valid`` apart at step 3 and at
+step 2.
