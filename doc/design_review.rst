@@ -676,3 +676,92 @@ to A-6 were fixed in the plan.
      - ``top_auto_rates_slip``, ``reasm_report_fast``,
        ``reasm_report_slow``
      - passed in the simulator, as run by the tests' authors
+
+Faults of release 1.2
+---------------------
+
+Release 1.2 listed four faults among its known issues that a production
+block cannot ship with. Each is fixed in release 1.2.1 and covered as
+follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 16 10
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Result
+   * - F-1
+     - Minimum latency without parity: a data member pauses for 200 to
+       1,000 cycles and loses no word. R holds for it, and the rate
+       recovery reads the next frame with the held frame's period, so the
+       demap FIFO overflows. The words after the pause form a provisional
+       run, and R reads some of them before the next word 0 confirms it, so
+       packets leave marked although the line lost nothing. The relock
+       after an outage of every path overflows the FIFO at the end of the
+       first frame after alignment.
+     - high
+     - The rate recovery caps the growth of its measured period at an
+       eighth per frame and clears its integrator on a capped period (see
+       V-2). Without parity in force, minimum latency holds R at a member's
+       provisional run until it is confirmed or broken, within the window.
+     - ``top_pause_2p_min``, ``top_pause_2p_fixed``, ``top_pause_4p_min``,
+       ``top_pause_4p_fixed``, ``top_pause_8p_min``, ``top_pause_8p_fixed``
+       (pauses of 200, 500 and 1,000 cycles once and in turn, then the
+       relock after an outage of every path), ``top_pace_pause_hold``,
+       ``rate_rec_hold*``, ``rate_rec_gap*``, ``rate_rec_step_*``,
+       ``deskew_gap_hold*``
+     - passed in the simulator. The release 1.2 RTL fails
+       ``top_pause_8p_min`` (DEMAP_OVF 24, 36 packets marked, 2 lost),
+       ``top_pause_8p_fixed`` (DEMAP_OVF 80 at the relock) and the 2- and
+       4-path minimum-latency tests (4 and 18 packets marked); the old
+       period rule fails the seven new rate recovery tests
+   * - F-2
+     - A link of two paths in fixed latency: one path's line delay falls by
+       2,500 cycles and the line delivers faster while it catches up. Two
+       estimates do not tell which path moved, so R follows the one that
+       runs ahead and the latency moves by 200 words.
+     - medium
+     - Each path checks its own cadence against its last word 0 in step. With
+       a single writing witness, a leading path stops pacing only when it
+       has jumped against its own history and the witness has not. The
+       cases the rule misses are listed among the known issues.
+     - ``deskew_pace_two``, ``deskew_pace_two_parity``,
+       ``top_pace_jump_two``, ``top_pace_jump_two_noparity``, the assertion
+       ``a_jumper_stops``
+     - passed in the simulator; the latency is the same to the word
+   * - F-3
+     - A misconfiguration that lets the automatic check refuse every target
+       (a member in force with its transmit enable clear, ``auto_slope`` 0,
+       ``cm_step_max`` below 9, ``slots_per_path`` too low for a slot), with
+       a hold-off of one report: transaction numbers are given up faster
+       than the far end forgets them, so a number comes round while the far
+       end still answers its old request. The handshake model also found
+       that an answered number whose SWITCH or ABORT copies are all lost
+       comes round the same way (model case 11).
+     - high
+     - Every number is held out of use for 2 × ``resize_timeout`` + 16
+       frame starts once its transaction ends. A software commit that meets
+       a held next number is refused with ``TXN_HELD``, and an automatic
+       request waits in its check.
+     - ``top_misconfig_tx_enable``, ``top_misconfig_auto_slope``,
+       ``top_misconfig_cm_step``, ``top_misconfig_slots_per_path``,
+       ``resize_txn_hold_*``, the model run ``auto_refused``
+     - passed in the simulator. The release 1.2 RTL opens a given-up
+       number again 15 frames later in all four top-level tests
+   * - F-4
+     - The resize proofs did not force the number takeover: a copy that
+       sends ABORT of the held number right after a preemption in REQ
+       passed them.
+     - medium
+     - The takeover task proves that, after a preemption in REQ, no ABORT
+       of the held number is sent before the automatic REQ of that number
+       unless the number is given up, and the resize harness carries the
+       same property as a concurrent assertion.
+     - the proof task ``takeover`` of ``make formal``,
+       ``formal_sva_resize*``
+     - proved by k-induction at depth 8; the copy that sends the ABORT
+       fails the proof and both simulators' tests
