@@ -1,14 +1,15 @@
-// Holds of the requester's transaction numbers. A number given up without
-// an answer is kept out of use for twice the timeout plus 16 transmit frame
-// starts, the far end's give-up time and a round trip, by a down counter of
-// its own. The requester only ever opens the next number, so one flag is read.
+// Holds of the requester's transaction numbers. Every number is kept out of
+// use for twice the timeout plus 16 transmit frame starts after its
+// transaction ends, answered or not, the far end's give-up time and a round
+// trip, by a down counter of its own. The requester only ever opens the next
+// number, so one flag is read.
 module bl_resize_hold (
     input  logic        i_clk,
     input  logic        i_rst_n,
     input  logic        i_frame_start,
     input  logic [15:0] i_timeout,
-    input  logic        i_give_up,
-    input  logic [ 3:0] i_give_up_txn,
+    input  logic        i_txn_end,
+    input  logic [ 3:0] i_end_txn,
     input  logic [ 3:0] i_next_txn,
     output logic        o_next_held
 );
@@ -27,7 +28,7 @@ module bl_resize_hold (
   always_comb begin
     for (int i = 0; i < NUM_TXN; i++) begin
       count_nxt[i] = count_r[i];
-      if (i_give_up && i_give_up_txn == 4'(i)) begin
+      if (i_txn_end && i_end_txn == 4'(i)) begin
         count_nxt[i] = limit;
       end else if (i_frame_start && count_r[i] != '0) begin
         count_nxt[i] = count_r[i] - 1'b1;
@@ -61,39 +62,57 @@ module bl_resize_hold (
     if (!i_rst_n || reset_seen_r[0]) reset_seen_r <= {reset_seen_r[0], 1'b1};
   end
 
-  // A hold starts only at a give-up and runs down by one per frame start.
-  // The inputs are registered here rather than read through $past, the
-  // same way the counters take them.
+  // A hold starts only at the end of a transaction, loaded with the full
+  // limit, and runs down by one per frame start. The inputs are registered
+  // here rather than read through $past, the same way the counters take them.
   logic [NUM_TXN-1:0][HOLD_W-1:0] count_prev_r;
   logic                           frame_start_prev_r;
-  logic                           give_up_prev_r;
-  logic [          3:0]           give_up_txn_prev_r;
+  logic                           txn_end_prev_r;
+  logic [        3:0]             end_txn_prev_r;
+  logic [ HOLD_W-1:0]             limit_prev_r;
   logic                           rst_n_prev_r;
 
   always_ff @(posedge i_clk) begin
     rst_n_prev_r       <= i_rst_n;
     count_prev_r       <= count_r;
     frame_start_prev_r <= i_frame_start;
-    give_up_prev_r     <= i_give_up;
-    give_up_txn_prev_r <= i_give_up_txn;
+    txn_end_prev_r     <= i_txn_end;
+    end_txn_prev_r     <= i_end_txn;
+    limit_prev_r       <= limit;
   end
 
   for (genvar k = 0; k < NUM_TXN; k++) begin : g_check
+    logic ended_prev;
+    assign ended_prev = txn_end_prev_r && end_txn_prev_r == 4'(k);
+
     property p_hold_steps;
       @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[1])
-        rst_n_prev_r && !(give_up_prev_r && give_up_txn_prev_r == 4'(k)) |->
+        rst_n_prev_r && !ended_prev |->
         count_r[k] == count_prev_r[k] - HOLD_W'(frame_start_prev_r && count_prev_r[k] != '0);
     endproperty
     a_hold_steps :
     assert property (p_hold_steps);
+
+    property p_hold_full;
+      @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[1])
+        rst_n_prev_r && ended_prev |-> count_r[k] == limit_prev_r && held_r[k];
+    endproperty
+    a_hold_full :
+    assert property (p_hold_full);
+
+    property p_hold_flag;
+      @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0]) held_r[k] == (count_r[k] != '0);
+    endproperty
+    a_hold_flag :
+    assert property (p_hold_flag);
   end
 
-  property p_hold_flag;
+  property p_next_flag;
     @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0])
       o_next_held == (count_r[i_next_txn] != '0);
   endproperty
-  a_hold_flag :
-  assert property (p_hold_flag);
+  a_next_flag :
+  assert property (p_next_flag);
 `endif
 
 endmodule

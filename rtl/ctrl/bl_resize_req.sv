@@ -182,7 +182,7 @@ module bl_resize_req
   logic                        preempt_now;
   logic                        abort_now;
   logic                        takeover_drop;
-  logic                        give_up;
+  logic                        txn_end;
   logic                        next_held;
   logic                        held_expiring;
   logic                        held_timeout;
@@ -326,8 +326,9 @@ module bl_resize_req
     takeover_drop = takeover_r && ((state_r == RQ_IDLE && (!i_dec_due || (auto_go && i_dec_impossible))) ||
                                    ev_refuse || held_timeout);
 
-    // A number ends without an answer at its timeout or when its hold is dropped
-    give_up = ev_timeout || takeover_drop;
+    // Every transaction that opened a number ends here, answered or not. The
+    // bring-up opens none and is left out.
+    txn_end = ev_nack || ev_timeout || takeover_drop || (handshake_r && (ev_done || ev_stop));
 
     // Every count starts over when an automatic request fails, and when one
     // that follows a preemption starts
@@ -602,14 +603,14 @@ module bl_resize_req
     end
   end
 
-  // Holds of numbers given up
+  // Holds of ended numbers
   bl_resize_hold u_hold (
       .i_clk        (i_clk),
       .i_rst_n      (i_rst_n),
       .i_frame_start(i_tx_frame_start),
       .i_timeout    (i_cfg.resize_timeout),
-      .i_give_up    (give_up),
-      .i_give_up_txn(txn_r),
+      .i_txn_end    (txn_end),
+      .i_end_txn    (txn_r),
       .i_next_txn   (txn_r + 4'd1),
       .o_next_held  (next_held)
   );
@@ -774,6 +775,21 @@ module bl_resize_req
   endproperty
   a_number_advance :
   assert property (p_number_advance);
+
+  // A number opened was free, and every number that ends goes to the hold
+  property p_open_free;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[1])
+      $past(i_rst_n) && !$stable(txn_r) |-> !$past(next_held);
+  endproperty
+  a_open_free :
+  assert property (p_open_free);
+
+  property p_end_held;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0])
+      result_pulse_r && result_r inside {RSZ_DONE, RSZ_NACKED, RSZ_TIMEOUT} |-> $past(txn_end);
+  endproperty
+  a_end_held :
+  assert property (p_end_held);
 
   // A number is held only after a preemption in REQ with no answer taken.
   // While it is held the channel repeats the preempted request unchanged,
