@@ -1523,7 +1523,10 @@
   // hold of 2 x resize_timeout + 16 frame starts. That number must not open
   // a request before its hold ends, and opens the next one after it: a
   // software commit, or an automatic request that waits in its check.
-  task automatic run_txn_hold(input string setting, input string reuse);
+  // With answered set, the first number is instead a shrink that completes
+  // and whose later SWITCH copies are all lost, and the 15 numbers after it
+  // are given up (model case 11). It is held from its DONE just the same.
+  task automatic run_txn_hold(input string setting, input string reuse, input bit answered);
     logic [MAX_PATHS-1:0] members;
     logic [MAX_PATHS-1:0] target;
     int unsigned          slots;
@@ -1535,6 +1538,7 @@
     int unsigned          first_give_up;
     int unsigned          rounds_frames;
     logic [3:0]           first;
+    int unsigned          rounds;
     msg_t                 seen;
     msg_t                 prior;
     if (NUM_PATHS < 4) fail("the hold run needs four paths");
@@ -1572,21 +1576,39 @@
       "spp": cfg[0].slots_per_path = SLOTS_PER_PATH_W'(4);
       default: ;
     endcase
+    // The answered number, its far end record left open
+    rounds = 16;
+    if (answered) begin
+      if (setting != "slope0" || reuse != "software") fail("the answered run needs slope0 and software reuse");
+      commit(0, target_slots - 1, target, 256);
+      expect_result(0, RSZ_DONE, open_bound[0] + 2);
+      if (req_msg[0].mtype != MSG_SWITCH) fail("no SWITCH after the answered shrink");
+      first = req_msg[0].txn;
+      first_give_up = frames[0];
+      drop_req_lo[0] = 0;
+      drop_req_hi[0] = 32'hFFFF;
+      rounds = 15;
+      $display("cycle %0d: number %0d answered and switched, its SWITCH copies lost", cycle, first);
+    end
+
     drop_rsp[1] = 1'b1;
     dark_frames[0] = 0;
     dark[0] = path(p);
 
-    first = 4'(req_msg[0].txn + 1'b1);
-    first_give_up = 0;
+    if (!answered) begin
+      first = 4'(req_msg[0].txn + 1'b1);
+      first_give_up = 0;
+    end
     start = frames[0];
-    for (int round = 0; round < 16; round++) begin
+    for (int round = 0; round < rounds; round++) begin
       while (status[0].busy || auto_status[0].due) @(negedge clk);
       if (status[0].txn_held) fail($sformatf("round %0d: the next number is held already", round));
       prior = req_msg[0];
       commit(0, target_slots, target, 256);
       wait_request(prior, 4, "of the software commit", seen);
-      if (seen.txn != 4'(first + round))
-        fail($sformatf("round %0d: REQ %0d, number %0d expected", round, seen.txn, 4'(first + round)));
+      if (seen.txn != 4'(first + round + int'(answered)))
+        fail($sformatf("round %0d: REQ %0d, number %0d expected", round, seen.txn,
+                       4'(first + round + int'(answered))));
 
       $display("cycle %0d: round %0d, REQ %0d", cycle, round, seen.txn);
 
@@ -1606,13 +1628,14 @@
       if (req_msg[0].mtype != MSG_ABORT || req_msg[0].txn != seen.txn)
         fail($sformatf("round %0d: %s %0d follows the held REQ %0d", round, req_msg[0].mtype.name(),
                        req_msg[0].txn, seen.txn));
-      if (round == 0) first_give_up = frames[0];
+      if (round == 0 && !answered) first_give_up = frames[0];
       cfg[0].auto_en = 1'b1;
     end
     wait_cycles(2);
     rounds_frames = frames[0] - first_give_up;
-    $display("16 numbers given up in %0d frames, hold %0d frames", rounds_frames, limit);
-    if (give_ups[0] != 16 || held_aborts[0] != 16 || takeovers[0] != 0)
+    $display("%0d numbers ended in %0d frames, hold %0d frames", rounds + int'(answered), rounds_frames,
+             limit);
+    if (give_ups[0] != rounds || held_aborts[0] != rounds || takeovers[0] != 0)
       fail($sformatf("%0d numbers given up, %0d by ABORT of a held number, %0d taken over",
                      give_ups[0], held_aborts[0], takeovers[0]));
     while (auto_status[0].due || status[0].busy) @(negedge clk);
@@ -1667,10 +1690,12 @@
     endcase
     if (seen.txn != first) fail($sformatf("REQ %0d after the hold, number %0d expected", seen.txn, first));
     if (frames[0] - first_give_up < limit)
-      fail($sformatf("number %0d came back %0d frames after its give-up, the hold is %0d", first,
+      fail($sformatf("number %0d came back %0d frames after its end, the hold is %0d", first,
                      frames[0] - first_give_up, limit));
-    $display("number %0d came back %0d frames after its give-up", first, frames[0] - first_give_up);
+    $display("number %0d came back %0d frames after its end", first, frames[0] - first_give_up);
     drop_rsp[1] = 1'b0;
+    drop_req_lo[0] = -1;
+    drop_req_hi[0] = -1;
     checks = checks + 1;
   endtask
 
@@ -1710,9 +1735,11 @@
       "txn_hold": begin
         string setting;
         string reuse;
+        bit    answered;
         if (!$value$plusargs("setting=%s", setting)) setting = "slope0";
         if (!$value$plusargs("reuse=%s", reuse)) reuse = "software";
-        run_txn_hold(setting, reuse);
+        answered = $test$plusargs("answered");
+        run_txn_hold(setting, reuse, answered);
       end
       default: fail($sformatf("unknown mode %s", which));
     endcase

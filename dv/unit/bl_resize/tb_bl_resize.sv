@@ -679,24 +679,36 @@ module tb_bl_resize;
     return hold_left[e][next] != 0;
   endfunction
 
-  // Holds of numbers given up without an answer, as the specification
-  // gives them: an ABORT that follows the number's REQ or PREQ with no NACK
-  // taken starts 2 x resize_timeout + 16 frame starts, counted from the
-  // cycle of the give-up, which is the cycle before the ABORT shows. The
-  // status bit must show the hold of the next number in every cycle.
+  // Holds of transaction numbers, as the specification gives them: every
+  // number is held for 2 x resize_timeout + 16 frame starts from the cycle
+  // its transaction ends, which is the cycle before its ABORT or its result
+  // shows. An ABORT that follows the number's REQ or PREQ ends a NACK, a
+  // timeout or a held number given up, and a DONE or PREEMPTED result while
+  // the number's SWITCH is open ends an answered one. The status bit must
+  // show the hold of the next number in every cycle.
   for (genvar e = 0; e < 2; e++) begin : g_hold
     msg_t req_prev;
+    bit   switch_open;
 
     always @(posedge clk) begin
       req_prev <= req_msg[e];
       if (!tx_rst_n[e]) begin
         for (int t = 0; t < 16; t++) hold_left[e][t] = 0;
+        switch_open = 1'b0;
       end else begin
         if (req_msg[e].mtype == MSG_ABORT && req_prev.mtype inside {MSG_REQ, MSG_PREQ} &&
-            req_prev.txn == req_msg[e].txn &&
-            !(status[e].result_pulse && status[e].result == RSZ_NACKED)) begin
+            req_prev.txn == req_msg[e].txn) begin
           hold_left[e][req_msg[e].txn] = 2 * cfg[e].resize_timeout + GIVE_UP_EXTRA;
-          give_ups[e] <= give_ups[e] + 1;
+          if (!(status[e].result_pulse && status[e].result == RSZ_NACKED))
+            give_ups[e] <= give_ups[e] + 1;
+        end
+        if (req_msg[e].mtype == MSG_SWITCH && req_prev.mtype inside {MSG_REQ, MSG_PREQ} &&
+            req_prev.txn == req_msg[e].txn)
+          switch_open = 1'b1;
+        if (switch_open && status[e].result_pulse &&
+            status[e].result inside {RSZ_DONE, RSZ_PREEMPTED}) begin
+          hold_left[e][req_msg[e].txn] = 2 * cfg[e].resize_timeout + GIVE_UP_EXTRA;
+          switch_open = 1'b0;
         end
         if (frame_start[e]) begin
           for (int t = 0; t < 16; t++) if (hold_left[e][t] != 0) hold_left[e][t]--;
