@@ -337,9 +337,10 @@ fill it sees trails the queue by one cycle.
        automatic one
    * - 7
      - ``TXN_HELD``
-     - The next transaction number is held after it was given up without an
-       answer. A commit that would open a request is refused, and an
-       automatic request waits in its check.
+     - The next transaction number is held, because its last transaction
+       ended less than 2 × ``resize_timeout`` + 16 transmit frame starts ago.
+       A commit that would open a request is refused, and an automatic
+       request waits in its check.
    * - 15:8
      - ``TX_MEMBERS``
      - Transmit member mask in force
@@ -661,15 +662,18 @@ twice the round trip of a message in frames, because an automatic request
 that takes over a preempted request's number keeps that request's timeout. The resize protocol note gives the
 reasons.
 
-A transaction number that is given up without an answer (a REQ timeout, or
-an ABORT of a number held after a preemption that no automatic request took
-over) is held for 2 × ``resize_timeout`` + 16 transmit frame starts. While
-the next number is held, ``RSZ_STATUS.TXN_HELD`` reads 1 and a commit that
-would open a request is refused (``RESULT`` 3 with ``BUSY`` 0, counted in
-``RSZ_REFUSED``). Software can poll ``TXN_HELD`` and commit again once it
-clears. An automatic request that meets a held number waits with ``BUSY``
-set. The specification's "Transaction numbers" gives the outcome of each
-setting that can give numbers up quickly.
+Every transaction number is held for 2 × ``resize_timeout`` + 16 transmit
+frame starts from the end of its transaction, answered or not (DONE,
+NACKED, TIMEOUT, a ramp stopped by a preemption, or the ABORT of a number
+held after a preemption that no automatic request took over). At most 16
+reconfigurations can therefore end within that time, which is 528 frames at
+the reset ``resize_timeout`` of 256. While the next number is held,
+``RSZ_STATUS.TXN_HELD`` reads 1 and a commit that would open a request is
+refused (``RESULT`` 3 with ``BUSY`` 0, counted in ``RSZ_REFUSED``).
+Software can poll ``TXN_HELD`` and commit again once it clears. An
+automatic request that meets a held number waits with ``BUSY`` set. The
+specification's "Transaction numbers" gives the outcome of each setting
+that can give numbers up quickly.
 
 When an automatic shrink completes, the register block writes its slots,
 member mask and parity field into ``TX_CONT.slots``, ``TX_PATHS.tx_members``,

@@ -685,22 +685,46 @@ on an ABORT of that number or a request of another. The answers it sent
 before then take up to a round trip to come back, so a number must not open
 a new request while an answer to its earlier use can still arrive.
 
-A number that is given up without an answer is therefore held out of use.
-That happens when
+Every number is therefore held out of use when its transaction ends,
+whether it was answered or not. A transaction ends when
 
-* its REQ or PREQ times out, or
+* it completes (DONE) or its ramp is stopped by a preemption after the ACK,
+* it is NACKed or its REQ or PREQ times out, or
 * it was held after a preemption in REQ (see `Preemption`_) and no automatic
   request took it over, so that ABORT of it is sent: the automatic check
   refused the target, the target was not sent, the decision was cleared, or
   the kept timeout ran out during the check.
 
+A request that is refused or preempted in its check opens no number and
+ends none. The bring-up opens none either.
+
 The hold lasts 2 × ``resize_timeout`` + 16 transmit frame starts, the far
 end's give-up time plus a round trip, as after a transmit reset. It is
-counted from the cycle of the give-up, and the number can open a request
-again from the cycle after the last of those frame starts. For example, with
-``resize_timeout`` = 10, number 5 given up in frame 200 is held until the
-36th frame start after the give-up, frame 236, has passed. A transmit reset
-clears every hold.
+counted from the cycle in which the transaction ends, and the number can
+open a request again from the cycle after the last of those frame starts.
+For example, with ``resize_timeout`` = 10, number 5 that completes in frame
+200 is held until the 36th frame start after its end, frame 236, has
+passed. An answered number has to be held as well, because its closing
+SWITCH copies can all be lost while the numbers after it are given up at
+once. The far end would then still hold the record of the answered number
+when the number came round.
+
+A transmit reset clears every hold. This is safe, because for 2 ×
+``resize_timeout`` + 16 frames after the reset every commit that would open
+a request is refused and no automatic request starts (the resize protocol
+note, "Hold-off after a transmit reset"). That hold-off is counted in the
+same frame starts and ends a cycle later than a hold of the same length, so
+every number that ended before the reset has been out of use for at least
+its full hold when the first request after the reset opens, provided that
+``resize_timeout`` is not lowered at the reset.
+
+The hold limits the rate of reconfigurations. A number comes round after 15
+others, so at most 16 reconfigurations can end within any 2 ×
+``resize_timeout`` + 16 transmit frame starts. A software commit beyond
+that is refused with ``TXN_HELD``, and an automatic request waits in its
+check. With the reset ``resize_timeout`` of 256 that is 16 reconfigurations
+in 528 frames, one every 33 frames on average. At eight paths and r = 1
+(512 cycles per frame) the 528 frames take 270,336 cycles, about 600 µs.
 
 While the next number is held, ``RSZ_STATUS.TXN_HELD`` is set and
 
@@ -713,12 +737,13 @@ While the next number is held, ``RSZ_STATUS.TXN_HELD`` is set and
   preemption in that time aborts it when the running check ends.
 
 A request that takes over a preempted request's number uses that number and
-does not wait. In normal operation a number comes round only after 15 other
-requests, so the hold is seen only when numbers are given up quickly. That
-needs one of the settings below, each with an automatic shrink that
-preempts software requests in REQ at a short ``auto_holdoff``. None of them
-breaks the handshake: every number given up is held, so no answer to it is
-taken by a later request of the same number.
+does not wait. In normal operation reconfigurations are far apart and the
+hold is never seen. It is seen when software commits faster than the rate
+above, or when numbers are given up quickly. That needs one of the settings
+below, each with an automatic shrink that preempts software requests in REQ
+at a short ``auto_holdoff``. None of them breaks the handshake, because every
+number that ends is held and no answer to it is taken by a later request of
+the same number.
 
 .. list-table::
    :header-rows: 1
@@ -1162,6 +1187,7 @@ request in frames, ceil(256 × Δslots / slope). Then
 
    t_E − t0 ≤ H × max(T_a, T_b) + T_b + D_ba            hold-off reports
              + P                                       preemption
+             + W                                       held number
              + K + T_a + D_ab + T_b + D_ba               check, REQ and ACK
              + (L + 1) × T_a                           up to S
              + (R_f + L) × T_a   if R_f > 0            ramp and E
@@ -1172,8 +1198,13 @@ armed S or E that completes, and (L + 2) × T_a for a stopped ramp. K is the
 decision and the commit check. The decision shows its target 6 cycles after
 the report that completes the hold-off arrives, and the check starts in the
 cycle after the target is taken and answers 22 cycles later, so K is 6
-cycles plus 23 for each slope tried, at most 213 cycles, when the next
-transaction number is free. A held number adds the rest of its hold. The hold-off
+cycles plus 23 for each slope tried, at most 213 cycles. W is the wait for
+a held next transaction number, and the automatic check runs once more
+after it. W is zero unless 16 reconfigurations have ended within the last 2
+× ``resize_timeout`` + 16 frames, and it is never more than the rest of
+that hold, (2 × ``resize_timeout`` + 16) × T_a plus 23 cycles. With the
+reset ``resize_timeout`` of 256 and T_a = 512 that is at most 270,359
+cycles, about 600 µs. The hold-off
 term allows one report more than H, because the first report after the
 failure can span a frame in which the path was still good. A change with no ramp
 removes its paths at S, so its last term is zero. When a second failure
@@ -1185,7 +1216,8 @@ For example, with eight paths at r = 1 (T_a = T_b = 512), 8 µs of skew, so
 that D_ab and D_ba are about 3,900 cycles, H = 8, L = 4, and a shrink of
 seven slots at one slot per frame (R_f = 7) with nothing open, the bound is
 8 × 512 + 512 + 3,900 + 29 + 512 + 3,900 + 512 + 3,900 + 5 × 512
-+ 11 × 512 = 25,553 cycles, about 50 frames or 57 µs.
++ 11 × 512 = 25,553 cycles, about 50 frames or 57 µs, when the next number
+is free (W = 0).
 
 Registers
 ~~~~~~~~~
