@@ -48,9 +48,9 @@ const
   KEEP_TIMER  : 1;   -- 0 starts the REQ timeout again at a takeover
   ECHO_CHECK  : 1;   -- 0 takes an answer on its type and number alone
   BOUNDS      : 1;   -- 0 leaves out the frame counts of the two bound checks
-  REFUSALS    : 0;   -- 1 lets the automatic commit check refuse its target
-  NUM_HOLD    : TIMEOUT + RSP_TIMEOUT;  -- frames a number given up without an answer stays out of use
-  HOLD_ALL    : 0;   -- 1 holds every number when its transaction ends, answered or not
+  REFUSALS    : 0;   -- automatic commit checks that may refuse their target in a run
+  NUM_HOLD    : TIMEOUT + RSP_TIMEOUT;  -- frames a number stays out of use after its transaction ends
+  HOLD_ALL    : 1;   -- 0 holds only the numbers given up without an answer
 
 type
   end_t   : 0..1;
@@ -170,6 +170,7 @@ var
   g_ahead     : -SKEW..SKEW;  -- frames sent by end 0 less frames sent by end 1
   g_end1_txns : 0..END1_TXNS; -- transactions started by end 1
   g_end0_txns : 0..END0_TXNS; -- software commits made by end 0
+  g_refusals  : 0..REFUSALS;  -- automatic checks refused so far
 
 -- Configuration table
 function make_cfg(slots : 1..MAX_SLOTS; m0 : boolean; m1 : boolean; m2 : boolean;
@@ -554,12 +555,12 @@ begin
   endif;
 end;
 
--- The open number is given up without an answer and held out of use. Runs
--- without refusals leave the holds out: a hold only delays requests, so
--- those runs check a superset of what the RTL does.
+-- The open number is held out of use. Runs without refusals leave the
+-- holds out: a hold only delays requests, so those runs check a superset of
+-- what the RTL does.
 procedure give_up(e : end_t);
 begin
-  if REFUSALS = 1 then
+  if REFUSALS > 0 then
     rq[e].held[0] := NUM_HOLD;
   endif;
 end;
@@ -1081,6 +1082,7 @@ begin
   g_ahead := 0;
   g_end1_txns := 0;
   g_end0_txns := 0;
+  g_refusals := 0;
 
   -- Runs without failures reach no event. Two paths never have a second
   -- path that can fail while the first one's request is open. Without the
@@ -1119,16 +1121,19 @@ ruleset e : end_t; i : sw_t do
 end;
 
 -- The automatic commit check ends, at most one frame start after it began.
--- With REFUSALS it may refuse the target, as under a misconfiguration. A
--- check that passes while the next number is held runs again.
+-- Up to REFUSALS times in a run it may refuse the target, as under a
+-- misconfiguration. A check that passes while the next number is held runs
+-- again.
 ruleset e : end_t; refuse : boolean do
   rule "automatic check"
-    rq[e].phase = RQ_CHECK & (!refuse | REFUSALS = 1)
+    rq[e].phase = RQ_CHECK & (!refuse | g_refusals < REFUSALS)
   ==>
   var t : cfg_t;
   begin
     if refuse | !auto_sendable(e) then
-      if !refuse then
+      if refuse then
+        g_refusals := g_refusals + 1;
+      else
         seen(EV_NOT_SENT);
       endif;
       -- the target is refused or, with the last data member failed, not

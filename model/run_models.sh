@@ -29,7 +29,7 @@ runs=(
   "auto_transmit_reset END0_TXNS=0 END1_TXNS=0 RX_RESET=0"
   "auto_receive_reset END0_TXNS=0 END1_TXNS=0 TX_RESET=0"
   "auto_three_paths NUM_PATHS=3 END1_TXNS=0 TX_RESET=0 RX_RESET=0 BOUNDS=0"
-  "auto_refused REFUSALS=1 END1_TXNS=0 TX_RESET=0 RX_RESET=0"
+  "auto_refused REFUSALS=3 END1_TXNS=0 TX_RESET=0 RX_RESET=0 depth=44"
 )
 
 # Planted faults: name, the constant that the fault sets, the error that must
@@ -41,6 +41,7 @@ faults_table=(
   "old_numbers|TAKEOVER=0|answer taken from another transaction|auto_three_paths auto"
   "no_echo|ECHO_CHECK=0|answer taken that was judged for another target|auto"
   "timer_restart|KEEP_TIMER=0|responder does not know the switch frame|auto"
+  "given_up_only|HOLD_ALL=0|another transaction|auto_refused"
 )
 
 # Writes the model of a run with its constants; sets depth
