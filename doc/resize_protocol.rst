@@ -123,19 +123,31 @@ one can be, because each give-up starts every count over. A
 misconfiguration with a hold-off of one report can give numbers up much
 faster, though: software commits a change without a ramp, the next failure
 preempts it in REQ, the automatic check refuses its target and ABORT gives
-the number up, and this repeats every few frames. We therefore hold every
-number that is given up without an answer, after a REQ timeout or with the
-ABORT of a held number, for 2 × ``resize_timeout`` + 16 transmit frame
-starts. That is the responder's give-up time (it drops its record on the
-``resize_timeout`` + 16-th received frame after the last REQ or PREQ copy it
-took) plus a round trip for the answers it sent before, the same bound as
-the hold-off after a transmit reset. An answered number is not held, and
-the model shows that it can still come round while the far end holds its
-record when the numbers after it are given up at once (model case 11, see
-`Model check`_).
+the number up, and this repeats every few frames. An answered number is
+no safer. Its closing SWITCH copies can all be lost while the numbers after
+it are given up at once, and it then comes round while the far end still
+holds its record (model case 11, see `Model check`_). We therefore hold
+every number when its transaction ends, answered or not (DONE, NACK,
+timeout, a ramp stopped by a preemption, or the ABORT of a held number),
+for 2 × ``resize_timeout`` + 16 transmit frame starts. That is the
+responder's give-up time (it drops its record on the ``resize_timeout`` +
+16-th received frame after the last REQ or PREQ copy it took) plus a round
+trip for the answers it sent before, the same bound as the hold-off after a
+transmit reset. A number is then never opened again within the far end's
+give-up time of its last message.
 
-Each number has its own down counter of frame starts, loaded at the
-give-up and cleared by the transmit reset. The requester only ever opens
+The cost is a rate limit. Since a number comes round after 15 others, at
+most 16 reconfigurations can end within 2 × ``resize_timeout`` + 16 frame
+starts, which is 528 frames at the reset ``resize_timeout`` of 256. A
+software commit beyond that is refused with ``TXN_HELD``, and an automatic
+request waits in its check, which adds the rest of the hold to its reaction
+time (see `Timing and bounds`_). A transmit reset clears the holds. That
+loses nothing, because the hold-off after the reset refuses every request
+for the same 2 × ``resize_timeout`` + 16 frame starts, counted from a
+later cycle than any hold it cleared.
+
+Each number has its own down counter of frame starts, loaded at the end
+of its transaction and cleared by the transmit reset. The requester only ever opens
 the next number, so it reads one counter (``RSZ_STATUS.TXN_HELD``). A
 software commit that meets a held number is refused at once, and an
 automatic request runs its check again until the number is free, with
@@ -728,7 +740,8 @@ An automatic request keeps this bound, counted from the cycle it leaves
 IDLE, with C counting the frame starts within all its checks, 22 cycles for
 each slope tried. While its next number is held it runs its check again,
 so the rest of the hold, at most 2T + 16 frame starts, and one more check
-come on top. One that takes over a held number has the rest of the
+come on top. The next number is held only when 16 reconfigurations have
+ended within the last 2T + 16 frame starts. One that takes over a held number has the rest of the
 preempted request's T, counted from that request's first REQ or PREQ, so it
 ends sooner. A preemption shortens the preempted
 request: it ends in IDLE at once in REQ, when the check ends in CHECK, at
@@ -1074,37 +1087,56 @@ only when the target is unchanged would not do, since a target can come
 back under the same number, as described above.
 
 A number can also be used up by an automatic request that is refused at its
-check or not sent after a takeover. ``REFUSALS`` of 1 lets every automatic
-check refuse its target, as under the misconfigurations of the
-specification's "Transaction numbers", and only then does the model hold a
-number given up without an answer, for ``NUM_HOLD`` = TIMEOUT +
-RSP_TIMEOUT frames, the model's form of 2 × ``resize_timeout`` + 16. A
-software commit and an automatic request open only the next number when it
-is free, and an automatic check that passes while it is held runs again.
-The other runs leave refusals and holds out, which only adds behaviour.
+check or not sent after a takeover. ``REFUSALS`` sets how many automatic
+checks may refuse their target in a run, as under the misconfigurations of
+the specification's "Transaction numbers", and only runs with refusals hold
+numbers. Every number is held for ``NUM_HOLD`` = TIMEOUT + RSP_TIMEOUT
+frames, the model's form of 2 × ``resize_timeout`` + 16, when its
+transaction ends, answered or not. A software commit and an automatic
+request open only the next number when it is free, and an automatic check
+that passes while it is held runs again. The other runs leave refusals and
+holds out, which only adds behaviour.
 
-With refusals the model finds model case 11. A request is answered and
-switched, every SWITCH copy is lost, and three more numbers are given up
-in the same frame by software requests preempted in REQ whose automatic
-checks are refused. The next request then has the answered number again,
-while the far end still holds its record, and its ABORT closes that record.
-The holds of the RTL cover only numbers given up without an answer, as
-decided, so an answered number whose closing copies are lost can still come
-round within the far end's give-up time when the numbers after it are given
-up at once. This is open. ``HOLD_ALL`` of 1 holds every number for the same
-time when its transaction ends, answered or not. That run did not finish
-within five minutes and is not in the run script. By hand it found no
-error in the 2,850,000 states it explored in 300 s (four threads, load
-about 80).
+With refusals and the first rule, which held only numbers given up without
+an answer, the model found model case 11. A request is answered and
+switched, every SWITCH copy is lost, and three more numbers are given up in
+the same frame by software requests preempted in REQ whose automatic checks
+are refused. The next request then has the answered number again while the
+far end still holds its record, and its ABORT closes that record. The hold
+now starts at every end of a transaction, and auto_refused passes in the
+cut form given below.
+``HOLD_ALL`` of 0 brings back the first rule as the planted fault
+given_up_only.
+
+The full auto_refused run does not finish within five minutes. With every
+automatic check free to refuse (the first form of the run) it explored
+13,620,000 states in 300 s at a load of 1 to 10, and with three refusals
+6,860,000 states at a load of about 25, both with the queue still growing.
+A hold of 8 frames instead of 11 is not a valid cut, because the model then
+finds an answer taken from another transaction, and a hold of 9 did not
+finish either. Search depths of 60 and 50 were stopped after about three
+minutes with their queues still growing. The run therefore keeps the full
+hold and is cut in two ways.
+
+* Three refusals per run (``REFUSALS`` of 3), the fewest that case 11
+  needs with four numbers. It leaves out a fourth or later refusal in a run,
+  so at most three numbers are given up through a refused check.
+* A search depth of 44 rules, about 9 transmit frames of end 0 counted from
+  the start. Case 11 takes 40 rules, 8 frames of end 0. The cut leaves out
+  every later state. A held number is therefore never seen to open a
+  request again after its hold of 11 frames has run out, and the run checks
+  only that no number is reused within its hold, that the other invariants
+  hold while numbers are held, and that an automatic request waits for a
+  held number (a cover point, reached 22,892 times).
 
 Runs
 ~~~~
 
-Every run below passed on the present model. They ran one after another
-with ``MODEL_THREADS=4`` at ``nice -n 10``, while other jobs shared the
-eight cores, and the load is the one-minute load average at the start of
-each run. The times are those of the checker alone, whose C compiles in
-about 17 s at a load of 3.
+Every run below passed on the present model. They ran with
+``MODEL_THREADS=4`` at ``nice -n 10``, while other jobs shared the eight
+cores, and the load is the one-minute load average at the start of each
+run. auto_refused ran in a call of its own, at the same time as the last
+three of the others. The times are those of the checker alone, whose C compiles in about 17 s at a load of 3.
 
 .. list-table:: Runs, four threads each
    :header-rows: 1
@@ -1118,73 +1150,61 @@ about 17 s at a load of 3.
    * - one_direction
      - End 0 requests, end 1 answers
      - 50,798
-     - 2 s
-     - 4 s
-     - 32
+     - 5 s
+     - 3 s
+     - 23
    * - transmit_reset
      - As one_direction, with a transmit reset of end 0
      - 190,860
-     - 7 s
-     - 16 s
-     - 24
+     - 23 s
+     - 17 s
+     - 22
    * - receive_reset
      - As one_direction, with a receive reset of end 1
      - 138,482
-     - 5 s
-     - 9 s
+     - 4 s
+     - 11 s
      - 20
    * - two_ends
      - Each end makes one request and answers the other's
      - 616,816
-     - 21 s
-     - 43 s
+     - 12 s
+     - 48 s
      - 16
    * - auto
      - End 0 requests and its paths fail, end 1 answers
      - 324,329
-     - 13 s
+     - 6 s
      - 27 s
-     - 15
+     - 12
    * - auto_transmit_reset
      - As auto, with a transmit reset of end 0
      - 880,704
-     - 40 s
+     - 49 s
      - 85 s
-     - 14
+     - 10
    * - auto_receive_reset
      - As auto, with a receive reset of end 1
      - 846,451
-     - 32 s
-     - 73 s
-     - 13
+     - 68 s
+     - 77 s
+     - 12
    * - auto_three_paths
      - As auto with three paths, without the bound checks
      - 1,600,464
-     - 52 s
-     - 170 s
-     - 12
-
-After the holds went in, ``make model`` was run again with
-``MODEL_THREADS=4`` at a load of 26 falling to 3. The eight runs above passed
-with the same state counts, in 0 to 40 s each, since they leave the holds
-out. The new run fails on model case 11:
-
-.. list-table:: Run with refused automatic checks
-   :header-rows: 1
-
-   * - Run
-     - What moves
-     - States
-     - Time
-     - CPU time
-     - Result
+     - 98 s
+     - 179 s
+     - 22
    * - auto_refused
-     - As auto, with every automatic check free to refuse its target and
-       the holds of numbers given up
-     - 243,599
-     - 4 s
-     - 16 s
-     - ABORT taken for another transaction (case 11)
+     - As auto, with up to three automatic checks refusing their target and
+       every number held when its transaction ends, to a depth of 44
+     - 3,391,597
+     - 184 s
+     - 263 s
+     - 10
+
+The eight runs without refusals leave the holds out and found the same
+state counts as before the holds went in.
 
 The times depend mostly on the other jobs. A second pass of all eight runs
 at a load of 1 to 2 found the same states in 1 to 39 s each, with the same
@@ -1192,8 +1212,8 @@ CPU times, and a run took up to six times as long while the load stood at
 40 to 50, when the four threads got less than one core between them. With
 the cores free the checker finds 30,000 to 50,000 states per second.
 
-Two runs are cut, and every run keeps some parts still. Each of these
-leaves out the following.
+Three runs are cut, and every run keeps some parts still. The cut of
+auto_refused is given above, and the others leave out the following.
 
 * two_ends lets each end make one software request (``END0_TXNS`` and
   ``END1_TXNS`` of 1) and searches every state, where it used to search to
@@ -1242,36 +1262,46 @@ commit limits of the reset runs are gone.
      - ``RSP_TIMEOUT`` = TIMEOUT
      - one_direction
      - responder does not know the switch frame (case 2)
-     - 3,416
+     - 4,418
    * - hold_off
      - ``HOLD`` = TIMEOUT
      - transmit_reset
      - answer taken from another transaction (case 3)
-     - 10,323
+     - 2,189
    * - two_numbers
      - ``TXN_MOD`` = 2
      - one_direction
      - answer taken from another transaction (case 4)
-     - 5,328
+     - 5,125
    * - old_numbers
      - ``TAKEOVER`` = 0
      - auto_three_paths, auto
      - answer taken from another transaction (case 8)
-     - 58,840 and 135,700
+     - 34,674 and 101,263
    * - no_echo
      - ``ECHO_CHECK`` = 0
      - auto
      - answer taken that was judged for another target
-     - 15,130
+     - 10,793
    * - timer_restart
      - ``KEEP_TIMER`` = 0
      - auto
      - responder does not know the switch frame
-     - 158,478
+     - 114,789
+   * - given_up_only
+     - ``HOLD_ALL`` = 0
+     - auto_refused
+     - ABORT taken for another transaction (case 11)
+     - 660,703
 
 Each fault sets one constant of a copy of the model, and the run script
-passes it only if every run listed stops on the error given, each within a
-few seconds. ``TAKEOVER`` of 0 brings back the rule before the takeover, an
+passes it only if every run listed stops on the error given. The last pass
+ran with ``MODEL_THREADS=2`` at a load of 9 to 24, and each fault was found
+within 4 s, given_up_only within 24 s. The state counts depend on the order
+in which the threads meet the states. For given_up_only the script only
+asks for an answer or ABORT taken for another transaction, because a run
+with four threads stopped on an ACK of the answered number taken by its new
+request, the same case reached from the answer side. ``TAKEOVER`` of 0 brings back the rule before the takeover, an
 ABORT on a preemption in REQ and a new number for the automatic request.
 With four numbers it finds case 8 in the two-path run too, where a
 preempted software request and two timeouts bring the numbers round to the
@@ -1284,9 +1314,9 @@ The model leaves out the ramp arithmetic and the commit checks (a fixed
 five-entry table stands in), the sequence preset and rates more than one
 frame apart. Of the automatic shrink it leaves out the report's transit and
 its RV and RT bits, hold-offs longer than one report, the halving of
-AUTO_SLOPE, a refused automatic check, AUTO_EN, the write-back into the
-shadow configuration, the receive reset of end 0 and failures of end 1's
-paths. In the model a ramp stops at the slots in force at the failure, and
+AUTO_SLOPE, a refused automatic check outside auto_refused, AUTO_EN, the
+write-back into the shadow configuration, the receive reset of end 0 and
+failures of end 1's paths. In the model a ramp stops at the slots in force at the failure, and
 the RTL has to stop at the last step that ``bl_gmp_ctl`` has already read.
 The JC of the model announces one frame ahead, while the RTL plans JC(S) at
 S − 2, so the window of case 7 is two frames wide there. Each counterexample
@@ -1535,6 +1565,11 @@ table above and, for a ramp, the slots where the stop must land.
        test the testbench keeps its own hold of each number and compares
        ``TXN_HELD`` every cycle, and its commit rules refuse a commit while
        the next number is held.
+   * - ``resize_txn_hold_answered``
+     - Model case 11 under ``auto_slope`` of 0. A shrink completes, every
+       later request copy is lost, and the next 15 numbers are given up in
+       rounds as above. The answered number comes round held, a commit is
+       refused, and it opens a request again 136 frames after its DONE.
    * - ``resize_takeover_timer_check``
      - Model case 10: a software shrink is preempted in REQ just before the
        last frame start of its timeout, and the automatic removal's check
