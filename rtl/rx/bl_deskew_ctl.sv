@@ -168,6 +168,7 @@ module bl_deskew_ctl
   logic                                  want_confirm;
   logic                                  fast_hold;
   pos_t                                  room_diff;
+  pos_t                                  lag_r;
   logic                                  room_r;
   logic   [          1:0]                refused_r;
   logic                                  starved;
@@ -450,8 +451,10 @@ module bl_deskew_ctl
   // would still be inside after it, at x + D + 2 <= DESKEW_WORDS - guard, where
   // x is its lead on the pacing estimate. D is taken from the registers of the
   // cycle after the last decision, so it is exact, and only x is some seven
-  // cycles old.
-  assign room_diff = i_room_max - (target_r - ptr_r);
+  // cycles old. D is kept in its own register (lag_r) rather than formed as
+  // target_r - ptr_r here, because the two subtractions in a row made the
+  // latest path of the default build.
+  assign room_diff = i_room_max - lag_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) room_r <= 1'b0;
@@ -534,6 +537,7 @@ module bl_deskew_ctl
       ptr_hi_r     <= '0;
       ptr_spare_r  <= '0;
       target_r     <= '0;
+      lag_r        <= '0;
     end else if (realign) begin
       placed_r     <= 1'b0;
       had_placed_r <= 1'b1;
@@ -546,10 +550,16 @@ module bl_deskew_ctl
       ptr_hi_r     <= place_pos + pos_t'(DESKEW_WORDS);
       ptr_spare_r  <= place_pos + guard_r + pos_t'(SPARE_WORDS);
       target_r     <= place_pos + place_delay;
+      lag_r        <= place_delay;
     end else begin
       if (hold_r != '0) hold_r <= hold_r - 3'd1;
       if (step_up) target_r <= target_up_r;
       else if (step_down) target_r <= target_down_r;
+
+      // D = target_r - ptr_r: a read moves both by two, so only a held slot
+      // and a slew step change it
+      if (step_up && !do_read) lag_r <= lag_r + pos_t'(2);
+      else if (step_down) lag_r <= lag_r - pos_t'(1);
       if (do_read) begin
         ptr_r       <= ptr_r + pos_t'(2);
         ptr_lo_r    <= ptr_lo_r + pos_t'(2);
@@ -817,6 +827,12 @@ module bl_deskew_ctl
   endproperty
   a_target_neighbours :
   assert property (p_target_neighbours);
+
+  property p_lag_exact;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0]) lag_r == target_r - ptr_r;
+  endproperty
+  a_lag_exact :
+  assert property (p_lag_exact);
 
   // A pair that a member has in a provisional run is read only with parity
   // in force, in fixed latency or when the window refuses the hold.
