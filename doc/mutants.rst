@@ -58,8 +58,10 @@ resize control, the merge and the register block, again one control and one
 data line each. The striping and the frame alignment drew none, since the
 feature changed only a few of their lines. M46 to M49 were drawn the same way
 from the lines that the rate recovery's cap and the deskew's two-path rule and
-provisional hold added. Of these, only M48 has an outcome so far, and the
-other three are left out of the table below until they are run.
+provisional hold added, and M50 and M51 from the lines that the hold of
+transaction numbers added to the resize control after its split (drawn with
+``--since`` at the split, so that the moved lines were not candidates). The
+table now stands as follows.
 
 .. list-table::
    :header-rows: 1
@@ -69,10 +71,10 @@ other three are left out of the table below until they are run.
      - Rows
      - Rows by id
    * - Killed by a test
-     - 36
+     - 41
      - M01, M03, M04, M05, M06, M08, M10, M11, M12, M13, M15, M16, M17, M18,
        M19, M20, M21, M24, M25, M26, M28, M29, M30, M31, M33, M34, M36, M37,
-       M38, M39, M40, M41, M42, M43, M44, M45
+       M38, M39, M40, M41, M42, M43, M44, M45, M46, M47, M49, M50, M51
    * - Proved equivalent
      - 5
      - M07, M14, M22, M27, M48 (``make mutant-proofs``)
@@ -83,7 +85,7 @@ other three are left out of the table below until they are run.
 The kills were checked row by row with the runner while the tests were
 written, and the whole table runs in CI (``make mutants``).
 
-The rows of the automatic shrink were run in the simulator with the test
+The rows of the automatic shrink and of release 1.2.1 were run in the simulator with the test
 named in the table, each in its own copy of the tree:
 
 .. list-table::
@@ -123,6 +125,34 @@ named in the table, each in its own copy of the tree:
        with the built paths instead of masked by them
      - ``csr_pm_random``
      - Killed, ``o_cfg`` differs from the model
+   * - M46
+     - ``bl_rate_rec``, a capped period sets the integrator to all ones
+       instead of clearing it
+     - ``rate_rec_hold``
+     - Killed
+   * - M47
+     - ``bl_rate_rec``, ``&&`` to ``||`` in the stretched-frame flag, so
+       every period counts as capped
+     - ``rate_rec_hold``
+     - Killed
+   * - M48
+     - ``bl_deskew_path``, the reset value of the delayed run start
+     - none
+     - Proved equivalent (see below)
+   * - M49
+     - ``bl_deskew_ctl``, ``&`` to ``|`` in the provisional hold, so R also
+       waits in fixed latency
+     - ``deskew_gap_hold``
+     - Killed
+   * - M50
+     - ``bl_resize_hold``, ``==`` to ``!=`` in the number select, so an
+       ending transaction holds every number but its own
+     - ``resize_txn_hold_answered``
+     - Killed
+   * - M51
+     - ``bl_resize_hold``, ``+`` to ``-`` in the hold length
+     - ``resize_txn_hold_answered``
+     - Killed
 
 M42 changes only the report that ``bl_reasm`` gives while its flag is low,
 which the testbench did not compare. Such a report is never taken, but a

@@ -9,8 +9,12 @@ and rebuilds the packets. The whole block runs on one 450 MHz clock, with APB4
 for control, and targets ASAP7. The design borrows ideas from OTN and claims no
 conformance to it.
 
-This tree holds release 1.2 (tag `v1.2`), which brought the automatic
-shrink on path failure. Release 1.1 brought the parity member.
+This tree holds release 1.2.1 (tag `v1.2.1`), which fixes four faults of
+release 1.2: a pause that loses no word now loses no packet, transaction
+numbers are held so that no setting breaks the resize handshake, the resize
+proofs force the number takeover, and a link of two paths keeps its fixed
+latency when one path runs ahead. Release 1.2 (tag `v1.2`) brought the
+automatic shrink on path failure, and release 1.1 the parity member.
 
 ```
  ingress AXIS ─► bl_encap_pace ─► bl_gmp_map ─► bl_stripe ─► 8 × line TX
@@ -74,7 +78,14 @@ through line models:
   end are set aside. With parity in force every step is hitless.
 - In fixed-latency mode a path whose line suddenly delivers ahead of the
   others stops pacing the read pointer, so only that path goes out of
-  range.
+  range, in a link of two paths as well.
+- A member whose line pauses for less than the loss-of-signal time loses no
+  packet: in minimum latency without parity the read pointer waits for the
+  member's next word 0, and the rate recovery caps the growth of its
+  measured frame period, so the demap FIFO does not overflow after a hold.
+- Every transaction number of the resize handshake is held out of use for
+  the far end's give-up time once its transaction ends, so no setting that
+  software can write lets an old answer complete a new request.
 
 ## Building and testing
 
@@ -195,7 +206,10 @@ and gate-level figures come from runs on the same RTL.
 | Parity add, move and removal under traffic, a slot resize during a parity add (refused, then run), removal of a failed data member with parity in force | hitless | all hitless | `make test TESTS='top_prz_*'` |
 | Every commit refusal and far-end NACK of a bad parity field | the outcome the specification gives | all as specified, in 1-, 4- and 8-path builds | `make test TESTS='top_prz_* resize_parity*'` |
 | A path of A to B whose line delay falls by 2,500 cycles at once and which catches up at r = 0.92, fixed latency, with parity (7+1), without it (8 data members) and on a standby | only that path out of range, no other path's word invalid at R, latency unchanged; nothing lost or marked with parity or on a standby, otherwise marked or lost and never wrong | as expected in all three: the path out of range and alarmed once it had caught up, every other path valid on all of some 30,800 rows meanwhile, latency the same to the word (2,307 or 2,308 words); without parity 143 packets marked and 34 lost, none wrong. The release 1.1 RTL fails all three, with up to 2,502 invalid words on another path: with parity PAR_UNREC 2,114, 17 packets marked, 37 lost and one wrong and unmarked, on a standby 31 marked, 30 lost and one wrong and unmarked. The wrong packets came from demap FIFO overflows that marked nothing (V-2), and with the overflow flagged they leave marked | `make test TESTS='top_pace_jump*'` |
-| R held for a whole pause: the latest of eight data members pauses for 1,000 cycles without losing a word, minimum latency, r = 1, 80 slots, watchdog 1,023 cycles (V-2) | marked or lost, never wrong and unmarked | latency 1,626 then 2,630 words, no loss of signal or realignment; DEMAP_OVF 0, 6 packets marked, none lost or wrong, since the rate recovery caps the growth of its measured period (24 drops, 7 marked and 2 lost before). Before the overflow flag one packet left wrong and unmarked | `make test TESTS=top_pace_pause_hold` |
+| R held for a whole pause: the latest of eight data members pauses for 1,000 cycles without losing a word, minimum latency, r = 1, 80 slots, watchdog 1,023 cycles (V-2, F-1) | nothing lost or marked | latency 1,626 then 2,892 words, no loss of signal or realignment, DEMAP_OVF 0, 896 packets, none lost or marked. Release 1.2 gave DEMAP_OVF 24, 7 packets marked and 2 lost | `make test TESTS=top_pace_pause_hold` |
+| Pauses of a data member of 200, 500 and 1,000 cycles, once and twelve in turn, at 2, 4 and 8 paths in both latency modes, then the relock after an outage of every path (F-1) | DEMAP_OVF and DEMAP_UNF 0, nothing lost or marked by a pause, every packet sent after the relock good | as expected in all six tests; at 8 paths in minimum latency the latency rose from 426 to 2,786 words over the pauses and was 426 again after the relock. Release 1.2 fails four of them (DEMAP_OVF 24 and 80, up to 36 packets marked) | `make test TESTS='top_pause_*'` |
+| A link of two paths, fixed latency, r = 0.92: one path's line delay falls by 2,500 cycles at once (F-2) | only that path out of range, latency unchanged to the word | latency 2,308 words before and after; with 1+1 parity nothing lost or marked, without it 17 packets marked and 24 lost, none wrong | `make test TESTS='top_pace_jump_two* deskew_pace_two*'` |
+| Transaction numbers under each setting that gives them up quickly, hold-off of one report (F-3) | no number reopened within 2 × `resize_timeout` + 16 frame starts, `TXN_HELD` shown, both ends agree on the membership | as expected in all four tests; release 1.2 reopens a given-up number 15 frames later | `make test TESTS='top_misconfig_*'` |
 | Rebuild at four paths, parity at any index, one erased path per row (P-5) | merged rows unchanged | proved to depth 32 (a row in every cycle) and 13 (free cadence); its concurrent form passes in both simulators | `make formal`, `make test TESTS='formal_sva_rebuild*'` |
 
 | Automatic shrink, seven data members and parity at 80 slots, r = 1, 8 us skew, both latency modes: two data members lost for good, then the parity path | every step hitless, container at 68 then 57 slots, parity removed, each removal within the specification's bound | hitless (2,803 and 2,762 packets A to B, none lost or marked); 68 then 57 slots; removals 30,373, 29,804 and 22,435 cycles after the failure on the line against bounds of 31,750, 31,238 and 23,590 (minimum latency), and 30,165, 30,009 and 22,364 against 32,710, 32,198 and 24,518 (fixed) | `make test TESTS='top_auto_parity_*'` |
@@ -211,12 +225,6 @@ and gate-level figures come from runs on the same RTL.
 
 Each line is a test, target or feature that is not met yet, with its reason.
 
-- A data member that pauses for 1,000 cycles in minimum latency without
-  parity still leaves 6 packets marked (`top_pace_pause_hold`), although
-  the line loses no word. The words of the paused member that R reads
-  before its next word 0 are invalid under the deskew's short-gap rule. The
-  demap FIFO no longer overflows there, because the rate recovery caps the
-  growth of its measured period at an eighth per frame.
 - A far end that sends slower than it receives sums up the frames of each
   report, so the hold-off then counts reports rather than frames, and the
   reaction time grows with the slower direction's frame period.
@@ -225,15 +233,14 @@ Each line is a test, target or feature that is not met yet, with its reason.
   document, "Which tests run in Verilator"). The other 86 run in the
   simulator only, so a difference between the simulators in one of them is
   not seen until it is named in `dv/coverage/verilator.list`.
-- A transaction number given up without an answer is held for 2 ×
-  `resize_timeout` + 16 frame starts, but an answered number is not held.
-  Under a misconfiguration that lets the automatic check refuse every
-  target, with a hold-off of one report, an answered number whose SWITCH or
-  ABORT copies are all lost can come round through numbers given up at once
-  while the far end still holds its record (handshake model case 11, run
-  `auto_refused`, which fails). Holding every number when its transaction
-  ends removes the trace in the part of the state space searched so far,
-  but that run does not finish within five minutes.
+- The handshake model's run with refused automatic checks
+  (`auto_refused`) holds every number at the end of its transaction as the
+  RTL does, but it does not finish within five minutes. It is cut to three
+  refusals and a depth of 44 rules, about nine frames of the requester, so
+  it never reaches a number that opens again after its hold (resize
+  protocol note, "Runs"). The resize proofs assume that the next number is
+  free, so they never see a held one; the unit tests `resize_txn_hold_*`
+  and the four `top_misconfig_*` tests check the hold.
 - Mutant row M32 of the egress queue is waived: it is believed equivalent
   and a bounded proof found no difference to step 10, but no induction proof
   closed.
