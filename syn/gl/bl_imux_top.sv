@@ -80,6 +80,7 @@ module bl_imux_top
     if (1) begin : probe
       logic        clamped;
       logic [63:0] rate;
+      logic [31:0] tf;
     end
   end
 
