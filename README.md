@@ -194,8 +194,8 @@ and gate-level figures come from runs on the same RTL.
 | Line and branch coverage in Verilator | 90 % each | 99.3 % of lines (4,261 of 4,290) and 97.9 % of branches (1,785 of 1,823), no exclusion, and 114 of 114 cover points, in the `.ci/run` of the final tree above: every unit test line and the 38 top-level tests of `dv/coverage/verilator.list`, all passing in Verilator | `make coverage` |
 | Setup slack, default build, slow corner, 2,222 ps | ≥ 0 | +21 ps by synthesis's layout estimate (531,907 cells, 122 macros) on the final RTL of release 1.2.1, the latest path from the deskew's read pointer into its delay register; +6 ps on release 1.2. A run before the last deskew change missed by 10 ps on the room check, which now takes its read distance from a register of its own. Synthesis trades spare time for area once the clock is met, so the estimate shows little margin | `make synth` |
 | Decapsulator chain loop (DR-9), plain synthesis report | ≥ 0 | +513.4 ps on release 1.2.1 (+399.2 ps on release 1.2, +529 ps on release 1.0) | `make synth` |
-| Routed pnr build, per unit, WC setup and BC hold, every net routed, no DRC, equivalence | ≥ 0, 0, proved | all 12 units pass. The seven units that release 1.2 changed were laid out again on their final RTL: `bl_stripe` +498.1 / +22.8 ps, `bl_deskew` +334.8 / +15.2 ps, `bl_reasm` +1,143.7 / +14.0 ps, `bl_resize` +543.3 / +26.9 ps, `bl_rx_align` +1,114.9 / +31.0 ps, `bl_csr_pm` +844.6 / +26.0 ps and `bl_gmp_demap` +247.4 / +10.2 ps (WC setup / BC hold), each proved equal to its RTL; `bl_gmp_ctl` keeps its release 1.1 figures (+411.7 / +30.7 ps) and the other four those of release 1.0 (tightest BC hold +7.1 ps, `bl_decap`) | `make pnr` |
-| Synthesized pnr build from unknown values, one top-level test | passes, control outputs known | passes on the final RTL of release 1.2, every control output known from the second edge after reset (332,207 cells, clock met by 4 ps in the estimate) | `make pnr-gl` |
+| Routed pnr build, per unit, WC setup and BC hold, every net routed, no DRC, equivalence | ≥ 0, 0, proved | all 12 units pass. The four units that release 1.2.1 changed were laid out again on its final RTL: `bl_deskew` +272.0 / +11.0 ps, `bl_rate_rec` +397.5 / +31.1 ps, `bl_resize` (now with its requester, frame timing and number holds as submodules) +542.2 / +27.2 ps and `bl_csr_pm` +959.1 / +22.5 ps (WC setup / BC hold), each proved equal to its RTL. The units that release 1.2 changed keep its figures: `bl_stripe` +498.1 / +22.8 ps, `bl_reasm` +1,143.7 / +14.0 ps, `bl_rx_align` +1,114.9 / +31.0 ps and `bl_gmp_demap` +247.4 / +10.2 ps; `bl_gmp_ctl` keeps its release 1.1 figures (+411.7 / +30.7 ps) and the other three those of release 1.0 (tightest BC hold +7.1 ps, `bl_decap`) | `make pnr` |
+| Synthesized pnr build from unknown values, one top-level test | passes, control outputs known | passes on the final RTL of release 1.2.1, every control output known from the second edge after reset (334,518 cells, clock met by 1 ps in the estimate) | `make pnr-gl` |
 | Loss of each path in turn with parity (7+1 at 80 slots, 3+1, 1+1, r = 1, 8 us skew, both latency modes): every data member, the parity path, the reference and the pacing path, each from a random word for 3 to 5 frames, then relocked | nothing lost, marked, duplicated or reordered; fixed latency the same to one word | none lost or marked (2,237 and 2,623 packets each way at 8 paths); REBUILT counts only on the dark path, PAR_UNREC 0; latency 3,866 words through every outage | `make test TESTS='top_par_loss_*'` |
 | A data member dark in mid-frame for up to a frame and a half, fixed latency, largest skew (P-1) | hitless with parity; without it marked or lost, never wrong and unmarked | hitless (891 packets, latency 3,866 words before and after); without parity 41 packets marked, 4 lost at header checks, none wrong | `make test TESTS='top_par_dark_fixed*'` |
 | Short gaps that lose 8 to 40 words, pauses that lose none (P-3) | hitless with parity; without it marked or lost, never wrong and unmarked | hitless with parity (1,046 packets); without it 204 marked, 51 lost at header checks, none wrong; pauses hitless (965 packets) | `make test TESTS='top_par_gap* top_par_pause'` |
