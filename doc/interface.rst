@@ -60,7 +60,7 @@ Address map
    * - 0x004
      - ``VERSION``
      - RO
-     - ``[15:8]`` major 1, ``[7:0]`` minor 2
+     - ``[15:8]`` major 1, ``[7:0]`` minor 3
    * - 0x008
      - ``BUILD``
      - RO
@@ -137,18 +137,32 @@ Address map
      - ``AUTO_REPORT``
      - RO
      - Failure report sent and last received
-   * - 0x100 to 0x128
+   * - 0x060
+     - ``TOD_SAMPLE``
+     - RO
+     - Path, flags and sequence number of the last time-of-day sample.
+       Reading it latches the seven words below.
+   * - 0x064 to 0x07C
+     - ``TOD_OFFSET_LO`` to ``TOD_TIME_NS``
+     - RO
+     - Offset, delay and local time of the sample latched by the last
+       ``TOD_SAMPLE`` read
+   * - 0x080
+     - ``TOD_STATUS``
+     - RO
+     - Time paths in use and the measurement held
+   * - 0x100 to 0x14C
      - shadow configuration
      - RW
-     - Eleven registers, written by software
-   * - 0x180 to 0x1A8
+     - Twenty registers, written by software
+   * - 0x180 to 0x1CC
      - active configuration
      - RO
-     - The same eleven registers as used by the datapath
-   * - 0x200 to 0x25C
+     - The same twenty registers as used by the datapath
+   * - 0x200 to 0x280
      - block counters
      - RO
-     - Twenty-four 32-bit counters
+     - Thirty-three 32-bit counters
    * - 0x400 + 0x40 × p
      - path p block
      - RO
@@ -162,6 +176,12 @@ message type codes of the resize handshake, whose answers now carry the
 request type and the answer in the type and echo the request's argument (see
 the specification's frame format). An end of release 1.1 and one of release
 1.2 therefore do not interwork.
+
+Release 1.3 adds the time-of-day transfer, which uses word 0 bits 77:75 (TM
+and TD). Release 1.2 sends these bits as zero and does not check them, and
+the ID CRC covers them in both releases, so an end of release 1.2 and one
+of release 1.3 interwork. The 1.3 end then receives no time message and
+gives no sample.
 
 Control and commands
 ~~~~~~~~~~~~~~~~~~~~
@@ -294,6 +314,110 @@ frame 0x1234 carried JC Cm 3,865 with all eight members, even when frame
 0x1235 has been demapped between the two reads. ``RX_JC_SEQ`` reads zero until
 the first ``RX_JC`` read after ``i_rst_n``, and the soft resets do not clear
 it.
+
+The last time-of-day sample is held in eight words. ``TOD_SAMPLE`` is read
+live, and a read of it also copies the other seven words of the same cycle
+into a read latch, which the reads of 0x064 to 0x07C return. Software reads
+``TOD_SAMPLE`` first and then the words it needs. A sample that lands in the
+setup cycle of the ``TOD_SAMPLE`` read or later shows from the next
+``TOD_SAMPLE`` read on, so the eight words of one read always belong to one
+sample. For example, a read of ``TOD_SAMPLE`` that returns 0x1280_0102
+(sequence number 0x1280, valid, path 2) followed by reads of
+``TOD_OFFSET_LO`` and ``TOD_OFFSET_HI`` that return 0x05DC_0000 and 0 means
+an offset of 98,304,000 LSB (1,500 ns) on path 2, even when another sample
+lands between the reads.
+
+.. list-table:: ``TOD_SAMPLE`` (0x060)
+   :header-rows: 1
+   :widths: 12 18 70
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 2:0
+     - ``PATH``
+     - Time path k of the sample
+   * - 8
+     - ``VALID``
+     - A sample has been given since the last receive reset
+   * - 9
+     - ``OVR``
+     - A measurement of the sample saturated
+   * - 10
+     - ``REUSED``
+     - The forward measurement was used in the sample before
+   * - 31:16
+     - ``SEQ``
+     - The far end's sequence number of the time frame that gave the
+       reverse measurement
+
+.. list-table:: Sample words latched by the ``TOD_SAMPLE`` read
+   :header-rows: 1
+   :widths: 12 22 66
+
+   * - Address
+     - Name
+     - Contents
+   * - 0x064
+     - ``TOD_OFFSET_LO``
+     - Offset bits 31:0
+   * - 0x068
+     - ``TOD_OFFSET_HI``
+     - Offset bits 63:32. The offset is the far end's time minus the local
+       time, 64-bit two's complement in 2^−16 ns.
+   * - 0x06C
+     - ``TOD_DELAY_LO``
+     - Delay bits 31:0
+   * - 0x070
+     - ``TOD_DELAY_HI``
+     - Delay bits 63:32. The delay is the mean one-way delay on path k,
+       64-bit two's complement in 2^−16 ns.
+   * - 0x074
+     - ``TOD_TIME_HI``
+     - Local time of the sample: seconds 47:32 in ``[15:0]``, fractional
+       nanoseconds in ``[31:16]``
+   * - 0x078
+     - ``TOD_TIME_SEC``
+     - Local time of the sample: seconds 31:0
+   * - 0x07C
+     - ``TOD_TIME_NS``
+     - Local time of the sample: nanoseconds
+
+The receive reset sets the live sample to zero, so ``TOD_SAMPLE`` reads
+zero until the next sample. The latch is reset by ``i_rst_n`` only, like
+``RX_JC_SEQ``, and reads zero until the first ``TOD_SAMPLE`` read.
+
+.. list-table:: ``TOD_STATUS`` (0x080)
+   :header-rows: 1
+   :widths: 12 20 68
+
+   * - Bits
+     - Field
+     - Meaning
+   * - 2:0
+     - ``TX_PATH``
+     - Time path k of the multiframe being sent
+   * - 3
+     - ``TX_PATH_VALID``
+     - That multiframe has a time path
+   * - 6:4
+     - ``RX_PATH``
+     - The far end's time path k, from the last message completed with TV
+       set
+   * - 7
+     - ``RX_PATH_VALID``
+     - Such a message has been completed since the receive reset
+   * - 8
+     - ``MEAS_VALID``
+     - A one-way measurement is held that a message loaded now would send
+       with MV set
+   * - 9
+     - ``FAR_ON``
+     - The last frame 2 of a multiframe taken from the far end had V set
+
+``TX_PATH`` and ``TX_PATH_VALID`` change at the start of each time frame and
+return to zero with the transmit reset. The other fields return to zero
+with the receive reset.
 
 .. list-table:: ``EGR_FILL_MAX`` (0x04C)
    :header-rows: 1
@@ -436,9 +560,9 @@ report with the receive reset.
 Configuration
 ~~~~~~~~~~~~~
 
-Software writes the shadow registers at 0x100 to 0x128 and then writes
-``CMD.COMMIT``. The commit copies all eleven registers to the active set at
-0x180 to 0x1A8 (shadow address + 0x80) at one clock edge, and the datapath
+Software writes the shadow registers at 0x100 to 0x14C and then writes
+``CMD.COMMIT``. The commit copies all twenty registers to the active set at
+0x180 to 0x1CC (shadow address + 0x80) at one clock edge, and the datapath
 only ever sees the active set. Reads of a shadow register return what
 software wrote, or what a completed automatic shrink wrote there (see
 below), and reads of the active copy return what is in force. Both
@@ -613,6 +737,30 @@ first real configuration.
      - 256
      - First slope tried by an automatic shrink, in 1/256 slot per
        transmit frame, halved while the slope check refuses it
+   * - 0x12C
+     - ``TOD_CTRL``
+     - 0
+     - ``tod_en``
+     - 0
+     - The time-of-day transfer runs
+   * -
+     -
+     - 10:8
+     - ``tod_path``
+     - 0
+     - Preferred time path, taken while it is good in both directions
+   * - 0x130 + 4 × p
+     - ``TOD_ASYMp``
+     - 31:0
+     - ``tod_asym[p]``
+     - 0
+     - Delay of this end's transmit direction minus that of its receive
+       direction on path p, outside the block, two's complement in
+       2^−16 ns (±32.768 µs)
+
+``tod_path`` is stored as written, and a path that is not built is never
+good. ``TOD_ASYMp`` of a path at or above NUM_PATHS reads zero and ignores
+writes, without an error.
 
 The fixed latency is L = ``lat_frames`` × FRAME_WORDS + ``lat_words``
 words, measured from the reference path's write position to the read
@@ -762,6 +910,12 @@ enable.
    * - 22
      - ``RSZ_PREEMPTED``
      - An open reconfiguration was preempted by a newly failed path
+   * - 23
+     - ``TOD_SAMPLE``
+     - A time-of-day sample was given out
+   * - 24
+     - ``TOD_DROP``
+     - A time message was dropped
 
 Per-path sticky bits are grouped by cause, eight bits per cause, bit p of the
 group for path p.
@@ -913,6 +1067,37 @@ twice between reads. The soft resets do not touch the counters.
      - ``RSZ_PREEMPTED``
      - Reconfigurations preempted by a newly failed path, software's or
        automatic
+   * - 0x260
+     - ``TOD_SAMPLES``
+     - Time-of-day samples given out
+   * - 0x264
+     - ``TOD_MSG_DROP``
+     - Time messages dropped for a gap, a sequence jump, a bad CRC or a
+       realignment
+   * - 0x268
+     - ``TOD_NO_STAMP``
+     - Completed messages without a departure stamp or without an arrival
+       stamp of their time frame
+   * - 0x26C
+     - ``TOD_STAMP_PATH``
+     - Completed messages whose arrival stamp came from another path
+   * - 0x270
+     - ``TOD_FWD_INVALID``
+     - Completed messages whose forward measurement had MV clear
+   * - 0x274
+     - ``TOD_FWD_STALE``
+     - Completed messages whose forward measurement was 128 time frames old
+       or more
+   * - 0x278
+     - ``TOD_FWD_MISMATCH``
+     - Completed messages whose forward measurement names no time frame
+       that this end sent on that path
+   * - 0x27C
+     - ``TOD_PATH_DIFF``
+     - Completed messages whose two measurements are on different paths
+   * - 0x280
+     - ``TOD_STEP``
+     - Completed messages discarded for a step of either end's time
 
 .. list-table:: Path p block at 0x400 + 0x40 × p
    :header-rows: 1
@@ -1143,6 +1328,48 @@ under `Resets`_.
      - 1
      - Level interrupt, active high
      - 0
+   * - ``i_tod``
+     - in
+     - 96
+     - Local time of day: seconds in ``[95:48]``, nanoseconds in
+       ``[47:16]``, fractional nanoseconds in ``[15:0]``
+     -
+   * - ``i_tod_step``
+     - in
+     - 1
+     - The local time was set, high in the first cycle of the new time
+     -
+   * - ``o_tod_valid``
+     - out
+     - 1
+     - One-cycle pulse: a new time-of-day sample
+     - 0
+   * - ``o_tod_offset``
+     - out
+     - 64
+     - Far end's time minus the local time, two's complement in 2^−16 ns
+     - 0
+   * - ``o_tod_delay``
+     - out
+     - 64
+     - Mean one-way delay on the time path, two's complement in 2^−16 ns
+     - 0
+   * - ``o_tod_time``
+     - out
+     - 96
+     - Local time that the sample refers to, laid out as ``i_tod``
+     - 0
+   * - ``o_tod_path``
+     - out
+     - 3
+     - Time path k of the sample
+     - 0
+   * - ``o_tod_flags``
+     - out
+     - 2
+     - ``[0]`` a measurement saturated, ``[1]`` the forward measurement was
+       used before
+     - 0
 
 Client ingress
 ~~~~~~~~~~~~~~
@@ -1226,6 +1453,23 @@ arrive while the receive datapath is in reset are dropped. ``los_cycles``
 consecutive cycles without ``i_rx_valid[p]`` declare loss of signal on path
 p, which unlocks it.
 
+Time of day
+~~~~~~~~~~~
+
+``i_tod`` is sampled at every edge and must always hold a valid time, with
+nanoseconds from 0 to 999,999,999. The block does not check the field. It
+may advance by any amount per cycle, which the time unit chooses, and only
+``i_tod_step`` tells the block that the time was set rather than steered.
+A stamp is the value of ``i_tod`` in the cycle in which its word moves at
+the line port, as the specification defines for each stamp.
+
+``o_tod_valid`` is high for one cycle with each sample, and the other
+sample outputs change in that cycle and hold until the next sample, so the
+time unit may take them in the pulse cycle or later. Samples are at least
+one far-end multiframe apart (128 far-end frames). The outputs belong to
+the receive side, so the receive reset sets them to zero and holds
+``o_tod_valid`` low.
+
 Resets
 ------
 
@@ -1255,24 +1499,31 @@ configuration, sticky bits and counters, is reset by ``i_rst_n`` only.
        low, so an access in the first cycle after the reset gets one wait
        state. Every other port as for the two soft resets.
    * - Transmit
-     - Ingress buffer and pacing, GMP control, mapper, striping and the
-       requester half of the resize control. An open reconfiguration of
+     - Ingress buffer and pacing, GMP control, mapper, striping, the
+       requester half of the resize control and the transmit half of the
+       time transfer. An open reconfiguration of
        this end is dropped and ``RSZ_STATUS.RESULT`` returns to 0.
      - ``o_ing_tready`` and ``o_tx_valid`` low. After the reset the
        container is at zero slots with an empty member mask, sequence
        numbers start at 0 and every enabled path sends standby frames. The
        first commit with ``slots`` above zero applies the committed member
        mask and starts the ramp from zero at the committed slope without a
-       handshake. A commit issued during the reset is not seen.
+       handshake. A commit issued during the reset is not seen. The time
+       transfer loses its departure stamp, the message being sent and its
+       record of time frames, and starts again at the first time frame.
    * - Receive
-     - Alignment, deskew, merge, demapper, rate recovery, delineation and
-       the responder half of the resize control
+     - Alignment, deskew, merge, demapper, rate recovery, delineation, the
+       responder half of the resize control, and the receive half and the
+       arithmetic of the time transfer
      - Receive words dropped, ``o_egr_tvalid`` low. A packet that was
        leaving is cut without its last beat, so software that resets the
        receive side also flushes the egress client. The status levels
        return to their reset values, which sets ``LOCK_LOST`` and
        ``ALIGN_LOST`` when they were up. After the reset every path hunts
-       from the start and the deskew aligns anew.
+       from the start and the deskew aligns anew. The time transfer loses
+       its arrival stamps, its measurement, the message being received and
+       a sample in progress, and the sample outputs and ``TOD_SAMPLE`` read
+       zero.
 
 A soft reset of one direction leaves the other running. The far end sees a
 transmit reset as a loss of signal on every path followed by frames whose
@@ -1362,3 +1613,31 @@ Realign command while aligned
    aligned row is word 0 of a frame. Rows between the old and the new
    pointer are not delivered, and the packet that spans the jump leaves
    marked errored.
+
+Read of the sample words as a sample lands
+   ``TOD_SAMPLE`` returns the sample held in its setup cycle and latches
+   that same sample's other words. A sample that lands in that cycle or
+   later shows from the next ``TOD_SAMPLE`` read on. The latched words never
+   mix two samples.
+
+Commit of ``tod_path`` while a message is being sent
+   The multiframe being sent keeps its time path, its TM and its message.
+   The new ``tod_path`` is judged at the next time frame start.
+
+Commit that clears ``tod_en`` in the middle of a multiframe
+   The transmitter sends the rest of that multiframe's message and sends
+   TM and TD zero from the next time frame on. The receiver drops its
+   stamps, its measurement and the message being received at once and
+   counts nothing for them. A sample in progress is not given out.
+
+Commit of ``tod_asym`` as a message completes
+   A sample uses the active ``tod_asym[k]`` of the cycle in which its
+   arithmetic starts, some cycles after the message completes, and a
+   commit within the 256 cycles before ``o_tod_valid`` may or may not be
+   used. Software that changes the asymmetry discards the next sample.
+
+``i_tod_step`` in the cycle of a stamp
+   The stamp belongs to the new time, so the step is before it.
+
+Receive reset as a sample is computed
+   The sample is lost and nothing is counted for it.

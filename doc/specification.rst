@@ -67,9 +67,14 @@ significant bit of a word.
      - RT
      - Report toggle: inverts with every frame that leaves the sender's
        deskew
-   * - 77:75
-     - reserved
-     - Zero. The receiver does not check these bits.
+   * - 77
+     - TM
+     - Time marker: set in word 0 of a time frame on the time path k only
+       (see `Time-of-day transfer`_)
+   * - 76:75
+     - TD
+     - Time channel: two bits of the time message, zero outside the message
+       frames
    * - 74:72
      - MEMBER
      - Physical index p of the path that sends the frame
@@ -79,8 +84,7 @@ significant bit of a word.
        valid at its read pointer in the frame that RT names
    * - 63:48
      - ID CRC
-     - CRC over bits 95:64 (SEQ, RV, RT, the reserved bits, MEMBER and
-       RDEF)
+     - CRC over bits 95:64 (SEQ, RV, RT, TM, TD, MEMBER and RDEF)
    * - 47:0
      - JC new
      - JC(n+1): JC word in 47:16, its CRC in 15:0
@@ -1051,6 +1055,426 @@ Counters and sticky bits count automatic shrinks completed, refused, NACKed,
 timed out and impossible, reports set aside and preemptions. The interface
 document gives the layouts.
 
+Time-of-day transfer
+--------------------
+
+Two transponders that carry one service often have to share time as well.
+The block does the part that needs the frames. It stamps the departure and
+the arrival of marked frames in both directions against the local time of
+day, sends what it measured to the far end in the overhead, and gives out,
+once per exchange, the far end's time offset from the local time and the
+mean one-way delay of the line. The servo, the steering of the clock and
+any 1PPS output belong to the line card's time unit, which takes these
+samples. We assume that path p runs both directions over one route, so
+that its two directions differ only by a small asymmetry that software
+knows and programs.
+
+In this section "this end" is A and "the far end" is B. The forward
+direction is A to B and the reverse direction B to A. The same rules hold
+at B with the names swapped.
+
+Local time
+~~~~~~~~~~
+
+The local time comes in on ``i_tod``, 96 bits in the ``i_clk`` domain: 48
+bits of seconds, 32 bits of nanoseconds (0 to 999,999,999) and 16 bits of
+fractional nanoseconds. The block samples it in every cycle and never keeps
+a time of its own. Its unit, 2^−16 ns, is called an LSB below. One clock
+cycle is 2.222 ns, or 145,636 LSB.
+
+``i_tod_step`` is high for one cycle when the time unit sets its time to a
+new value instead of steering it. The cycle with the pulse is the first one
+that shows the new time, so a stamp taken in that cycle belongs to the time
+after the step.
+
+Time frames and stamps
+~~~~~~~~~~~~~~~~~~~~~~
+
+Every frame whose sequence number has bits 6:0 zero is a time frame. There
+is one every 128 frames, 145.6 µs at r = 1, and a wrap of the sequence
+number holds exactly 512 of them. The 128 frames from a time frame s up to
+s + 127 are the multiframe of s.
+
+The transmitter sends the time frame with TM set on one path, the time
+path k of that multiframe (chosen as described below), and with TM clear on
+every other path. Its departure stamp t1(s) is ``i_tod`` in the cycle in
+which the line takes word 0 of the time frame on path k, that is the cycle
+with ``o_tx_valid[k]`` and ``i_tx_ready[k]`` both high for that word. If
+path k stops sending before the word has left, there is no departure stamp
+for s.
+
+A receive path takes an arrival stamp when it is locked and takes a word 0
+at its frame position that passes the checks of lock (good FAS and ID CRC,
+the previous sequence number plus one, its own member index) with TM set
+and SEQ bits 6:0 zero. The stamp is ``i_tod`` in the cycle in which the
+word had ``i_rx_valid`` high at the receive port, and it is kept with the
+frame's sequence number and the path. Should two paths take such a word in
+one cycle, only the lowest-indexed one is stamped. The receiver keeps the
+stamps of the last two time frames (a third one replaces the older) and
+drops
+
+* the stamps of path p when path p unlocks or a word 0 of path p disagrees
+  in lock (a sequence jump or a wrong member index)
+* every stamp when the receiver realigns or ``RX_STATUS.ALIGNED`` falls.
+
+Both stamps are taken at the ports. The block delays ``i_tod`` internally
+by exactly the pipeline between each port and the point where its stamp
+is taken, so neither the transmit FIFO, the alignment pipeline, the deskew
+latency nor the latency mode enters a stamp. What lies outside the block
+(serializer, optics and fiber) enters through ``tod_asym`` below.
+
+Choice of the time path
+~~~~~~~~~~~~~~~~~~~~~~~
+
+Both ends must time the same path in both directions, or the skew between
+two paths (up to 8 µs) would enter the offset. A path p is good at this end
+when
+
+* this end's transmitter sends the time frame on p (as member, parity or
+  standby),
+* p is valid at this end's own read pointer, that is RV is set and bit p of
+  RDEF is clear in this end's own report as the time frame carries it, and
+* p is clear in the last valid report from the far end, the last report
+  that the merge handed over with a path that passed and RV set.
+
+Before the first valid report from the far end, and after a receive reset,
+every path counts as marked in it. The transmitter takes as k the path
+``tod_path`` when it is good, and otherwise the lowest-indexed good path.
+When no path is good there is no k, TM is sent on no path and the
+multiframe has no departure stamp.
+
+k is chosen at the edge that fixes the time frame's sequence number, the
+edge at which the failure report is sampled (see `The failure report`_),
+and it holds for the whole multiframe. It therefore changes only at a time
+frame. Both ends judge the same two facts about every path, so they choose
+the same k except for a few frames after a change, and a pair of
+measurements whose two paths differ gives no sample (see `The sample`_).
+
+The message
+~~~~~~~~~~~
+
+TD carries one time message per multiframe, two bits in each frame whose
+sequence number has bits 6:0 from 2 to 117, 232 bits in all, most
+significant bit first. Frame j of the multiframe (j = SEQ bits 6:0) carries
+message bit 235 − 2j in word 0 bit 76 and bit 234 − 2j in bit 75, so frame
+2 carries bits 231:230 and frame 117 bits 1:0. TD is zero in the frames
+with j of 0, 1 and 118 to 127. Like RDEF, TD is the same on every sending
+path and lies under the ID CRC.
+
+.. list-table:: Time message (232 bits)
+   :header-rows: 1
+   :widths: 14 14 72
+
+   * - Bits
+     - Field
+     - Contents
+   * - 231
+     - V
+     - Message valid. Zero means that there is no message.
+   * - 230
+     - TV
+     - The departure part is valid: the sender had a time path and took
+       t1(s)
+   * - 229:227
+     - K
+     - Time path k of the multiframe, zero when TV is zero
+   * - 226:131
+     - T1
+     - Departure stamp t1(s): seconds in 226:179, nanoseconds in 178:147,
+       fractional nanoseconds in 146:131. Zero when TV is zero.
+   * - 130
+     - MV
+     - The measurement part is valid
+   * - 129
+     - MO
+     - The measurement saturated (out of range)
+   * - 128
+     - MS
+     - The sender's time stepped after the arrival stamp of the measurement
+   * - 127:125
+     - MK
+     - Path of the measurement
+   * - 124:109
+     - MSEQ
+     - Sequence number of the time frame that the measurement belongs to,
+       counted by the receiver of this message
+   * - 108:46
+     - M
+     - One-way measurement m, 63-bit two's complement in LSB
+   * - 45:16
+     - reserved
+     - Zero, covered by the CRC and not checked
+   * - 15:0
+     - CRC
+     - CRC over bits 231:16
+
+The measurement part (bits 130:46) is this end's last one-way measurement
+of its receive direction. When MV is zero, bits 129:46 are zero.
+
+The CRC is the CRC-16-CCITT used everywhere in the design (see `Member
+frame`_). The whole message of the multiframe of s is loaded at the edge
+that fixes the sequence number of frame s + 2. By then word 0 of s has left
+the transmit FIFO whenever FRAME_WORDS is 32 or more, because the FIFO
+holds 32 words, so TV is set whenever k exists and path k kept sending. In
+a build of 16-word frames a line that holds word 0 of s through frame s + 1
+leaves TV clear. The measurement part is what this end holds at that edge.
+A multiframe whose time frame this transmitter did not start itself, as
+after a transmit reset or a sequence preset into its middle, carries TD
+zero.
+
+The merge takes TD, like RDEF, from the lowest-indexed path whose
+identifier check passed, and hands it over once per frame with the frame's
+sequence number and a flag that is low when no path passed. The receiver
+builds the message from these frames:
+
+* A frame with j = 2, the flag high and V set starts a message.
+* Each following frame must come with the flag high and the previous
+  sequence number plus one. A frame that breaks this drops the message.
+* At j = 117 the message is complete if its CRC matches, and is dropped
+  otherwise.
+* A realignment drops a message that has started.
+* A frame with j = 2 and the flag low, or the flag high and V clear, starts
+  nothing. The first also counts as a dropped message when the last frame
+  with j = 2 that came with the flag high had V set, because the far end was
+  then sending messages.
+
+Every dropped message counts once in ``TOD_MSG_DROP``. A message with V
+clear is not a message: its CRC is not checked, and it is neither counted
+nor used.
+
+One-way measurement
+~~~~~~~~~~~~~~~~~~~
+
+When a message from B completes with V set, A tries to form the one-way
+measurement of its receive direction from the time frame s of the message.
+It needs TV set in the message and an arrival stamp of s, matched by the
+full 16-bit sequence number, taken on path K of the message. Then
+
+   m = t_arrival − t1(s)
+
+is formed from the two times as follows. With Δs, Δns and Δf the
+differences of the seconds, nanoseconds and fractional nanoseconds (each
+later minus earlier, as signed numbers):
+
+* if −65,536 ≤ Δs ≤ 65,536, m = (Δs × 10^9 + Δns) × 2^16 + Δf, exactly
+* if Δs > 65,536, m = 2^62 − 1 and the out-of-range flag is set
+* if Δs < −65,536, m = −(2^62 − 1) and the flag is set.
+
+In range, the magnitude of m is at most (65,536 × 10^9 + 999,999,999) × 2^16 + 65,535,
+which is below 2^62, so m is a 63-bit two's complement number and the two
+saturated values lie outside the range of any measurement in range.
+
+A stores m with its path K, the sequence number s, the out-of-range flag and
+a step flag, and this replaces its previous measurement. The step flag is
+set when ``i_tod_step`` came after the cycle of the arrival stamp, at any
+time up to the edge at which a message is loaded, and travels as MS. A's
+next message carries this measurement with MV set as long as it is no older
+than two received multiframes. Age is counted in B's time frames that leave
+A's deskew (frames with SEQ bits 6:0 zero handed over by the merge, whether
+or not a path passed). The measurement is formed at frame s + 117, the time
+frame s + 128 makes it one old and s + 256 two old, and from s + 384 on it
+is sent with MV clear. In normal running a newer one replaces it at
+s + 245. The measurement is also dropped when the receiver realigns or
+``RX_STATUS.ALIGNED`` falls.
+
+For example, A's time frame leaves with t1 = 1,000 s 999,950,000 ns, and B,
+whose time runs 1,500 ns ahead, stamps the arrival 100,004 ns later at
+1,001 s 51,504 ns. Then Δs = 1 and Δns = −999,898,496, so m = 101,504 ns
+(6,652,166,144 LSB), which is the line delay plus the offset.
+
+The sample
+~~~~~~~~~~
+
+The completed message from B gives A the reverse measurement m_BA that A
+has just formed from it and the forward measurement m_AB that the message
+carries in its measurement part. A then computes, in LSB,
+
+   offset = (m_AB − m_BA − ``tod_asym``\ [k]) / 2
+
+   delay = (m_AB + m_BA) / 2
+
+where k is the common path of the two measurements and ``tod_asym``\ [k] is
+the delay of A to B minus the delay of B to A on path k, outside the
+block. The offset is the far end's time minus the local time and the delay
+is the mean one-way delay of path k. Each halving is an arithmetic shift
+right by one, which rounds toward minus infinity. ``tod_asym`` is a 32-bit
+two's complement number in LSB, so it covers ±32.768 µs. The intermediate
+m_AB − m_BA has 64 bits, subtracting ``tod_asym`` gives 65 bits, the offset
+64 bits and the delay 63 bits, so no step can wrap. The sample carries the
+out-of-range flag when either measurement has it, and its offset and delay
+are then the formulas applied to the saturated values. A saturated forward
+and reverse measurement of opposite sign thus give an offset near ±2^62
+with the right sign, never a wrapped one.
+
+The sample refers to the local time t4, the arrival stamp of B's time frame
+that gave m_BA. It carries t4, k, B's sequence number of that time frame
+and two flags: out of range, and reused when the forward measurement (the
+same MSEQ) has already been used in the previous sample. It appears on the
+sample port at most 256 cycles after the merge hands over frame j = 117 of
+the message and is latched in the sample registers.
+
+For example, with θ = 1,500 ns as above, d_AB = 100,004 ns, d_BA = 100,000
+ns and ``tod_asym``\ [k] = 4 ns (262,144 LSB), m_AB = 101,504 ns and m_BA =
+98,500 ns, so offset = (101,504 − 98,500 − 4) / 2 = 1,500 ns (98,304,000
+LSB) and delay = 100,002 ns (6,553,731,072 LSB).
+
+A completed message with V set gives either a sample or no sample for one
+reason, the first of this list that applies, counted in its counter:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 60 32
+
+   * - Order
+     - Reason
+     - Counter
+   * - 1
+     - TV clear, or no arrival stamp of s is held
+     - ``TOD_NO_STAMP``
+   * - 2
+     - The arrival stamp of s is from a path other than K
+     - ``TOD_STAMP_PATH``
+   * - 3
+     - MV clear
+     - ``TOD_FWD_INVALID``
+   * - 4
+     - The forward time frame is stale: this end's latest time frame less
+       MSEQ, modulo 2^16, is 16,384 (128 time frames) or more
+     - ``TOD_FWD_STALE``
+   * - 5
+     - The forward part does not match: MSEQ bits 6:0 are not zero, or this
+       end took no departure stamp of MSEQ, or took it on a path other than
+       MK
+     - ``TOD_FWD_MISMATCH``
+   * - 6
+     - MK differs from K
+     - ``TOD_PATH_DIFF``
+   * - 7
+     - A step inside the exchange (see `Steps`_)
+     - ``TOD_STEP``
+
+When reasons 1 and 2 do not apply, the reverse measurement is formed and
+stored whatever happens to the sample. A sample counts in ``TOD_SAMPLES``.
+To judge reasons 4, 5 and 7 the transmitter keeps a record of its last 128
+time frames: the path it marked, whether it took the departure stamp, and
+whether it has stepped since. A transmit reset and a sequence preset clear
+the record. Until the transmitter has started a time frame after its reset,
+reason 4 does not apply and every forward part fails reason 5.
+The 128 time frames bound the round trip that the exchange supports to
+about 17 ms at r = 1 (longer at lower rates), which covers a one-way line
+delay of 8 ms.
+
+Steps
+~~~~~
+
+A sample at A rests on four stamps: t1 of A's time frame s_A, B's arrival
+stamp t2 of s_A, B's departure stamp t3 of its time frame s_B and A's
+arrival stamp t4 of s_B. It is discarded and counted in ``TOD_STEP`` at A
+when
+
+* A's ``i_tod_step`` came in any cycle after the cycle of t1 and before the
+  cycle in which the sample would appear on the port, or
+* the message has MS set, that is B's ``i_tod_step`` came in any cycle
+  after the cycle of t2 and up to the edge at which B loaded the message.
+
+B's load edge is not seen at the pins. It lies after B's line has taken
+word FRAME_WORDS − 33 of frame s_B + 1 and before it takes word 0 of frame
+s_B + 2, because the transmit FIFO holds 32 words, so a step in that
+stretch may fall on either side.
+
+The windows also cover a step after t4 or after t3, because such a sample
+would reach the time unit after its step and describe the time before it.
+A step does not touch the stamps or the one-way measurements themselves,
+since each of those has one stamp in each clock.
+
+Accuracy
+~~~~~~~~
+
+Let θ be the far end's time minus the local time, and take the local clock
+as the reference. Then m_AB = d_AB + θ(t_x) and m_BA = d_BA − θ(t_y), where
+t_x is the arrival of s_A at B's port and t_y the departure of s_B from B's
+port. With ``tod_asym``\ [k] equal to d_AB − d_BA the offset is the mean of
+θ(t_x) and θ(t_y), and the delay is the mean of d_AB and d_BA less half of
+θ(t_y) − θ(t_x).
+
+With equal rates θ is constant, and offset and delay are exact apart from
+the stamps' quantization. A stamp is the local time of the clock cycle in
+which the word passes the port, so it is up to one cycle off the instant at
+which the word really crossed. Each one-way measurement is then off by less
+than one cycle either way, and so are the offset and the delay, which are
+half the difference and half the sum of two of them. The halving takes up to
+one more LSB off. Offset and delay are therefore less than one cycle
+(145,636 LSB, 2.222 ns) above the true values and less than one cycle plus
+one LSB below them. When the line delays
+are whole cycles and ``i_tod`` advances by the same amount at both ends in
+every cycle, as in the testbench, the stamps are exact and the offset is
+exact, while the delay is exact or half an LSB low.
+
+With the far clock at a frequency offset ν the offset is θ at the midpoint
+of t_x and t_y, and the delay is off by ν × Δ / 2, where Δ = t_y − t_x is
+the distance between the two measurements. Both instants lie at B's ports,
+so Δ does not grow with the line. Let T_A and T_B be the frame periods of
+the two transmitters and L_B B's receive latency from its port to its read
+pointer (at most DESKEW_WORDS words). B loads the message at frame s_B + 2,
+after t_y, holding an m_AB that was formed at the read of frame s_A + 117
+and is at most two received multiframes old, so the read of s_A + 384 has
+not yet happened. Hence
+
+   117 × T_A − 2 × T_B − L_B  <  Δ  <  384 × T_A + L_B
+
+and at r = 1 in both directions with the default sizes Δ stays between 107 and
+392 frames, or below 446 µs. Relative to θ at the sample's local time t4 = t_y + d_BA the offset
+is off by ν × (Δ / 2 + d_BA). For ν within ±100 ppm and d_BA up to 1 ms this is at
+most 100 ppm × (223 µs + 1 ms) = 122.3 ns, to which the quantization above
+adds, and the delay error is at most 22.3 ns. The time unit can remove the
+d_BA part itself, since it knows the delay.
+
+Enable, resets, failures and mode changes
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tod_en`` (reset clear) switches the transfer on. The transmitter looks at
+it at each time frame start: while it is clear, it chooses no k and sends
+TM and TD zero, and a multiframe that started with it set is sent to its
+end. The receiver acts on it at once: while it is clear, it takes no
+stamps, builds no message, counts nothing and gives no sample, and clearing
+it drops its stamps, its measurement, the message being received and a
+sample in progress. The last sample stays in its registers. When ``tod_en`` is set again, the
+transmitter starts at the next time frame and the receiver takes the next
+stamp and the next message that starts after the commit. The first sample
+then needs about two multiframes and the line's round trip, because the
+far end's message has to carry a measurement of a time frame that this
+end sent after the set.
+
+A transmit reset clears the departure stamp, the message being sent, the
+record of time frames and the choice of k. A receive reset clears the
+arrival stamps, the one-way measurement, the message being received, the
+copy of the far end's report, the arithmetic in progress and the last
+sample. Because the receive reset clears the measurement, the next message
+of this end is sent with MV clear.
+
+A failure of path k in either direction costs the exchanges in flight: the
+receiver drops the stamps of an unlocked path, and both ends move k at the
+next time frame once the failure shows in their own report or in the far
+end's. A resize, a path add or removal, a parity change and the automatic
+shrink change nothing else here, because time frames follow the sequence
+numbers and every sending path, standby and parity included, carries word
+0. Stamps, the record and the forward part are matched by full sequence
+number, and the drops above clear them on every event that reuses a
+sequence number (a transmit reset of the far end shows as a sequence jump
+and a realignment), so an old stamp never pairs with a new frame of the
+same number.
+
+Time-of-day registers
+~~~~~~~~~~~~~~~~~~~~~
+
+The configuration register ``TOD_CTRL`` holds ``tod_en`` and ``tod_path``,
+and ``TOD_ASYM0`` to ``TOD_ASYM7`` hold ``tod_asym`` per path, through
+shadow and commit like the rest. The status shows the last sample, read
+coherently across its eight words, and the time path in use in each
+direction. Counters count samples, dropped messages and each reason above,
+and two sticky bits flag a new sample and a dropped message. The interface
+document gives the layouts.
+
 Errors
 ------
 
@@ -1130,6 +1554,12 @@ interface document.
    * - Report with every data member in force set
      - Set aside, no count moves
      - ``AUTO_ALL_FAILED``
+   * - Time message cut by a gap or a sequence jump, or with a bad CRC
+     - Message dropped
+     - ``TOD_MSG_DROP``
+   * - Completed time message that gives no sample
+     - No sample, the reason counted
+     - ``TOD_NO_STAMP`` to ``TOD_STEP``
 
 Resets
 ------
@@ -1143,7 +1573,8 @@ container comes back at zero slots and waits for a commit. The receive reset
 clears alignment, deskew, merge, demapper, rate recovery, delineation and the
 answering half of the resize control, so every path hunts again and the
 deskew aligns anew. Both resets clear the decision of the automatic shrink
-and its counts. No port accepts a transfer while the logic behind it is
+and its counts, and each clears its own half of the time-of-day transfer
+(see `Enable, resets, failures and mode changes`_). No port accepts a transfer while the logic behind it is
 in reset. The timing of each reset at the pins is given in the interface
 document.
 
