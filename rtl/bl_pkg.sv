@@ -335,6 +335,131 @@ package bl_pkg;
   } auto_status_t;
 
   // ---------------------------------------------------------------------
+  // Time-of-day transfer
+  // ---------------------------------------------------------------------
+  localparam int unsigned TOD_SEC_W = 48;
+  localparam int unsigned TOD_NS_W = 32;
+  localparam int unsigned TOD_FRAC_W = 16;
+  localparam int unsigned TOD_NS_PER_SEC = 1_000_000_000;
+
+  // Local time as on i_tod: seconds, nanoseconds 0 to 999,999,999 and
+  // 2^-16 ns (one LSB)
+  typedef struct packed {
+    logic [TOD_SEC_W-1:0]  sec;
+    logic [TOD_NS_W-1:0]   ns;
+    logic [TOD_FRAC_W-1:0] frac;
+  } tod_t;
+
+  localparam int unsigned TOD_W = $bits(tod_t);
+
+  // Time frames have SEQ bits 6:0 zero. The message rides in TD of the
+  // frames 2 to 117 of each multiframe, two bits per frame.
+  localparam int unsigned TOD_MF_BITS = 7;
+  localparam int unsigned TOD_MF_FRAMES = 1 << TOD_MF_BITS;
+  localparam int unsigned TOD_MSG_FIRST = 2;
+  localparam int unsigned TOD_MSG_LAST = 117;
+  localparam int unsigned TD_W = 2;
+  localparam int unsigned TOD_MSG_W = (TOD_MSG_LAST - TOD_MSG_FIRST + 1) * TD_W;
+
+  // TM and TD are bits 5:3 of the MEMBER byte, the three bits that member_t
+  // calls rsv
+  localparam int unsigned OH0_TM_BIT = 77;
+  localparam int unsigned OH0_TD_LSB = 75;
+
+  typedef struct packed {
+    logic                  rv;
+    logic                  rt;
+    logic                  tm;
+    logic [TD_W-1:0]       td;
+    logic [PATH_IDX_W-1:0] idx;
+  } member_tod_t;
+
+  // One-way measurement and sample arithmetic, all in LSB. A measurement
+  // saturates at +-(2^62 - 1) once the seconds differ by more than 2^16.
+  localparam int unsigned TOD_MEAS_W = 63;
+  localparam logic signed [TOD_MEAS_W-1:0] TOD_MEAS_SAT = {1'b0, {(TOD_MEAS_W - 1) {1'b1}}};
+  localparam int unsigned TOD_SEC_RANGE = 65536;
+  localparam int unsigned TOD_ASYM_W = 32;
+  localparam int unsigned TOD_OFFSET_W = 64;
+  localparam int unsigned TOD_DELAY_W = 64;
+
+  // Measurement age in far-end time frames, arrival stamps, time frame record
+  localparam int unsigned TOD_MEAS_AGE_MAX = 2;
+  localparam int unsigned TOD_STAMP_SLOTS = 2;
+  localparam int unsigned TOD_RECORD_BITS = 7;
+  localparam int unsigned TOD_RECORDS = 1 << TOD_RECORD_BITS;
+  localparam int unsigned TOD_SAMPLE_LATENCY_MAX = 256;
+
+  // Cycles from a port to the strobe of its stamp, by which i_tod is delayed
+  localparam int unsigned TOD_TX_STAMP_DELAY = 1;
+  localparam int unsigned TOD_RX_STAMP_DELAY = 3;
+
+  // Measurement part of a time message
+  typedef struct packed {
+    logic                         valid;
+    logic                         ovr;
+    logic                         step;
+    logic [PATH_IDX_W-1:0]        path;
+    logic [SEQ_W-1:0]             seq;
+    logic signed [TOD_MEAS_W-1:0] m;
+  } tod_meas_t;
+
+  // Time message, bit 231 first on the line, CRC over everything above it
+  typedef struct packed {
+    logic                  valid;
+    logic                  t1_valid;
+    logic [PATH_IDX_W-1:0] path;
+    tod_t                  t1;
+    tod_meas_t             meas;
+    logic [29:0]           rsv;
+    logic [15:0]           crc;
+  } tod_msg_t;
+
+  // Configuration, beside cfg_t so that today's users of cfg_t are untouched
+  typedef struct packed {
+    logic                                 tod_en;
+    logic [PATH_IDX_W-1:0]                tod_path;
+    logic [MAX_PATHS-1:0][TOD_ASYM_W-1:0] tod_asym;
+  } tod_cfg_t;
+
+  typedef struct packed {
+    logic signed [TOD_OFFSET_W-1:0] offset;
+    logic signed [TOD_DELAY_W-1:0]  delay;
+    tod_t                           time_ref;
+    logic [PATH_IDX_W-1:0]          path;
+    logic [SEQ_W-1:0]               seq;
+    logic                           ovr;
+    logic                           reused;
+  } tod_sample_t;
+
+  // Levels of TOD_STATUS and the TOD_SAMPLE valid bit
+  typedef struct packed {
+    logic [PATH_IDX_W-1:0] tx_path;
+    logic                  tx_path_valid;
+    logic [PATH_IDX_W-1:0] rx_path;
+    logic                  rx_path_valid;
+    logic                  meas_valid;
+    logic                  far_on;
+    logic                  sample_valid;
+  } tod_status_t;
+
+  // One-cycle events: a sample, a dropped message, or the reason why a
+  // completed message gave none
+  typedef struct packed {
+    logic sample;
+    logic msg_drop;
+    logic no_stamp;
+    logic stamp_path;
+    logic fwd_invalid;
+    logic fwd_stale;
+    logic fwd_mismatch;
+    logic path_diff;
+    logic step;
+  } tod_evt_t;
+
+  localparam int unsigned TOD_EVT_W = $bits(tod_evt_t);
+
+  // ---------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------
 
@@ -434,6 +559,32 @@ package bl_pkg;
     count = '0;
     for (int i = 0; i < MAX_PATHS; i++) count = count + 4'(mask[i]);
     return count;
+  endfunction
+
+  // Frame j of a multiframe (SEQ bits 6:0) carries message bits 235 - 2j
+  // and 234 - 2j in TD
+  function automatic logic tod_msg_frame(input logic [TOD_MF_BITS-1:0] frame);
+    return frame >= TOD_MF_BITS'(TOD_MSG_FIRST) && frame <= TOD_MF_BITS'(TOD_MSG_LAST);
+  endfunction
+
+  function automatic logic [TD_W-1:0] tod_td(input tod_msg_t msg,
+                                             input logic [TOD_MF_BITS-1:0] frame);
+    logic        [TOD_MSG_W-1:0] bits;
+    int unsigned                 position;
+    bits     = msg;
+    position = TOD_MSG_W - 1 - TD_W * (32'(frame) - TOD_MSG_FIRST);
+    if (!tod_msg_frame(frame)) return '0;
+    return bits[position-:TD_W];
+  endfunction
+
+  // CRC of a time message over bits 231:16
+  function automatic logic [15:0] tod_msg_crc(input tod_msg_t msg);
+    logic [TOD_MSG_W-1:0] bits;
+    logic [         15:0] crc;
+    bits = msg;
+    crc  = 16'hFFFF;
+    for (int i = TOD_MSG_W - 1; i >= 16; i--) crc = crc16_step(crc, bits[i]);
+    return crc;
   endfunction
 
 endpackage
