@@ -13,7 +13,8 @@ multiplexer for a 400 Gb/s transponder. Its documents are these:
    * - ``specification.rst``
      - The design: frame and overhead, entity placement, encapsulation,
        justification, alignment and deskew, resize, the parity member,
-       errors, resets and parameters
+       the automatic shrink, the time-of-day transfer, errors, resets and
+       parameters
    * - ``interface.rst``
      - Ports, client and line rules, register map, resets at the pins and
        the outcome of concurrent requests

@@ -365,3 +365,21 @@ default size and at two paths.
        50 times each).
    * - ``csr_pm_counter_w4``, ``_w7``
      - Counter saturation and clear against a count of the events
+
+Time-of-day transfer
+--------------------
+
+Release 1.3 adds the registers of the time-of-day transfer. ``TOD_CTRL``
+and ``TOD_ASYM0`` to ``TOD_ASYM7`` are configuration registers 12 to 20 at
+0x12C to 0x14C. They are kept as ``tod_cfg_t`` beside ``cfg_t`` and leave on
+a new output ``o_tod_cfg``, through shadow and commit like the others. The
+words of absent paths read zero.
+
+``i_tod_sample`` (``tod_sample_t``), ``i_tod_status`` and ``i_tod_evt`` come
+from ``bl_tod``. The front end shows ``TOD_SAMPLE`` live and, in the setup
+cycle of its read, copies the other seven words into a latch that 0x064 to
+0x07C return, in the same way as the ``RX_JC_SEQ`` copy. The latch is reset
+by ``i_rst_n`` only. ``evt.sample`` sets sticky bit 23 and counts
+``TOD_SAMPLES``, ``evt.msg_drop`` sets bit 24 and counts ``TOD_MSG_DROP``,
+and the seven reasons count at 0x268 to 0x280 with no sticky bit. That
+makes 33 block counters. ``VERSION`` reads 1.3 once the unit is in.

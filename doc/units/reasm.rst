@@ -335,3 +335,14 @@ with no report, and, with more than one path, took a report from a path above 0.
 The row counts are those of the simulator. The tests that do not use parity passed the
 same rows as before the rebuild stage, except one row fewer in the mid-frame reset, which
 catches one more row in the pipeline.
+
+Time-of-day transfer
+--------------------
+
+Release 1.3 hands the far end's TD to ``bl_tod``. With every
+``o_far_frame`` the merge gives ``o_far_seq``, the sequence number of the
+frame at R, and ``o_far_td``, bits 76:75 of row 0 of the lowest-indexed
+path that passed the identifier check, stored beside that path's report
+fields. ``o_far_report_ok`` is the flag of both, and TD is zero when it is
+low. ``o_own_report`` and ``o_far_report`` also go to ``bl_tod`` for the
+choice of the time path.

@@ -211,3 +211,13 @@ design's. Each test was run in the simulator and in Verilator (``--binary
    * - ``rx_align_gap_report``, ``rx_align_seq_jump_report``
      - ``rx_align_gap`` and ``rx_align_seq_jump`` with a random report in
        every word 0
+
+Time-of-day transfer
+--------------------
+
+Release 1.3 reads bits 77:75 as TM and TD, which the CRC already covers.
+The aligner gains one output, ``o_tod_arrival``, high with ``o_wr_confirm``
+when the confirmed word 0 has TM set and SEQ bits 6:0 zero. It comes with
+the word's ``o_wr_seq``, three cycles after the word was at the port, which
+is the delay ``bl_tod`` applies to ``i_tod`` for the arrival stamp. Every
+instance must keep that depth.

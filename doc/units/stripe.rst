@@ -292,3 +292,16 @@ frame, underrun and stuck events.
        moving report
 
 All 52 pass with ``make test TESTS='stripe*'``.
+
+Time-of-day transfer
+--------------------
+
+Release 1.3 adds the ports of ``bl_tod`` (time-of-day unit note). At the
+turn the striper also gives ``o_turn_seq``, the sequence number that the
+turn fixes, and ``o_tod_sending``, the paths that will write that frame,
+and it samples ``i_td``, ``i_tm_valid`` and ``i_tm_path`` beside the
+report. TD goes into word 0 bits 76:75 of every sending path and into the
+registered ID CRC like the report. TM goes into bit 77 of path ``i_tm_path``
+only, and its share of the CRC is one more constant XORed into that path's
+word 0. ``o_tod_depart`` pulses one cycle after the line takes a word 0
+with TM set, in the same way as ``o_evt_frame_tx``.
