@@ -673,3 +673,77 @@ to A-6 were fixed in the plan.
      - ``top_auto_rates_slip``, ``reasm_report_fast``,
        ``reasm_report_slow``
      - passed in the simulator, as run by the tests' authors
+
+Time-of-day transfer
+--------------------
+
+The time-of-day transfer was reviewed the same way before its design work,
+by one reviewer who saw the requirements and the whole plan. The reviewer
+confirmed the message budget, how long the arrival stamps must be held at
+r = 1 and the offset under a frequency offset. The findings T-1 to T-4 were
+fixed in the plan, and the specification follows the fixed plan. The tests
+are named here ahead of the design and have not been written or run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 30 8 30 16 10
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+     - Result
+   * - T-1
+     - The first plan kept the last four departure stamps (512 frames, 582
+       µs) and had the far end send back its arrival stamp. A's t1 is
+       needed a round trip plus up to 243 frames after its departure, so on
+       an 80 km link (784 µs round trip) every exchange ends without a
+       departure stamp and no sample is ever given. With the far direction
+       at r = 0.5 the limit drops to 175 µs.
+     - high
+     - Each end forms the one-way measurement of its own receive direction
+       from the far end's t1, which travels in the far end's message, and
+       its own arrival stamp, and sends m to the far end. No stamp is held
+       past its multiframe plus the receive latency, whatever the line's
+       length.
+     - ``top_tod_t1_long_line``
+     - not run, the feature is not built
+   * - T-2
+     - Paths 0 and 2 at 100 and 107 µs, each symmetric. After a removal A
+       times path 0 while B still times path 2, so the offset comes out
+       3.5 µs wrong and the delay 103.5 µs, and both are given out as valid
+       for as long as it lasts. A failure in one direction, an automatic
+       shrink or an add in one direction does the same.
+     - high
+     - Both ends choose k by one rule from the same two facts (their own
+       receiver and the far end's report), a pair of measurements on two
+       paths gives no sample and is counted, and ``tod_asym`` is set per
+       path.
+     - ``top_tod_t2_path_change``
+     - not run, the feature is not built
+   * - T-3
+     - With 64-bit measurements that saturate at 2^17 s, the forward less
+       the reverse measurement wraps once the offset passes 70,369 s, so at
+       +100,000 s the block reports −40,737 s with no flag.
+     - medium
+     - Measurements saturate at 2^16 s with a flag, every intermediate has
+       the width of its range, and a sample from a saturated measurement
+       carries the flag.
+     - ``top_tod_t3_saturation``, the arithmetic proof
+     - not run, the feature is not built
+   * - T-4
+     - The A to B direction is cut for 1 s. B keeps naming A's last time
+       frame, whose 16-bit sequence number A reuses every 74.6 ms, so some
+       50 samples are wrong by multiples of 37.3 ms, with negative delays.
+       A transmit reset after a short run, which restarts the sequence at
+       0, does the same.
+     - medium
+     - An arrival stamp is dropped when its path unlocks or sees a sequence
+       jump and when the receiver realigns, the measurement is dropped on a
+       realignment and sent invalid once it is older than two received
+       multiframes, and the sender of the time frame checks the forward part
+       against its record of its own time frames.
+     - ``top_tod_t4_stale``, the proof that a sample never pairs stamps of
+       two time frames
+     - not run, the feature is not built
