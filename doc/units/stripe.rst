@@ -290,8 +290,19 @@ frame, underrun and stuck events.
    * - stripe_report_reset, stripe_report_join, stripe_report_parity_8p_16
      - reset in mid-traffic, a joining path and the parity sweep with a
        moving report
+   * - stripe_tod_8p_16, 2p_16, 1p_16, stripe_tod_preset
+     - TD, TM and the time path change in most cycles. Every word 0 carries
+       the TD of its turn under the ID CRC and TM only on the time path of a
+       time frame, ``o_tod_depart`` follows each handshake of a word 0 with
+       TM by one cycle, ``o_turn_seq`` is the frame's sequence number, and
+       the paths of ``o_tod_sending`` are exactly those that send the word 0
+   * - stripe_tod_join_4p_16, stripe_tod_disable_16, stripe_tod_stuck_4p_16,
+       stripe_tod_parity_16
+     - the same with a path that joins, one disabled and one dropped as
+       stuck next to a time frame, and with a parity path. A stuck path may
+       be named and then send nothing
 
-All 52 pass with ``make test TESTS='stripe*'``.
+All 60 pass with ``make test TESTS='stripe*'``.
 
 Time-of-day transfer
 --------------------

@@ -12,32 +12,38 @@ module bl_stripe
     parameter int unsigned NUM_PATHS   = 8,
     parameter int unsigned FRAME_WORDS = 512
 ) (
-    input  logic                               i_clk,
-    input  logic                               i_rst_n,
+    input  logic                                   i_clk,
+    input  logic                                   i_rst_n,
     // The unit reads a few fields of the shared configuration and commands
     /* verilator lint_off UNUSEDSIGNAL */
-    input  cfg_t                               i_cfg,
-    input  cmd_t                               i_cmd,
+    input  cfg_t                                   i_cfg,
+    input  cmd_t                                   i_cmd,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  jc_t                                i_jc_next,
-    output logic                               o_map_jc_load,
-    output jc_t                                o_map_jc,
-    input  logic                               i_row_valid,
-    output logic                               o_row_ready,
-    input  logic                               i_row_first,
-    input  logic [NUM_PATHS-1:0][ENTITY_W-1:0] i_row_data,
-    input  msg_t                               i_req_msg,
-    input  msg_t                               i_rsp_msg,
-    input  report_t                            i_report,
-    output logic                               o_frame_start,
-    output logic                               o_report_sample,
-    output logic [    SEQ_W-1:0]               o_frame_seq,
-    output logic [NUM_PATHS-1:0]               o_tx_valid,
-    input  logic [NUM_PATHS-1:0]               i_tx_ready,
-    output logic [NUM_PATHS-1:0][ENTITY_W-1:0] o_tx_data,
-    output logic [NUM_PATHS-1:0]               o_evt_frame_tx,
-    output logic [NUM_PATHS-1:0]               o_evt_underrun,
-    output logic [NUM_PATHS-1:0]               o_evt_stuck
+    input  jc_t                                    i_jc_next,
+    output logic                                   o_map_jc_load,
+    output jc_t                                    o_map_jc,
+    input  logic                                   i_row_valid,
+    output logic                                   o_row_ready,
+    input  logic                                   i_row_first,
+    input  logic    [ NUM_PATHS-1:0][ENTITY_W-1:0] i_row_data,
+    input  msg_t                                   i_req_msg,
+    input  msg_t                                   i_rsp_msg,
+    input  report_t                                i_report,
+    output logic                                   o_frame_start,
+    output logic                                   o_report_sample,
+    output logic    [     SEQ_W-1:0]               o_frame_seq,
+    output logic    [     SEQ_W-1:0]               o_turn_seq,
+    output logic    [ NUM_PATHS-1:0]               o_tod_sending,
+    input  logic    [      TD_W-1:0]               i_td,
+    input  logic                                   i_tm_valid,
+    input  logic    [PATH_IDX_W-1:0]               i_tm_path,
+    output logic                                   o_tod_depart,
+    output logic    [ NUM_PATHS-1:0]               o_tx_valid,
+    input  logic    [ NUM_PATHS-1:0]               i_tx_ready,
+    output logic    [ NUM_PATHS-1:0][ENTITY_W-1:0] o_tx_data,
+    output logic    [ NUM_PATHS-1:0]               o_evt_frame_tx,
+    output logic    [ NUM_PATHS-1:0]               o_evt_underrun,
+    output logic    [ NUM_PATHS-1:0]               o_evt_stuck
 );
 
   localparam int unsigned WORD_W = $clog2(FRAME_WORDS);
@@ -130,14 +136,20 @@ module bl_stripe
   assign o_frame_seq   = seq_r;
 
   // ---------------------------------------------------------------------
-  // Failure report of word 0
+  // Failure report and time bits of word 0
   // ---------------------------------------------------------------------
-  // The report is taken at the edge that fixes the next frame's sequence number, and the ID
-  // CRC of that number and the report is registered with it. The CRC is linear, so the word-0
-  // cycle only adds a constant for each path's index rather than a 32-bit XOR tree per path.
-  report_t     report_r;
-  logic [15:0] id_crc_r;
-  logic        frame_turn;
+  // The report and TD are taken at the edge that fixes the next frame's sequence number, and
+  // the ID CRC of that number, the report and TD is registered with them. The CRC is linear,
+  // so the word-0 cycle only adds a constant for each path's index and one for TM rather than
+  // a 32-bit XOR tree per path.
+  report_t                  report_r;
+  logic    [      TD_W-1:0] td_r;
+  logic                     tm_valid_r;
+  logic    [PATH_IDX_W-1:0] tm_path_r;
+  logic    [          15:0] id_crc_r;
+  logic                     frame_turn;
+  logic    [     SEQ_W-1:0] turn_seq;
+  logic                     time_frame;
 
   function automatic logic [15:0] index_term(input logic [PATH_IDX_W-1:0] idx);
     member_t member;
@@ -146,17 +158,44 @@ module bl_stripe
     return oh0_id_crc('0, member, '0) ^ oh0_id_crc('0, '0, '0);
   endfunction
 
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic member_t word0_member(input report_t report, input logic tm,
+                                           input logic [TD_W-1:0] td,
+                                           input logic [PATH_IDX_W-1:0] idx);
+    member_tod_t member;
+    member = '{rv: report.rv, rt: report.rt, tm: tm, td: td, idx: idx};
+    return member_t'(member);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic logic [15:0] tm_term();
+    member_tod_t member;
+    member = '0;
+    member.tm = 1'b1;
+    return oh0_id_crc('0, member_t'(member), '0) ^ oh0_id_crc('0, '0, '0);
+  endfunction
+
   assign frame_turn = ~loaded_r | frame_end;
   assign o_report_sample = i_rst_n & frame_turn;
+  assign turn_seq = loaded_r ? seq_nxt : seq_r;
+  assign o_turn_seq = turn_seq;
+
+  // TM is only ever set in a time frame, whatever the time unit asks for
+  assign time_frame = (turn_seq[TOD_MF_BITS-1:0] == '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      report_r <= '0;
-      id_crc_r <= oh0_id_crc('0, '0, '0);
+      report_r   <= '0;
+      td_r       <= '0;
+      tm_valid_r <= 1'b0;
+      tm_path_r  <= '0;
+      id_crc_r   <= oh0_id_crc('0, '0, '0);
     end else if (frame_turn) begin
-      report_r <= i_report;
-      id_crc_r <= oh0_id_crc(loaded_r ? seq_nxt : seq_r, '{rv: i_report.rv, rt: i_report.rt,
-                                                          rsv: '0, idx: '0}, i_report.rdef);
+      report_r   <= i_report;
+      td_r       <= i_td;
+      tm_valid_r <= i_tm_valid & time_frame;
+      tm_path_r  <= i_tm_path;
+      id_crc_r   <= oh0_id_crc(turn_seq, word0_member(i_report, 1'b0, i_td, '0), i_report.rdef);
     end
   end
 
@@ -214,11 +253,13 @@ module bl_stripe
     oh1.rsp    = msg_encode(i_rsp_msg);
     for (int p = 0; p < NUM_PATHS; p++) begin
       oh0_t oh0;
+      logic tm;
+      tm         = tm_valid_r & (tm_path_r == PATH_IDX_W'(p));
       oh0.fas    = FAS_PATTERN;
       oh0.seq    = seq_r;
-      oh0.member = '{rv: report_r.rv, rt: report_r.rt, rsv: '0, idx: PATH_IDX_W'(p)};
+      oh0.member = word0_member(report_r, tm, td_r, PATH_IDX_W'(p));
       oh0.rdef   = report_r.rdef;
-      oh0.id_crc = id_crc_r ^ index_term(PATH_IDX_W'(p));
+      oh0.id_crc = id_crc_r ^ index_term(PATH_IDX_W'(p)) ^ (tm ? tm_term() : 16'h0000);
       oh0.jc_new = jc_encode(i_jc_next);
       if (is_oh0) word_data[p] = oh0;
       else if (is_oh1) word_data[p] = oh1;
@@ -266,6 +307,17 @@ module bl_stripe
 
   // Writes wait until every path that takes them has room
   assign room_all = &(~writing | ~fifo_full);
+
+  // Paths that write the frame whose sequence number the turn fixes, from the state each one
+  // takes at the turn's edge. A parked path comes back on its own enable bit alone.
+  always_comb begin
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      o_tod_sending[p] = (enable[p] & ((state_r[p] == PATH_OFF) | (state_r[p] == PATH_WAIT) |
+                                       (state_r[p] == PATH_FILL) |
+                                       (running[p] & ~underrun[p] & ~stuck[p]))) |
+                         ((state_r[p] == PATH_PARK) & i_cfg.tx_path_enable[p]);
+    end
+  end
 
   always_comb begin
     for (int p = 0; p < NUM_PATHS; p++) begin
@@ -354,22 +406,31 @@ module bl_stripe
   logic [NUM_PATHS-1:0] evt_frame_r;
   logic [NUM_PATHS-1:0] evt_underrun_r;
   logic [NUM_PATHS-1:0] evt_stuck_r;
+  logic [NUM_PATHS-1:0] tm_begun;
+  logic                 tod_depart_r;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PATHS; p++) tm_begun[p] = frame_begun[p] & o_tx_data[p][OH0_TM_BIT];
+  end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       evt_frame_r    <= '0;
       evt_underrun_r <= '0;
       evt_stuck_r    <= '0;
+      tod_depart_r   <= 1'b0;
     end else begin
       evt_frame_r    <= frame_begun;
       evt_underrun_r <= underrun;
       evt_stuck_r    <= stuck & ~underrun;
+      tod_depart_r   <= |tm_begun;
     end
   end
 
   assign o_evt_frame_tx = evt_frame_r;
   assign o_evt_underrun = evt_underrun_r;
   assign o_evt_stuck    = evt_stuck_r;
+  assign o_tod_depart   = tod_depart_r;
 
   // ---------------------------------------------------------------------
   // Assertions
@@ -416,11 +477,32 @@ module bl_stripe
 
   // The report of word 0 is taken once per frame, at the turn that fixes its sequence number
   property p_report_at_turn;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
-      $past(i_rst_n) && (report_r != $past(report_r)) |-> $past(frame_turn);
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) $past(
+        i_rst_n
+    ) && (report_r != $past(
+        report_r
+    )) |-> $past(
+        frame_turn
+    );
   endproperty
   a_report_at_turn :
   assert property (p_report_at_turn);
+
+  property p_tm_in_time_frame;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
+      (word_go && is_oh0 && tm_valid_r) |-> seq_r[TOD_MF_BITS-1:0] == '0;
+  endproperty
+  a_tm_in_time_frame :
+  assert property (p_tm_in_time_frame);
+
+  // At most one path hands a word 0 with TM to its line in a cycle
+  property p_one_tm_departure;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) $onehot0(
+        tm_begun
+    );
+  endproperty
+  a_one_tm_departure :
+  assert property (p_one_tm_departure);
 
   // Reference parity of the row, from the JC rather than the lane map
   logic [ENTITY_W-1:0] parity_ref;
@@ -456,15 +538,18 @@ module bl_stripe
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
       (state_r[p] == PATH_WAIT && fifo_push[p]) |-> is_oh0);
 
-    // Word 0 carries the report of its frame under a full ID CRC of its own fields
+    // Word 0 carries the report and time bits of its frame under a full ID CRC of its own
+    // fields, and TM only on the time path of a time frame
     a_word0_report :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
       (fifo_push[p] && is_oh0) |->
-        (word_data[p][OH0_MEMBER_LSB+:8] == {report_r.rv, report_r.rt, 3'b000, PATH_IDX_W'(p)}) &&
+        (word_data[p][OH0_MEMBER_LSB+:8] == {report_r.rv, report_r.rt,
+                                             tm_valid_r && tm_path_r == PATH_IDX_W'(p), td_r,
+                                             PATH_IDX_W'(p)}) &&
         (word_data[p][OH0_RDEF_LSB+:MAX_PATHS] == report_r.rdef) &&
         (word_data[p][OH0_IDCRC_LSB+:16] == oh0_id_crc(
-            seq_r, member_t'(word_data[p][OH0_MEMBER_LSB+:8]), word_data[p][OH0_RDEF_LSB+:MAX_PATHS]
-        )));
+        seq_r, member_t'(word_data[p][OH0_MEMBER_LSB+:8]), word_data[p][OH0_RDEF_LSB+:MAX_PATHS]
+    )));
 
     // The parity path writes the XOR of the row's data lanes
     a_parity_word :

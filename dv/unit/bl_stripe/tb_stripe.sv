@@ -28,7 +28,14 @@ module tb_stripe #(
   msg_t                               rsp_msg;
   report_t                            report;
   logic                               frame_start;
+  logic                               report_sample;
   logic [    SEQ_W-1:0]               frame_seq;
+  logic [    SEQ_W-1:0]               turn_seq;
+  logic [NUM_PATHS-1:0]               tod_sending;
+  logic [     TD_W-1:0]               td;
+  logic                               tm_valid;
+  logic [ PATH_IDX_W-1:0]             tm_path;
+  logic                               tod_depart;
   logic [NUM_PATHS-1:0]               tx_valid;
   logic [NUM_PATHS-1:0]               tx_ready;
   logic [NUM_PATHS-1:0][ENTITY_W-1:0] tx_data;
@@ -55,7 +62,14 @@ module tb_stripe #(
       .i_rsp_msg     (rsp_msg),
       .i_report      (report),
       .o_frame_start (frame_start),
+      .o_report_sample(report_sample),
       .o_frame_seq   (frame_seq),
+      .o_turn_seq    (turn_seq),
+      .o_tod_sending (tod_sending),
+      .i_td          (td),
+      .i_tm_valid    (tm_valid),
+      .i_tm_path     (tm_path),
+      .o_tod_depart  (tod_depart),
       .o_tx_valid    (tx_valid),
       .i_tx_ready    (tx_ready),
       .o_tx_data     (tx_data),
@@ -94,6 +108,21 @@ module tb_stripe #(
   msg_t                        rsp_of              [        $];
   report_t                     report_of           [        $];
   int                          frame_of_seq        [int];
+
+  // Time bits sampled at each turn, indexed like the frames
+  bit                          tod_random;
+  logic        [     TD_W-1:0] td_of               [        $];
+  bit                          tm_valid_of         [        $];
+  logic        [PATH_IDX_W-1:0] tm_path_of         [        $];
+  logic        [    SEQ_W-1:0] turn_seq_of         [        $];
+  logic        [NUM_PATHS-1:0] sending_of          [        $];
+  logic        [NUM_PATHS-1:0] began_of            [int];
+  int unsigned                 tm_words;
+  int unsigned                 td_words;
+  int unsigned                 departures;
+  bit                          depart_due;
+  int unsigned                 depart_time;
+  int unsigned                 tod_delayed;
 
   // Model state
   int unsigned                 cycle;
@@ -214,6 +243,13 @@ module tb_stripe #(
     rsp_of.delete();
     report_of.delete();
     frame_of_seq.delete();
+    td_of.delete();
+    tm_valid_of.delete();
+    tm_path_of.delete();
+    turn_seq_of.delete();
+    sending_of.delete();
+    began_of.delete();
+    depart_due = 0;
     for (int unsigned f = 0; f < frames + 8; f++) jc_of.push_back(make_jc(f));
     jc_of[1]        = jc_of[0];
     frames_started  = 0;
@@ -259,11 +295,18 @@ module tb_stripe #(
     return sum;
   endfunction
 
-  // Word 0 with the report that frame f sampled: RV and RT in bits 79 and 78, RDEF in 71:64,
-  // and the ID CRC over 95:64 again
-  function automatic logic [ENTITY_W-1:0] with_report(logic [ENTITY_W-1:0] word, int f);
+  // TM of path p in frame f: the time path asked for at the turn, in a time frame only
+  function automatic bit tm_expected(int p, int f);
+    return tm_valid_of[f] && int'(tm_path_of[f]) == p && seq_of[f][6:0] == 7'd0;
+  endfunction
+
+  // Word 0 with the report and time bits that frame f sampled: RV and RT in bits 79 and 78,
+  // TM in 77, TD in 76:75, RDEF in 71:64, and the ID CRC over 95:64 again
+  function automatic logic [ENTITY_W-1:0] with_report(logic [ENTITY_W-1:0] word, int p, int f);
     word[79]    = report_of[f].rv;
     word[78]    = report_of[f].rt;
+    word[77]    = tm_expected(p, f);
+    word[76:75] = td_of[f];
     word[71:64] = report_of[f].rdef;
     word[63:48] = bl_tlm_pkg::crc16_field(64'(word[95:64]), 32);
     return word;
@@ -283,7 +326,7 @@ module tb_stripe #(
     end
     bl_tlm_pkg::build_member_frame(p, seq_of[f], jc_of[f+1], jc_of[f], req_of[f], rsp_of[f], rows,
                                    words);
-    if (w == 0) return with_report(words[0], f);
+    if (w == 0) return with_report(words[0], p, f);
     return words[(w<OH_WORDS)?w : OH_WORDS];
   endfunction
 
@@ -320,6 +363,25 @@ module tb_stripe #(
            ));
     end
     if (rx_word[p] == 0 && report_of[rx_frame[p]] != '0) report_words++;
+    if (rx_word[p] == 0) begin
+      if (turn_seq_of[rx_frame[p]] !== seq_of[rx_frame[p]])
+        fail($sformatf(
+             "frame %0d: turn gave sequence %0d, the frame carries %0d",
+             rx_frame[p],
+             turn_seq_of[rx_frame[p]],
+             seq_of[rx_frame[p]]
+             ));
+      if (!began_of.exists(rx_frame[p])) began_of[rx_frame[p]] = '0;
+      began_of[rx_frame[p]][p] = 1'b1;
+      if (td_of[rx_frame[p]] != '0) td_words++;
+      // The line takes a word 0 with TM now, so the strobe must follow in the next cycle
+      if (tx_data[p][77]) begin
+        if (depart_due) fail($sformatf("path %0d: second word 0 with TM in one cycle", p));
+        depart_due  = 1;
+        depart_time = cycle;
+        tm_words++;
+      end
+    end
     if (rx_word[p] >= OH_WORDS) begin
       if (parity_of(p, rx_frame[p])) parity_words[p]++;
       else if (want == STUFF_ENTITY) stuff_words++;
@@ -438,6 +500,19 @@ module tb_stripe #(
     join_base_taken = 1;
   endtask
 
+  // Time bits and sending paths of the turn, in the cycle of the turn. The testbench plays
+  // the time-of-day unit: its time is the cycle count, delayed by one cycle like the unit's.
+  always @(posedge clk) begin
+    tod_delayed <= cycle;
+    if (rst_n && report_sample) begin
+      td_of.push_back(td);
+      tm_valid_of.push_back(tm_valid);
+      tm_path_of.push_back(tm_path);
+      turn_seq_of.push_back(turn_seq);
+      sending_of.push_back(tod_sending);
+    end
+  end
+
   // JC hand-off to the mapper: the first frame's JC in the first cycle after
   // reset, then JC(s+1) with each frame start
   always @(posedge clk) begin
@@ -478,10 +553,29 @@ module tb_stripe #(
     if (!rst_n) begin
       row_valid = 1'b0;
       tx_ready  = '0;
+      if (tod_depart) fail("departure strobe in reset");
     end else begin
+      // Departure strobe one cycle after the handshake, stamped with the time of that cycle
+      if (tod_depart !== depart_due)
+        fail($sformatf("departure strobe %b, expected %b", tod_depart, depart_due));
+      if (tod_depart) begin
+        if (tod_delayed != depart_time)
+          fail($sformatf("departure stamped at cycle %0d, the word left in cycle %0d",
+                         tod_delayed, depart_time));
+        departures++;
+      end
+      depart_due = 0;
+
       // Report of the receive side: a new value in report_pct % of the cycles. The first
       // frame takes the value of the first cycle out of reset.
       if ($urandom_range(99) < report_pct) report = report_t'($urandom);
+
+      // Time bits of the time-of-day unit change in most cycles
+      if (tod_random) begin
+        td       = TD_W'($urandom);
+        tm_valid = $urandom_range(9) != 0;
+        tm_path  = PATH_IDX_W'($urandom_range(NUM_PATHS - 1));
+      end
       if (report_first) begin
         report_of.push_back(report);
         report_first = 0;
@@ -650,6 +744,7 @@ module tb_stripe #(
     if (!$value$plusargs("drain_path=%d", drain_path)) drain_path = NUM_PATHS - 2;
     if (!$value$plusargs("stall=%d", stall_cycles)) stall_cycles = 20;
     if (!$value$plusargs("report_pct=%d", report_pct)) report_pct = 0;
+    tod_random = $test$plusargs("tod");
     if (mode == "join" || mode == "join_drain") enable_start[event_path] = 1'b0;
     // A line that holds its ready must still be able to make up the words
     if (hold_percent > 0 && longint'(rate) * 100 >= longint'(100 - hold_percent) * RATE_DEN)
@@ -674,6 +769,12 @@ module tb_stripe #(
     report = '0;
     report_words = 0;
     report_moved = 0;
+    td = '0;
+    tm_valid = 1'b0;
+    tm_path = '0;
+    tm_words = 0;
+    td_words = 0;
+    departures = 0;
     reset_done = 0;
     reset_cycles = 4;
     restart_model();
@@ -689,6 +790,24 @@ module tb_stripe #(
     @(negedge clk);
     finish_checks();
   end
+
+  // The paths named at a turn write that frame. A path that is dropped or reset after the
+  // turn sends less, so those modes only check that no other path sends.
+  task automatic check_sending();
+    bit exact;
+    exact = !(mode inside {"stuck", "underrun", "reset"});
+    for (int f = 0; f + 3 < int'(frames_started); f++) begin
+      logic [NUM_PATHS-1:0] began;
+      began = began_of.exists(f) ? began_of[f] : '0;
+      if ((began & ~sending_of[f]) != '0 || (exact && began != sending_of[f]))
+        fail($sformatf(
+             "frame %0d: paths %b named at the turn, paths %b sent its word 0",
+             f,
+             sending_of[f],
+             began
+             ));
+    end
+  endtask
 
   task automatic finish_checks();
     int unsigned sending;
@@ -813,6 +932,25 @@ module tb_stripe #(
            ));
     if (mode == "preset_turn" && !frame_of_seq.exists(int'(preset_value)))
       fail("no frame took the preset at the turn");
+    check_sending();
+    if (tod_random) begin
+      int unsigned time_frames;
+      time_frames = 0;
+      for (int f = 0; f + 3 < int'(frames_started); f++) begin
+        if (seq_of[f][6:0] == 7'd0 && tm_valid_of[f] && sending_of[f][tm_path_of[f]]) time_frames++;
+      end
+      if (tm_words < time_frames || td_words == 0)
+        fail($sformatf(
+             "time bits not exercised: %0d words with TM for %0d time frames, %0d with TD",
+             tm_words,
+             time_frames,
+             td_words
+             ));
+      if (departures != tm_words)
+        fail($sformatf("%0d departure strobes for %0d words with TM", departures, tm_words));
+      $display("%0d words 0 with TM, %0d departure strobes, %0d words 0 with TD", tm_words,
+               departures, td_words);
+    end
 
     $display("%0d frames started, %0d payload words and %0d stuff words checked", frames_started,
              lane_words, stuff_words);
