@@ -211,6 +211,13 @@ design's. Each test was run in the simulator and in Verilator (``--binary
    * - ``rx_align_gap_report``, ``rx_align_seq_jump_report``
      - ``rx_align_gap`` and ``rx_align_seq_jump`` with a random report in
        every word 0
+   * - ``rx_align_tod``, ``rx_align_tod_16``
+     - TM in every word 0 with 20 % idle cycles, through the wrap. Exactly
+       the time frames 256, 768, 1152 and 0 raise ``o_tod_arrival``, and not
+       the frame that completes the lock, one with TM clear, a wrong index, a
+       bad pattern or a sequence jump. Every strobe (in every test) comes
+       with the time of its port cycle once the testbench delays its time by
+       ``TOD_RX_STAMP_DELAY``
 
 Time-of-day transfer
 --------------------

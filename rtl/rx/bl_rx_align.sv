@@ -23,6 +23,7 @@ module bl_rx_align
     output logic [    WORD_W-1:0] o_wr_word,
     output logic                  o_wr_gap,
     output logic                  o_wr_confirm,
+    output logic                  o_tod_arrival,
     output logic                  o_locked,
     output logic                  o_id_ok,
     output logic                  o_los,
@@ -81,6 +82,7 @@ module bl_rx_align
   logic                  evt_id_mismatch_nxt;
   logic                  frame_start;
   logic                  seq_in_order;
+  logic                  time_mark;
 
   // Loss of signal
   logic   [         9:0] quiet_r;
@@ -298,12 +300,17 @@ module bl_rx_align
     end
   end
 
+  // Time frame with TM set. The strobe leaves with the confirm, TOD_RX_STAMP_DELAY cycles
+  // after the word was at the port, and the time-of-day unit delays its time to match.
+  assign time_mark = cls_data_r[OH0_TM_BIT] & (cls_seq_r[TOD_MF_BITS-1:0] == '0);
+
   // Write stream and events
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_enable) begin
       o_wr_valid        <= 1'b0;
       o_wr_gap          <= 1'b0;
       o_wr_confirm      <= 1'b0;
+      o_tod_arrival     <= 1'b0;
       o_locked          <= 1'b0;
       o_id_ok           <= 1'b0;
       o_los             <= 1'b0;
@@ -315,6 +322,7 @@ module bl_rx_align
       o_wr_valid        <= write_nxt;
       o_wr_gap          <= write_nxt && (state_r == ST_LOCK) && cls_gap_r;
       o_wr_confirm      <= write_nxt && confirm_nxt;
+      o_tod_arrival     <= write_nxt && confirm_nxt && time_mark;
       o_locked          <= (state_nxt == ST_LOCK);
       o_id_ok           <= (state_nxt == ST_LOCK) && agree_nxt;
       o_los             <= los_r | los_now;
@@ -416,10 +424,20 @@ module bl_rx_align
     @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
       o_wr_confirm |-> (o_wr_data[OH0_FAS_LSB+:32] == FAS_PATTERN) &&
                        (o_wr_data[OH0_MEMBER_LSB+:PATH_IDX_W] == i_path_index) &&
-                       (crc16_ccitt32(o_wr_data[OH0_RDEF_LSB+:32]) == o_wr_data[OH0_IDCRC_LSB+:16]);
+                       (crc16_ccitt32(
+        o_wr_data[OH0_RDEF_LSB+:32]
+    ) == o_wr_data[OH0_IDCRC_LSB+:16]);
   endproperty
   a_confirm_is_ours :
   assert property (p_confirm_is_ours);
+
+  property p_arrival_is_time_frame;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
+      o_tod_arrival |-> o_wr_confirm && o_wr_data[OH0_TM_BIT] &&
+                        (o_wr_seq[TOD_MF_BITS-1:0] == '0);
+  endproperty
+  a_arrival_is_time_frame :
+  assert property (p_arrival_is_time_frame);
 `endif
 
 endmodule

@@ -19,6 +19,7 @@ module tb_rx_align;
   logic [  WORD_W-1:0] wr_word;
   logic                wr_gap;
   logic                wr_confirm;
+  logic                tod_arrival;
   logic                locked;
   logic                id_ok;
   logic                los;
@@ -45,6 +46,7 @@ module tb_rx_align;
       .o_wr_word        (wr_word),
       .o_wr_gap         (wr_gap),
       .o_wr_confirm     (wr_confirm),
+      .o_tod_arrival    (tod_arrival),
       .o_locked         (locked),
       .o_id_ok          (id_ok),
       .o_los            (los),
@@ -78,6 +80,7 @@ module tb_rx_align;
   int confirm_writes = 0;
   int gap_errors = 0;
   bit random_report = 1'b0;
+  bit tm_on = 1'b0;
 
   // With random_report set, RV, RT, the reserved bits and RDEF take random values under the
   // ID CRC, as the far end's failure report would. Only the index bits of member are kept.
@@ -90,6 +93,7 @@ module tb_rx_align;
       member[7:3] = 5'($urandom);
       rdef = 8'($urandom);
     end
+    if (tm_on) member[5] = 1'b1;
     word = '0;
     word[OH0_FAS_LSB+:32] = FAS_PATTERN;
     word[OH0_SEQ_LSB+:SEQ_W] = seq;
@@ -227,6 +231,37 @@ module tb_rx_align;
       last_lock_cycle = cycle;
     end
     if (!locked && locked_q) lock_falls++;
+  end
+
+  // Arrival strobes. The testbench plays the time-of-day unit: its time counts cycles and is
+  // delayed by TOD_RX_STAMP_DELAY registers, so the time taken with a strobe must be the time
+  // at which that word 0 was at the port.
+  int unsigned tod_time = 0;
+  int unsigned tod_line[TOD_RX_STAMP_DELAY];
+  int unsigned port_time[logic [SEQ_W-1:0]];
+  logic [SEQ_W-1:0] stamped[$];
+  int arrival_errors = 0;
+
+  always @(posedge clk) begin
+    tod_time <= tod_time + 1;
+    tod_line[0] <= tod_time;
+    for (int i = 1; i < int'(TOD_RX_STAMP_DELAY); i++) tod_line[i] <= tod_line[i-1];
+    if (rx_valid && own_overhead(rx_data)) port_time[rx_data[95:80]] = tod_time;
+    if (rst_n) begin
+      if (tod_arrival !== (wr_confirm && wr_data[77] && wr_seq[6:0] == 7'd0)) begin
+        arrival_errors++;
+        $display("ERROR at cycle %0d: arrival strobe %b with confirm %b on {%0d,%0d}", cycle,
+                 tod_arrival, wr_confirm, wr_seq, wr_word);
+      end
+      if (tod_arrival) begin
+        stamped.push_back(wr_seq);
+        if (!port_time.exists(wr_seq) || tod_line[TOD_RX_STAMP_DELAY-1] != port_time[wr_seq]) begin
+          arrival_errors++;
+          $display("ERROR at cycle %0d: arrival of %0d stamped at %0d, at the port at %0d", cycle,
+                   wr_seq, tod_line[TOD_RX_STAMP_DELAY-1], port_time[wr_seq]);
+        end
+      end
+    end
   end
 
   task automatic start_up();
@@ -604,6 +639,49 @@ module tb_rx_align;
                 $sformatf("%0d disagreeing frames for 2", mismatch_evt - mismatch_before));
   endtask
 
+  // Time frames with TM. Only a time frame confirmed in lock is stamped: not the frame that
+  // completes the lock, nor one with TM clear, a wrong index, a bad pattern or a sequence jump.
+  task automatic send_time_frame(inout logic [SEQ_W-1:0] seq, input bit tm, input int index,
+                                 input bit bad_fas);
+    tm_on = tm;
+    send_frame(seq, 8'(index), bad_fas, -1, '0);
+    tm_on = 1'b1;
+    seq++;
+  endtask
+
+  task automatic run_tod();
+    logic [SEQ_W-1:0] seq = 16'd126;
+    logic [SEQ_W-1:0] expected[$] = '{16'd256, 16'd768, 16'd1152, 16'd0};
+    gap_percent = 20;
+    tm_on = 1'b1;
+    frames(3, seq);
+    settle();
+    expect_true(locked && id_ok, "no lock at the time frame 128");
+    frames(384 - 129, seq);
+    send_time_frame(seq, 1'b0, PATH, 1'b0);
+    frames(512 - 385, seq);
+    send_time_frame(seq, 1'b1, PATH + 1, 1'b0);
+    frames(640 - 513, seq);
+    send_time_frame(seq, 1'b1, PATH, 1'b1);
+    frames(769 - 641, seq);
+    expect_true(locked && id_ok, "lock lost after single faults");
+    seq = 16'd1024;
+    send_time_frame(seq, 1'b1, PATH, 1'b0);
+    frames(1153 - 1025, seq);
+    // Through the wrap to the time frame 0
+    seq = 16'hFFF0;
+    frames(20, seq);
+    settle();
+    expect_true(locked && id_ok, "not locked at the end");
+    expect_true(stamped.size() == expected.size(),
+                $sformatf("%0d arrivals for %0d", stamped.size(), expected.size()));
+    foreach (stamped[i]) begin
+      if (i < expected.size())
+        expect_true(stamped[i] == expected[i],
+                    $sformatf("arrival %0d of frame %0d, expected %0d", i, stamped[i], expected[i]));
+    end
+  endtask
+
   initial begin
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "rx_align_lock";
     if ($test$plusargs("report")) random_report = 1'b1;
@@ -618,10 +696,13 @@ module tb_rx_align;
       "rx_align_los": run_los();
       "rx_align_gap": run_gap();
       "rx_align_report": run_report();
+      "rx_align_tod": run_tod();
       default: fail("unknown test");
     endcase
     if (wrong_locked_writes != 0) errors++;
     errors += gap_errors;
+    errors += arrival_errors;
+    $display("%0d arrival strobes", stamped.size());
     if (errors != 0) fail($sformatf("%0d errors", errors));
     $display("TEST PASSED: %s", test_name);
     $finish;
