@@ -288,11 +288,13 @@ flipped under the old CRC, and in one frame of ten the ``i_aligned`` input turns
 random word. The testbench keeps its own copy of the input register, judges each row 0
 there with its own prediction of the identifier checks and compares ``o_own_report`` with
 that model in every cycle. With every ``o_far_frame`` it expects the report of the first
-path that it predicts to pass, or the flag low with a zero report. Directed frames corrupt the report of path
+path that it predicts to pass, or the flag low with a zero report, and with it that path's TD
+(zero with the flag low) and the frame's sequence number on ``o_far_seq``. Directed frames corrupt the report of path
 0 alone and of every path, and drop the alignment for three frames with dead paths, so that
 nothing may be judged, then raise it again in the middle of a frame. Each test fails unless
-it judged a frame with RDEF set, saw RV fall, skipped a corrupted report and saw a frame
-with no report, and, with more than one path, took a report from a path above 0.
+it judged a frame with RDEF set, saw RV fall, skipped a corrupted report, saw a frame
+with no report and one with TD set, and, with more than one path, took a report from a
+path above 0.
 
 .. list-table::
    :header-rows: 1

@@ -31,6 +31,8 @@ module bl_reasm
     output par_t                                         o_parity,
     output logic                                         o_realign_req,
     output logic                                         o_far_frame,
+    output logic [              SEQ_W-1:0]               o_far_seq,
+    output logic [               TD_W-1:0]               o_far_td,
     output msg_t                                         o_far_req_msg,
     output logic                                         o_far_req_ok,
     output msg_t                                         o_far_rsp_msg,
@@ -402,6 +404,7 @@ module bl_reasm
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_far_frame   <= 1'b0;
+      o_far_seq     <= '0;
       o_far_req_ok  <= 1'b0;
       o_far_rsp_ok  <= 1'b0;
       o_far_req_msg <= '0;
@@ -409,6 +412,7 @@ module bl_reasm
     end else begin
       o_far_frame <= v0_valid_r;
       if (v0_valid_r) begin
+        o_far_seq     <= v0_seq_r;
         o_far_req_ok  <= req_good_r != '0;
         o_far_rsp_ok  <= rsp_good_r != '0;
         o_far_req_msg <= '0;
@@ -421,12 +425,16 @@ module bl_reasm
     end
   end
 
-  // Failure reports: this end's own from the identifier checks, the far end's from row 0
-  report_t [NUM_PATHS-1:0] row0_report;
+  // Failure reports: this end's own from the identifier checks, the far end's from row 0,
+  // and the far end's TD beside its report
+  report_t [NUM_PATHS-1:0]           row0_report;
+  logic    [NUM_PATHS-1:0][TD_W-1:0] row0_td;
 
   always_comb begin
-    for (int p = 0; p < NUM_PATHS; p++)
+    for (int p = 0; p < NUM_PATHS; p++) begin
       row0_report[p] = '{rv: oh0[p].member.rv, rt: oh0[p].member.rt, rdef: oh0[p].rdef};
+      row0_td[p]     = oh0[p].member.rsv[TD_W-1:0];
+    end
   end
 
   bl_reasm_report #(
@@ -439,9 +447,11 @@ module bl_reasm
       .i_row0         (at_row0),
       .i_id_pass      (id_pass),
       .i_row0_report  (row0_report),
+      .i_row0_td      (row0_td),
       .i_far_frame    (v0_valid_r),
       .o_own_report   (o_own_report),
       .o_far_report   (o_far_report),
+      .o_far_td       (o_far_td),
       .o_far_report_ok(o_far_report_ok)
   );
 

@@ -4,35 +4,39 @@
 // since the sample before: RT inverts and RDEF keeps the paths that were bad in every one of
 // them, or, with none judged, the report repeats. The far end's report is kept from row 0
 // of every path and handed on once per frame with the far-end messages, from the
-// lowest-indexed path that passed.
+// lowest-indexed path that passed, and the time channel TD with it.
 module bl_reasm_report
   import bl_pkg::*;
 #(
     parameter int unsigned NUM_PATHS = 8
 ) (
-    input  logic                          i_clk,
-    input  logic                          i_rst_n,
-    input  logic                          i_aligned,
-    input  logic                          i_sample,
-    input  logic                          i_row0,
-    input  logic    [NUM_PATHS-1:0]       i_id_pass,
-    input  report_t [NUM_PATHS-1:0]       i_row0_report,
-    input  logic                          i_far_frame,
-    output report_t                       o_own_report,
-    output report_t                       o_far_report,
-    output logic                          o_far_report_ok
+    input  logic                              i_clk,
+    input  logic                              i_rst_n,
+    input  logic                              i_aligned,
+    input  logic                              i_sample,
+    input  logic                              i_row0,
+    input  logic    [NUM_PATHS-1:0]           i_id_pass,
+    input  report_t [NUM_PATHS-1:0]           i_row0_report,
+    input  logic    [NUM_PATHS-1:0][TD_W-1:0] i_row0_td,
+    input  logic                              i_far_frame,
+    output report_t                           o_own_report,
+    output report_t                           o_far_report,
+    output logic    [     TD_W-1:0]           o_far_td,
+    output logic                              o_far_report_ok
 );
 
-  logic                          judge;
-  logic    [MAX_PATHS-1:0]       failed;
-  logic                          rv_r;
-  logic                          rt_sent_r;
-  logic    [MAX_PATHS-1:0]       rdef_sent_r;
-  logic                          span_r;
-  logic    [MAX_PATHS-1:0]       span_bad_r;
-  logic    [NUM_PATHS-1:0]       pass_r;
-  report_t [NUM_PATHS-1:0]       seen_r;
-  report_t                       first_good;
+  logic                              judge;
+  logic    [MAX_PATHS-1:0]           failed;
+  logic                              rv_r;
+  logic                              rt_sent_r;
+  logic    [MAX_PATHS-1:0]           rdef_sent_r;
+  logic                              span_r;
+  logic    [MAX_PATHS-1:0]           span_bad_r;
+  logic    [NUM_PATHS-1:0]           pass_r;
+  report_t [NUM_PATHS-1:0]           seen_r;
+  logic    [NUM_PATHS-1:0][TD_W-1:0] td_seen_r;
+  report_t                           first_good;
+  logic    [     TD_W-1:0]           first_td;
 
   // This end's report
   assign judge = i_row0 & i_aligned;
@@ -83,22 +87,31 @@ module bl_reasm_report
   end
 
   always_ff @(posedge i_clk) begin
-    if (i_row0) seen_r <= i_row0_report;
+    if (i_row0) begin
+      seen_r    <= i_row0_report;
+      td_seen_r <= i_row0_td;
+    end
   end
 
   always_comb begin
     first_good = '0;
+    first_td   = '0;
     for (int p = NUM_PATHS - 1; p >= 0; p--) begin
-      if (pass_r[p]) first_good = seen_r[p];
+      if (pass_r[p]) begin
+        first_good = seen_r[p];
+        first_td   = td_seen_r[p];
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_far_report    <= '0;
+      o_far_td        <= '0;
       o_far_report_ok <= 1'b0;
     end else if (i_far_frame) begin
       o_far_report    <= first_good;
+      o_far_td        <= first_td;
       o_far_report_ok <= pass_r != '0;
     end
   end
@@ -118,25 +131,42 @@ module bl_reasm_report
   // A judged frame always shows RT inverted from the last sample, and a sample without a
   // judge starts the next report from what was sampled
   property p_rt_after_judge;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
-      $past(i_rst_n) && $past(judge) |-> o_own_report.rt != rt_sent_r;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) $past(
+        i_rst_n
+    ) && $past(
+        judge
+    ) |-> o_own_report.rt != rt_sent_r;
   endproperty
   a_rt_after_judge :
   assert property (p_rt_after_judge);
 
   property p_sample_repeats;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
-      $past(i_rst_n) && $past(i_sample) && !$past(judge) |->
-      o_own_report.rt == $past(o_own_report.rt) && o_own_report.rdef == $past(o_own_report.rdef);
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) $past(
+        i_rst_n
+    ) && $past(
+        i_sample
+    ) && !$past(
+        judge
+    ) |-> o_own_report.rt == $past(
+        o_own_report.rt
+    ) && o_own_report.rdef == $past(
+        o_own_report.rdef
+    );
   endproperty
   a_sample_repeats :
   assert property (p_sample_repeats);
 
   // Within a span a path's bit can only clear
   property p_span_only_clears;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
-      $past(i_rst_n) && $past(span_r) && !$past(i_sample) |->
-      (o_own_report.rdef & ~$past(o_own_report.rdef)) == '0;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) $past(
+        i_rst_n
+    ) && $past(
+        span_r
+    ) && !$past(
+        i_sample
+    ) |-> (o_own_report.rdef & ~$past(
+        o_own_report.rdef
+    )) == '0;
   endproperty
   a_span_only_clears :
   assert property (p_span_only_clears);
@@ -149,18 +179,32 @@ module bl_reasm_report
   assert property (p_rdef_built_paths);
 
   property p_rv_needs_aligned;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
-      $past(i_rst_n) && o_own_report.rv |-> $past(i_aligned);
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) $past(
+        i_rst_n
+    ) && o_own_report.rv |-> $past(
+        i_aligned
+    );
   endproperty
   a_rv_needs_aligned :
   assert property (p_rv_needs_aligned);
 
   property p_far_ok_needs_pass;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
-      $past(i_rst_n) && $past(i_far_frame) |-> (o_far_report_ok == ($past(pass_r) != '0));
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) $past(
+        i_rst_n
+    ) && $past(
+        i_far_frame
+    ) |-> (o_far_report_ok == ($past(
+        pass_r
+    ) != '0));
   endproperty
   a_far_ok_needs_pass :
   assert property (p_far_ok_needs_pass);
+
+  property p_far_td_needs_pass;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) !o_far_report_ok |-> o_far_td == '0;
+  endproperty
+  a_far_td_needs_pass :
+  assert property (p_far_td_needs_pass);
 `endif
 
 endmodule

@@ -34,6 +34,8 @@ module tb_reasm;
   par_t                               parity;
   logic                               realign_req;
   logic                               far_frame;
+  logic [SEQ_W-1:0]                   far_seq;
+  logic [TD_W-1:0]                    far_td;
   msg_t                               far_req_msg;
   logic                               far_req_ok;
   msg_t                               far_rsp_msg;
@@ -73,6 +75,8 @@ module tb_reasm;
       .o_parity          (parity),
       .o_realign_req     (realign_req),
       .o_far_frame       (far_frame),
+      .o_far_seq         (far_seq),
+      .o_far_td          (far_td),
       .o_far_req_msg     (far_req_msg),
       .o_far_req_ok      (far_req_ok),
       .o_far_rsp_msg     (far_rsp_msg),
@@ -108,6 +112,8 @@ module tb_reasm;
     msg_t    rsp;
     bit      report_ok;
     report_t report;
+    logic [SEQ_W-1:0] seq;
+    logic [TD_W-1:0]  td;
   } far_exp_t;
 
   // Per-frame faults
@@ -179,6 +185,7 @@ module tb_reasm;
   int unsigned                 far_report_none;
   int unsigned                 far_report_later_path;
   int unsigned                 far_report_bad_skipped;
+  int unsigned                 far_td_set;
 
   // Receiver model state
   jc_t                         jc_used;  // JC in force, previous frame's on a loss
@@ -320,8 +327,13 @@ module tb_reasm;
                  f.report_ok,
                  f.report
                  ));
+          // TD comes from the same path as the report, with the frame's sequence number
+          if (far_seq !== f.seq || far_td !== f.td)
+            fail($sformatf(
+                 "far frame %h TD %b, expected frame %h TD %b", far_seq, far_td, f.seq, f.td));
           far_reports++;
           if (!f.report_ok) far_report_none++;
+          if (far_td != '0) far_td_set++;
         end
       end
       for (int p = 0; p < NUM_PATHS; p++) begin
@@ -631,10 +643,12 @@ module tb_reasm;
 
       // Far-end messages, and the far end's report from row 0 of the first path that passed
       far = '{default: '0};
+      far.seq = tx_seq;
       for (int p = NUM_PATHS - 1; p >= 0; p--) begin
         if (id_ok[p]) begin
           far.report_ok = 1'b1;
           far.report = '{rv: words[p][0][79], rt: words[p][0][78], rdef: words[p][0][71:64]};
+          far.td = words[p][0][76:75];
         end
       end
       if (far.report_ok && !id_ok[0]) far_report_later_path++;
@@ -1148,7 +1162,7 @@ module tb_reasm;
       fail("own report: no sample without a judged frame");
     if ($test$plusargs("expect_spans") && own_multi_spans == 0)
       fail("own report: no sample spanning several judged frames");
-    if (far_report_none == 0 || far_report_bad_skipped == 0 ||
+    if (far_report_none == 0 || far_report_bad_skipped == 0 || far_td_set == 0 ||
         (NUM_PATHS > 1 && far_report_later_path == 0))
       fail("far report: a case was never seen");
     if (parity_mode) begin
@@ -1162,8 +1176,9 @@ module tb_reasm;
         "%s: own report checked in %0d cycles, %0d frames judged (%0d with RDEF set), RV fell %0d times, %0d samples repeated, %0d spanned several frames",
         test_name, own_checked, own_judged, own_rdef_set, own_rv_falls, own_repeats, own_multi_spans);
     $display(
-        "%s: %0d far reports, %0d with none passed, %0d from a path above 0, %0d corrupted reports skipped",
-        test_name, far_reports, far_report_none, far_report_later_path, far_report_bad_skipped);
+        "%s: %0d far reports, %0d with none passed, %0d from a path above 0, %0d corrupted reports skipped, %0d with TD set",
+        test_name, far_reports, far_report_none, far_report_later_path, far_report_bad_skipped,
+        far_td_set);
     if (parity_mode)
       $display(
           "%s: %0d rebuilt words (%0d compared with the word sent), %0d mismatch rows, %0d unrecoverable rows",
