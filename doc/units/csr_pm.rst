@@ -9,13 +9,14 @@ levels of every unit and turns them into counters, sticky bits and the level
 interrupt. Everything runs on ``i_clk`` and is reset by ``i_rst_n`` alone, so
 the soft resets never touch a register.
 
-The unit is three files. ``bl_csr_pm_apb.sv`` is the APB front end, with the
+The unit is four files. ``bl_csr_pm_apb.sv`` is the APB front end, with the
 address decode, the read mux of every register and status view, the read
-data and error flops and the ``RX_JC_SEQ`` copy. ``bl_csr_pm.sv`` instantiates
-it and holds the registers themselves: configuration, commands, resets,
-sticky bits, enables and the counters. ``bl_csr_pm_counter.sv`` is one
-saturating counter, instantiated 24 times for the block counters and ten
-times per path.
+data and error flops and the ``RX_JC_SEQ`` and time-of-day sample copies.
+``bl_csr_pm.sv`` instantiates it and holds the registers themselves:
+configuration, commands, resets, sticky bits, enables and the counters.
+``bl_csr_pm_tod.sv`` holds the shadow and active time-of-day configuration,
+and ``bl_csr_pm_counter.sv`` is one saturating counter, instantiated 33 times
+for the block counters and ten times per path.
 
 The cut between the first two follows the direction of the data. The front
 end only reads the register file, as packed ports (the counters, the sticky
@@ -345,7 +346,7 @@ default size and at two paths.
      - ``PAR_EN`` and ``PAR_IDX`` through shadow, commit and active copy with
        the reserved bits written, the parity fields of ``RX_JC`` and
        ``RSZ_STATUS``, the counters at 0x240, 0x244 and path offset 0x28, and
-       the holes at 0x060 and 0x260
+       the holes at 0x084 and 0x284
    * - ``csr_pm_auto``, ``_p2``
      - ``TX_AUTO`` through shadow, strobed writes and commit, ``AUTO_STATUS``
        and ``AUTO_REPORT`` of random inputs, the ``AUTO`` bit and ``RESULT``
@@ -363,6 +364,14 @@ default size and at two paths.
        completed shrink falls in one cycle of eight, and each run must see it
        meet a shadow write of ``TX_CONT`` or ``TX_PATHS`` and a commit (some
        50 times each).
+   * - ``csr_pm_tod``, ``_p2``
+     - The sample of the interface document's example read through
+       ``TOD_SAMPLE`` while a second sample lands between the word reads, a
+       negative offset, a sample that lands in the setup cycle of the read,
+       the latch kept over a receive soft reset, ``TOD_STATUS`` fields, each
+       time-of-day event on its counter and the two on their sticky bits, and
+       ``TOD_CTRL`` and ``TOD_ASYMp`` through shadow and commit, absent paths
+       reading zero
    * - ``csr_pm_counter_w4``, ``_w7``
      - Counter saturation and clear against a count of the events
 

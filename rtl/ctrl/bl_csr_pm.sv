@@ -3,7 +3,7 @@
 // configuration that a commit copies to the active set at one edge, and a completed automatic
 // shrink writes its target into both sets. The block also keeps the event counters, the sticky
 // bits behind the level interrupt and the two datapath resets, made from the reset pin and the
-// soft reset bits.
+// soft reset bits. The time-of-day configuration sits in a submodule of its own.
 module bl_csr_pm
   import bl_pkg::*;
 #(
@@ -27,6 +27,7 @@ module bl_csr_pm
     output logic                                     o_irq,
     // configuration, commands and resets
     output cfg_t                                     o_cfg,
+    output tod_cfg_t                                 o_tod_cfg,
     output cmd_t                                     o_cmd,
     output logic                                     o_tx_rst_n,
     output logic                                     o_rx_rst_n,
@@ -39,7 +40,10 @@ module bl_csr_pm
     input  rsz_status_t                              i_rsz_status,
     input  auto_status_t                             i_auto_status,
     input  report_t                                  i_tx_report,
-    input  logic        [ MAX_PATHS-1:0][SKEW_W-1:0] i_skew
+    input  logic        [ MAX_PATHS-1:0][SKEW_W-1:0] i_skew,
+    input  tod_sample_t                              i_tod_sample,
+    input  tod_status_t                              i_tod_status,
+    input  tod_evt_t                                 i_tod_evt
 );
 
   localparam int unsigned APB_ADDR_W = 12;
@@ -56,8 +60,9 @@ module bl_csr_pm
   localparam int unsigned CMD_CNT_CLEAR = 3;
   localparam int unsigned CMD_W = 4;
 
-  // Configuration registers, in address order
-  localparam int unsigned CFG_REGS = 11;
+  // Configuration registers, in address order. The time-of-day registers 11 to 19 are kept in
+  // their own submodule.
+  localparam int unsigned CFG_REGS = 20;
   localparam int unsigned CFG_INDEX_W = 5;
   localparam logic [CFG_INDEX_W-1:0] CFG_TX_CONT = 5'd0;
   localparam logic [CFG_INDEX_W-1:0] CFG_TX_PATHS = 5'd1;
@@ -138,7 +143,9 @@ module bl_csr_pm
   localparam int unsigned IRQ_AUTO_FAIL = 20;
   localparam int unsigned IRQ_AUTO_ALL_FAILED = 21;
   localparam int unsigned IRQ_RSZ_PREEMPTED = 22;
-  localparam int unsigned IRQ_BITS = 23;
+  localparam int unsigned IRQ_TOD_SAMPLE = 23;
+  localparam int unsigned IRQ_TOD_DROP = 24;
+  localparam int unsigned IRQ_BITS = 25;
 
   // Per-path sticky groups of eight paths each, four causes in the first two and one in the last
   localparam int unsigned PATH_GROUPS = 3;
@@ -171,7 +178,16 @@ module bl_csr_pm
   localparam int unsigned CNT_AUTO_TIMEOUT = 21;
   localparam int unsigned CNT_AUTO_IMPOSSIBLE = 22;
   localparam int unsigned CNT_RSZ_PREEMPTED = 23;
-  localparam int unsigned BLOCK_CNTS = 24;
+  localparam int unsigned CNT_TOD_SAMPLES = 24;
+  localparam int unsigned CNT_TOD_MSG_DROP = 25;
+  localparam int unsigned CNT_TOD_NO_STAMP = 26;
+  localparam int unsigned CNT_TOD_STAMP_PATH = 27;
+  localparam int unsigned CNT_TOD_FWD_INVALID = 28;
+  localparam int unsigned CNT_TOD_FWD_STALE = 29;
+  localparam int unsigned CNT_TOD_FWD_MISMATCH = 30;
+  localparam int unsigned CNT_TOD_PATH_DIFF = 31;
+  localparam int unsigned CNT_TOD_STEP = 32;
+  localparam int unsigned BLOCK_CNTS = 33;
 
   // Path block: skew at word 0, then the counters in address order
   localparam int unsigned PCNT_FRAMES_RX = 0;
@@ -334,6 +350,8 @@ module bl_csr_pm
   cfg_t                                             active_nxt;
   logic                                             auto_done;
   logic [     DATA_W-1:0]                           active_view;
+  logic [     DATA_W-1:0]                           tod_shadow_view;
+  logic [     DATA_W-1:0]                           tod_active_view;
   logic                                             tx_rst_n_r;
   logic                                             rx_rst_n_r;
   logic [ EGR_FILL_W-1:0]                           egr_fill_max_r;
@@ -370,8 +388,8 @@ module bl_csr_pm
   assign unused_inputs = ^i_pprot;
 
   // APB front end
-  assign shadow_view   = cfg_read(shadow_r, cfg_index);
-  assign active_view   = cfg_read(active_r, cfg_index);
+  assign shadow_view   = cfg_read(shadow_r, cfg_index) | tod_shadow_view;
+  assign active_view   = cfg_read(active_r, cfg_index) | tod_active_view;
 
   bl_csr_pm_apb #(
       .NUM_PATHS  (NUM_PATHS),
@@ -419,7 +437,9 @@ module bl_csr_pm
       .i_rsz_status     (i_rsz_status),
       .i_auto_status    (i_auto_status),
       .i_tx_report      (i_tx_report),
-      .i_skew           (i_skew)
+      .i_skew           (i_skew),
+      .i_tod_sample     (i_tod_sample),
+      .i_tod_status     (i_tod_status)
   );
 
   // Control and commands
@@ -497,6 +517,23 @@ module bl_csr_pm
   assign o_cfg = active_r;
   assign o_cmd = cmd_r;
 
+  // Time-of-day configuration
+  bl_csr_pm_tod #(
+      .NUM_PATHS  (NUM_PATHS),
+      .CFG_INDEX_W(CFG_INDEX_W)
+  ) u_tod (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_write       (write_access && sel_shadow),
+      .i_index       (cfg_index),
+      .i_byte_mask   (byte_mask),
+      .i_wdata       (i_pwdata),
+      .i_commit      (cmd_bits[CMD_COMMIT]),
+      .o_shadow_value(tod_shadow_view),
+      .o_active_value(tod_active_view),
+      .o_cfg         (o_tod_cfg)
+  );
+
   // Sticky events
   assign lock_lost   = locked_r & ~i_rx_status.locked;
   assign rsz_done    = i_rsz_status.result_pulse && i_rsz_status.result == RSZ_DONE;
@@ -531,6 +568,8 @@ module bl_csr_pm
     irq_set[IRQ_AUTO_FAIL] = auto_fail;
     irq_set[IRQ_AUTO_ALL_FAILED] = i_auto_status.evt_set_aside;
     irq_set[IRQ_RSZ_PREEMPTED] = i_auto_status.evt_preempted;
+    irq_set[IRQ_TOD_SAMPLE] = i_tod_evt.sample;
+    irq_set[IRQ_TOD_DROP] = i_tod_evt.msg_drop;
 
     path_set[0] = {i_rx_evt.out_of_range, i_rx_evt.los, i_rx_evt.id_mismatch, lock_lost};
     path_set[1] = {
@@ -590,30 +629,39 @@ module bl_csr_pm
   // Block counters
   always_comb begin
     block_evt                      = '0;
-    block_evt[CNT_PKT_IN]          = i_tx_evt.pkt_in;
-    block_evt[CNT_PKT_OUT]         = i_rx_evt.pkt_out;
-    block_evt[CNT_PKT_DROP]        = i_tx_evt.pkt_drop;
-    block_evt[CNT_PKT_ERR]         = i_rx_evt.pkt_err;
-    block_evt[CNT_HEC_ERR]         = i_rx_evt.hec_err;
-    block_evt[CNT_JC_LOST]         = i_rx_evt.jc_lost;
-    block_evt[CNT_GMP_OVF]         = i_tx_evt.gmp_overflow;
-    block_evt[CNT_GMP_UNF]         = i_tx_evt.gmp_underflow;
-    block_evt[CNT_DEMAP_OVF]       = i_rx_evt.demap_overflow;
-    block_evt[CNT_DEMAP_UNF]       = i_rx_evt.demap_underflow;
-    block_evt[CNT_EGR_OVF]         = i_rx_evt.egress_overflow;
-    block_evt[CNT_REALIGN]         = i_rx_evt.realign;
-    block_evt[CNT_RSZ_DONE]        = rsz_done;
-    block_evt[CNT_RSZ_REFUSED]     = rsz_refused;
-    block_evt[CNT_RSZ_NACKED]      = rsz_nacked;
-    block_evt[CNT_RSZ_TIMEOUT]     = rsz_timeout;
-    block_evt[CNT_PAR_MISMATCH]    = i_rx_evt.par_mismatch;
-    block_evt[CNT_PAR_UNREC]       = i_rx_evt.par_unrec;
-    block_evt[CNT_AUTO_DONE]       = i_auto_status.evt_done;
-    block_evt[CNT_AUTO_REFUSED]    = i_auto_status.evt_refused;
-    block_evt[CNT_AUTO_NACKED]     = i_auto_status.evt_nacked;
-    block_evt[CNT_AUTO_TIMEOUT]    = i_auto_status.evt_timeout;
-    block_evt[CNT_AUTO_IMPOSSIBLE] = i_auto_status.evt_impossible;
-    block_evt[CNT_RSZ_PREEMPTED]   = i_auto_status.evt_preempted;
+    block_evt[CNT_PKT_IN]           = i_tx_evt.pkt_in;
+    block_evt[CNT_PKT_OUT]          = i_rx_evt.pkt_out;
+    block_evt[CNT_PKT_DROP]         = i_tx_evt.pkt_drop;
+    block_evt[CNT_PKT_ERR]          = i_rx_evt.pkt_err;
+    block_evt[CNT_HEC_ERR]          = i_rx_evt.hec_err;
+    block_evt[CNT_JC_LOST]          = i_rx_evt.jc_lost;
+    block_evt[CNT_GMP_OVF]          = i_tx_evt.gmp_overflow;
+    block_evt[CNT_GMP_UNF]          = i_tx_evt.gmp_underflow;
+    block_evt[CNT_DEMAP_OVF]        = i_rx_evt.demap_overflow;
+    block_evt[CNT_DEMAP_UNF]        = i_rx_evt.demap_underflow;
+    block_evt[CNT_EGR_OVF]          = i_rx_evt.egress_overflow;
+    block_evt[CNT_REALIGN]          = i_rx_evt.realign;
+    block_evt[CNT_RSZ_DONE]         = rsz_done;
+    block_evt[CNT_RSZ_REFUSED]      = rsz_refused;
+    block_evt[CNT_RSZ_NACKED]       = rsz_nacked;
+    block_evt[CNT_RSZ_TIMEOUT]      = rsz_timeout;
+    block_evt[CNT_PAR_MISMATCH]     = i_rx_evt.par_mismatch;
+    block_evt[CNT_PAR_UNREC]        = i_rx_evt.par_unrec;
+    block_evt[CNT_AUTO_DONE]        = i_auto_status.evt_done;
+    block_evt[CNT_AUTO_REFUSED]     = i_auto_status.evt_refused;
+    block_evt[CNT_AUTO_NACKED]      = i_auto_status.evt_nacked;
+    block_evt[CNT_AUTO_TIMEOUT]     = i_auto_status.evt_timeout;
+    block_evt[CNT_AUTO_IMPOSSIBLE]  = i_auto_status.evt_impossible;
+    block_evt[CNT_RSZ_PREEMPTED]    = i_auto_status.evt_preempted;
+    block_evt[CNT_TOD_SAMPLES]      = i_tod_evt.sample;
+    block_evt[CNT_TOD_MSG_DROP]     = i_tod_evt.msg_drop;
+    block_evt[CNT_TOD_NO_STAMP]     = i_tod_evt.no_stamp;
+    block_evt[CNT_TOD_STAMP_PATH]   = i_tod_evt.stamp_path;
+    block_evt[CNT_TOD_FWD_INVALID]  = i_tod_evt.fwd_invalid;
+    block_evt[CNT_TOD_FWD_STALE]    = i_tod_evt.fwd_stale;
+    block_evt[CNT_TOD_FWD_MISMATCH] = i_tod_evt.fwd_mismatch;
+    block_evt[CNT_TOD_PATH_DIFF]    = i_tod_evt.path_diff;
+    block_evt[CNT_TOD_STEP]         = i_tod_evt.step;
   end
 
   for (genvar i = 0; i < BLOCK_CNTS; i++) begin : g_block_cnt

@@ -1,18 +1,19 @@
 // APB4 front end of the register block. It decodes the address in the setup phase, muxes
 // the register and status values and registers the read data and the error, so the access
 // phase is served from flops with no wait state. Writes leave as a strobe with the selected
-// register, decoded again from the held address, and the register file takes them.
+// register, decoded again from the held address, and the register file takes them. Reads of
+// RX_JC and TOD_SAMPLE copy the words that belong with them, so that later reads match.
 module bl_csr_pm_apb
   import bl_pkg::*;
 #(
     parameter  int unsigned NUM_PATHS   = 8,
     parameter  int unsigned MAX_SLOTS   = 80,
     parameter  int unsigned CTRL_W      = 2,
-    parameter  int unsigned CFG_REGS    = 11,
+    parameter  int unsigned CFG_REGS    = 20,
     parameter  int unsigned CFG_INDEX_W = 5,
-    parameter  int unsigned IRQ_BITS    = 23,
+    parameter  int unsigned IRQ_BITS    = 25,
     parameter  int unsigned PATH_GROUPS = 3,
-    parameter  int unsigned BLOCK_CNTS  = 24,
+    parameter  int unsigned BLOCK_CNTS  = 33,
     parameter  int unsigned PATH_CNTS   = 10,
     localparam int unsigned EGR_FILL_W  = 9
 ) (
@@ -55,7 +56,9 @@ module bl_csr_pm_apb
     input  rsz_status_t                                             i_rsz_status,
     input  auto_status_t                                            i_auto_status,
     input  report_t                                                 i_tx_report,
-    input  logic        [  MAX_PATHS-1:0][   SKEW_W-1:0]            i_skew
+    input  logic        [  MAX_PATHS-1:0][   SKEW_W-1:0]            i_skew,
+    input  tod_sample_t                                             i_tod_sample,
+    input  tod_status_t                                             i_tod_status
 );
 
   localparam int unsigned APB_ADDR_W = 12;
@@ -84,6 +87,15 @@ module bl_csr_pm_apb
   localparam logic [APB_ADDR_W-1:0] ADDR_PATH_IRQ_ENABLE2 = 12'h054;
   localparam logic [APB_ADDR_W-1:0] ADDR_AUTO_STATUS = 12'h058;
   localparam logic [APB_ADDR_W-1:0] ADDR_AUTO_REPORT = 12'h05C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_TOD_SAMPLE = 12'h060;
+  localparam logic [APB_ADDR_W-1:0] ADDR_TOD_OFFSET_LO = 12'h064;
+  localparam logic [APB_ADDR_W-1:0] ADDR_TOD_OFFSET_HI = 12'h068;
+  localparam logic [APB_ADDR_W-1:0] ADDR_TOD_DELAY_LO = 12'h06C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_TOD_DELAY_HI = 12'h070;
+  localparam logic [APB_ADDR_W-1:0] ADDR_TOD_TIME_HI = 12'h074;
+  localparam logic [APB_ADDR_W-1:0] ADDR_TOD_TIME_SEC = 12'h078;
+  localparam logic [APB_ADDR_W-1:0] ADDR_TOD_TIME_NS = 12'h07C;
+  localparam logic [APB_ADDR_W-1:0] ADDR_TOD_STATUS = 12'h080;
   localparam logic [APB_ADDR_W-1:0] ADDR_SHADOW = 12'h100;
   localparam logic [APB_ADDR_W-1:0] ADDR_ACTIVE = 12'h180;
   localparam logic [APB_ADDR_W-1:0] ADDR_BLOCK_CNT = 12'h200;
@@ -92,7 +104,7 @@ module bl_csr_pm_apb
   // Identification
   localparam logic [DATA_W-1:0] BLOCK_ID = 32'h424C_494D;
   localparam logic [7:0] VERSION_MAJOR = 8'd1;
-  localparam logic [7:0] VERSION_MINOR = 8'd2;
+  localparam logic [7:0] VERSION_MINOR = 8'd3;
 
   // Status register fields
   localparam int unsigned BUILD_SLOTS_LSB = 8;
@@ -118,9 +130,19 @@ module bl_csr_pm_apb
   localparam int unsigned REPORT_RV_BIT = 8;
   localparam int unsigned REPORT_RT_BIT = 9;
   localparam int unsigned REPORT_TX_LSB = 16;
+  localparam int unsigned TOD_VALID_BIT = 8;
+  localparam int unsigned TOD_OVR_BIT = 9;
+  localparam int unsigned TOD_REUSED_BIT = 10;
+  localparam int unsigned TOD_SEQ_LSB = 16;
+  localparam int unsigned TOD_TX_VALID_BIT = 3;
+  localparam int unsigned TOD_RX_PATH_LSB = 4;
+  localparam int unsigned TOD_RX_VALID_BIT = 7;
+  localparam int unsigned TOD_MEAS_VALID_BIT = 8;
+  localparam int unsigned TOD_FAR_ON_BIT = 9;
+  localparam int unsigned TOD_FRAC_LSB = 16;
 
   // Block counters and path blocks
-  localparam int unsigned BLOCK_CNT_INDEX_W = 5;
+  localparam int unsigned BLOCK_CNT_INDEX_W = 6;
   localparam int unsigned PATH_WORD_W = 4;
   localparam logic [SKEW_W-1:0] SKEW_UNLOCKED = '1;
 
@@ -128,6 +150,10 @@ module bl_csr_pm_apb
   logic [           DATA_W-1:0]             prdata_r;
   logic                                     pslverr_r;
   logic [            SEQ_W-1:0]             rx_jc_seq_r;
+  logic [     TOD_OFFSET_W-1:0]             tod_offset_r;
+  logic [      TOD_DELAY_W-1:0]             tod_delay_r;
+  tod_t                                     tod_time_r;
+  logic                                     sel_tod_sample;
   logic                                     capture;
   logic                                     transfer;
 
@@ -185,6 +211,7 @@ module bl_csr_pm_apb
     o_sel_path_enable = '0;
     o_sel_shadow      = 1'b0;
     sel_rx_jc         = 1'b0;
+    sel_tod_sample    = 1'b0;
     cfg_index         = i_paddr[CFG_INDEX_W+1:2];
     block_cnt_index   = i_paddr[BLOCK_CNT_INDEX_W+1:2];
     path_index        = i_paddr[PATH_IDX_W+5:6];
@@ -291,6 +318,32 @@ module bl_csr_pm_apb
           rd_value[REPORT_TX_LSB+REPORT_RV_BIT] = i_tx_report.rv;
           rd_value[REPORT_TX_LSB+REPORT_RT_BIT] = i_tx_report.rt;
         end
+        ADDR_TOD_SAMPLE[7:2]: begin
+          sel_tod_sample = 1'b1;
+          rd_value[PATH_IDX_W-1:0] = i_tod_sample.path;
+          rd_value[TOD_VALID_BIT] = i_tod_status.sample_valid;
+          rd_value[TOD_OVR_BIT] = i_tod_sample.ovr;
+          rd_value[TOD_REUSED_BIT] = i_tod_sample.reused;
+          rd_value[TOD_SEQ_LSB+:SEQ_W] = i_tod_sample.seq;
+        end
+        ADDR_TOD_OFFSET_LO[7:2]: rd_value = tod_offset_r[31:0];
+        ADDR_TOD_OFFSET_HI[7:2]: rd_value = tod_offset_r[63:32];
+        ADDR_TOD_DELAY_LO[7:2]: rd_value = tod_delay_r[31:0];
+        ADDR_TOD_DELAY_HI[7:2]: rd_value = tod_delay_r[63:32];
+        ADDR_TOD_TIME_HI[7:2]: begin
+          rd_value[TOD_SEC_W-33:0] = tod_time_r.sec[TOD_SEC_W-1:32];
+          rd_value[TOD_FRAC_LSB+:TOD_FRAC_W] = tod_time_r.frac;
+        end
+        ADDR_TOD_TIME_SEC[7:2]: rd_value = tod_time_r.sec[31:0];
+        ADDR_TOD_TIME_NS[7:2]: rd_value = tod_time_r.ns;
+        ADDR_TOD_STATUS[7:2]: begin
+          rd_value[PATH_IDX_W-1:0] = i_tod_status.tx_path;
+          rd_value[TOD_TX_VALID_BIT] = i_tod_status.tx_path_valid;
+          rd_value[TOD_RX_PATH_LSB+:PATH_IDX_W] = i_tod_status.rx_path;
+          rd_value[TOD_RX_VALID_BIT] = i_tod_status.rx_path_valid;
+          rd_value[TOD_MEAS_VALID_BIT] = i_tod_status.meas_valid;
+          rd_value[TOD_FAR_ON_BIT] = i_tod_status.far_on;
+        end
         default: mapped = 1'b0;
       endcase
     end else if (i_paddr[APB_ADDR_W-1:7] == ADDR_SHADOW[APB_ADDR_W-1:7]) begin
@@ -305,7 +358,7 @@ module bl_csr_pm_apb
         mapped   = 1'b1;
         rd_value = i_active_value;
       end
-    end else if (i_paddr[APB_ADDR_W-1:7] == ADDR_BLOCK_CNT[APB_ADDR_W-1:7]) begin
+    end else if (i_paddr[APB_ADDR_W-1:8] == ADDR_BLOCK_CNT[APB_ADDR_W-1:8]) begin
       for (int i = 0; i < BLOCK_CNTS; i++) begin
         if (32'(block_cnt_index) == i) begin
           mapped   = 1'b1;
@@ -346,6 +399,19 @@ module bl_csr_pm_apb
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) rx_jc_seq_r <= '0;
     else if (capture && !i_pwrite && sel_rx_jc) rx_jc_seq_r <= i_rx_jc_seq;
+  end
+
+  // A read of TOD_SAMPLE keeps the other seven words of the same sample in the same way
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      tod_offset_r <= '0;
+      tod_delay_r  <= '0;
+      tod_time_r   <= '0;
+    end else if (capture && !i_pwrite && sel_tod_sample) begin
+      tod_offset_r <= i_tod_sample.offset;
+      tod_delay_r  <= i_tod_sample.delay;
+      tod_time_r   <= i_tod_sample.time_ref;
+    end
   end
 
   assign o_pready  = pready_r;

@@ -8,19 +8,21 @@ module tb_csr_pm
 );
 
   localparam int unsigned WATCHDOG_CYCLES = RANDOM_CYCLES + 200000;
-  localparam int unsigned CFG_REGS = 11;
-  localparam int unsigned BLOCK_CNTS = 24;
+  localparam int unsigned CFG_REGS = 20;
+  localparam int unsigned BLOCK_CNTS = 33;
   localparam int unsigned PATH_CNTS = 10;
   localparam int unsigned GROUPS = 4;
   localparam int unsigned CNT_RSZ_DONE = 12;
   localparam int unsigned CNT_PAR_MISMATCH = 16;
   localparam int unsigned CNT_AUTO_DONE = 18;
+  localparam int unsigned CNT_TOD_SAMPLES = 24;
+  localparam int unsigned TOD_WORDS = 7;
   localparam int unsigned PCNT_REBUILT = 9;
   localparam logic [7:0] PATHS = 8'((1 << NUM_PATHS) - 1);
   localparam logic [31:0] PATHS4 = {4{PATHS}};
   localparam logic [31:0] PATHS1 = {24'h0, PATHS};
-  localparam logic [31:0] BLOCK_IRQ_MASK = 32'h007F_FFFF;
-  localparam logic [31:0] VERSION_VALUE = 32'h0000_0102;
+  localparam logic [31:0] BLOCK_IRQ_MASK = 32'h01FF_FFFF;
+  localparam logic [31:0] VERSION_VALUE = 32'h0000_0103;
 
   // Register classes of the map
   typedef enum int {
@@ -38,6 +40,9 @@ module tb_csr_pm
     K_RSZ_SLOTS,
     K_AUTO_STATUS,
     K_AUTO_REPORT,
+    K_TOD_SAMPLE,
+    K_TOD_WORD,
+    K_TOD_STATUS,
     K_STICKY,
     K_ENABLE,
     K_SHADOW,
@@ -103,6 +108,16 @@ module tb_csr_pm
   rsz_status_t                             random_rsz_status;
   logic        [MAX_PATHS-1:0][SKEW_W-1:0] random_skew;
   auto_status_t                            auto_status;
+  tod_cfg_t                                tod_cfg;
+  tod_sample_t                             tod_sample;
+  tod_status_t                             tod_status;
+  tod_evt_t                                tod_evt;
+  tod_sample_t                             directed_tod_sample;
+  tod_status_t                             directed_tod_status;
+  tod_evt_t                                directed_tod_evt;
+  tod_sample_t                             random_tod_sample;
+  tod_status_t                             random_tod_status;
+  tod_evt_t                                random_tod_evt;
   auto_status_t                            directed_auto_status;
   auto_status_t                            random_auto_status;
   report_t                                 tx_report;
@@ -127,6 +142,7 @@ module tb_csr_pm
       .o_pslverr   (pslverr),
       .o_irq       (irq),
       .o_cfg       (cfg),
+      .o_tod_cfg   (tod_cfg),
       .o_cmd       (cmd),
       .o_tx_rst_n  (tx_rst_n),
       .o_rx_rst_n  (rx_rst_n),
@@ -138,7 +154,10 @@ module tb_csr_pm
       .i_rsz_status (rsz_status),
       .i_auto_status(auto_status),
       .i_tx_report  (tx_report),
-      .i_skew       (skew)
+      .i_skew       (skew),
+      .i_tod_sample (tod_sample),
+      .i_tod_status (tod_status),
+      .i_tod_evt    (tod_evt)
   );
 
   logic              s_pready;
@@ -147,6 +166,7 @@ module tb_csr_pm
   logic              s_irq;
   cmd_t              s_cmd;
   cfg_t              s_cfg;
+  tod_cfg_t          s_tod_cfg;
   logic              s_tx_rst_n;
   logic              s_rx_rst_n;
 
@@ -217,17 +237,23 @@ module tb_csr_pm
       end
       'h058:   return K_AUTO_STATUS;
       'h05C:   return K_AUTO_REPORT;
+      'h060:   return K_TOD_SAMPLE;
+      'h080:   return K_TOD_STATUS;
       default: ;
     endcase
-    if (word >= 'h100 && word <= 'h128) begin
+    if (word >= 'h064 && word <= 'h07C) begin
+      index = (word - 'h064) / 4;
+      return K_TOD_WORD;
+    end
+    if (word >= 'h100 && word <= 'h14C) begin
       index = (word - 'h100) / 4;
       return K_SHADOW;
     end
-    if (word >= 'h180 && word <= 'h1A8) begin
+    if (word >= 'h180 && word <= 'h1CC) begin
       index = (word - 'h180) / 4;
       return K_ACTIVE;
     end
-    if (word >= 'h200 && word <= 'h25C) begin
+    if (word >= 'h200 && word <= 'h280) begin
       index = (word - 'h200) / 4;
       return K_BLOCK_CNT;
     end
@@ -248,8 +274,9 @@ module tb_csr_pm
     return kind inside {K_CTRL, K_CMD, K_STICKY, K_ENABLE, K_SHADOW};
   endfunction
 
-  // Field bits of the eleven configuration registers
+  // Field bits of the twenty configuration registers. TOD_ASYMp of an absent path has none.
   function automatic logic [31:0] cfg_mask(input int index);
+    if (index >= 12) return (index - 12 < int'(NUM_PATHS)) ? '1 : '0;
     case (index)
       0: return 32'h01FF_007F;
       1: return 32'h0087_0000 | {16'h0, PATHS, PATHS};
@@ -262,6 +289,7 @@ module tb_csr_pm
       8: return 32'h0000_03FF;
       9: return 32'h0000_0F0F;
       10: return 32'h01FF_FF01;
+      11: return 32'h0000_0701;
       default: return '0;
     endcase
   endfunction
@@ -308,6 +336,14 @@ module tb_csr_pm
     return value;
   endfunction
 
+  function automatic tod_cfg_t regs_to_tod_cfg(input logic [31:0] regs[CFG_REGS]);
+    tod_cfg_t value;
+    value.tod_en   = regs[11][0];
+    value.tod_path = regs[11][10:8];
+    for (int p = 0; p < int'(MAX_PATHS); p++) value.tod_asym[p] = regs[12+p];
+    return value;
+  endfunction
+
   function automatic void add_reg(input logic [11:0] addr, input string name, input access_e access,
                                   input logic [31:0] reset, input logic [31:0] mask);
     reg_entry_t entry;
@@ -332,7 +368,25 @@ module tb_csr_pm
         "RX_DESKEW",
         "RX_LOS",
         "RR_LOOP",
-        "TX_AUTO"
+        "TX_AUTO",
+        "TOD_CTRL",
+        "TOD_ASYM0",
+        "TOD_ASYM1",
+        "TOD_ASYM2",
+        "TOD_ASYM3",
+        "TOD_ASYM4",
+        "TOD_ASYM5",
+        "TOD_ASYM6",
+        "TOD_ASYM7"
+    };
+    string tod_names[TOD_WORDS] = '{
+        "TOD_OFFSET_LO",
+        "TOD_OFFSET_HI",
+        "TOD_DELAY_LO",
+        "TOD_DELAY_HI",
+        "TOD_TIME_HI",
+        "TOD_TIME_SEC",
+        "TOD_TIME_NS"
     };
     string path_names[PATH_CNTS] = '{
         "FRAMES_RX",
@@ -367,6 +421,9 @@ module tb_csr_pm
     add_reg('h054, "PATH_IRQ_ENABLE2", ACC_RW, '0, PATHS1);
     add_reg('h058, "AUTO_STATUS", ACC_RO, '0, '0);
     add_reg('h05C, "AUTO_REPORT", ACC_RO, '0, '0);
+    add_reg('h060, "TOD_SAMPLE", ACC_RO, '0, '0);
+    for (int i = 0; i < int'(TOD_WORDS); i++) add_reg(12'('h064 + 4 * i), tod_names[i], ACC_RO, '0, '0);
+    add_reg('h080, "TOD_STATUS", ACC_RO, '0, '0);
     for (int i = 0; i < int'(CFG_REGS); i++) begin
       add_reg(12'('h100 + 4 * i), {"shadow ", cfg_names[i]}, ACC_RW, cfg_reset(i), cfg_mask(i));
       add_reg(12'('h180 + 4 * i), {"active ", cfg_names[i]}, ACC_RO, cfg_reset(i), '0);
@@ -393,6 +450,7 @@ module tb_csr_pm
 
   bit          model_valid;
   logic [SEQ_W-1:0] m_jc_seq;  // sequence number kept by the last RX_JC read
+  logic [31:0] m_tod_words[TOD_WORDS];  // sample words kept by the last TOD_SAMPLE read
   logic [8:0] m_egr_fill_max;  // highest queue fill since reset or counter clear
   logic [ 1:0] m_ctrl;
   logic [31:0] m_shadow           [           CFG_REGS];
@@ -411,6 +469,7 @@ module tb_csr_pm
   logic        e_irq;
   cmd_t        e_cmd;
   cfg_t        e_cfg;
+  tod_cfg_t    e_tod_cfg;
   logic        e_tx_rst_n;
   logic        e_rx_rst_n;
 
@@ -427,10 +486,12 @@ module tb_csr_pm
   int          n_auto_updates;
   int          n_auto_with_write;
   int          n_auto_with_commit;
+  int          n_tod_reads;
 
   function automatic void model_reset();
     m_ctrl = '0;
     m_jc_seq = '0;
+    foreach (m_tod_words[i]) m_tod_words[i] = '0;
     m_egr_fill_max = '0;
     for (int i = 0; i < int'(CFG_REGS); i++) begin
       m_shadow[i] = cfg_reset(i);
@@ -494,6 +555,17 @@ module tb_csr_pm
     endcase
   endfunction
 
+  // The seven words that a TOD_SAMPLE read latches, from the interface document's layout
+  function automatic void tod_words_of(input tod_sample_t sample, output logic [31:0] words[TOD_WORDS]);
+    words[0] = sample.offset[31:0];
+    words[1] = sample.offset[63:32];
+    words[2] = sample.delay[31:0];
+    words[3] = sample.delay[63:32];
+    words[4] = {sample.time_ref.frac, sample.time_ref.sec[47:32]};
+    words[5] = sample.time_ref.sec[31:0];
+    words[6] = sample.time_ref.ns;
+  endfunction
+
   function automatic logic [31:0] model_value(input kind_e kind, input int index);
     logic [31:0] value;
     value = '0;
@@ -527,6 +599,18 @@ module tb_csr_pm
       K_RSZ_SLOTS: value[14:0] = rsz_status.slots_now;
       K_AUTO_STATUS: value = auto_status_value(auto_status);
       K_AUTO_REPORT: value = auto_report_value(auto_status.rx_report, tx_report);
+      K_TOD_SAMPLE:
+      value = {tod_sample.seq, 5'h00, tod_sample.reused, tod_sample.ovr, tod_status.sample_valid,
+               5'h00, tod_sample.path};
+      K_TOD_WORD: value = m_tod_words[index];
+      K_TOD_STATUS: begin
+        value[2:0] = tod_status.tx_path;
+        value[3]   = tod_status.tx_path_valid;
+        value[6:4] = tod_status.rx_path;
+        value[7]   = tod_status.rx_path_valid;
+        value[8]   = tod_status.meas_valid;
+        value[9]   = tod_status.far_on;
+      end
       K_STICKY: value = m_sticky[index];
       K_ENABLE: value = m_enable[index];
       K_SHADOW: value = m_shadow[index];
@@ -554,6 +638,15 @@ module tb_csr_pm
     nacked  = rsz_status.result_pulse && rsz_status.result == RSZ_NACKED;
     timeout = rsz_status.result_pulse && rsz_status.result == RSZ_TIMEOUT;
     return {
+      tod_evt.step,
+      tod_evt.path_diff,
+      tod_evt.fwd_mismatch,
+      tod_evt.fwd_stale,
+      tod_evt.fwd_invalid,
+      tod_evt.stamp_path,
+      tod_evt.no_stamp,
+      tod_evt.msg_drop,
+      tod_evt.sample,
       auto_status.evt_preempted,
       auto_status.evt_impossible,
       auto_status.evt_timeout,
@@ -622,6 +715,8 @@ module tb_csr_pm
         || auto_status.evt_impossible;
     set[0][21] = auto_status.evt_set_aside;
     set[0][22] = auto_status.evt_preempted;
+    set[0][23] = tod_evt.sample;
+    set[0][24] = tod_evt.msg_drop;
     lock_lost = m_locked_prev & ~rx_status.locked;
     set[1] = {rx_evt.out_of_range, rx_evt.los, rx_evt.id_mismatch, lock_lost} & PATHS4;
     set[2] = {rx_evt.align_err, tx_evt.tx_stuck, tx_evt.tx_underrun, rx_evt.jc_crc_err} & PATHS4;
@@ -652,6 +747,7 @@ module tb_csr_pm
       e_irq       = 1'b0;
       e_cmd       = '0;
       e_cfg       = regs_to_cfg(m_active);
+      e_tod_cfg   = regs_to_tod_cfg(m_active);
       e_tx_rst_n  = 1'b0;
       e_rx_rst_n  = 1'b0;
       return;
@@ -674,6 +770,10 @@ module tb_csr_pm
     cnt_clear = 1'b0;
     for (int g = 0; g < int'(GROUPS); g++) clear[g] = '0;
     if (capture && !pwrite && kind == K_RX_JC) m_jc_seq = rx_jc_seq;
+    if (capture && !pwrite && kind == K_TOD_SAMPLE) begin
+      tod_words_of(tod_sample, m_tod_words);
+      n_tod_reads++;
+    end
     if (capture && !pwrite && (kind == K_BLOCK_CNT || kind == K_PATH_CNT) && any_event) begin
       n_read_with_event++;
     end
@@ -747,6 +847,7 @@ module tb_csr_pm
     e_irq    = 1'b0;
     for (int g = 0; g < int'(GROUPS); g++) e_irq |= |(m_sticky[g] & m_enable[g]);
     e_cfg      = regs_to_cfg(m_active);
+    e_tod_cfg  = regs_to_tod_cfg(m_active);
     e_tx_rst_n = !m_ctrl[0];
     e_rx_rst_n = !m_ctrl[1];
   endfunction
@@ -759,6 +860,7 @@ module tb_csr_pm
     s_irq      = irq;
     s_cmd      = cmd;
     s_cfg      = cfg;
+    s_tod_cfg  = tod_cfg;
     s_tx_rst_n = tx_rst_n;
     s_rx_rst_n = rx_rst_n;
     if (model_valid) begin
@@ -776,6 +878,8 @@ module tb_csr_pm
       if (irq !== e_irq) fail($sformatf("cycle %0d: o_irq %b, expected %b", cycle, irq, e_irq));
       if (cmd !== e_cmd) fail($sformatf("cycle %0d: o_cmd %b, expected %b", cycle, cmd, e_cmd));
       if (cfg !== e_cfg) fail($sformatf("cycle %0d: o_cfg %h, expected %h", cycle, cfg, e_cfg));
+      if (tod_cfg !== e_tod_cfg)
+        fail($sformatf("cycle %0d: o_tod_cfg %h, expected %h", cycle, tod_cfg, e_tod_cfg));
       if (tx_rst_n !== e_tx_rst_n || rx_rst_n !== e_rx_rst_n) begin
         fail($sformatf(
              "cycle %0d: resets tx %b rx %b, expected tx %b rx %b",
@@ -903,6 +1007,7 @@ module tb_csr_pm
     directed_auto_status.evt_impossible = 1'b0;
     directed_auto_status.evt_set_aside = 1'b0;
     directed_auto_status.evt_preempted = 1'b0;
+    directed_tod_evt = '0;
   endtask
 
   // Raise the event of block counter index for the coming cycle
@@ -932,6 +1037,15 @@ module tb_csr_pm
       21: directed_auto_status.evt_timeout = 1'b1;
       22: directed_auto_status.evt_impossible = 1'b1;
       23: directed_auto_status.evt_preempted = 1'b1;
+      24: directed_tod_evt.sample = 1'b1;
+      25: directed_tod_evt.msg_drop = 1'b1;
+      26: directed_tod_evt.no_stamp = 1'b1;
+      27: directed_tod_evt.stamp_path = 1'b1;
+      28: directed_tod_evt.fwd_invalid = 1'b1;
+      29: directed_tod_evt.fwd_stale = 1'b1;
+      30: directed_tod_evt.fwd_mismatch = 1'b1;
+      31: directed_tod_evt.path_diff = 1'b1;
+      32: directed_tod_evt.step = 1'b1;
       default: fail($sformatf("no block event %0d", index));
     endcase
   endtask
@@ -1021,6 +1135,14 @@ module tb_csr_pm
       if ($urandom_range(15) == 0) report = report_t'($urandom);
       random_tx_report <= report;
       if ($urandom_range(7) == 0) random_skew[$urandom_range(MAX_PATHS-1)] <= 16'($urandom);
+
+      // Time of day: a new sample now and then, events one at a time as the unit gives them
+      if ($urandom_range(7) == 0)
+        random_tod_sample <= tod_sample_t'({$urandom, $urandom, $urandom, $urandom, $urandom,
+                                            $urandom, $urandom, $urandom, $urandom});
+      if ($urandom_range(15) == 0) random_tod_status <= tod_status_t'($urandom);
+      random_tod_evt <= ($urandom_range(3) == 0) ? tod_evt_t'(1 << $urandom_range(TOD_EVT_W - 1)) :
+          '0;
     end
   end
 
@@ -1035,6 +1157,9 @@ module tb_csr_pm
     skew       = background ? random_skew : directed_skew;
     auto_status = background ? random_auto_status : directed_auto_status;
     tx_report  = background ? random_tx_report : directed_tx_report;
+    tod_sample = background ? random_tod_sample : directed_tod_sample;
+    tod_status = background ? random_tod_status : directed_tod_status;
+    tod_evt    = background ? random_tod_evt : directed_tod_evt;
   end
 
   // ---------------------------------------------------------------------------
@@ -1053,15 +1178,15 @@ module tb_csr_pm
         'h00C,
         'h018,
         'h01C,
-        'h060,
+        'h084,
         'h0FC,
-        'h12C,
+        'h150,
         'h17C,
-        'h1AC,
+        'h1D0,
         'h1FC,
-        'h260,
-        'h27C,
-        'h280,
+        'h284,
+        'h2FC,
+        'h300,
         'h3FC,
         'h600,
         'hFFC
@@ -1184,24 +1309,31 @@ module tb_csr_pm
     logic [31:0] data;
     cfg_t        old_cfg;
     cfg_t        new_cfg;
+    tod_cfg_t    old_tod_cfg;
+    tod_cfg_t    new_tod_cfg;
     bit          err;
     int          waits;
     hw_reset(2);
     for (int i = 0; i < int'(CFG_REGS); i++) values[i] = cfg_reset(i);
     if (s_cfg !== regs_to_cfg(values)) fail("o_cfg out of reset differs from the register map");
+    if (s_tod_cfg !== regs_to_tod_cfg(values))
+      fail("o_tod_cfg out of reset differs from the register map");
 
     repeat (6) begin
       old_cfg = s_cfg;
+      old_tod_cfg = s_tod_cfg;
       for (int i = 0; i < int'(CFG_REGS); i++) begin
         data = 32'($urandom);
         write_reg(12'('h100 + 4 * i), data);
         values[i] = data & cfg_mask(i);
-        if (s_cfg !== old_cfg) fail("o_cfg moved on a shadow write");
+        if (s_cfg !== old_cfg || s_tod_cfg !== old_tod_cfg) fail("o_cfg moved on a shadow write");
         check_reg(12'('h100 + 4 * i), values[i], "shadow after its write");
         read_reg(12'('h180 + 4 * i), data);
-        if (data !== regs_to_cfg_reg(old_cfg, i)) fail("active register moved before the commit");
+        if (data !== regs_to_cfg_reg(old_cfg, old_tod_cfg, i))
+          fail("active register moved before the commit");
       end
       new_cfg = regs_to_cfg(values);
+      new_tod_cfg = regs_to_tod_cfg(values);
 
       // The active set and the pulse appear together, one cycle after the access
       apb_setup(1'b1, 'h014, 32'h1, 4'h1);
@@ -1214,10 +1346,11 @@ module tb_csr_pm
       penable = 1'b0;
       tick();
       if (s_cmd.commit !== 1'b1) fail("no commit pulse in the cycle after the write");
-      if (s_cfg !== new_cfg) fail("o_cfg is not the whole shadow set in the commit cycle");
+      if (s_cfg !== new_cfg || s_tod_cfg !== new_tod_cfg)
+        fail("o_cfg is not the whole shadow set in the commit cycle");
       tick();
       if (s_cmd.commit !== 1'b0) fail("commit pulse longer than one cycle");
-      if (s_cfg !== new_cfg) fail("o_cfg moved after the commit");
+      if (s_cfg !== new_cfg || s_tod_cfg !== new_tod_cfg) fail("o_cfg moved after the commit");
       for (int i = 0; i < int'(CFG_REGS); i++) begin
         check_reg(12'('h180 + 4 * i), values[i], "active after the commit");
       end
@@ -1239,7 +1372,9 @@ module tb_csr_pm
     if (n_commits != 8) fail($sformatf("%0d commits seen, 8 written", n_commits));
   endtask
 
-  function automatic logic [31:0] regs_to_cfg_reg(input cfg_t value, input int index);
+  function automatic logic [31:0] regs_to_cfg_reg(input cfg_t value, input tod_cfg_t tod,
+                                                  input int index);
+    if (index >= 12) return tod.tod_asym[index-12];
     case (index)
       0: return 32'(value.slots) | (32'(value.slope) << 16);
       1:
@@ -1259,6 +1394,7 @@ module tb_csr_pm
       9: return 32'(value.rr_kp_shift) | (32'(value.rr_ki_shift) << 8);
       10:
       return 32'(value.auto_en) | (32'(value.auto_holdoff) << 8) | (32'(value.auto_slope) << 16);
+      11: return 32'(tod.tod_en) | (32'(tod.tod_path) << 8);
       default: return '0;
     endcase
   endfunction
@@ -1382,7 +1518,7 @@ module tb_csr_pm
     write_reg('h034, '1);
 
     // Each block event sets its bit and raises o_irq in the next cycle
-    for (int b = 0; b < 23; b++) begin
+    for (int b = 0; b < 25; b++) begin
       case (b)
         10: begin
           directed_rx_status.aligned = 1'b1;
@@ -1403,6 +1539,7 @@ module tb_csr_pm
         20: block_event(CNT_AUTO_DONE + 1 + $urandom_range(3));
         21: directed_auto_status.evt_set_aside = 1'b1;
         22: block_event(CNT_AUTO_DONE + 5);
+        23, 24: block_event(CNT_TOD_SAMPLES + b - 23);
         default: block_event(STICKY_COUNTER[b]);
       endcase
       tick();
@@ -1536,7 +1673,7 @@ module tb_csr_pm
     int          last_path;
     hw_reset(2);
     last_path = int'(NUM_PATHS) - 1;
-    check_reg('h004, (32'd1 << 8) | 32'd2, "VERSION");
+    check_reg('h004, (32'd1 << 8) | 32'd3, "VERSION");
 
     // PAR_EN and PAR_IDX through the shadow, the commit and the active copy
     expected = 32'(PATHS) | (32'(PATHS & 8'h0F) << 8) | (32'(last_path) << 16) | (32'd1 << 23);
@@ -1597,10 +1734,10 @@ module tb_csr_pm
     check_reg(12'('h428 + 'h40 * last_path), '0, "REBUILT after a counter clear");
 
     // Holes after the last registers
-    check_reg('h060, '0, "hole after AUTO_REPORT", 1'b1);
-    write_reg('h060, '1, 4'hF, 1'b1);
-    check_reg('h260, '0, "hole after the block counters", 1'b1);
-    write_reg('h260, '1, 4'hF, 1'b1);
+    check_reg('h084, '0, "hole after TOD_STATUS", 1'b1);
+    write_reg('h084, '1, 4'hF, 1'b1);
+    check_reg('h284, '0, "hole after the block counters", 1'b1);
+    write_reg('h284, '1, 4'hF, 1'b1);
     read_reg('h244, data);
     if (data !== '0) fail("PAR_UNREC moved on the refused writes");
   endtask
@@ -2041,6 +2178,142 @@ module tb_csr_pm
     check_reg('h034, '0, "IRQ_ENABLE after the reset");
   endtask
 
+  // Time-of-day registers: the coherent read of the sample, the status fields, the events with
+  // their sticky bits and counters, and the configuration through the commit. Values are built
+  // from the field positions of the interface document.
+  task automatic scenario_tod();
+    tod_sample_t first;
+    tod_sample_t second;
+    logic [63:0] offset;
+    logic [63:0] delay;
+    logic [31:0] data;
+    logic [31:0] expected;
+    bit          err;
+    int          waits;
+    int          last_path;
+    hw_reset(2);
+    last_path = int'(NUM_PATHS) - 1;
+    check_reg('h060, '0, "TOD_SAMPLE after reset");
+    for (int i = 0; i < int'(TOD_WORDS); i++) check_reg(12'('h064 + 4 * i), '0, "sample word after reset");
+
+    // The example of the interface document: sequence 0x1280, path 2, an offset of 1,500 ns
+    // and a delay of 100,002 ns in 2^-16 ns, then a second sample lands between the reads
+    offset = 64'd98_304_000;
+    delay = 64'd6_553_731_072;
+    first = '0;
+    first.seq = 16'h1280;
+    first.path = 3'd2;
+    first.offset = offset;
+    first.delay = delay;
+    first.time_ref.sec = 48'h1234_0000_0065;
+    first.time_ref.ns = 32'd999_950_000;
+    first.time_ref.frac = 16'hBEEF;
+    directed_tod_sample = first;
+    directed_tod_status.sample_valid = 1'b1;
+    idle(1);
+    check_reg('h060, 32'h1280_0102, "TOD_SAMPLE of the example");
+    second = first;
+    second.seq = 16'h1300;
+    second.path = 3'd5;
+    second.ovr = 1'b1;
+    second.reused = 1'b1;
+    second.offset = -offset;
+    second.delay = delay + 64'd1;
+    second.time_ref.sec = 48'h0000_0000_0066;
+    directed_tod_sample = second;
+    idle(1);
+    check_reg('h064, 32'h05DC_0000, "TOD_OFFSET_LO of the example");
+    check_reg('h068, 32'h0000_0000, "TOD_OFFSET_HI of the example");
+    check_reg('h06C, delay[31:0], "TOD_DELAY_LO of the example");
+    check_reg('h070, delay[63:32], "TOD_DELAY_HI of the example");
+    check_reg('h074, 32'hBEEF_1234, "TOD_TIME_HI of the example");
+    check_reg('h078, 32'h0000_0065, "TOD_TIME_SEC of the example");
+    check_reg('h07C, 32'd999_950_000, "TOD_TIME_NS of the example");
+
+    // The next read takes the second sample, whose offset is negative
+    check_reg('h060, 32'h1300_0705, "TOD_SAMPLE of the second sample");
+    check_reg('h064, 32'hFA24_0000, "TOD_OFFSET_LO of the second sample");
+    check_reg('h068, 32'hFFFF_FFFF, "TOD_OFFSET_HI of the second sample");
+    check_reg('h078, 32'h0000_0066, "TOD_TIME_SEC of the second sample");
+    check_reg('h074, 32'hBEEF_0000, "TOD_TIME_HI of the second sample");
+
+    // A sample that lands in the setup cycle of the read shows from the next read on
+    apb_setup(1'b0, 'h060, '0, '0);
+    directed_tod_sample = first;
+    tick();
+    directed_tod_sample = second;
+    apb_finish(data, err, waits);
+    if (data !== 32'h1280_0102) fail($sformatf("TOD_SAMPLE %h across a new sample", data));
+    check_reg('h068, 32'h0000_0000, "TOD_OFFSET_HI latched with the sample read");
+    check_reg('h060, 32'h1300_0705, "TOD_SAMPLE on the next read");
+    check_reg('h068, 32'hFFFF_FFFF, "TOD_OFFSET_HI after the next read");
+    write_reg('h060, '1, 4'hF, 1'b1);
+    write_reg('h064, '1, 4'hF, 1'b1);
+
+    // The receive reset zeroes the live sample in the unit, the latch keeps its words
+    directed_tod_sample = '0;
+    directed_tod_status.sample_valid = 1'b0;
+    idle(1);
+    check_reg('h068, 32'hFFFF_FFFF, "TOD_OFFSET_HI after the sample went to zero");
+    write_reg('h010, 32'h2);
+    idle(2);
+    write_reg('h010, 32'h0);
+    check_reg('h064, 32'hFA24_0000, "TOD_OFFSET_LO after a receive soft reset");
+    check_reg('h060, '0, "TOD_SAMPLE with no sample");
+    check_reg('h064, '0, "TOD_OFFSET_LO latched with no sample");
+
+    // Status fields
+    directed_tod_status = '{tx_path: 3'd6, tx_path_valid: 1'b1, rx_path: 3'd3, rx_path_valid: 1'b0,
+                            meas_valid: 1'b1, far_on: 1'b0, sample_valid: 1'b0};
+    idle(1);
+    check_reg('h080, 32'h0000_013E, "TOD_STATUS with TX_PATH 6, RX_PATH 3, MEAS_VALID");
+    directed_tod_status = '{tx_path: 3'd0, tx_path_valid: 1'b0, rx_path: 3'd7, rx_path_valid: 1'b1,
+                            meas_valid: 1'b0, far_on: 1'b1, sample_valid: 1'b0};
+    idle(1);
+    check_reg('h080, 32'h0000_02F0, "TOD_STATUS with RX_PATH 7, FAR_ON");
+    write_reg('h080, '1, 4'hF, 1'b1);
+    directed_tod_status = '0;
+
+    // Events: a sample and a dropped message set sticky bits 23 and 24, the seven reasons
+    // only count
+    write_reg('h034, 32'h0080_0000);
+    for (int i = 0; i < 9; i++) pulse_events(i + 1, 1'b0, 0, CNT_TOD_SAMPLES + i);
+    idle(1);
+    for (int i = 0; i < 9; i++)
+      check_reg(12'('h260 + 4 * i), 32'(i + 1), $sformatf("time-of-day counter %0d", i));
+    check_reg('h030, 32'h0180_0000, "IRQ_STATUS after the time-of-day events");
+    expect_irq(1'b1, "with TOD_SAMPLE pending and enabled");
+    write_reg('h030, 32'h0080_0000);
+    idle(1);
+    expect_irq(1'b0, "with only TOD_DROP pending, not enabled");
+    check_reg('h030, 32'h0100_0000, "IRQ_STATUS after clearing TOD_SAMPLE");
+    write_reg('h014, 32'h8);
+    check_reg('h280, '0, "TOD_STEP after a counter clear");
+
+    // Configuration through shadow and commit; tod_path is kept as written
+    write_reg('h12C, 32'hFFFF_FFFF);
+    check_reg('h12C, 32'h0000_0701, "shadow TOD_CTRL after writing ones");
+    for (int p = 0; p < int'(MAX_PATHS); p++) begin
+      expected = (p < int'(NUM_PATHS)) ? 32'hA5A5_0000 | 32'(p) : '0;
+      write_reg(12'('h130 + 4 * p), 32'hA5A5_0000 | 32'(p));
+      check_reg(12'('h130 + 4 * p), expected, $sformatf("shadow TOD_ASYM%0d", p));
+    end
+    check_reg('h1AC, '0, "active TOD_CTRL before the commit");
+    if (s_tod_cfg !== '0) fail("o_tod_cfg moved before the commit");
+    write_reg('h014, 32'h1);
+    tick();
+    if (s_tod_cfg.tod_en !== 1'b1 || s_tod_cfg.tod_path !== 3'd7)
+      fail($sformatf("o_tod_cfg %h after the commit", s_tod_cfg));
+    if (s_tod_cfg.tod_asym[last_path] !== (32'hA5A5_0000 | 32'(last_path)))
+      fail("tod_asym of the last path after the commit");
+    check_reg('h1AC, 32'h0000_0701, "active TOD_CTRL after the commit");
+    check_reg(12'('h1B0 + 4 * last_path), 32'hA5A5_0000 | 32'(last_path),
+              "active TOD_ASYM of the last path");
+    write_reg('h1AC, '1, 4'hF, 1'b1);
+    write_reg('h12C, 32'h0000_0200, 4'h2);
+    check_reg('h12C, 32'h0000_0201, "shadow TOD_CTRL after a write of byte 1");
+  endtask
+
   function automatic cfg_t regs_to_cfg_reset();
     logic [31:0] values[CFG_REGS];
     for (int i = 0; i < int'(CFG_REGS); i++) values[i] = cfg_reset(i);
@@ -2067,7 +2340,7 @@ module tb_csr_pm
       else if (pick < 65) addr = random_unmapped();
       else if (pick < 80) addr = 'h014;
       else if (pick < 85) addr = 'h010;
-      else if (pick < 95) addr = 12'($urandom_range('h030, 'h05F));
+      else if (pick < 95) addr = 12'($urandom_range('h030, 'h083));
       else addr = 12'($urandom);
       addr[1:0] = 2'($urandom);
       wdata = 32'($urandom);
@@ -2101,7 +2374,7 @@ module tb_csr_pm
              n_auto_with_write, n_auto_with_commit);
     if (n_errors == 0 || n_commits == 0 || n_clears == 0 || n_waits == 0
         || n_read_with_event == 0 || n_clear_with_event == 0 || n_w1c_with_event == 0
-        || n_auto_with_write == 0 || n_auto_with_commit == 0) begin
+        || n_auto_with_write == 0 || n_auto_with_commit == 0 || n_tod_reads == 0) begin
       fail("the random run missed a case");
     end
   endtask
@@ -2130,6 +2403,9 @@ module tb_csr_pm
     directed_skew       = '0;
     directed_auto_status = '0;
     directed_tx_report  = '0;
+    directed_tod_sample = '0;
+    directed_tod_status = '0;
+    directed_tod_evt    = '0;
     for (int p = 0; p < int'(MAX_PATHS); p++) directed_skew[p] = 16'(p * 37 + 5);
     random_tx_evt = '0;
     random_rx_evt = '0;
@@ -2140,6 +2416,10 @@ module tb_csr_pm
     random_skew = '0;
     random_auto_status = '0;
     random_tx_report = '0;
+    random_tod_sample = '0;
+    random_tod_status = '0;
+    random_tod_evt = '0;
+    n_tod_reads = 0;
     tick();
 
     case (scenario)
@@ -2153,6 +2433,7 @@ module tb_csr_pm
       "soft_reset": scenario_soft_reset();
       "parity": scenario_parity();
       "auto": scenario_auto();
+      "tod": scenario_tod();
       "hw_reset": scenario_hw_reset();
       "random": scenario_random();
       default: fail($sformatf("no scenario '%s'", scenario));
