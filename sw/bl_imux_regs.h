@@ -11,7 +11,7 @@
 #define BL_IMUX_VERSION_MINOR_MASK      0x000000FFu
 #define BL_IMUX_VERSION_MAJOR_SHIFT     8u
 #define BL_IMUX_VERSION_MAJOR_MASK      0x0000FF00u
-#define BL_IMUX_VERSION_RESET           0x00000102u
+#define BL_IMUX_VERSION_RESET           0x00000103u
 
 #define BL_IMUX_BUILD                   0x008u
 #define BL_IMUX_BUILD_NUM_PATHS_SHIFT   0u
@@ -132,6 +132,39 @@
 #define BL_IMUX_AUTO_REPORT_TX_RV       0x01000000u
 #define BL_IMUX_AUTO_REPORT_TX_RT       0x02000000u
 
+/* Last time-of-day sample. A read of TOD_SAMPLE latches the seven words after it. */
+#define BL_IMUX_TOD_SAMPLE              0x060u
+#define BL_IMUX_TOD_SAMPLE_PATH_SHIFT   0u
+#define BL_IMUX_TOD_SAMPLE_PATH_MASK    0x00000007u
+#define BL_IMUX_TOD_SAMPLE_VALID        0x00000100u
+#define BL_IMUX_TOD_SAMPLE_OVR          0x00000200u
+#define BL_IMUX_TOD_SAMPLE_REUSED       0x00000400u
+#define BL_IMUX_TOD_SAMPLE_SEQ_SHIFT    16u
+#define BL_IMUX_TOD_SAMPLE_SEQ_MASK     0xFFFF0000u
+
+/* Offset and delay: 64-bit two's complement in 2^-16 ns */
+#define BL_IMUX_TOD_OFFSET_LO           0x064u
+#define BL_IMUX_TOD_OFFSET_HI           0x068u
+#define BL_IMUX_TOD_DELAY_LO            0x06Cu
+#define BL_IMUX_TOD_DELAY_HI            0x070u
+#define BL_IMUX_TOD_TIME_HI             0x074u
+#define BL_IMUX_TOD_TIME_HI_SEC_SHIFT   0u
+#define BL_IMUX_TOD_TIME_HI_SEC_MASK    0x0000FFFFu
+#define BL_IMUX_TOD_TIME_HI_FRAC_SHIFT  16u
+#define BL_IMUX_TOD_TIME_HI_FRAC_MASK   0xFFFF0000u
+#define BL_IMUX_TOD_TIME_SEC            0x078u
+#define BL_IMUX_TOD_TIME_NS             0x07Cu
+
+#define BL_IMUX_TOD_STATUS              0x080u
+#define BL_IMUX_TOD_STATUS_TX_PATH_SHIFT 0u
+#define BL_IMUX_TOD_STATUS_TX_PATH_MASK 0x00000007u
+#define BL_IMUX_TOD_STATUS_TX_PATH_VALID 0x00000008u
+#define BL_IMUX_TOD_STATUS_RX_PATH_SHIFT 4u
+#define BL_IMUX_TOD_STATUS_RX_PATH_MASK 0x00000070u
+#define BL_IMUX_TOD_STATUS_RX_PATH_VALID 0x00000080u
+#define BL_IMUX_TOD_STATUS_MEAS_VALID   0x00000100u
+#define BL_IMUX_TOD_STATUS_FAR_ON       0x00000200u
+
 /* Block sticky events (write 1 to clear) and their enables */
 #define BL_IMUX_IRQ_STATUS              0x030u
 #define BL_IMUX_IRQ_ENABLE              0x034u
@@ -158,7 +191,9 @@
 #define BL_IMUX_IRQ_AUTO_FAIL           0x00100000u
 #define BL_IMUX_IRQ_AUTO_ALL_FAILED     0x00200000u
 #define BL_IMUX_IRQ_RSZ_PREEMPTED       0x00400000u
-#define BL_IMUX_IRQ_ALL                 0x007FFFFFu
+#define BL_IMUX_IRQ_TOD_SAMPLE          0x00800000u
+#define BL_IMUX_IRQ_TOD_DROP            0x01000000u
+#define BL_IMUX_IRQ_ALL                 0x01FFFFFFu
 
 /* Per-path sticky events: one byte per cause, bit p of the byte for path p */
 #define BL_IMUX_PATH_IRQ_STATUS0        0x038u
@@ -265,6 +300,16 @@
 #define BL_IMUX_TX_AUTO_SLOPE_MASK      0x01FF0000u
 #define BL_IMUX_TX_AUTO_RESET           0x01000800u
 
+#define BL_IMUX_TOD_CTRL                0x12Cu
+#define BL_IMUX_TOD_CTRL_EN             0x00000001u
+#define BL_IMUX_TOD_CTRL_PATH_SHIFT     8u
+#define BL_IMUX_TOD_CTRL_PATH_MASK      0x00000700u
+#define BL_IMUX_TOD_CTRL_RESET          0x00000000u
+
+/* Transmit minus receive delay of path p outside the block, two's complement in 2^-16 ns */
+#define BL_IMUX_TOD_ASYM(p)             (0x130u + 4u * (p))
+#define BL_IMUX_TOD_ASYM_RESET          0x00000000u
+
 /* Block counters, 32 bits, saturating, cleared by BL_IMUX_CMD_CNT_CLEAR */
 #define BL_IMUX_CNT_PKT_IN              0x200u
 #define BL_IMUX_CNT_PKT_OUT             0x204u
@@ -290,6 +335,15 @@
 #define BL_IMUX_CNT_AUTO_TIMEOUT        0x254u
 #define BL_IMUX_CNT_AUTO_IMPOSSIBLE     0x258u
 #define BL_IMUX_CNT_RSZ_PREEMPTED       0x25Cu
+#define BL_IMUX_CNT_TOD_SAMPLES         0x260u
+#define BL_IMUX_CNT_TOD_MSG_DROP        0x264u
+#define BL_IMUX_CNT_TOD_NO_STAMP        0x268u
+#define BL_IMUX_CNT_TOD_STAMP_PATH      0x26Cu
+#define BL_IMUX_CNT_TOD_FWD_INVALID     0x270u
+#define BL_IMUX_CNT_TOD_FWD_STALE       0x274u
+#define BL_IMUX_CNT_TOD_FWD_MISMATCH    0x278u
+#define BL_IMUX_CNT_TOD_PATH_DIFF       0x27Cu
+#define BL_IMUX_CNT_TOD_STEP            0x280u
 
 /* Path p block: skew and counters of path p, p below NUM_PATHS */
 #define BL_IMUX_PATH_BASE               0x400u
