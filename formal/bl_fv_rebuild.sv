@@ -163,6 +163,8 @@ module bl_fv_rebuild
         .o_parity          (),
         .o_realign_req     (),
         .o_far_frame       (),
+        .o_far_seq         (),
+        .o_far_td          (),
         .o_far_req_msg     (),
         .o_far_req_ok      (),
         .o_far_rsp_msg     (),

@@ -65,6 +65,7 @@ module tb_deskew;
         .o_wr_word        (wr_word[p]),
         .o_wr_gap         (wr_gap[p]),
         .o_wr_confirm     (wr_confirm[p]),
+        .o_tod_arrival    (),
         .o_locked         (locked[p]),
         .o_id_ok          (id_ok[p]),
         .o_los            (los[p]),
