@@ -849,6 +849,33 @@ unit's own.
    * - ``formal_sva_resize_auto_8p``
      - The same at eight paths with a hold-off of 0 to 12.
 
+Time-of-day arithmetic
+----------------------
+
+``formal/bl_fv_tod_arith.sv`` runs ``bl_tod_arith`` at small widths: 5-bit
+seconds, 4-bit nanoseconds with ten nanoseconds to the second, 2 fraction
+bits, a range of ±4 s, 9-bit measurements, a 4-bit asymmetry and 4-bit
+digits. The widths are parameters of the unit, so the harness reads the same
+RTL as the product, which keeps the specification's widths and 32-bit
+digits. Three digits hold every intermediate at both sizes, so the proof
+runs the same carry handling between digits as the product.
+
+The times, measurements and asymmetry are free, nanoseconds above the
+modulus included, and a job may start in any cycle in which the unit is
+idle. The harness assumes only that the inputs hold still while the unit is
+busy. At the start of each job it computes the specification's formulas on
+32-bit integers (the saturation, the exact range edge of ±4 s and the
+halving toward minus infinity included), and when the job is done it
+asserts that the unit gave the same values. It also asserts that busy
+follows the job, that a job ends within 36 cycles, and two small invariants
+of the digit and bit counters that the induction needs.
+
+Both tasks are proved by k-induction at depth 40, longer than the longest
+job, so they hold for jobs at any distance from the reset. A copy of the
+unit that treats a difference of exactly 4 s as out of range fails
+``meas`` at step 8, and one that does not halve the offset fails
+``sample``.
+
 Results
 -------
 
@@ -1029,6 +1056,18 @@ a load average of 30 to 68 while another full proof run shared the machine.
      - 30
      - pass
      - 11 s, reached at step 12.
+   * - ``tod_arith`` ``meas``, ``sample``
+     - smtbmc yices
+     - unbounded
+     - pass
+     - 101 s and 128 s, k-induction at depth 40, run with the ``cover`` task
+       beside them on a machine shared with other work.
+   * - ``tod_arith`` ``cover``
+     - smtbmc yices
+     - 40
+     - pass
+     - 34 s. Saturation either way at step 7, a negative measurement in range
+       at step 35 and a sample at step 14.
 
 The other tasks of that run passed in 1.0 to 2.9 times the times of the
 first table, and ``stripe_deskew`` ``gaps``, which the table does not list,

@@ -152,47 +152,49 @@ is the stored valid bit with an age of 2 or less.
 Serial arithmetic
 -----------------
 
-``bl_tod_arith`` has one 32-bit adder with a carry flop, operand registers
-of 65 bits and a small sequencer, so its longest path is one 32-bit add with
-its multiplexers. A 64-bit add takes two cycles and the 65-bit difference
-three. There is no multiplier and no divider.
+``bl_tod_arith`` has one 32-bit adder with a carry flop, a 96-bit
+accumulator and a 96-bit operand register, and a small sequencer. Both
+registers rotate right by one 32-bit digit per cycle while an add runs, so
+every add or subtract takes three cycles over the full 96 bits and its
+longest path is one 32-bit add with its multiplexers. Three digits hold every
+intermediate exactly, so nothing wraps and the range test reads the
+seconds' difference directly. There is no multiplier and no divider.
 
 .. list-table::
    :header-rows: 1
-   :widths: 44 28 28
+   :widths: 56 22 22
 
    * - Step
-     - Width
+     - Operation
      - Cycles
-   * - Δs of the seconds, range test against 65,536
-     - 49 bits
-     - 3
-   * - Δns and Δf
-     - 33 and 17 bits
-     - 2
-   * - Δs × 10^9, shift and add over the 17 magnitude bits of Δs, then the
-       sign
-     - 47 bits
-     - 36
-   * - Add Δns, shift by 16 (wiring), add Δf, or load the saturated value
-     - 63 bits
-     - 4
-   * - m_AB − m_BA, then less ``tod_asym[k]``
-     - 64, 65 bits
+   * - Δs from the seconds, then the range test
+     - load, subtract, test
      - 5
-   * - m_AB + m_BA
-     - 64 bits
-     - 2
-   * - Shift both right by one, register the sample
-     - 64 bits
+   * - Δs × 10^9: for each of the 30 bits of 10^9 the operand shifts left
+       once, and the 13 set bits also add it
+     - 13 adds
+     - 82
+   * - Add then subtract the nanoseconds, shift by 16 while the fraction
+       loads, add then subtract the fraction
+     - 4 adds
+     - 16
+   * - End of the measurement, or the saturated value straight after the
+       range test
+     - load
      - 1
+   * - Sample: m_AB − m_BA, less ``tod_asym[k]``, offset halved into its
+       register, then m_AB + m_BA
+     - 3 adds
+     - 13
 
-That is 53 cycles from the start, and the checks before it add four, well
-within the 256 cycles of the specification. A sample comes at most once
-per far-end multiframe (128 far-end frames, at least 2,048 cycles even with
+A measurement takes 104 cycles from its start (6 when it saturates) and a
+sample 13, so a complete job with the four check cycles ends well within
+the 256 cycles of the specification. A sample comes at most once per
+far-end multiframe (128 far-end frames, at least 2,048 cycles even with
 16-word frames), so the unit never holds two jobs and needs no queue. The
-widths are parameters, so the arithmetic proof can run at small widths
-with a small seconds range and a small nanosecond modulus.
+widths, the nanosecond modulus, the seconds range and the digit are
+parameters, so the arithmetic proof runs at small widths on the same RTL.
+The inputs of a job must hold still while the unit is busy.
 
 ``tod_asym[k]`` is taken from the active configuration in the cycle in
 which its subtraction starts. A step pulse at any time while the job runs

@@ -1,0 +1,1 @@
+rtl/tod/bl_tod_arith.sv
