@@ -44,7 +44,7 @@ module bl_tod_arith
   localparam int unsigned DIGIT_CNT_W = (WIDE_DIGITS > 1) ? $clog2(WIDE_DIGITS) : 1;
   localparam int unsigned MUL_BITS = $clog2(NS_PER_SEC + 1);
   localparam int unsigned MUL_CNT_W = (MUL_BITS > 1) ? $clog2(MUL_BITS) : 1;
-  localparam logic [MUL_BITS-1:0] MULTIPLIER = MUL_BITS'(NS_PER_SEC);
+  localparam logic [(1 << MUL_CNT_W)-1:0] MULTIPLIER = NS_PER_SEC[(1<<MUL_CNT_W)-1:0];
   localparam logic signed [WIDE_W-1:0] RANGE_TOP = WIDE_W'(1) << SEC_RANGE_BITS;
   localparam logic signed [WIDE_W-1:0] SAT_POS = WIDE_W'({1'b0, {(MEAS_W - 1) {1'b1}}});
 
@@ -116,7 +116,9 @@ module bl_tod_arith
       ovr_r   <= 1'b0;
     end else begin
       case (state_r)
-        ST_IDLE: begin
+        // A new job may start in the cycle that ends the last one
+        ST_IDLE, ST_MEAS_END, ST_SAMPLE_END: begin
+          state_r <= ST_IDLE;
           if (i_start_meas) begin
             state_r <= ST_SEC;
             ovr_r   <= 1'b0;
@@ -160,8 +162,6 @@ module bl_tod_arith
           bit_r   <= bit_r + 1'b1;
           state_r <= last_bit ? ST_NS_LATER : ST_MUL;
         end
-
-        ST_MEAS_END, ST_SAMPLE_END: state_r <= ST_IDLE;
 
         default: begin
           // Every other state loads the operands and starts one add or subtract
@@ -240,7 +240,7 @@ module bl_tod_arith
   end
 
   // Results
-  assign o_busy   = state_r != ST_IDLE;
+  assign o_busy   = !(state_r inside {ST_IDLE, ST_MEAS_END, ST_SAMPLE_END});
   assign o_done   = state_r == ST_MEAS_END || state_r == ST_SAMPLE_END;
   assign o_meas   = acc_r[MEAS_W-1:0];
   assign o_ovr    = ovr_r;
@@ -266,13 +266,15 @@ module bl_tod_arith
 
   property p_start_busy;
     @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
-      (i_start_meas || i_start_sample) |=> o_busy;
+      (i_start_meas || i_start_sample) |=> o_busy && !o_done;
   endproperty
   a_start_busy :
   assert property (p_start_busy);
 
   property p_done_ends_job;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) o_done |-> o_busy ##1 !o_busy;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) o_done |-> !o_busy && $past(
+        o_busy
+    );
   endproperty
   a_done_ends_job :
   assert property (p_done_ends_job);
