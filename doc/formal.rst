@@ -876,6 +876,30 @@ unit that treats a difference of exactly 4 s as out of range fails
 ``meas`` at step 8, and one that does not halve the offset fails
 ``sample``.
 
+Time-of-day stamp pairing
+-------------------------
+
+``formal/bl_fv_tod_pair.sv`` runs ``bl_tod_rx`` at two paths with every
+input free: arrival strobes with any sequence numbers, merged frames with
+any sequence number, TD and flag at least eight cycles apart, lock,
+identifier, realignment and enable events, and the arithmetic's handshake.
+The harness ties each stamp to its frame by assuming that the low 16 bits
+of the seconds of ``i_tod`` equal the sequence number of the arrival taken
+in that cycle. It asserts that whenever a measurement starts, the arrival
+time handed to the arithmetic carries the sequence number of the time
+frame of the message just completed (the frame 117 last merged, with bits
+6:0 cleared), so a measurement never pairs stamps of two time frames. Two
+invariants carry the induction: every valid slot's time carries its own
+sequence number, and during the check cycles no frame has been merged since
+the completing one.
+
+The task is proved by k-induction at depth 8. A message needs 116 merged
+frames, so no start is reachable within a depth that a solver can cover,
+and the harness has no cover task. The simulation test
+``formal_sva_tod_pair`` reaches some 70 starts with the same assertions, and
+a copy of the unit that compares only 15 bits of the sequence number fails
+the induction step.
+
 Results
 -------
 
@@ -1060,14 +1084,19 @@ a load average of 30 to 68 while another full proof run shared the machine.
      - smtbmc yices
      - unbounded
      - pass
-     - 101 s and 128 s, k-induction at depth 40, run with the ``cover`` task
-       beside them on a machine shared with other work.
+     - 104 s and 164 s, k-induction at depth 40, run with the ``cover`` task
+       and ``tod_pair`` beside them on a machine shared with other work.
    * - ``tod_arith`` ``cover``
      - smtbmc yices
      - 40
      - pass
-     - 34 s. Saturation either way at step 7, a negative measurement in range
+     - 22 s. Saturation either way at step 7, a negative measurement in range
        at step 35 and a sample at step 14.
+   * - ``tod_pair`` ``pair``
+     - smtbmc yices
+     - unbounded
+     - pass
+     - 14 s, k-induction at depth 8.
 
 The other tasks of that run passed in 1.0 to 2.9 times the times of the
 first table, and ``stripe_deskew`` ``gaps``, which the table does not list,

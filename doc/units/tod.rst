@@ -271,14 +271,63 @@ stamp whose sequence number equals the message's time frame, that the
 arithmetic is idle when a job starts and that ``o_sample_valid`` pulses at
 most once per 128 merge frames.
 
+Drops during a job
+------------------
+
+A realignment, a fall of ``o_aligned`` or a clear of ``tod_en`` during the
+four check cycles or the arithmetic ends the job with no event and no
+stored measurement, as a receive reset does. The assertion that every
+completed message ends in exactly one sample or reason therefore leaves out
+jobs ended this way.
+
+Two samples are at least 116 merged frames apart, the length of one
+message. A far end whose sequence number jumps can start its next message
+right after one completes, so the 128 frames of a multiframe hold only while
+the far sequence runs on.
+
 Verification
 ------------
 
-The unit gets a testbench of its own, which plays the striper, the
-aligners, the deskew and the merge from the reference model's frames, with
-``i_tod`` from two counters at a chosen offset and rate. It compares every
-TM, TD bit, stamp, message, measurement, reason and sample with the model.
-The top-level tests named in the design review then run two instances
-back to back. A formal harness proves ``bl_tod_arith`` against the formulas
-at small widths, saturation included, and that a sample never pairs stamps
-of two time frames. None of this is written yet.
+The unit testbench ``dv/unit/bl_tod`` puts two units back to back over a
+model of the lines, with per-path delays of whole cycles, the merge's
+latency and ``i_tod`` of each end from one counter at an offset. It records
+every departure and arrival it schedules, decodes each end's message from
+its TD bits and checks the CRC, T1, K and M of every message and the
+offset, delay, time, path and flags of every sample against that record,
+using the specification's formulas on wide integers. With ``tod_asym`` set
+to the true asymmetry the offset must equal the true offset exactly and the
+delay the true mean delay rounded down.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - Case
+   * - ``tod_arith``, ``tod_arith_small``
+     - The arithmetic alone at the product's and the proof's widths: the
+       worked examples, seconds at ±65,535 to ±65,538 with both borrows,
+       the ends of the seconds field and random jobs
+   * - ``tod_clean_8p``, ``_2p``, ``_1p_f16``, ``tod_rand_init``
+     - Steady running at eight, two and one paths, 16-word frames, a start
+       from random values
+   * - ``tod_saturation``, ``_neg``, ``tod_range_edge``
+     - Offsets of ±70,000 s, where both measurements saturate, and of
+       exactly 65,536 s
+   * - ``tod_no_stamp``, ``tod_stamp_path``, ``tod_path_diff``,
+       ``tod_step``, ``tod_stale``, ``tod_mismatch``
+     - Each reason for no sample, planted by a lost arrival, an arrival on
+       another path, a far end on another time path, a step, a sequence
+       jump of 128 time frames and a transmit reset, then recovery
+   * - ``tod_msg_drop``, ``tod_disable``
+     - A bad CRC and a gap in the merged frames, and ``tod_en`` cleared at
+       both ends for two multiframes
+
+Synthesis of the unit alone at eight paths gives 9,171 cells, 2,509 of
+them registers, and meets the clock by 26 ps in synthesis's estimate of the
+layout. The latest path is the arithmetic's 32-bit add from the subtract
+flag to the carry flop.
+
+The proofs are described in the formal document ("Time-of-day
+arithmetic", "Time-of-day stamp pairing"). The top-level tests named in the
+design review are not written yet.
