@@ -130,7 +130,7 @@ module bl_fv_tod_arith
         (EXP_W'(meas) == exp_meas_r && ovr == exp_ovr_r);
     chk_sample = !(done && job_r && job_sample_r) ||
         (EXP_W'(offset) == exp_offset_r && EXP_W'(delay) == exp_delay_r);
-    chk_busy = busy == job_r && !(done && !busy);
+    chk_busy = busy == (job_r && !done) && !(done && !job_r);
     chk_length = 32'(job_cycles_r) <= JOB_MAX;
     // Digit and bit counters at rest outside their loops, which the induction needs
     chk_counters = (u_arith.running || u_arith.digit_r == '0) &&
