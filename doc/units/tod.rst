@@ -152,47 +152,49 @@ is the stored valid bit with an age of 2 or less.
 Serial arithmetic
 -----------------
 
-``bl_tod_arith`` has one 32-bit adder with a carry flop, operand registers
-of 65 bits and a small sequencer, so its longest path is one 32-bit add with
-its multiplexers. A 64-bit add takes two cycles and the 65-bit difference
-three. There is no multiplier and no divider.
+``bl_tod_arith`` has one 32-bit adder with a carry flop, a 96-bit
+accumulator and a 96-bit operand register, and a small sequencer. Both
+registers rotate right by one 32-bit digit per cycle while an add runs, so
+every add or subtract takes three cycles over the full 96 bits and its
+longest path is one 32-bit add with its multiplexers. Three digits hold every
+intermediate exactly, so nothing wraps and the range test reads the
+seconds' difference directly. There is no multiplier and no divider.
 
 .. list-table::
    :header-rows: 1
-   :widths: 44 28 28
+   :widths: 56 22 22
 
    * - Step
-     - Width
+     - Operation
      - Cycles
-   * - Δs of the seconds, range test against 65,536
-     - 49 bits
-     - 3
-   * - Δns and Δf
-     - 33 and 17 bits
-     - 2
-   * - Δs × 10^9, shift and add over the 17 magnitude bits of Δs, then the
-       sign
-     - 47 bits
-     - 36
-   * - Add Δns, shift by 16 (wiring), add Δf, or load the saturated value
-     - 63 bits
-     - 4
-   * - m_AB − m_BA, then less ``tod_asym[k]``
-     - 64, 65 bits
+   * - Δs from the seconds, then the range test
+     - load, subtract, test
      - 5
-   * - m_AB + m_BA
-     - 64 bits
-     - 2
-   * - Shift both right by one, register the sample
-     - 64 bits
+   * - Δs × 10^9: for each of the 30 bits of 10^9 the operand shifts left
+       once, and the 13 set bits also add it
+     - 13 adds
+     - 82
+   * - Add then subtract the nanoseconds, shift by 16 while the fraction
+       loads, add then subtract the fraction
+     - 4 adds
+     - 16
+   * - End of the measurement, or the saturated value straight after the
+       range test
+     - load
      - 1
+   * - Sample: m_AB − m_BA, less ``tod_asym[k]``, offset halved into its
+       register, then m_AB + m_BA
+     - 3 adds
+     - 13
 
-That is 53 cycles from the start, and the checks before it add four, well
-within the 256 cycles of the specification. A sample comes at most once
-per far-end multiframe (128 far-end frames, at least 2,048 cycles even with
+A measurement takes 104 cycles from its start (6 when it saturates) and a
+sample 13, so a complete job with the four check cycles ends well within
+the 256 cycles of the specification. A sample comes at most once per
+far-end multiframe (128 far-end frames, at least 2,048 cycles even with
 16-word frames), so the unit never holds two jobs and needs no queue. The
-widths are parameters, so the arithmetic proof can run at small widths
-with a small seconds range and a small nanosecond modulus.
+widths, the nanosecond modulus, the seconds range and the digit are
+parameters, so the arithmetic proof runs at small widths on the same RTL.
+The inputs of a job must hold still while the unit is busy.
 
 ``tod_asym[k]`` is taken from the active configuration in the cycle in
 which its subtraction starts. A step pulse at any time while the job runs
@@ -269,14 +271,63 @@ stamp whose sequence number equals the message's time frame, that the
 arithmetic is idle when a job starts and that ``o_sample_valid`` pulses at
 most once per 128 merge frames.
 
+Drops during a job
+------------------
+
+A realignment, a fall of ``o_aligned`` or a clear of ``tod_en`` during the
+four check cycles or the arithmetic ends the job with no event and no
+stored measurement, as a receive reset does. The assertion that every
+completed message ends in exactly one sample or reason therefore leaves out
+jobs ended this way.
+
+Two samples are at least 116 merged frames apart, the length of one
+message. A far end whose sequence number jumps can start its next message
+right after one completes, so the 128 frames of a multiframe hold only while
+the far sequence runs on.
+
 Verification
 ------------
 
-The unit gets a testbench of its own, which plays the striper, the
-aligners, the deskew and the merge from the reference model's frames, with
-``i_tod`` from two counters at a chosen offset and rate. It compares every
-TM, TD bit, stamp, message, measurement, reason and sample with the model.
-The top-level tests named in the design review then run two instances
-back to back. A formal harness proves ``bl_tod_arith`` against the formulas
-at small widths, saturation included, and that a sample never pairs stamps
-of two time frames. None of this is written yet.
+The unit testbench ``dv/unit/bl_tod`` puts two units back to back over a
+model of the lines, with per-path delays of whole cycles, the merge's
+latency and ``i_tod`` of each end from one counter at an offset. It records
+every departure and arrival it schedules, decodes each end's message from
+its TD bits and checks the CRC, T1, K and M of every message and the
+offset, delay, time, path and flags of every sample against that record,
+using the specification's formulas on wide integers. With ``tod_asym`` set
+to the true asymmetry the offset must equal the true offset exactly and the
+delay the true mean delay rounded down.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Test
+     - Case
+   * - ``tod_arith``, ``tod_arith_small``
+     - The arithmetic alone at the product's and the proof's widths: the
+       worked examples, seconds at ±65,535 to ±65,538 with both borrows,
+       the ends of the seconds field and random jobs
+   * - ``tod_clean_8p``, ``_2p``, ``_1p_f16``, ``tod_rand_init``
+     - Steady running at eight, two and one paths, 16-word frames, a start
+       from random values
+   * - ``tod_saturation``, ``_neg``, ``tod_range_edge``
+     - Offsets of ±70,000 s, where both measurements saturate, and of
+       exactly 65,536 s
+   * - ``tod_no_stamp``, ``tod_stamp_path``, ``tod_path_diff``,
+       ``tod_step``, ``tod_stale``, ``tod_mismatch``
+     - Each reason for no sample, planted by a lost arrival, an arrival on
+       another path, a far end on another time path, a step, a sequence
+       jump of 128 time frames and a transmit reset, then recovery
+   * - ``tod_msg_drop``, ``tod_disable``
+     - A bad CRC and a gap in the merged frames, and ``tod_en`` cleared at
+       both ends for two multiframes
+
+Synthesis of the unit alone at eight paths gives 9,171 cells, 2,509 of
+them registers, and meets the clock by 26 ps in synthesis's estimate of the
+layout. The latest path is the arithmetic's 32-bit add from the subtract
+flag to the carry flop.
+
+The proofs are described in the formal document ("Time-of-day
+arithmetic", "Time-of-day stamp pairing"). The top-level tests named in the
+design review are not written yet.
