@@ -88,6 +88,8 @@ module bl_tod_rx
   logic        [     PATH_IDX_W-1:0] arrival_path;
   logic        [          SEQ_W-1:0] arrival_seq;
   logic        [TOD_STAMP_SLOTS-1:0] slot_kept;
+  logic        [      MAX_PATHS-1:0] locked_all;
+  logic        [      MAX_PATHS-1:0] mismatch_all;
   logic                              write_slot;
 
   // Message collection
@@ -152,6 +154,14 @@ module bl_tod_rx
 
   // Arrival stamps: the lowest path wins, and a new stamp takes the slot of its own sequence
   // number, else a free slot, else the older one
+  // Padded to eight paths, so that a stored path index selects within range in every build
+  always_comb begin
+    locked_all                  = '0;
+    mismatch_all                = '0;
+    locked_all[NUM_PATHS-1:0]   = i_locked;
+    mismatch_all[NUM_PATHS-1:0] = i_id_mismatch;
+  end
+
   always_comb begin
     arrival_any  = 1'b0;
     arrival_path = '0;
@@ -164,7 +174,7 @@ module bl_tod_rx
       end
     end
     for (int i = 0; i < TOD_STAMP_SLOTS; i++) begin
-      slot_kept[i] = slot_r[i].valid && i_locked[slot_r[i].path] && !i_id_mismatch[slot_r[i].path];
+      slot_kept[i] = slot_r[i].valid && locked_all[slot_r[i].path] && !mismatch_all[slot_r[i].path];
     end
     if (slot_kept[0] && slot_r[0].seq == arrival_seq) write_slot = 1'b0;
     else if (slot_kept[1] && slot_r[1].seq == arrival_seq) write_slot = 1'b1;
