@@ -12,4 +12,5 @@ rtl/bl_pkg.sv
 -f rtl/rx/bl_decap.f
 -f rtl/ctrl/bl_csr_pm.f
 -f rtl/ctrl/bl_resize.f
+-f rtl/tod/bl_tod.f
 rtl/bl_imux_top.sv

@@ -2,7 +2,9 @@
 // The transmit half paces the ingress client into a slot container, maps it with
 // Cm justification and stripes it over the member paths. The receive half aligns
 // and deskews the paths, merges them, demaps the container at the recovered rate
-// and rebuilds the packets. bl_csr_pm owns the registers and both datapath resets.
+// and rebuilds the packets. bl_tod stamps the time frames of both directions and
+// gives out the time-of-day samples. bl_csr_pm owns the registers and both
+// datapath resets.
 module bl_imux_top
   import bl_pkg::*;
 #(
@@ -43,7 +45,16 @@ module bl_imux_top
     output logic [         31:0]               o_prdata,
     output logic                               o_pready,
     output logic                               o_pslverr,
-    output logic                               o_irq
+    output logic                               o_irq,
+    // time of day
+    input  logic [        TOD_W-1:0]           i_tod,
+    input  logic                               i_tod_step,
+    output logic                               o_tod_valid,
+    output logic [ TOD_OFFSET_W-1:0]           o_tod_offset,
+    output logic [  TOD_DELAY_W-1:0]           o_tod_delay,
+    output logic [        TOD_W-1:0]           o_tod_time,
+    output logic [   PATH_IDX_W-1:0]           o_tod_path,
+    output logic [                1:0]         o_tod_flags
 );
 
   localparam int unsigned WORD_W = $clog2(FRAME_WORDS);
@@ -63,6 +74,21 @@ module bl_imux_top
   logic                                          far_report_ok;
   logic                                          report_sample;
   logic        [    MAX_PATHS-1:0][  SKEW_W-1:0] skew_words;
+
+  // Time of day
+  tod_cfg_t                                      tod_cfg;
+  tod_sample_t                                   tod_sample;
+  tod_status_t                                   tod_status;
+  tod_evt_t                                      tod_evt;
+  logic        [        SEQ_W-1:0]               turn_seq;
+  logic        [    NUM_PATHS-1:0]               tod_sending;
+  logic        [         TD_W-1:0]               tx_td;
+  logic                                          tm_valid;
+  logic        [   PATH_IDX_W-1:0]               tm_path;
+  logic                                          tod_depart;
+  logic        [    NUM_PATHS-1:0]               tod_arrival;
+  logic        [        SEQ_W-1:0]               far_seq;
+  logic        [         TD_W-1:0]               far_td;
 
   // Transmit datapath
   logic                                          cont_valid;
@@ -179,6 +205,7 @@ module bl_imux_top
       .o_pslverr   (o_pslverr),
       .o_irq       (o_irq),
       .o_cfg       (cfg),
+      .o_tod_cfg   (tod_cfg),
       .o_cmd       (cmd),
       .o_tx_rst_n  (tx_rst_n),
       .o_rx_rst_n  (rx_rst_n),
@@ -190,7 +217,10 @@ module bl_imux_top
       .i_rsz_status(rsz_status),
       .i_auto_status(auto_status),
       .i_tx_report (own_report),
-      .i_skew      (skew_words)
+      .i_skew      (skew_words),
+      .i_tod_sample(tod_sample),
+      .i_tod_status(tod_status),
+      .i_tod_evt   (tod_evt)
   );
 
   // Transmit: pacing and encapsulation
@@ -279,6 +309,12 @@ module bl_imux_top
       .o_frame_start (tx_frame_start),
       .o_report_sample(report_sample),
       .o_frame_seq   (tx_frame_seq),
+      .o_turn_seq    (turn_seq),
+      .o_tod_sending (tod_sending),
+      .i_td          (tx_td),
+      .i_tm_valid    (tm_valid),
+      .i_tm_path     (tm_path),
+      .o_tod_depart  (tod_depart),
       .o_tx_valid    (o_tx_valid),
       .i_tx_ready    (i_tx_ready),
       .o_tx_data     (o_tx_data),
@@ -343,6 +379,7 @@ module bl_imux_top
         .o_wr_word        (wr_word[p]),
         .o_wr_gap         (wr_gap[p]),
         .o_wr_confirm     (wr_confirm[p]),
+        .o_tod_arrival    (tod_arrival[p]),
         .o_locked         (path_locked[p]),
         .o_id_ok          (path_id_ok[p]),
         .o_los            (),
@@ -412,6 +449,8 @@ module bl_imux_top
       .o_parity        (rx_parity),
       .o_realign_req   (realign_req),
       .o_far_frame     (far_frame),
+      .o_far_seq       (far_seq),
+      .o_far_td        (far_td),
       .o_far_req_msg   (far_req_msg),
       .o_far_req_ok    (far_req_ok),
       .o_far_rsp_msg   (far_rsp_msg),
@@ -486,6 +525,48 @@ module bl_imux_top
       .o_queue_fill  (egr_fill)
   );
 
+  // Time-of-day transfer
+  bl_tod #(
+      .NUM_PATHS(NUM_PATHS)
+  ) u_tod (
+      .i_clk            (i_clk),
+      .i_tx_rst_n       (tx_rst_n),
+      .i_rx_rst_n       (rx_rst_n),
+      .i_tod            (tod_t'(i_tod)),
+      .i_tod_step       (i_tod_step),
+      .i_cfg            (tod_cfg),
+      .i_seq_preset_load(cmd.seq_preset_load),
+      .i_turn           (report_sample),
+      .i_turn_seq       (turn_seq),
+      .i_sending        (tod_sending),
+      .i_own_report     (own_report),
+      .o_tm_valid       (tm_valid),
+      .o_tm_path        (tm_path),
+      .o_td             (tx_td),
+      .i_depart         (tod_depart),
+      .i_arrival        (tod_arrival),
+      .i_arrival_seq    (wr_seq),
+      .i_locked         (path_locked),
+      .i_id_mismatch    (evt_id_mismatch),
+      .i_aligned        (deskew_aligned),
+      .i_realign        (evt_realign),
+      .i_far_frame      (far_frame),
+      .i_far_seq        (far_seq),
+      .i_far_td         (far_td),
+      .i_far_report     (far_report),
+      .i_far_report_ok  (far_report_ok),
+      .o_sample_valid   (o_tod_valid),
+      .o_sample         (tod_sample),
+      .o_status         (tod_status),
+      .o_evt            (tod_evt)
+  );
+
+  assign o_tod_offset = tod_sample.offset;
+  assign o_tod_delay  = tod_sample.delay;
+  assign o_tod_time   = tod_sample.time_ref;
+  assign o_tod_path   = tod_sample.path;
+  assign o_tod_flags  = {tod_sample.reused, tod_sample.ovr};
+
   // The egress valid drops in the first cycle of a receive reset, before the
   // delineation's own output register has been cleared.
   assign o_egr_tvalid = egr_tvalid & rx_rst_n;
@@ -539,6 +620,23 @@ module bl_imux_top
     skew_words                          = '0;
     for (int p = 0; p < NUM_PATHS; p++) skew_words[p] = path_skew[p];
   end
+
+`ifndef SYNTHESIS
+  // A departure strobe follows the line's handshake of a word 0 with TM by exactly the
+  // delay that bl_tod applies to i_tod for the departure stamp
+  logic [NUM_PATHS-1:0] tm_handshake;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      tm_handshake[p] = o_tx_valid[p] && i_tx_ready[p] &&
+          (o_tx_data[p][OH0_FAS_LSB+:32] == FAS_PATTERN) && o_tx_data[p][OH0_TM_BIT];
+    end
+  end
+
+  a_tod_depart_delay :
+  assert property (@(posedge i_clk) disable iff (!tx_rst_n)
+    tod_depart |-> $past(|tm_handshake, TOD_TX_STAMP_DELAY));
+`endif
 
   // Parameter checks
   initial begin
