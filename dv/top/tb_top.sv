@@ -35,6 +35,40 @@ module tb_top;
   always #(period_b / 2) clk_b = ~clk_b;
 
   // -----------------------------------------------------------------------
+  // Time of day: each side counts its own cycles of 2 ns and 14,564 LSB of
+  // 2^-16 ns, never steps, and starts from a time of its own
+  // -----------------------------------------------------------------------
+
+  localparam int unsigned TOD_NS_PER_CYCLE = 2;
+  localparam int unsigned TOD_FRAC_PER_CYCLE = 14564;
+
+  function automatic bl_pkg::tod_t tod_advance(bl_pkg::tod_t now);
+    bl_pkg::tod_t next;
+    int unsigned  frac;
+    longint unsigned ns;
+    next = now;
+    frac = int'(now.frac) + TOD_FRAC_PER_CYCLE;
+    ns   = longint'(now.ns) + TOD_NS_PER_CYCLE + frac / 65536;
+    next.frac = 16'(frac % 65536);
+    if (ns >= 64'd1_000_000_000) begin
+      ns -= 64'd1_000_000_000;
+      next.sec = now.sec + 48'd1;
+    end
+    next.ns = 32'(ns);
+    return next;
+  endfunction
+
+  initial begin
+    tod[SIDE_A] = '{sec: 48'd1000, ns: 32'd999_000_000, frac: 16'd0};
+    tod[SIDE_B] = '{sec: 48'd1000, ns: 32'd999_001_500, frac: 16'd0};
+    tod_step[SIDE_A] = 1'b0;
+    tod_step[SIDE_B] = 1'b0;
+  end
+
+  always @(posedge clk_a) tod[SIDE_A] <= tod_advance(tod[SIDE_A]);
+  always @(posedge clk_b) tod[SIDE_B] <= tod_advance(tod[SIDE_B]);
+
+  // -----------------------------------------------------------------------
   // The two instances
   // -----------------------------------------------------------------------
 
@@ -64,6 +98,14 @@ module tb_top;
   logic                               pready[SIDES];
   logic                               pslverr[SIDES];
   logic                               irq[SIDES];
+  bl_pkg::tod_t                       tod[SIDES];
+  logic                               tod_step[SIDES];
+  logic                               tod_valid[SIDES];
+  logic [63:0]                        tod_offset[SIDES];
+  logic [63:0]                        tod_delay[SIDES];
+  logic [bl_pkg::TOD_W-1:0]           tod_time[SIDES];
+  logic [2:0]                         tod_path[SIDES];
+  logic [1:0]                         tod_flags[SIDES];
 
   bl_imux_top #(
       .NUM_PATHS   (NUM_PATHS),
@@ -98,7 +140,15 @@ module tb_top;
       .o_prdata    (prdata[SIDE_A]),
       .o_pready    (pready[SIDE_A]),
       .o_pslverr   (pslverr[SIDE_A]),
-      .o_irq       (irq[SIDE_A])
+      .o_irq       (irq[SIDE_A]),
+      .i_tod       (tod[SIDE_A]),
+      .i_tod_step  (tod_step[SIDE_A]),
+      .o_tod_valid (tod_valid[SIDE_A]),
+      .o_tod_offset(tod_offset[SIDE_A]),
+      .o_tod_delay (tod_delay[SIDE_A]),
+      .o_tod_time  (tod_time[SIDE_A]),
+      .o_tod_path  (tod_path[SIDE_A]),
+      .o_tod_flags (tod_flags[SIDE_A])
   );
 
   bl_imux_top #(
@@ -134,7 +184,15 @@ module tb_top;
       .o_prdata    (prdata[SIDE_B]),
       .o_pready    (pready[SIDE_B]),
       .o_pslverr   (pslverr[SIDE_B]),
-      .o_irq       (irq[SIDE_B])
+      .o_irq       (irq[SIDE_B]),
+      .i_tod       (tod[SIDE_B]),
+      .i_tod_step  (tod_step[SIDE_B]),
+      .o_tod_valid (tod_valid[SIDE_B]),
+      .o_tod_offset(tod_offset[SIDE_B]),
+      .o_tod_delay (tod_delay[SIDE_B]),
+      .o_tod_time  (tod_time[SIDE_B]),
+      .o_tod_path  (tod_path[SIDE_B]),
+      .o_tod_flags (tod_flags[SIDE_B])
   );
 
   // -----------------------------------------------------------------------
