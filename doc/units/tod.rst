@@ -65,7 +65,7 @@ Every path has the same three-register alignment pipeline, so one tap of
 the delay line serves all paths and no path needs a 96-bit register of its
 own. The delay line is three registers of 97 bits. Should a unit's pipeline
 change, the constant in ``bl_pkg`` changes with it, and the top-level
-assertion ``a_tod_depart_delay`` will check the transmit tap against a port
+assertion ``a_tod_depart_delay`` checks the transmit tap against a port
 handshake.
 
 The step pulse is delayed with the time, so a step and a stamp of the same

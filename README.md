@@ -211,10 +211,13 @@ and gate-level figures come from runs on the same RTL.
 
 Each line is a test, target or feature that is not met yet, with its reason.
 
-- The time-of-day transfer is specified (specification, "Time-of-day
-  transfer", and the interface document) but not built. The RTL has only
-  its types in `bl_pkg`, so `VERSION` still reads 1.2, the registers and
-  ports of release 1.3 are absent, and none of its tests exist yet.
+- The time-of-day transfer (specification, "Time-of-day transfer") is
+  built and connected at the top, with its ports and registers, and
+  `VERSION` reads 1.3, but no top-level test of it exists yet. Its units
+  are tested on their own (the `tod_*` tests, the proofs of the arithmetic
+  and of the stamp pairing, and the time-of-day tests of the striper,
+  aligner, merge and register block), and the other top-level tests run
+  with the transfer off (`tod_en` clear).
 - After R holds for the better part of a frame, the rate recovery reads the
   next frame with the held frame's period, so the demap FIFO overflows and
   packets are marked or lost where the line lost no word. A data member
