@@ -384,19 +384,39 @@ module bl_stripe
   end
 
   // A joining path is released at the fill of the fullest running path, or
-  // when full if none runs
+  // when full if none runs. We take the largest fill of each pair of paths and
+  // then of the pairs as a tree, because a chain of eight compares missed the
+  // clock in synthesis.
+  localparam int unsigned PAIRS = (NUM_PATHS + 1) / 2;
+  localparam int PAIR_LEVELS = (PAIRS > 1) ? $clog2(PAIRS) : 0;
+
+  logic [PAIRS-1:0][COUNT_W-1:0] pair_fill;
+
+  always_comb begin
+    for (int g = 0; g < PAIRS; g++) begin
+      logic [COUNT_W-1:0] fill;
+      fill = '0;
+      for (int p = 2 * g; p < 2 * g + 2 && p < NUM_PATHS; p++) begin
+        if (running[p] && fifo_count[p] > fill) fill = fifo_count[p];
+      end
+      pair_fill[g] = fill;
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ref_fill_r <= COUNT_W'(TX_DEPTH);
     end else begin
-      logic [COUNT_W-1:0] fill;
-      fill = '0;
-      for (int p = 0; p < NUM_PATHS; p++) begin
-        if (running[p] && fifo_count[p] > fill) fill = fifo_count[p];
+      logic [PAIRS-1:0][COUNT_W-1:0] tree;
+      tree = pair_fill;
+      for (int level = 0; level < PAIR_LEVELS; level++) begin
+        for (int i = 0; i < (PAIRS >> (level + 1)); i++) begin
+          tree[i] = (tree[2*i] > tree[2*i+1]) ? tree[2*i] : tree[2*i+1];
+        end
       end
       if (running == '0) ref_fill_r <= COUNT_W'(TX_DEPTH);
-      else if (fill == '0) ref_fill_r <= COUNT_W'(1);
-      else ref_fill_r <= fill;
+      else if (tree[0] == '0) ref_fill_r <= COUNT_W'(1);
+      else ref_fill_r <= tree[0];
     end
   end
 
