@@ -1,4 +1,4 @@
-// Untimed reference model of Bolan-IMUX: encapsulation, GMP control and mapping, striping and their inverses
+// Untimed reference model of Bolan-IMUX: encapsulation, GMP control and mapping, striping, their inverses and the time-of-day transfer
 package bl_tlm_pkg;
 
   localparam int unsigned MAX_PATHS = bl_pkg::MAX_PATHS;
@@ -49,6 +49,8 @@ package bl_tlm_pkg;
     logic [7:0]  member;
     logic [2:0]  index;
     logic [2:0]  member_rsv;
+    bit          tm;
+    logic [1:0]  td;
     report_t     report;
     bit          jc_new_ok;
     jc_t         jc_new;
@@ -99,14 +101,15 @@ package bl_tlm_pkg;
     return crc16_field(64'({seq, member, 8'h00}), 32);
   endfunction
 
-  // MEMBER byte: RV, RT, three zero bits and the path index
-  function automatic logic [7:0] member_byte(int unsigned path, report_t report);
-    return {report.rv, report.rt, 3'b000, 3'(path)};
+  // MEMBER byte: RV, RT, TM, TD and the path index
+  function automatic logic [7:0] member_byte(int unsigned path, report_t report, bit tm = 0, logic [1:0] td = '0);
+    return {report.rv, report.rt, tm, td, 3'(path)};
   endfunction
 
   // ID CRC over SEQ, MEMBER and RDEF
-  function automatic logic [15:0] id_crc_report(logic [15:0] seq, int unsigned path, report_t report);
-    return crc16_field(64'({seq, member_byte(path, report), report.rdef}), 32);
+  function automatic logic [15:0] id_crc_report(logic [15:0] seq, int unsigned path, report_t report, bit tm = 0,
+                                                logic [1:0] td = '0);
+    return crc16_field(64'({seq, member_byte(path, report, tm, td), report.rdef}), 32);
   endfunction
 
   function automatic int unsigned popcount(logic [MAX_PATHS-1:0] mask);
@@ -484,8 +487,10 @@ package bl_tlm_pkg;
   // Member frames
   // ---------------------------------------------------------------------
 
-  function automatic entity_t overhead0(logic [15:0] seq, int unsigned path, jc_t jc_new, report_t report = '0);
-    return {FAS, seq, member_byte(path, report), report.rdef, id_crc_report(seq, path, report), jc_wire(jc_new)};
+  function automatic entity_t overhead0(logic [15:0] seq, int unsigned path, jc_t jc_new, report_t report = '0,
+                                        bit tm = 0, logic [1:0] td = '0);
+    return {FAS, seq, member_byte(path, report, tm, td), report.rdef, id_crc_report(seq, path, report, tm, td),
+            jc_wire(jc_new)};
   endfunction
 
   function automatic entity_t overhead1(jc_t jc_rep, msg_t req, msg_t rsp);
@@ -549,6 +554,8 @@ package bl_tlm_pkg;
     info.member = word0[79:72];
     info.index = word0[74:72];
     info.member_rsv = word0[77:75];
+    info.tm = word0[77];
+    info.td = word0[76:75];
     info.report = '{rv: word0[79], rt: word0[78], rdef: word0[71:64]};
     info.id_ok = !$isunknown(word0[95:48]) && crc16_field(64'(word0[95:64]), 32) == word0[63:48];
     info.jc_new = jc_new_w[47:16];
@@ -1215,6 +1222,501 @@ package bl_tlm_pkg;
       for (int p = 0; p < int'(num_paths); p++) text = {text, $sformatf(" %0d", count[p])};
       return $sformatf("%s, %0d reports, %0d taken, %0d judged, %0d set aside%s", text, reports, taken, judged,
                        set_asides, open ? ", request open" : "");
+    endfunction
+  endclass
+
+  // ---------------------------------------------------------------------
+  // Time-of-day transfer
+  // ---------------------------------------------------------------------
+
+  typedef bl_pkg::tod_t tod_t;
+
+  localparam longint TOD_NS_PER_SEC = 1_000_000_000;
+  localparam longint TOD_LSB_PER_NS = 65536;
+  localparam longint TOD_SEC_RANGE = 65536;
+  localparam longint TOD_MEAS_SAT = (longint'(1) <<< 62) - 1;
+  localparam int unsigned TOD_MSG_BITS = 232;
+  localparam int unsigned TOD_MSG_FIRST_FRAME = 2;
+  localparam int unsigned TOD_MSG_LAST_FRAME = 117;
+  localparam int unsigned TOD_RECORDS = 128;
+  localparam int unsigned TOD_STALE_DISTANCE = 16384;
+  localparam int unsigned TOD_AGE_LIMIT = 2;
+
+  // One-way measurement of a receive direction, as the message carries it
+  typedef struct packed {
+    bit                 valid;
+    bit                 ovr;
+    bit                 step;
+    logic [2:0]         path;
+    logic [15:0]        seq;
+    logic signed [62:0] m;
+  } tod_one_way_t;
+
+  // Time message, bit 231 (V) first. The field order is the wire order.
+  typedef struct packed {
+    bit           valid;
+    bit           t1_valid;
+    logic [2:0]   path;
+    tod_t         t1;
+    tod_one_way_t meas;
+    logic [29:0]  reserved;
+    logic [15:0]  crc;
+  } tod_message_t;
+
+  typedef struct packed {
+    logic signed [63:0] offset;
+    logic signed [63:0] delay;
+    tod_t               time_ref;
+    logic [2:0]         path;
+    logic [15:0]        seq;
+    bit                 ovr;
+    bit                 reused;
+  } tod_result_t;
+
+  // What a completed message gave, in the order in which the reasons apply
+  typedef enum int unsigned {
+    TOD_GAVE_SAMPLE,
+    TOD_NO_STAMP,
+    TOD_STAMP_PATH,
+    TOD_FWD_INVALID,
+    TOD_FWD_STALE,
+    TOD_FWD_MISMATCH,
+    TOD_PATH_DIFF,
+    TOD_STEP
+  } tod_outcome_e;
+
+  localparam int unsigned TOD_OUTCOMES = 8;
+  localparam string TOD_OUTCOME_NAME[TOD_OUTCOMES] = '{
+      "TOD_SAMPLES", "TOD_NO_STAMP", "TOD_STAMP_PATH", "TOD_FWD_INVALID", "TOD_FWD_STALE", "TOD_FWD_MISMATCH",
+      "TOD_PATH_DIFF", "TOD_STEP"
+  };
+
+  // What one frame handed over by the merge did to the message collection
+  typedef enum int unsigned {
+    TOD_FRAME_NONE,
+    TOD_FRAME_COMPLETE,
+    TOD_FRAME_DROP
+  } tod_frame_e;
+
+  function automatic tod_t tod_make(longint unsigned sec, longint unsigned ns, int unsigned frac = 0);
+    tod_t t;
+    t.sec = 48'(sec);
+    t.ns = 32'(ns);
+    t.frac = 16'(frac);
+    return t;
+  endfunction
+
+  function automatic string tod_string(tod_t t);
+    return $sformatf("%0d s %0d ns %0d", t.sec, t.ns, t.frac);
+  endfunction
+
+  // m = later - earlier in LSB, saturated at +-(2^62 - 1) once the seconds
+  // differ by more than 2^16
+  function automatic longint tod_measure(tod_t later, tod_t earlier, output bit ovr);
+    longint delta_sec = longint'(later.sec) - longint'(earlier.sec);
+    longint delta_ns = longint'(later.ns) - longint'(earlier.ns);
+    longint delta_frac = longint'(later.frac) - longint'(earlier.frac);
+    ovr = 1'b0;
+    if (delta_sec > TOD_SEC_RANGE) begin
+      ovr = 1'b1;
+      return TOD_MEAS_SAT;
+    end
+    if (delta_sec < -TOD_SEC_RANGE) begin
+      ovr = 1'b1;
+      return -TOD_MEAS_SAT;
+    end
+    return (delta_sec * TOD_NS_PER_SEC + delta_ns) * TOD_LSB_PER_NS + delta_frac;
+  endfunction
+
+  // Offset and delay of a sample, each halved by an arithmetic shift on the
+  // full width so that nothing wraps
+  function automatic void tod_offset_delay(input longint m_ab, input longint m_ba, input int asym,
+                                           output longint offset, output longint delay);
+    logic signed [64:0] forward = m_ab;
+    logic signed [64:0] reverse = m_ba;
+    logic signed [64:0] skew = asym;
+    logic signed [64:0] difference = forward - reverse - skew;
+    logic signed [64:0] sum = forward + reverse;
+    difference = difference >>> 1;
+    sum = sum >>> 1;
+    offset = difference[63:0];
+    delay = sum[63:0];
+  endfunction
+
+  // CRC of bits 231:16, byte by byte
+  function automatic logic [15:0] tod_crc(tod_message_t msg);
+    logic [TOD_MSG_BITS-1:0] bits = msg;
+    logic [15:0] crc = 16'hFFFF;
+    for (int b = TOD_MSG_BITS / 8 - 1; b >= 2; b--) crc = crc16_byte(crc, bits[8*b+:8]);
+    return crc;
+  endfunction
+
+  function automatic tod_message_t tod_seal(tod_message_t msg);
+    msg.crc = tod_crc(msg);
+    return msg;
+  endfunction
+
+  // TD of frame j of a multiframe: message bits 235 - 2j and 234 - 2j
+  function automatic logic [1:0] tod_td(tod_message_t msg, int unsigned frame);
+    logic [TOD_MSG_BITS-1:0] bits = msg;
+    if (frame < TOD_MSG_FIRST_FRAME || frame > TOD_MSG_LAST_FRAME) return 2'b00;
+    return {bits[235-2*frame], bits[234-2*frame]};
+  endfunction
+
+  function automatic string tod_message_string(tod_message_t msg);
+    if (!msg.valid) return "no message";
+    return $sformatf("TV %0d K %0d t1 %s, MV %0d MO %0d MS %0d MK %0d MSEQ %0d M %0d, CRC %h", msg.t1_valid,
+                     msg.path, tod_string(msg.t1), msg.meas.valid, msg.meas.ovr, msg.meas.step, msg.meas.path,
+                     msg.meas.seq, msg.meas.m, msg.crc);
+  endfunction
+
+  function automatic string tod_result_string(tod_result_t sample);
+    return $sformatf("path %0d seq %0d offset %0d delay %0d time %s%s%s", sample.path, sample.seq, sample.offset,
+                     sample.delay, tod_string(sample.time_ref), sample.ovr ? " out of range" : "",
+                     sample.reused ? " reused" : "");
+  endfunction
+
+  // Time path of a multiframe: the preferred path while it is good, else the
+  // lowest good one, else -1. Before the first valid report of the far end
+  // every path counts as marked in it.
+  function automatic int tod_choose_path(logic [7:0] sending, report_t own, bit far_valid, logic [7:0] far_rdef,
+                                         int unsigned preferred, int unsigned num_paths);
+    logic [7:0] good = '0;
+    for (int p = 0; p < int'(num_paths) && p < MAX_PATHS; p++)
+      good[p] = sending[p] === 1'b1 && own.rv === 1'b1 && own.rdef[p] !== 1'b1 && far_valid && far_rdef[p] !== 1'b1;
+    if (preferred < MAX_PATHS && good[preferred]) return int'(preferred);
+    for (int p = 0; p < MAX_PATHS; p++) if (good[p]) return p;
+    return -1;
+  endfunction
+
+  typedef struct packed {
+    bit          used;
+    logic [15:0] seq;
+    logic [2:0]  path;
+    bit          marked;   // a time path was chosen
+    bit          taken;    // its departure stamp was taken
+    bit          stepped;  // the local time stepped after that stamp
+  } tod_record_t;
+
+  // Transmit half of one end: the time path, the departure stamp, the record
+  // of the last 128 time frames and the message of each multiframe
+  class bl_tlm_tod_tx;
+    bit           own;        // this transmitter started the multiframe being sent
+    bit           enabled;    // tod_en at its time frame
+    logic [15:0]  frame_seq;  // its time frame s
+    int           path;       // k, or -1
+    bit           departed;
+    tod_t         t1;
+    bit           started;    // a time frame has started since the reset
+    logic [15:0]  latest;
+    tod_record_t  record[TOD_RECORDS];
+
+    function new();
+      reset();
+    endfunction
+
+    // Transmit reset and sequence preset
+    function void reset();
+      own = 0;
+      enabled = 0;
+      path = -1;
+      departed = 0;
+      t1 = '0;
+      started = 0;
+      latest = '0;
+      foreach (record[i]) record[i] = '0;
+    endfunction
+
+    // The edge that fixes the sequence number of time frame `seq`, with the
+    // path chosen there (-1 for none)
+    function void time_frame(logic [15:0] seq, bit tod_en, int chosen);
+      own = 1;
+      enabled = tod_en;
+      frame_seq = seq;
+      path = tod_en ? chosen : -1;
+      departed = 0;
+      t1 = '0;
+      started = 1;
+      latest = seq;
+      record[seq[13:7]] = '{used: 1'b1, seq: seq, path: 3'(path < 0 ? 0 : path), marked: path >= 0, taken: 1'b0,
+                            stepped: 1'b0};
+    endfunction
+
+    // Word 0 of the time frame left on path k. A step in an earlier cycle is
+    // before the stamp, so the entry starts unstepped.
+    function void depart(tod_t stamp);
+      if (!own || path < 0 || departed) return;
+      departed = 1;
+      t1 = stamp;
+      record[frame_seq[13:7]].taken = 1'b1;
+      record[frame_seq[13:7]].stepped = 1'b0;
+    endfunction
+
+    function void step();
+      foreach (record[i]) if (record[i].used && record[i].taken) record[i].stepped = 1'b1;
+    endfunction
+
+    function bit has_record(logic [15:0] seq, output tod_record_t entry);
+      entry = record[seq[13:7]];
+      return started && entry.used && entry.seq == seq;
+    endfunction
+
+    // The message of the multiframe being sent, as loaded at frame s + 2 with
+    // the measurement that the receive half holds then
+    function tod_message_t message(tod_one_way_t meas, bit meas_sendable);
+      tod_message_t msg = '0;
+      if (!own || !enabled) return msg;
+      msg.valid = 1'b1;
+      if (path >= 0 && departed) begin
+        msg.t1_valid = 1'b1;
+        msg.path = 3'(path);
+        msg.t1 = t1;
+      end
+      if (meas_sendable && meas.valid) msg.meas = meas;
+      return tod_seal(msg);
+    endfunction
+  endclass
+
+  typedef struct packed {
+    bit          valid;
+    logic [15:0] seq;
+    logic [2:0]  path;
+    tod_t        time_ref;
+    bit          stepped;
+    longint      order;
+  } tod_stamp_t;
+
+  // Receive half of one end: arrival stamps, message collection, the
+  // one-way measurement with its age and the sample or reason of each
+  // completed message. It reads the record of its own end's transmit half.
+  class bl_tlm_tod_rx;
+    bl_tlm_tod_tx tx;
+    int unsigned  num_paths;
+
+    // Configuration in force
+    bit           enabled;
+    int           asym[MAX_PATHS];
+
+    tod_stamp_t   stamps[2];
+    longint       stamp_order;
+
+    // Collection
+    bit           active;
+    logic [15:0]  next_seq;
+    logic [15:0]  msg_frame;  // time frame s of the message being collected
+    logic [TOD_MSG_BITS-1:0] msg_bits;
+    int unsigned  msg_count;
+    bit           far_on;
+
+    tod_one_way_t meas;
+    int unsigned  age;
+
+    bit           far_valid;
+    logic [7:0]   far_rdef;
+
+    bit           rx_path_valid;
+    logic [2:0]   rx_path;
+    bit           have_forward;
+    logic [15:0]  last_forward;
+    bit           sample_valid;
+    tod_result_t  last_sample;
+
+    // Counts since the last clear_counts()
+    longint unsigned outcomes[TOD_OUTCOMES];
+    longint unsigned drops;
+
+    function new(bl_tlm_tod_tx tx, int unsigned num_paths);
+      this.tx = tx;
+      this.num_paths = num_paths;
+      foreach (asym[p]) asym[p] = 0;
+      reset();
+      clear_counts();
+    endfunction
+
+    function void clear_counts();
+      foreach (outcomes[i]) outcomes[i] = 0;
+      drops = 0;
+    endfunction
+
+    function void drop_stamps();
+      stamps[0] = '0;
+      stamps[1] = '0;
+    endfunction
+
+    // Receive reset
+    function void reset();
+      drop_stamps();
+      active = 0;
+      far_on = 0;
+      meas = '0;
+      age = 0;
+      far_valid = 0;
+      far_rdef = '0;
+      rx_path_valid = 0;
+      rx_path = '0;
+      have_forward = 0;
+      sample_valid = 0;
+      last_sample = '0;
+    endfunction
+
+    // tod_en as committed; clearing it drops the state at once, uncounted
+    function void set_enable(bit tod_en);
+      if (enabled && !tod_en) begin
+        drop_stamps();
+        active = 0;
+        meas = '0;
+      end
+      enabled = tod_en;
+    endfunction
+
+    // A locked path took word 0 of a time frame with TM set; only the
+    // lowest path of a cycle may call this
+    function void arrival(logic [15:0] seq, int unsigned path, tod_t stamp);
+      int slot;
+      if (!enabled || seq[6:0] != 7'd0) return;
+      if (!stamps[0].valid) slot = 0;
+      else if (!stamps[1].valid) slot = 1;
+      else slot = stamps[0].order < stamps[1].order ? 0 : 1;
+      stamps[slot] = '{valid: 1'b1, seq: seq, path: 3'(path), time_ref: stamp, stepped: 1'b0, order: stamp_order++};
+    endfunction
+
+    // Path p unlocked or its word 0 disagreed in lock
+    function void path_lost(int unsigned path);
+      foreach (stamps[i]) if (stamps[i].valid && stamps[i].path == 3'(path)) stamps[i] = '0;
+    endfunction
+
+    // Realignment or the fall of ALIGNED
+    function void realign();
+      drop_stamps();
+      meas = '0;
+      if (active) begin
+        active = 0;
+        if (enabled) drops++;
+      end
+    endfunction
+
+    function void step();
+      foreach (stamps[i]) if (stamps[i].valid) stamps[i].stepped = 1'b1;
+      if (meas.valid) meas.step = 1'b1;
+    endfunction
+
+    function bit meas_sendable();
+      return meas.valid && age <= TOD_AGE_LIMIT;
+    endfunction
+
+    function tod_one_way_t meas_to_send();
+      return meas_sendable() ? meas : '0;
+    endfunction
+
+    local function void drop();
+      active = 0;
+      drops++;
+    endfunction
+
+    // One frame handed over by the merge: its sequence number, TD, whether a
+    // path passed, and the report it carried. A completed message is left in
+    // `msg` and `msg_seq` (its time frame s).
+    function tod_frame_e far_frame(logic [15:0] seq, logic [1:0] td, bit flag, report_t report,
+                                   output tod_message_t msg, output logic [15:0] msg_seq);
+      int unsigned frame = seq[6:0];
+      tod_frame_e result = TOD_FRAME_NONE;
+      msg = '0;
+      msg_seq = '0;
+      if (flag && report.rv === 1'b1) begin
+        far_valid = 1;
+        far_rdef = report.rdef;
+      end
+      if (!enabled) return TOD_FRAME_NONE;
+      if (frame == 0 && meas.valid && age < 3) age++;
+
+      if (active) begin
+        if (!flag || seq != next_seq) begin
+          drop();
+          result = TOD_FRAME_DROP;
+        end else begin
+          msg_bits[TOD_MSG_BITS-1-2*msg_count-:2] = td;
+          msg_count++;
+          next_seq = seq + 16'd1;
+          if (frame == TOD_MSG_LAST_FRAME) begin
+            active = 0;
+            msg = msg_bits;
+            msg_seq = msg_frame;
+            if (tod_crc(msg) == msg.crc) return TOD_FRAME_COMPLETE;
+            drops++;
+            return TOD_FRAME_DROP;
+          end
+        end
+      end
+
+      if (frame == TOD_MSG_FIRST_FRAME) begin
+        if (flag && td[1]) begin
+          active = 1;
+          msg_bits = '0;
+          msg_bits[TOD_MSG_BITS-1-:2] = td;
+          msg_count = 1;
+          next_seq = seq + 16'd1;
+          msg_frame = {seq[15:7], 7'd0};
+          far_on = 1;
+        end else if (flag) begin
+          far_on = 0;
+        end else if (far_on) begin
+          drops++;
+          result = TOD_FRAME_DROP;
+        end
+      end
+      return result;
+    endfunction
+
+    // The checks of a completed message from the far end. `stepped` tells
+    // whether this end's time stepped while the job ran, up to the cycle
+    // before the sample.
+    function tod_outcome_e complete(tod_message_t msg, logic [15:0] s, bit stepped, output tod_result_t sample);
+      int found = -1;
+      tod_record_t entry;
+      bit have_entry;
+      longint m_ba;
+      bit ovr;
+      longint offset;
+      longint delay;
+      sample = '0;
+      if (msg.t1_valid) begin
+        rx_path_valid = 1;
+        rx_path = msg.path;
+      end
+      foreach (stamps[i]) if (stamps[i].valid && stamps[i].seq == s) found = i;
+      if (!msg.t1_valid || found < 0) return count(TOD_NO_STAMP);
+      if (stamps[found].path != msg.path) return count(TOD_STAMP_PATH);
+
+      m_ba = tod_measure(stamps[found].time_ref, msg.t1, ovr);
+      meas = '{valid: 1'b1, ovr: ovr, step: stamps[found].stepped, path: msg.path, seq: s, m: 63'(m_ba)};
+      age = 0;
+
+      if (!msg.meas.valid) return count(TOD_FWD_INVALID);
+      if (tx.started && 16'(tx.latest - msg.meas.seq) >= 16'(TOD_STALE_DISTANCE)) return count(TOD_FWD_STALE);
+      have_entry = tx.has_record(msg.meas.seq, entry);
+      if (msg.meas.seq[6:0] != 7'd0 || !have_entry || !entry.taken || entry.path != msg.meas.path)
+        return count(TOD_FWD_MISMATCH);
+      if (msg.meas.path != msg.path) return count(TOD_PATH_DIFF);
+      if (entry.stepped || msg.meas.step || stepped) return count(TOD_STEP);
+
+      tod_offset_delay(longint'(msg.meas.m), m_ba, asym[msg.path], offset, delay);
+      sample.offset = offset;
+      sample.delay = delay;
+      sample.time_ref = stamps[found].time_ref;
+      sample.path = msg.path;
+      sample.seq = s;
+      sample.ovr = msg.meas.ovr || ovr;
+      sample.reused = have_forward && last_forward == msg.meas.seq;
+      have_forward = 1;
+      last_forward = msg.meas.seq;
+      sample_valid = 1;
+      last_sample = sample;
+      return count(TOD_GAVE_SAMPLE);
+    endfunction
+
+    local function tod_outcome_e count(tod_outcome_e outcome);
+      outcomes[outcome]++;
+      return outcome;
     endfunction
   endclass
 

@@ -794,6 +794,585 @@ module tb_tlm_selftest;
     row_erase.delete();
   endtask
 
+  // ---------------------------------------------------------------------
+  // Time-of-day transfer
+  // ---------------------------------------------------------------------
+
+  localparam longint TOD_LSB_PER_SEC = TOD_NS_PER_SEC * TOD_LSB_PER_NS;
+  localparam longint TOD_CYCLE_LSB = 145636;
+
+  function automatic tod_t tod_from_lsb(longint total);
+    return tod_make(total / TOD_LSB_PER_SEC, (total % TOD_LSB_PER_SEC) / TOD_LSB_PER_NS, total % TOD_LSB_PER_NS);
+  endfunction
+
+  // Worked examples, saturation and the halving
+  task automatic test_tod_arithmetic();
+    bit ovr;
+    longint m;
+    longint offset;
+    longint delay;
+    tod_t t1 = tod_make(1000, 999_950_000);
+    tod_t t2 = tod_make(1001, 51_504);
+
+    m = tod_measure(t2, t1, ovr);
+    check(m == 64'd6_652_166_144 && !ovr, $sformatf("m of the worked example is %0d", m));
+    check(tod_measure(t1, t2, ovr) == -64'sd6_652_166_144 && !ovr, "m of the worked example backwards");
+    tod_offset_delay(64'sd6_652_166_144, 98_500 * TOD_LSB_PER_NS, 262_144, offset, delay);
+    check(offset == 98_304_000 && delay == 64'sd6_553_731_072,
+          $sformatf("worked sample gives offset %0d and delay %0d", offset, delay));
+
+    // fractions and a borrow through every field
+    m = tod_measure(tod_make(7, 0, 0), tod_make(6, 999_999_999, 1), ovr);
+    check(m == 65535 && !ovr, $sformatf("borrow through ns and fraction gives %0d", m));
+
+    // seconds at and past the range
+    m = tod_measure(tod_make(70_000, 999_999_999, 65535), tod_make(70_000 - 65_536, 0, 0), ovr);
+    check(!ovr && m == (65_536 * TOD_NS_PER_SEC + 999_999_999) * TOD_LSB_PER_NS + 65535,
+          $sformatf("largest m in range is %0d", m));
+    check(m < TOD_MEAS_SAT, "largest m in range reaches the saturated value");
+    m = tod_measure(tod_make(70_000 - 65_536, 0, 0), tod_make(70_000, 999_999_999, 65535), ovr);
+    check(!ovr && m == -((65_536 * TOD_NS_PER_SEC + 999_999_999) * TOD_LSB_PER_NS + 65535), "most negative m");
+    m = tod_measure(tod_make(70_001, 0), tod_make(70_001 - 65_537, 999_999_999, 65535), ovr);
+    check(ovr && m == TOD_MEAS_SAT, $sformatf("seconds 65,537 apart give %0d, flag %0d", m, ovr));
+    check(TOD_MEAS_SAT == 64'h3FFF_FFFF_FFFF_FFFF, "saturated value is not 2^62 - 1");
+    m = tod_measure(tod_make(5, 0), tod_make(5 + 65_537, 0), ovr);
+    check(ovr && m == -TOD_MEAS_SAT, "seconds 65,537 apart the other way");
+    m = tod_measure(tod_make(48'hFFFF_FFFF_FFFF, 0), tod_make(0, 0), ovr);
+    check(ovr && m == TOD_MEAS_SAT, "seconds 2^48 - 1 apart");
+
+    // both measurements saturated with opposite signs: the offset keeps its sign
+    tod_offset_delay(TOD_MEAS_SAT, -TOD_MEAS_SAT, 32'sh7FFF_FFFF, offset, delay);
+    check(offset == TOD_MEAS_SAT - 64'sd1073741824 && delay == 0,
+          $sformatf("saturated pair gives offset %0d delay %0d", offset, delay));
+    tod_offset_delay(-TOD_MEAS_SAT, TOD_MEAS_SAT, -32'sd2147483648, offset, delay);
+    check(offset == -TOD_MEAS_SAT + 64'sd1073741824 && delay == 0, "saturated pair of the other sign");
+    tod_offset_delay(TOD_MEAS_SAT, TOD_MEAS_SAT, 0, offset, delay);
+    check(offset == 0 && delay == TOD_MEAS_SAT, "two saturated forward measurements");
+
+    // halving rounds toward minus infinity
+    tod_offset_delay(3, 0, 0, offset, delay);
+    check(offset == 1 && delay == 1, "halving of 3");
+    tod_offset_delay(-3, 0, 0, offset, delay);
+    check(offset == -2 && delay == -2, "halving of -3");
+    tod_offset_delay(0, 0, 1, offset, delay);
+    check(offset == -1, "halving of -1");
+  endtask
+
+  // Layout, TD and CRC, against hand-placed bits and bl_pkg
+  task automatic test_tod_message();
+    tod_message_t msg = '0;
+    logic [231:0] bits;
+    bl_pkg::tod_msg_t theirs;
+    msg.valid = 1'b1;
+    bits = msg;
+    check(bits == 232'd1 << 231, "V is not bit 231");
+    msg = '0;
+    msg.t1.sec = 48'd1;
+    bits = msg;
+    check(bits == 232'd1 << 179, "seconds do not start at bit 179");
+    msg = '0;
+    msg.meas.seq = 16'h8001;
+    bits = msg;
+    check(bits == ((232'd1 << 124) | (232'd1 << 109)), "MSEQ is not at 124:109");
+    msg = '0;
+    msg.meas.m = 63'h4000_0000_0000_0001;
+    bits = msg;
+    check(bits == ((232'd1 << 108) | (232'd1 << 46)), "M is not at 108:46");
+    msg = '0;
+    msg.path = 3'd5;
+    msg.meas.path = 3'd3;
+    bits = msg;
+    check(bits == ((232'd5 << 227) | (232'd3 << 125)), "K or MK misplaced");
+
+    repeat (200) begin
+      msg = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+      msg.reserved = '0;
+      msg = tod_seal(msg);
+      theirs = msg;
+      bits = msg;
+      check(msg.crc == bl_pkg::tod_msg_crc(theirs), "message CRC disagrees with bl_pkg");
+      for (int j = 0; j < 128; j++) begin
+        logic [1:0] td = tod_td(msg, j);
+        if (j < 2 || j > 117) check(td == 2'b00, $sformatf("TD of frame %0d is not zero", j));
+        else check(td == bits[235-2*j-:2], $sformatf("TD of frame %0d", j));
+        check(td == bl_pkg::tod_td(theirs, 7'(j)), $sformatf("TD of frame %0d disagrees with bl_pkg", j));
+      end
+    end
+    msg = '0;
+    check(tod_td(tod_seal(msg), 2) == 2'b00 && tod_td(tod_seal(msg), 117) == tod_crc(msg) >> 14 === 1'b0,
+          "empty message");
+    msg.valid = 1'b1;
+    bits = msg;
+    check(tod_td(msg, 2) == 2'b10 && tod_td(msg, 116) == bits[3:2] && tod_td(msg, 117) == bits[1:0],
+          "TD of frames 2, 116 and 117");
+
+    // TM and TD under the ID CRC of word 0
+    repeat (100) begin
+      logic [15:0] seq = 16'($urandom);
+      int unsigned path = $urandom_range(0, MAX_PATHS - 1);
+      report_t report = '{rv: 1'($urandom), rt: 1'($urandom), rdef: 8'($urandom)};
+      bit tm = 1'($urandom);
+      logic [1:0] td = 2'($urandom);
+      entity_t word = overhead0(seq, path, '0, report, tm, td);
+      oh_info_t info = parse_overhead(word, '0);
+      bl_pkg::member_t member = '{rv: report.rv, rt: report.rt, rsv: {tm, td}, idx: 3'(path)};
+      check(info.id_ok && info.tm == tm && info.td == td && info.index == path && word[77] == tm &&
+            word[76:75] == td, "word 0 with TM and TD does not parse back");
+      check(id_crc_report(seq, path, report, tm, td) == bl_pkg::oh0_id_crc(seq, member, report.rdef),
+            "ID CRC with TM and TD disagrees with bl_pkg");
+      word[$urandom_range(75, 77)] ^= 1'b1;
+      check(!is_candidate(word), "a flipped TM or TD bit passes the ID CRC");
+    end
+  endtask
+
+  task automatic test_tod_path_choice();
+    report_t own = '{rv: 1'b1, rt: 1'b0, rdef: 8'h00};
+    check(tod_choose_path(8'h0F, own, 1, 8'h00, 2, 4) == 2, "preferred good path not taken");
+    check(tod_choose_path(8'h0F, own, 1, 8'h04, 2, 4) == 0, "preferred path marked by the far end");
+    own.rdef = 8'h05;
+    check(tod_choose_path(8'h0F, own, 1, 8'h00, 2, 4) == 1, "own report must mark paths 0 and 2");
+    check(tod_choose_path(8'h0F, own, 1, 8'h02, 2, 4) == 3, "lowest good path");
+    check(tod_choose_path(8'h07, own, 1, 8'h02, 2, 4) == -1, "no good path");
+    own.rdef = 8'h00;
+    check(tod_choose_path(8'h0F, own, 0, 8'h00, 2, 4) == -1, "earlier the far end's first report");
+    own.rv = 1'b0;
+    check(tod_choose_path(8'h0F, own, 1, 8'h00, 2, 4) == -1, "own report without RV");
+    own.rv = 1'b1;
+    check(tod_choose_path(8'hF0, own, 1, 8'h00, 5, 4) == -1, "paths that are not built");
+    check(tod_choose_path(8'h30, own, 1, 8'h00, 0, 8) == 4, "standby or parity path 4");
+  endtask
+
+  // Hands the frames of one multiframe to `rx`; from frame `cut_at` on the
+  // flag is low (kind 1) or the sequence jumps by one (kind 2)
+  task automatic tod_feed(bl_tlm_tod_rx rx, tod_message_t msg, logic [15:0] s, int cut_at, int kind,
+                          output int completed, output tod_message_t got, output logic [15:0] got_seq);
+    logic [15:0] seq = s;
+    completed = 0;
+    for (int j = 0; j < 128; j++) begin
+      tod_message_t out;
+      logic [15:0] out_seq;
+      bit flag = !(kind == 1 && j == cut_at);
+      if (kind == 2 && j == cut_at) seq++;
+      if (rx.far_frame(seq, tod_td(msg, j), flag, '{rv: 1'b1, rt: 1'(j), rdef: 8'h00}, out, out_seq) ==
+          TOD_FRAME_COMPLETE) begin
+        completed++;
+        got = out;
+        got_seq = out_seq;
+      end
+      seq++;
+    end
+  endtask
+
+  task automatic test_tod_collect();
+    bl_tlm_tod_tx tx = new();
+    bl_tlm_tod_rx rx = new(tx, 4);
+    tod_message_t msg = '0;
+    tod_message_t got;
+    logic [15:0] got_seq;
+    int completed;
+    rx.set_enable(1);
+    msg.valid = 1'b1;
+    msg.t1_valid = 1'b1;
+    msg.path = 3'd1;
+    msg.t1 = tod_make(12, 345, 6);
+    msg = tod_seal(msg);
+
+    tod_feed(rx, msg, 16'hFF80, -1, 0, completed, got, got_seq);
+    check(completed == 1 && got == msg && got_seq == 16'hFF80 && rx.drops == 0, "clean message not completed");
+    check(rx.far_on && rx.far_valid, "FAR_ON or the far report not taken");
+
+    for (int i = 0; i < 3; i++) begin
+      int at = i == 0 ? 2 : i == 1 ? 60 : 117;
+      longint unsigned earlier = rx.drops;
+      tod_feed(rx, msg, 16'h0000, at, 1, completed, got, got_seq);
+      check(completed == 0 && rx.drops == earlier + 1,
+            $sformatf("flag low at frame %0d: %0d completed, %0d dropped", at, completed, rx.drops - earlier));
+      earlier = rx.drops;
+      tod_feed(rx, msg, 16'h0080, at == 2 ? 3 : at, 2, completed, got, got_seq);
+      check(completed == 0 && rx.drops == earlier + 1, $sformatf("sequence jump at frame %0d", at == 2 ? 3 : at));
+    end
+
+    // a jump over frame 2 starts nothing and is not counted here
+    begin
+      longint unsigned earlier = rx.drops;
+      tod_feed(rx, msg, 16'h0100, 2, 2, completed, got, got_seq);
+      check(completed == 0 && rx.drops == earlier, "sequence jump over frame 2");
+    end
+
+    begin
+      tod_message_t bad = msg;
+      longint unsigned earlier = rx.drops;
+      bad.t1.ns ^= 32'h0000_0100;
+      tod_feed(rx, bad, 16'h1000, -1, 0, completed, got, got_seq);
+      check(completed == 0 && rx.drops == earlier + 1, "message with a bad CRC not dropped once");
+    end
+
+    // V clear is no message and ends the far end's run
+    begin
+      longint unsigned earlier = rx.drops;
+      tod_message_t empty = '0;
+      tod_feed(rx, empty, 16'h2000, -1, 0, completed, got, got_seq);
+      check(completed == 0 && rx.drops == earlier && !rx.far_on, "V clear counted or completed");
+      tod_feed(rx, msg, 16'h2080, 2, 1, completed, got, got_seq);
+      check(rx.drops == earlier, "flag low at frame 2 after V clear counted as a drop");
+      tod_feed(rx, msg, 16'h2100, -1, 0, completed, got, got_seq);
+      check(completed == 1 && rx.far_on, "message after V clear");
+    end
+
+    // realignment in mid-message, and a disable that counts nothing
+    begin
+      longint unsigned earlier = rx.drops;
+      tod_message_t out;
+      logic [15:0] out_seq;
+      for (int j = 0; j < 50; j++)
+        void'(rx.far_frame(16'h3000 + 16'(j), tod_td(msg, j), 1, '0, out, out_seq));
+      rx.realign();
+      check(rx.drops == earlier + 1 && !rx.active, "realignment did not drop the message");
+      for (int j = 0; j < 50; j++)
+        void'(rx.far_frame(16'h3080 + 16'(j), tod_td(msg, j), 1, '0, out, out_seq));
+      rx.set_enable(0);
+      check(rx.drops == earlier + 1 && !rx.active, "disable counted or kept the message");
+      tod_feed(rx, msg, 16'h3100, -1, 0, completed, got, got_seq);
+      check(completed == 0 && rx.drops == earlier + 1, "message taken while disabled");
+    end
+  endtask
+
+  // A state in which a completed message gives a sample: the record of
+  // time frame `mseq`, an arrival stamp of s on path `path` and a message
+  // that matches both
+  task automatic tod_ready(bl_tlm_tod_tx tx, bl_tlm_tod_rx rx, logic [15:0] mseq, logic [15:0] s, int path,
+                           output tod_message_t msg);
+    tx.reset();
+    rx.reset();
+    rx.set_enable(1);
+    tx.time_frame(mseq, 1, path);
+    tx.depart(tod_make(100, 1_000));
+    tx.time_frame(mseq + 16'd128, 1, path);
+    tx.depart(tod_make(100, 291_000));
+    rx.arrival(s, path, tod_make(100, 200_000));
+    msg = '0;
+    msg.valid = 1'b1;
+    msg.t1_valid = 1'b1;
+    msg.path = 3'(path);
+    msg.t1 = tod_make(100, 100_000);
+    msg.meas = '{valid: 1'b1, ovr: 1'b0, step: 1'b0, path: 3'(path), seq: mseq, m: 63'(100_500 * TOD_LSB_PER_NS)};
+    msg = tod_seal(msg);
+  endtask
+
+  task automatic expect_outcome(bl_tlm_tod_rx rx, tod_message_t msg, logic [15:0] s, bit stepped,
+                                tod_outcome_e want, string what);
+    tod_result_t sample;
+    longint unsigned earlier[TOD_OUTCOMES] = rx.outcomes;
+    tod_outcome_e got = rx.complete(msg, s, stepped, sample);
+    check(got == want, $sformatf("%s: %s, %s expected", what, TOD_OUTCOME_NAME[got], TOD_OUTCOME_NAME[want]));
+    for (int i = 0; i < TOD_OUTCOMES; i++)
+      check(rx.outcomes[i] == earlier[i] + (i == int'(want)), $sformatf("%s: count of %s", what, TOD_OUTCOME_NAME[i]));
+  endtask
+
+  task automatic test_tod_reasons();
+    bl_tlm_tod_tx tx = new();
+    bl_tlm_tod_rx rx = new(tx, 4);
+    tod_message_t msg;
+    tod_message_t base;
+    tod_result_t sample;
+    logic [15:0] s = 16'h4200;
+    logic [15:0] mseq = 16'hC180;
+
+    tod_ready(tx, rx, mseq, s, 2, base);
+    rx.asym[2] = 4 * TOD_LSB_PER_NS;
+    void'(rx.complete(base, s, 0, sample));
+    check(rx.outcomes[TOD_GAVE_SAMPLE] == 1 && sample.offset == (100_500 - 100_000 - 4) / 2 * TOD_LSB_PER_NS &&
+          sample.delay == (100_500 + 100_000) / 2 * TOD_LSB_PER_NS && sample.path == 2 && sample.seq == s &&
+          sample.time_ref == tod_make(100, 200_000) && !sample.ovr && !sample.reused,
+          $sformatf("ready state gives %s", tod_result_string(sample)));
+    check(rx.meas.valid && rx.meas.seq == s && rx.meas.m == 100_000 * TOD_LSB_PER_NS && rx.meas.path == 2,
+          "reverse measurement not stored");
+    void'(rx.complete(base, s, 0, sample));
+    check(sample.reused, "the same forward measurement again is not marked reused");
+
+    // 1: TV clear, no stamp, or a stamp of another time frame
+    tod_ready(tx, rx, mseq, s, 2, msg);
+    msg.t1_valid = 1'b0;
+    expect_outcome(rx, msg, s, 0, TOD_NO_STAMP, "TV clear");
+    check(!rx.meas.valid, "a measurement formed without TV");
+    tod_ready(tx, rx, mseq, s, 2, msg);
+    expect_outcome(rx, msg, s + 16'd128, 0, TOD_NO_STAMP, "stamp of another time frame");
+    tod_ready(tx, rx, mseq, s, 2, msg);
+    rx.path_lost(2);
+    expect_outcome(rx, msg, s, 0, TOD_NO_STAMP, "stamp dropped with its path");
+    tod_ready(tx, rx, mseq, s, 2, msg);
+    rx.arrival(s + 16'd128, 2, tod_make(1, 0));
+    rx.arrival(s + 16'd256, 2, tod_make(2, 0));
+    expect_outcome(rx, msg, s, 0, TOD_NO_STAMP, "a third stamp replaces the oldest");
+    tod_ready(tx, rx, mseq, s, 2, msg);
+    rx.path_lost(1);
+    rx.arrival(s + 16'd128, 1, tod_make(1, 0));
+    expect_outcome(rx, msg, s, 0, TOD_GAVE_SAMPLE, "stamp kept beside a newer one");
+
+    // 2: stamp from another path; a higher path with TV clear is still 1
+    tod_ready(tx, rx, mseq, s, 2, msg);
+    msg.path = 3'd1;
+    msg.meas.path = 3'd1;
+    expect_outcome(rx, msg, s, 0, TOD_STAMP_PATH, "stamp on path 2, K 1");
+    check(!rx.meas.valid, "a measurement formed from another path's stamp");
+    msg.t1_valid = 1'b0;
+    expect_outcome(rx, msg, s, 0, TOD_NO_STAMP, "reason 1 earlier reason 2");
+
+    // 3: MV clear; the reverse measurement is stored all the same
+    tod_ready(tx, rx, mseq, s, 2, msg);
+    msg.meas = '0;
+    expect_outcome(rx, msg, s, 0, TOD_FWD_INVALID, "MV clear");
+    check(rx.meas.valid && rx.meas.seq == s, "reverse measurement not stored under reason 3");
+
+    // 4: stale at 128 time frames, not at 127
+    tod_ready(tx, rx, mseq, s, 2, msg);
+    for (int i = 2; i <= 127; i++) tx.time_frame(mseq + 16'(128 * i), 1, 2);
+    check(16'(tx.latest - mseq) == 16'd16256, "latest time frame");
+    expect_outcome(rx, msg, s, 0, TOD_GAVE_SAMPLE, "127 time frames old");
+    tx.time_frame(mseq + 16'(128 * 128), 1, 2);
+    expect_outcome(rx, msg, s, 0, TOD_FWD_STALE, "128 time frames old");
+    msg.meas.valid = 1'b0;
+    expect_outcome(rx, msg, s, 0, TOD_FWD_INVALID, "reason 3 earlier reason 4");
+
+    // 5: MSEQ not a time frame, not sent, not marked on MK, no departure, or earlier any time frame
+    tod_ready(tx, rx, mseq, s, 2, msg);
+    msg.meas.seq = mseq + 16'd1;
+    expect_outcome(rx, msg, s, 0, TOD_FWD_MISMATCH, "MSEQ bits 6:0 not zero");
+    tod_ready(tx, rx, mseq, s, 2, msg);
+    msg.meas.seq = mseq - 16'd128;
+    expect_outcome(rx, msg, s, 0, TOD_FWD_MISMATCH, "MSEQ never sent");
+    tod_ready(tx, rx, mseq, s, 2, msg);
+    msg.meas.path = 3'd3;
+    expect_outcome(rx, msg, s, 0, TOD_FWD_MISMATCH, "MSEQ sent on another path");
+    tod_ready(tx, rx, mseq, s, 2, msg);
+    tx.time_frame(mseq + 16'd256, 1, 2);
+    msg.meas.seq = mseq + 16'd256;
+    expect_outcome(rx, msg, s, 0, TOD_FWD_MISMATCH, "MSEQ without a departure stamp");
+    tod_ready(tx, rx, mseq, s, 2, msg);
+    tx.time_frame(mseq + 16'd256, 0, 2);
+    tx.depart(tod_make(1, 0));
+    msg.meas.seq = mseq + 16'd256;
+    expect_outcome(rx, msg, s, 0, TOD_FWD_MISMATCH, "MSEQ sent with the transfer off");
+    tod_ready(tx, rx, mseq, s, 2, msg);
+    tx.reset();
+    expect_outcome(rx, msg, s, 0, TOD_FWD_MISMATCH, "no time frame since the transmit reset");
+    tod_ready(tx, rx, mseq, s, 2, msg);
+    tx.reset();
+    tx.time_frame(mseq + 16'd256, 1, 2);
+    expect_outcome(rx, msg, s, 0, TOD_FWD_MISMATCH, "record cleared by the transmit reset");
+    tod_ready(tx, rx, mseq, s, 2, msg);
+    for (int i = 2; i <= 128; i++) tx.time_frame(mseq + 16'(128 * i), 1, 2);
+    msg.meas.seq = mseq + 16'(128 * 127 + 1);
+    expect_outcome(rx, msg, s, 0, TOD_FWD_MISMATCH, "not stale but not a time frame");
+    msg.meas.seq = mseq + 16'(128 * 128 + 1);
+    expect_outcome(rx, msg, s, 0, TOD_FWD_STALE, "a frame after the latest counts as stale");
+
+    // 6: the two measurements on different paths
+    tod_ready(tx, rx, mseq, s, 1, msg);
+    tx.time_frame(mseq + 16'd256, 1, 3);
+    tx.depart(tod_make(1, 0));
+    msg.meas.seq = mseq + 16'd256;
+    msg.meas.path = 3'd3;
+    expect_outcome(rx, msg, s, 0, TOD_PATH_DIFF, "MK 3, K 1");
+
+    // 7: steps of this end after t1, the far end's MS, a step during the job
+    tod_ready(tx, rx, mseq, s, 2, msg);
+    tx.step();
+    expect_outcome(rx, msg, s, 0, TOD_STEP, "step after t1");
+    tod_ready(tx, rx, mseq, s, 2, msg);
+    tx.time_frame(mseq + 16'd256, 1, 2);
+    tx.step();
+    tx.depart(tod_make(1, 0));
+    msg.meas.seq = mseq + 16'd256;
+    expect_outcome(rx, msg, s, 0, TOD_GAVE_SAMPLE, "step between the turn and t1");
+    tod_ready(tx, rx, mseq, s, 2, msg);
+    msg.meas.step = 1'b1;
+    expect_outcome(rx, msg, s, 0, TOD_STEP, "MS set");
+    tod_ready(tx, rx, mseq, s, 2, msg);
+    expect_outcome(rx, msg, s, 1, TOD_STEP, "step during the job");
+    tod_ready(tx, rx, mseq, s, 2, msg);
+    msg.meas.step = 1'b1;
+    msg.meas.path = 3'd1;
+    expect_outcome(rx, msg, s, 0, TOD_FWD_MISMATCH, "reason 5 earlier reason 7");
+
+    // the step flag of the reverse measurement: a step after its stamp
+    tod_ready(tx, rx, mseq, s, 2, msg);
+    rx.step();
+    void'(rx.complete(msg, s, 0, sample));
+    check(rx.meas.valid && rx.meas.step, "step after the arrival stamp not in MS");
+    tod_ready(tx, rx, mseq, s, 2, msg);
+    void'(rx.complete(msg, s, 0, sample));
+    rx.step();
+    check(rx.meas.step && tx.message(rx.meas_to_send(), rx.meas_sendable()).meas.step,
+          "step earlier the load not in MS");
+
+    // saturated measurements set the flag of the sample
+    tod_ready(tx, rx, mseq, s, 2, msg);
+    msg.meas.m = 63'(TOD_MEAS_SAT);
+    msg.meas.ovr = 1'b1;
+    void'(rx.complete(msg, s, 0, sample));
+    check(sample.ovr && sample.offset > 0, "forward saturation not flagged in the sample");
+  endtask
+
+  // Measurement age: MV for two received multiframes, then clear
+  task automatic test_tod_age();
+    bl_tlm_tod_tx tx = new();
+    bl_tlm_tod_rx rx = new(tx, 4);
+    tod_message_t msg;
+    tod_message_t out;
+    tod_result_t sample;
+    logic [15:0] out_seq;
+    tod_ready(tx, rx, 16'h0080, 16'h1000, 0, msg);
+    void'(rx.complete(msg, 16'h1000, 0, sample));
+    for (int n = 118; n < 512; n++) begin
+      void'(rx.far_frame(16'h1000 + 16'(n), 2'b00, 1, '0, out, out_seq));
+      if (n < 384) check(rx.meas_sendable(), $sformatf("measurement not sendable at s + %0d", n));
+      else check(!rx.meas_sendable(), $sformatf("measurement still sendable at s + %0d", n));
+    end
+    check(tx.message(rx.meas_to_send(), rx.meas_sendable()).meas == '0, "MV clear message carries a measurement");
+    tod_ready(tx, rx, 16'h0080, 16'h1000, 0, msg);
+    void'(rx.complete(msg, 16'h1000, 0, sample));
+    rx.realign();
+    check(!rx.meas_sendable(), "measurement kept through a realignment");
+  endtask
+
+  typedef struct {
+    longint cycle;
+    int     kind;  // 0 turn, 1 departure, 2 arrival, 3 hand-over
+    int     side;
+    int     n;
+  } tod_event_t;
+
+  // Two ends back to back at frame level. Frame n of an end leaves at
+  // n * 512 + phase + 40 cycles, reaches the far port after the line
+  // delay and is handed over by the far merge `latency` cycles later. Both
+  // times advance by a whole number of LSB per cycle, so every stamp is exact.
+  task automatic tod_exchange(longint theta, int unsigned d_ab, int unsigned d_ba, int unsigned frames,
+                              int unsigned tod_path, output int unsigned samples[2], output int unsigned reasons[2]);
+    localparam int unsigned PATHS = 4;
+    tod_event_t events[$];
+    bl_tlm_tod_tx tx[2];
+    bl_tlm_tod_rx rx[2];
+    logic [15:0] seq0[2] = '{16'hFE00, 16'h3A80};
+    longint base[2];
+    longint phase[2] = '{0, 211};
+    int unsigned delay[2] = '{d_ab, d_ba};
+    int unsigned latency = 700;
+    logic [1:0] td[2][int];
+    tod_message_t loaded[2];
+    longint asym_ab = (longint'(d_ab) - longint'(d_ba)) * TOD_CYCLE_LSB;
+
+    base[0] = 5_000 * TOD_LSB_PER_SEC + 123_456_789;
+    base[1] = base[0] + theta;
+    for (int side = 0; side < 2; side++) begin
+      tx[side] = new();
+      rx[side] = new(tx[side], PATHS);
+      rx[side].set_enable(1);
+      samples[side] = 0;
+      reasons[side] = 0;
+      for (int p = 0; p < PATHS; p++) rx[side].asym[p] = int'(side == 0 ? asym_ab : -asym_ab);
+      for (int n = 0; n < int'(frames); n++) begin
+        longint turn = longint'(n) * 512 + phase[side];
+        events.push_back('{cycle: turn, kind: 0, side: side, n: n});
+        events.push_back('{cycle: turn + 40, kind: 1, side: side, n: n});
+        events.push_back('{cycle: turn + 40 + delay[side], kind: 2, side: side, n: n});
+        events.push_back('{cycle: turn + 40 + delay[side] + latency, kind: 3, side: side, n: n});
+      end
+    end
+    events.sort() with (item.cycle * 4 + item.kind);
+
+    foreach (events[i]) begin
+      int side = events[i].side;
+      int far = 1 - side;
+      logic [15:0] seq = seq0[side] + 16'(events[i].n);
+      longint now = events[i].cycle;
+      case (events[i].kind)
+        0: begin
+          if (seq[6:0] == 0)
+            tx[side].time_frame(seq, 1, tod_choose_path(8'h0F, '{rv: 1'b1, rt: 1'b0, rdef: 8'h00},
+                                                        rx[side].far_valid, rx[side].far_rdef, tod_path, PATHS));
+          if (seq[6:0] == 2) loaded[side] = tx[side].message(rx[side].meas_to_send(), rx[side].meas_sendable());
+          td[side][int'(seq)] = tx[side].own ? tod_td(loaded[side], seq[6:0]) : 2'b00;
+        end
+        1: if (seq[6:0] == 0) tx[side].depart(tod_from_lsb(base[side] + now * TOD_CYCLE_LSB));
+        2: begin
+          if (seq[6:0] == 0 && tx[side].path >= 0 && tx[side].frame_seq == seq)
+            rx[far].arrival(seq, tx[side].path, tod_from_lsb(base[far] + now * TOD_CYCLE_LSB));
+        end
+        3: begin
+          tod_message_t msg;
+          logic [15:0] s;
+          tod_result_t sample;
+          if (rx[far].far_frame(seq, td[side][int'(seq)], 1, '{rv: 1'b1, rt: seq[0], rdef: 8'h00}, msg, s) ==
+              TOD_FRAME_COMPLETE) begin
+            if (rx[far].complete(msg, s, 0, sample) == TOD_GAVE_SAMPLE) begin
+              longint want_offset = far == 0 ? theta : -theta;
+              longint want_delay = (longint'(d_ab + d_ba) * TOD_CYCLE_LSB) >>> 1;
+              samples[far]++;
+              check(sample.offset == want_offset && sample.delay == want_delay && sample.path == 3'(tod_path) &&
+                    !sample.ovr && !sample.reused,
+                    $sformatf("%s: sample %s, offset %0d and delay %0d expected", far == 0 ? "A" : "B",
+                              tod_result_string(sample), want_offset, want_delay));
+            end else begin
+              reasons[far]++;
+            end
+          end
+        end
+        default: ;
+      endcase
+    end
+    for (int side = 0; side < 2; side++) begin
+      check(rx[side].drops == 0, "messages dropped on a clean exchange");
+      $display("tod exchange theta %0d LSB: side %0d, %0d samples, reasons %0d %0d %0d %0d %0d %0d %0d", theta, side,
+               samples[side], rx[side].outcomes[1], rx[side].outcomes[2], rx[side].outcomes[3],
+               rx[side].outcomes[4], rx[side].outcomes[5], rx[side].outcomes[6], rx[side].outcomes[7]);
+    end
+  endtask
+
+  task automatic test_tod_exchange();
+    int unsigned samples[2];
+    int unsigned reasons[2];
+    // 12 multiframes: the first message has no time path, the next ones no
+    // measurement, and the rest give a sample at each end
+    tod_exchange(1_500 * TOD_LSB_PER_NS + 7, 45_000, 45_050, 128 * 12, 2, samples, reasons);
+    check(samples[0] >= 8 && samples[1] >= 8 && reasons[0] <= 3 && reasons[1] <= 3,
+          $sformatf("exchange gave %0d and %0d samples, %0d and %0d reasons", samples[0], samples[1], reasons[0],
+                    reasons[1]));
+    tod_exchange(-3 * TOD_LSB_PER_SEC - 999, 300, 200, 128 * 8, 0, samples, reasons);
+    check(samples[0] >= 4 && samples[1] >= 4, "exchange at a negative offset");
+    // exactly 2^16 s apart stays in range
+    tod_exchange(TOD_SEC_RANGE * TOD_LSB_PER_SEC - 10 * TOD_LSB_PER_SEC, 300, 300, 128 * 8, 1, samples, reasons);
+    check(samples[0] >= 4 && samples[1] >= 4, "exchange just inside the range");
+  endtask
+
+  // T-3: an offset of 100,000 s saturates both measurements with the flag,
+  // and the offset keeps its sign rather than wrapping to -40,737 s
+  task automatic test_tod_saturation();
+    bl_tlm_tod_tx tx = new();
+    bl_tlm_tod_rx rx = new(tx, 4);
+    tod_message_t msg;
+    tod_result_t sample;
+    bit ovr;
+    longint theta = 100_000 * TOD_LSB_PER_SEC;
+    longint a_time = 2_000 * TOD_LSB_PER_SEC;
+    longint wrapped;
+    longint m_ab = tod_measure(tod_from_lsb(a_time + theta + 100 * TOD_LSB_PER_NS), tod_from_lsb(a_time), ovr);
+    check(ovr && m_ab == TOD_MEAS_SAT, "forward measurement at +100,000 s");
+    tod_ready(tx, rx, 16'h0080, 16'h1000, 0, msg);
+    msg.t1 = tod_from_lsb(a_time + theta + 300_000 * TOD_LSB_PER_NS);
+    msg.meas.m = 63'(m_ab);
+    msg.meas.ovr = 1'b1;
+    rx.arrival(16'h1000, 0, tod_from_lsb(a_time + 300_100 * TOD_LSB_PER_NS));
+    void'(rx.complete(msg, 16'h1000, 0, sample));
+    wrapped = (longint'(200_000) * TOD_LSB_PER_SEC) >>> 1;
+    check(sample.ovr && sample.offset == TOD_MEAS_SAT && sample.delay == 0 && rx.meas.ovr &&
+          rx.meas.m == -TOD_MEAS_SAT, $sformatf("+100,000 s gives %s", tod_result_string(sample)));
+    check(sample.offset > 0 && sample.offset / TOD_LSB_PER_SEC == 70_368,
+          $sformatf("offset %0d s, not the positive limit", sample.offset / TOD_LSB_PER_SEC));
+    check(wrapped < 0 && wrapped / TOD_LSB_PER_SEC == -40_737,
+          $sformatf("the wrapped value this guards against is %0d s", wrapped / TOD_LSB_PER_SEC));
+  endtask
+
   initial begin
     bit [MAX_PATHS-1:0] lane_bad[$];
     entity_t rx_entities[$];
@@ -813,6 +1392,14 @@ module tb_tlm_selftest;
     test_decision();
     test_first_confirmation();
     test_stripe_enable();
+    test_tod_arithmetic();
+    test_tod_message();
+    test_tod_path_choice();
+    test_tod_collect();
+    test_tod_reasons();
+    test_tod_age();
+    test_tod_saturation();
+    test_tod_exchange();
 
     // Clean round trip
     build_container();
