@@ -65,6 +65,7 @@ module bl_tb_line
   logic [NUM_PATHS-1:0] oh0_hit_paths;
   int unsigned   oh0_hit_lsb = 64;      // the bit is drawn from oh0_hit_lsb to oh0_hit_msb (the report by default)
   int unsigned   oh0_hit_msb = 79;
+  int            tod_flip_seq = -1;     // frame whose TD bit 75 is flipped on every path, ID CRC made good again
   bl_tb_hit_log  hits;
 
   // Results
@@ -243,6 +244,10 @@ module bl_tb_line
           word[$urandom_range(oh0_hit_lsb, oh0_hit_msb)] ^= 1'b1;
           oh0_hits_done++;
           if (hits != null) hits.add(HIT_ID, frame_seq[p], p, 0);
+        end
+        if (tracked[p] && word_index[p] == 0 && tod_flip_seq >= 0 && frame_seq[p] == 16'(tod_flip_seq)) begin
+          word[75] = ~word[75];
+          word[63:48] = crc16_field(64'(word[95:64]), 32);
         end
         if (tracked[p] && int'(word_index[p]) == pay_hit_word[p]) begin
           word[pay_hit_bit[p]] = ~word[pay_hit_bit[p]];

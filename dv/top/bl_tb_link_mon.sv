@@ -45,6 +45,7 @@ module bl_tb_link_mon
   // Settings, written by the test
   int unsigned      cm_step_max = 64;
   bit               allow_cut;        // a path may stop in mid-frame
+  bit               tod_bits_allowed; // TM and TD may be set; the time-of-day monitor checks them
   int unsigned      rx_hold_cycles;   // receive words ignored this long after a restart
   bl_tlm_scoreboard board;            // the ingress packets, for the rebuilt container
   bl_tb_hit_log     hits;
@@ -380,7 +381,7 @@ module bl_tb_link_mon
       if (!frame.complete[p]) continue;
       info[p] = parse_overhead(frame.words[p][0], frame.words[p][1]);
       if (!info[p].fas_ok || !info[p].id_ok || info[p].seq !== seq || info[p].index !== 3'(p) ||
-          info[p].member_rsv !== 3'b000)
+          (info[p].member_rsv !== 3'b000 && !tod_bits_allowed))
         note_error($sformatf("frame %0d path %0d: bad identifiers in word 0 %h", seq, p, frame.words[p][0]));
       // one report for every sending path, about built paths only
       if ((info[p].report.rdef & ~BUILT) != 8'h00)

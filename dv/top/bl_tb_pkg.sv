@@ -252,4 +252,54 @@ package bl_tb_pkg;
     bit [bl_pkg::MAX_PATHS-1:0]   ok;
   endclass
 
+  // Time of day
+  localparam logic [11:0] REG_TOD_SAMPLE = 12'h060;
+  localparam logic [11:0] REG_TOD_OFFSET_LO = 12'h064;
+  localparam logic [11:0] REG_TOD_STATUS = 12'h080;
+  localparam logic [11:0] REG_TOD_CTRL = 12'h12C;
+  localparam logic [11:0] REG_TOD_ASYM0 = 12'h130;
+  localparam logic [11:0] CNT_TOD_SAMPLES = 12'h260;
+  localparam logic [11:0] CNT_TOD_MSG_DROP = 12'h264;
+  localparam logic [11:0] CNT_TOD_NO_STAMP = 12'h268;
+  localparam int unsigned TOD_SAMPLE_WORDS = 8;
+  localparam int unsigned IRQ_TOD_SAMPLE = 23;
+  localparam int unsigned IRQ_TOD_DROP = 24;
+
+  // Counter of each outcome of a completed message, in the model's order
+  function automatic logic [11:0] tod_outcome_counter(int unsigned outcome);
+    return outcome == 0 ? CNT_TOD_SAMPLES : CNT_TOD_NO_STAMP + 12'(4 * (outcome - 1));
+  endfunction
+
+  // A word 0 of a time frame at a line port, with the time of the end at
+  // that port (near) and of the other end (far) at the same edge, exactly
+  typedef struct {
+    logic [15:0]     seq;
+    int              path;
+    bl_pkg::tod_t    stamp;
+    bl_pkg::tod_t    near_time;
+    longint          near_rest;
+    bl_pkg::tod_t    far_time;
+    longint          far_rest;
+    longint unsigned cycle;
+  } tod_port_event_t;
+
+  // A time message as TD carried it past a port
+  typedef struct {
+    logic [231:0]    bits;
+    int unsigned     frames;
+    longint unsigned first_cycle;
+    longint unsigned last_cycle;
+    logic [15:0]     next_seq;
+  } tod_sent_msg_t;
+
+  // Frame 0 or 117 of a multiframe at the receive port; frame 117 comes with
+  // the message that the frames before it carried
+  typedef struct {
+    logic [15:0]     seq;
+    int unsigned     frame;
+    longint unsigned cycle;
+    bit              complete;
+    logic [231:0]    bits;
+  } tod_rx_done_t;
+
 endpackage

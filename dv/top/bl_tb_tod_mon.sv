@@ -1,0 +1,178 @@
+// Time frames of one direction at the line ports: TM, TD and both ends' times at each word 0
+module bl_tb_tod_mon
+  import bl_tlm_pkg::*;
+  import bl_tb_pkg::*;
+#(
+    parameter string NAME = "tod",
+    parameter int unsigned NUM_PATHS = 8,
+    parameter int unsigned FRAME_WORDS = 512
+) (
+    input logic                        i_clk_tx,
+    input logic [NUM_PATHS-1:0]        i_tx_valid,
+    input logic [NUM_PATHS-1:0]        i_tx_ready,
+    input logic [NUM_PATHS-1:0][127:0] i_tx_data,
+    input logic                        i_clk_rx,
+    input logic [NUM_PATHS-1:0]        i_rx_valid,
+    input logic [NUM_PATHS-1:0][127:0] i_rx_data,
+    input tod_t                        i_tx_tod,
+    input longint                      i_tx_rest,
+    input tod_t                        i_rx_tod,
+    input longint                      i_rx_rest
+);
+
+  // Results
+  tod_port_event_t departures[int];    // time frames with TM, by sequence number
+  tod_port_event_t arrivals[int];      // the same at the receive port, lowest path of the cycle
+  tod_sent_msg_t   sent[int];          // messages by time frame, from TD at the transmit port
+  tod_sent_msg_t   received[int];      // and at the receive port
+  tod_rx_done_t    done[$];            // frames 0 and 117 at the receive port, for the checker
+  tod_port_event_t departed[$];        // time frames (path -1) and their TM at the transmit port, in order
+  tod_port_event_t arrived[$];
+  longint unsigned time_frames_sent;
+  longint unsigned tm_frames_sent;
+  int unsigned     errors;
+  string           first_error;
+  bit              active = 1'b1;      // checks of TM and TD; off while the test expects stray frames
+
+  bit              tx_tracked[NUM_PATHS];
+  int unsigned     tx_word[NUM_PATHS];
+  bit              rx_tracked[NUM_PATHS];
+  int unsigned     rx_word[NUM_PATHS];
+  int              frame_td[int];      // TD of each frame at the transmit port, from its first path
+  int              frame_tm[int];      // path with TM, or -1
+  longint unsigned tx_cycle;
+  longint unsigned rx_cycle;
+  int              rx_last_seq = -1;
+
+  function automatic void note_error(string what);
+    errors++;
+    if (first_error == "") first_error = what;
+    $error("%s: %s", NAME, what);
+  endfunction
+
+  function automatic void forget();
+    departures.delete();
+    arrivals.delete();
+    sent.delete();
+    received.delete();
+    frame_td.delete();
+    frame_tm.delete();
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      tx_tracked[p] = 1'b0;
+      rx_tracked[p] = 1'b0;
+    end
+  endfunction
+
+  // Bits of one frame into the message of its multiframe
+  function automatic void collect(ref tod_sent_msg_t messages[int], input logic [15:0] seq, input logic [1:0] td,
+                                  input longint unsigned cycle);
+    int s = int'({seq[15:7], 7'd0});
+    int unsigned frame = seq[6:0];
+    if (frame < TOD_MSG_FIRST_FRAME || frame > TOD_MSG_LAST_FRAME) return;
+    if (frame == TOD_MSG_FIRST_FRAME || !messages.exists(s)) begin
+      messages[s] = '{bits: '0, frames: 0, first_cycle: cycle, last_cycle: 0, next_seq: seq};
+    end
+    if (messages[s].next_seq != seq) return;
+    messages[s].bits[235-2*frame-:2] = td;
+    messages[s].frames++;
+    messages[s].next_seq = seq + 16'd1;
+    messages[s].last_cycle = cycle;
+  endfunction
+
+  function automatic tod_port_event_t port_event(logic [15:0] seq, int path, tod_t stamp, tod_t near_time,
+                                                 longint near_rest, tod_t far_time, longint far_rest,
+                                                 longint unsigned cycle);
+    return '{seq: seq, path: path, stamp: stamp, near_time: near_time, near_rest: near_rest, far_time: far_time,
+             far_rest: far_rest, cycle: cycle};
+  endfunction
+
+  // Transmit port
+  always @(posedge i_clk_tx) begin
+    tx_cycle++;
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      automatic logic [127:0] word = i_tx_data[p];
+      oh_info_t info;
+      int key;
+      if (i_tx_valid[p] !== 1'b1 || i_tx_ready[p] !== 1'b1) continue;
+      if (!(is_candidate(word) && (!tx_tracked[p] || tx_word[p] > 1))) begin
+        if (tx_tracked[p]) tx_word[p]++;
+        continue;
+      end
+      tx_tracked[p] = 1'b1;
+      tx_word[p] = 0;
+      info = parse_overhead(word, '0);
+      key = int'(info.seq);
+      if (info.tm && info.seq[6:0] != 7'd0 && active)
+        note_error($sformatf("path %0d: TM set in frame %0d, which is not a time frame", p, info.seq));
+      if (!frame_td.exists(key)) begin
+        frame_td[key] = int'(info.td);
+        frame_tm[key] = -1;
+        if (info.seq[6:0] == 7'd0)
+          departed.push_back(port_event(info.seq, -1, i_tx_tod, i_tx_tod, i_tx_rest, i_rx_tod, i_rx_rest, tx_cycle));
+        if (frame_td.exists(int'(16'(info.seq - 16'd256)))) begin
+          frame_td.delete(int'(16'(info.seq - 16'd256)));
+          frame_tm.delete(int'(16'(info.seq - 16'd256)));
+        end
+        if (info.seq[6:0] == 7'd0) time_frames_sent++;
+        collect(sent, info.seq, info.td, tx_cycle);
+        if (active && (info.seq[6:0] < 7'(TOD_MSG_FIRST_FRAME) || info.seq[6:0] > 7'(TOD_MSG_LAST_FRAME)) &&
+            info.td != 2'b00)
+          note_error($sformatf("path %0d: TD %b in frame %0d outside the message", p, info.td, info.seq));
+      end else if (frame_td[key] != int'(info.td) && active) begin
+        note_error($sformatf("path %0d: TD %b in frame %0d, %b on the first path", p, info.td, info.seq,
+                             2'(frame_td[key])));
+      end
+      if (info.tm) begin
+        if (frame_tm[key] >= 0 && active)
+          note_error($sformatf("frame %0d carries TM on paths %0d and %0d", info.seq, frame_tm[key], p));
+        frame_tm[key] = p;
+        tm_frames_sent++;
+        departures[key] = port_event(info.seq, p, i_tx_tod, i_tx_tod, i_tx_rest, i_rx_tod, i_rx_rest, tx_cycle);
+        departed.push_back(departures[key]);
+      end
+    end
+  end
+
+  // Receive port. A frame 117 that reaches the port on some path tells the
+  // checker that the far merge will complete the message soon.
+  always @(posedge i_clk_rx) begin
+    automatic bit stamped = 1'b0;
+    rx_cycle++;
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      automatic logic [127:0] word = i_rx_data[p];
+      oh_info_t info;
+      if (i_rx_valid[p] !== 1'b1) continue;
+      if (!(is_candidate(word) && (!rx_tracked[p] || rx_word[p] > 1))) begin
+        if (rx_tracked[p]) rx_word[p]++;
+        continue;
+      end
+      rx_tracked[p] = 1'b1;
+      rx_word[p] = 0;
+      info = parse_overhead(word, '0);
+      if (info.index != 3'(p)) continue;
+      // paths that lag by a few frames show older numbers, a restart of the far end any other
+      if (16'(info.seq - 16'(rx_last_seq)) != 16'd0 && 16'(info.seq - 16'(rx_last_seq)) < 16'hFFC0) begin
+        rx_last_seq = int'(info.seq);
+        collect(received, info.seq, info.td, rx_cycle);
+        if (info.seq[6:0] == 7'd0) done.push_back('{seq: info.seq, frame: 0, cycle: rx_cycle, complete: 1'b0, bits: '0});
+        if (info.seq[6:0] == 7'(TOD_MSG_LAST_FRAME)) begin
+          automatic int s = int'({info.seq[15:7], 7'd0});
+          automatic tod_rx_done_t finished = '{seq: 16'(s), frame: TOD_MSG_LAST_FRAME, cycle: rx_cycle, complete: 1'b0,
+                                     bits: '0};
+          if (received.exists(s)) begin
+            finished.complete = received[s].frames == TOD_MSG_LAST_FRAME - TOD_MSG_FIRST_FRAME + 1;
+            finished.bits = received[s].bits;
+          end
+          done.push_back(finished);
+        end
+      end
+      if (info.tm && info.seq[6:0] == 7'd0 && !stamped) begin
+        stamped = 1'b1;
+        arrivals[int'(info.seq)] = port_event(info.seq, p, i_rx_tod, i_rx_tod, i_rx_rest, i_tx_tod, i_tx_rest,
+                                              rx_cycle);
+        arrived.push_back(arrivals[int'(info.seq)]);
+      end
+    end
+  end
+
+endmodule
