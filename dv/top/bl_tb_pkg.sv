@@ -76,7 +76,7 @@ package bl_tb_pkg;
   localparam logic [11:0] PATH_REBUILT = 12'h28;
 
   localparam logic [31:0] ID_VALUE = 32'h424C_494D;
-  localparam logic [31:0] VERSION_VALUE = 32'h0000_0102;
+  localparam logic [31:0] VERSION_VALUE = 32'h0000_0103;
 
   // Fields
   localparam int unsigned CTRL_TX_SRST = 0;

@@ -64,6 +64,18 @@ module tb_top;
   logic                               pready[SIDES];
   logic                               pslverr[SIDES];
   logic                               irq[SIDES];
+  tod_t                               tod_a;
+  tod_t                               tod_b;
+  logic                               tod_step_a;
+  logic                               tod_step_b;
+  longint                             tod_rest_a;
+  longint                             tod_rest_b;
+  logic                               tod_valid[SIDES];
+  logic [63:0]                        tod_offset[SIDES];
+  logic [63:0]                        tod_delay[SIDES];
+  tod_t                               tod_time[SIDES];
+  logic [2:0]                         tod_path[SIDES];
+  logic [1:0]                         tod_flags[SIDES];
 
   bl_imux_top #(
       .NUM_PATHS   (NUM_PATHS),
@@ -98,7 +110,15 @@ module tb_top;
       .o_prdata    (prdata[SIDE_A]),
       .o_pready    (pready[SIDE_A]),
       .o_pslverr   (pslverr[SIDE_A]),
-      .o_irq       (irq[SIDE_A])
+      .o_irq       (irq[SIDE_A]),
+      .i_tod       (tod_a),
+      .i_tod_step  (tod_step_a),
+      .o_tod_valid (tod_valid[SIDE_A]),
+      .o_tod_offset(tod_offset[SIDE_A]),
+      .o_tod_delay (tod_delay[SIDE_A]),
+      .o_tod_time  (tod_time[SIDE_A]),
+      .o_tod_path  (tod_path[SIDE_A]),
+      .o_tod_flags (tod_flags[SIDE_A])
   );
 
   bl_imux_top #(
@@ -134,7 +154,15 @@ module tb_top;
       .o_prdata    (prdata[SIDE_B]),
       .o_pready    (pready[SIDE_B]),
       .o_pslverr   (pslverr[SIDE_B]),
-      .o_irq       (irq[SIDE_B])
+      .o_irq       (irq[SIDE_B]),
+      .i_tod       (tod_b),
+      .i_tod_step  (tod_step_b),
+      .o_tod_valid (tod_valid[SIDE_B]),
+      .o_tod_offset(tod_offset[SIDE_B]),
+      .o_tod_delay (tod_delay[SIDE_B]),
+      .o_tod_time  (tod_time[SIDE_B]),
+      .o_tod_path  (tod_path[SIDE_B]),
+      .o_tod_flags (tod_flags[SIDE_B])
   );
 
   // -----------------------------------------------------------------------
@@ -995,12 +1023,13 @@ module tb_top;
   `include "tb_top_auto.svh"
   `include "tb_top_auto_cases.svh"
   `include "tb_top_pacing.svh"
+  `include "tb_top_tod.svh"
 
   // Test groups, each in a process of its own that takes its turn in this
   // order. Verilator builds every process as one function, and a single
   // process holding every group's sequences took its compiler some twenty
   // minutes.
-  localparam int unsigned TEST_GROUPS = 10;
+  localparam int unsigned TEST_GROUPS = 11;
   event group_go[TEST_GROUPS];
   event groups_done;
   bit   group_found;
@@ -1092,7 +1121,15 @@ module tb_top;
     run_pacing(test_name, handled);
     group_found = handled;
     if (handled) -> groups_done;
-    else -> groups_done;
+    else -> group_go[10];
+  end
+
+  initial begin
+    bit handled;
+    @(group_go[10]);
+    run_tod(test_name, handled);
+    group_found = handled;
+    -> groups_done;
   end
 
   initial begin
@@ -1130,6 +1167,7 @@ module tb_top;
     setup_auto(test_name);
     setup_auto_cases(test_name);
     setup_pacing(test_name);
+    setup_tod_test(test_name);
 
     bring_up();
     case (test_name)
