@@ -35,40 +35,6 @@ module tb_top;
   always #(period_b / 2) clk_b = ~clk_b;
 
   // -----------------------------------------------------------------------
-  // Time of day: each side counts its own cycles of 2 ns and 14,564 LSB of
-  // 2^-16 ns, never steps, and starts from a time of its own
-  // -----------------------------------------------------------------------
-
-  localparam int unsigned TOD_NS_PER_CYCLE = 2;
-  localparam int unsigned TOD_FRAC_PER_CYCLE = 14564;
-
-  function automatic bl_pkg::tod_t tod_advance(bl_pkg::tod_t now);
-    bl_pkg::tod_t next;
-    int unsigned  frac;
-    longint unsigned ns;
-    next = now;
-    frac = int'(now.frac) + TOD_FRAC_PER_CYCLE;
-    ns   = longint'(now.ns) + TOD_NS_PER_CYCLE + frac / 65536;
-    next.frac = 16'(frac % 65536);
-    if (ns >= 64'd1_000_000_000) begin
-      ns -= 64'd1_000_000_000;
-      next.sec = now.sec + 48'd1;
-    end
-    next.ns = 32'(ns);
-    return next;
-  endfunction
-
-  initial begin
-    tod[SIDE_A] = '{sec: 48'd1000, ns: 32'd999_000_000, frac: 16'd0};
-    tod[SIDE_B] = '{sec: 48'd1000, ns: 32'd999_001_500, frac: 16'd0};
-    tod_step[SIDE_A] = 1'b0;
-    tod_step[SIDE_B] = 1'b0;
-  end
-
-  always @(posedge clk_a) tod[SIDE_A] <= tod_advance(tod[SIDE_A]);
-  always @(posedge clk_b) tod[SIDE_B] <= tod_advance(tod[SIDE_B]);
-
-  // -----------------------------------------------------------------------
   // The two instances
   // -----------------------------------------------------------------------
 
@@ -98,12 +64,16 @@ module tb_top;
   logic                               pready[SIDES];
   logic                               pslverr[SIDES];
   logic                               irq[SIDES];
-  bl_pkg::tod_t                       tod[SIDES];
-  logic                               tod_step[SIDES];
+  tod_t                               tod_a;
+  tod_t                               tod_b;
+  logic                               tod_step_a;
+  logic                               tod_step_b;
+  longint                             tod_rest_a;
+  longint                             tod_rest_b;
   logic                               tod_valid[SIDES];
   logic [63:0]                        tod_offset[SIDES];
   logic [63:0]                        tod_delay[SIDES];
-  logic [bl_pkg::TOD_W-1:0]           tod_time[SIDES];
+  tod_t                               tod_time[SIDES];
   logic [2:0]                         tod_path[SIDES];
   logic [1:0]                         tod_flags[SIDES];
 
@@ -141,8 +111,8 @@ module tb_top;
       .o_pready    (pready[SIDE_A]),
       .o_pslverr   (pslverr[SIDE_A]),
       .o_irq       (irq[SIDE_A]),
-      .i_tod       (tod[SIDE_A]),
-      .i_tod_step  (tod_step[SIDE_A]),
+      .i_tod       (tod_a),
+      .i_tod_step  (tod_step_a),
       .o_tod_valid (tod_valid[SIDE_A]),
       .o_tod_offset(tod_offset[SIDE_A]),
       .o_tod_delay (tod_delay[SIDE_A]),
@@ -185,8 +155,8 @@ module tb_top;
       .o_pready    (pready[SIDE_B]),
       .o_pslverr   (pslverr[SIDE_B]),
       .o_irq       (irq[SIDE_B]),
-      .i_tod       (tod[SIDE_B]),
-      .i_tod_step  (tod_step[SIDE_B]),
+      .i_tod       (tod_b),
+      .i_tod_step  (tod_step_b),
       .o_tod_valid (tod_valid[SIDE_B]),
       .o_tod_offset(tod_offset[SIDE_B]),
       .o_tod_delay (tod_delay[SIDE_B]),
@@ -1055,12 +1025,13 @@ module tb_top;
   `include "tb_top_pacing.svh"
   `include "tb_top_pause.svh"
   `include "tb_top_misconfig.svh"
+  `include "tb_top_tod.svh"
 
   // Test groups, each in a process of its own that takes its turn in this
   // order. Verilator builds every process as one function, and a single
   // process holding every group's sequences took its compiler some twenty
   // minutes.
-  localparam int unsigned TEST_GROUPS = 12;
+  localparam int unsigned TEST_GROUPS = 13;
   event group_go[TEST_GROUPS];
   event groups_done;
   bit   group_found;
@@ -1169,6 +1140,15 @@ module tb_top;
     @(group_go[11]);
     run_misconfig(test_name, handled);
     group_found = handled;
+    if (handled) -> groups_done;
+    else -> group_go[12];
+  end
+
+  initial begin
+    bit handled;
+    @(group_go[12]);
+    run_tod(test_name, handled);
+    group_found = handled;
     -> groups_done;
   end
 
@@ -1209,6 +1189,7 @@ module tb_top;
     setup_pacing(test_name);
     setup_pause(test_name);
     setup_misconfig(test_name);
+    setup_tod_test(test_name);
 
     bring_up();
     case (test_name)
