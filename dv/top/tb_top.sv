@@ -35,40 +35,6 @@ module tb_top;
   always #(period_b / 2) clk_b = ~clk_b;
 
   // -----------------------------------------------------------------------
-  // Time of day: each side counts its own cycles of 2 ns and 14,564 LSB of
-  // 2^-16 ns, never steps, and starts from a time of its own
-  // -----------------------------------------------------------------------
-
-  localparam int unsigned TOD_NS_PER_CYCLE = 2;
-  localparam int unsigned TOD_FRAC_PER_CYCLE = 14564;
-
-  function automatic bl_pkg::tod_t tod_advance(bl_pkg::tod_t now);
-    bl_pkg::tod_t next;
-    int unsigned  frac;
-    longint unsigned ns;
-    next = now;
-    frac = int'(now.frac) + TOD_FRAC_PER_CYCLE;
-    ns   = longint'(now.ns) + TOD_NS_PER_CYCLE + frac / 65536;
-    next.frac = 16'(frac % 65536);
-    if (ns >= 64'd1_000_000_000) begin
-      ns -= 64'd1_000_000_000;
-      next.sec = now.sec + 48'd1;
-    end
-    next.ns = 32'(ns);
-    return next;
-  endfunction
-
-  initial begin
-    tod[SIDE_A] = '{sec: 48'd1000, ns: 32'd999_000_000, frac: 16'd0};
-    tod[SIDE_B] = '{sec: 48'd1000, ns: 32'd999_001_500, frac: 16'd0};
-    tod_step[SIDE_A] = 1'b0;
-    tod_step[SIDE_B] = 1'b0;
-  end
-
-  always @(posedge clk_a) tod[SIDE_A] <= tod_advance(tod[SIDE_A]);
-  always @(posedge clk_b) tod[SIDE_B] <= tod_advance(tod[SIDE_B]);
-
-  // -----------------------------------------------------------------------
   // The two instances
   // -----------------------------------------------------------------------
 
@@ -194,6 +160,40 @@ module tb_top;
       .o_tod_path  (tod_path[SIDE_B]),
       .o_tod_flags (tod_flags[SIDE_B])
   );
+
+  // -----------------------------------------------------------------------
+  // Time of day: each side counts its own cycles of 2 ns and 14,564 LSB of
+  // 2^-16 ns, never steps, and starts from a time of its own
+  // -----------------------------------------------------------------------
+
+  localparam int unsigned TOD_NS_PER_CYCLE = 2;
+  localparam int unsigned TOD_FRAC_PER_CYCLE = 14564;
+
+  function automatic bl_pkg::tod_t tod_advance(bl_pkg::tod_t now);
+    bl_pkg::tod_t next;
+    int unsigned  frac;
+    longint unsigned ns;
+    next = now;
+    frac = int'(now.frac) + TOD_FRAC_PER_CYCLE;
+    ns   = longint'(now.ns) + TOD_NS_PER_CYCLE + frac / 65536;
+    next.frac = 16'(frac % 65536);
+    if (ns >= 64'd1_000_000_000) begin
+      ns -= 64'd1_000_000_000;
+      next.sec = now.sec + 48'd1;
+    end
+    next.ns = 32'(ns);
+    return next;
+  endfunction
+
+  initial begin
+    tod[SIDE_A] = '{sec: 48'd1000, ns: 32'd999_000_000, frac: 16'd0};
+    tod[SIDE_B] = '{sec: 48'd1000, ns: 32'd999_001_500, frac: 16'd0};
+    tod_step[SIDE_A] = 1'b0;
+    tod_step[SIDE_B] = 1'b0;
+  end
+
+  always @(posedge clk_a) tod[SIDE_A] <= tod_advance(tod[SIDE_A]);
+  always @(posedge clk_b) tod[SIDE_B] <= tod_advance(tod[SIDE_B]);
 
   // -----------------------------------------------------------------------
   // Register drivers, clients, egress monitors, lines and link monitors
