@@ -316,3 +316,11 @@ registered ID CRC like the report. TM goes into bit 77 of path ``i_tm_path``
 only, and its share of the CRC is one more constant XORed into that path's
 word 0. ``o_tod_depart`` pulses one cycle after the line takes a word 0
 with TM set, in the same way as ``o_evt_frame_tx``.
+
+The striper sets TM only when the turn fixes a time frame (SEQ bits 6:0
+zero), so ``i_tm_valid`` may stay high for a whole multiframe. A path counts
+in ``o_tod_sending`` when the state it takes at the turn's edge writes the
+next word 0: an enabled path that is off, waiting, filling or running
+without an underrun or a stuck line, and a parked path whose own enable bit
+is set. A path that is dropped after the turn but before its word 0 is
+written is still named, and its multiframe then has no departure stamp.
