@@ -24,7 +24,7 @@ module bl_tb_tod_mon
   tod_port_event_t departures[int];    // time frames with TM, by sequence number
   tod_port_event_t arrivals[int];      // the same at the receive port, lowest path of the cycle
   tod_sent_msg_t   sent[int];          // messages by time frame, from TD at the transmit port
-  tod_sent_msg_t   received[int];      // and at the receive port
+  int              rx_td[int];         // TD of each frame at the receive port, from the first path to show it
   tod_rx_done_t    done[$];            // frames 0 and 117 at the receive port, for the checker
   tod_port_event_t departed[$];        // time frames (path -1) and their TM at the transmit port, in order
   tod_port_event_t arrived[$];
@@ -43,6 +43,7 @@ module bl_tb_tod_mon
   longint unsigned tx_cycle;
   longint unsigned rx_cycle;
   int              rx_last_seq = -1;
+  int              tx_last_seq = -1;
 
   function automatic void note_error(string what);
     errors++;
@@ -54,7 +55,7 @@ module bl_tb_tod_mon
     departures.delete();
     arrivals.delete();
     sent.delete();
-    received.delete();
+    rx_td.delete();
     frame_td.delete();
     frame_tm.delete();
     for (int p = 0; p < NUM_PATHS; p++) begin
@@ -104,6 +105,15 @@ module bl_tb_tod_mon
       key = int'(info.seq);
       if (info.tm && info.seq[6:0] != 7'd0 && active)
         note_error($sformatf("path %0d: TM set in frame %0d, which is not a time frame", p, info.seq));
+      // A transmit reset or a sequence preset reuses numbers, so what the
+      // port showed before it must not pair with the new frames
+      if (tx_last_seq >= 0 && key != tx_last_seq && 16'(info.seq - 16'(tx_last_seq)) != 16'd1) begin
+        frame_td.delete();
+        frame_tm.delete();
+        departures.delete();
+        sent.delete();
+      end
+      tx_last_seq = key;
       if (!frame_td.exists(key)) begin
         frame_td[key] = int'(info.td);
         frame_tm[key] = -1;
@@ -133,6 +143,18 @@ module bl_tb_tod_mon
     end
   end
 
+  // Message of time frame s as the far merge will see it, from the frames
+  // that some path brought to the receive port
+  function automatic void rx_message(int s, output bit complete, output logic [231:0] bits);
+    complete = 1'b1;
+    bits = '0;
+    for (int frame = TOD_MSG_FIRST_FRAME; frame <= TOD_MSG_LAST_FRAME; frame++) begin
+      int key = (s + frame) % 65536;
+      if (!rx_td.exists(key)) complete = 1'b0;
+      else bits[235-2*frame-:2] = 2'(rx_td[key]);
+    end
+  endfunction
+
   // Receive port. A frame 117 that reaches the port on some path tells the
   // checker that the far merge will complete the message soon.
   always @(posedge i_clk_rx) begin
@@ -150,21 +172,28 @@ module bl_tb_tod_mon
       rx_word[p] = 0;
       info = parse_overhead(word, '0);
       if (info.index != 3'(p)) continue;
-      // paths that lag by a few frames show older numbers, a restart of the far end any other
+      // Paths that lag by a few frames show older numbers. A path that
+      // comes back with a shorter delay jumps ahead, and the frames it
+      // skipped still come on the slower paths, so the far merge sees them.
+      // Any other jump is a restart of the far end.
       if (16'(info.seq - 16'(rx_last_seq)) != 16'd0 && 16'(info.seq - 16'(rx_last_seq)) < 16'hFFC0) begin
+        if (rx_last_seq < 0 || 16'(info.seq - 16'(rx_last_seq)) > 16'd64) begin
+          rx_td.delete();
+          arrivals.delete();
+        end
         rx_last_seq = int'(info.seq);
-        collect(received, info.seq, info.td, rx_cycle);
+        rx_td[int'(info.seq)] = int'(info.td);
+        if (rx_td.exists(int'(16'(info.seq - 16'd256)))) rx_td.delete(int'(16'(info.seq - 16'd256)));
         if (info.seq[6:0] == 7'd0) done.push_back('{seq: info.seq, frame: 0, cycle: rx_cycle, complete: 1'b0, bits: '0});
         if (info.seq[6:0] == 7'(TOD_MSG_LAST_FRAME)) begin
           automatic int s = int'({info.seq[15:7], 7'd0});
           automatic tod_rx_done_t finished = '{seq: 16'(s), frame: TOD_MSG_LAST_FRAME, cycle: rx_cycle, complete: 1'b0,
                                      bits: '0};
-          if (received.exists(s)) begin
-            finished.complete = received[s].frames == TOD_MSG_LAST_FRAME - TOD_MSG_FIRST_FRAME + 1;
-            finished.bits = received[s].bits;
-          end
+          rx_message(s, finished.complete, finished.bits);
           done.push_back(finished);
         end
+      end else if (!rx_td.exists(int'(info.seq))) begin
+        rx_td[int'(info.seq)] = int'(info.td);
       end
       if (info.tm && info.seq[6:0] == 7'd0 && !stamped) begin
         stamped = 1'b1;

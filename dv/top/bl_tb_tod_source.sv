@@ -19,10 +19,16 @@ module bl_tb_tod_source
   bit      step_due;
   tod_t    step_value;
 
+  // The testbench may call set() at time 0 before or after this block runs,
+  // so we only clear the time when no start time has been set.
+  bit      started;
+
   initial begin
-    o_tod = '0;
     o_step = 1'b0;
-    o_rest = 0;
+    if (!started) begin
+      o_tod  = '0;
+      o_rest = 0;
+    end
   end
 
   function automatic void advance(inout tod_t time_value, inout longint rest, input int rate_ppb);
@@ -41,6 +47,7 @@ module bl_tb_tod_source
 
   // Starts the time at `value`, between clock edges only
   function automatic void set(tod_t value);
+    started = 1'b1;
     o_tod = value;
     o_rest = 0;
   endfunction

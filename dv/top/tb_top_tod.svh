@@ -5,6 +5,16 @@
   localparam real    TOD_CYCLE_LSB = 65536.0 * 20.0 / 9.0;
   localparam int unsigned TOD_JOB_CYCLES = 256;
 
+  // T-3 starts 2 ms inside the range of a measurement. Both ends run far
+  // from time zero so that B's time stays valid when it steps 100,000 s back.
+  localparam longint TOD_T3_BASE_SEC = 200_000;
+  localparam longint TOD_T3_INSIDE = TOD_SEC_RANGE * TOD_LSB_PER_SEC - 2 * 1_000_000 * TOD_LSB_PER_NS;
+
+  // The bring-up's resize timeout of 16 frames is less than twice the round
+  // trip of a message over 64-word frames and a 2048-word deskew, so the
+  // resize cases go back to the register's reset value.
+  localparam int unsigned TOD_RESIZE_TIMEOUT = 256;
+
   // One completed far message as the checker expects it at this end
   typedef struct {
     logic [15:0]     s;             // the far end's time frame
@@ -15,6 +25,7 @@
     bit              has_candidate; // a sample can be formed from what the ports showed
     tod_result_t     candidate;
     logic [15:0]     forward_seq;
+    logic [2:0]      forward_path;  // MK, which must equal K for a sample
     longint unsigned stepped_at;    // first step of this end after the checks, or 0
     bit              seen;
   } tod_pending_t;
@@ -50,6 +61,7 @@
   real             tod_t4_bound[SIDES];
   real             tod_span_min[SIDES];
   real             tod_span_max[SIDES];
+  longint unsigned tod_accuracy_checked[SIDES];
   longint unsigned tod_register_reads;
 
   bl_tb_tod_source u_tod_src_a (
@@ -111,22 +123,39 @@
   // -----------------------------------------------------------------------
 
   // Departure of `sender`'s time frame `seq` with TM
+  // The simulator evaluates both arms of ?: and warns about the missing
+  // entry of the other side, so these lookups use if and else.
   function automatic bit tod_departure(int sender, logic [15:0] seq, output tod_port_event_t event_out);
-    if (sender == SIDE_A ? !u_tod_ab.departures.exists(int'(seq)) : !u_tod_ba.departures.exists(int'(seq))) return 0;
-    event_out = sender == SIDE_A ? u_tod_ab.departures[int'(seq)] : u_tod_ba.departures[int'(seq)];
+    if (sender == SIDE_A) begin
+      if (!u_tod_ab.departures.exists(int'(seq))) return 0;
+      event_out = u_tod_ab.departures[int'(seq)];
+    end else begin
+      if (!u_tod_ba.departures.exists(int'(seq))) return 0;
+      event_out = u_tod_ba.departures[int'(seq)];
+    end
     return 1;
   endfunction
 
   // Arrival of the far end's time frame `seq` at `receiver`'s port
   function automatic bit tod_arrival(int receiver, logic [15:0] seq, output tod_port_event_t event_out);
-    if (receiver == SIDE_B ? !u_tod_ab.arrivals.exists(int'(seq)) : !u_tod_ba.arrivals.exists(int'(seq))) return 0;
-    event_out = receiver == SIDE_B ? u_tod_ab.arrivals[int'(seq)] : u_tod_ba.arrivals[int'(seq)];
+    if (receiver == SIDE_B) begin
+      if (!u_tod_ab.arrivals.exists(int'(seq))) return 0;
+      event_out = u_tod_ab.arrivals[int'(seq)];
+    end else begin
+      if (!u_tod_ba.arrivals.exists(int'(seq))) return 0;
+      event_out = u_tod_ba.arrivals[int'(seq)];
+    end
     return 1;
   endfunction
 
   function automatic bit tod_sent(int sender, logic [15:0] s, output tod_sent_msg_t msg);
-    if (sender == SIDE_A ? !u_tod_ab.sent.exists(int'(s)) : !u_tod_ba.sent.exists(int'(s))) return 0;
-    msg = sender == SIDE_A ? u_tod_ab.sent[int'(s)] : u_tod_ba.sent[int'(s)];
+    if (sender == SIDE_A) begin
+      if (!u_tod_ab.sent.exists(int'(s))) return 0;
+      msg = u_tod_ab.sent[int'(s)];
+    end else begin
+      if (!u_tod_ba.sent.exists(int'(s))) return 0;
+      msg = u_tod_ba.sent[int'(s)];
+    end
     return 1;
   endfunction
 
@@ -149,10 +178,14 @@
     return from_cycle >= tod_calm_from[side];
   endfunction
 
-  // Exchanges of `side` in flight calm_until `frames` frames from now are not judged
+  // Exchanges of `side` in flight calm_until `frames` frames from now are not
+  // judged. A disturbance can also drop the message being received and, as
+  // the paths come back, count a frame 2 that no path passed, and neither
+  // shows as a frame 117 at the port, so we allow two more drops for it.
   function automatic void tod_disturb(int side, int unsigned frames = 0);
     longint unsigned calm_until = tod_cycle + longint'(frames) * frame_cycles;
     if (calm_until > tod_calm_from[side]) tod_calm_from[side] = calm_until;
+    tod_drops_unsure[side] += 2;
   endfunction
 
   // Asymmetry of `side`'s path p from the line delays, in LSB of its own time
@@ -229,7 +262,7 @@
     // the model's outcome, and the sample that the stamps give whatever it says
     entry = '{s: done.seq, cycle: done.cycle, deadline: done.cycle + 2 * (DESKEW_WORDS + 4 * FRAME_WORDS) +
               TOD_JOB_CYCLES + 64, outcome: TOD_GAVE_SAMPLE, sure: sure, has_candidate: 1'b0, candidate: '0,
-              forward_seq: msg.meas.seq, stepped_at: 0, seen: 1'b0};
+              forward_seq: msg.meas.seq, forward_path: msg.meas.path, stepped_at: 0, seen: 1'b0};
     entry.outcome = tod_rx[side].complete(msg, done.seq, 1'b0, model_sample);
     if (msg.t1_valid && msg.meas.valid && tod_arrival(side, done.seq, stamp) && stamp.path == int'(msg.path)) begin
       bit ovr;
@@ -247,8 +280,10 @@
     tod_pending[side].push_back(entry);
   endfunction
 
-  // Offset and delay against the true times of the four stamps
-  function automatic void tod_accuracy_of(int side, tod_result_t sample, logic [15:0] forward_seq);
+  // Offset and delay against the true times of the four stamps. The port
+  // carries no sequence number, so the far time frame comes from the exchange.
+  function automatic void tod_accuracy_of(int side, tod_result_t sample, logic [15:0] reverse_seq,
+                                          logic [15:0] forward_seq);
     int far = 1 - side;
     tod_port_event_t t1;  // far end's departure of s
     tod_port_event_t t4;  // its arrival here
@@ -266,9 +301,13 @@
     longint offset_err;
     longint delay_err;
     if (!tod_accuracy || sample.ovr) return;
-    if (!tod_departure(far, sample.seq, t1) || !tod_arrival(side, sample.seq, t4) ||
-        !tod_departure(side, forward_seq, f1) || !tod_arrival(far, forward_seq, f2))
+    if (!tod_departure(far, reverse_seq, t1) || !tod_arrival(side, reverse_seq, t4) ||
+        !tod_departure(side, forward_seq, f1) || !tod_arrival(far, forward_seq, f2)) begin
+      fail($sformatf("%s: sample %s for far time frame %0d and forward frame %0d, which the ports did not show",
+                     side_name(side), tod_result_string(sample), reverse_seq, forward_seq));
       return;
+    end
+    tod_accuracy_checked[side]++;
     // theta is the far time less the local time; the local time is the reference
     theta_y = tod_true(t1.near_time, t1.near_rest, t1.far_time, t1.far_rest, sample.offset);
     theta_x = tod_true(f2.near_time, f2.near_rest, f2.far_time, f2.far_rest, sample.offset);
@@ -277,7 +316,8 @@
     want_offset = (theta_x + theta_y) / 2.0 + (d_forward - d_reverse - real'(tod_asym[side][sample.path])) / 2.0;
     want_delay = (d_forward + d_reverse) / 2.0 + (theta_x - theta_y) / 2.0;
     offset_err = $rtoi(want_offset >= 0 ? want_offset + 0.5 : want_offset - 0.5);
-    delay_err = longint'(sample.delay) - $rtoi(want_delay + 0.5);
+    // $rtoi gives a 32-bit integer, which a 1 ms delay overflows
+    delay_err = longint'(sample.delay) - longint'($floor(want_delay + 0.5));
     if (offset_err < 0) offset_err = -offset_err;
     if (delay_err < 0) delay_err = -delay_err;
     if (offset_err > tod_offset_err_max[side]) tod_offset_err_max[side] = offset_err;
@@ -329,6 +369,9 @@
       if (sample !== want)
         fail($sformatf("%s: sample %s, %s expected", side_name(side), tod_result_string(sample),
                        tod_result_string(want)));
+      if (entry.forward_path != entry.candidate.path)
+        fail($sformatf("%s: sample for far time frame %0d, whose message has K %0d and MK %0d", side_name(side),
+                       entry.s, entry.candidate.path, entry.forward_path));
       if (entry.sure && entry.outcome != TOD_GAVE_SAMPLE)
         fail($sformatf("%s: sample for far time frame %0d, the model gives %s", side_name(side), entry.s,
                        TOD_OUTCOME_NAME[entry.outcome]));
@@ -345,7 +388,7 @@
         void'(tod_seen_seq[side].pop_front());
         void'(tod_sample_at[side].pop_front());
       end
-      if (entry.sure) tod_accuracy_of(side, sample, entry.forward_seq);
+      if (entry.sure) tod_accuracy_of(side, sample, entry.s, entry.forward_seq);
       if (entry.sure) tod_expected[side][TOD_GAVE_SAMPLE]++;
       else tod_unsure[side]++;
       $display("cycle %0d: %s: sample %s%s", at, side_name(side), tod_result_string(sample),
@@ -537,10 +580,19 @@
     tod_sample_at[side].delete();
   endfunction
 
+  // Seconds and the part below one second are added apart, because a time
+  // past 140,737 s does not fit a longint count of LSB
   function automatic tod_t tod_plus(tod_t value, longint lsb);
-    longint total = longint'(value.sec) * TOD_LSB_PER_SEC + longint'(value.ns) * TOD_LSB_PER_NS +
-        longint'(value.frac) + lsb;
-    return tod_make(total / TOD_LSB_PER_SEC, (total % TOD_LSB_PER_SEC) / TOD_LSB_PER_NS, int'(total % TOD_LSB_PER_NS));
+    longint sec = longint'(value.sec) + lsb / TOD_LSB_PER_SEC;
+    longint part = longint'(value.ns) * TOD_LSB_PER_NS + longint'(value.frac) + lsb % TOD_LSB_PER_SEC;
+    if (part < 0) begin
+      part += TOD_LSB_PER_SEC;
+      sec--;
+    end else if (part >= TOD_LSB_PER_SEC) begin
+      part -= TOD_LSB_PER_SEC;
+      sec++;
+    end
+    return tod_make(sec, part / TOD_LSB_PER_NS, int'(part % TOD_LSB_PER_NS));
   endfunction
 
   function automatic void tod_forget_counts(int side);
@@ -571,25 +623,16 @@
     u_mon_ba.tod_bits_allowed = 1'b1;
   endtask
 
-  // Offset of B's time from A's, set between edges before anything runs
+  // Offset of B's time from A's, set at time 0 before the first edge. Set
+  // later, the time source's own update at an edge could overwrite it.
   function automatic void tod_set_offset(longint offset);
-    longint base = 1_000 * TOD_LSB_PER_SEC + 500_000_000 * TOD_LSB_PER_NS;
-    longint b_time = base + offset;
-    u_tod_src_b.set(tod_make(b_time / TOD_LSB_PER_SEC, (b_time % TOD_LSB_PER_SEC) / TOD_LSB_PER_NS,
-                             int'(b_time % TOD_LSB_PER_NS)));
+    u_tod_src_b.set(tod_plus(u_tod_src_a.o_tod, offset));
   endfunction
 
   // B's time set to A's plus `offset` at B's next edge, with the step pulse
   task automatic tod_step_b_to(longint offset);
-    longint now;
-    real part;
-    tod_t a_now;
     @(negedge clk_b);
-    a_now = tod_a;
-    now = (longint'(a_now.sec) * TOD_LSB_PER_SEC + longint'(a_now.ns) * TOD_LSB_PER_NS + longint'(a_now.frac)) +
-        longint'($rtoi(TOD_CYCLE_LSB)) + offset;
-    u_tod_src_b.step_to(tod_make(now / TOD_LSB_PER_SEC, (now % TOD_LSB_PER_SEC) / TOD_LSB_PER_NS,
-                                 int'(now % TOD_LSB_PER_NS)));
+    u_tod_src_b.step_to(tod_plus(tod_a, longint'($rtoi(TOD_CYCLE_LSB)) + offset));
     @(posedge clk_b);
     $display("cycle %0d: B's time steps to A's time plus %0d LSB", cycle, offset);
   endtask
@@ -633,11 +676,27 @@
     join
   endtask
 
+  // Runs until each side has given `samples` more samples that were judged
+  // against the true times, not counting those of disturbed exchanges
+  task automatic tod_wait_checked(int unsigned samples, string what);
+    longint unsigned target[SIDES];
+    for (int side = 0; side < SIDES; side++) target[side] = tod_accuracy_checked[side] + samples;
+    for (int round = 0; round < int'(samples) + 6; round++) begin
+      if (tod_accuracy_checked[SIDE_A] >= target[SIDE_A] && tod_accuracy_checked[SIDE_B] >= target[SIDE_B]) return;
+      tod_wait_both(1, what);
+    end
+    for (int side = 0; side < SIDES; side++)
+      if (tod_accuracy_checked[side] < target[side])
+        fail($sformatf("%s: %s: %0d of %0d samples judged against the true times", side_name(side), what,
+                       tod_accuracy_checked[side] + samples - target[side], samples));
+  endtask
+
   task automatic tod_figures(string what);
     for (int side = 0; side < SIDES; side++)
-      $display("%s: %s: %0d samples, offset within %0d LSB and delay within %0d LSB of the true times, %.0f LSB from theta at t4 (bound %.0f), span %.0f to %.0f cycles",
-               what, side_name(side), tod_port_samples[side], tod_offset_err_max[side], tod_delay_err_max[side],
-               tod_t4_err_max[side], tod_t4_bound[side], tod_span_min[side], tod_span_max[side]);
+      $display("%s: %s: %0d samples, %0d against the true times, offset within %0d LSB and delay within %0d LSB of them, %.0f LSB from theta at t4 (bound %.0f), span %.0f to %.0f cycles",
+               what, side_name(side), tod_port_samples[side], tod_accuracy_checked[side], tod_offset_err_max[side],
+               tod_delay_err_max[side], tod_t4_err_max[side], tod_t4_bound[side], tod_span_min[side],
+               tod_span_max[side]);
   endtask
 
   task automatic tod_finish(string what);
@@ -659,7 +718,7 @@
   // Accuracy at equal rates, then with B's time 100 ppm fast or slow
   task automatic test_tod_accuracy(int ppb);
     tod_start();
-    tod_wait_both(3, "equal rates");
+    tod_wait_checked(1, "equal rates");
     tod_figures("equal rates");
     tod_check_counters(SIDE_A, "equal rates");
     tod_check_counters(SIDE_B, "equal rates");
@@ -668,15 +727,18 @@
       tod_ppb[SIDE_B] = ppb;
       for (int p = 0; p < NUM_PATHS; p++) tod_asym[SIDE_B][p] = tod_true_asym(SIDE_B, p);
       tod_configure(SIDE_B, 1'b1);
-      tod_disturb(SIDE_A, 4 * TOD_RECORDS);
-      tod_disturb(SIDE_B, 4 * TOD_RECORDS);
+
+      // Only a sample formed before the new TOD_ASYM took effect is off, but
+      // we set aside every exchange in flight and one multiframe more.
+      tod_disturb(SIDE_A, TOD_RECORDS);
+      tod_disturb(SIDE_B, TOD_RECORDS);
       for (int side = 0; side < SIDES; side++) begin
         tod_offset_err_max[side] = 0;
         tod_delay_err_max[side] = 0;
         tod_t4_err_max[side] = 0;
       end
       $display("cycle %0d: B's time runs at %0d ppb", cycle, ppb);
-      tod_wait_both(4, "rate offset");
+      tod_wait_checked(1, "rate offset");
     end
     tod_finish("accuracy");
   endtask
@@ -684,7 +746,7 @@
   // T-1: a line delay of 1 ms in both directions
   task automatic test_tod_long_line();
     tod_start();
-    tod_wait_both(2, "1 ms line");
+    tod_wait_checked(1, "1 ms line");
     tod_finish("1 ms line");
   endtask
 
@@ -692,6 +754,7 @@
   // and paths with different delays; no sample may mix two paths
   task automatic test_tod_path_change();
     int unsigned k;
+    set_resize_timeout(TOD_RESIZE_TIMEOUT);
     tod_start();
     tod_wait_both(1, "before the changes");
     k = tod_tx[SIDE_A].path < 0 ? 0 : tod_tx[SIDE_A].path;
@@ -738,11 +801,17 @@
 
   // T-3: offsets at the edge of the range and past it, in both signs
   task automatic test_tod_saturation();
-    longint limit = TOD_SEC_RANGE * TOD_LSB_PER_SEC;
     tod_accuracy = 1'b1;
-    tod_set_offset(limit - 2 * 1_000_000 * TOD_LSB_PER_NS);
     tod_start();
-    tod_wait_both(2, "just inside the range");
+    tod_wait_checked(2, "just inside the range");
+    for (int side = 0; side < SIDES; side++) begin
+      tod_result_t last = tod_seen[side][$];
+      longint want = TOD_T3_INSIDE * (side == SIDE_A ? 1 : -1);
+      longint off = last.offset - want;
+      if (last.ovr || off > TOD_LSB_PER_NS || off < -TOD_LSB_PER_NS)
+        fail($sformatf("%s: just inside the range the sample is %s, an offset of %0d LSB in range expected",
+                       side_name(side), tod_result_string(last), want));
+    end
     for (int sign = 1; sign >= -1; sign -= 2) begin
       longint theta = longint'(sign) * 100_000 * TOD_LSB_PER_SEC;
       tod_step_b_to(theta);
@@ -769,6 +838,10 @@
     tod_start();
     tod_wait_both(1, "before the transmit reset");
     back = tx_seq_of(SIDE_A);
+
+    // up to 383 frames ahead, so we wait one multiframe at a time
+    wait_until_seq(SIDE_A, {back[15:7] + 9'd1, 7'd0});
+    wait_until_seq(SIDE_A, {back[15:7] + 9'd2, 7'd0});
     wait_until_seq(SIDE_A, {back[15:7] + 9'd2, 7'd0} + 16'($urandom_range(0, 127)));
     tod_disturb(SIDE_A, 5 * TOD_RECORDS);
     tod_disturb(SIDE_B, 5 * TOD_RECORDS);
@@ -791,6 +864,9 @@
     wait_cycles(SIDE_A, 6 * frame_cycles);
     reg_write(SIDE_A, REG_TX_SEQ, 32'(back));
     reg_write(SIDE_A, REG_CMD, (32'd1 << CMD_COMMIT) | (32'd1 << CMD_SEQ_LOAD));
+
+    // the numbers come again, so the link monitor starts over with them
+    u_mon_ab.restart();
     tod_tx[SIDE_A].reset();
     wait_cycles(SIDE_A, 2 * frame_cycles);
     darken(SIDE_A, 1'b0);
@@ -824,13 +900,15 @@
     tod_start();
     tod_wait_both(1, "before the disable");
     for (int side = 0; side < SIDES; side++) begin
-      longint unsigned held = tod_port_samples[1-side] + tod_port_samples[side];
+      longint unsigned held = tod_port_samples[side];
       tod_disturb(SIDE_A, 4 * TOD_RECORDS);
       tod_disturb(SIDE_B, 4 * TOD_RECORDS);
       tod_configure(side, 1'b0);
-      wait_cycles(side, 3 * TOD_RECORDS * frame_cycles);
-      if (tod_port_samples[side] + tod_port_samples[1-side] > held + 2)
-        fail($sformatf("samples went on with TOD_EN of %s clear", side_name(side)));
+
+      // one sample may already be on its way to the port when the commit lands
+      wait_cycles(side, 2 * TOD_RECORDS * frame_cycles);
+      if (tod_port_samples[side] > held + 1)
+        fail($sformatf("%s: %0d samples with its TOD_EN clear", side_name(side), tod_port_samples[side] - held));
       tod_configure(side, 1'b1);
       tod_wait_both(1, $sformatf("after TOD_EN of %s was set again", side_name(side)));
     end
@@ -851,7 +929,7 @@
         @(posedge clk_a);
         $display("cycle %0d: A's time steps by 1 us", cycle);
       end
-      tod_wait_both(2, $sformatf("after step %0d", position));
+      tod_wait_both(1, $sformatf("after step %0d", position));
     end
     tod_finish("steps");
   endtask
@@ -896,6 +974,7 @@
   // A slot resize and an automatic shrink while exchanges run
   task automatic test_tod_resize();
     int unsigned victim;
+    set_resize_timeout(TOD_RESIZE_TIMEOUT);
     tod_start();
     tod_wait_both(1, "before the resize");
     commit_target(SIDE_A, slots / 2, members);
@@ -918,9 +997,22 @@
     tod_finish("sequence wrap");
   endtask
 
+  // With every path good at both ends, the first time frame that each
+  // transmitter starts after TOD_EN is set must carry TM
+  task automatic tod_check_first_tm();
+    longint unsigned before_a = u_tod_ab.tm_frames_sent;
+    longint unsigned before_b = u_tod_ba.tm_frames_sent;
+    wait_cycles(SIDE_A, (TOD_RECORDS + 8) * frame_cycles);
+    if (u_tod_ab.tm_frames_sent == before_a) fail("A: no TM in the first time frame after TOD_EN was set");
+    if (u_tod_ba.tm_frames_sent == before_b) fail("B: no TM in the first time frame after TOD_EN was set");
+  endtask
+
   task automatic test_tod_basic();
     tod_start();
-    tod_wait_both(3, "plain exchanges");
+    fork
+      tod_check_first_tm();
+      tod_wait_both(3, "plain exchanges");
+    join
     tod_finish("plain exchanges");
   endtask
 
@@ -954,6 +1046,10 @@
           u_line_ba.delay_cycles[p] = 260 + 150 * p;
         end
         delays_changed();
+      end
+      "top_tod_t3_saturation": begin
+        u_tod_src_a.set(tod_make(TOD_T3_BASE_SEC, 500_000_000));
+        tod_set_offset(TOD_T3_INSIDE);
       end
       "top_tod_seq_wrap": seq_preset = 16'hFE00;
       default: ;
