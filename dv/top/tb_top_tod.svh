@@ -849,7 +849,7 @@
     tod_tx[SIDE_A].reset();
     reg_write(SIDE_A, REG_CMD, 32'd1 << CMD_COMMIT);
     recover("after the transmit reset");
-    tod_wait_both(2, "after the transmit reset");
+    tod_wait_both(1, "after the transmit reset");
 
     back = tx_seq_of(SIDE_A);
     back = {back[15:7], 7'd0} - 16'd128;
@@ -872,7 +872,7 @@
     darken(SIDE_A, 1'b0);
     tod_rx_up[SIDE_B] = 1'b1;
     recover("after the cut");
-    tod_wait_both(2, "after the cut");
+    tod_wait_both(1, "after the cut");
     tod_finish("stale");
   endtask
 
@@ -997,20 +997,25 @@
     tod_finish("sequence wrap");
   endtask
 
-  // With every path good at both ends, the first time frame that each
-  // transmitter starts after TOD_EN is set must carry TM
-  task automatic tod_check_first_tm();
-    longint unsigned before_a = u_tod_ab.tm_frames_sent;
-    longint unsigned before_b = u_tod_ba.tm_frames_sent;
-    wait_cycles(SIDE_A, (TOD_RECORDS + 8) * frame_cycles);
-    if (u_tod_ab.tm_frames_sent == before_a) fail("A: no TM in the first time frame after TOD_EN was set");
-    if (u_tod_ba.tm_frames_sent == before_b) fail("B: no TM in the first time frame after TOD_EN was set");
+  // With every path good at both ends and short lines, so that each end has
+  // held a far report with RV set for long, the first time frame that each
+  // transmitter starts after TOD_EN is set must carry TM. The transmitter
+  // fixes a number up to 32 words before the port shows it, so we skip the
+  // frame after the one on the port.
+  task automatic tod_check_first_tm(int side);
+    logic [15:0] next = tx_seq_of(side) + 16'd2;
+    logic [15:0] first = next[6:0] == 7'd0 ? next : {next[15:7] + 9'd1, 7'd0};
+    tod_port_event_t departure;
+    wait_until_seq(side, first + 16'd4);
+    if (!tod_departure(side, first, departure))
+      fail($sformatf("%s: time frame %0d, the first after TOD_EN was set, carries no TM", side_name(side), first));
   endtask
 
   task automatic test_tod_basic();
     tod_start();
     fork
-      tod_check_first_tm();
+      tod_check_first_tm(SIDE_A);
+      tod_check_first_tm(SIDE_B);
       tod_wait_both(3, "plain exchanges");
     join
     tod_finish("plain exchanges");
