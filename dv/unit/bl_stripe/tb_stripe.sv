@@ -178,6 +178,14 @@ module tb_stripe #(
     if (cycle > int'(watchdog_cycles)) fail($sformatf("watchdog after %0d cycles", cycle));
   end
 
+  // Registers may power up at random values, so the strobe is checked in reset only after
+  // a clock edge with the reset asserted
+  bit reset_edge_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) reset_edge_seen <= 1'b1;
+  end
+
   // Payload entity of lane k, row r of frame f, as the mapper model sends it
   function automatic logic [ENTITY_W-1:0] lane_entity(int unsigned f, int unsigned r,
                                                       int unsigned k);
@@ -553,7 +561,7 @@ module tb_stripe #(
     if (!rst_n) begin
       row_valid = 1'b0;
       tx_ready  = '0;
-      if (tod_depart) fail("departure strobe in reset");
+      if (tod_depart && reset_edge_seen) fail("departure strobe in reset");
     end else begin
       // Departure strobe one cycle after the handshake, stamped with the time of that cycle
       if (tod_depart !== depart_due)
