@@ -552,6 +552,13 @@ module bl_tod_rx
   endproperty
   a_stamp_slots_differ :
   assert property (p_stamp_slots_differ);
+
+  // The padded lock and mismatch flags are read only at built paths
+  for (genvar i = 0; i < TOD_STAMP_SLOTS; i++) begin : g_slot_path
+    a_slot_path_built :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
+      slot_r[i].valid |-> 32'(slot_r[i].path) < NUM_PATHS);
+  end
 `endif
 
 endmodule
