@@ -9,13 +9,14 @@ levels of every unit and turns them into counters, sticky bits and the level
 interrupt. Everything runs on ``i_clk`` and is reset by ``i_rst_n`` alone, so
 the soft resets never touch a register.
 
-The unit is three files. ``bl_csr_pm_apb.sv`` is the APB front end, with the
+The unit is four files. ``bl_csr_pm_apb.sv`` is the APB front end, with the
 address decode, the read mux of every register and status view, the read
-data and error flops and the ``RX_JC_SEQ`` copy. ``bl_csr_pm.sv`` instantiates
-it and holds the registers themselves: configuration, commands, resets,
-sticky bits, enables and the counters. ``bl_csr_pm_counter.sv`` is one
-saturating counter, instantiated 24 times for the block counters and ten
-times per path.
+data and error flops and the ``RX_JC_SEQ`` and time-of-day sample copies.
+``bl_csr_pm.sv`` instantiates it and holds the registers themselves:
+configuration, commands, resets, sticky bits, enables and the counters.
+``bl_csr_pm_tod.sv`` holds the shadow and active time-of-day configuration,
+and ``bl_csr_pm_counter.sv`` is one saturating counter, instantiated 33 times
+for the block counters and ten times per path.
 
 The cut between the first two follows the direction of the data. The front
 end only reads the register file, as packed ports (the counters, the sticky
@@ -345,7 +346,7 @@ default size and at two paths.
      - ``PAR_EN`` and ``PAR_IDX`` through shadow, commit and active copy with
        the reserved bits written, the parity fields of ``RX_JC`` and
        ``RSZ_STATUS``, the counters at 0x240, 0x244 and path offset 0x28, and
-       the holes at 0x060 and 0x260
+       the holes at 0x084 and 0x284
    * - ``csr_pm_auto``, ``_p2``
      - ``TX_AUTO`` through shadow, strobed writes and commit, ``AUTO_STATUS``
        and ``AUTO_REPORT`` of random inputs, the ``AUTO`` bit and ``RESULT``
@@ -363,5 +364,31 @@ default size and at two paths.
        completed shrink falls in one cycle of eight, and each run must see it
        meet a shadow write of ``TX_CONT`` or ``TX_PATHS`` and a commit (some
        50 times each).
+   * - ``csr_pm_tod``, ``_p2``
+     - The sample of the interface document's example read through
+       ``TOD_SAMPLE`` while a second sample lands between the word reads, a
+       negative offset, a sample that lands in the setup cycle of the read,
+       the latch kept over a receive soft reset, ``TOD_STATUS`` fields, each
+       time-of-day event on its counter and the two on their sticky bits, and
+       ``TOD_CTRL`` and ``TOD_ASYMp`` through shadow and commit, absent paths
+       reading zero
    * - ``csr_pm_counter_w4``, ``_w7``
      - Counter saturation and clear against a count of the events
+
+Time-of-day transfer
+--------------------
+
+Release 1.3 adds the registers of the time-of-day transfer. ``TOD_CTRL``
+and ``TOD_ASYM0`` to ``TOD_ASYM7`` are configuration registers 12 to 20 at
+0x12C to 0x14C. They are kept as ``tod_cfg_t`` beside ``cfg_t`` and leave on
+a new output ``o_tod_cfg``, through shadow and commit like the others. The
+words of absent paths read zero.
+
+``i_tod_sample`` (``tod_sample_t``), ``i_tod_status`` and ``i_tod_evt`` come
+from ``bl_tod``. The front end shows ``TOD_SAMPLE`` live and, in the setup
+cycle of its read, copies the other seven words into a latch that 0x064 to
+0x07C return, in the same way as the ``RX_JC_SEQ`` copy. The latch is reset
+by ``i_rst_n`` only. ``evt.sample`` sets sticky bit 23 and counts
+``TOD_SAMPLES``, ``evt.msg_drop`` sets bit 24 and counts ``TOD_MSG_DROP``,
+and the seven reasons count at 0x268 to 0x280 with no sticky bit. That
+makes 33 block counters. ``VERSION`` reads 1.3 once the unit is in.

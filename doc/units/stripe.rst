@@ -290,5 +290,37 @@ frame, underrun and stuck events.
    * - stripe_report_reset, stripe_report_join, stripe_report_parity_8p_16
      - reset in mid-traffic, a joining path and the parity sweep with a
        moving report
+   * - stripe_tod_8p_16, 2p_16, 1p_16, stripe_tod_preset
+     - TD, TM and the time path change in most cycles. Every word 0 carries
+       the TD of its turn under the ID CRC and TM only on the time path of a
+       time frame, ``o_tod_depart`` follows each handshake of a word 0 with
+       TM by one cycle, ``o_turn_seq`` is the frame's sequence number, and
+       the paths of ``o_tod_sending`` are exactly those that send the word 0
+   * - stripe_tod_join_4p_16, stripe_tod_disable_16, stripe_tod_stuck_4p_16,
+       stripe_tod_parity_16
+     - the same with a path that joins, one disabled and one dropped as
+       stuck next to a time frame, and with a parity path. A stuck path may
+       be named and then send nothing
 
-All 52 pass with ``make test TESTS='stripe*'``.
+All 60 pass with ``make test TESTS='stripe*'``.
+
+Time-of-day transfer
+--------------------
+
+Release 1.3 adds the ports of ``bl_tod`` (time-of-day unit note). At the
+turn the striper also gives ``o_turn_seq``, the sequence number that the
+turn fixes, and ``o_tod_sending``, the paths that will write that frame,
+and it samples ``i_td``, ``i_tm_valid`` and ``i_tm_path`` beside the
+report. TD goes into word 0 bits 76:75 of every sending path and into the
+registered ID CRC like the report. TM goes into bit 77 of path ``i_tm_path``
+only, and its share of the CRC is one more constant XORed into that path's
+word 0. ``o_tod_depart`` pulses one cycle after the line takes a word 0
+with TM set, in the same way as ``o_evt_frame_tx``.
+
+The striper sets TM only when the turn fixes a time frame (SEQ bits 6:0
+zero), so ``i_tm_valid`` may stay high for a whole multiframe. A path counts
+in ``o_tod_sending`` when the state it takes at the turn's edge writes the
+next word 0: an enabled path that is off, waiting, filling or running
+without an underrun or a stuck line, and a parked path whose own enable bit
+is set. A path that is dropped after the turn but before its word 0 is
+written is still named, and its multiframe then has no departure stamp.

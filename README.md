@@ -225,6 +225,11 @@ and gate-level figures come from runs on the same RTL.
 
 Each line is a test, target or feature that is not met yet, with its reason.
 
+- The time-of-day transfer (specification, "Time-of-day transfer") is
+  built, connected at the top and tested at the top (`top_tod_*`), and
+  `VERSION` reads 1.3, but release 1.3 is not complete: its units have not
+  been laid out, its mutant rows and cover points are not drawn, and the
+  design review rows T-1 to T-4 have no recorded results yet.
 - A far end that sends slower than it receives sums up the frames of each
   report, so the hold-off then counts reports rather than frames, and the
   reaction time grows with the slower direction's frame period.
