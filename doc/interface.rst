@@ -1484,8 +1484,10 @@ the line port, as the specification defines for each stamp.
 
 ``o_tod_valid`` is high for one cycle with each sample, and the other
 sample outputs change in that cycle and hold until the next sample, so the
-time unit may take them in the pulse cycle or later. Samples are at least
-one far-end multiframe apart (128 far-end frames). The outputs belong to
+time unit may take them in the pulse cycle or later. Samples are normally
+one far-end multiframe apart (128 far-end frames). After a jump of the far
+end's sequence number the next message can complete 116 far-end frames after
+the last, which is the least distance between two samples. The outputs belong to
 the receive side, so the receive reset sets them to zero and holds
 ``o_tod_valid`` low.
 

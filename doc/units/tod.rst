@@ -190,8 +190,9 @@ seconds' difference directly. There is no multiplier and no divider.
 A measurement takes 104 cycles from its start (6 when it saturates) and a
 sample 13, so a complete job with the four check cycles ends well within
 the 256 cycles of the specification. A sample comes at most once per
-far-end multiframe (128 far-end frames, at least 2,048 cycles even with
-16-word frames), so the unit never holds two jobs and needs no queue. The
+far-end multiframe, and at least 116 far-end frames apart after a jump of
+the far end's sequence number (1,856 cycles even with 16-word frames), so
+the unit never holds two jobs and needs no queue. The
 widths, the nanosecond modulus, the seconds range and the digit are
 parameters, so the arithmetic proof runs at small widths on the same RTL.
 The inputs of a job must hold still while the unit is busy.
