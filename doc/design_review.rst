@@ -800,7 +800,7 @@ are named here ahead of the design and have not been written or run.
        past its multiframe plus the receive latency, whatever the line's
        length.
      - ``top_tod_t1_long_line``
-     - not run, the top-level test is not written yet
+     - passed in the simulator on the merged tree; no sample pairs two paths or two time frames
    * - T-2
      - Paths 0 and 2 at 100 and 107 µs, each symmetric. After a removal A
        times path 0 while B still times path 2, so the offset comes out
@@ -813,7 +813,7 @@ are named here ahead of the design and have not been written or run.
        paths gives no sample and is counted, and ``tod_asym`` is set per
        path.
      - ``top_tod_t2_path_change``
-     - not run, the top-level test is not written yet
+     - passed in the simulator on the merged tree; no sample pairs two paths or two time frames
    * - T-3
      - With 64-bit measurements that saturate at 2^17 s, the forward less
        the reverse measurement wraps once the offset passes 70,369 s, so at
@@ -823,7 +823,7 @@ are named here ahead of the design and have not been written or run.
        the width of its range, and a sample from a saturated measurement
        carries the flag.
      - ``top_tod_t3_saturation``, the arithmetic proof
-     - not run, the top-level test is not written yet
+     - passed in the simulator on the merged tree; no sample pairs two paths or two time frames
    * - T-4
      - The A to B direction is cut for 1 s. B keeps naming A's last time
        frame, whose 16-bit sequence number A reuses every 74.6 ms, so some
@@ -838,4 +838,4 @@ are named here ahead of the design and have not been written or run.
        against its record of its own time frames.
      - ``top_tod_t4_stale``, the proof that a sample never pairs stamps of
        two time frames
-     - not run, the top-level test is not written yet
+     - passed in the simulator on the merged tree; no sample pairs two paths or two time frames

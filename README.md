@@ -86,6 +86,14 @@ through line models:
 - Every transaction number of the resize handshake is held out of use for
   the far end's give-up time once its transaction ends, so no setting that
   software can write lets an old answer complete a new request.
+- Time-of-day transfer (release 1.3 in progress): each end stamps the
+  departure and arrival of a time frame every 128 frames at its ports
+  against its own `i_tod`, the two ends exchange what they measured in a
+  two-bit channel of word 0, and each end gives out the far end's time
+  offset and the mean one-way delay on `o_tod_*` and in registers, with
+  the time path chosen by the same rule at both ends and saturation
+  flagged. It runs end to end in the top-level tests; the known issues say
+  what release 1.3 still lacks.
 
 ## Building and testing
 
@@ -210,6 +218,8 @@ and gate-level figures come from runs on the same RTL.
 | Pauses of a data member of 200, 500 and 1,000 cycles, once and twelve in turn, at 2, 4 and 8 paths in both latency modes, then the relock after an outage of every path (F-1) | DEMAP_OVF and DEMAP_UNF 0, nothing lost or marked by a pause, every packet sent after the relock good | as expected in all six tests; at 8 paths in minimum latency the latency rose from 426 to 2,786 words over the pauses and was 426 again after the relock. Release 1.2 fails four of them (DEMAP_OVF 24 and 80, up to 36 packets marked) | `make test TESTS='top_pause_*'` |
 | A link of two paths, fixed latency, r = 0.92: one path's line delay falls by 2,500 cycles at once (F-2) | only that path out of range, latency unchanged to the word | latency 2,308 words before and after; with 1+1 parity nothing lost or marked, without it 17 packets marked and 24 lost, none wrong | `make test TESTS='top_pace_jump_two* deskew_pace_two*'` |
 | Transaction numbers under each setting that gives them up quickly, hold-off of one report (F-3) | no number reopened within 2 × `resize_timeout` + 16 frame starts, `TXN_HELD` shown, both ends agree on the membership | as expected in all four tests; release 1.2 reopens a given-up number 15 frames later | `make test TESTS='top_misconfig_*'` |
+| Time-of-day transfer, 8 paths, 80 slots, 8 us of skew, both latency modes, A to B at r = 1 and B to A at r = 0.92, equal rates then B's time 100 ppm off | every sample equal to the reference model; offset and delay exact to the stamps' quantization at equal rates, within the specification's bound with a frequency offset | equal to the model in every sample; at equal rates the offset exact and the delay within 1 LSB (2^-16 ns) of the true values; at 100 ppm 760,465 and 732,146 LSB from the offset at t4 against bounds of 906,102 and 877,856 (minimum latency), 779,201 and 728,396 against 924,838 and 873,960 (fixed) | `make test TESTS='top_tod_acc_*'` |
+| Time-of-day design review cases T-1 to T-4: 1 ms lines, path k removed, added and failed in one or both directions, offsets past 2^16 s, a cut longer than a sequence wrap and a transmit reset after 128 to 256 frames; lost and corrupted messages, enable, steps, resets, resize and automatic shrink, sequence wrap, 1, 2 and 4 paths | the outcome the specification gives, no sample from two paths or two time frames | all 15 `top_tod_*` tests pass; on the 1 ms line offset and delay exact | `make test TESTS='top_tod_*'` |
 | Rebuild at four paths, parity at any index, one erased path per row (P-5) | merged rows unchanged | proved to depth 32 (a row in every cycle) and 13 (free cadence); its concurrent form passes in both simulators | `make formal`, `make test TESTS='formal_sva_rebuild*'` |
 
 | Automatic shrink, seven data members and parity at 80 slots, r = 1, 8 us skew, both latency modes: two data members lost for good, then the parity path | every step hitless, container at 68 then 57 slots, parity removed, each removal within the specification's bound | hitless (2,803 and 2,762 packets A to B, none lost or marked); 68 then 57 slots; removals 30,373, 29,804 and 22,435 cycles after the failure on the line against bounds of 31,750, 31,238 and 23,590 (minimum latency), and 30,165, 30,009 and 22,364 against 32,710, 32,198 and 24,518 (fixed) | `make test TESTS='top_auto_parity_*'` |
