@@ -188,8 +188,8 @@ and gate-level figures come from runs on the same RTL.
 | Resize 80 to 8 to 80 slots at one slot per frame, one path removed and added, under traffic | nothing lost, duplicated or reordered | 5,270 and 6,809 packets, all good | `make test TESTS=top_resize_80_8_80` |
 | Resize error paths under traffic: lost messages in each phase, silent far end, NACK, commit while busy, both ends at once, each reset in mid-ramp | the outcome the specification gives, nothing lost | all 15 tests pass | `make test TESTS='top_rsz_*'` |
 | Every resize request ends within the stated bound, T + 2L + R + C + 1 frame starts (C the frame starts during the commit check) | proved, and reached in simulation | proved by k-induction; `formal_sva_resize_worst` ends 72 requests exactly on the bound in both simulators | `make formal`, `make test TESTS='formal_sva_resize*'` |
-| Resize handshake model, with lost and corrupted messages, resets and the automatic trigger | no error, no deadlock, every run within five minutes | all eight runs pass with four transaction numbers (1,600,464 states in 52 s for the three-path run with failures, the largest), and each of six planted faults, the rule before the number takeover among them, is found (resize protocol note, "Runs") | `make model` |
-| Mutant rows | every row killed or proved equivalent, at most two waived | 42 rows: 36 killed, 4 proved equivalent, 2 waived (M32, M35) | `make mutants`, `make mutant-proofs` |
+| Resize handshake model, with lost and corrupted messages, resets, the automatic trigger and refused automatic checks | no error, no deadlock, every run within five minutes | all nine runs pass with four transaction numbers; the largest, `auto_refused` (up to three refused automatic checks, every number held when its transaction ends, cut to a depth of 44 rules), found no error in 3,391,597 states in 184 s, and each of seven planted faults is found, among them the old rule that held only given-up numbers (resize protocol note, "Runs") | `make model` |
+| Mutant rows | every row killed or proved equivalent, at most two waived | 48 rows: 41 killed, 5 proved equivalent, 2 waived (M32, M35); release 1.2.1 drew M46 to M51 on its changed lines | `make mutants`, `make mutant-proofs` |
 | Small-size proofs | proved, bounded ones with their depth | 22 tasks pass: the mapper's count (depth 44), order (22) and order under stall (20), map to demap (32), the deskew placement (44), the deskew rows at any skew without a bound (k-induction, depth 6) and with free pauses (`gaps`, k-induction, depth 6), the resize one-request rule and its bound without a bound on depth (k-induction, depth 8, at frames of 16 to 18 and of 22 to 31 cycles), its answers (32) and switch (38) with the parity field free, the parity rebuild at four paths (bounded: depth 32 with a row in every cycle, 13 at a free cadence), the automatic shrink's decision at four paths without a bound on depth (PDR) and its one-request rule, and the covers. The resize takeover task (k-induction, depth 8) came later and passes with the seven other resize tasks, run on their own | `make formal` |
 | Line and branch coverage in Verilator | 90 % each | 99.3 % of lines (4,261 of 4,290) and 97.9 % of branches (1,785 of 1,823), no exclusion, and 114 of 114 cover points, in the `.ci/run` of the final tree above: every unit test line and the 38 top-level tests of `dv/coverage/verilator.list`, all passing in Verilator | `make coverage` |
 | Setup slack, default build, slow corner, 2,222 ps | ≥ 0 | +21 ps by synthesis's layout estimate (531,907 cells, 122 macros) on the final RTL of release 1.2.1, the latest path from the deskew's read pointer into its delay register; +6 ps on release 1.2. A run before the last deskew change missed by 10 ps on the room check, which now takes its read distance from a register of its own. Synthesis trades spare time for area once the clock is met, so the estimate shows little margin | `make synth` |
