@@ -117,7 +117,10 @@
       end
       if (tx_rst_n[e] && rx_frame[e] && rx_report_ok[e]) m_rx_report[e] = rx_report[e];
 
-      if (rst_d1) begin
+      // The model also starts over while a reset is applied, because in the
+      // first cycle of a run rst_d1 and the unit's status have no value yet
+      // (Verilator starts them at random)
+      if (rst_d1 || rst) begin
         for (int p = 0; p < MAX_PATHS; p++) m_count[e][p] = 0;
         m_have_rt[e] = 1'b0;
         m_last_rt[e] = 1'b0;
