@@ -118,46 +118,36 @@ whole run, with the core count.
 | `make model` | the resize protocol models (outside CI) |
 | `make synth`, `make pnr`, `make pnr-gl` | synthesis of the default build, layout of the pnr build unit by unit, and the gate-level test of the synthesized pnr build (outside CI) |
 
-One `.ci/run` of the final tree of release 1.2, in a clean clone with an
-empty HOME, passed every step in 24 minutes (1,452 s) of wall-clock time and
-177 minutes (10,644 s) of CPU time, user and system, on an eight-core machine
-(`nproc` 8). For its first quarter of an hour a synthesis run and a
-gate-level run shared the machine at nice 19. An earlier run of the same
-steps, three small fixes before, took 1,452 s and 9,781 s with only a model
-check beside it. The CPU time is what a two-core machine has to spend, so
-such a machine needs about 90 minutes. Before the CI work, a quiet
-clean-clone `.ci/run` of release 1.1 took 62 minutes on eight cores, and its
-coverage step had not ended after four hours at nice 19 on a shared machine.
+A `.ci/run` of release 1.2.1, in a clean clone with an empty HOME on an
+eight-core machine (`nproc` 8), took 23 minutes (1,390 s) of wall-clock
+time and 159 minutes (9,561 s) of CPU time, user and system, while other
+test runs shared the machine. Every step passed except coverage, where one
+unit test line, `resize_rand_init`, failed in Verilator on a race of its
+testbench in the first cycle (the automatic-shrink model read the unit's
+status before any reset). The testbench was fixed, and the 80 resize unit
+lines were then run again in Verilator and in the simulator, all passing;
+that run is one commit older than the tag. The CPU time is what a two-core
+machine has to spend, so such a machine needs about 80 minutes.
 
-| Step | Target | Wall, release 1.2 | CPU, release 1.2 | CPU before (shared machine) |
+| Step | Target | Wall, release 1.2.1 | CPU, release 1.2.1 | CPU, release 1.2 |
 |---|---|---|---|---|
-| lint | `make lint` | 37 s | 19 s | 19 s |
-| elaboration | `make elab` | 4 s | 1 s | 2 s |
-| tests, 481 lines | `make test` | 705 s | 4,071 s | 3,578 s (466 lines) |
-| mutant rows, 42 | `make mutants` | 82 s | 149 s | 172 s |
-| proofs, 22 tasks | `make formal` | 1,312 s | 1,461 s | 1,728 s |
-| mutant proofs, 4 | `make mutant-proofs` | 92 s | 97 s | 99 s |
-| coverage, 395 lines | `make coverage` | 1,450 s | 4,846 s | 7,692 s, with the first change below only |
-| whole run | `.ci/run` | 1,452 s | 10,644 s | 13,290 s |
+| lint | `make lint` | 30 s | 19 s | 19 s |
+| elaboration | `make elab` | 2 s | 1 s | 1 s |
+| tests, 513 lines | `make test` | 631 s | 3,314 s | 4,071 s (481 lines) |
+| mutant rows, 48 | `make mutants` | 69 s | 123 s | 149 s (42 rows) |
+| proofs, 23 tasks | `make formal` | 1,339 s | 1,553 s | 1,461 s (22 tasks) |
+| mutant proofs, 5 | `make mutant-proofs` | 49 s | 74 s | 97 s (4) |
+| coverage, 415 lines | `make coverage` | 1,387 s | 4,476 s | 4,846 s (395 lines) |
+| whole run | `.ci/run` | 1,390 s | 9,561 s | 10,644 s |
 
-The last column was measured on this tree before the testbench changes
-below and before the last fixes of release 1.2, at a load average of 30 to 55 from other work. Coverage was measured
-apart, with the first of the two changes in. Without it, the coverage step
-of that run was stopped after 44 minutes, with its top-level build still
-compiling. Most of the earlier savings came from
-the test runner, whose job slots each reuse their own compile of a build
-(the tests took 5,119 s of CPU on release 1.1), and from coverage, which now
-builds the default top level once instead of eleven builds, runs the 38
-top-level tests that the cover points name and the 357 unit test lines, and
-compiles its small unit builds at `-O0` as one file. This release adds two
-changes to the testbenches that Verilator builds. Verilator copies a task
-into every call site, so the top-level test sequences had become one
-function of a million lines of C++ that GCC had compiled for 33 minutes of
-CPU, unfinished, when that run was stopped. Each test group now runs in a process of its own, and the top-level
-build takes 1,453 s of CPU and 2.6 GB. The merge's testbench drives its
-frames from one process, which took its six builds from 2,600 s to some
-260 s of CPU and from 8.6 GB to 0.5 GB. The coverage document ("Time") has
-the details.
+Release 1.2 brought the CI within its budget. Most of the savings came from
+the test runner, whose job slots each reuse their own compile of a build,
+and from coverage, which builds the default top level once, runs the
+top-level tests that the cover points name and the unit test lines, and
+compiles its small unit builds at `-O0` as one file. Verilator copies a task
+into every call site, so each top-level test group runs in a process of its
+own, and the merge's testbench drives its frames from one process. The
+coverage document ("Time") has the details.
 
 `make test TESTS='ram_*'` runs a subset and `make help` lists the options. The
 builds are named by the file lists `rtl/bl_imux.f` (default, eight paths),
@@ -190,8 +180,8 @@ and gate-level figures come from runs on the same RTL.
 | Every resize request ends within the stated bound, T + 2L + R + C + 1 frame starts (C the frame starts during the commit check) | proved, and reached in simulation | proved by k-induction; `formal_sva_resize_worst` ends 72 requests exactly on the bound in both simulators | `make formal`, `make test TESTS='formal_sva_resize*'` |
 | Resize handshake model, with lost and corrupted messages, resets, the automatic trigger and refused automatic checks | no error, no deadlock, every run within five minutes | all nine runs pass with four transaction numbers; the largest, `auto_refused` (up to three refused automatic checks, every number held when its transaction ends, cut to a depth of 44 rules), found no error in 3,391,597 states in 184 s, and each of seven planted faults is found, among them the old rule that held only given-up numbers (resize protocol note, "Runs") | `make model` |
 | Mutant rows | every row killed or proved equivalent, at most two waived | 48 rows: 41 killed, 5 proved equivalent, 2 waived (M32, M35); release 1.2.1 drew M46 to M51 on its changed lines | `make mutants`, `make mutant-proofs` |
-| Small-size proofs | proved, bounded ones with their depth | 22 tasks pass: the mapper's count (depth 44), order (22) and order under stall (20), map to demap (32), the deskew placement (44), the deskew rows at any skew without a bound (k-induction, depth 6) and with free pauses (`gaps`, k-induction, depth 6), the resize one-request rule and its bound without a bound on depth (k-induction, depth 8, at frames of 16 to 18 and of 22 to 31 cycles), its answers (32) and switch (38) with the parity field free, the parity rebuild at four paths (bounded: depth 32 with a row in every cycle, 13 at a free cadence), the automatic shrink's decision at four paths without a bound on depth (PDR) and its one-request rule, and the covers. The resize takeover task (k-induction, depth 8) came later and passes with the seven other resize tasks, run on their own | `make formal` |
-| Line and branch coverage in Verilator | 90 % each | 99.3 % of lines (4,261 of 4,290) and 97.9 % of branches (1,785 of 1,823), no exclusion, and 114 of 114 cover points, in the `.ci/run` of the final tree above: every unit test line and the 38 top-level tests of `dv/coverage/verilator.list`, all passing in Verilator | `make coverage` |
+| Small-size proofs | proved, bounded ones with their depth | 23 tasks pass in the `.ci/run` of release 1.2.1: the mapper's count (depth 44), order (22) and order under stall (20), map to demap (32), the deskew placement (44), the deskew rows at any skew without a bound (k-induction, depth 6) and with free pauses (`gaps`, k-induction, depth 6), the resize one-request rule and its bound without a bound on depth (k-induction, depth 8, at frames of 16 to 18 and of 22 to 31 cycles), its answers (32) and switch (38) with the parity field free, the parity rebuild at four paths (bounded: depth 32 with a row in every cycle, 13 at a free cadence), the automatic shrink's decision at four paths without a bound on depth (PDR) and its one-request rule, and the covers., and the resize takeover task (k-induction, depth 8): after a preemption in REQ no ABORT of the held number is sent before the automatic REQ of that number unless the number is given up | `make formal` |
+| Line and branch coverage in Verilator | 90 % each | 99.3 % of lines (4,391 of 4,420) and 97.9 % of branches (1,832 of 1,871), no exclusion, and 114 of 114 cover points, in the `.ci/run` of release 1.2.1 above: every unit test line and the 38 top-level tests of `dv/coverage/verilator.list`; all passed in Verilator but `resize_rand_init`, whose testbench race was fixed after that run | `make coverage` |
 | Setup slack, default build, slow corner, 2,222 ps | ≥ 0 | +21 ps by synthesis's layout estimate (531,907 cells, 122 macros) on the final RTL of release 1.2.1, the latest path from the deskew's read pointer into its delay register; +6 ps on release 1.2. A run before the last deskew change missed by 10 ps on the room check, which now takes its read distance from a register of its own. Synthesis trades spare time for area once the clock is met, so the estimate shows little margin | `make synth` |
 | Decapsulator chain loop (DR-9), plain synthesis report | ≥ 0 | +513.4 ps on release 1.2.1 (+399.2 ps on release 1.2, +529 ps on release 1.0) | `make synth` |
 | Routed pnr build, per unit, WC setup and BC hold, every net routed, no DRC, equivalence | ≥ 0, 0, proved | all 12 units pass. The four units that release 1.2.1 changed were laid out again on its final RTL: `bl_deskew` +272.0 / +11.0 ps, `bl_rate_rec` +397.5 / +31.1 ps, `bl_resize` (now with its requester, frame timing and number holds as submodules) +542.2 / +27.2 ps and `bl_csr_pm` +959.1 / +22.5 ps (WC setup / BC hold), each proved equal to its RTL. The units that release 1.2 changed keep its figures: `bl_stripe` +498.1 / +22.8 ps, `bl_reasm` +1,143.7 / +14.0 ps, `bl_rx_align` +1,114.9 / +31.0 ps and `bl_gmp_demap` +247.4 / +10.2 ps; `bl_gmp_ctl` keeps its release 1.1 figures (+411.7 / +30.7 ps) and the other three those of release 1.0 (tightest BC hold +7.1 ps, `bl_decap`) | `make pnr` |
@@ -229,8 +219,8 @@ Each line is a test, target or feature that is not met yet, with its reason.
   report, so the hold-off then counts reports rather than frames, and the
   reaction time grows with the slower direction's frame period.
 
-- Coverage runs 38 of the 124 top-level tests in Verilator (see the coverage
-  document, "Which tests run in Verilator"). The other 86 run in the
+- Coverage runs 38 of the 136 top-level tests in Verilator (see the coverage
+  document, "Which tests run in Verilator"). The other 98 run in the
   simulator only, so a difference between the simulators in one of them is
   not seen until it is named in `dv/coverage/verilator.list`.
 - The handshake model's run with refused automatic checks
