@@ -226,10 +226,16 @@ and gate-level figures come from runs on the same RTL.
 Each line is a test, target or feature that is not met yet, with its reason.
 
 - The time-of-day transfer (specification, "Time-of-day transfer") is
-  built, connected at the top and tested at the top (`top_tod_*`), and
-  `VERSION` reads 1.3, but release 1.3 is not complete: its units have not
-  been laid out, its mutant rows and cover points are not drawn, and the
-  design review rows T-1 to T-4 have no recorded results yet.
+  built, connected at the top and passes its top-level tests
+  (`top_tod_*`), and `VERSION` reads 1.3, but release 1.3 is not complete:
+  the changed units and `bl_tod` have not been laid out, synthesis and the
+  gate-level run have not been repeated with it, no mutant rows are drawn
+  on its lines, no cover points name its no-sample reasons or the changes of
+  the time path, and none of its top-level tests runs in Verilator.
+- When the far end's sequence number jumps to a frame 2 that no path
+  passed while a time message is being received, two messages are lost
+  but `TOD_MSG_DROP` counts one, where the specification counts every
+  dropped message.
 - A far end that sends slower than it receives sums up the frames of each
   report, so the hold-off then counts reports rather than frames, and the
   reaction time grows with the slower direction's frame period.
