@@ -12,5 +12,7 @@ dv/top/bl_tb_egress.sv
 dv/top/bl_tb_line.sv
 dv/top/bl_tb_link_mon.sv
 dv/top/bl_tb_cm_check.sv
+dv/top/bl_tb_tod_source.sv
+dv/top/bl_tb_tod_mon.sv
 +incdir+dv/top
 dv/top/tb_top.sv
