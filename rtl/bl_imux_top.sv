@@ -78,6 +78,7 @@ module bl_imux_top
   // Time of day
   tod_cfg_t                                      tod_cfg;
   tod_sample_t                                   tod_sample;
+  logic                                          tod_sample_valid;
   tod_status_t                                   tod_status;
   tod_evt_t                                      tod_evt;
   logic        [        SEQ_W-1:0]               turn_seq;
@@ -555,7 +556,7 @@ module bl_imux_top
       .i_far_td         (far_td),
       .i_far_report     (far_report),
       .i_far_report_ok  (far_report_ok),
-      .o_sample_valid   (o_tod_valid),
+      .o_sample_valid   (tod_sample_valid),
       .o_sample         (tod_sample),
       .o_status         (tod_status),
       .o_evt            (tod_evt)
@@ -570,6 +571,10 @@ module bl_imux_top
   // The egress valid drops in the first cycle of a receive reset, before the
   // delineation's own output register has been cleared.
   assign o_egr_tvalid = egr_tvalid & rx_rst_n;
+
+  // The sample valid likewise, since the receive reset reaches the time
+  // unit's output register a cycle after the reset pin
+  assign o_tod_valid = tod_sample_valid & rx_rst_n;
 
   // Path validity of the last aligned row, for the status register
   always_ff @(posedge i_clk) begin

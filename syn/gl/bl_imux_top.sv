@@ -37,7 +37,16 @@ module bl_imux_top
     output logic [         31:0]               o_prdata,
     output logic                               o_pready,
     output logic                               o_pslverr,
-    output logic                               o_irq
+    output logic                               o_irq,
+    // time of day
+    input  logic [        TOD_W-1:0]           i_tod,
+    input  logic                               i_tod_step,
+    output logic                               o_tod_valid,
+    output logic [ TOD_OFFSET_W-1:0]           o_tod_offset,
+    output logic [  TOD_DELAY_W-1:0]           o_tod_delay,
+    output logic [        TOD_W-1:0]           o_tod_time,
+    output logic [   PATH_IDX_W-1:0]           o_tod_path,
+    output logic [                1:0]         o_tod_flags
 );
 
   // Deskew row probes of the latency tests. The netlist keeps no such names, so
@@ -131,7 +140,15 @@ module bl_imux_top
       .o_prdata    (o_prdata),
       .o_pready    (o_pready),
       .o_pslverr   (o_pslverr),
-      .o_irq       (o_irq)
+      .o_irq       (o_irq),
+      .i_tod       (i_tod),
+      .i_tod_step  (i_tod_step),
+      .o_tod_valid (o_tod_valid),
+      .o_tod_offset(o_tod_offset),
+      .o_tod_delay (o_tod_delay),
+      .o_tod_time  (o_tod_time),
+      .o_tod_path  (o_tod_path),
+      .o_tod_flags (o_tod_flags)
   );
 
   // Assertions
