@@ -126,27 +126,25 @@ whole run, with the core count.
 | `make model` | the resize protocol models (outside CI) |
 | `make synth`, `make pnr`, `make pnr-gl` | synthesis of the default build, layout of the pnr build unit by unit, and the gate-level test of the synthesized pnr build (outside CI) |
 
-A `.ci/run` of release 1.2.1, in a clean clone with an empty HOME on an
-eight-core machine (`nproc` 8), took 23 minutes (1,390 s) of wall-clock
-time and 159 minutes (9,561 s) of CPU time, user and system, while other
-test runs shared the machine. Every step passed except coverage, where one
-unit test line, `resize_rand_init`, failed in Verilator on a race of its
-testbench in the first cycle (the automatic-shrink model read the unit's
-status before any reset). The testbench was fixed, and the 80 resize unit
-lines were then run again in Verilator and in the simulator, all passing;
-that run is one commit older than the tag. The CPU time is what a two-core
-machine has to spend, so such a machine needs about 80 minutes.
+A `.ci/run` of the final tree, release 1.2.1 with the time-of-day
+transfer, in a clean clone with an empty HOME on an eight-core machine
+(`nproc` 8), passed every step in 29 minutes (1,763 s) of wall-clock time
+and took 221 minutes (13,237 s) of CPU time, user and system, which is over
+the budget of 200 (see the known issues). The run of the release 1.2.1 tree
+before the transfer was merged took 1,390 s and 159 minutes (9,561 s), and
+passed every step but coverage, where `resize_rand_init` failed in
+Verilator on a testbench race in its first cycle, fixed since.
 
-| Step | Target | Wall, release 1.2.1 | CPU, release 1.2.1 | CPU, release 1.2 |
-|---|---|---|---|---|
-| lint | `make lint` | 30 s | 19 s | 19 s |
-| elaboration | `make elab` | 2 s | 1 s | 1 s |
-| tests, 513 lines | `make test` | 631 s | 3,314 s | 4,071 s (481 lines) |
-| mutant rows, 48 | `make mutants` | 69 s | 123 s | 149 s (42 rows) |
-| proofs, 23 tasks | `make formal` | 1,339 s | 1,553 s | 1,461 s (22 tasks) |
-| mutant proofs, 5 | `make mutant-proofs` | 49 s | 74 s | 97 s (4) |
-| coverage, 415 lines | `make coverage` | 1,387 s | 4,476 s | 4,846 s (395 lines) |
-| whole run | `.ci/run` | 1,390 s | 9,561 s | 10,644 s |
+| Step | Target | Wall, final tree | CPU, final tree | CPU, release 1.2.1 tree | CPU, release 1.2 |
+|---|---|---|---|---|---|
+| lint | `make lint` | 19 s | 19 s | 19 s | 19 s |
+| elaboration | `make elab` | 2 s | 2 s | 1 s | 1 s |
+| tests, 559 lines | `make test` | 956 s | 5,357 s | 3,314 s (513 lines) | 4,071 s (481 lines) |
+| mutant rows, 48 | `make mutants` | 72 s | 148 s | 123 s | 149 s (42 rows) |
+| proofs, 27 tasks | `make formal` | 1,540 s | 1,919 s | 1,553 s (23 tasks) | 1,461 s (22 tasks) |
+| mutant proofs, 5 | `make mutant-proofs` | 107 s | 88 s | 74 s | 97 s (4) |
+| coverage, 446 lines | `make coverage` | 1,762 s | 5,705 s | 4,476 s (415 lines) | 4,846 s (395 lines) |
+| whole run | `.ci/run` | 1,763 s | 13,237 s | 9,561 s | 10,644 s |
 
 Release 1.2 brought the CI within its budget. Most of the savings came from
 the test runner, whose job slots each reuse their own compile of a build,
@@ -188,8 +186,8 @@ and gate-level figures come from runs on the same RTL.
 | Every resize request ends within the stated bound, T + 2L + R + C + 1 frame starts (C the frame starts during the commit check) | proved, and reached in simulation | proved by k-induction; `formal_sva_resize_worst` ends 72 requests exactly on the bound in both simulators | `make formal`, `make test TESTS='formal_sva_resize*'` |
 | Resize handshake model, with lost and corrupted messages, resets, the automatic trigger and refused automatic checks | no error, no deadlock, every run within five minutes | all nine runs pass with four transaction numbers; the largest, `auto_refused` (up to three refused automatic checks, every number held when its transaction ends, cut to a depth of 44 rules), found no error in 3,391,597 states in 184 s, and each of seven planted faults is found, among them the old rule that held only given-up numbers (resize protocol note, "Runs") | `make model` |
 | Mutant rows | every row killed or proved equivalent, at most two waived | 48 rows: 41 killed, 5 proved equivalent, 2 waived (M32, M35); release 1.2.1 drew M46 to M51 on its changed lines | `make mutants`, `make mutant-proofs` |
-| Small-size proofs | proved, bounded ones with their depth | 23 tasks pass in the `.ci/run` of release 1.2.1: the mapper's count (depth 44), order (22) and order under stall (20), map to demap (32), the deskew placement (44), the deskew rows at any skew without a bound (k-induction, depth 6) and with free pauses (`gaps`, k-induction, depth 6), the resize one-request rule and its bound without a bound on depth (k-induction, depth 8, at frames of 16 to 18 and of 22 to 31 cycles), its answers (32) and switch (38) with the parity field free, the parity rebuild at four paths (bounded: depth 32 with a row in every cycle, 13 at a free cadence), the automatic shrink's decision at four paths without a bound on depth (PDR) and its one-request rule, and the covers., and the resize takeover task (k-induction, depth 8): after a preemption in REQ no ABORT of the held number is sent before the automatic REQ of that number unless the number is given up | `make formal` |
-| Line and branch coverage in Verilator | 90 % each | 99.3 % of lines (4,391 of 4,420) and 97.9 % of branches (1,832 of 1,871), no exclusion, and 114 of 114 cover points, in the `.ci/run` of release 1.2.1 above: every unit test line and the 38 top-level tests of `dv/coverage/verilator.list`; all passed in Verilator but `resize_rand_init`, whose testbench race was fixed after that run | `make coverage` |
+| Small-size proofs | proved, bounded ones with their depth | 27 tasks pass in the `.ci/run` of the final tree (23 in that of release 1.2.1, the other four are the time-of-day arithmetic's `meas`, `sample` and `cover` tasks, k-induction depth 40, and the stamp pairing, k-induction depth 8): the mapper's count (depth 44), order (22) and order under stall (20), map to demap (32), the deskew placement (44), the deskew rows at any skew without a bound (k-induction, depth 6) and with free pauses (`gaps`, k-induction, depth 6), the resize one-request rule and its bound without a bound on depth (k-induction, depth 8, at frames of 16 to 18 and of 22 to 31 cycles), its answers (32) and switch (38) with the parity field free, the parity rebuild at four paths (bounded: depth 32 with a row in every cycle, 13 at a free cadence), the automatic shrink's decision at four paths without a bound on depth (PDR) and its one-request rule, and the covers., and the resize takeover task (k-induction, depth 8): after a preemption in REQ no ABORT of the held number is sent before the automatic REQ of that number unless the number is given up | `make formal` |
+| Line and branch coverage in Verilator | 90 % each | 99.3 % of lines (4,883 of 4,917) and 98.0 % of branches (2,068 of 2,110), no exclusion, and 114 of 114 cover points, in the `.ci/run` of the final tree above: every unit test line and the 38 top-level tests of `dv/coverage/verilator.list`, all passing in Verilator | `make coverage` |
 | Setup slack, default build, slow corner, 2,222 ps | ≥ 0 | +21 ps by synthesis's layout estimate (531,907 cells, 122 macros) on the final RTL of release 1.2.1, the latest path from the deskew's read pointer into its delay register; +6 ps on release 1.2. A run before the last deskew change missed by 10 ps on the room check, which now takes its read distance from a register of its own. Synthesis trades spare time for area once the clock is met, so the estimate shows little margin | `make synth` |
 | Decapsulator chain loop (DR-9), plain synthesis report | ≥ 0 | +513.4 ps on release 1.2.1 (+399.2 ps on release 1.2, +529 ps on release 1.0) | `make synth` |
 | Routed pnr build, per unit, WC setup and BC hold, every net routed, no DRC, equivalence | ≥ 0, 0, proved | all 12 units pass. The four units that release 1.2.1 changed were laid out again on its final RTL: `bl_deskew` +272.0 / +11.0 ps, `bl_rate_rec` +397.5 / +31.1 ps, `bl_resize` (now with its requester, frame timing and number holds as submodules) +542.2 / +27.2 ps and `bl_csr_pm` +959.1 / +22.5 ps (WC setup / BC hold), each proved equal to its RTL. The units that release 1.2 changed keep its figures: `bl_stripe` +498.1 / +22.8 ps, `bl_reasm` +1,143.7 / +14.0 ps, `bl_rx_align` +1,114.9 / +31.0 ps and `bl_gmp_demap` +247.4 / +10.2 ps; `bl_gmp_ctl` keeps its release 1.1 figures (+411.7 / +30.7 ps) and the other three those of release 1.0 (tightest BC hold +7.1 ps, `bl_decap`) | `make pnr` |
@@ -225,6 +223,12 @@ and gate-level figures come from runs on the same RTL.
 
 Each line is a test, target or feature that is not met yet, with its reason.
 
+- CI is over its CPU budget: the `.ci/run` of the final tree took 221
+  CPU-minutes against 200, and 29 minutes of wall-clock time against 30.
+  The time-of-day tests added some 30 minutes of CPU to the tests and 20 to
+  coverage. The simulator runs several threads per test while eight tests
+  run at once, and the tests' CPU time moved by a fifth between two runs of
+  nearly the same list, so one thread per test is the first thing to try.
 - The time-of-day transfer (specification, "Time-of-day transfer") is
   built, connected at the top and passes its top-level tests
   (`top_tod_*`), and `VERSION` reads 1.3, but release 1.3 is not complete:
@@ -249,8 +253,8 @@ Each line is a test, target or feature that is not met yet, with its reason.
   report, so the hold-off then counts reports rather than frames, and the
   reaction time grows with the slower direction's frame period.
 
-- Coverage runs 38 of the 136 top-level tests in Verilator (see the coverage
-  document, "Which tests run in Verilator"). The other 98 run in the
+- Coverage runs 38 of the 151 top-level tests in Verilator (see the coverage
+  document, "Which tests run in Verilator"). The other 113 run in the
   simulator only, so a difference between the simulators in one of them is
   not seen until it is named in `dv/coverage/verilator.list`.
 - The handshake model's run with refused automatic checks
