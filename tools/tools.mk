@@ -5,8 +5,12 @@ SYN ?= gatesyn
 
 TEAM_TOOLS := $(SIM) $(SYN)
 
-# One test: the runner fills in the fields and puts the test's own options at {args}
-SIM_TEST_CMD := $(SIM) sim --cache {cache} -f {filelist} --top {top} --seed {seed} {args}
+# One test: the runner fills in the fields and puts the test's own options at {args}.
+# The runner already keeps every core busy with tests, so each test compiles
+# its model on one thread: with the default, eight tests at once spent about
+# 40 % more CPU on the same work (top_resize_80_8_80: 93 s against 54 s of
+# user time, and no longer on the wall clock).
+SIM_TEST_CMD := $(SIM) sim --build-threads 1 --cache {cache} -f {filelist} --top {top} --seed {seed} {args}
 ifeq ($(WAVES),1)
 SIM_TEST_CMD += -vcd {build}/waves.vcd
 endif
