@@ -131,6 +131,12 @@ frame by frame. A frame that has the flag high and RV set in
 ``o_far_report`` also updates the copy of the far end's report that the
 transmit side uses for k.
 
+A far end whose sequence jumps to a frame 2 that no path passed loses two
+messages in one merged frame: the one being collected and the one that frame
+2 would have started. ``bl_csr_pm`` counts one event per cycle, so we pulse
+``evt.msg_drop`` in that cycle and again in the next one, when no merged
+frame can arrive.
+
 At j = 117 a good CRC starts the checks. They take four cycles and read
 registered values only:
 
@@ -321,8 +327,9 @@ delay the true mean delay rounded down.
        another path, a far end on another time path, a step, a sequence
        jump of 128 time frames and a transmit reset, then recovery
    * - ``tod_msg_drop``, ``tod_disable``
-     - A bad CRC and a gap in the merged frames, and ``tod_en`` cleared at
-       both ends for two multiframes
+     - A bad CRC, a gap in the merged frames and a jump of the far sequence
+       from frame 40 to a frame 2 that no path passed (exactly two drops),
+       and ``tod_en`` cleared at both ends for two multiframes
 
 Synthesis of the unit alone at eight paths gives 9,171 cells, 2,509 of
 them registers, and meets the clock by 26 ps in synthesis's estimate of the

@@ -999,6 +999,17 @@ module tb_tlm_selftest;
       check(completed == 0 && rx.drops == earlier, "sequence jump over frame 2");
     end
 
+    // a jump from frame 40 to a frame 2 that no path passed loses the message in progress and the next
+    begin
+      longint unsigned earlier = rx.drops;
+      tod_message_t out;
+      logic [15:0] out_seq;
+      for (int j = 0; j <= 40; j++)
+        void'(rx.far_frame(16'h2000 + 16'(j), tod_td(msg, j), 1'b1, '{rv: 1'b1, rt: 1'b0, rdef: 8'h00}, out, out_seq));
+      check(rx.far_frame(16'h2082, 2'b00, 1'b0, '{rv: 1'b1, rt: 1'b0, rdef: 8'h00}, out, out_seq) == TOD_FRAME_DROP &&
+            rx.drops == earlier + 2, $sformatf("jump to a frame 2 without a path: %0d dropped", rx.drops - earlier));
+    end
+
     begin
       tod_message_t bad = msg;
       longint unsigned earlier = rx.drops;

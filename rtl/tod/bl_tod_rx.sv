@@ -101,6 +101,8 @@ module bl_tod_rx
   logic                              msg_last;
   logic                              msg_good;
   logic                              gap_drop;
+  logic                              msg_lost;
+  logic                              second_drop_r;
   logic        [               15:0] crc_next;
   logic                              collect_r;
   logic        [          SEQ_W-1:0] expect_r;
@@ -229,6 +231,7 @@ module bl_tod_rx
   assign msg_good = msg_last && crc_next == '0;
   assign gap_drop = frame_in && far_frame_index == TOD_MF_BITS'(TOD_MSG_FIRST) &&
       !i_far_report_ok && far_on_r;
+  assign msg_lost = i_tod_en && (msg_break || (msg_last && !msg_good));
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !i_tod_en) begin
@@ -390,6 +393,7 @@ module bl_tod_rx
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       evt_r          <= '0;
+      second_drop_r  <= 1'b0;
       sample_valid_r <= 1'b0;
       sample_seen_r  <= 1'b0;
       sample_r       <= '0;
@@ -400,7 +404,11 @@ module bl_tod_rx
     end else begin
       evt_r          <= '0;
       sample_valid_r <= 1'b0;
-      evt_r.msg_drop <= i_tod_en && (msg_break || (msg_last && !msg_good) || gap_drop);
+      // A jump to a frame 2 that no path passed loses the message in progress and the one that
+      // frame 2 would have started. The counter takes one event per cycle, so the second drop
+      // goes out in the next cycle, when no merged frame can come.
+      evt_r.msg_drop <= msg_lost || gap_drop || second_drop_r;
+      second_drop_r  <= msg_lost && gap_drop;
       if (!drop_all) begin
         if (msg_good && msg.t1_valid) begin
           path_r       <= msg.path;
@@ -545,6 +553,13 @@ module bl_tod_rx
   endproperty
   a_sample_apart :
   assert property (p_sample_apart);
+
+  // The drop held back a cycle never meets another
+  property p_second_drop_alone;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) second_drop_r |-> !msg_lost && !gap_drop;
+  endproperty
+  a_second_drop_alone :
+  assert property (p_second_drop_alone);
 
   property p_stamp_slots_differ;
     @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)

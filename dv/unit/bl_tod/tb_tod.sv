@@ -587,6 +587,20 @@ module tb_tod;
         run_multiframes(2);
         if (count_of(0, "msg_drop") == drops) error("gap: no msg_drop at end 0");
         show_counts("gap");
+
+        // End 1 jumps from frame 40 to frame 2 of the next multiframe and no path passes that
+        // frame 2, so end 0 loses the message in progress and the one it would have started
+        drops = count_of(0, "msg_drop");
+        do step_cycle(); while (!(turn[1] && turn_seq[1][TOD_MF_BITS-1:0] == TOD_MF_BITS'(40)));
+        seq_next[1]  = {turn_seq[1][SEQ_W-1:TOD_MF_BITS] + 1'b1, TOD_MF_BITS'(TOD_MSG_FIRST)};
+        gap_frame[0] = 1'b1;
+        do step_cycle(); while (!turn[1]);
+        gap_frame[0] = 1'b0;
+        run_multiframes(2);
+        drops = count_of(0, "msg_drop") - drops;
+        if (drops != 2)
+          error($sformatf("jump to a frame 2 without a path: %0d drops at end 0", drops));
+        show_counts("jump");
       end
 
       "stale": begin

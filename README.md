@@ -245,10 +245,6 @@ Each line is a test, target or feature that is not met yet, with its reason.
   not known yet. A build of two paths with 64-word frames and a 512-word
   deskew also tripped assertions of the register block and the egress queue
   during bring-up, which was not investigated.
-- When the far end's sequence number jumps to a frame 2 that no path
-  passed while a time message is being received, two messages are lost
-  but `TOD_MSG_DROP` counts one, where the specification counts every
-  dropped message.
 - A far end that sends slower than it receives sums up the frames of each
   report, so the hold-off then counts reports rather than frames, and the
   reaction time grows with the slower direction's frame period.
