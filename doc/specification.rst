@@ -1562,10 +1562,14 @@ word FRAME_WORDS − 33 of frame s_B + 1 and before it takes word 0 of frame
 s_B + 2, because the transmit FIFO holds 32 words, so a step in that
 stretch may fall on either side.
 
-The windows also cover a step after t4 or after t3, because such a sample
-would reach the time unit after its step and describe the time before it.
-A step does not touch the stamps or the one-way measurements themselves,
-since each of those has one stamp in each clock.
+The windows also cover a step of A after t4 and a step of B after t3 up to
+B's load edge, because such a sample would reach the time unit after its
+step and describe the time before it. A cannot see a step of B after B's
+load edge until B's next message, which carries MS. When the line B to A is
+longer than about two frames, such a step can fall before t4, and the
+sample is then given and describes B's time before the step. A step does
+not touch the stamps or the one-way measurements themselves, since each of
+those has one stamp in each clock.
 
 Accuracy
 ~~~~~~~~

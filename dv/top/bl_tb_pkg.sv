@@ -281,6 +281,7 @@ package bl_tb_pkg;
     bl_pkg::tod_t    far_time;
     longint          far_rest;
     longint unsigned cycle;
+    realtime         at;
   } tod_port_event_t;
 
   // A time message as TD carried it past a port

@@ -64,6 +64,12 @@ module bl_tb_tod_mon
     end
   endfunction
 
+  // The sender was reset, so its next frame may start at any word count. A cut just after word
+  // 0 or 1 would otherwise hide the next word 0 behind the guard against word 1.
+  function automatic void restart_tx();
+    for (int p = 0; p < NUM_PATHS; p++) tx_tracked[p] = 1'b0;
+  endfunction
+
   // Bits of one frame into the message of its multiframe
   function automatic void collect(ref tod_sent_msg_t messages[int], input logic [15:0] seq, input logic [1:0] td,
                                   input longint unsigned cycle);
@@ -84,7 +90,7 @@ module bl_tb_tod_mon
                                                  longint near_rest, tod_t far_time, longint far_rest,
                                                  longint unsigned cycle);
     return '{seq: seq, path: path, stamp: stamp, near_time: near_time, near_rest: near_rest, far_time: far_time,
-             far_rest: far_rest, cycle: cycle};
+             far_rest: far_rest, cycle: cycle, at: $realtime};
   endfunction
 
   // Transmit port

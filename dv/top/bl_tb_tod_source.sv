@@ -18,6 +18,7 @@ module bl_tb_tod_source
   longint  cycles;
   bit      step_due;
   tod_t    step_value;
+  realtime step_times[$];  // edges that set a stepped time
 
   // The testbench may call set() at time 0 before or after this block runs,
   // so we only clear the time when no start time has been set.
@@ -65,6 +66,7 @@ module bl_tb_tod_source
     if (step_due) begin
       step_due = 1'b0;
       step_count++;
+      step_times.push_back($realtime);
       o_tod <= step_value;
       o_rest <= 0;
       o_step <= 1'b1;

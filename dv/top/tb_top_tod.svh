@@ -182,10 +182,19 @@
   // judged. A disturbance can also drop the message being received and, as
   // the paths come back, count a frame 2 that no path passed, and neither
   // shows as a frame 117 at the port, so we allow two more drops for it.
+  // Exchanges already judged at the port but still in the receiver are in flight as well.
   function automatic void tod_disturb(int side, int unsigned frames = 0);
     longint unsigned calm_until = tod_cycle + longint'(frames) * frame_cycles;
     if (calm_until > tod_calm_from[side]) tod_calm_from[side] = calm_until;
     tod_drops_unsure[side] += 2;
+    for (int i = 0; i < tod_pending[side].size(); i++) tod_pending[side][i].sure = 1'b0;
+  endfunction
+
+  // A step of the far end's time at an edge from `first` up to before `last`
+  function automatic bit tod_far_stepped(int far, realtime first, realtime last);
+    realtime steps[$] = far == SIDE_A ? u_tod_src_a.step_times : u_tod_src_b.step_times;
+    foreach (steps[i]) if (steps[i] >= first && steps[i] < last) return 1;
+    return 0;
   endfunction
 
   // Asymmetry of `side`'s path p from the line delays, in LSB of its own time
@@ -296,6 +305,7 @@
     real want_offset;
     real want_delay;
     real theta_t4;
+    real d_late;
     real span;
     real bound;
     longint offset_err;
@@ -327,11 +337,19 @@
       fail($sformatf("%s: sample %s is %0d LSB off in offset and %0d in delay from the true times", side_name(side),
                      tod_result_string(sample), offset_err, delay_err));
 
-    // against theta at t4, within the specification's bound for the rate offset
-    theta_t4 = tod_true(t4.far_time, t4.far_rest, t4.near_time, t4.near_rest, sample.offset);
+    // against theta at t4, within the specification's bound for the rate offset. The far end
+    // flags only steps up to its message load, so a far step after t_y and before t4 can
+    // reach us inside a good sample, and then theta is taken at t_y and the bound loses d_BA.
     span = tod_true(t1.far_time, t1.far_rest, f2.far_time, f2.far_rest, 0) / TOD_CYCLE_LSB;
+    if (tod_far_stepped(far, t1.at, t4.at)) begin
+      theta_t4 = theta_y;
+      d_late = 0.0;
+    end else begin
+      theta_t4 = tod_true(t4.far_time, t4.far_rest, t4.near_time, t4.near_rest, sample.offset);
+      d_late = d_reverse;
+    end
     bound = (tod_ppb[far] - tod_ppb[side] >= 0 ? tod_ppb[far] - tod_ppb[side] : tod_ppb[side] - tod_ppb[far]) *
-        1.0e-9 * (span / 2.0 + d_reverse / TOD_CYCLE_LSB) * TOD_CYCLE_LSB + TOD_CYCLE_LSB + 1.0 +
+        1.0e-9 * (span / 2.0 + d_late / TOD_CYCLE_LSB) * TOD_CYCLE_LSB + TOD_CYCLE_LSB + 1.0 +
         real'(tod_asym[side][sample.path] - tod_true_asym(side, sample.path)) / 2.0;
     if (span < tod_span_min[side] || tod_span_min[side] == 0) tod_span_min[side] = span;
     if (span > tod_span_max[side]) tod_span_max[side] = span;

@@ -236,15 +236,9 @@ Each line is a test, target or feature that is not met yet, with its reason.
   gate-level run have not been repeated with it, no mutant rows are drawn
   on its lines, no cover points name its no-sample reasons or the changes of
   the time path, and none of its top-level tests runs in Verilator.
-- Run on the build of four paths and 64-word frames instead of their own,
-  three time-of-day tests fail: `top_tod_t4_stale` (no sample for a far
-  time frame after the cut), `top_tod_resets` (a message names a departure
-  that the port did not show) and `top_tod_steps` (an offset some 65 million
-  LSB from the true one). They pass on the sizes they are listed with, and
-  whether the design or the tests' timing at short frames is at fault is
-  not known yet. A build of two paths with 64-word frames and a 512-word
-  deskew also tripped assertions of the register block and the egress queue
-  during bring-up, which was not investigated.
+- A build of two paths with 64-word frames and a 512-word deskew tripped
+  assertions of the register block and the egress queue during bring-up,
+  which was not investigated.
 - A far end that sends slower than it receives sums up the frames of each
   report, so the hold-off then counts reports rather than frames, and the
   reaction time grows with the slower direction's frame period.
