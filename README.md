@@ -237,8 +237,13 @@ Each line is a test, target or feature that is not met yet, with its reason.
   on its lines, no cover points name its no-sample reasons or the changes of
   the time path, and none of its top-level tests runs in Verilator.
 - A build of two paths with 64-word frames and a 512-word deskew tripped
-  assertions of the register block and the egress queue during bring-up,
-  which was not investigated.
+  assertions of the register block and the egress queue during bring-up.
+  We could not reproduce it in the simulator: `top_paths_2` at a skew of
+  100 cycles (eight seeds with each of the plain and layout file lists) and
+  `top_tod_paths_2` (three seeds plain, two layout) pass on that build with
+  no assertion. `top_paths_2` at its default skew of 1,600 cycles fails
+  there, because the skew is larger than the 512-word deskew, but no
+  assertion fires either. The command of the original run is not known.
 - A far end that sends slower than it receives sums up the frames of each
   report, so the hold-off then counts reports rather than frames, and the
   reaction time grows with the slower direction's frame period.
