@@ -14,7 +14,7 @@ smtbmc bitwuzla
 # selects follow the language rules (no value read, no write made) and the
 # dead counter is then removed by opt_clean.
 [script]
-read_slang -Wno-error=index-oob -D SYNTHESIS --top bl_csr_pm --top bl_csr_pm_mutant bl_pkg.sv bl_csr_pm_counter.sv bl_csr_pm_apb.sv bl_csr_pm_tod.sv bl_csr_pm.sv bl_csr_pm_mutant.sv
+read_slang -Wno-error=index-oob -D SYNTHESIS --top bl_csr_pm --top bl_csr_pm_mutant bl_pkg.sv bl_csr_pm_counter.sv bl_csr_pm_apb.sv bl_csr_pm_cfg.sv bl_csr_pm_tod.sv bl_csr_pm.sv bl_csr_pm_mutant.sv
 proc
 memory
 opt_clean
@@ -27,6 +27,7 @@ setundef -init -zero
 rtl/bl_pkg.sv
 rtl/ctrl/bl_csr_pm_counter.sv
 rtl/ctrl/bl_csr_pm_apb.sv
+rtl/ctrl/bl_csr_pm_cfg.sv
 rtl/ctrl/bl_csr_pm_tod.sv
 rtl/ctrl/bl_csr_pm.sv
 mutant/bl_csr_pm_mutant.sv

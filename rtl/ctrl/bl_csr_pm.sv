@@ -3,7 +3,8 @@
 // configuration that a commit copies to the active set at one edge, and a completed automatic
 // shrink writes its target into both sets. The block also keeps the event counters, the sticky
 // bits behind the level interrupt and the two datapath resets, made from the reset pin and the
-// soft reset bits. The time-of-day configuration sits in a submodule of its own.
+// soft reset bits. The configuration sets sit in two submodules, one for the eleven older
+// registers and one for time of day.
 module bl_csr_pm
   import bl_pkg::*;
 #(
@@ -60,64 +61,9 @@ module bl_csr_pm
   localparam int unsigned CMD_CNT_CLEAR = 3;
   localparam int unsigned CMD_W = 4;
 
-  // Configuration registers, in address order. The time-of-day registers 11 to 19 are kept in
-  // their own submodule.
+  // Configuration registers: 0 to 10 in bl_csr_pm_cfg, time of day 11 to 19 in bl_csr_pm_tod
   localparam int unsigned CFG_REGS = 20;
   localparam int unsigned CFG_INDEX_W = 5;
-  localparam logic [CFG_INDEX_W-1:0] CFG_TX_CONT = 5'd0;
-  localparam logic [CFG_INDEX_W-1:0] CFG_TX_PATHS = 5'd1;
-  localparam logic [CFG_INDEX_W-1:0] CFG_TX_CAPACITY = 5'd2;
-  localparam logic [CFG_INDEX_W-1:0] CFG_TX_RESIZE = 5'd3;
-  localparam logic [CFG_INDEX_W-1:0] CFG_TX_SEQ = 5'd4;
-  localparam logic [CFG_INDEX_W-1:0] CFG_RX_PATHS = 5'd5;
-  localparam logic [CFG_INDEX_W-1:0] CFG_RX_LATENCY = 5'd6;
-  localparam logic [CFG_INDEX_W-1:0] CFG_RX_DESKEW = 5'd7;
-  localparam logic [CFG_INDEX_W-1:0] CFG_RX_LOS = 5'd8;
-  localparam logic [CFG_INDEX_W-1:0] CFG_RR_LOOP = 5'd9;
-  localparam logic [CFG_INDEX_W-1:0] CFG_TX_AUTO = 5'd10;
-
-  // Configuration field positions (fields not listed start at bit 0)
-  localparam int unsigned SLOPE_LSB = 16;
-  localparam int unsigned TX_MEMBERS_LSB = 8;
-  localparam int unsigned PAR_IDX_LSB = 16;
-  localparam int unsigned PAR_EN_BIT = 23;
-  localparam int unsigned CM_STEP_MAX_LSB = 16;
-  localparam int unsigned SWITCH_LEAD_LSB = 16;
-  localparam int unsigned DESKEW_FIXED_BIT = 8;
-  localparam int unsigned REF_MEMBER_LSB = 16;
-  localparam int unsigned LAT_FRAMES_LSB = 16;
-  localparam int unsigned SLEW_ROWS_LSB = 8;
-  localparam int unsigned ALIGN_TIMEOUT_LSB = 16;
-  localparam int unsigned RR_KI_SHIFT_LSB = 8;
-  localparam int unsigned AUTO_HOLDOFF_LSB = 8;
-  localparam int unsigned AUTO_SLOPE_LSB = 16;
-
-  localparam cfg_t CFG_RESET = '{
-      slots: '0,
-      slope: SLOPE_W'(256),
-      tx_path_enable: '0,
-      tx_members: '0,
-      tx_parity: '0,
-      slots_per_path: SLOTS_PER_PATH_W'(168),
-      cm_step_max: 12'd64,
-      resize_timeout: 16'd256,
-      switch_lead: 4'd4,
-      seq_preset: '0,
-      auto_en: 1'b0,
-      auto_holdoff: 8'd8,
-      auto_slope: SLOPE_W'(256),
-      rx_path_enable: '0,
-      deskew_fixed: 1'b0,
-      lat_frames: '0,
-      lat_words: '0,
-      ref_member: '0,
-      guard_words: 8'd16,
-      align_timeout: 8'd16,
-      slew_rows: 8'd16,
-      los_cycles: 10'd256,
-      rr_kp_shift: 4'd4,
-      rr_ki_shift: 4'd8
-  };
 
   // Block sticky bits
   localparam int unsigned IRQ_PKT_DROP = 0;
@@ -202,128 +148,6 @@ module bl_csr_pm
   localparam int unsigned PCNT_REBUILT = 9;
   localparam int unsigned PATH_CNTS = 10;
 
-  // Configuration register view of cfg_t
-  function automatic logic [DATA_W-1:0] cfg_read(input cfg_t cfg,
-                                                 input logic [CFG_INDEX_W-1:0] index);
-    logic [DATA_W-1:0] value;
-    value = '0;
-    case (index)
-      CFG_TX_CONT: begin
-        value[SLOTS_W-1:0] = cfg.slots;
-        value[SLOPE_LSB+:SLOPE_W] = cfg.slope;
-      end
-      CFG_TX_PATHS: begin
-        value[MAX_PATHS-1:0] = cfg.tx_path_enable;
-        value[TX_MEMBERS_LSB+:MAX_PATHS] = cfg.tx_members;
-        value[PAR_IDX_LSB+:PATH_IDX_W] = cfg.tx_parity.idx;
-        value[PAR_EN_BIT] = cfg.tx_parity.valid;
-      end
-      CFG_TX_CAPACITY: begin
-        value[SLOTS_PER_PATH_W-1:0] = cfg.slots_per_path;
-        value[CM_STEP_MAX_LSB+:12]  = cfg.cm_step_max;
-      end
-      CFG_TX_RESIZE: begin
-        value[15:0] = cfg.resize_timeout;
-        value[SWITCH_LEAD_LSB+:4] = cfg.switch_lead;
-      end
-      CFG_TX_SEQ: value[SEQ_W-1:0] = cfg.seq_preset;
-      CFG_RX_PATHS: begin
-        value[MAX_PATHS-1:0] = cfg.rx_path_enable;
-        value[DESKEW_FIXED_BIT] = cfg.deskew_fixed;
-        value[REF_MEMBER_LSB+:PATH_IDX_W] = cfg.ref_member;
-      end
-      CFG_RX_LATENCY: begin
-        value[11:0] = cfg.lat_words;
-        value[LAT_FRAMES_LSB+:8] = cfg.lat_frames;
-      end
-      CFG_RX_DESKEW: begin
-        value[7:0] = cfg.guard_words;
-        value[SLEW_ROWS_LSB+:8] = cfg.slew_rows;
-        value[ALIGN_TIMEOUT_LSB+:8] = cfg.align_timeout;
-      end
-      CFG_RX_LOS: value[9:0] = cfg.los_cycles;
-      CFG_RR_LOOP: begin
-        value[3:0] = cfg.rr_kp_shift;
-        value[RR_KI_SHIFT_LSB+:4] = cfg.rr_ki_shift;
-      end
-      CFG_TX_AUTO: begin
-        value[0] = cfg.auto_en;
-        value[AUTO_HOLDOFF_LSB+:8] = cfg.auto_holdoff;
-        value[AUTO_SLOPE_LSB+:SLOPE_W] = cfg.auto_slope;
-      end
-      default: value = '0;
-    endcase
-    return value;
-  endfunction
-
-  function automatic cfg_t cfg_write(input cfg_t cfg, input logic [CFG_INDEX_W-1:0] index,
-                                     input logic [DATA_W-1:0] value);
-    cfg_t result;
-    result = cfg;
-    case (index)
-      CFG_TX_CONT: begin
-        result.slots = value[SLOTS_W-1:0];
-        result.slope = value[SLOPE_LSB+:SLOPE_W];
-      end
-      CFG_TX_PATHS: begin
-        result.tx_path_enable = value[MAX_PATHS-1:0] & PATH_MASK;
-        result.tx_members = value[TX_MEMBERS_LSB+:MAX_PATHS] & PATH_MASK;
-        result.tx_parity = '{
-            valid: value[PAR_EN_BIT],
-            rsv: '0,
-            idx: value[PAR_IDX_LSB+:PATH_IDX_W]
-        };
-      end
-      CFG_TX_CAPACITY: begin
-        result.slots_per_path = value[SLOTS_PER_PATH_W-1:0];
-        result.cm_step_max = value[CM_STEP_MAX_LSB+:12];
-      end
-      CFG_TX_RESIZE: begin
-        result.resize_timeout = value[15:0];
-        result.switch_lead = value[SWITCH_LEAD_LSB+:4];
-      end
-      CFG_TX_SEQ: result.seq_preset = value[SEQ_W-1:0];
-      CFG_RX_PATHS: begin
-        result.rx_path_enable = value[MAX_PATHS-1:0] & PATH_MASK;
-        result.deskew_fixed = value[DESKEW_FIXED_BIT];
-        result.ref_member = value[REF_MEMBER_LSB+:PATH_IDX_W];
-      end
-      CFG_RX_LATENCY: begin
-        result.lat_words  = value[11:0];
-        result.lat_frames = value[LAT_FRAMES_LSB+:8];
-      end
-      CFG_RX_DESKEW: begin
-        result.guard_words = value[7:0];
-        result.slew_rows = value[SLEW_ROWS_LSB+:8];
-        result.align_timeout = value[ALIGN_TIMEOUT_LSB+:8];
-      end
-      CFG_RX_LOS: result.los_cycles = value[9:0];
-      CFG_RR_LOOP: begin
-        result.rr_kp_shift = value[3:0];
-        result.rr_ki_shift = value[RR_KI_SHIFT_LSB+:4];
-      end
-      CFG_TX_AUTO: begin
-        result.auto_en = value[0];
-        result.auto_holdoff = value[AUTO_HOLDOFF_LSB+:8];
-        result.auto_slope = value[AUTO_SLOPE_LSB+:SLOPE_W];
-      end
-      default: result = cfg;
-    endcase
-    return result;
-  endfunction
-
-  // Target of a completed automatic shrink over the other fields
-  function automatic cfg_t cfg_auto(input cfg_t cfg, input logic [SLOTS_W-1:0] slots,
-                                    input logic [MAX_PATHS-1:0] members, input par_t parity);
-    cfg_t result;
-    result = cfg;
-    result.slots = slots;
-    result.tx_members = members & PATH_MASK;
-    result.tx_parity = parity;
-    result.tx_parity.rsv = '0;
-    return result;
-  endfunction
-
   // Front end
   logic                                             write_access;
   logic [     DATA_W-1:0]                           byte_mask;
@@ -342,14 +166,10 @@ module bl_csr_pm
   logic [      CMD_W-1:0]                           cmd_bits;
   cmd_t                                             cmd_r;
   logic                                             cnt_clear;
-  cfg_t                                             shadow_r;
-  cfg_t                                             shadow_nxt;
   logic [     DATA_W-1:0]                           shadow_view;
-  logic [     DATA_W-1:0]                           shadow_value;
-  cfg_t                                             active_r;
-  cfg_t                                             active_nxt;
-  logic                                             auto_done;
   logic [     DATA_W-1:0]                           active_view;
+  logic [     DATA_W-1:0]                           cfg_shadow_view;
+  logic [     DATA_W-1:0]                           cfg_active_view;
   logic [     DATA_W-1:0]                           tod_shadow_view;
   logic [     DATA_W-1:0]                           tod_active_view;
   logic                                             tx_rst_n_r;
@@ -388,8 +208,8 @@ module bl_csr_pm
   assign unused_inputs = ^i_pprot;
 
   // APB front end
-  assign shadow_view   = cfg_read(shadow_r, cfg_index) | tod_shadow_view;
-  assign active_view   = cfg_read(active_r, cfg_index) | tod_active_view;
+  assign shadow_view   = cfg_shadow_view | tod_shadow_view;
+  assign active_view   = cfg_active_view | tod_active_view;
 
   bl_csr_pm_apb #(
       .NUM_PATHS  (NUM_PATHS),
@@ -486,35 +306,27 @@ module bl_csr_pm
   assign o_rx_rst_n   = rx_rst_n_r;
 
   // Shadow and active configuration
-  // A completed automatic shrink writes its slots, members and parity field into both sets, over
-  // a shadow write or a commit at the same edge, so that no commit can bring a removed path back.
-  assign shadow_value = (shadow_view & ~byte_mask) | (i_pwdata & byte_mask);
-  assign auto_done = i_auto_status.evt_done;
+  bl_csr_pm_cfg #(
+      .NUM_PATHS  (NUM_PATHS),
+      .CFG_INDEX_W(CFG_INDEX_W)
+  ) u_cfg (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_write       (write_access),
+      .i_sel_shadow  (sel_shadow),
+      .i_index       (cfg_index),
+      .i_byte_mask   (byte_mask),
+      .i_wdata       (i_pwdata),
+      .i_commit      (cmd_bits[CMD_COMMIT]),
+      .i_auto_done   (i_auto_status.evt_done),
+      .i_auto_slots  (i_auto_status.slots),
+      .i_auto_members(i_rsz_status.tx_members),
+      .i_auto_parity (i_rsz_status.tx_parity),
+      .o_shadow_value(cfg_shadow_view),
+      .o_active_value(cfg_active_view),
+      .o_cfg         (o_cfg)
+  );
 
-  always_comb begin
-    shadow_nxt = shadow_r;
-    active_nxt = active_r;
-    if (write_access && sel_shadow) shadow_nxt = cfg_write(shadow_r, cfg_index, shadow_value);
-    if (cmd_bits[CMD_COMMIT]) active_nxt = shadow_r;
-    if (auto_done) begin
-      shadow_nxt = cfg_auto(shadow_nxt, i_auto_status.slots, i_rsz_status.tx_members,
-                            i_rsz_status.tx_parity);
-      active_nxt = cfg_auto(active_nxt, i_auto_status.slots, i_rsz_status.tx_members,
-                            i_rsz_status.tx_parity);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      shadow_r <= CFG_RESET;
-      active_r <= CFG_RESET;
-    end else begin
-      shadow_r <= shadow_nxt;
-      active_r <= active_nxt;
-    end
-  end
-
-  assign o_cfg = active_r;
   assign o_cmd = cmd_r;
 
   // Time-of-day configuration
@@ -719,45 +531,12 @@ module bl_csr_pm
 
   logic [APB_REQUEST_W-1:0] apb_request;
   logic [APB_REQUEST_W-1:0] apb_request_prev;
-  cfg_t                     shadow_prev;
-  cfg_t                     cfg_prev;
-  logic                     auto_done_prev;
-  logic [      SLOTS_W-1:0] auto_slots_prev;
-  logic [    MAX_PATHS-1:0] auto_members_prev;
-  logic                     auto_par_en_prev;
-  logic [   PATH_IDX_W-1:0] auto_par_idx_prev;
-  logic                     shadow_write;
 
-  // Values of the cycle before, for the properties below
-  assign apb_request  = {i_paddr, i_pwrite, i_pwdata, i_pstrb};
-  assign shadow_write = write_access && sel_shadow;
+  // Request of the cycle before
+  assign apb_request = {i_paddr, i_pwrite, i_pwdata, i_pstrb};
 
   always_ff @(posedge i_clk) begin
-    apb_request_prev  <= apb_request;
-    shadow_prev       <= shadow_r;
-    cfg_prev          <= o_cfg;
-    auto_done_prev    <= auto_done;
-    auto_slots_prev   <= i_auto_status.slots;
-    auto_members_prev <= i_rsz_status.tx_members;
-    auto_par_en_prev  <= i_rsz_status.tx_parity.valid;
-    auto_par_idx_prev <= i_rsz_status.tx_parity.idx;
-  end
-
-  // Both sets with the four fields of the automatic update cleared
-  cfg_t cfg_kept;
-  cfg_t cfg_prev_kept;
-  cfg_t shadow_kept;
-  cfg_t shadow_prev_kept;
-
-  always_comb begin
-    cfg_kept = o_cfg;
-    cfg_prev_kept = cfg_prev;
-    shadow_kept = shadow_r;
-    shadow_prev_kept = shadow_prev;
-    {cfg_kept.slots, cfg_kept.tx_members, cfg_kept.tx_parity} = '0;
-    {cfg_prev_kept.slots, cfg_prev_kept.tx_members, cfg_prev_kept.tx_parity} = '0;
-    {shadow_kept.slots, shadow_kept.tx_members, shadow_kept.tx_parity} = '0;
-    {shadow_prev_kept.slots, shadow_prev_kept.tx_members, shadow_prev_kept.tx_parity} = '0;
+    apb_request_prev <= apb_request;
   end
 
   // After a setup phase or a wait state the access phase follows with the same request
@@ -767,39 +546,6 @@ module bl_csr_pm
   endproperty
   a_access_follows :
   assert property (p_access_follows);
-
-  // A commit copies the whole shadow set, less the fields of an update at the same edge
-  property p_commit_copies;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) o_cmd.commit
-        |-> cfg_kept == shadow_prev_kept && (auto_done_prev || o_cfg == shadow_prev);
-  endproperty
-  a_commit_copies :
-  assert property (p_commit_copies);
-
-  property p_active_only_on_commit;
-    @(posedge i_clk) (i_rst_n && !cmd_bits[CMD_COMMIT]) |=> cfg_kept == cfg_prev_kept
-        && (auto_done_prev || o_cfg == cfg_prev);
-  endproperty
-  a_active_only_on_commit :
-  assert property (p_active_only_on_commit);
-
-  property p_shadow_only_on_write;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) !shadow_write
-        |=> shadow_kept == shadow_prev_kept && (auto_done_prev || shadow_r == shadow_prev);
-  endproperty
-  a_shadow_only_on_write :
-  assert property (p_shadow_only_on_write);
-
-  property p_auto_update;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) auto_done
-        |=> o_cfg.slots == auto_slots_prev && shadow_r.slots == auto_slots_prev
-        && o_cfg.tx_members == (auto_members_prev & PATH_MASK)
-        && shadow_r.tx_members == (auto_members_prev & PATH_MASK)
-        && o_cfg.tx_parity == {auto_par_en_prev, 4'h0, auto_par_idx_prev}
-        && shadow_r.tx_parity == {auto_par_en_prev, 4'h0, auto_par_idx_prev};
-  endproperty
-  a_auto_update :
-  assert property (p_auto_update);
 
   property p_commands_one_cycle;
     @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) o_cmd != '0 |=> o_cmd == '0;
