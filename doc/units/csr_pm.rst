@@ -9,22 +9,43 @@ levels of every unit and turns them into counters, sticky bits and the level
 interrupt. Everything runs on ``i_clk`` and is reset by ``i_rst_n`` alone, so
 the soft resets never touch a register.
 
-The unit is four files. ``bl_csr_pm_apb.sv`` is the APB front end, with the
-address decode, the read mux of every register and status view, the read
-data and error flops and the ``RX_JC_SEQ`` and time-of-day sample copies.
-``bl_csr_pm.sv`` instantiates it and holds the registers themselves:
-configuration, commands, resets, sticky bits, enables and the counters.
-``bl_csr_pm_tod.sv`` holds the shadow and active time-of-day configuration,
-and ``bl_csr_pm_counter.sv`` is one saturating counter, instantiated 33 times
-for the block counters and ten times per path.
+The unit is five files. ``bl_csr_pm.sv`` is the top of the unit and holds
+the commands, the datapath resets, the sticky bits and enables and the
+counters. It instantiates the other four.
 
-The cut between the first two follows the direction of the data. The front
-end only reads the register file, as packed ports (the counters, the sticky
-and enable words, and the shadow and active views of the addressed
-configuration register), and hands back a write strobe with one select line
-per writable register, the byte mask and the configuration index. Every
-flop written by software therefore sits in ``bl_csr_pm.sv``, and every flop
-that only serves a read sits in the front end.
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - File
+     - Contents
+   * - ``bl_csr_pm_apb.sv``
+     - APB front end: address decode, read mux of every register and status
+       view, read data and error flops, ``RX_JC_SEQ`` and time-of-day sample
+       copies
+   * - ``bl_csr_pm_cfg.sv``
+     - Shadow and active sets of the eleven configuration registers 0 to 10,
+       with the shadow write, the commit and the automatic shrink update
+   * - ``bl_csr_pm_tod.sv``
+     - Shadow and active sets of the time-of-day registers 11 to 19
+   * - ``bl_csr_pm_counter.sv``
+     - One saturating counter, instantiated 33 times for the block counters
+       and ten times per path
+
+The cut between the front end and the rest follows the direction of the
+data. The front end only reads the register file, as packed ports (the
+counters, the sticky and enable words, and the shadow and active views of
+the addressed configuration register), and hands back a write strobe with
+one select line per writable register, the byte mask and the configuration
+index. Every flop written by software therefore sits in ``bl_csr_pm.sv`` or
+one of its two configuration submodules, and every flop that only serves a
+read sits in the front end.
+
+Both configuration submodules see the same shadow writes, index, byte mask
+and commit, and each returns the shadow and active view of the addressed
+register. A submodule returns zero for an index it does not
+hold, so ``bl_csr_pm.sv`` simply ORs the two views before they go to the
+front end.
 
 APB access
 ----------
@@ -97,7 +118,7 @@ pulses in the cycle of ``evt_done`` with the old fields, and the resize
 control refuses it while the automatic request is open, as for any commit
 while ``AUTO_STATUS.DUE`` is set.
 
-The assertions at the end of ``bl_csr_pm.sv`` hold the update to this.
+The assertions at the end of ``bl_csr_pm_cfg.sv`` hold the update to this.
 Outside the four fields the active set changes only at a commit and the
 shadow only at a write. A commit copies the whole shadow unless an update
 met it, and after ``evt_done`` both sets hold the target of that cycle.
