@@ -236,19 +236,14 @@ Each line is a test, target or feature that is not met yet, with its reason.
   gate-level run have not been repeated with it, no mutant rows are drawn
   on its lines, no cover points name its no-sample reasons or the changes of
   the time path, and none of its top-level tests runs in Verilator.
-- Run on the build of four paths and 64-word frames instead of their own,
-  three time-of-day tests fail: `top_tod_t4_stale` (no sample for a far
-  time frame after the cut), `top_tod_resets` (a message names a departure
-  that the port did not show) and `top_tod_steps` (an offset some 65 million
-  LSB from the true one). They pass on the sizes they are listed with, and
-  whether the design or the tests' timing at short frames is at fault is
-  not known yet. A build of two paths with 64-word frames and a 512-word
-  deskew also tripped assertions of the register block and the egress queue
-  during bring-up, which was not investigated.
-- When the far end's sequence number jumps to a frame 2 that no path
-  passed while a time message is being received, two messages are lost
-  but `TOD_MSG_DROP` counts one, where the specification counts every
-  dropped message.
+- A build of two paths with 64-word frames and a 512-word deskew tripped
+  assertions of the register block and the egress queue during bring-up.
+  We could not reproduce it in the simulator: `top_paths_2` at a skew of
+  100 cycles (eight seeds with each of the plain and layout file lists) and
+  `top_tod_paths_2` (three seeds plain, two layout) pass on that build with
+  no assertion. `top_paths_2` at its default skew of 1,600 cycles fails
+  there, because the skew is larger than the 512-word deskew, but no
+  assertion fires either. The command of the original run is not known.
 - A far end that sends slower than it receives sums up the frames of each
   report, so the hold-off then counts reports rather than frames, and the
   reaction time grows with the slower direction's frame period.
