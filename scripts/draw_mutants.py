@@ -74,6 +74,8 @@ def main():
                         help="UNIT=COUNT=TEST, files from rtl/*/UNIT*.sv")
     parser.add_argument("--seed", default="bolan-imux-mutants")
     parser.add_argument("--since", help="draw only from lines added after this git revision")
+    parser.add_argument("--skip", action="append", default=[],
+                        help="leave out this file, e.g. one whose lines only moved there after --since")
     args = parser.parse_args()
 
     rows = []
@@ -95,6 +97,8 @@ def main():
             for name in sorted(files):
                 if name.startswith(unit) and name.endswith(".sv"):
                     path = os.path.join(root, name)
+                    if path in args.skip:
+                        continue
                     fresh = added_lines(path, args.since) if args.since else None
                     for number, text in logic_lines(path):
                         if fresh is not None and number not in fresh:
