@@ -140,6 +140,11 @@ module tb_tod;
   logic                        wrong_path  [ENDS];
   logic                        corrupt_td  [ENDS];
   logic                        gap_frame   [ENDS];
+  longint                      step_at     [ENDS] [        $];
+
+  // Cycles after a completed message at which the step scenario steps end 0 again, so that
+  // steps land while the arithmetic measures and while it forms the sample
+  localparam int unsigned JOB_STEP_DELAYS[4] = '{8, 60, 120, 200};
 
   initial begin
     clk = 1'b0;
@@ -308,6 +313,18 @@ module tb_tod;
       error($sformatf("end %0d: sample of frame %h without its four stamps", e, s_far));
       return;
     end
+    // A step of this end's time after t1 and before the sample appears discards the sample
+    foreach (step_at[e][i]) begin
+      if (step_at[e][i] > depart_cycle[e][s_fwd] && step_at[e][i] < cycle)
+        error($sformatf(
+              "end %0d: sample of %h despite the step at cycle %0d, after t1 at %0d",
+              e,
+              s_far,
+              step_at[e][i],
+              depart_cycle[e][s_fwd]
+              ));
+    end
+
     m_rev = measure(total_at(e, arrive_cycle[e][s_far]), total_at(far, depart_cycle[far][s_far]),
                     ovr_rev);
     m_fwd = measure(total_at(far, arrive_cycle[far][s_fwd]), total_at(e, depart_cycle[e][s_fwd]),
@@ -415,6 +432,22 @@ module tb_tod;
     end
   endtask
 
+  // A one-cycle step of end e's time, recorded by the cycle whose time it is applied with
+  task automatic pulse_step(input int unsigned e);
+    step_at[e].push_back(cycle);
+    tod_step[e] = 1'b1;
+    step_cycle();
+    tod_step[e] = 1'b0;
+  endtask
+
+  // Run until end e is handed the last frame of a message
+  task automatic wait_message_end(input int unsigned e);
+    do
+      step_cycle();
+    while (!(far_frame[e] && far_report_ok[e] &&
+             far_seq[e][TOD_MF_BITS-1:0] == TOD_MF_BITS'(TOD_MSG_LAST)));
+  endtask
+
   task automatic run_multiframes(input int unsigned count);
     repeat (count * TOD_MF_FRAMES * FRAME_CYCLES) step_cycle();
   endtask
@@ -447,6 +480,14 @@ module tb_tod;
           count_of(e, "no_stamp"), count_of(e, "stamp_path"), count_of(e, "fwd_invalid"), count_of(
           e, "fwd_stale"), count_of(e, "fwd_mismatch"), count_of(e, "path_diff"), count_of(
           e, "step"));
+    end
+  endfunction
+
+  // A message is dropped only when a gap, a sequence jump or a bad CRC cuts it
+  function automatic void expect_no_drops(input string label);
+    for (int e = 0; e < ENDS; e++) begin
+      if (count_of(e, "msg_drop") != 0)
+        error($sformatf("%s: end %0d dropped %0d messages", label, e, count_of(e, "msg_drop")));
     end
   endfunction
 
@@ -546,6 +587,7 @@ module tb_tod;
     run_multiframes(3);
     show_counts("warm-up");
     settle_and_expect_samples("running", multiframes);
+    expect_no_drops("clean lines");
 
     case (scenario)
       "clean", "saturation", "saturation_neg", "range_edge": ;
@@ -571,10 +613,14 @@ module tb_tod;
 
       "step": begin
         run_multiframes(1);
-        tod_step[0] = 1'b1;
-        step_cycle();
-        tod_step[0] = 1'b0;
+        pulse_step(0);
         phase("step", 3, "step", 0);
+        foreach (JOB_STEP_DELAYS[i]) begin
+          wait_message_end(0);
+          repeat (JOB_STEP_DELAYS[i]) step_cycle();
+          pulse_step(0);
+        end
+        phase("steps during the arithmetic", 2, "step", 0);
       end
 
       "drop": begin
@@ -633,6 +679,9 @@ module tb_tod;
     endcase
 
     if (scenario != "clean") settle_and_expect_samples("recovered", multiframes);
+    if (scenario inside {"clean", "saturation", "saturation_neg", "range_edge", "no_stamp",
+                         "stamp_path", "path_diff", "step"})
+      expect_no_drops("the end");
 
     for (int e = 0; e < ENDS; e++) begin
       if (msg_count[e] < multiframes)
