@@ -484,12 +484,12 @@ module tb_tod;
   endfunction
 
   // A message is dropped only when a gap, a sequence jump or a bad CRC cuts it
-  function automatic void expect_no_drops(input string label);
+  task automatic expect_no_drops(input string label);
     for (int e = 0; e < ENDS; e++) begin
       if (count_of(e, "msg_drop") != 0)
         error($sformatf("%s: end %0d dropped %0d messages", label, e, count_of(e, "msg_drop")));
     end
-  endfunction
+  endtask
 
   // Expect a count to grow during a phase, and only the named reasons to appear in it
   task automatic phase(input string label, input int unsigned count, input string reason,
