@@ -60,8 +60,25 @@ feature changed only a few of their lines. M46 to M49 were drawn the same way
 from the lines that the rate recovery's cap and the deskew's two-path rule and
 provisional hold added, and M50 and M51 from the lines that the hold of
 transaction numbers added to the resize control after its split (drawn with
-``--since`` at the split, so that the moved lines were not candidates). The
-table now stands as follows.
+``--since`` at the split, so that the moved lines were not candidates).
+
+The time-of-day transfer added M52 to M65, drawn with ``--since`` at the
+parent of its first commit. Its unit ``bl_tod`` has three parts of about a
+unit's size each, so the transmit half, the receive half and the arithmetic
+were drawn as units of their own (``bl_tod_tx``, ``bl_tod_rx`` and
+``bl_tod_arith``). The striper, the aligner, the merge and the register block
+were drawn from the lines that the transfer added or changed in them. Each
+got two rows, one control and one data line, except the aligner, whose three
+candidate lines are all data lines, so both of its rows are data lines. The
+striper's candidates include its reference fill, which was rebuilt as a tree
+in the same work to make room for the time-of-day logic. The wrapper
+``bl_tod.sv`` and the top level drew none, because each has a single
+candidate line and the top level is reached by top-level tests only. The
+register block was split after the transfer, and the split moved its
+configuration sets into ``bl_csr_pm_cfg.sv``, where every line counts as
+added. That file was therefore left out of the draw with ``--skip``.
+
+The table now stands as follows.
 
 .. list-table::
    :header-rows: 1
@@ -71,13 +88,14 @@ table now stands as follows.
      - Rows
      - Rows by id
    * - Killed by a test
-     - 41
+     - 54
      - M01, M03, M04, M05, M06, M08, M10, M11, M12, M13, M15, M16, M17, M18,
        M19, M20, M21, M24, M25, M26, M28, M29, M30, M31, M33, M34, M36, M37,
-       M38, M39, M40, M41, M42, M43, M44, M45, M46, M47, M49, M50, M51
+       M38, M39, M40, M41, M42, M43, M44, M45, M46, M47, M49, M50, M51, M52,
+       M54, M55, M56, M57, M58, M59, M60, M61, M62, M63, M64, M65
    * - Proved equivalent
-     - 5
-     - M07, M14, M22, M27, M48 (``make mutant-proofs``)
+     - 6
+     - M07, M14, M22, M27, M48, M53 (``make mutant-proofs``)
    * - Waived
      - 2
      - M32, M35 (``dv/mutants/waivers.tsv``)
@@ -85,8 +103,9 @@ table now stands as follows.
 The kills were checked row by row with the runner while the tests were
 written, and the whole table runs in CI (``make mutants``).
 
-The rows of the automatic shrink and of release 1.2.1 were run in the simulator with the test
-named in the table, each in its own copy of the tree:
+The rows of the automatic shrink, of release 1.2.1 and of the time-of-day
+transfer were run in the simulator with the test named in the table, each in
+its own copy of the tree:
 
 .. list-table::
    :header-rows: 1
@@ -153,12 +172,91 @@ named in the table, each in its own copy of the tree:
      - ``bl_resize_hold``, ``+`` to ``-`` in the hold length
      - ``resize_txn_hold_answered``
      - Killed
+   * - M52
+     - ``bl_stripe``, ``==`` to ``!=`` in the TM select, so TM goes out on
+       every path but the time path
+     - ``stripe_tod_8p_16``
+     - Killed by an assertion of the unit on word 0
+   * - M53
+     - ``bl_stripe``, the senders of the time path loop to
+       ``p <= NUM_PATHS``
+     - none
+     - Proved equivalent (see below)
+   * - M54
+     - ``bl_rx_align``, ``&&`` to ``||`` in the arrival strobe, so every
+       written word strobes
+     - ``rx_align_tod``
+     - Killed, a strobe without a confirmed word 0
+   * - M55
+     - ``bl_rx_align``, the arrival strobe resets to one
+     - ``rx_align_tod``
+     - Killed, a strobe in reset
+   * - M56
+     - ``bl_reasm_report``, TD of a frame in which no path passed reads all
+       ones instead of zero
+     - ``reasm_report_slow``
+     - Killed, TD differs from the expected path's
+   * - M57
+     - ``bl_reasm_report``, the far end's TD resets to all ones
+     - ``reasm_report_slow``
+     - Killed by an assertion of the unit (TD zero while the flag is low)
+   * - M58
+     - ``bl_tod_tx``, a time frame sets the departure flag instead of
+       clearing it
+     - ``tod_clean_8p``
+     - Killed, TV set in a message without a departure
+   * - M59
+     - ``bl_tod_tx``, the mask of good paths starts all ones
+     - ``tod_clean_2p``
+     - Survived ``tod_clean_8p``, killed at two paths
+   * - M60
+     - ``bl_tod_arith``, ``o_busy`` inverted
+     - ``tod_arith``
+     - Killed
+   * - M61
+     - ``bl_tod_arith``, ``+`` to ``-`` in the bit counter
+     - ``tod_arith``
+     - Killed, the measurement never ends
+   * - M62
+     - ``bl_tod_rx``, ``==`` to ``!=`` in the step window, so a step while
+       the arithmetic runs is forgotten a cycle later
+     - ``tod_step``
+     - Survived every ``bl_tod`` test, killed after the testbench was
+       changed
+   * - M63
+     - ``bl_tod_rx``, the held second drop resets to one, so every receive
+       reset counts a dropped message
+     - ``tod_clean_8p``
+     - Survived every ``bl_tod`` test, killed after the testbench was
+       changed
+   * - M64
+     - ``bl_csr_pm_tod``, ``==`` to ``!=`` in the read select of
+       ``TOD_ASYM``, so ``TOD_CTRL`` reads back wrong
+     - ``csr_pm_tod``
+     - Killed
+   * - M65
+     - ``bl_csr_pm``, ``|`` to ``&`` where the time-of-day registers join
+       the configuration read, so they read as zero
+     - ``csr_pm_tod``
+     - Killed
 
 M42 changes only the report that ``bl_reasm`` gives while its flag is low,
 which the testbench did not compare. Such a report is never taken, but a
 reader that ignored the flag would see RV set and every path failed, so the
 unit now specifies a zero report with the flag low and the testbench
 compares the report in every frame. No row of the six is waived.
+
+M59 leaves the mask bits above NUM_PATHS set. At eight paths the loop
+writes every bit, so only a build of fewer paths can see the row, and it is
+judged by ``tod_clean_2p``, where the unit's assertion finds TM on a path
+that is not good. M62 and M63 showed two gaps in the ``bl_tod`` testbench.
+It never stepped the time while the arithmetic ran, and it never checked
+that clean lines drop no message. It now records every step it plants and
+fails a sample of an end whose own time stepped after the sample's t1 and
+before the sample appeared, the step scenario also steps the time 8, 60, 120
+and 200 cycles after a completed message, and neither end may count a drop
+before a scenario plants its fault. M53 is proved equivalent, and no row of
+the fourteen is waived.
 
 Equivalence proofs
 ------------------
@@ -224,7 +322,16 @@ every register on its write and read side is compared, so both RAMs see the
 same requests and return the same data. The proof assumes that the two RAM
 arrays power up with the same contents.
 
-All five proofs use the default build's parameters (eight paths, 512-word
+M53 is built like M07, with one addition. The striper's eight path FIFOs
+as registers made the proof run for minutes, so the read data of each FIFO
+is cut to an input that both copies share and the arrays drop out. Unlike
+M48, the proof does not rest on an argument that the write side is the
+same. Each FIFO's push and write data are compared as outputs, and its
+pointers are among the compared registers, so the proof itself shows that
+both copies write the same words to the same places and read the same
+places. It assumes that the FIFO arrays power up alike.
+
+All six proofs use the default build's parameters (eight paths, 512-word
 frames, a deskew buffer of 4,096 words) and run with ``smtbmc bitwuzla`` in
 mode ``prove``, which closed M22 in a quarter of the time that yices took. The times are for one proof
 alone on the shared machine under load, except M07, M14 and M48, which are from
@@ -275,6 +382,14 @@ a run of ``make mutant-proofs`` with two proofs at a time. M07 spends most of it
        ``confirmed_d_r``, and that is zero in the cycle after reset.
      - 2
      - 3 s
+   * - M53
+     - ``bl_stripe``, the senders of the time path loop to
+       ``p <= NUM_PATHS``
+     - The extra pass reads past the last path and writes
+       ``o_tod_sending[NUM_PATHS]``, past the end of the vector, which is no
+       write. Nothing inside the unit reads ``o_tod_sending``.
+     - 1
+     - 49 s
 
 As a check that the miters can fail, the same set-up was run on M21 and
 M28, which do change their unit's behaviour. Neither passes: the induction
@@ -286,4 +401,8 @@ proof was run with ``confirmed_d_r`` dropped from ``run_ok`` in the mutant
 copy, and again with both ``confirmed_r`` and ``confirmed_d_r`` dropped from
 ``run_ok`` in both copies, so that only the reset value differed. Both
 inductions fail, and bounded runs find ``o_valid`` apart at step 3 and at
-step 2.
+step 2. The M53 proof was run with the row's line changed so that the
+first state compare reads ``!=``, which alters ``o_tod_sending``, and again
+with the stuff word inverted on a line that only feeds the FIFOs. The first
+fails in the base case and the second in the induction, so the cut FIFO
+reads hide no difference in what is written.

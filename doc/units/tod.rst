@@ -303,7 +303,11 @@ its TD bits and checks the CRC, T1, K and M of every message and the
 offset, delay, time, path and flags of every sample against that record,
 using the specification's formulas on wide integers. With ``tod_asym`` set
 to the true asymmetry the offset must equal the true offset exactly and the
-delay the true mean delay rounded down.
+delay the true mean delay rounded down. It also records every step it
+plants, and a sample of an end whose own time stepped after the sample's t1
+and before the sample appeared is an error. Until a scenario plants its
+fault, and to the end of the scenarios that cut no message, neither end may
+count a dropped message.
 
 .. list-table::
    :header-rows: 1
@@ -325,7 +329,9 @@ delay the true mean delay rounded down.
        ``tod_step``, ``tod_stale``, ``tod_mismatch``
      - Each reason for no sample, planted by a lost arrival, an arrival on
        another path, a far end on another time path, a step, a sequence
-       jump of 128 time frames and a transmit reset, then recovery
+       jump of 128 time frames and a transmit reset, then recovery. The
+       step scenario then steps the time again 8, 60, 120 and 200 cycles
+       after four completed messages, while the arithmetic runs
    * - ``tod_msg_drop``, ``tod_disable``
      - A bad CRC, a gap in the merged frames and a jump of the far sequence
        from frame 40 to a frame 2 that no path passed (exactly two drops),

@@ -119,7 +119,7 @@ whole run, with the core count.
 | `make lint` | Verilator `-Wall` and slang on the default, pnr and formal builds |
 | `make elab` | the synthesis tool's design rules (no latch, loop, undriven or multiply driven net) on the same builds |
 | `make test` | every test listed in a `dv/**/tests.list`, in the simulator, each job slot reusing its own compile of a build |
-| `make mutants` | the 42 mutant rows, each a deliberate test bug applied to a copy, against its test or its equivalence proof |
+| `make mutants` | the 62 mutant rows, each a deliberate test bug applied to a copy, against its test or its equivalence proof |
 | `make formal` | the small-size proofs of `formal/*.sby` |
 | `make mutant-proofs` | the equivalence proofs of the mutant rows that no test can catch |
 | `make coverage` | every unit test and the top-level tests named in `dv/coverage/verilator.list` again in Verilator, with line, branch and cover-point coverage |
@@ -185,7 +185,7 @@ and gate-level figures come from runs on the same RTL.
 | Resize error paths under traffic: lost messages in each phase, silent far end, NACK, commit while busy, both ends at once, each reset in mid-ramp | the outcome the specification gives, nothing lost | all 15 tests pass | `make test TESTS='top_rsz_*'` |
 | Every resize request ends within the stated bound, T + 2L + R + C + 1 frame starts (C the frame starts during the commit check) | proved, and reached in simulation | proved by k-induction; `formal_sva_resize_worst` ends 72 requests exactly on the bound in both simulators | `make formal`, `make test TESTS='formal_sva_resize*'` |
 | Resize handshake model, with lost and corrupted messages, resets, the automatic trigger and refused automatic checks | no error, no deadlock, every run within five minutes | all nine runs pass with four transaction numbers; the largest, `auto_refused` (up to three refused automatic checks, every number held when its transaction ends, cut to a depth of 44 rules), found no error in 3,391,597 states in 184 s, and each of seven planted faults is found, among them the old rule that held only given-up numbers (resize protocol note, "Runs") | `make model` |
-| Mutant rows | every row killed or proved equivalent, at most two waived | 48 rows: 41 killed, 5 proved equivalent, 2 waived (M32, M35); release 1.2.1 drew M46 to M51 on its changed lines | `make mutants`, `make mutant-proofs` |
+| Mutant rows | every row killed or proved equivalent, at most two waived | 62 rows: 54 killed, 6 proved equivalent, 2 waived (M32, M35), in a run of the mutant step on the tree with the time-of-day rows (not yet a `.ci/run`); release 1.2.1 drew M46 to M51 on its changed lines and the time-of-day transfer M52 to M65 on its own | `make mutants`, `make mutant-proofs` |
 | Small-size proofs | proved, bounded ones with their depth | 27 tasks pass in the `.ci/run` of the final tree (23 in that of release 1.2.1, the other four are the time-of-day arithmetic's `meas`, `sample` and `cover` tasks, k-induction depth 40, and the stamp pairing, k-induction depth 8): the mapper's count (depth 44), order (22) and order under stall (20), map to demap (32), the deskew placement (44), the deskew rows at any skew without a bound (k-induction, depth 6) and with free pauses (`gaps`, k-induction, depth 6), the resize one-request rule and its bound without a bound on depth (k-induction, depth 8, at frames of 16 to 18 and of 22 to 31 cycles), its answers (32) and switch (38) with the parity field free, the parity rebuild at four paths (bounded: depth 32 with a row in every cycle, 13 at a free cadence), the automatic shrink's decision at four paths without a bound on depth (PDR) and its one-request rule, and the covers., and the resize takeover task (k-induction, depth 8): after a preemption in REQ no ABORT of the held number is sent before the automatic REQ of that number unless the number is given up | `make formal` |
 | Line and branch coverage in Verilator | 90 % each | 99.3 % of lines (4,883 of 4,917) and 98.0 % of branches (2,068 of 2,110), no exclusion, and 114 of 114 cover points, in the `.ci/run` of the final tree above: every unit test line and the 38 top-level tests of `dv/coverage/verilator.list`, all passing in Verilator | `make coverage` |
 | Setup slack, default build, slow corner, 2,222 ps | ≥ 0 | +21 ps by synthesis's layout estimate (531,907 cells, 122 macros) on the final RTL of release 1.2.1, the latest path from the deskew's read pointer into its delay register; +6 ps on release 1.2. A run before the last deskew change missed by 10 ps on the room check, which now takes its read distance from a register of its own. Synthesis trades spare time for area once the clock is met, so the estimate shows little margin | `make synth` |
@@ -233,9 +233,9 @@ Each line is a test, target or feature that is not met yet, with its reason.
   built, connected at the top and passes its top-level tests
   (`top_tod_*`), and `VERSION` reads 1.3, but release 1.3 is not complete:
   the changed units and `bl_tod` have not been laid out, synthesis and the
-  gate-level run have not been repeated with it, no mutant rows are drawn
-  on its lines, no cover points name its no-sample reasons or the changes of
-  the time path, and none of its top-level tests runs in Verilator.
+  gate-level run have not been repeated with it, no cover points name its
+  no-sample reasons or the changes of the time path, and none of its
+  top-level tests runs in Verilator.
 - A build of two paths with 64-word frames and a 512-word deskew tripped
   assertions of the register block and the egress queue during bring-up.
   We could not reproduce it in the simulator: `top_paths_2` at a skew of
