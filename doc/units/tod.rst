@@ -298,6 +298,11 @@ offset, delay, time, path and flags of every sample against that record,
 using the specification's formulas on wide integers. With ``tod_asym`` set
 to the true asymmetry the offset must equal the true offset exactly and the
 delay the true mean delay rounded down.
+At every time frame it also checks k against the rule of the
+specification, from the sending mask, the own report and a copy of the far
+end's report that it keeps itself. A scenario that drops a stamp or a job
+names the time frames that must give no sample, and the test fails if one
+does.
 
 .. list-table::
    :header-rows: 1
@@ -323,6 +328,20 @@ delay the true mean delay rounded down.
    * - ``tod_msg_drop``, ``tod_disable``
      - A bad CRC and a gap in the merged frames, and ``tod_en`` cleared at
        both ends for two multiframes
+   * - ``tod_path_change``
+     - k off a path that end 0 finds bad, back when it is good, off a path
+       that end 0 stops sending, back when it is added, after a change of
+       ``tod_path``, and no k while end 0's report is invalid
+   * - ``tod_rx_drops``
+     - A stamp dropped by an unlock and by a disagreeing word 0, a
+       realignment and a fall of ``ALIGNED`` in a message and in a job,
+       ``tod_en`` cleared in a job, and a receive reset
+   * - ``tod_aged``, ``tod_forged``
+     - A measurement that grows too old to send, a far end switched off
+       alone, and forward parts on the wrong path or off a time frame
+   * - ``tod_step_job``, ``tod_preset``
+     - A step during the conversion and during the sample arithmetic, and a
+       sequence preset that clears the record
 
 Synthesis of the unit alone at eight paths gives 9,171 cells, 2,509 of
 them registers, and meets the clock by 26 ps in synthesis's estimate of the

@@ -141,6 +141,18 @@ module tb_tod;
   logic                        corrupt_td  [ENDS];
   logic                        gap_frame   [ENDS];
 
+  // Far end's report as each end should hold it, time frames that must give no sample, and
+  // a message that replaces the far end's own on the line
+  logic        [MAX_PATHS-1:0] far_copy    [ENDS];
+  logic        [    SEQ_W-1:0] last_time_frame[ENDS];
+  bit                          no_sample   [ENDS] [logic       [SEQ_W-1:0]];
+  logic                        forge       [ENDS];
+  logic        [    SEQ_W-1:0] forge_mseq  [ENDS];
+  logic                        forge_other_path[ENDS];
+  logic                        forging     [ENDS];
+  tod_msg_t                    forged      [ENDS];
+  logic        [    SEQ_W-1:0] forged_seq  [ENDS];
+
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
@@ -188,6 +200,55 @@ module tb_tod;
     return quotient;
   endfunction
 
+  // k at a time frame: tod_path when it is good, else the lowest good path, else none
+  task automatic check_time_path(input int unsigned e);
+    logic [MAX_PATHS-1:0] good;
+    logic                 expect_valid;
+    int unsigned          expect_path;
+    if (!tx_rst_n[e]) return;
+    good = '0;
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      good[p] = sending[e][p] && own_report[e].rv && !own_report[e].rdef[p] && !far_copy[e][p];
+    end
+    expect_valid = cfg[e].tod_en && good != '0;
+    expect_path  = cfg[e].tod_path;
+    if (!good[cfg[e].tod_path]) begin
+      for (int p = NUM_PATHS - 1; p >= 0; p--) if (good[p]) expect_path = p;
+    end
+    if (tm_valid[e] != expect_valid || (expect_valid && 32'(tm_path[e]) != expect_path))
+      error($sformatf(
+            "end %0d: time frame %h has TM %0b on path %0d, expected %0b on %0d",
+            e,
+            turn_seq[e],
+            tm_valid[e],
+            tm_path[e],
+            expect_valid,
+            expect_path
+            ));
+  endtask
+
+  // A message as end e would send it for time frame s, but with a forward part that our own
+  // record cannot match: MSEQ off a time frame, or MK on a path we did not mark
+  function automatic tod_msg_t forge_message(input int unsigned e, input logic [SEQ_W-1:0] s);
+    tod_msg_t    msg;
+    int unsigned far;
+    far = 1 - e;
+    msg = '0;
+    msg.valid = 1'b1;
+    if (depart_cycle[e].exists(s)) begin
+      msg.t1_valid = 1'b1;
+      msg.path     = PATH_IDX_W'(depart_path[e][s]);
+      msg.t1       = tod_of(total_at(e, depart_cycle[e][s]));
+    end
+    msg.meas.valid = 1'b1;
+    msg.meas.seq   = forge_mseq[far];
+    msg.meas.path  = PATH_IDX_W'(depart_path[far][forge_mseq[far] & ~SEQ_W'(TOD_MF_FRAMES - 1)]);
+    if (forge_other_path[far]) msg.meas.path = PATH_IDX_W'((msg.meas.path + 1) % NUM_PATHS);
+    msg.meas.m = TOD_MEAS_W'(6_652_166_144);
+    msg.crc    = tod_msg_crc(msg);
+    return msg;
+  endfunction
+
   // Transmit side of end e at its turn: TM, TD, the departure, the line and the merge
   task automatic turn_of(input int unsigned e);
     int unsigned far;
@@ -198,6 +259,11 @@ module tb_tod;
     far  = 1 - e;
     port = cycle + TX_LATENCY;
     j    = turn_seq[e][TOD_MF_BITS-1:0];
+
+    if (j == '0) begin
+      check_time_path(e);
+      last_time_frame[e] = turn_seq[e];
+    end
 
     if (tm_valid[e]) begin
       departs[e].push_back(port + TOD_TX_STAMP_DELAY);
@@ -235,6 +301,14 @@ module tb_tod;
       frame.td ^= 2'b01;
       corrupt_td[far] = 1'b0;
     end
+    if (j == TOD_MF_BITS'(TOD_MSG_FIRST) && forge[far] && td[e][0]) begin
+      forge[far]   = 1'b0;
+      forging[far] = 1'b1;
+      forged[far]  = forge_message(e, {turn_seq[e][SEQ_W-1:TOD_MF_BITS], TOD_MF_BITS'(0)});
+      forged_seq[far] = {turn_seq[e][SEQ_W-1:TOD_MF_BITS], TOD_MF_BITS'(0)};
+    end
+    if (forging[far] && tod_msg_frame(j)) frame.td = tod_td(forged[far], j);
+    if (j == TOD_MF_BITS'(TOD_MSG_LAST)) forging[far] = 1'b0;
     if (!frame.ok) frame.td = '0;
     merged[far].push_back(frame);
   endtask
@@ -290,6 +364,10 @@ module tb_tod;
     far   = 1 - e;
     s_far = sample[e].seq;
     samples[e]++;
+    if (no_sample[e].exists(s_far)) begin
+      error($sformatf("end %0d: sample of frame %h, which must give none", e, s_far));
+      return;
+    end
     if (!sent_msg[far].exists(s_far)) begin
       error($sformatf("end %0d: sample of frame %h that no message named", e, s_far));
       return;
@@ -360,7 +438,7 @@ module tb_tod;
   endtask
 
   // One cycle of both ends
-  task automatic step_cycle();
+  task automatic drive_cycle();
     @(negedge clk);
     cycle++;
     for (int e = 0; e < ENDS; e++) begin
@@ -402,6 +480,8 @@ module tb_tod;
     #1;
     for (int e = 0; e < ENDS; e++) begin
       if (turn[e]) turn_of(e);
+      if (!rx_rst_n[e]) far_copy[e] = '1;
+      else if (far_frame[e] && far_report_ok[e] && far_report[e].rv) far_copy[e] = far_report[e].rdef;
       if (sample_valid[e]) check_sample(e);
       for (int r = 0; r < TOD_EVT_W; r++) begin
         if (evt[e][r]) reason_count[e][r]++;
@@ -413,6 +493,16 @@ module tb_tod;
         check_message(e, {turn_seq[e][SEQ_W-1:TOD_MF_BITS], TOD_MF_BITS'(0)});
       end
     end
+  endtask
+
+  // One process drives the cycles and the scenario waits on it. Verilator inlines a task at
+  // every call, so calling the whole cycle from each step of a scenario would compile it
+  // dozens of times over.
+  event cycle_done;
+  bit   driving;
+
+  task automatic step_cycle();
+    @(cycle_done);
   endtask
 
   task automatic run_multiframes(input int unsigned count);
@@ -480,10 +570,68 @@ module tb_tod;
     show_counts(label);
   endtask
 
+
+  // Run until end e is handed the far end's frame j of a multiframe with the flag high
+  task automatic wait_far_frame(input int unsigned e, input int unsigned j,
+                                output logic [SEQ_W-1:0] s);
+    do step_cycle(); while (!(far_frame[e] && far_report_ok[e] &&
+                              far_seq[e][TOD_MF_BITS-1:0] == TOD_MF_BITS'(j)));
+    s = {far_seq[e][SEQ_W-1:TOD_MF_BITS], TOD_MF_BITS'(0)};
+  endtask
+
+  // Run until end e takes an arrival stamp
+  task automatic wait_arrival(input int unsigned e, output logic [SEQ_W-1:0] s,
+                              output int unsigned path);
+    do step_cycle(); while (arrival[e] == '0);
+    for (int p = NUM_PATHS - 1; p >= 0; p--) begin
+      if (arrival[e][p]) begin
+        path = p;
+        s    = arrival_seq[e][p];
+      end
+    end
+  endtask
+
+  function automatic int unsigned outcomes_of(input int unsigned e);
+    int unsigned total;
+    total = 0;
+    for (int r = 0; r < TOD_EVT_W; r++) total += reason_count[e][r];
+    return total;
+  endfunction
+
+  // A job dropped by a receive-side event gives no sample, no reason and no dropped message
+  task automatic expect_job_dropped(input string label);
+    int unsigned earlier_count;
+    earlier_count = outcomes_of(0);
+    repeat (300) step_cycle();
+    if (outcomes_of(0) != earlier_count) error($sformatf("%s: the dropped job gave an outcome", label));
+    if (status[0].meas_valid) error($sformatf("%s: measurement kept", label));
+  endtask
+
+  // After a change of k, both ends settle on path k and give samples there again
+  task automatic expect_time_path(input string label, input int unsigned count,
+                                  input int unsigned path);
+    int unsigned earlier_count[ENDS];
+    run_multiframes(count);
+    for (int e = 0; e < ENDS; e++) earlier_count[e] = count_of(e, "sample");
+    run_multiframes(3);
+    for (int e = 0; e < ENDS; e++) begin
+      if (count_of(e, "sample") == earlier_count[e])
+        error($sformatf("%s: end %0d gave no sample on path %0d", label, e, path));
+      else if (32'(sample[e].path) != path)
+        error($sformatf("%s: end %0d samples path %0d, expected %0d", label, e, sample[e].path, path));
+      if (!status[e].tx_path_valid || 32'(status[e].tx_path) != path)
+        error($sformatf("%s: end %0d sends TM on path %0d", label, e, status[e].tx_path));
+    end
+    show_counts(label);
+  endtask
+
   initial begin
     int offset_ns;
     int unsigned path_pref;
     int unsigned drops;
+    int unsigned earlier_count;
+    int unsigned arrival_path;
+    logic [SEQ_W-1:0] s;
     if (!$value$plusargs("test_name=%s", test_name)) test_name = "tb_tod";
     if (!$value$plusargs("scenario=%s", scenario)) scenario = "clean";
     if (!$value$plusargs("multiframes=%d", multiframes)) multiframes = 8;
@@ -526,6 +674,10 @@ module tb_tod;
       corrupt_td[e]    = 1'b0;
       gap_frame[e]     = 1'b0;
       msg_bits[e]      = '0;
+      far_copy[e]      = '1;
+      forge[e]         = 1'b0;
+      forging[e]       = 1'b0;
+      forge_other_path[e] = 1'b0;
       // Whole-cycle delays that differ per path, up to 2,000 cycles (4.4 us)
       for (int p = 0; p < NUM_PATHS; p++) delay_cycles[e][p] = 40 + $urandom_range(1960);
     end
@@ -536,6 +688,7 @@ module tb_tod;
             big_t'(delay_cycles[1-e][p])) * CYCLE_LSB);
       end
     end
+    driving = 1'b1;
     repeat (4) step_cycle();
     for (int e = 0; e < ENDS; e++) begin
       tx_rst_n[e] = 1'b1;
@@ -597,7 +750,6 @@ module tb_tod;
 
       "mismatch": begin
         // A transmit reset of end 0 clears its record of time frames
-        @(negedge clk);
         tx_rst_n[0] = 1'b0;
         step_cycle();
         tx_rst_n[0] = 1'b1;
@@ -613,6 +765,217 @@ module tb_tod;
         cfg[0].tod_en = 1'b1;
         cfg[1].tod_en = 1'b1;
         phase("enabled again", 3, "fwd_invalid", 0);
+      end
+
+      "path_change": begin
+        // End 0 finds k bad at its read pointer: end 0 moves at once, end 1 once the report
+        // reaches it, both to the lowest good path
+        own_report[0].rdef[path_pref] = 1'b1;
+        expect_time_path("receive failure at end 0", 3, 0);
+        own_report[0].rdef[path_pref] = 1'b0;
+        expect_time_path("path good again", 3, path_pref);
+
+        // End 0 stops sending on k, so end 1 unlocks it and marks it in its own report
+        sending[0][path_pref]         = 1'b0;
+        locked[1][path_pref]          = 1'b0;
+        own_report[1].rdef[path_pref] = 1'b1;
+        expect_time_path("path removed", 3, 0);
+        sending[0][path_pref]         = 1'b1;
+        locked[1][path_pref]          = 1'b1;
+        own_report[1].rdef[path_pref] = 1'b0;
+        expect_time_path("path added", 3, path_pref);
+
+        // Software moves tod_path at both ends
+        cfg[0].tod_path = PATH_IDX_W'((path_pref + 1) % NUM_PATHS);
+        cfg[1].tod_path = PATH_IDX_W'((path_pref + 1) % NUM_PATHS);
+        expect_time_path("tod_path changed", 3, (path_pref + 1) % NUM_PATHS);
+
+        // No valid report at end 0: no k, so end 1 finds TV clear
+        own_report[0].rv = 1'b0;
+        phase("report invalid", 2, "no_stamp", 1);
+        if (status[0].tx_path_valid) error("end 0 kept a time path with its report invalid");
+        own_report[0].rv = 1'b1;
+        expect_time_path("report valid again", 3, (path_pref + 1) % NUM_PATHS);
+      end
+
+      "rx_drops": begin
+        // A stamp dropped by an unlock and by a disagreeing word 0 of its path
+        wait_arrival(0, s, arrival_path);
+        no_sample[0][s] = 1'b1;
+        step_cycle();
+        locked[0][arrival_path] = 1'b0;
+        step_cycle();
+        locked[0][arrival_path] = 1'b1;
+        phase("path unlocked", 2, "no_stamp", 0);
+        wait_arrival(0, s, arrival_path);
+        no_sample[0][s] = 1'b1;
+        step_cycle();
+        id_mismatch[0][arrival_path] = 1'b1;
+        step_cycle();
+        id_mismatch[0][arrival_path] = 1'b0;
+        phase("word 0 disagrees", 2, "no_stamp", 0);
+
+        // A realignment and a fall of ALIGNED in the middle of a message drop it, the stamps
+        // and the measurement, so end 1 next finds MV clear
+        wait_far_frame(0, 60, s);
+        no_sample[0][s] = 1'b1;
+        drops = count_of(0, "msg_drop");
+        realign[0] = 1'b1;
+        step_cycle();
+        realign[0] = 1'b0;
+        run_multiframes(2);
+        if (count_of(0, "msg_drop") == drops) error("realignment: no msg_drop at end 0");
+        show_counts("realignment");
+        wait_far_frame(0, 60, s);
+        no_sample[0][s] = 1'b1;
+        drops = count_of(0, "msg_drop");
+        earlier_count = count_of(1, "fwd_invalid");
+        aligned[0] = 1'b0;
+        repeat (3) step_cycle();
+        aligned[0] = 1'b1;
+        run_multiframes(3);
+        if (count_of(0, "msg_drop") == drops) error("ALIGNED fell: no msg_drop at end 0");
+        if (count_of(1, "fwd_invalid") == earlier_count) error("ALIGNED fell: no fwd_invalid at end 1");
+        show_counts("ALIGNED fell");
+
+        // The same events while a job runs end it with no outcome at all
+        wait_far_frame(0, TOD_MSG_LAST, s);
+        no_sample[0][s] = 1'b1;
+        step_cycle();
+        realign[0] = 1'b1;
+        step_cycle();
+        realign[0] = 1'b0;
+        expect_job_dropped("realignment in a job");
+        run_multiframes(2);
+        wait_far_frame(0, TOD_MSG_LAST, s);
+        no_sample[0][s] = 1'b1;
+        repeat (40) step_cycle();
+        aligned[0] = 1'b0;
+        step_cycle();
+        aligned[0] = 1'b1;
+        expect_job_dropped("ALIGNED fell in a job");
+        run_multiframes(2);
+        wait_far_frame(0, TOD_MSG_LAST, s);
+        no_sample[0][s] = 1'b1;
+        repeat (110) step_cycle();
+        cfg[0].tod_en = 1'b0;
+        step_cycle();
+        cfg[0].tod_en = 1'b1;
+        expect_job_dropped("tod_en cleared in a job");
+        settle_and_expect_samples("after the drops", 4);
+
+        // A receive reset clears the stamps, the measurement, the copy of the far end's
+        // report and the last sample. With no valid report from end 1 to refill the copy
+        // (once those already on the line have arrived), end 0 then has no good path.
+        own_report[1].rv = 1'b0;
+        repeat (TOD_MF_FRAMES / 2 * FRAME_CYCLES) step_cycle();
+        rx_rst_n[0] = 1'b0;
+        repeat (2) step_cycle();
+        rx_rst_n[0] = 1'b1;
+        step_cycle();
+        if (status[0].sample_valid || status[0].meas_valid)
+          error("receive reset kept the sample or the measurement");
+        run_multiframes(1);
+        if (status[0].tx_path_valid) error("end 0 kept k with no valid report from end 1");
+        own_report[1].rv = 1'b1;
+        phase("receive reset", 3, "fwd_invalid", 1);
+      end
+
+      "aged": begin
+        // End 1 takes no stamp for four multiframes, so its measurement grows too old to send
+        drop_arrival[1] = 1'b1;
+        phase("measurement aged", 6, "fwd_invalid", 0);
+        drop_arrival[1] = 1'b0;
+        settle_and_expect_samples("stamps again", 4);
+
+        // A gap over frame 2 of a multiframe: no message starts, and one drop is counted
+        // because end 1 was sending messages
+        do step_cycle(); while (!(turn[1] && turn_seq[1][TOD_MF_BITS-1:0] == TOD_MF_BITS'(1)));
+        drops = count_of(0, "msg_drop");
+        gap_frame[0] = 1'b1;
+        repeat (3 * FRAME_CYCLES) step_cycle();
+        gap_frame[0] = 1'b0;
+        run_multiframes(1);
+        if (count_of(0, "msg_drop") != drops + 1) error("gap over frame 2: not one msg_drop at end 0");
+        settle_and_expect_samples("after the gap", 4);
+
+        // End 1 alone switched off: its frames carry V clear, which end 0 does not count
+        drops = count_of(0, "msg_drop");
+        cfg[1].tod_en = 1'b0;
+        run_multiframes(3);
+        if (count_of(0, "msg_drop") != drops) error("a message with V clear counted as dropped");
+        if (status[0].far_on) error("end 0 still sees messages from end 1");
+        cfg[1].tod_en = 1'b1;
+        show_counts("far end off");
+      end
+
+      "forged": begin
+        // End 1's next message is replaced by one whose forward part names end 0's last time
+        // frame on the wrong path, then by one whose MSEQ is not a time frame
+        forge_mseq[0] = last_time_frame[0] - SEQ_W'(TOD_MF_FRAMES);
+        forge_other_path[0] = 1'b1;
+        forge[0] = 1'b1;
+        earlier_count = count_of(0, "fwd_mismatch");
+        do step_cycle(); while (forge[0]);
+        no_sample[0][forged_seq[0]] = 1'b1;
+        do wait_far_frame(0, TOD_MSG_LAST, s); while (s != forged_seq[0]);
+        repeat (300) step_cycle();
+        if (count_of(0, "fwd_mismatch") != earlier_count + 1)
+          error("forward part on the wrong path: no fwd_mismatch at end 0");
+
+        forge_mseq[0] = last_time_frame[0] - SEQ_W'(TOD_MF_FRAMES) + SEQ_W'(5);
+        forge_other_path[0] = 1'b0;
+        forge[0] = 1'b1;
+        earlier_count = count_of(0, "fwd_mismatch");
+        do step_cycle(); while (forge[0]);
+        no_sample[0][forged_seq[0]] = 1'b1;
+        do wait_far_frame(0, TOD_MSG_LAST, s); while (s != forged_seq[0]);
+        repeat (300) step_cycle();
+        if (count_of(0, "fwd_mismatch") != earlier_count + 1)
+          error("MSEQ off a time frame: no fwd_mismatch at end 0");
+        show_counts("forged");
+      end
+
+      "step_job": begin
+        // Steps of end 0 while a job runs: during the conversion of m, which still stores m
+        // with its step flag, and during the sample arithmetic, 104 cycles after the start
+        wait_far_frame(0, TOD_MSG_LAST, s);
+        no_sample[0][s] = 1'b1;
+        earlier_count = count_of(0, "step");
+        repeat (50) step_cycle();
+        tod_step[0] = 1'b1;
+        step_cycle();
+        tod_step[0] = 1'b0;
+        repeat (250) step_cycle();
+        if (count_of(0, "step") != earlier_count + 1) error("step in the conversion: no step at end 0");
+        if (!status[0].meas_valid) error("step in the conversion: no measurement stored");
+        phase("far end sees MS", 2, "step", 1);
+        settle_and_expect_samples("after the first step", 4);
+
+        wait_far_frame(0, TOD_MSG_LAST, s);
+        no_sample[0][s] = 1'b1;
+        earlier_count = count_of(0, "step");
+        repeat (4 + 104 + 5) step_cycle();
+        tod_step[0] = 1'b1;
+        step_cycle();
+        tod_step[0] = 1'b0;
+        repeat (150) step_cycle();
+        if (count_of(0, "step") != earlier_count + 1) error("step in the sample: no step at end 0");
+        show_counts("step in the sample");
+      end
+
+      "preset": begin
+        // A preset of end 0's sequence number in the middle of its message clears its record,
+        // so the forward parts that end 1 sends about earlier time frames no longer match,
+        // and end 1 drops the message that the jump cuts
+        do step_cycle(); while (!(turn[0] && turn_seq[0][TOD_MF_BITS-1:0] == TOD_MF_BITS'(60)));
+        drops = count_of(1, "msg_drop");
+        preset_load[0] = 1'b1;
+        step_cycle();
+        preset_load[0] = 1'b0;
+        seq_next[0] = seq_next[0] + 16'h0040;
+        phase("sequence preset", 3, "fwd_mismatch", 0);
+        if (count_of(1, "msg_drop") == drops) error("sequence preset: no msg_drop at end 1");
       end
 
       default: error($sformatf("unknown scenario %s", scenario));
@@ -631,6 +994,15 @@ module tb_tod;
     if (errors == 0) $display("TEST PASSED: %s", test_name);
     else $display("TEST FAILED: %s: %s", test_name, first_error);
     $finish;
+  end
+
+  // Placed after the scenario's own process, so that the scenario keeps its random seed
+  initial begin
+    wait (driving);
+    forever begin
+      drive_cycle();
+      ->cycle_done;
+    end
   end
 
 endmodule
