@@ -976,6 +976,24 @@ module tb_tod;
         seq_next[0] = seq_next[0] + 16'h0040;
         phase("sequence preset", 3, "fwd_mismatch", 0);
         if (count_of(1, "msg_drop") == drops) error("sequence preset: no msg_drop at end 1");
+        settle_and_expect_samples("after the preset", 4);
+
+        // A preset just before a message from end 1 completes: no time frame has started
+        // since, so the forward part fails reason 5 whatever it names. The preset moves end
+        // 0 past frame 117, because a message cut by a preset is not one the testbench can
+        // decode.
+        wait_far_frame(0, TOD_MSG_LAST - 1, s);
+        preset_load[0] = 1'b1;
+        step_cycle();
+        preset_load[0] = 1'b0;
+        if (seq_next[0][TOD_MF_BITS-1:0] <= TOD_MF_BITS'(TOD_MSG_LAST))
+          seq_next[0] = {seq_next[0][SEQ_W-1:TOD_MF_BITS], TOD_MF_BITS'(120)};
+        earlier_count = count_of(0, "fwd_mismatch");
+        no_sample[0][s] = 1'b1;
+        repeat (FRAME_CYCLES + 300) step_cycle();
+        if (count_of(0, "fwd_mismatch") != earlier_count + 1)
+          error("preset before a message: no fwd_mismatch at end 0");
+        show_counts("preset before a message");
       end
 
       default: error($sformatf("unknown scenario %s", scenario));
