@@ -215,6 +215,10 @@ Measure     Reached when
 
 The cover properties sit in ``dv/coverage/bind/``, one file per unit, bound
 to the unit's ports so that they do not depend on its internal names. The
+receive half of the time-of-day transfer is the exception: the cause behind
+each reason for no sample and every drop of a stamp or a job are not on its
+ports, so ``bl_tod_rx_cov`` reads its registers by name. A renamed register
+there stops the coverage build rather than leaving a point unreached. The
 runner adds the file of a unit to every build whose file list holds that
 unit, so the unit tests and the top-level tests count alike. They only count
 events and check nothing, and they are not part of the simulator's builds.
@@ -251,6 +255,10 @@ Automatic shrink       each design review case A-1 to A-6 by its test, a
                        RV clear, a frame with no report at the merge, a
                        report over several frames, the shadow update of the
                        register block and the writes that meet it
+Time of day            each outcome of a completed message and the cause
+                       behind it, each kind of dropped message, a message
+                       with V clear, stamps, jobs and the measurement
+                       dropped, and each change of the time path k
 Top-level events       each resize outcome, a path added and a path removed
                        in service, a realignment in each latency mode, the
                        out-of-range alarm, JC lost on both copies, a
