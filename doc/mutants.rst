@@ -220,9 +220,9 @@ its own copy of the tree:
    * - M62
      - ``bl_tod_rx``, ``==`` to ``!=`` in the step window, so a step while
        the arithmetic runs is forgotten a cycle later
-     - ``tod_step``
-     - Survived every ``bl_tod`` test, killed after the testbench was
-       changed
+     - ``tod_step_job``
+     - Survived the ``bl_tod`` tests of its draw, killed by the steps
+       inside a job of the newer ``tod_step_job``
    * - M63
      - ``bl_tod_rx``, the held second drop resets to one, so every receive
        reset counts a dropped message
@@ -249,14 +249,16 @@ compares the report in every frame. No row of the six is waived.
 M59 leaves the mask bits above NUM_PATHS set. At eight paths the loop
 writes every bit, so only a build of fewer paths can see the row, and it is
 judged by ``tod_clean_2p``, where the unit's assertion finds TM on a path
-that is not good. M62 and M63 showed two gaps in the ``bl_tod`` testbench.
-It never stepped the time while the arithmetic ran, and it never checked
-that clean lines drop no message. It now records every step it plants and
-fails a sample of an end whose own time stepped after the sample's t1 and
-before the sample appeared, the step scenario also steps the time 8, 60, 120
-and 200 cycles after a completed message, and neither end may count a drop
-before a scenario plants its fault. M53 is proved equivalent, and no row of
-the fourteen is waived.
+that is not good. M62 survived every ``bl_tod`` test at the time of its
+draw, because none stepped the time while the arithmetic ran.
+``tod_step_job``, which came to main soon after, does so and kills it. We
+also made the testbench record every step it plants and fail a sample of an
+end whose own time stepped after the sample's t1 and before the sample
+appeared, which holds in every scenario. M63 counts a dropped message after
+every receive reset, and no test had checked that clean lines drop
+nothing. Neither end may now count a drop before a scenario plants its
+fault, nor to the end of a scenario that cuts no message. M53 is proved
+equivalent, and no row of the fourteen is waived.
 
 Equivalence proofs
 ------------------
