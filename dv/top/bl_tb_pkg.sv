@@ -303,4 +303,16 @@ package bl_tb_pkg;
     logic [231:0]    bits;
   } tod_rx_done_t;
 
+  // The far sequence jumped at the receive port: the last frame before the
+  // jump and what the port showed of its multiframe's message
+  typedef struct {
+    logic [15:0]     last;
+    logic [15:0]     lowest;   // the last old frame of the path that stopped first
+    logic [15:0]     first;
+    bit              opened;   // frame 2 of the multiframe of `last` came, V set
+    bit              unbroken; // every frame from its frame 2 to `last` came
+    bit              frame2;   // its frame 2 came at all
+    longint unsigned cycle;
+  } tod_rx_break_t;
+
 endpackage

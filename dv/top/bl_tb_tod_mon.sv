@@ -26,6 +26,9 @@ module bl_tb_tod_mon
   tod_sent_msg_t   sent[int];          // messages by time frame, from TD at the transmit port
   int              rx_td[int];         // TD of each frame at the receive port, from the first path to show it
   tod_rx_done_t    done[$];            // frames 0 and 117 at the receive port, for the checker
+  tod_rx_break_t   breaks[$];          // jumps of the far sequence at the receive port
+  realtime         load_from[int];     // by time frame s: where the sender may load its message,
+  realtime         load_until[int];    // from word FRAME_WORDS - 33 of s + 1 to word 0 of s + 2
   tod_port_event_t departed[$];        // time frames (path -1) and their TM at the transmit port, in order
   tod_port_event_t arrived[$];
   longint unsigned time_frames_sent;
@@ -43,7 +46,13 @@ module bl_tb_tod_mon
   longint unsigned tx_cycle;
   longint unsigned rx_cycle;
   int              rx_last_seq = -1;
+  int              rx_path_last[NUM_PATHS] = '{default: -1};
   int              tx_last_seq = -1;
+
+  // Times of the last 33 words that each path's line took
+  localparam int unsigned LOAD_LAG = 33;
+  realtime         tx_word_at[NUM_PATHS][LOAD_LAG];
+  longint unsigned tx_words[NUM_PATHS];
 
   function automatic void note_error(string what);
     errors++;
@@ -58,6 +67,8 @@ module bl_tb_tod_mon
     rx_td.delete();
     frame_td.delete();
     frame_tm.delete();
+    load_from.delete();
+    load_until.delete();
     for (int p = 0; p < NUM_PATHS; p++) begin
       tx_tracked[p] = 1'b0;
       rx_tracked[p] = 1'b0;
@@ -86,6 +97,42 @@ module bl_tb_tod_mon
     messages[s].last_cycle = cycle;
   endfunction
 
+  // Word 0 of frame s + 2 on one path, and when that path took the word 33
+  // words before it. The window spans every path, and it opens at time zero
+  // when a path has not sent 33 words yet.
+  function automatic void note_load(int s, realtime lag_at);
+    if (!load_from.exists(s) || lag_at < load_from[s]) load_from[s] = lag_at;
+    load_until[s] = $realtime;
+    if (load_from.exists((s + 65536 - 256) % 65536)) begin
+      load_from.delete((s + 65536 - 256) % 65536);
+      load_until.delete((s + 65536 - 256) % 65536);
+    end
+  endfunction
+
+  function automatic tod_rx_break_t rx_break(logic [15:0] last, logic [15:0] first);
+    int s = int'({last[15:7], 7'd0});
+    tod_rx_break_t brk = '{last: last, lowest: last, first: first, opened: 1'b0, unbroken: 1'b1, frame2: 1'b0,
+                           cycle: rx_cycle};
+    for (int p = 0; p < NUM_PATHS; p++)
+      if (rx_path_last[p] >= 0 && 16'(last - 16'(rx_path_last[p])) < 16'd64 &&
+          16'(last - 16'(rx_path_last[p])) > 16'(last - brk.lowest))
+        brk.lowest = 16'(rx_path_last[p]);
+    brk.frame2 = rx_td.exists(s + int'(TOD_MSG_FIRST_FRAME));
+    brk.opened = brk.frame2 && rx_td[s+int'(TOD_MSG_FIRST_FRAME)][1];
+    for (int frame = TOD_MSG_FIRST_FRAME; frame <= int'(last[6:0]); frame++)
+      if (!rx_td.exists(s + frame)) brk.unbroken = 1'b0;
+    return brk;
+  endfunction
+
+  // The far merge counts a lost frame 2 when it reads it, while the checker
+  // counts that message only at its frame 117, so the counter may lead by one
+  function automatic bit frame2_missed();
+    int s = rx_last_seq - rx_last_seq % 128;
+    int unsigned frame = rx_last_seq % 128;
+    if (rx_last_seq < 0) return 0;
+    return frame > TOD_MSG_FIRST_FRAME && frame < TOD_MSG_LAST_FRAME && !rx_td.exists(s + int'(TOD_MSG_FIRST_FRAME));
+  endfunction
+
   function automatic tod_port_event_t port_event(logic [15:0] seq, int path, tod_t stamp, tod_t near_time,
                                                  longint near_rest, tod_t far_time, longint far_rest,
                                                  longint unsigned cycle);
@@ -100,7 +147,11 @@ module bl_tb_tod_mon
       automatic logic [127:0] word = i_tx_data[p];
       oh_info_t info;
       int key;
+      realtime lag_at;
       if (i_tx_valid[p] !== 1'b1 || i_tx_ready[p] !== 1'b1) continue;
+      lag_at = tx_words[p] >= LOAD_LAG ? tx_word_at[p][tx_words[p] % LOAD_LAG] : 0;
+      tx_word_at[p][tx_words[p] % LOAD_LAG] = $realtime;
+      tx_words[p]++;
       if (!(is_candidate(word) && (!tx_tracked[p] || tx_word[p] > 1))) begin
         if (tx_tracked[p]) tx_word[p]++;
         continue;
@@ -109,6 +160,7 @@ module bl_tb_tod_mon
       tx_word[p] = 0;
       info = parse_overhead(word, '0);
       key = int'(info.seq);
+      if (info.seq[6:0] == 7'(TOD_MSG_FIRST_FRAME)) note_load(int'({info.seq[15:7], 7'd0}), lag_at);
       if (info.tm && info.seq[6:0] != 7'd0 && active)
         note_error($sformatf("path %0d: TM set in frame %0d, which is not a time frame", p, info.seq));
       // A transmit reset or a sequence preset reuses numbers, so what the
@@ -118,6 +170,8 @@ module bl_tb_tod_mon
         frame_tm.delete();
         departures.delete();
         sent.delete();
+        load_from.delete();
+        load_until.delete();
       end
       tx_last_seq = key;
       if (!frame_td.exists(key)) begin
@@ -184,6 +238,7 @@ module bl_tb_tod_mon
       // Any other jump is a restart of the far end.
       if (16'(info.seq - 16'(rx_last_seq)) != 16'd0 && 16'(info.seq - 16'(rx_last_seq)) < 16'hFFC0) begin
         if (rx_last_seq < 0 || 16'(info.seq - 16'(rx_last_seq)) > 16'd64) begin
+          if (rx_last_seq >= 0) breaks.push_back(rx_break(16'(rx_last_seq), info.seq));
           rx_td.delete();
           arrivals.delete();
         end
@@ -201,6 +256,7 @@ module bl_tb_tod_mon
       end else if (!rx_td.exists(int'(info.seq))) begin
         rx_td[int'(info.seq)] = int'(info.td);
       end
+      rx_path_last[p] = int'(info.seq);
       if (info.tm && info.seq[6:0] == 7'd0 && !stamped) begin
         stamped = 1'b1;
         arrivals[int'(info.seq)] = port_event(info.seq, p, i_rx_tod, i_rx_tod, i_rx_rest, i_tx_tod, i_tx_rest,

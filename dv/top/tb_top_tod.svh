@@ -53,6 +53,10 @@
   int unsigned     tod_path_pref = 0;
   bit              tod_accuracy = 1'b1;      // compare samples with the true times as well
   bit              tod_rx_up[SIDES];         // arrivals stamped while the receive side is locked
+  longint unsigned tod_flags_checked[SIDES][2];  // far MS predicted clear and set, and compared
+  longint unsigned tod_flags_open[SIDES];        // MS that a step near the window's ends leaves open
+  longint unsigned tod_breaks[SIDES];
+  longint unsigned tod_breaks_open[SIDES];
 
   // Figures
   longint          tod_offset_err_max[SIDES];
@@ -179,14 +183,13 @@
   endfunction
 
   // Exchanges of `side` in flight calm_until `frames` frames from now are not
-  // judged. A disturbance can also drop the message being received and, as
-  // the paths come back, count a frame 2 that no path passed, and neither
-  // shows as a frame 117 at the port, so we allow two more drops for it.
-  // Exchanges already judged at the port but still in the receiver are in flight as well.
+  // judged. Exchanges already judged at the port but still in the receiver
+  // are in flight as well. Drops are not excused here: those that show no
+  // frame 117 at the port come from a jump of the far sequence, which
+  // tod_far_break counts.
   function automatic void tod_disturb(int side, int unsigned frames = 0);
     longint unsigned calm_until = tod_cycle + longint'(frames) * frame_cycles;
     if (calm_until > tod_calm_from[side]) tod_calm_from[side] = calm_until;
-    tod_drops_unsure[side] += 2;
     for (int i = 0; i < tod_pending[side].size(); i++) tod_pending[side][i].sure = 1'b0;
   endfunction
 
@@ -203,6 +206,90 @@
     longint own = side == SIDE_A ? u_line_ab.delay_cycles[p] : u_line_ba.delay_cycles[p];
     longint far = side == SIDE_A ? u_line_ba.delay_cycles[p] : u_line_ab.delay_cycles[p];
     return int'($rtoi(real'(own - far) * rate + (own >= far ? 0.5 : -0.5)));
+  endfunction
+
+  function automatic bit tod_load_window(int sender, logic [15:0] s, output realtime opens, output realtime closes);
+    if (sender == SIDE_A) begin
+      if (!u_tod_ab.load_until.exists(int'(s))) return 0;
+      opens = u_tod_ab.load_from[int'(s)];
+      closes = u_tod_ab.load_until[int'(s)];
+    end else begin
+      if (!u_tod_ba.load_until.exists(int'(s))) return 0;
+      opens = u_tod_ba.load_from[int'(s)];
+      closes = u_tod_ba.load_until[int'(s)];
+    end
+    return 1;
+  endfunction
+
+  // MS of the far end's message of time frame s, from the far end's own
+  // steps: set by a step after t2 of the measurement it carries, up to the
+  // edge that loaded the message. That edge is not at the pins, so a step
+  // that lands within a few cycles of t2 or inside the load window leaves the
+  // flag open (-1).
+  function automatic int tod_far_step_flag(int side, logic [15:0] s, tod_message_t msg);
+    int far = 1 - side;
+    tod_port_event_t t2;
+    realtime steps[$];
+    realtime opens;
+    realtime closes;
+    realtime margin = 3 * PERIOD;
+    int flag = 0;
+    if (!msg.meas.valid) return 0;
+    if (!tod_arrival(far, msg.meas.seq, t2) || !tod_load_window(far, s, opens, closes)) return -1;
+
+    // A measurement is formed 117 frames after its t2. An arrival later than
+    // that belongs to a newer frame of the same number, after a preset.
+    if (t2.at + 100.0 * real'(frame_cycles) * PERIOD > closes) return -1;
+    steps = far == SIDE_A ? u_tod_src_a.step_times : u_tod_src_b.step_times;
+    foreach (steps[i]) begin
+      if (steps[i] < t2.at - margin || steps[i] > closes + margin) continue;
+      if (steps[i] > t2.at + margin && steps[i] < opens - margin) return 1;
+      flag = -1;
+    end
+    return flag;
+  endfunction
+
+  // The far end's MS against its steps. The model then judges the message
+  // with the predicted flag, so the outcome at this end does not rest on the
+  // flag that the far end sent.
+  function automatic tod_message_t tod_check_step_flag(int side, tod_rx_done_t done, tod_message_t msg);
+    int predicted = tod_far_step_flag(side, done.seq, msg);
+    if (predicted < 0) begin
+      tod_flags_open[side]++;
+      return msg;
+    end
+    tod_flags_checked[side][predicted]++;
+    if (msg.meas.step != predicted[0])
+      fail($sformatf("%s: message of time frame %0d has MS %0d for its measurement of frame %0d, the steps give %0d",
+                     side_name(1 - side), done.seq, msg.meas.step, msg.meas.seq, predicted));
+    msg.meas.step = predicted[0];
+    return msg;
+  endfunction
+
+  // The far sequence jumped at the receive port of `side` after frame
+  // brk.last. The receiver loses one message there at most: the one it was
+  // collecting when the old frames stopped, or one whose frame 2 it took with
+  // no path passed just before it realigned. The port does not show which
+  // frame the read pointer reached before the realignment, only that it is
+  // within a frame of the last old frames, so we count exactly where that
+  // frame cannot change the count. Near frame 2 or frame 117, and in
+  // fixed-latency mode where the read pointer trails further, one drop stays open.
+  function automatic void tod_far_break(int side, tod_rx_break_t brk);
+    int unsigned lowest = brk.lowest[6:0];
+    int unsigned last = brk.last[6:0];
+    if (!tod_rx[side].enabled) return;
+    tod_breaks[side]++;
+    $display("cycle %0d: %s: far sequence jumps from frame %0d (lowest path at %0d) to %0d", cycle, side_name(side),
+             brk.last, brk.lowest, brk.first);
+    if (!deskew_fixed && brk.last[15:7] == brk.lowest[15:7]) begin
+      if (lowest >= 118 && last <= 126) return;
+      if (lowest >= 3 && last <= 116 && brk.frame2 && brk.unbroken) begin
+        if (brk.opened) tod_drops_expected[side]++;
+        return;
+      end
+    end
+    tod_drops_unsure[side]++;
+    tod_breaks_open[side]++;
   endfunction
 
   // -----------------------------------------------------------------------
@@ -272,7 +359,7 @@
     entry = '{s: done.seq, cycle: done.cycle, deadline: done.cycle + 2 * (DESKEW_WORDS + 4 * FRAME_WORDS) +
               TOD_JOB_CYCLES + 64, outcome: TOD_GAVE_SAMPLE, sure: sure, has_candidate: 1'b0, candidate: '0,
               forward_seq: msg.meas.seq, forward_path: msg.meas.path, stepped_at: 0, seen: 1'b0};
-    entry.outcome = tod_rx[side].complete(msg, done.seq, 1'b0, model_sample);
+    entry.outcome = tod_rx[side].complete(tod_check_step_flag(side, done, msg), done.seq, 1'b0, model_sample);
     if (msg.t1_valid && msg.meas.valid && tod_arrival(side, done.seq, stamp) && stamp.path == int'(msg.path)) begin
       bit ovr;
       longint m_reverse = tod_measure(stamp.stamp, msg.t1, ovr);
@@ -472,6 +559,16 @@
         if (tod_rx_up[side]) tod_rx[side].arrival(arrival.seq, arrival.path, arrival.stamp);
       end
       forever begin
+        tod_rx_break_t brk;
+        bit have = side == SIDE_A ? u_tod_ba.breaks.size() > 0 : u_tod_ab.breaks.size() > 0;
+        if (!have) break;
+        brk = side == SIDE_A ? u_tod_ba.breaks[0] : u_tod_ab.breaks[0];
+        if (brk.cycle > upto) break;
+        if (side == SIDE_A) void'(u_tod_ba.breaks.pop_front());
+        else void'(u_tod_ab.breaks.pop_front());
+        tod_far_break(side, brk);
+      end
+      forever begin
         tod_rx_done_t done;
         bit have = side == SIDE_A ? u_tod_ba.done.size() > 0 : u_tod_ab.done.size() > 0;
         if (!have) break;
@@ -573,6 +670,7 @@
   task automatic tod_check_counters(int side, string what);
     longint unsigned value;
     longint unsigned open = tod_pending[side].size() + tod_unsure[side];
+    bit lead;
     string figures = "";
     for (int i = 0; i < TOD_OUTCOMES; i++) begin
       read_counter(side, tod_outcome_counter(i), value);
@@ -581,11 +679,13 @@
         fail($sformatf("%s: %s: %s reads %0d, the model expects %0d with %0d exchanges open", side_name(side), what,
                        TOD_OUTCOME_NAME[i], value, tod_expected[side][i], open));
     end
+    lead = side == SIDE_A ? u_tod_ba.frame2_missed() : u_tod_ab.frame2_missed();
     read_counter(side, CNT_TOD_MSG_DROP, value);
+    lead |= side == SIDE_A ? u_tod_ba.frame2_missed() : u_tod_ab.frame2_missed();
     figures = {figures, $sformatf(" TOD_MSG_DROP %0d (%0d)", value, tod_drops_expected[side])};
-    if (value < tod_drops_expected[side] || value > tod_drops_expected[side] + tod_drops_unsure[side] + 1)
-      fail($sformatf("%s: %s: TOD_MSG_DROP reads %0d, %0d expected with %0d unsure", side_name(side), what, value,
-                     tod_drops_expected[side], tod_drops_unsure[side]));
+    if (value < tod_drops_expected[side] || value > tod_drops_expected[side] + tod_drops_unsure[side] + lead)
+      fail($sformatf("%s: %s: TOD_MSG_DROP reads %0d, %0d expected with %0d unsure and %0d frame 2 lost", side_name(side),
+                     what, value, tod_drops_expected[side], tod_drops_unsure[side], lead));
     $display("cycle %0d: %s: %s: counters%s, port samples %0d", cycle, side_name(side), what, figures,
              tod_port_samples[side]);
   endtask
@@ -715,6 +815,10 @@
                what, side_name(side), tod_port_samples[side], tod_accuracy_checked[side], tod_offset_err_max[side],
                tod_delay_err_max[side], tod_t4_err_max[side], tod_t4_bound[side], tod_span_min[side],
                tod_span_max[side]);
+    for (int side = 0; side < SIDES; side++)
+      $display("%s: %s: far MS predicted clear %0d times and set %0d times, %0d left open; %0d jumps of the far sequence, %0d with one drop left open",
+               what, side_name(side), tod_flags_checked[side][0], tod_flags_checked[side][1], tod_flags_open[side],
+               tod_breaks[side], tod_breaks_open[side]);
   endtask
 
   task automatic tod_finish(string what);
