@@ -47,6 +47,8 @@ module bl_tb_tod_mon
   longint unsigned rx_cycle;
   int              rx_last_seq = -1;
   int              rx_path_last[NUM_PATHS] = '{default: -1};
+  int              rx_old_last = -1;   // the last frame before the latest jump
+  int              rx_path_old[NUM_PATHS];  // and each path's last frame before it
   int              tx_last_seq = -1;
 
   // Times of the last 33 words that each path's line took
@@ -109,14 +111,24 @@ module bl_tb_tod_mon
     end
   endfunction
 
+  // The last old frame of the latest and of the earliest path, as the old
+  // frames of the slower paths keep coming after the jump
+  function automatic void old_frames(ref tod_rx_break_t brk);
+    brk.last = 16'(rx_old_last);
+    for (int p = 0; p < NUM_PATHS; p++)
+      if (rx_path_old[p] >= 0 && 16'(16'(rx_path_old[p]) - brk.last) < 16'd4) brk.last = 16'(rx_path_old[p]);
+    brk.lowest = brk.last;
+    for (int p = 0; p < NUM_PATHS; p++)
+      if (rx_path_old[p] >= 0 && 16'(brk.last - 16'(rx_path_old[p])) < 16'd64 &&
+          16'(brk.last - 16'(rx_path_old[p])) > 16'(brk.last - brk.lowest))
+        brk.lowest = 16'(rx_path_old[p]);
+  endfunction
+
   function automatic tod_rx_break_t rx_break(logic [15:0] last, logic [15:0] first);
     int s = int'({last[15:7], 7'd0});
     tod_rx_break_t brk = '{last: last, lowest: last, first: first, opened: 1'b0, unbroken: 1'b1, frame2: 1'b0,
                            cycle: rx_cycle};
-    for (int p = 0; p < NUM_PATHS; p++)
-      if (rx_path_last[p] >= 0 && 16'(last - 16'(rx_path_last[p])) < 16'd64 &&
-          16'(last - 16'(rx_path_last[p])) > 16'(last - brk.lowest))
-        brk.lowest = 16'(rx_path_last[p]);
+    old_frames(brk);
     brk.frame2 = rx_td.exists(s + int'(TOD_MSG_FIRST_FRAME));
     brk.opened = brk.frame2 && rx_td[s+int'(TOD_MSG_FIRST_FRAME)][1];
     for (int frame = TOD_MSG_FIRST_FRAME; frame <= int'(last[6:0]); frame++)
@@ -235,9 +247,18 @@ module bl_tb_tod_mon
       // Paths that lag by a few frames show older numbers. A path that
       // comes back with a shorter delay jumps ahead, and the frames it
       // skipped still come on the slower paths, so the far merge sees them.
-      // Any other jump is a restart of the far end.
+      // Any other jump is a restart of the far end. The old frames that the
+      // slower paths still bring after it are no jump back.
+      if (rx_old_last >= 0 && (16'(16'(rx_old_last) - info.seq) < 16'd64 || 16'(info.seq - 16'(rx_old_last)) < 16'd4) &&
+          16'(info.seq - 16'(rx_last_seq)) > 16'd64 && 16'(info.seq - 16'(rx_last_seq)) < 16'hFFC0) begin
+        rx_path_old[p] = int'(info.seq);
+        if (breaks.size() > 0) old_frames(breaks[$]);
+        continue;
+      end
       if (16'(info.seq - 16'(rx_last_seq)) != 16'd0 && 16'(info.seq - 16'(rx_last_seq)) < 16'hFFC0) begin
         if (rx_last_seq < 0 || 16'(info.seq - 16'(rx_last_seq)) > 16'd64) begin
+          rx_path_old = rx_path_last;
+          rx_old_last = rx_last_seq;
           if (rx_last_seq >= 0) breaks.push_back(rx_break(16'(rx_last_seq), info.seq));
           rx_td.delete();
           arrivals.delete();

@@ -208,6 +208,19 @@
     return int'($rtoi(real'(own - far) * rate + (own >= far ? 0.5 : -0.5)));
   endfunction
 
+  // After a jump of the far sequence, the slower paths of `side`'s receive
+  // direction bring old frames for up to the spread of their delays
+  function automatic longint unsigned tod_straggle(int side);
+    longint unsigned low = '1;
+    longint unsigned high = 0;
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      longint unsigned delay = side == SIDE_B ? u_line_ab.delay_cycles[p] : u_line_ba.delay_cycles[p];
+      if (delay < low) low = delay;
+      if (delay > high) high = delay;
+    end
+    return high - low + 2 * frame_cycles;
+  endfunction
+
   function automatic bit tod_load_window(int sender, logic [15:0] s, output realtime opens, output realtime closes);
     if (sender == SIDE_A) begin
       if (!u_tod_ab.load_until.exists(int'(s))) return 0;
@@ -563,7 +576,7 @@
         bit have = side == SIDE_A ? u_tod_ba.breaks.size() > 0 : u_tod_ab.breaks.size() > 0;
         if (!have) break;
         brk = side == SIDE_A ? u_tod_ba.breaks[0] : u_tod_ab.breaks[0];
-        if (brk.cycle > upto) break;
+        if (brk.cycle + tod_straggle(side) > upto) break;
         if (side == SIDE_A) void'(u_tod_ba.breaks.pop_front());
         else void'(u_tod_ab.breaks.pop_front());
         tod_far_break(side, brk);
