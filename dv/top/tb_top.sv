@@ -388,24 +388,25 @@ module tb_top;
 
   function automatic void check_reset_ports(string side, logic tx_rst, logic rx_rst, logic rst_seen,
                                             logic tready, logic [NUM_PATHS-1:0] tx_valid, logic egr_valid,
-                                            logic pready, logic irq);
+                                            logic pready, logic irq, logic tod_valid);
     if (tx_rst && tready !== 1'b0) fail({side, ": ingress ready while the transmit side is in reset"});
     if (tx_rst && tx_valid !== '0) fail({side, ": line valid while the transmit side is in reset"});
     if (rx_rst && egr_valid !== 1'b0) fail({side, ": egress valid while the receive side is in reset"});
     if (rst_seen && pready !== 1'b0) fail({side, ": pready in the cycle after a reset cycle"});
-    if (!rst_seen && $isunknown({tready, tx_valid, egr_valid, irq})) fail({side, ": a control output is unknown"});
+    if (!rst_seen && $isunknown({tready, tx_valid, egr_valid, irq, tod_valid}))
+      fail({side, ": a control output is unknown"});
   endfunction
 
   always @(posedge clk_a) begin
     if (checks_a)
       check_reset_ports("A", tx_rst_a, rx_rst_a, rst_seen_a, ing_tready[SIDE_A], tx_valid[SIDE_A],
-                        egr_tvalid[SIDE_A], pready[SIDE_A], irq[SIDE_A]);
+                        egr_tvalid[SIDE_A], pready[SIDE_A], irq[SIDE_A], tod_valid[SIDE_A]);
   end
 
   always @(posedge clk_b) begin
     if (checks_b)
       check_reset_ports("B", tx_rst_b, rx_rst_b, rst_seen_b, ing_tready[SIDE_B], tx_valid[SIDE_B],
-                        egr_tvalid[SIDE_B], pready[SIDE_B], irq[SIDE_B]);
+                        egr_tvalid[SIDE_B], pready[SIDE_B], irq[SIDE_B], tod_valid[SIDE_B]);
   end
 
   // -----------------------------------------------------------------------

@@ -626,8 +626,6 @@
     tod_sample_last[SIDE_B] = '{offset: tod_offset[SIDE_B], delay: tod_delay[SIDE_B], time_ref: tod_time[SIDE_B],
                                 path: tod_path[SIDE_B], seq: '0, ovr: tod_flags[SIDE_B][0],
                                 reused: tod_flags[SIDE_B][1]};
-    if (tod_live && checks_a && $isunknown({tod_valid[SIDE_A], tod_valid[SIDE_B]}))
-      fail("o_tod_valid is unknown");
     if (checks_a && rx_rst_a && tod_valid[SIDE_A] !== 1'b0) fail("A: o_tod_valid while the receive side is in reset");
     if (checks_b && rx_rst_b && tod_valid[SIDE_B] !== 1'b0) fail("B: o_tod_valid while the receive side is in reset");
   end
