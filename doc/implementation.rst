@@ -809,7 +809,7 @@ runs one top-level test on it through ``syn/gl/gl.f``. The file
 ports and parameters, stops if the testbench asks for another size than the
 netlist was built at, and asserts from the second edge after reset that
 ``o_ing_tready``, ``o_egr_tvalid``, ``o_tx_valid``, ``o_pready``,
-``o_pslverr`` and ``o_irq`` are known. The test runs four-state without a
+``o_pslverr``, ``o_irq`` and ``o_tod_valid`` are known. The test runs four-state without a
 random start state, so every register and RAM word starts at X and only the
 reset can bring it up.
 

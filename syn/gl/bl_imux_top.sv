@@ -160,7 +160,7 @@ module bl_imux_top
 
   a_control_known :
   assert property (@(posedge i_clk) out_of_reset_r |-> !$isunknown(
-      {o_ing_tready, o_egr_tvalid, o_tx_valid, o_pready, o_pslverr, o_irq}
+      {o_ing_tready, o_egr_tvalid, o_tx_valid, o_pready, o_pslverr, o_irq, o_tod_valid}
   ));
 
 endmodule
