@@ -63,10 +63,13 @@ captures is the value the pins had in the port cycle.
 
 Every path has the same three-register alignment pipeline, so one tap of
 the delay line serves all paths and no path needs a 96-bit register of its
-own. The delay line is three registers of 97 bits. Should a unit's pipeline
-change, the constant in ``bl_pkg`` changes with it, and the top-level
-assertion ``a_tod_depart_delay`` checks the transmit tap against a port
-handshake.
+own. The delay line is three registers of 96 bits. The step is delayed
+beside it twice, one flop for the transmit half on the transmit reset and
+three for the receive half on the receive reset, so that a soft reset of one
+direction cannot lose a step that the other half has yet to see. Should a
+unit's pipeline change, the constant in ``bl_pkg`` changes with it, and the
+top-level assertion ``a_tod_depart_delay`` checks the transmit tap against a
+port handshake.
 
 The step pulse is delayed with the time, so a step and a stamp of the same
 port cycle meet in the same cycle here, and the stamp counts as after the
@@ -310,7 +313,9 @@ end's report that it keeps itself. A scenario that drops a stamp or a job
 names the time frames that must give no sample, and the test fails if one
 does. The testbench also records every step it plants, and a sample of an
 end whose own time stepped after the sample's t1 and before the sample
-appeared is an error. Until a scenario plants its fault, and to the end of
+appeared is an error. MS of every message must be set exactly when the
+testbench planted a step after the arrival stamp of the measurement and up to
+the cycle of the load. Until a scenario plants its fault, and to the end of
 the scenarios that cut no message, neither end may count a dropped message.
 
 .. list-table::
@@ -352,6 +357,10 @@ the scenarios that cut no message, neither end may count a dropped message.
    * - ``tod_step_job``, ``tod_preset``
      - A step during the conversion and during the sample arithmetic, and a
        sequence preset that clears the record
+   * - ``tod_step_reset``
+     - A step in the cycle of a receive reset, which the record must still
+       see, and a step just before a transmit reset while a stamp is held,
+       which its measurement must still carry as MS
 
 Synthesis of the unit alone at eight paths gives 9,171 cells, 2,509 of
 them registers, and meets the clock by 26 ps in synthesis's estimate of the

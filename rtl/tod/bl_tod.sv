@@ -40,17 +40,26 @@ module bl_tod
   localparam int unsigned DELAY = (TOD_TX_STAMP_DELAY > TOD_RX_STAMP_DELAY) ?
       TOD_TX_STAMP_DELAY : TOD_RX_STAMP_DELAY;
 
-  // Delay line of the time and the step, one tap per stamp
+  // Delay line of the time, one tap per stamp
   tod_t [DELAY:1] tod_r;
-  logic [DELAY:1] step_r;
 
   always_ff @(posedge i_clk) begin
     tod_r <= {tod_r[DELAY-1:1], i_tod};
   end
 
+  // The step is delayed on the reset of the half that reads it. A soft reset of one direction
+  // must not lose a step that the other half has yet to see.
+  logic [TOD_TX_STAMP_DELAY:1] step_tx_r;
+  logic [TOD_RX_STAMP_DELAY:1] step_rx_r;
+
   always_ff @(posedge i_clk) begin
-    if (!i_tx_rst_n || !i_rx_rst_n) step_r <= '0;
-    else step_r <= {step_r[DELAY-1:1], i_tod_step};
+    if (!i_tx_rst_n) step_tx_r <= '0;
+    else step_tx_r <= TOD_TX_STAMP_DELAY'({step_tx_r, i_tod_step});
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rx_rst_n) step_rx_r <= '0;
+    else step_rx_r <= TOD_RX_STAMP_DELAY'({step_rx_r, i_tod_step});
   end
 
   // Between the halves
@@ -91,7 +100,7 @@ module bl_tod
       .i_far_rdef       (far_rdef),
       .i_depart         (i_depart),
       .i_tod            (tod_r[TOD_TX_STAMP_DELAY]),
-      .i_step           (step_r[TOD_TX_STAMP_DELAY]),
+      .i_step           (step_tx_r[TOD_TX_STAMP_DELAY]),
       .i_step_now       (i_tod_step),
       .i_meas           (meas),
       .o_tm_valid       (o_tm_valid),
@@ -114,7 +123,7 @@ module bl_tod
       .i_rst_n         (i_rx_rst_n),
       .i_tod_en        (i_cfg.tod_en),
       .i_tod           (tod_r[TOD_RX_STAMP_DELAY]),
-      .i_step          (step_r[TOD_RX_STAMP_DELAY]),
+      .i_step          (step_rx_r[TOD_RX_STAMP_DELAY]),
       .i_step_now      (i_tod_step),
       .i_arrival       (i_arrival),
       .i_arrival_seq   (i_arrival_seq),

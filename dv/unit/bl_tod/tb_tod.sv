@@ -126,6 +126,7 @@ module tb_tod;
   logic        [TOD_MSG_W-1:0] msg_bits    [ENDS];
   int unsigned                 msg_count   [ENDS];
   tod_msg_t                    sent_msg    [ENDS] [logic       [SEQ_W-1:0]];
+  longint                      load_cycle  [ENDS] [logic       [SEQ_W-1:0]];
 
   // Outcomes at each receiving end
   int unsigned                 samples     [ENDS];
@@ -281,6 +282,8 @@ module tb_tod;
     if (td[e] != '0 && !tod_msg_frame(j)) error($sformatf("end %0d: TD outside a message", e));
 
     // Message decoding from the TD bits of frames 2 to 117
+    if (j == TOD_MF_BITS'(TOD_MSG_FIRST))
+      load_cycle[e][{turn_seq[e][SEQ_W-1:TOD_MF_BITS], TOD_MF_BITS'(0)}] = cycle;
     if (tod_msg_frame(j)) begin
       msg_bits[e] = {msg_bits[e][TOD_MSG_W-TD_W-1:0], td[e]};
       if (j == TOD_MF_BITS'(TOD_MSG_LAST) && msg_bits[e][TOD_MSG_W-1]) begin
@@ -320,6 +323,7 @@ module tb_tod;
     int unsigned far;
     big_t expected;
     logic ovr;
+    logic stepped;
     far = 1 - e;
     msg = sent_msg[e][s];
     if (msg.crc != tod_msg_crc(msg)) error($sformatf("end %0d: CRC of message %h", e, s));
@@ -348,6 +352,15 @@ module tb_tod;
                 "end %0d: M of message %h is %0d, expected %0d", e, s, msg.meas.m, expected));
         if (32'(msg.meas.path) != arrive_path[e][msg.meas.seq])
           error($sformatf("end %0d: MK of message %h", e, s));
+
+        // MS: a step after the arrival stamp, up to and including the cycle of the load
+        stepped = 1'b0;
+        foreach (step_at[e][i]) begin
+          if (step_at[e][i] > arrive_cycle[e][msg.meas.seq] && step_at[e][i] <= load_cycle[e][s])
+            stepped = 1'b1;
+        end
+        if (msg.meas.step != stepped)
+          error($sformatf("end %0d: MS of message %h is %0b", e, s, msg.meas.step));
       end
     end else if (msg.meas != '0) begin
       error($sformatf("end %0d: measurement part of message %h not zero", e, s));
@@ -1000,6 +1013,32 @@ module tb_tod;
         repeat (150) step_cycle();
         if (count_of(0, "step") != earlier_count + 1) error("step in the sample: no step at end 0");
         show_counts("step in the sample");
+      end
+
+      "step_reset": begin
+        // A step of end 0 in the cycle of a receive reset: the transmit half still marks the
+        // time frames it has sent, so samples on their forward parts are steps
+        do step_cycle(); while (!depart[0]);
+        rx_rst_n[0] = 1'b0;
+        pulse_step(0);
+        rx_rst_n[0] = 1'b1;
+        phase("step in a receive reset", 3, "step", 0);
+        settle_and_expect_samples("after the receive reset", 4);
+
+        // A step of end 0 just before a transmit reset, while end 0 holds the stamp that its
+        // next measurement rests on: that measurement still leaves with MS. The reset falls
+        // after frame 117 of end 0, so that it cuts no message.
+        do begin
+          wait_arrival(0, s, arrival_path);
+          do step_cycle();
+          while (!(turn[0] && turn_seq[0][TOD_MF_BITS-1:0] > TOD_MF_BITS'(TOD_MSG_LAST)) &&
+                 !(far_frame[0] && far_seq[0] == s + SEQ_W'(TOD_MSG_LAST)));
+        end while (!turn[0] || far_frame[0]);
+        pulse_step(0);
+        tx_rst_n[0] = 1'b0;
+        step_cycle();
+        tx_rst_n[0] = 1'b1;
+        phase("step before a transmit reset", 3, "step", 1);
       end
 
       "preset": begin
