@@ -13,215 +13,215 @@ module bl_imux_top
     parameter int unsigned FRAME_WORDS  = 512,
     parameter int unsigned DESKEW_WORDS = 4096
 ) (
-    input  logic                               i_clk,
-    input  logic                               i_rst_n,
+    input  logic                                  i_clk,
+    input  logic                                  i_rst_n,
     // ingress client
-    input  logic                               i_ing_tvalid,
-    output logic                               o_ing_tready,
-    input  logic [   BEAT_W-1:0]               i_ing_tdata,
-    input  logic [   KEEP_W-1:0]               i_ing_tkeep,
-    input  logic                               i_ing_tlast,
+    input  logic                                  i_ing_tvalid,
+    output logic                                  o_ing_tready,
+    input  logic [      BEAT_W-1:0]               i_ing_tdata,
+    input  logic [      KEEP_W-1:0]               i_ing_tkeep,
+    input  logic                                  i_ing_tlast,
     // egress client
-    output logic                               o_egr_tvalid,
-    output logic [   BEAT_W-1:0]               o_egr_tdata,
-    output logic [   KEEP_W-1:0]               o_egr_tkeep,
-    output logic                               o_egr_tlast,
-    output logic                               o_egr_tuser,
+    output logic                                  o_egr_tvalid,
+    output logic [      BEAT_W-1:0]               o_egr_tdata,
+    output logic [      KEEP_W-1:0]               o_egr_tkeep,
+    output logic                                  o_egr_tlast,
+    output logic                                  o_egr_tuser,
     // line transmit
-    output logic [NUM_PATHS-1:0]               o_tx_valid,
-    input  logic [NUM_PATHS-1:0]               i_tx_ready,
-    output logic [NUM_PATHS-1:0][ENTITY_W-1:0] o_tx_data,
+    output logic [   NUM_PATHS-1:0]               o_tx_valid,
+    input  logic [   NUM_PATHS-1:0]               i_tx_ready,
+    output logic [   NUM_PATHS-1:0][ENTITY_W-1:0] o_tx_data,
     // line receive
-    input  logic [NUM_PATHS-1:0]               i_rx_valid,
-    input  logic [NUM_PATHS-1:0][ENTITY_W-1:0] i_rx_data,
+    input  logic [   NUM_PATHS-1:0]               i_rx_valid,
+    input  logic [   NUM_PATHS-1:0][ENTITY_W-1:0] i_rx_data,
     // APB4
-    input  logic                               i_psel,
-    input  logic                               i_penable,
-    input  logic                               i_pwrite,
-    input  logic [         11:0]               i_paddr,
-    input  logic [         31:0]               i_pwdata,
-    input  logic [          3:0]               i_pstrb,
-    input  logic [          2:0]               i_pprot,
-    output logic [         31:0]               o_prdata,
-    output logic                               o_pready,
-    output logic                               o_pslverr,
-    output logic                               o_irq,
+    input  logic                                  i_psel,
+    input  logic                                  i_penable,
+    input  logic                                  i_pwrite,
+    input  logic [            11:0]               i_paddr,
+    input  logic [            31:0]               i_pwdata,
+    input  logic [             3:0]               i_pstrb,
+    input  logic [             2:0]               i_pprot,
+    output logic [            31:0]               o_prdata,
+    output logic                                  o_pready,
+    output logic                                  o_pslverr,
+    output logic                                  o_irq,
     // time of day
-    input  logic [        TOD_W-1:0]           i_tod,
-    input  logic                               i_tod_step,
-    output logic                               o_tod_valid,
-    output logic [ TOD_OFFSET_W-1:0]           o_tod_offset,
-    output logic [  TOD_DELAY_W-1:0]           o_tod_delay,
-    output logic [        TOD_W-1:0]           o_tod_time,
-    output logic [   PATH_IDX_W-1:0]           o_tod_path,
-    output logic [                1:0]         o_tod_flags
+    input  logic [       TOD_W-1:0]               i_tod,
+    input  logic                                  i_tod_step,
+    output logic                                  o_tod_valid,
+    output logic [TOD_OFFSET_W-1:0]               o_tod_offset,
+    output logic [ TOD_DELAY_W-1:0]               o_tod_delay,
+    output logic [       TOD_W-1:0]               o_tod_time,
+    output logic [  PATH_IDX_W-1:0]               o_tod_path,
+    output logic [             1:0]               o_tod_flags
 );
 
   localparam int unsigned WORD_W = $clog2(FRAME_WORDS);
 
   // Control plane
-  cfg_t                                          cfg;
-  cmd_t                                          cmd;
-  logic                                          tx_rst_n;
-  logic                                          rx_rst_n;
-  tx_evt_t                                       tx_evt;
-  rx_evt_t                                       rx_evt;
-  rx_status_t                                    rx_status;
-  rsz_status_t                                   rsz_status;
-  auto_status_t                                  auto_status;
-  report_t                                       own_report;
-  report_t                                       far_report;
-  logic                                          far_report_ok;
-  logic                                          report_sample;
-  logic        [    MAX_PATHS-1:0][  SKEW_W-1:0] skew_words;
+  cfg_t                                           cfg;
+  cmd_t                                           cmd;
+  logic                                           tx_rst_n;
+  logic                                           rx_rst_n;
+  tx_evt_t                                        tx_evt;
+  rx_evt_t                                        rx_evt;
+  rx_status_t                                     rx_status;
+  rsz_status_t                                    rsz_status;
+  auto_status_t                                   auto_status;
+  report_t                                        own_report;
+  report_t                                        far_report;
+  logic                                           far_report_ok;
+  logic                                           report_sample;
+  logic         [    MAX_PATHS-1:0][  SKEW_W-1:0] skew_words;
 
   // Time of day
-  tod_cfg_t                                      tod_cfg;
-  tod_sample_t                                   tod_sample;
-  logic                                          tod_sample_valid;
-  tod_status_t                                   tod_status;
-  tod_evt_t                                      tod_evt;
-  logic        [        SEQ_W-1:0]               turn_seq;
-  logic        [    NUM_PATHS-1:0]               tod_sending;
-  logic        [         TD_W-1:0]               tx_td;
-  logic                                          tm_valid;
-  logic        [   PATH_IDX_W-1:0]               tm_path;
-  logic                                          tod_depart;
-  logic        [    NUM_PATHS-1:0]               tod_arrival;
-  logic        [        SEQ_W-1:0]               far_seq;
-  logic        [         TD_W-1:0]               far_td;
+  tod_cfg_t                                       tod_cfg;
+  tod_sample_t                                    tod_sample;
+  logic                                           tod_sample_valid;
+  tod_status_t                                    tod_status;
+  tod_evt_t                                       tod_evt;
+  logic         [        SEQ_W-1:0]               turn_seq;
+  logic         [    NUM_PATHS-1:0]               tod_sending;
+  logic         [         TD_W-1:0]               tx_td;
+  logic                                           tm_valid;
+  logic         [   PATH_IDX_W-1:0]               tm_path;
+  logic                                           tod_depart;
+  logic         [    NUM_PATHS-1:0]               tod_arrival;
+  logic         [        SEQ_W-1:0]               far_seq;
+  logic         [         TD_W-1:0]               far_td;
 
   // Transmit datapath
-  logic                                          cont_valid;
-  logic        [       BEAT_W-1:0]               cont_data;
-  logic        [        NCO_W-1:0]               nco_phase;
-  logic        [    SLOTS_Q_W-1:0]               slots_q;
-  logic signed [      SLOTS_Q_W:0]               slot_step_q;
-  logic        [      SLOTS_W-1:0]               slots_target;
-  logic        [    MAX_PATHS-1:0]               mask_old;
-  logic        [    MAX_PATHS-1:0]               mask_new;
-  par_t                                          par_old;
-  par_t                                          par_new;
-  logic        [        SEQ_W-1:0]               switch_seq;
-  logic                                          switch_armed;
-  jc_t                                           jc_next;
-  logic                                          map_jc_load;
-  jc_t                                           map_jc;
-  logic                                          row_valid;
-  logic                                          row_ready;
-  logic                                          row_first;
-  logic        [    NUM_PATHS-1:0][ENTITY_W-1:0] row_data;
-  logic        [             15:0]               gmp_fill;
-  logic                                          tx_frame_start;
-  logic        [        SEQ_W-1:0]               tx_frame_seq;
-  msg_t                                          req_msg;
-  msg_t                                          rsp_msg;
-  logic                                          evt_pkt_in;
-  logic                                          evt_pkt_drop;
-  logic                                          evt_gmp_overflow;
-  logic                                          evt_gmp_underflow;
-  logic        [    NUM_PATHS-1:0]               evt_frame_tx;
-  logic        [    NUM_PATHS-1:0]               evt_tx_underrun;
-  logic        [    NUM_PATHS-1:0]               evt_tx_stuck;
+  logic                                           cont_valid;
+  logic         [       BEAT_W-1:0]               cont_data;
+  logic         [        NCO_W-1:0]               nco_phase;
+  logic         [    SLOTS_Q_W-1:0]               slots_q;
+  logic signed  [      SLOTS_Q_W:0]               slot_step_q;
+  logic         [      SLOTS_W-1:0]               slots_target;
+  logic         [    MAX_PATHS-1:0]               mask_old;
+  logic         [    MAX_PATHS-1:0]               mask_new;
+  par_t                                           par_old;
+  par_t                                           par_new;
+  logic         [        SEQ_W-1:0]               switch_seq;
+  logic                                           switch_armed;
+  jc_t                                            jc_next;
+  logic                                           map_jc_load;
+  jc_t                                            map_jc;
+  logic                                           row_valid;
+  logic                                           row_ready;
+  logic                                           row_first;
+  logic         [    NUM_PATHS-1:0][ENTITY_W-1:0] row_data;
+  logic         [             15:0]               gmp_fill;
+  logic                                           tx_frame_start;
+  logic         [        SEQ_W-1:0]               tx_frame_seq;
+  msg_t                                           req_msg;
+  msg_t                                           rsp_msg;
+  logic                                           evt_pkt_in;
+  logic                                           evt_pkt_drop;
+  logic                                           evt_gmp_overflow;
+  logic                                           evt_gmp_underflow;
+  logic         [    NUM_PATHS-1:0]               evt_frame_tx;
+  logic         [    NUM_PATHS-1:0]               evt_tx_underrun;
+  logic         [    NUM_PATHS-1:0]               evt_tx_stuck;
 
   // Receive datapath
-  logic        [    NUM_PATHS-1:0]               wr_valid;
-  logic        [    NUM_PATHS-1:0][ENTITY_W-1:0] wr_data;
-  logic        [    NUM_PATHS-1:0][   SEQ_W-1:0] wr_seq;
-  logic        [    NUM_PATHS-1:0][  WORD_W-1:0] wr_word;
-  logic        [    NUM_PATHS-1:0]               wr_gap;
-  logic        [    NUM_PATHS-1:0]               wr_confirm;
-  logic        [    NUM_PATHS-1:0]               path_locked;
-  logic        [    NUM_PATHS-1:0]               path_id_ok;
-  logic        [    NUM_PATHS-1:0]               evt_frame_rx;
-  logic        [    NUM_PATHS-1:0]               evt_align_err;
-  logic        [    NUM_PATHS-1:0]               evt_id_mismatch;
-  logic        [    NUM_PATHS-1:0]               evt_los;
-  logic                                          aligned_valid;
-  logic        [        SEQ_W-1:0]               aligned_seq;
-  logic        [       WORD_W-1:0]               aligned_word;
-  logic        [    NUM_PATHS-1:0][ENTITY_W-1:0] aligned_data;
-  logic        [    NUM_PATHS-1:0]               aligned_path_valid;
-  logic        [    NUM_PATHS-1:0]               last_path_valid_r;
-  logic                                          egr_tvalid;
-  logic                                          deskew_aligned;
-  logic        [    NUM_PATHS-1:0][  SKEW_W-1:0] path_skew;
-  logic        [    NUM_PATHS-1:0]               path_in_window;
-  logic        [    NUM_PATHS-1:0]               evt_out_of_range;
-  logic                                          evt_realign;
-  logic        [    NUM_PATHS-1:0]               rx_members;
-  par_t                                          rx_parity;
-  logic        [    NUM_PATHS-1:0]               evt_rebuilt;
-  logic                                          evt_par_mismatch;
-  logic                                          evt_par_unrec;
-  logic                                          realign_req;
-  logic                                          pay_valid;
-  logic                                          pay_first;
-  logic        [    NUM_PATHS-1:0][ENTITY_W-1:0] pay_data;
-  logic        [    NUM_PATHS-1:0]               pay_err;
-  jc_t                                           pay_jc;
-  logic                                          pay_jc_lost;
-  logic        [        SEQ_W-1:0]               pay_jc_seq;
-  logic        [              8:0]               egr_fill;
-  logic                                          far_frame;
-  msg_t                                          far_req_msg;
-  logic                                          far_req_ok;
-  msg_t                                          far_rsp_msg;
-  logic                                          far_rsp_ok;
-  logic        [    NUM_PATHS-1:0]               evt_jc_crc_err;
-  logic        [    NUM_PATHS-1:0]               evt_id_bad;
-  logic                                          evt_jc_lost;
-  logic                                          demap_rd_en;
-  logic                                          beat_valid;
-  logic        [       BEAT_W-1:0]               beat_data;
-  logic        [BEAT_ENTITIES-1:0]               beat_err;
-  logic        [             15:0]               demap_fill;
-  logic                                          demap_frame;
-  logic        [         CM_W-1:0]               demap_frame_cm;
-  logic                                          demap_frame_lost;
-  logic                                          evt_demap_overflow;
-  logic                                          evt_demap_underflow;
-  logic                                          decap_locked;
-  logic                                          evt_pkt_out;
-  logic                                          evt_pkt_err;
-  logic                                          evt_hec_err;
-  logic                                          evt_egress_overflow;
+  logic         [    NUM_PATHS-1:0]               wr_valid;
+  logic         [    NUM_PATHS-1:0][ENTITY_W-1:0] wr_data;
+  logic         [    NUM_PATHS-1:0][   SEQ_W-1:0] wr_seq;
+  logic         [    NUM_PATHS-1:0][  WORD_W-1:0] wr_word;
+  logic         [    NUM_PATHS-1:0]               wr_gap;
+  logic         [    NUM_PATHS-1:0]               wr_confirm;
+  logic         [    NUM_PATHS-1:0]               path_locked;
+  logic         [    NUM_PATHS-1:0]               path_id_ok;
+  logic         [    NUM_PATHS-1:0]               evt_frame_rx;
+  logic         [    NUM_PATHS-1:0]               evt_align_err;
+  logic         [    NUM_PATHS-1:0]               evt_id_mismatch;
+  logic         [    NUM_PATHS-1:0]               evt_los;
+  logic                                           aligned_valid;
+  logic         [        SEQ_W-1:0]               aligned_seq;
+  logic         [       WORD_W-1:0]               aligned_word;
+  logic         [    NUM_PATHS-1:0][ENTITY_W-1:0] aligned_data;
+  logic         [    NUM_PATHS-1:0]               aligned_path_valid;
+  logic         [    NUM_PATHS-1:0]               last_path_valid_r;
+  logic                                           egr_tvalid;
+  logic                                           deskew_aligned;
+  logic         [    NUM_PATHS-1:0][  SKEW_W-1:0] path_skew;
+  logic         [    NUM_PATHS-1:0]               path_in_window;
+  logic         [    NUM_PATHS-1:0]               evt_out_of_range;
+  logic                                           evt_realign;
+  logic         [    NUM_PATHS-1:0]               rx_members;
+  par_t                                           rx_parity;
+  logic         [    NUM_PATHS-1:0]               evt_rebuilt;
+  logic                                           evt_par_mismatch;
+  logic                                           evt_par_unrec;
+  logic                                           realign_req;
+  logic                                           pay_valid;
+  logic                                           pay_first;
+  logic         [    NUM_PATHS-1:0][ENTITY_W-1:0] pay_data;
+  logic         [    NUM_PATHS-1:0]               pay_err;
+  jc_t                                            pay_jc;
+  logic                                           pay_jc_lost;
+  logic         [        SEQ_W-1:0]               pay_jc_seq;
+  logic         [              8:0]               egr_fill;
+  logic                                           far_frame;
+  msg_t                                           far_req_msg;
+  logic                                           far_req_ok;
+  msg_t                                           far_rsp_msg;
+  logic                                           far_rsp_ok;
+  logic         [    NUM_PATHS-1:0]               evt_jc_crc_err;
+  logic         [    NUM_PATHS-1:0]               evt_id_bad;
+  logic                                           evt_jc_lost;
+  logic                                           demap_rd_en;
+  logic                                           beat_valid;
+  logic         [       BEAT_W-1:0]               beat_data;
+  logic         [BEAT_ENTITIES-1:0]               beat_err;
+  logic         [             15:0]               demap_fill;
+  logic                                           demap_frame;
+  logic         [         CM_W-1:0]               demap_frame_cm;
+  logic                                           demap_frame_lost;
+  logic                                           evt_demap_overflow;
+  logic                                           evt_demap_underflow;
+  logic                                           decap_locked;
+  logic                                           evt_pkt_out;
+  logic                                           evt_pkt_err;
+  logic                                           evt_hec_err;
+  logic                                           evt_egress_overflow;
 
   // Registers, counters and resets
   bl_csr_pm #(
       .NUM_PATHS(NUM_PATHS),
       .MAX_SLOTS(MAX_SLOTS)
   ) u_csr_pm (
-      .i_clk       (i_clk),
-      .i_rst_n     (i_rst_n),
-      .i_psel      (i_psel),
-      .i_penable   (i_penable),
-      .i_pwrite    (i_pwrite),
-      .i_paddr     (i_paddr),
-      .i_pwdata    (i_pwdata),
-      .i_pstrb     (i_pstrb),
-      .i_pprot     (i_pprot),
-      .o_prdata    (o_prdata),
-      .o_pready    (o_pready),
-      .o_pslverr   (o_pslverr),
-      .o_irq       (o_irq),
-      .o_cfg       (cfg),
-      .o_tod_cfg   (tod_cfg),
-      .o_cmd       (cmd),
-      .o_tx_rst_n  (tx_rst_n),
-      .o_rx_rst_n  (rx_rst_n),
-      .i_tx_evt    (tx_evt),
-      .i_rx_evt    (rx_evt),
-      .i_rx_status (rx_status),
-      .i_rx_jc_seq (pay_jc_seq),
-      .i_egr_fill  (egr_fill),
-      .i_rsz_status(rsz_status),
+      .i_clk        (i_clk),
+      .i_rst_n      (i_rst_n),
+      .i_psel       (i_psel),
+      .i_penable    (i_penable),
+      .i_pwrite     (i_pwrite),
+      .i_paddr      (i_paddr),
+      .i_pwdata     (i_pwdata),
+      .i_pstrb      (i_pstrb),
+      .i_pprot      (i_pprot),
+      .o_prdata     (o_prdata),
+      .o_pready     (o_pready),
+      .o_pslverr    (o_pslverr),
+      .o_irq        (o_irq),
+      .o_cfg        (cfg),
+      .o_tod_cfg    (tod_cfg),
+      .o_cmd        (cmd),
+      .o_tx_rst_n   (tx_rst_n),
+      .o_rx_rst_n   (rx_rst_n),
+      .i_tx_evt     (tx_evt),
+      .i_rx_evt     (rx_evt),
+      .i_rx_status  (rx_status),
+      .i_rx_jc_seq  (pay_jc_seq),
+      .i_egr_fill   (egr_fill),
+      .i_rsz_status (rsz_status),
       .i_auto_status(auto_status),
-      .i_tx_report (own_report),
-      .i_skew      (skew_words),
-      .i_tod_sample(tod_sample),
-      .i_tod_status(tod_status),
-      .i_tod_evt   (tod_evt)
+      .i_tx_report  (own_report),
+      .i_skew       (skew_words),
+      .i_tod_sample (tod_sample),
+      .i_tod_status (tod_status),
+      .i_tod_evt    (tod_evt)
   );
 
   // Transmit: pacing and encapsulation
@@ -293,35 +293,35 @@ module bl_imux_top
       .NUM_PATHS  (NUM_PATHS),
       .FRAME_WORDS(FRAME_WORDS)
   ) u_stripe (
-      .i_clk         (i_clk),
-      .i_rst_n       (tx_rst_n),
-      .i_cfg         (cfg),
-      .i_cmd         (cmd),
-      .i_jc_next     (jc_next),
-      .o_map_jc_load (map_jc_load),
-      .o_map_jc      (map_jc),
-      .i_row_valid   (row_valid),
-      .o_row_ready   (row_ready),
-      .i_row_first   (row_first),
-      .i_row_data    (row_data),
-      .i_req_msg     (req_msg),
-      .i_rsp_msg     (rsp_msg),
-      .i_report      (own_report),
-      .o_frame_start (tx_frame_start),
+      .i_clk          (i_clk),
+      .i_rst_n        (tx_rst_n),
+      .i_cfg          (cfg),
+      .i_cmd          (cmd),
+      .i_jc_next      (jc_next),
+      .o_map_jc_load  (map_jc_load),
+      .o_map_jc       (map_jc),
+      .i_row_valid    (row_valid),
+      .o_row_ready    (row_ready),
+      .i_row_first    (row_first),
+      .i_row_data     (row_data),
+      .i_req_msg      (req_msg),
+      .i_rsp_msg      (rsp_msg),
+      .i_report       (own_report),
+      .o_frame_start  (tx_frame_start),
       .o_report_sample(report_sample),
-      .o_frame_seq   (tx_frame_seq),
-      .o_turn_seq    (turn_seq),
-      .o_tod_sending (tod_sending),
-      .i_td          (tx_td),
-      .i_tm_valid    (tm_valid),
-      .i_tm_path     (tm_path),
-      .o_tod_depart  (tod_depart),
-      .o_tx_valid    (o_tx_valid),
-      .i_tx_ready    (i_tx_ready),
-      .o_tx_data     (o_tx_data),
-      .o_evt_frame_tx(evt_frame_tx),
-      .o_evt_underrun(evt_tx_underrun),
-      .o_evt_stuck   (evt_tx_stuck)
+      .o_frame_seq    (tx_frame_seq),
+      .o_turn_seq     (turn_seq),
+      .o_tod_sending  (tod_sending),
+      .i_td           (tx_td),
+      .i_tm_valid     (tm_valid),
+      .i_tm_path      (tm_path),
+      .o_tod_depart   (tod_depart),
+      .o_tx_valid     (o_tx_valid),
+      .i_tx_ready     (i_tx_ready),
+      .o_tx_data      (o_tx_data),
+      .o_evt_frame_tx (evt_frame_tx),
+      .o_evt_underrun (evt_tx_underrun),
+      .o_evt_stuck    (evt_tx_stuck)
   );
 
   // Resize and membership handshake, both directions
@@ -429,42 +429,42 @@ module bl_imux_top
       .NUM_PATHS  (NUM_PATHS),
       .FRAME_WORDS(FRAME_WORDS)
   ) u_reasm (
-      .i_clk           (i_clk),
-      .i_rst_n         (rx_rst_n),
-      .i_row_valid     (aligned_valid),
-      .i_row_seq       (aligned_seq),
-      .i_row_word      (aligned_word),
-      .i_row_data      (aligned_data),
-      .i_row_path_valid(aligned_path_valid),
-      .i_aligned       (deskew_aligned),
-      .i_report_sample (report_sample),
-      .o_pay_valid     (pay_valid),
-      .o_pay_first     (pay_first),
-      .o_pay_seq       (),
-      .o_pay_data      (pay_data),
-      .o_pay_err       (pay_err),
-      .o_pay_jc        (pay_jc),
-      .o_pay_jc_lost   (pay_jc_lost),
-      .o_pay_jc_seq    (pay_jc_seq),
-      .o_members       (rx_members),
-      .o_parity        (rx_parity),
-      .o_realign_req   (realign_req),
-      .o_far_frame     (far_frame),
-      .o_far_seq       (far_seq),
-      .o_far_td        (far_td),
-      .o_far_req_msg   (far_req_msg),
-      .o_far_req_ok    (far_req_ok),
-      .o_far_rsp_msg   (far_rsp_msg),
-      .o_far_rsp_ok    (far_rsp_ok),
-      .o_own_report    (own_report),
-      .o_far_report    (far_report),
-      .o_far_report_ok (far_report_ok),
-      .o_evt_jc_crc_err(evt_jc_crc_err),
-      .o_evt_id_bad    (evt_id_bad),
-      .o_evt_jc_lost   (evt_jc_lost),
-      .o_evt_rebuilt   (evt_rebuilt),
+      .i_clk             (i_clk),
+      .i_rst_n           (rx_rst_n),
+      .i_row_valid       (aligned_valid),
+      .i_row_seq         (aligned_seq),
+      .i_row_word        (aligned_word),
+      .i_row_data        (aligned_data),
+      .i_row_path_valid  (aligned_path_valid),
+      .i_aligned         (deskew_aligned),
+      .i_report_sample   (report_sample),
+      .o_pay_valid       (pay_valid),
+      .o_pay_first       (pay_first),
+      .o_pay_seq         (),
+      .o_pay_data        (pay_data),
+      .o_pay_err         (pay_err),
+      .o_pay_jc          (pay_jc),
+      .o_pay_jc_lost     (pay_jc_lost),
+      .o_pay_jc_seq      (pay_jc_seq),
+      .o_members         (rx_members),
+      .o_parity          (rx_parity),
+      .o_realign_req     (realign_req),
+      .o_far_frame       (far_frame),
+      .o_far_seq         (far_seq),
+      .o_far_td          (far_td),
+      .o_far_req_msg     (far_req_msg),
+      .o_far_req_ok      (far_req_ok),
+      .o_far_rsp_msg     (far_rsp_msg),
+      .o_far_rsp_ok      (far_rsp_ok),
+      .o_own_report      (own_report),
+      .o_far_report      (far_report),
+      .o_far_report_ok   (far_report_ok),
+      .o_evt_jc_crc_err  (evt_jc_crc_err),
+      .o_evt_id_bad      (evt_id_bad),
+      .o_evt_jc_lost     (evt_jc_lost),
+      .o_evt_rebuilt     (evt_rebuilt),
       .o_evt_par_mismatch(evt_par_mismatch),
-      .o_evt_par_unrec (evt_par_unrec)
+      .o_evt_par_unrec   (evt_par_unrec)
   );
 
   // Receive: demapper and demap FIFO
@@ -574,7 +574,7 @@ module bl_imux_top
 
   // The sample valid likewise, since the receive reset reaches the time
   // unit's output register a cycle after the reset pin
-  assign o_tod_valid = tod_sample_valid & rx_rst_n;
+  assign o_tod_valid  = tod_sample_valid & rx_rst_n;
 
   // Path validity of the last aligned row, for the status register
   always_ff @(posedge i_clk) begin
@@ -639,8 +639,9 @@ module bl_imux_top
   end
 
   a_tod_depart_delay :
-  assert property (@(posedge i_clk) disable iff (!tx_rst_n)
-    tod_depart |-> $past(|tm_handshake, TOD_TX_STAMP_DELAY));
+  assert property (@(posedge i_clk) disable iff (!tx_rst_n) tod_depart |-> $past(
+      |tm_handshake, TOD_TX_STAMP_DELAY
+  ));
 `endif
 
   // Parameter checks
