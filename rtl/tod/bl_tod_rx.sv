@@ -154,9 +154,7 @@ module bl_tod_rx
 
   assign drop_all = !i_tod_en || i_realign || (aligned_r && !i_aligned);
 
-  // Arrival stamps: the lowest path wins, and a new stamp takes the slot of its own sequence
-  // number, else a free slot, else the older one
-  // Padded to eight paths, so that a stored path index selects within range in every build
+  // Flags padded to eight paths, so that a stored path index selects within range in any build
   always_comb begin
     locked_all                  = '0;
     mismatch_all                = '0;
@@ -164,6 +162,8 @@ module bl_tod_rx
     mismatch_all[NUM_PATHS-1:0] = i_id_mismatch;
   end
 
+  // Arrival stamps. The lowest path wins, and a new stamp takes the slot of its own sequence
+  // number, else a free slot, else the older one.
   always_comb begin
     arrival_any  = 1'b0;
     arrival_path = '0;
