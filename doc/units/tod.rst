@@ -369,4 +369,5 @@ flag to the carry flop.
 
 The proofs are described in the formal document ("Time-of-day
 arithmetic", "Time-of-day stamp pairing"). The top-level tests named in the
-design review are not written yet.
+design review run two instances of the block back to back and are listed
+with the other time-of-day tests of the top level.
