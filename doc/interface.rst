@@ -417,7 +417,8 @@ zero until the next sample. The latch is reset by ``i_rst_n`` only, like
 
 ``TX_PATH`` and ``TX_PATH_VALID`` change at the start of each time frame and
 return to zero with the transmit reset. The other fields return to zero
-with the receive reset.
+with the receive reset, and ``FAR_ON`` also while ``TOD_EN`` is clear,
+because the receiver takes no frame 2 then.
 
 .. list-table:: ``EGR_FILL_MAX`` (0x04C)
    :header-rows: 1
