@@ -790,6 +790,97 @@ report. The run before the last change to ``bl_resize`` gave the same 6 ps
 with its latest path inside the mapper, so the estimate moves its latest
 path between runs without a change of the RTL on it.
 
+Release 1.2.1
+~~~~~~~~~~~~~
+
+The fixes of release 1.2.1 changed ``bl_deskew``, ``bl_rate_rec``,
+``bl_resize`` and ``bl_csr_pm``, and each was laid out again on its final
+RTL with the same checks as above: ``bl_deskew`` +272.0 / +11.0 ps,
+``bl_rate_rec`` +397.5 / +31.1 ps, ``bl_resize`` +542.2 / +27.2 ps and
+``bl_csr_pm`` +959.1 / +22.5 ps (WC setup / BC hold), each proved equal to
+its RTL. ``make synth`` met the clock by 21 ps in the layout estimate
+(531,907 cells), with the latest path from the deskew's read pointer into
+its delay register, and the chain loop showed +513.4 ps in the plain report.
+
+Release 1.3
+~~~~~~~~~~~
+
+The time-of-day transfer added ``bl_tod`` and changed ``bl_stripe``,
+``bl_rx_align``, ``bl_reasm`` and ``bl_csr_pm`` (whose configuration
+registers moved into ``bl_csr_pm_cfg`` in the same release). Each was laid
+out with ``make pnr-<unit>`` on the final RTL, with every net routed, no
+violation left by the detailed router, TNS of 0 at both corners and the
+routed netlist proved equal to its RTL. ``bl_reasm`` was laid out before a
+formatting pass that changed only whitespace in its file.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 10 12 12 12 12 12
+
+   * - Unit
+     - Instances
+     - Die (um)
+     - Routed nets
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+   * - ``bl_tod``
+     - 21,468
+     - 56.7
+     - 10,069
+     - 460.9
+     - 36.6
+     - 849.9
+     - 12.2
+   * - ``bl_stripe``
+     - 70,682
+     - 102.8
+     - 31,320
+     - 501.7
+     - 56.6
+     - 844.6
+     - 26.4
+   * - ``bl_rx_align``
+     - 4,495
+     - 27.9
+     - 2,171
+     - 1,135.8
+     - 28.6
+     - 1,430.5
+     - 30.2
+   * - ``bl_reasm``
+     - 19,320
+     - 54.8
+     - 8,463
+     - 1,201.1
+     - 36.0
+     - 1,492.5
+     - 11.6
+   * - ``bl_csr_pm``
+     - 31,818
+     - 65.4
+     - 15,872
+     - 444.5
+     - 30.2
+     - 1,207.4
+     - 26.1
+
+``bl_csr_pm`` lost about half of its setup slack (959.1 ps before) to the
+time-of-day registers, whose sample read and counters widen the read
+multiplexer. Its latest path is still well inside the clock. The tightest
+figures of the pnr build stay those of ``bl_gmp_demap`` (WC setup) and
+``bl_decap`` (BC hold).
+
+``make synth`` of the default build on the final RTL meets the clock with
+13 ps to spare by the layout estimate (552,653 cells, 148,360 of them
+registers, 122 macros), up from 531,907 cells in release 1.2.1. The latest
+path runs inside the mapper, from its alignment read pointer into its output
+register, so no time-of-day path is the latest. The chain loop shows
++653.2 ps in the plain report. ``make pnr-top-netlist`` gives 346,492 cells
+for the pnr build, met by 8 ps in the estimate, and ``make pnr-gl`` passes on
+it with every control output known, ``o_tod_valid`` included.
+
 Equivalence
 -----------
 
