@@ -866,9 +866,9 @@ formatting pass that changed only whitespace in its file.
      - 1,207.4
      - 26.1
 
-``bl_csr_pm`` lost about half of its setup slack (959.1 ps before) to the
-time-of-day registers, whose sample read and counters widen the read
-multiplexer. Its latest path is still well inside the clock. The tightest
+With the time-of-day registers ``bl_csr_pm`` has a third more instances
+than in release 1.2.1 (23,753) and about half of its WC setup slack then
+(959.1 ps). We did not read which path took the margin. The tightest
 figures of the pnr build stay those of ``bl_gmp_demap`` (WC setup) and
 ``bl_decap`` (BC hold).
 
