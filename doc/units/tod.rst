@@ -362,9 +362,9 @@ the scenarios that cut no message, neither end may count a dropped message.
        see, and a step just before a transmit reset while a stamp is held,
        which its measurement must still carry as MS
 
-Synthesis of the unit alone at eight paths gives 9,171 cells, 2,509 of
-them registers, and meets the clock by 26 ps in synthesis's estimate of the
-layout. The latest path is the arithmetic's 32-bit add from the subtract
+Synthesis of the unit alone at eight paths (``make synth-unit-bl_tod``)
+gives 9,128 cells, 2,511 of them registers, and meets the clock by 32 ps in
+synthesis's estimate of the layout. The latest path is the arithmetic's 32-bit add from the subtract
 flag to the carry flop.
 
 The proofs are described in the formal document ("Time-of-day
