@@ -346,12 +346,17 @@ module bl_tod_rx
   // Any step from the completing frame on spoils the sample, and any step after the arrival
   // stamp goes into the stored measurement's flag
   always_ff @(posedge i_clk) begin
-    if (job_r == JOB_IDLE) begin
-      step_seen_r      <= i_step_now;
-      meas_step_seen_r <= i_step_now;
+    if (!i_rst_n) begin
+      step_seen_r      <= 1'b0;
+      meas_step_seen_r <= 1'b0;
     end else begin
-      if (i_step_now) step_seen_r <= 1'b1;
-      if (i_step_now || i_step) meas_step_seen_r <= 1'b1;
+      if (job_r == JOB_IDLE) begin
+        step_seen_r      <= i_step_now;
+        meas_step_seen_r <= i_step_now;
+      end else begin
+        if (i_step_now) step_seen_r <= 1'b1;
+        if (i_step_now || i_step) meas_step_seen_r <= 1'b1;
+      end
     end
   end
 
