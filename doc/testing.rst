@@ -18,6 +18,13 @@ as does a crash or a line of a list that cannot be read. Tests named in
 ``dv/known_failing.list`` still run; their failures are listed apart and do
 not fail ``make test``. The last line is ``N passed, N failed``.
 
+Each line of a passing test gives its wall-clock time and its CPU time, user
+and system, of the simulator and everything it started.
+``build/test/times.txt`` lists both figures for every test, the largest CPU
+time first, and the summary names the CPU time of all tests and the eight
+heaviest. CI prints that summary, which shows where the time of the test step
+goes.
+
 Tests run side by side, as many as ``TEST_JOBS`` gives (all cores by
 default), and each job slot keeps the simulator's compiled build in a folder
 of its own under ``build/test/.cache/``. Two runs that share such a folder make

@@ -35,6 +35,7 @@ class Result:
     reason: str
     seconds: float
     log: str
+    cpu: float = 0.0
 
 
 def parse_line(tokens, origin):
@@ -156,20 +157,31 @@ def run_one(test, options, root, cache_dir=""):
                                        stdin=subprocess.DEVNULL, start_new_session=True)
         except OSError as error:
             return Result(test, False, f"cannot start the simulator: {error}", 0.0, "")
-        try:
-            returncode = process.wait(timeout=options.timeout)
-            timed_out = False
-        except subprocess.TimeoutExpired:
-            os.killpg(process.pid, signal.SIGKILL)
-            returncode = process.wait()
-            timed_out = True
+        returncode, cpu = wait_with_usage(process, options.timeout)
     seconds = time.monotonic() - start
 
-    if timed_out:
+    if returncode is None:
         return Result(test, False, f"no end after {options.timeout} s", seconds,
-                      os.path.relpath(log_path, root))
+                      os.path.relpath(log_path, root), cpu)
     passed, reason = verdict(returncode, log_path.read_text(errors="replace"))
-    return Result(test, passed, reason, seconds, os.path.relpath(log_path, root))
+    return Result(test, passed, reason, seconds, os.path.relpath(log_path, root), cpu)
+
+
+def wait_with_usage(process, timeout):
+    """Exit code (None after a time-out) and the CPU seconds of the process and
+    every child that it waited for."""
+    deadline = time.monotonic() + timeout
+    while True:
+        pid, status, usage = os.wait4(process.pid, os.WNOHANG)
+        if pid:
+            process.returncode = os.waitstatus_to_exitcode(status)
+            return process.returncode, usage.ru_utime + usage.ru_stime
+        if time.monotonic() > deadline:
+            os.killpg(process.pid, signal.SIGKILL)
+            _, _, usage = os.wait4(process.pid, 0)
+            process.returncode = -signal.SIGKILL
+            return None, usage.ru_utime + usage.ru_stime
+        time.sleep(0.2)
 
 
 def main():
@@ -218,7 +230,7 @@ def main():
             results.append(result)
             name = result.test.name
             if result.passed:
-                print(f"PASS   {name} ({result.seconds:.1f} s)", flush=True)
+                print(f"PASS   {name} ({result.seconds:.1f} s, {result.cpu:.1f} s of CPU)", flush=True)
             else:
                 label = "KNOWN " if name in known else "FAIL  "
                 print(f"{label} {name}: {result.reason} {result.log}".rstrip(), flush=True)
@@ -238,6 +250,16 @@ def main():
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         for future in [pool.submit(slot, number) for number in range(jobs)]:
             future.result()
+
+    # Wall and CPU seconds of every test, the heaviest first
+    by_cpu = sorted(results, key=lambda r: -r.cpu)
+    with open(Path(options.out) / "times.txt", "w") as listing:
+        for result in by_cpu:
+            listing.write(f"{result.seconds:8.1f} {result.cpu:8.1f} {result.test.name}\n")
+    total_cpu = sum(r.cpu for r in results)
+    top_level_cpu = sum(r.cpu for r in results if r.test.filelist.startswith("dv/top"))
+    print(f"CPU of the tests: {total_cpu:.0f} s, {top_level_cpu:.0f} s of it top-level; "
+          f"the heaviest: " + ", ".join(f"{r.test.name} {r.cpu:.0f} s" for r in by_cpu[:8]))
 
     # Summary
     passed = [r for r in results if r.passed]
