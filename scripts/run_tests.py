@@ -236,16 +236,28 @@ def main():
                 print(f"{label} {name}: {result.reason} {result.log}".rstrip(), flush=True)
 
     # A slot keeps the compile of its last build only, since a top-level one
-    # takes some 200 MB
+    # takes some 200 MB. The simulator adds the code of every run to its cache
+    # and gave the cache up for good after two to four top-level tests of one
+    # build, so every later test compiled again. We therefore keep the cache as
+    # the first passing test of a build left it and start each later test of
+    # that build from a copy.
     def slot(number):
         cache_dir = Path(options.out) / ".cache" / f"slot{number}"
+        kept_dir = Path(options.out) / ".cache" / f"slot{number}.kept"
         compiled = None
         while (test := next_test(compiled)) is not None:
             if build_key(test) != compiled:
-                shutil.rmtree(cache_dir, ignore_errors=True)
-                cache_dir.mkdir(parents=True)
+                shutil.rmtree(kept_dir, ignore_errors=True)
                 compiled = build_key(test)
-            report(run_one(test, options, root, cache_dir))
+            shutil.rmtree(cache_dir, ignore_errors=True)
+            if kept_dir.is_dir():
+                shutil.copytree(kept_dir, cache_dir)
+            else:
+                cache_dir.mkdir(parents=True)
+            result = run_one(test, options, root, cache_dir)
+            if result.passed and not kept_dir.is_dir():
+                shutil.copytree(cache_dir, kept_dir)
+            report(result)
 
     with concurrent.futures.ThreadPoolExecutor(max_workers=jobs) as pool:
         for future in [pool.submit(slot, number) for number in range(jobs)]:
