@@ -25,7 +25,9 @@ Running the proofs
 folders and logs to ``formal/`` in the build folder (``build/formal/`` by
 default). Each passing task is reported with its
 mode and reach, for example ``bmc depth 44``, ``prove`` or ``cover, reached at
-step 60``, and the run ends with the line ``N passed, N failed in S s``. A
+step 60``, its wall-clock time and its CPU time with the solvers included.
+The run ends with the CPU time of all tasks and the line ``N passed, N
+failed in S s``. A
 failed property, an error, an undecided result or a run that exceeds
 ``FORMAL_TIMEOUT`` seconds (1,800 by default, because CI runs the proofs
 beside the coverage builds) counts as a failure, and the

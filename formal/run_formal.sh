@@ -47,8 +47,12 @@ run_one() {
   if [ -f "$known_list" ] && grep -q "^$name " "$known_list"; then
     run_limit=${FORMAL_KNOWN_TIMEOUT:-120}
   fi
-  timeout "$run_limit" sby -f -d "$dir" "$sby" $task >"$log" 2>&1
+  # timed.py records the CPU time of the whole task, solvers included
+  rm -f "$out/$name.time"
+  python3 "$root/scripts/timed.py" "$name" --record "$out/$name.time" -- \
+    timeout "$run_limit" sby -f -d "$dir" "$sby" $task >"$log" 2>&1
   rc=$?
+  cpu=$(awk '{printf "%.0f", $3}' "$out/$name.time" 2>/dev/null)
   verdict=$(grep -o 'DONE ([A-Z]*' "$log" | tail -n 1 | sed 's/DONE (//')
   if [ $rc -eq 124 ]; then
     verdict="TIMEOUT after ${run_limit}s"
@@ -56,7 +60,7 @@ run_one() {
     verdict="NO RESULT (rc=$rc)"
   fi
   if [ $rc -eq 0 ] && [ "$verdict" = "PASS" ]; then
-    echo "PASS $name ($(reach_of "$sby" "$task" "$log"), $(($(date +%s) - start)) s)" >"$out/$name.verdict"
+    echo "PASS $name ($(reach_of "$sby" "$task" "$log"), $(($(date +%s) - start)) s, ${cpu:-?} s of CPU)" >"$out/$name.verdict"
   else
     echo "FAIL $name: $verdict, see $log" >"$out/$name.verdict"
   fi
@@ -72,7 +76,7 @@ fi
 
 names=()
 run_start=$(date +%s)
-rm -f "$out"/*.verdict
+rm -f "$out"/*.verdict "$out"/*.time
 for sby in "${files[@]}"; do
   rel="formal/$(basename "$sby")"
   tasks=$(tasks_of "$sby")
@@ -104,6 +108,8 @@ for name in "${names[@]}"; do
   fi
 done
 
+total_cpu=$(cat "$out"/*.time 2>/dev/null | awk '{s += $3} END {printf "%.0f", s}')
+echo "CPU time of the tasks: ${total_cpu:-0} s"
 [ $known -gt 0 ] && echo "$known known failures are not counted below"
 echo "$passed passed, $failed failed in $(($(date +%s) - run_start)) s"
 [ $failed -eq 0 ]
