@@ -126,10 +126,18 @@ get the cores they need. Three settings keep the compile short:
   Verilator's ``OBJCACHE``. It compiles Verilator's own runtime (the same for
   every build, since the options are the same) once at ``-O2`` and copies the
   objects into the other builds.
-- The same wrapper compiles any generated file above 4 MB at ``-O0``, which
-  is the file of the test sequences in the top-level build (42 MB). That code
+- The same wrapper compiles at ``-O0`` any generated file above 4 MB and
+  any file that defines 50 coroutines or more. These are the files of the
+  test groups' sequences in the top-level build: six files of 6 to 22 MB,
+  and the 2.8 MB file of the time-of-day group, whose 113 coroutines took
+  GCC over 180 s of CPU time at ``-O1`` and 16 s at ``-O0``. That code
   mostly waits on clock edges, so the run is no slower. The top-level build
-  gets four compile jobs, so its other files compile beside that one.
+  gets four compile jobs, so its other files compile beside those.
+- With ``--build-jobs``, Verilator concatenates its files into one file per
+  job, and the wrapper then sees only the small concatenated files. So the
+  top-level build keeps every file apart (``--output-groups 0``), and the
+  size and coroutine rules reach the files they are meant for. Before, four
+  of the six large files were compiled at ``-O1`` inside such groups.
 
 No build uses ``-march=native``. Verilator warnings do not stop a coverage
 build, since ``make lint`` owns them.
@@ -422,7 +430,19 @@ machine shared with other work at a load average of 30 to 40. Both changes
 keep every test's sequence and checks, and every test passed in both
 simulators after them.
 
+The two rules above came in after release 1.3's time-of-day group. On a
+machine at a load average of 20 to 45, the top-level build took 1,653 s of
+CPU time (2,416 s of wall-clock time) with the grouped files and the size
+rule alone, and 1,023 s (542 s) with both rules. The coverage data of
+``top_jc_lost``, ``top_auto_half_slope`` and ``top_shrink_shadow`` came out
+byte for byte the same from both builds, and their runs took 11.8 s, 38.8 s
+and 45.0 s of CPU time against 13.1 s, 37.4 s and 53.6 s.
+
 Changes that were measured and left out:
+
+- Keeping the files of the unit builds apart as well. The default build of
+  ``tb_bl_resize`` took 122 s of CPU time against 107 s with its files
+  grouped, since its one large file is kept apart anyway.
 
 - Compiling the file of the test sequences with clang 14 instead of GCC. It
   took more than 15 GB and was stopped by the kernel, and again at 19 GB on

@@ -37,6 +37,12 @@ BUILD_OPTIONS = ["--binary", "--timing", "--assert", "--coverage-line", "--cover
 UNIT_COMPILE_JOBS = 2
 TOP_COMPILE_JOBS = 4
 
+# With --build-jobs, Verilator concatenates its files into one group file per
+# job. The wrapper then saw only the small group files, so four of the six
+# test-sequence files above its size limit were compiled at -O1 inside them.
+# A top-level build therefore keeps every file apart.
+TOP_BUILD_OPTIONS = ["--output-groups", "0"]
+
 
 def make_flags(model_opt):
     flags = f"OPT_FAST={model_opt} OPT_SLOW=-O0 OPT_GLOBAL=-O2 OBJCACHE={COMPILER_WRAPPER}"
@@ -127,8 +133,10 @@ class Build:
         self.nice = BACKGROUND_NICE
 
     def command(self, extra_files):
-        jobs = TOP_COMPILE_JOBS if self.filelist.startswith("dv/top") else UNIT_COMPILE_JOBS
-        return ([VERILATOR] + BUILD_OPTIONS + ["--build-jobs", str(jobs)] + make_flags(self.model_opt)
+        top_level = self.filelist.startswith("dv/top")
+        jobs = TOP_COMPILE_JOBS if top_level else UNIT_COMPILE_JOBS
+        return ([VERILATOR] + BUILD_OPTIONS + (TOP_BUILD_OPTIONS if top_level else [])
+                + ["--build-jobs", str(jobs)] + make_flags(self.model_opt)
                 + ["--top-module", self.top, "-Mdir", str(self.dir)]
                 + self.compile_args + ["-f", self.filelist] + extra_files)
 

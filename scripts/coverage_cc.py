@@ -14,6 +14,18 @@ from pathlib import Path
 # mostly waits on events. Generated files above this size are compiled at -O0.
 LARGE_SOURCE_BYTES = 4_000_000
 
+# Its time at -O1 grows with the number of coroutines as well: the 2.8 MB file
+# of the time-of-day sequences holds 113 of them and took over 180 s of CPU
+# alone. A file with this many coroutine definitions goes to -O0 too.
+MANY_COROUTINES = 50
+
+
+def wants_cheap_compile(source):
+    if source.stat().st_size > LARGE_SOURCE_BYTES:
+        return True
+    with open(source, "rb") as text:
+        return sum(1 for line in text if line.startswith(b"VlCoroutine ")) >= MANY_COROUTINES
+
 
 def option_value(words, option):
     for index, word in enumerate(words[:-1]):
@@ -31,7 +43,7 @@ def main():
 
     # Generated model code: only the -O level of very large files changes
     if not source.is_absolute():
-        if source.is_file() and source.stat().st_size > LARGE_SOURCE_BYTES:
+        if source.is_file() and wants_cheap_compile(source):
             command = ["-O0" if word in ("-O1", "-O2", "-O3", "-Os") else word for word in command]
             # The precompiled header was built at the other level, so GCC would refuse it.
             # The source includes the plain header itself.
