@@ -687,7 +687,7 @@ payload row leaves the merge at step 8.
        second frame's parity can sit on another path or be switched on or
        off.
    * - ``cadence``
-     - abc bmc3
+     - smtbmc bitwuzla
      - 13
      - Free cadence and jumps. The first merged rows after reset, up to
        step 12, with any gaps between the overhead rows and the payload.
@@ -719,6 +719,12 @@ tasks run at once on their own took 184 s, 180 s and 31 s.
    * - ``cover``
      - pass
      - 50 s
+
+``cadence`` ran on ``abc bmc3`` at first. Run side by side on a machine at a
+load average of 20 to 45, the task took 76 s of CPU time with ``abc bmc3``,
+195 s with smtbmc and Yices and 46 s with smtbmc and Bitwuzla, so it now
+runs on Bitwuzla at the same depth. The same comparison for ``equal`` gave
+77 s with ``abc bmc3`` and 103 s with Bitwuzla, so ``equal`` keeps ABC.
 
 The proof is bounded only. PDR (``abc pdr``) on the ``equal`` setup ran for
 20 minutes without a result. An induction proof would need invariants that

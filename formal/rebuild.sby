@@ -14,7 +14,7 @@ cover: depth 40
 
 [engines]
 equal: abc bmc3
-cadence: abc bmc3
+cadence: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
