@@ -114,7 +114,7 @@ differ only in plusargs share a build. The top-level build starts first, and
 the tests of a build start as soon as it is done. Half as many builds as jobs,
 and at least two, run at once. The unit builds and runs run at nice 10
 (``--nice``), so that the top-level build and its runs, the longest chain,
-get the cores they need. Three settings keep the compile short:
+get the cores they need. Four settings keep the compile short:
 
 - The model of a unit build of up to four test lines is compiled at ``-O0``
   as one file (Verilator's ``VM_PARALLEL_BUILDS=0``). The model of the

@@ -33,14 +33,14 @@ takes the next test of the build it compiled last, or else the next test in
 line, so the top-level tests of one build compile it at most once per slot
 instead of once each. On release 1.1 that halved the CPU time of ``make
 test``, because a top-level compile took longer than most top-level runs.
-
-The simulator adds the code of every run to the cache folder, and after two
-to four top-level tests of one build it gave the folder up for good (at some
-190 to 250 MB). Every later test in that slot then compiled from scratch. The slot therefore keeps a copy of the folder as
-the first passing test of a build left it (``slotN.kept``), and each later
-test of that build starts from a fresh copy. On 21 short top-level tests of
-the default build, three at a time, that took the CPU time of the tests from
-708 s to 679 s.
 Lines with ``--random-init`` compile anew every time, since the simulator
 keeps no two-state build. The top-level tests start first, those with the
 most ``+run_cycles`` at their head, because they run longest.
+
+The simulator adds the code of every run to the cache folder, and after two
+to four top-level tests of one build it gave the folder up for good (at some
+190 to 250 MB). Every later test in that slot then compiled from scratch.
+The slot therefore keeps a copy of the folder as the first passing test of
+a build left it (``slotN.kept``), and each later test of that build starts
+from a fresh copy. On 21 short top-level tests of the default build, three
+at a time, that took the CPU time of the tests from 708 s to 679 s.
