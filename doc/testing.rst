@@ -18,6 +18,13 @@ as does a crash or a line of a list that cannot be read. Tests named in
 ``dv/known_failing.list`` still run; their failures are listed apart and do
 not fail ``make test``. The last line is ``N passed, N failed``.
 
+Each line of a passing test gives its wall-clock time and its CPU time, user
+and system, of the simulator and everything it started.
+``build/test/times.txt`` lists both figures for every test, the largest CPU
+time first, and the summary names the CPU time of all tests and the eight
+heaviest. CI prints that summary, which shows where the time of the test step
+goes.
+
 Tests run side by side, as many as ``TEST_JOBS`` gives (all cores by
 default), and each job slot keeps the simulator's compiled build in a folder
 of its own under ``build/test/.cache/``. Two runs that share such a folder make
@@ -29,3 +36,11 @@ test``, because a top-level compile took longer than most top-level runs.
 Lines with ``--random-init`` compile anew every time, since the simulator
 keeps no two-state build. The top-level tests start first, those with the
 most ``+run_cycles`` at their head, because they run longest.
+
+The simulator adds the code of every run to the cache folder, and after two
+to four top-level tests of one build it gave the folder up for good (at some
+190 to 250 MB). Every later test in that slot then compiled from scratch.
+The slot therefore keeps a copy of the folder as the first passing test of
+a build left it (``slotN.kept``), and each later test of that build starts
+from a fresh copy. On 21 short top-level tests of the default build, three
+at a time, that took the CPU time of the tests from 708 s to 679 s.
