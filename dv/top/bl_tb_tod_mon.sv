@@ -113,7 +113,7 @@ module bl_tb_tod_mon
 
   // The last old frame of the latest and of the earliest path, as the old
   // frames of the slower paths keep coming after the jump
-  function automatic void old_frames(ref tod_rx_break_t brk);
+  function automatic tod_rx_break_t old_frames(tod_rx_break_t brk);
     brk.last = 16'(rx_old_last);
     for (int p = 0; p < NUM_PATHS; p++)
       if (rx_path_old[p] >= 0 && 16'(16'(rx_path_old[p]) - brk.last) < 16'd4) brk.last = 16'(rx_path_old[p]);
@@ -122,13 +122,14 @@ module bl_tb_tod_mon
       if (rx_path_old[p] >= 0 && 16'(brk.last - 16'(rx_path_old[p])) < 16'd64 &&
           16'(brk.last - 16'(rx_path_old[p])) > 16'(brk.last - brk.lowest))
         brk.lowest = 16'(rx_path_old[p]);
+    return brk;
   endfunction
 
   function automatic tod_rx_break_t rx_break(logic [15:0] last, logic [15:0] first);
     int s = int'({last[15:7], 7'd0});
     tod_rx_break_t brk = '{last: last, lowest: last, first: first, opened: 1'b0, unbroken: 1'b1, frame2: 1'b0,
                            cycle: rx_cycle};
-    old_frames(brk);
+    brk = old_frames(brk);
     brk.frame2 = rx_td.exists(s + int'(TOD_MSG_FIRST_FRAME));
     brk.opened = brk.frame2 && rx_td[s+int'(TOD_MSG_FIRST_FRAME)][1];
     for (int frame = TOD_MSG_FIRST_FRAME; frame <= int'(last[6:0]); frame++)
@@ -252,7 +253,7 @@ module bl_tb_tod_mon
       if (rx_old_last >= 0 && (16'(16'(rx_old_last) - info.seq) < 16'd64 || 16'(info.seq - 16'(rx_old_last)) < 16'd4) &&
           16'(info.seq - 16'(rx_last_seq)) > 16'd64 && 16'(info.seq - 16'(rx_last_seq)) < 16'hFFC0) begin
         rx_path_old[p] = int'(info.seq);
-        if (breaks.size() > 0) old_frames(breaks[$]);
+        if (breaks.size() > 0) breaks[$] = old_frames(breaks[$]);
         continue;
       end
       if (16'(info.seq - 16'(rx_last_seq)) != 16'd0 && 16'(info.seq - 16'(rx_last_seq)) < 16'hFFC0) begin
