@@ -826,13 +826,13 @@ formatting pass that changed only whitespace in its file.
      - BC setup (ps)
      - BC hold (ps)
    * - ``bl_tod``
-     - 21,468
-     - 56.7
-     - 10,069
-     - 460.9
-     - 36.6
-     - 849.9
-     - 12.2
+     - 21,204
+     - 56.4
+     - 9,898
+     - 462.3
+     - 36.0
+     - 874.7
+     - 13.2
    * - ``bl_stripe``
      - 70,682
      - 102.8
@@ -873,13 +873,18 @@ figures of the pnr build stay those of ``bl_gmp_demap`` (WC setup) and
 ``bl_decap`` (BC hold).
 
 ``make synth`` of the default build on the final RTL meets the clock with
-13 ps to spare by the layout estimate (552,653 cells, 148,360 of them
+1 ps to spare by the layout estimate (550,729 cells, 148,367 of them
 registers, 122 macros), up from 531,907 cells in release 1.2.1. The latest
-path runs inside the mapper, from its alignment read pointer into its output
-register, so no time-of-day path is the latest. The chain loop shows
-+653.2 ps in the plain report. ``make pnr-top-netlist`` gives 346,492 cells
-for the pnr build, met by 8 ps in the estimate, and ``make pnr-gl`` passes on
-it with every control output known, ``o_tod_valid`` included.
+path runs from ``i_paddr`` into the APB read data register of the register
+block, whose read multiplexer the time-of-day registers widened. The run one
+commit earlier, which differs only in the reset of two flags of the
+time-of-day receiver, met by 13 ps with its latest path inside the mapper,
+so the estimate again moves by some 10 ps between runs. If the read path
+needs margin later, the address phase of the APB port can be registered at
+the cost of one wait state. The chain loop shows +524.5 ps in the plain
+report (+653.2 ps in the run before). ``make pnr-top-netlist`` gives 347,831
+cells for the pnr build, met by 12 ps in the estimate, and ``make pnr-gl``
+passes on it with every control output known, ``o_tod_valid`` included.
 
 Equivalence
 -----------

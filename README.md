@@ -9,12 +9,16 @@ and rebuilds the packets. The whole block runs on one 450 MHz clock, with APB4
 for control, and targets ASAP7. The design borrows ideas from OTN and claims no
 conformance to it.
 
-This tree holds release 1.2.1 (tag `v1.2.1`), which fixes four faults of
-release 1.2: a pause that loses no word now loses no packet, transaction
-numbers are held so that no setting breaks the resize handshake, the resize
-proofs force the number takeover, and a link of two paths keeps its fixed
-latency when one path runs ahead. Release 1.2 (tag `v1.2`) brought the
-automatic shrink on path failure, and release 1.1 the parity member.
+This tree holds release 1.3 (tag `v1.3`), which adds the time-of-day
+transfer: each end stamps time frames at its ports against its own time of
+day, the two ends exchange their measurements in word 0 of the member
+frames, and each end gives out the far end's time offset and the mean
+one-way delay. Release 1.2.1 (tag `v1.2.1`) fixed four faults of release
+1.2: a pause that loses no word loses no packet, transaction numbers are
+held so that no setting breaks the resize handshake, the resize proofs
+force the number takeover, and a link of two paths keeps its fixed latency
+when one path runs ahead. Release 1.2 (tag `v1.2`) brought the automatic
+shrink on path failure, and release 1.1 the parity member.
 
 ```
  ingress AXIS ─► bl_encap_pace ─► bl_gmp_map ─► bl_stripe ─► 8 × line TX
@@ -28,6 +32,8 @@ automatic shrink on path failure, and release 1.1 the parity member.
                                                                 ▲
                                                           bl_rate_rec
  APB4 + irq ─► bl_csr_pm (registers, counters, skew readout, interrupt)
+ i_tod ─► bl_tod ─► o_tod_* (stamps from bl_stripe and bl_rx_align, messages
+                             out through bl_stripe and in through bl_reasm)
 ```
 
 The documents are in `doc/` (start at `doc/index.rst`), the register header
@@ -86,14 +92,14 @@ through line models:
 - Every transaction number of the resize handshake is held out of use for
   the far end's give-up time once its transaction ends, so no setting that
   software can write lets an old answer complete a new request.
-- Time-of-day transfer (release 1.3 in progress): each end stamps the
-  departure and arrival of a time frame every 128 frames at its ports
-  against its own `i_tod`, the two ends exchange what they measured in a
-  two-bit channel of word 0, and each end gives out the far end's time
-  offset and the mean one-way delay on `o_tod_*` and in registers, with
-  the time path chosen by the same rule at both ends and saturation
-  flagged. It runs end to end in the top-level tests; the known issues say
-  what release 1.3 still lacks.
+- Time-of-day transfer (release 1.3): each end stamps the departure and
+  arrival of a time frame every 128 frames at its ports against its own
+  `i_tod`, the two ends exchange what they measured in a two-bit channel of
+  word 0, and each end gives out the far end's time offset and the mean
+  one-way delay on `o_tod_*` and in registers, with the time path chosen by
+  the same rule at both ends, per-path asymmetry from `TOD_ASYM`,
+  saturation flagged, and every sample that could pair stamps of two time
+  frames, two paths or a step withheld and counted by its reason.
 
 ## Building and testing
 
@@ -186,12 +192,12 @@ and gate-level figures come from runs on the same RTL.
 | Every resize request ends within the stated bound, T + 2L + R + C + 1 frame starts (C the frame starts during the commit check) | proved, and reached in simulation | proved by k-induction; `formal_sva_resize_worst` ends 72 requests exactly on the bound in both simulators | `make formal`, `make test TESTS='formal_sva_resize*'` |
 | Resize handshake model, with lost and corrupted messages, resets, the automatic trigger and refused automatic checks | no error, no deadlock, every run within five minutes | all nine runs pass with four transaction numbers; the largest, `auto_refused` (up to three refused automatic checks, every number held when its transaction ends, cut to a depth of 44 rules), found no error in 3,391,597 states in 184 s, and each of seven planted faults is found, among them the old rule that held only given-up numbers (resize protocol note, "Runs") | `make model` |
 | Mutant rows | every row killed or proved equivalent, at most two waived | 62 rows: 54 killed, 6 proved equivalent, 2 waived (M32, M35), in a run of the mutant step on the tree with the time-of-day rows (not yet a `.ci/run`); release 1.2.1 drew M46 to M51 on its changed lines and the time-of-day transfer M52 to M65 on its own | `make mutants`, `make mutant-proofs` |
-| Small-size proofs | proved, bounded ones with their depth | 27 tasks pass in the `.ci/run` of the final tree (23 in that of release 1.2.1, the other four are the time-of-day arithmetic's `meas`, `sample` and `cover` tasks, k-induction depth 40, and the stamp pairing, k-induction depth 8): the mapper's count (depth 44), order (22) and order under stall (20), map to demap (32), the deskew placement (44), the deskew rows at any skew without a bound (k-induction, depth 6) and with free pauses (`gaps`, k-induction, depth 6), the resize one-request rule and its bound without a bound on depth (k-induction, depth 8, at frames of 16 to 18 and of 22 to 31 cycles), its answers (32) and switch (38) with the parity field free, the parity rebuild at four paths (bounded: depth 32 with a row in every cycle, 13 at a free cadence), the automatic shrink's decision at four paths without a bound on depth (PDR) and its one-request rule, and the covers., and the resize takeover task (k-induction, depth 8): after a preemption in REQ no ABORT of the held number is sent before the automatic REQ of that number unless the number is given up | `make formal` |
+| Small-size proofs | proved, bounded ones with their depth | 27 tasks pass: the mapper's count (depth 44), order (22) and order under stall (20), map to demap (32), the deskew placement (44), the deskew rows at any skew without a bound (k-induction, depth 6) and with free pauses (`gaps`, k-induction, depth 6), the resize one-request rule and its bound without a bound on depth (k-induction, depth 8, at frames of 16 to 18 and of 22 to 31 cycles), its answers (32) and switch (38) with the parity field free, the resize takeover (k-induction, depth 8: after a preemption in REQ no ABORT of the held number is sent before the automatic REQ of that number unless the number is given up), the parity rebuild at four paths (bounded: depth 32 with a row in every cycle, 13 at a free cadence), the automatic shrink's decision at four paths without a bound on depth (PDR) and its one-request rule, the time-of-day arithmetic equal to the specification's formulas with saturation (`meas`, `sample`, k-induction depth 40), the time-of-day stamp pairing (no sample pairs stamps of two time frames, k-induction depth 8), and the covers | `make formal` |
 | Line and branch coverage in Verilator | 90 % each | 99.3 % of lines (4,883 of 4,917) and 98.0 % of branches (2,068 of 2,110), no exclusion, and 114 of 114 cover points, in the `.ci/run` of the final tree above: every unit test line and the 38 top-level tests of `dv/coverage/verilator.list`, all passing in Verilator | `make coverage` |
-| Setup slack, default build, slow corner, 2,222 ps | ≥ 0 | +21 ps by synthesis's layout estimate (531,907 cells, 122 macros) on the final RTL of release 1.2.1, the latest path from the deskew's read pointer into its delay register; +6 ps on release 1.2. A run before the last deskew change missed by 10 ps on the room check, which now takes its read distance from a register of its own. Synthesis trades spare time for area once the clock is met, so the estimate shows little margin | `make synth` |
-| Decapsulator chain loop (DR-9), plain synthesis report | ≥ 0 | +513.4 ps on release 1.2.1 (+399.2 ps on release 1.2, +529 ps on release 1.0) | `make synth` |
-| Routed pnr build, per unit, WC setup and BC hold, every net routed, no DRC, equivalence | ≥ 0, 0, proved | all 12 units pass. The four units that release 1.2.1 changed were laid out again on its final RTL: `bl_deskew` +272.0 / +11.0 ps, `bl_rate_rec` +397.5 / +31.1 ps, `bl_resize` (now with its requester, frame timing and number holds as submodules) +542.2 / +27.2 ps and `bl_csr_pm` +959.1 / +22.5 ps (WC setup / BC hold), each proved equal to its RTL. The units that release 1.2 changed keep its figures: `bl_stripe` +498.1 / +22.8 ps, `bl_reasm` +1,143.7 / +14.0 ps, `bl_rx_align` +1,114.9 / +31.0 ps and `bl_gmp_demap` +247.4 / +10.2 ps; `bl_gmp_ctl` keeps its release 1.1 figures (+411.7 / +30.7 ps) and the other three those of release 1.0 (tightest BC hold +7.1 ps, `bl_decap`) | `make pnr` |
-| Synthesized pnr build from unknown values, one top-level test | passes, control outputs known | passes on the final RTL of release 1.2.1, every control output known from the second edge after reset (334,518 cells, clock met by 1 ps in the estimate) | `make pnr-gl` |
+| Setup slack, default build, slow corner, 2,222 ps | ≥ 0 | +1 ps by synthesis's layout estimate (550,729 cells, 148,367 of them registers, 122 macros) on the final RTL of release 1.3, the latest path from `i_paddr` into the register block's APB read data register, whose multiplexer the time-of-day registers widened (the run one commit earlier met by 13 ps with its latest path in the mapper); +21 ps on release 1.2.1 (531,907 cells), +6 ps on release 1.2. Synthesis trades spare time for area once the clock is met, so the estimate shows little margin | `make synth` |
+| Decapsulator chain loop (DR-9), plain synthesis report | ≥ 0 | +524.5 ps on release 1.3 (+513.4 ps on release 1.2.1, +399.2 ps on release 1.2, +529 ps on release 1.0) | `make synth` |
+| Routed pnr build, per unit, WC setup and BC hold, every net routed, no DRC, equivalence | ≥ 0, 0, proved | all 13 units pass. The new `bl_tod` and the four units that release 1.3 changed were laid out on its final RTL: `bl_tod` +462.3 / +13.2 ps, `bl_stripe` +501.7 / +26.4 ps, `bl_rx_align` +1,135.8 / +30.2 ps, `bl_reasm` +1,201.1 / +11.6 ps and `bl_csr_pm` (with its configuration registers now a submodule) +444.5 / +26.1 ps (WC setup / BC hold), each proved equal to its RTL. The units that release 1.2.1 changed keep its figures: `bl_deskew` +272.0 / +11.0 ps, `bl_rate_rec` +397.5 / +31.1 ps and `bl_resize` +542.2 / +27.2 ps; `bl_gmp_demap` keeps those of release 1.2 (+247.4 / +10.2 ps), `bl_gmp_ctl` those of release 1.1 (+411.7 / +30.7 ps) and the other three those of release 1.0 (tightest BC hold +7.1 ps, `bl_decap`). The implementation document has the per-unit table | `make pnr` |
+| Synthesized pnr build from unknown values, one top-level test | passes, control outputs known | passes on the final RTL of release 1.3, every control output known from the second edge after reset, `o_tod_valid` now among them (347,831 cells, clock met by 12 ps in the estimate) | `make pnr-gl` |
 | Loss of each path in turn with parity (7+1 at 80 slots, 3+1, 1+1, r = 1, 8 us skew, both latency modes): every data member, the parity path, the reference and the pacing path, each from a random word for 3 to 5 frames, then relocked | nothing lost, marked, duplicated or reordered; fixed latency the same to one word | none lost or marked (2,237 and 2,623 packets each way at 8 paths); REBUILT counts only on the dark path, PAR_UNREC 0; latency 3,866 words through every outage | `make test TESTS='top_par_loss_*'` |
 | A data member dark in mid-frame for up to a frame and a half, fixed latency, largest skew (P-1) | hitless with parity; without it marked or lost, never wrong and unmarked | hitless (891 packets, latency 3,866 words before and after); without parity 41 packets marked, 4 lost at header checks, none wrong | `make test TESTS='top_par_dark_fixed*'` |
 | Short gaps that lose 8 to 40 words, pauses that lose none (P-3) | hitless with parity; without it marked or lost, never wrong and unmarked | hitless with parity (1,046 packets); without it 204 marked, 51 lost at header checks, none wrong; pauses hitless (965 packets) | `make test TESTS='top_par_gap* top_par_pause'` |
@@ -207,7 +213,7 @@ and gate-level figures come from runs on the same RTL.
 | A link of two paths, fixed latency, r = 0.92: one path's line delay falls by 2,500 cycles at once (F-2) | only that path out of range, latency unchanged to the word | latency 2,308 words before and after; with 1+1 parity nothing lost or marked, without it 17 packets marked and 24 lost, none wrong | `make test TESTS='top_pace_jump_two* deskew_pace_two*'` |
 | Transaction numbers under each setting that gives them up quickly, hold-off of one report (F-3) | no number reopened within 2 × `resize_timeout` + 16 frame starts, `TXN_HELD` shown, both ends agree on the membership | as expected in all four tests; release 1.2 reopens a given-up number 15 frames later | `make test TESTS='top_misconfig_*'` |
 | Time-of-day transfer, 8 paths, 80 slots, 8 us of skew, both latency modes, A to B at r = 1 and B to A at r = 0.92, equal rates then B's time 100 ppm off | every sample equal to the reference model; offset and delay exact to the stamps' quantization at equal rates, within the specification's bound with a frequency offset | equal to the model in every sample; at equal rates the offset exact and the delay within 1 LSB (2^-16 ns) of the true values; at 100 ppm 760,465 and 732,146 LSB from the offset at t4 against bounds of 906,102 and 877,856 (minimum latency), 779,201 and 728,396 against 924,838 and 873,960 (fixed) | `make test TESTS='top_tod_acc_*'` |
-| Time-of-day design review cases T-1 to T-4: 1 ms lines, path k removed, added and failed in one or both directions, offsets past 2^16 s, a cut longer than a sequence wrap and a transmit reset after 128 to 256 frames; lost and corrupted messages, enable, steps, resets, resize and automatic shrink, sequence wrap, 1, 2 and 4 paths | the outcome the specification gives, no sample from two paths or two time frames | all 15 `top_tod_*` tests pass; on the 1 ms line offset and delay exact | `make test TESTS='top_tod_*'` |
+| Time-of-day design review cases T-1 to T-4: 1 ms lines, path k removed, added and failed in one or both directions, offsets past 2^16 s, a cut longer than a sequence wrap and a transmit reset after 128 to 256 frames; lost and corrupted messages, enable, steps, resets, resize and automatic shrink, sequence wrap, 1, 2 and 4 paths, the pnr build | the outcome the specification gives, no sample from two paths or two time frames, each message's step flag and every drop count as the testbench predicts them from its own record | all 19 `top_tod_*` tests pass, T-4, the steps and the resets at both 2 paths and 4 paths with 64-word frames; on the 1 ms line offset and delay exact | `make test TESTS='top_tod_*'` |
 | Rebuild at four paths, parity at any index, one erased path per row (P-5) | merged rows unchanged | proved to depth 32 (a row in every cycle) and 13 (free cadence); its concurrent form passes in both simulators | `make formal`, `make test TESTS='formal_sva_rebuild*'` |
 
 | Automatic shrink, seven data members and parity at 80 slots, r = 1, 8 us skew, both latency modes: two data members lost for good, then the parity path | every step hitless, container at 68 then 57 slots, parity removed, each removal within the specification's bound | hitless (2,803 and 2,762 packets A to B, none lost or marked); 68 then 57 slots; removals 30,373, 29,804 and 22,435 cycles after the failure on the line against bounds of 31,750, 31,238 and 23,590 (minimum latency), and 30,165, 30,009 and 22,364 against 32,710, 32,198 and 24,518 (fixed) | `make test TESTS='top_auto_parity_*'` |
@@ -223,22 +229,39 @@ and gate-level figures come from runs on the same RTL.
 
 Each line is a test, target or feature that is not met yet, with its reason.
 
-- CI is over its CPU budget: the `.ci/run` of the final tree took 221
-  CPU-minutes against 200, and 29 minutes of wall-clock time against 30.
-  The time-of-day tests added some 30 minutes of CPU to the tests and 20 to
-  coverage. The simulator runs several threads per test while eight tests
-  run at once, and the tests' CPU time moved by a fifth between two runs of
-  nearly the same list, so one thread per test is the first thing to try.
-- The time-of-day transfer (specification, "Time-of-day transfer") is
-  built, connected at the top and passes its top-level tests
-  (`top_tod_*`), and `VERSION` reads 1.3, but release 1.3 is not complete:
-  the changed units and `bl_tod` have not been laid out, synthesis and the
-  gate-level run have not been repeated with it, no cover points name its
-  no-sample reasons or the changes of the time path, and none of its
-  top-level tests runs in Verilator.
+- None of the 19 time-of-day top-level tests runs in Verilator in CI,
+  because the cover points of the transfer are all reached by its unit
+  tests, and every other top-level build would cost CI a Verilator build of
+  about 1,600 CPU-seconds. `top_tod_acc_min` passed once in Verilator
+  (`make coverage TESTS=top_tod_acc_min` with the test named in a scratch
+  copy of the Verilator list, 185 s of CPU for the run), with every sample
+  equal to the reference model and the offsets 760,473 and 743,367 LSB from
+  the true ones at t4 against bounds of 906,109 and 889,078.
+- The coverage bind of the time-of-day receiver reads its internal
+  registers by name, because the reasons and drops are not on its ports, so
+  a rename there breaks the coverage build until the bind follows. Two
+  causes of the no-sample reason `TOD_FWD_MISMATCH` (a message whose
+  sequence bits 6:0 are not zero, and one on another path than its own
+  time path) occur only with a far end that breaks the specification, so
+  only the unit test with forged messages (`tod_forged`) reaches them.
+- A sequence preset of the transmitter that keeps the sequence number
+  zeroes the rest of the time message in flight, and only the far end's
+  CRC check stops that message, which is then counted in `TOD_MSG_DROP`.
+  The specification does not say what a preset does to a message.
+- The time-of-day testbench predicts the drops after a far sequence jump
+  exactly in most cases, but leaves one drop open when the jump falls near
+  frame 2 or 117 of a multiframe while the slowest path is in another
+  multiframe, and in fixed-latency mode, because the ports do not show
+  which frame the read pointer reached before the realignment. The step
+  flag of a message is left unchecked when a step falls within three cycles
+  of the arrival stamp or inside the message's load window.
+- In the time-of-day transmitter the order check adds one to the last
+  sequence number and compares the result with the striper's number in the
+  same cycle, ahead of the ID CRC. It is 16 bits wide and the unit meets
+  the clock after layout with 460 ps to spare, so it was left as it is.
 - A build of two paths with 64-word frames and a 512-word deskew tripped
-  assertions of the register block and the egress queue during bring-up.
-  We could not reproduce it in the simulator: `top_paths_2` at a skew of
+  assertions of the register block and the egress queue during the
+  bring-up of the time-of-day tests. We could not reproduce it in the simulator: `top_paths_2` at a skew of
   100 cycles (eight seeds with each of the plain and layout file lists) and
   `top_tod_paths_2` (three seeds plain, two layout) pass on that build with
   no assertion. `top_paths_2` at its default skew of 1,600 cycles fails
@@ -248,8 +271,8 @@ Each line is a test, target or feature that is not met yet, with its reason.
   report, so the hold-off then counts reports rather than frames, and the
   reaction time grows with the slower direction's frame period.
 
-- Coverage runs 38 of the 151 top-level tests in Verilator (see the coverage
-  document, "Which tests run in Verilator"). The other 113 run in the
+- Coverage runs 38 of the 155 top-level tests in Verilator (see the coverage
+  document, "Which tests run in Verilator"). The other 117 run in the
   simulator only, so a difference between the simulators in one of them is
   not seen until it is named in `dv/coverage/verilator.list`.
 - The handshake model's run with refused automatic checks
@@ -275,9 +298,12 @@ Each line is a test, target or feature that is not met yet, with its reason.
   simulation only.
 - The default build has not been routed; the requirements ask for its
   synthesis and timing only. Synthesis's layout estimate meets the clock by
-  1 ps on release 1.1 (33 ps on release 1.0), and it moves by some 20 ps
-  between runs on small RTL changes, so only a routed run could show how
-  much margin the default build keeps.
+  1 ps on release 1.3 (13 ps one commit earlier, 21 ps on release 1.2.1),
+  and it moves by 10 to 20 ps between runs on small RTL changes, so only a
+  routed run could show how much margin the default build keeps. Its latest
+  path on release 1.3 runs from `i_paddr` into the APB read data register;
+  registering the address phase at the cost of a wait state would take it
+  off the list.
 - In minimum-latency mode a late member's hold of R overshoots by up to two
   read slots, because the late flag sees a hold five cycles after it. Under
   the paths' cadence jitter the skew accepted is therefore
