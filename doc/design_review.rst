@@ -773,8 +773,9 @@ The time-of-day transfer was reviewed the same way before its design work,
 by one reviewer who saw the requirements and the whole plan. The reviewer
 confirmed the message budget, how long the arrival stamps must be held at
 r = 1 and the offset under a frequency offset. The findings T-1 to T-4 were
-fixed in the plan, and the specification follows the fixed plan. The tests
-are named here ahead of the design and have not been written or run.
+fixed in the plan, and the specification follows the fixed plan. The
+tests were written with the design, and each passes in the simulator on the
+tree of release 1.3.
 
 .. list-table::
    :header-rows: 1
@@ -800,7 +801,7 @@ are named here ahead of the design and have not been written or run.
        past its multiframe plus the receive latency, whatever the line's
        length.
      - ``top_tod_t1_long_line``
-     - passed in the simulator on the merged tree; no sample pairs two paths or two time frames
+     - passes in the simulator; no sample pairs two paths or two time frames
    * - T-2
      - Paths 0 and 2 at 100 and 107 µs, each symmetric. After a removal A
        times path 0 while B still times path 2, so the offset comes out
@@ -813,7 +814,7 @@ are named here ahead of the design and have not been written or run.
        paths gives no sample and is counted, and ``tod_asym`` is set per
        path.
      - ``top_tod_t2_path_change``
-     - passed in the simulator on the merged tree; no sample pairs two paths or two time frames
+     - passes in the simulator; no sample pairs two paths or two time frames
    * - T-3
      - With 64-bit measurements that saturate at 2^17 s, the forward less
        the reverse measurement wraps once the offset passes 70,369 s, so at
@@ -823,7 +824,7 @@ are named here ahead of the design and have not been written or run.
        the width of its range, and a sample from a saturated measurement
        carries the flag.
      - ``top_tod_t3_saturation``, the arithmetic proof
-     - passed in the simulator on the merged tree; no sample pairs two paths or two time frames
+     - passes in the simulator; no sample pairs two paths or two time frames
    * - T-4
      - The A to B direction is cut for 1 s. B keeps naming A's last time
        frame, whose 16-bit sequence number A reuses every 74.6 ms, so some
@@ -836,6 +837,7 @@ are named here ahead of the design and have not been written or run.
        realignment and sent invalid once it is older than two received
        multiframes, and the sender of the time frame checks the forward part
        against its record of its own time frames.
-     - ``top_tod_t4_stale``, the proof that a sample never pairs stamps of
-       two time frames
-     - passed in the simulator on the merged tree; no sample pairs two paths or two time frames
+     - ``top_tod_t4_stale`` (2 paths) and ``top_tod_t4_stale_4p`` (4 paths,
+       64-word frames), the proof that a sample never pairs stamps of two
+       time frames
+     - both tests pass in the simulator, no sample pairs two paths or two time frames; the proof closes by k-induction
