@@ -314,31 +314,32 @@ short, 34 long and 93 holed of 160).
 Results
 -------
 
-These are the figures of the ``.ci/run`` of the final tree of release 1.2
-(README, "Building and testing"). All 395 test lines of the run passed in
-Verilator, the 357 unit lines and the 38 named top-level tests.
+These are the figures of the ``.ci/run`` of release 1.3 (README, "Building
+and testing"). All 453 test lines of the run passed in Verilator, the unit
+lines and the 38 named top-level tests.
 
 =================  ==================  ==================
 Unit               Lines               Branches
 =================  ==================  ==================
-bl_csr_pm          409/410 (99.8%)     114/115 (99.1%)
+bl_csr_pm          488/488 (100%)      145/145 (100%)
 bl_decap           545/549 (99.3%)     159/163 (97.5%)
-bl_deskew          676/679 (99.6%)     278/286 (97.2%)
+bl_deskew          762/765 (99.6%)     306/315 (97.1%)
 bl_encap_pace      299/299 (100%)      165/165 (100%)
 bl_gmp_ctl         160/168 (95.2%)     87/95 (91.6%)
 bl_gmp_demap       317/319 (99.4%)     135/137 (98.5%)
 bl_gmp_map         230/230 (100%)      120/120 (100%)
-bl_imux_top        41/41 (100%)        3/3 (100%)
-bl_rate_rec        109/118 (92.4%)     64/72 (88.9%)
-bl_reasm           389/389 (100%)      147/147 (100%)
-bl_resize          702/702 (100%)      335/340 (98.5%)
-bl_rx_align        183/183 (100%)      63/63 (100%)
-bl_stripe          148/149 (99.3%)     77/78 (98.7%)
+bl_imux_top        45/45 (100%)        3/3 (100%)
+bl_rate_rec        119/128 (93.0%)     71/79 (89.9%)
+bl_reasm           399/399 (100%)      147/147 (100%)
+bl_resize          735/735 (100%)      348/352 (98.9%)
+bl_rx_align        185/185 (100%)      63/63 (100%)
+bl_stripe          181/182 (99.5%)     81/82 (98.8%)
+bl_tod             380/382 (99.5%)     209/211 (99.1%)
 common             53/54 (98.1%)       38/39 (97.4%)
-Total              4261/4290 (99.3%)   1785/1823 (97.9%)
+Total              4898/4928 (99.4%)   2077/2116 (98.2%)
 =================  ==================  ==================
 
-Every one of the 114 cover points was reached. Both totals are above 90%, so
+Every one of the 137 cover points was reached. Both totals are above 90%, so
 no exclusion is needed. The branches left are mostly saturation and clamp
 arms (the rate recovery's error and rate clamps, the justification control's
 fill clamps), the multiplier arms of the justification control's constant

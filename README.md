@@ -132,33 +132,35 @@ whole run, with the core count.
 | `make model` | the resize protocol models (outside CI) |
 | `make synth`, `make pnr`, `make pnr-gl` | synthesis of the default build, layout of the pnr build unit by unit, and the gate-level test of the synthesized pnr build (outside CI) |
 
-A `.ci/run` of the final tree, release 1.2.1 with the time-of-day
-transfer, in a clean clone with an empty HOME on an eight-core machine
-(`nproc` 8), passed every step in 29 minutes (1,763 s) of wall-clock time
-and took 221 minutes (13,237 s) of CPU time, user and system, which is over
-the budget of 200 (see the known issues). The run of the release 1.2.1 tree
-before the transfer was merged took 1,390 s and 159 minutes (9,561 s), and
-passed every step but coverage, where `resize_rand_init` failed in
-Verilator on a testbench race in its first cycle, fixed since.
+A `.ci/run` of the release 1.3 tree in a clean clone with an empty HOME on
+an eight-core machine (`nproc` 8) passed every step in 13 minutes (795 s) of
+wall-clock time and took 99 minutes (5,925 s) of CPU time, user and system,
+against the budget of 30 minutes and 200 CPU-minutes. The last run of
+release 1.2.1 with the time-of-day work merged took 1,763 s and 221
+CPU-minutes, over the budget. Three changes brought it down: each simulator
+test compiles its model on one thread while the runner keeps the cores busy
+with tests, each job slot starts every later test of a build from a copy of
+the simulator's cache that the build's first test left, and coverage's
+top-level Verilator build compiles its large testbench files apart and at
+`-O0`, which took that build from some 1,650 to 1,020 CPU-seconds. The
+earlier run was also taken on a busier machine, so part of the difference is
+load.
 
-| Step | Target | Wall, final tree | CPU, final tree | CPU, release 1.2.1 tree | CPU, release 1.2 |
+| Step | Target | Wall, release 1.3 | CPU, release 1.3 | CPU, 1.2.1 with time of day | CPU, release 1.2 |
 |---|---|---|---|---|---|
-| lint | `make lint` | 19 s | 19 s | 19 s | 19 s |
-| elaboration | `make elab` | 2 s | 2 s | 1 s | 1 s |
-| tests, 559 lines | `make test` | 956 s | 5,357 s | 3,314 s (513 lines) | 4,071 s (481 lines) |
-| mutant rows, 48 | `make mutants` | 72 s | 148 s | 123 s | 149 s (42 rows) |
-| proofs, 27 tasks | `make formal` | 1,540 s | 1,919 s | 1,553 s (23 tasks) | 1,461 s (22 tasks) |
-| mutant proofs, 5 | `make mutant-proofs` | 107 s | 88 s | 74 s | 97 s (4) |
-| coverage, 446 lines | `make coverage` | 1,762 s | 5,705 s | 4,476 s (415 lines) | 4,846 s (395 lines) |
-| whole run | `.ci/run` | 1,763 s | 13,237 s | 9,561 s | 10,644 s |
+| lint | `make lint` | 11 s | 11 s | 19 s | 19 s |
+| elaboration | `make elab` | 1 s | 1 s | 2 s | 1 s |
+| tests, 570 lines | `make test` | 363 s | 1,996 s | 5,357 s (559 lines) | 4,071 s (481 lines) |
+| mutant rows, 62 | `make mutants` | 35 s | 87 s | 148 s (48 rows) | 149 s (42 rows) |
+| proofs, 27 tasks | `make formal` | 765 s | 883 s | 1,919 s | 1,461 s (22 tasks) |
+| mutant proofs, 6 | `make mutant-proofs` | 28 s | 56 s | 88 s (5) | 97 s (4) |
+| coverage, 453 lines | `make coverage` | 751 s | 2,891 s | 5,705 s (446 lines) | 4,846 s (395 lines) |
+| whole run | `.ci/run` | 795 s | 5,925 s | 13,237 s | 10,644 s |
 
-Release 1.2 brought the CI within its budget. Most of the savings came from
-the test runner, whose job slots each reuse their own compile of a build,
-and from coverage, which builds the default top level once, runs the
-top-level tests that the cover points name and the unit test lines, and
-compiles its small unit builds at `-O0` as one file. Verilator copies a task
-into every call site, so each top-level test group runs in a process of its
-own, and the merge's testbench drives its frames from one process. The
+The test runner prints each test's CPU time and the heaviest tests, and
+`build/test/times.txt` keeps the list; `top_long_8p_80s` (107 s) and
+`top_tod_t1_long_line` (52 s) lead it. Verilator copies a task into every
+call site, so each top-level test group runs in a process of its own. The
 coverage document ("Time") has the details.
 
 `make test TESTS='ram_*'` runs a subset and `make help` lists the options. The
@@ -172,9 +174,9 @@ SDC.
 
 ## Measured results
 
-The figures of the tests are those that the tests printed in the `.ci/run`
-of the final tree of release 1.2 described above, and the synthesis, layout
-and gate-level figures come from runs on the same RTL.
+The figures of the tests are those that the tests printed in a `.ci/run`
+or in the make target named beside them, and the synthesis, layout and
+gate-level figures come from runs on the RTL of the release they name.
 
 | Figure | Target | Measured | Target by |
 |---|---|---|---|
@@ -191,9 +193,9 @@ and gate-level figures come from runs on the same RTL.
 | Resize error paths under traffic: lost messages in each phase, silent far end, NACK, commit while busy, both ends at once, each reset in mid-ramp | the outcome the specification gives, nothing lost | all 15 tests pass | `make test TESTS='top_rsz_*'` |
 | Every resize request ends within the stated bound, T + 2L + R + C + 1 frame starts (C the frame starts during the commit check) | proved, and reached in simulation | proved by k-induction; `formal_sva_resize_worst` ends 72 requests exactly on the bound in both simulators | `make formal`, `make test TESTS='formal_sva_resize*'` |
 | Resize handshake model, with lost and corrupted messages, resets, the automatic trigger and refused automatic checks | no error, no deadlock, every run within five minutes | all nine runs pass with four transaction numbers; the largest, `auto_refused` (up to three refused automatic checks, every number held when its transaction ends, cut to a depth of 44 rules), found no error in 3,391,597 states in 184 s, and each of seven planted faults is found, among them the old rule that held only given-up numbers (resize protocol note, "Runs") | `make model` |
-| Mutant rows | every row killed or proved equivalent, at most two waived | 62 rows: 54 killed, 6 proved equivalent, 2 waived (M32, M35), in a run of the mutant step on the tree with the time-of-day rows (not yet a `.ci/run`); release 1.2.1 drew M46 to M51 on its changed lines and the time-of-day transfer M52 to M65 on its own | `make mutants`, `make mutant-proofs` |
-| Small-size proofs | proved, bounded ones with their depth | 27 tasks pass: the mapper's count (depth 44), order (22) and order under stall (20), map to demap (32), the deskew placement (44), the deskew rows at any skew without a bound (k-induction, depth 6) and with free pauses (`gaps`, k-induction, depth 6), the resize one-request rule and its bound without a bound on depth (k-induction, depth 8, at frames of 16 to 18 and of 22 to 31 cycles), its answers (32) and switch (38) with the parity field free, the resize takeover (k-induction, depth 8: after a preemption in REQ no ABORT of the held number is sent before the automatic REQ of that number unless the number is given up), the parity rebuild at four paths (bounded: depth 32 with a row in every cycle, 13 at a free cadence), the automatic shrink's decision at four paths without a bound on depth (PDR) and its one-request rule, the time-of-day arithmetic equal to the specification's formulas with saturation (`meas`, `sample`, k-induction depth 40), the time-of-day stamp pairing (no sample pairs stamps of two time frames, k-induction depth 8), and the covers | `make formal` |
-| Line and branch coverage in Verilator | 90 % each | 99.3 % of lines (4,883 of 4,917) and 98.0 % of branches (2,068 of 2,110), no exclusion, and 114 of 114 cover points, in the `.ci/run` of the final tree above: every unit test line and the 38 top-level tests of `dv/coverage/verilator.list`, all passing in Verilator | `make coverage` |
+| Mutant rows | every row killed or proved equivalent, at most two waived | 62 rows: 54 killed, 6 proved equivalent, 2 waived (M32, M35), in the `.ci/run` of release 1.3; release 1.2.1 drew M46 to M51 on its changed lines and the time-of-day transfer M52 to M65 on its own | `make mutants`, `make mutant-proofs` |
+| Small-size proofs | proved, bounded ones with their depth | 27 tasks pass in the `.ci/run` of release 1.3: the mapper's count (depth 44), order (22) and order under stall (20), map to demap (32), the deskew placement (44), the deskew rows at any skew without a bound (k-induction, depth 6) and with free pauses (`gaps`, k-induction, depth 6), the resize one-request rule and its bound without a bound on depth (k-induction, depth 8, at frames of 16 to 18 and of 22 to 31 cycles), its answers (32) and switch (38) with the parity field free, the resize takeover (k-induction, depth 8: after a preemption in REQ no ABORT of the held number is sent before the automatic REQ of that number unless the number is given up), the parity rebuild at four paths (bounded: depth 32 with a row in every cycle, 13 at a free cadence), the automatic shrink's decision at four paths without a bound on depth (PDR) and its one-request rule, the time-of-day arithmetic equal to the specification's formulas with saturation (`meas`, `sample`, k-induction depth 40), the time-of-day stamp pairing (no sample pairs stamps of two time frames, k-induction depth 8), and the covers | `make formal` |
+| Line and branch coverage in Verilator | 90 % each | 99.4 % of lines (4,898 of 4,928) and 98.2 % of branches (2,077 of 2,116), no exclusion, and 137 of 137 cover points, among them one for every reason a time-of-day sample is not given and every change of the time path, in the `.ci/run` of release 1.3: every unit test line (`bl_tod` 99.5 % of lines, 99.1 % of branches) and the 38 top-level tests of `dv/coverage/verilator.list`, all passing in Verilator | `make coverage` |
 | Setup slack, default build, slow corner, 2,222 ps | ≥ 0 | +1 ps by synthesis's layout estimate (550,729 cells, 148,367 of them registers, 122 macros) on the final RTL of release 1.3, the latest path from `i_paddr` into the register block's APB read data register, whose multiplexer the time-of-day registers widened (the run one commit earlier met by 13 ps with its latest path in the mapper); +21 ps on release 1.2.1 (531,907 cells), +6 ps on release 1.2. Synthesis trades spare time for area once the clock is met, so the estimate shows little margin | `make synth` |
 | Decapsulator chain loop (DR-9), plain synthesis report | ≥ 0 | +524.5 ps on release 1.3 (+513.4 ps on release 1.2.1, +399.2 ps on release 1.2, +529 ps on release 1.0) | `make synth` |
 | Routed pnr build, per unit, WC setup and BC hold, every net routed, no DRC, equivalence | ≥ 0, 0, proved | all 13 units pass. The new `bl_tod` and the four units that release 1.3 changed were laid out on its final RTL: `bl_tod` +462.3 / +13.2 ps, `bl_stripe` +501.7 / +26.4 ps, `bl_rx_align` +1,135.8 / +30.2 ps, `bl_reasm` +1,201.1 / +11.6 ps and `bl_csr_pm` (with its configuration registers now a submodule) +444.5 / +26.1 ps (WC setup / BC hold), each proved equal to its RTL. The units that release 1.2.1 changed keep its figures: `bl_deskew` +272.0 / +11.0 ps, `bl_rate_rec` +397.5 / +31.1 ps and `bl_resize` +542.2 / +27.2 ps; `bl_gmp_demap` keeps those of release 1.2 (+247.4 / +10.2 ps), `bl_gmp_ctl` those of release 1.1 (+411.7 / +30.7 ps) and the other three those of release 1.0 (tightest BC hold +7.1 ps, `bl_decap`). The implementation document has the per-unit table | `make pnr` |
