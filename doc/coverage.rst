@@ -72,7 +72,10 @@ cover point names it or if it reaches something new, which
 ``scripts/coverage_report.py --uncovered`` shows on a run with the test
 named. Otherwise it runs in the simulator only.
 
-The set is the 38 top-level tests that cover points name. The first 25 were
+The set is the 38 top-level tests that cover points name, and
+``top_tod_acc_min``, which runs the time-of-day transfer at the top in
+Verilator as well, although the unit tests reach its cover points. Of the
+38, the first 25 were
 chosen as follows, and the automatic shrink added the three pacing tests and
 the ten tests of the design review cases A-1 to A-6. We chose it from a
 run of all 59 top-level tests of the default build and most unit tests on

@@ -231,14 +231,11 @@ gate-level figures come from runs on the RTL of the release they name.
 
 Each line is a test, target or feature that is not met yet, with its reason.
 
-- None of the 19 time-of-day top-level tests runs in Verilator in CI,
-  because the cover points of the transfer are all reached by its unit
-  tests, and every other top-level build would cost CI a Verilator build of
-  about 1,600 CPU-seconds. `top_tod_acc_min` passed once in Verilator
-  (`make coverage TESTS=top_tod_acc_min` with the test named in a scratch
-  copy of the Verilator list, 185 s of CPU for the run), with every sample
-  equal to the reference model and the offsets 760,473 and 743,367 LSB from
-  the true ones at t4 against bounds of 906,109 and 889,078.
+- Of the 19 time-of-day top-level tests only `top_tod_acc_min` runs in
+  Verilator in CI. The cover points of the transfer are all reached by its
+  unit tests, and the error, path-change and reset cases run on builds of
+  two and four paths, each of which would cost coverage a Verilator build
+  of its own (about 1,000 CPU-seconds), so they run in the simulator only.
 - The coverage bind of the time-of-day receiver reads its internal
   registers by name, because the reasons and drops are not on its ports, so
   a rename there breaks the coverage build until the bind follows. Two
@@ -263,8 +260,9 @@ Each line is a test, target or feature that is not met yet, with its reason.
   the clock after layout with 460 ps to spare, so it was left as it is.
 - A build of two paths with 64-word frames and a 512-word deskew tripped
   assertions of the register block and the egress queue during the
-  bring-up of the time-of-day tests. We could not reproduce it in the simulator: `top_paths_2` at a skew of
-  100 cycles (eight seeds with each of the plain and layout file lists) and
+  bring-up of the time-of-day tests. We could not reproduce it in the
+  simulator: `top_paths_2` at a skew of 100 cycles (eight seeds with each of
+  the plain and layout file lists) and
   `top_tod_paths_2` (three seeds plain, two layout) pass on that build with
   no assertion. `top_paths_2` at its default skew of 1,600 cycles fails
   there, because the skew is larger than the 512-word deskew, but no
@@ -273,8 +271,8 @@ Each line is a test, target or feature that is not met yet, with its reason.
   report, so the hold-off then counts reports rather than frames, and the
   reaction time grows with the slower direction's frame period.
 
-- Coverage runs 38 of the 155 top-level tests in Verilator (see the coverage
-  document, "Which tests run in Verilator"). The other 117 run in the
+- Coverage runs 39 of the 155 top-level tests in Verilator (see the coverage
+  document, "Which tests run in Verilator"). The other 116 run in the
   simulator only, so a difference between the simulators in one of them is
   not seen until it is named in `dv/coverage/verilator.list`.
 - The handshake model's run with refused automatic checks
