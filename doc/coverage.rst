@@ -318,8 +318,8 @@ Results
 -------
 
 These are the figures of the ``.ci/run`` of release 1.3 (README, "Building
-and testing"). All 453 test lines of the run passed in Verilator, the unit
-lines and the 38 named top-level tests.
+and testing"). All 454 test lines of the run passed in Verilator, the unit
+lines and the 39 named top-level tests.
 
 =================  ==================  ==================
 Unit               Lines               Branches

@@ -133,9 +133,12 @@ whole run, with the core count.
 | `make synth`, `make pnr`, `make pnr-gl` | synthesis of the default build, layout of the pnr build unit by unit, and the gate-level test of the synthesized pnr build (outside CI) |
 
 A `.ci/run` of the release 1.3 tree in a clean clone with an empty HOME on
-an eight-core machine (`nproc` 8) passed every step in 13 minutes (795 s) of
-wall-clock time and took 99 minutes (5,925 s) of CPU time, user and system,
-against the budget of 30 minutes and 200 CPU-minutes. The last run of
+an eight-core machine (`nproc` 8) passed every step in 16 minutes (930 s) of
+wall-clock time and took 116 minutes (6,934 s) of CPU time, user and system,
+against the budget of 30 minutes and 200 CPU-minutes. A run one commit
+earlier, before `top_tod_acc_min` joined the Verilator list, took 795 s and
+99 minutes; the tests alone moved from 1,996 to 2,392 CPU-seconds between the
+two runs on the same list, so about a fifth of run-to-run spread is normal. The last run of
 release 1.2.1 with the time-of-day work merged took 1,763 s and 221
 CPU-minutes, over the budget. Three changes brought it down: each simulator
 test compiles its model on one thread while the runner keeps the cores busy
@@ -148,18 +151,18 @@ load.
 
 | Step | Target | Wall, release 1.3 | CPU, release 1.3 | CPU, 1.2.1 with time of day | CPU, release 1.2 |
 |---|---|---|---|---|---|
-| lint | `make lint` | 11 s | 11 s | 19 s | 19 s |
+| lint | `make lint` | 12 s | 11 s | 19 s | 19 s |
 | elaboration | `make elab` | 1 s | 1 s | 2 s | 1 s |
-| tests, 570 lines | `make test` | 363 s | 1,996 s | 5,357 s (559 lines) | 4,071 s (481 lines) |
-| mutant rows, 62 | `make mutants` | 35 s | 87 s | 148 s (48 rows) | 149 s (42 rows) |
-| proofs, 27 tasks | `make formal` | 765 s | 883 s | 1,919 s | 1,461 s (22 tasks) |
-| mutant proofs, 6 | `make mutant-proofs` | 28 s | 56 s | 88 s (5) | 97 s (4) |
-| coverage, 453 lines | `make coverage` | 751 s | 2,891 s | 5,705 s (446 lines) | 4,846 s (395 lines) |
-| whole run | `.ci/run` | 795 s | 5,925 s | 13,237 s | 10,644 s |
+| tests, 570 lines | `make test` | 433 s | 2,392 s | 5,357 s (559 lines) | 4,071 s (481 lines) |
+| mutant rows, 62 | `make mutants` | 44 s | 113 s | 148 s (48 rows) | 149 s (42 rows) |
+| proofs, 27 tasks | `make formal` | 896 s | 1,010 s | 1,919 s | 1,461 s (22 tasks) |
+| mutant proofs, 6 | `make mutant-proofs` | 32 s | 63 s | 88 s (5) | 97 s (4) |
+| coverage, 454 lines | `make coverage` | 908 s | 3,344 s | 5,705 s (446 lines) | 4,846 s (395 lines) |
+| whole run | `.ci/run` | 930 s | 6,934 s | 13,237 s | 10,644 s |
 
 The test runner prints each test's CPU time and the heaviest tests, and
-`build/test/times.txt` keeps the list; `top_long_8p_80s` (107 s) and
-`top_tod_t1_long_line` (52 s) lead it. Verilator copies a task into every
+`build/test/times.txt` keeps the list; `top_long_8p_80s` (120 s) and
+`top_tod_t1_long_line` (54 s) lead it. Verilator copies a task into every
 call site, so each top-level test group runs in a process of its own. The
 coverage document ("Time") has the details.
 
@@ -195,7 +198,7 @@ gate-level figures come from runs on the RTL of the release they name.
 | Resize handshake model, with lost and corrupted messages, resets, the automatic trigger and refused automatic checks | no error, no deadlock, every run within five minutes | all nine runs pass with four transaction numbers; the largest, `auto_refused` (up to three refused automatic checks, every number held when its transaction ends, cut to a depth of 44 rules), found no error in 3,391,597 states in 184 s, and each of seven planted faults is found, among them the old rule that held only given-up numbers (resize protocol note, "Runs") | `make model` |
 | Mutant rows | every row killed or proved equivalent, at most two waived | 62 rows: 54 killed, 6 proved equivalent, 2 waived (M32, M35), in the `.ci/run` of release 1.3; release 1.2.1 drew M46 to M51 on its changed lines and the time-of-day transfer M52 to M65 on its own | `make mutants`, `make mutant-proofs` |
 | Small-size proofs | proved, bounded ones with their depth | 27 tasks pass in the `.ci/run` of release 1.3: the mapper's count (depth 44), order (22) and order under stall (20), map to demap (32), the deskew placement (44), the deskew rows at any skew without a bound (k-induction, depth 6) and with free pauses (`gaps`, k-induction, depth 6), the resize one-request rule and its bound without a bound on depth (k-induction, depth 8, at frames of 16 to 18 and of 22 to 31 cycles), its answers (32) and switch (38) with the parity field free, the resize takeover (k-induction, depth 8: after a preemption in REQ no ABORT of the held number is sent before the automatic REQ of that number unless the number is given up), the parity rebuild at four paths (bounded: depth 32 with a row in every cycle, 13 at a free cadence), the automatic shrink's decision at four paths without a bound on depth (PDR) and its one-request rule, the time-of-day arithmetic equal to the specification's formulas with saturation (`meas`, `sample`, k-induction depth 40), the time-of-day stamp pairing (no sample pairs stamps of two time frames, k-induction depth 8), and the covers | `make formal` |
-| Line and branch coverage in Verilator | 90 % each | 99.4 % of lines (4,898 of 4,928) and 98.2 % of branches (2,077 of 2,116), no exclusion, and 137 of 137 cover points, among them one for every reason a time-of-day sample is not given and every change of the time path, in the `.ci/run` of release 1.3: every unit test line (`bl_tod` 99.5 % of lines, 99.1 % of branches) and the 38 top-level tests of `dv/coverage/verilator.list`, all passing in Verilator | `make coverage` |
+| Line and branch coverage in Verilator | 90 % each | 99.4 % of lines (4,898 of 4,928) and 98.2 % of branches (2,077 of 2,116), no exclusion, and 137 of 137 cover points, among them one for every reason a time-of-day sample is not given and every change of the time path, in the `.ci/run` of release 1.3: every unit test line (`bl_tod` 99.5 % of lines, 99.1 % of branches) and the 39 top-level tests of `dv/coverage/verilator.list`, all passing in Verilator (`top_tod_acc_min` there in 146 s of CPU) | `make coverage` |
 | Setup slack, default build, slow corner, 2,222 ps | ≥ 0 | +1 ps by synthesis's layout estimate (550,729 cells, 148,367 of them registers, 122 macros) on the final RTL of release 1.3, the latest path from `i_paddr` into the register block's APB read data register, whose multiplexer the time-of-day registers widened (the run one commit earlier met by 13 ps with its latest path in the mapper); +21 ps on release 1.2.1 (531,907 cells), +6 ps on release 1.2. Synthesis trades spare time for area once the clock is met, so the estimate shows little margin | `make synth` |
 | Decapsulator chain loop (DR-9), plain synthesis report | ≥ 0 | +524.5 ps on release 1.3 (+513.4 ps on release 1.2.1, +399.2 ps on release 1.2, +529 ps on release 1.0) | `make synth` |
 | Routed pnr build, per unit, WC setup and BC hold, every net routed, no DRC, equivalence | ≥ 0, 0, proved | all 13 units pass. The new `bl_tod` and the four units that release 1.3 changed were laid out on its final RTL: `bl_tod` +462.3 / +13.2 ps, `bl_stripe` +501.7 / +26.4 ps, `bl_rx_align` +1,135.8 / +30.2 ps, `bl_reasm` +1,201.1 / +11.6 ps and `bl_csr_pm` (with its configuration registers now a submodule) +444.5 / +26.1 ps (WC setup / BC hold), each proved equal to its RTL. The units that release 1.2.1 changed keep its figures: `bl_deskew` +272.0 / +11.0 ps, `bl_rate_rec` +397.5 / +31.1 ps and `bl_resize` +542.2 / +27.2 ps; `bl_gmp_demap` keeps those of release 1.2 (+247.4 / +10.2 ps), `bl_gmp_ctl` those of release 1.1 (+411.7 / +30.7 ps) and the other three those of release 1.0 (tightest BC hold +7.1 ps, `bl_decap`). The implementation document has the per-unit table | `make pnr` |
