@@ -673,13 +673,15 @@ first real configuration.
      - 18:16
      - ``ref_member``
      - 0
-     - Reference path of the fixed latency
+     - Reference path of the fixed latency. Stored as written, and a path
+       that is not built selects path 0.
    * - 0x118
      - ``RX_LATENCY``
      - 11:0
      - ``lat_words``
      - 0
-     - Fixed latency, word part
+     - Fixed latency, word part. A new latency takes effect at the next
+       alignment, and a ``REALIGN`` command applies it.
    * -
      -
      - 23:16
@@ -1013,7 +1015,8 @@ twice between reads. The soft resets do not touch the counters.
      - Counts
    * - 0x200
      - ``PKT_IN``
-     - Ingress packets accepted into the container
+     - Ingress packets taken whole into the packet RAM, counted once their
+       last beat is taken
    * - 0x204
      - ``PKT_OUT``
      - Egress packets, errored or not
@@ -1434,7 +1437,9 @@ marked errored (an invalid member word that was not rebuilt from parity, a
 JC-lost frame, a frame cut by a realignment or a demap FIFO overflow), or when
 some of its beats were lost to an egress queue overflow. Such a packet still
 ends with ``o_egr_tlast``, but its length can differ from the packet that was
-sent. A client must not use an errored packet. Loss of delineation happens
+sent. A packet that loses beats to an overflow but keeps at least one ends
+marked errored, and one that keeps none is lost whole and counted only in
+``EGR_OVF``. A client must not use an errored packet. Loss of delineation happens
 only at a header position, so it cuts no packet: the units up to the next lock
 are lost and counted in ``HEC_ERR``.
 
@@ -1449,7 +1454,8 @@ the transmit datapath is reset, when the path is dropped as stuck and when its
 FIFO underruns. A path sends consecutive frames of FRAME_WORDS words, word 0
 first, in the layout given in the specification. The line may hold
 ``i_tx_ready[p]`` low for any time, and the paths need not share a cadence
-from cycle to cycle, only over time.
+from cycle to cycle, only over time. One path may fall behind the others by
+at most 27 words, and a path further behind is dropped as stuck.
 
 A path sends frames while its ``tx_path_enable`` bit is set or it is a member
 or the parity path in force. An enabled path joins at a frame start and keeps
@@ -1518,8 +1524,9 @@ configuration, sticky bits and counters, is reset by ``i_rst_n`` only.
      - Everything: registers to the values in the tables above, both
        datapaths and both halves of the resize control
      - ``o_pready`` is low in every cycle after a cycle with ``i_rst_n``
-       low, so an access in the first cycle after the reset gets one wait
-       state. Every other port as for the two soft resets.
+       low, so an access whose access phase falls in the first cycle after
+       the reset gets one wait state, and one whose setup phase falls there
+       gets none. Every other port as for the two soft resets.
    * - Transmit
      - Ingress buffer and pacing, GMP control, mapper, striping, the
        requester half of the resize control and the transmit half of the
@@ -1625,8 +1632,9 @@ Several commands in one write
 
 Sequence preset during an open reconfiguration
    The preset is applied at the next frame start. The switch then happens at
-   the first frame whose sequence number is at or after S modulo 2^16, which
-   can be at once or much later. The far end follows either way because each
+   the first frame at or after S modulo 2^16 whose JC is planned after the
+   preset, at the earliest the second frame after it, and possibly much
+   later. The far end follows either way because each
    frame's JC carries its member mask, but it realigns on the sequence jump,
    so traffic is hit.
 

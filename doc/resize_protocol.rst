@@ -102,9 +102,10 @@ number with another type or argument anew, so it answers the new target,
 and the answers to the old target, which keep arriving for a round trip, no
 longer match the echo and are never taken. When no automatic request takes
 the number over, because its check refuses it, its target is not sent, or
-the decision drops it first (``auto_en`` cleared, or a receive reset), the
-channel sends ABORT of the number, as after a timeout, and the number is
-used up.
+the decision drops it first (``auto_en`` cleared, or a receive reset, while
+the number is held and no automatic request has started its check for it),
+the channel sends ABORT of the number, as after a timeout, and the number is
+used up. An automatic request already in its check is open and runs on.
 
 The held number keeps the preempted request's REQ timeout. It runs on
 through the automatic check and the REQ phase that follows, and is not
@@ -358,7 +359,8 @@ with the same number, type and target would take it. So for 2 × ``resize_timeou
 \+ 16 transmit frames after the reset, a commit that would open a request is
 refused (REFUSED, with BUSY low). The bring-up is not held off. The bound
 covers a round trip plus the far end's give-up time, as long as
-``resize_timeout`` is longer than the round trip.
+``resize_timeout`` is longer than the round trip. The hold-off follows the
+active ``resize_timeout``, so a change during it takes effect at once.
 
 Automatic requests
 ------------------

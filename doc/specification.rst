@@ -172,8 +172,9 @@ payload row (j − 1) div Na, where payload row 0 is member word 2, and on lane
 lowest set bit of the frame's JC mask. Entity j carries data when
 (j × Cm) mod P < Cm and the stuff entity otherwise. This sigma-delta rule
 gives exactly Cm data entities per frame, spread as evenly as they can be.
-Data entities are taken from the container in order. With Na = 0 there is no
-payload (P = 0) and no data.
+Data entities are taken from the container in order. Container entity c
+holds container bytes 16c to 16c + 15, with byte k in bits 8k + 7:8k of its
+member word. With Na = 0 there is no payload (P = 0) and no data.
 
 As a small example, take two members and six payload rows, so P = 12, and
 Cm = 5. The products 5j mod 12 for j = 1 to 12 are 5, 10, 3, 8, 1, 6, 11, 4,
@@ -191,7 +192,8 @@ Encapsulation
 
 Packets travel in the container behind a four-byte header. Bytes 0 and 1 of
 the header hold a 16-bit length field, most significant byte first, and bytes
-2 and 3 hold the header check, a CRC over the length field. Bit 15 of the
+2 and 3 hold the header check, a CRC over the length field, most
+significant byte first. Bit 15 of the
 length field is the idle flag, bit 14 is reserved as zero and bits 13:0 are a
 length in bytes.
 
@@ -510,6 +512,8 @@ moves backwards. It moves only as follows:
   latency, because it would otherwise relock late at its old position.
   Removing the most delayed path from the mask therefore gives its latency
   back slowly and does not block a later add.
+  The latency of a removed path comes back only once it is disabled in
+  ``RX_PATHS``, since a locked standby later than R keeps it.
 * A realignment places R anew, as at first alignment. It happens on the
   ``REALIGN`` command, when every enabled path has lost lock, and when no
   member of the frame's mask is valid at R for two consecutive frames (as
@@ -772,12 +776,16 @@ the same number.
        than one slot
      - The automatic target is not sent (``AUTO_IMPOSSIBLE``). A held
        number is given up with ABORT and held.
-   * - ``auto_en`` cleared while a number is held
+   * - ``auto_en`` cleared while a number is held and no automatic request
+       has started its check for it
      - The decision is cleared and no automatic request follows. The held
-       number is given up with ABORT and held.
-   * - Receive reset while a number is held
+       number is given up with ABORT and held. An automatic request already
+       in its check is open and runs on.
+   * - Receive reset while a number is held and no automatic request has
+       started its check for it
      - The decision and its counts are cleared. The held number is given up
-       with ABORT and held.
+       with ABORT and held. An automatic request already in its check is
+       open and runs on.
 
 Transmit pacing
 ---------------
@@ -1401,6 +1409,9 @@ leaves TV clear. The measurement part is what this end holds at that edge.
 A multiframe whose time frame this transmitter did not start itself, as
 after a transmit reset or a sequence preset into its middle, carries TD
 zero.
+Any sequence preset, one that keeps the numbering included, ends the
+message being sent in its multiframe. The rest of the message is sent as TD
+zero, and the far end drops it (``TOD_MSG_DROP``).
 
 The merge takes TD, like RDEF, from the lowest-indexed path whose
 identifier check passed, and hands it over once per frame with the frame's
@@ -1714,7 +1725,9 @@ interface document.
      - No beat that cycle, nothing lost
      - ``DEMAP_UNF``
    * - Egress queue overflow
-     - Beats of the packet lost, the packet ends marked errored
+     - Beats of the packet lost. A packet that keeps at least one beat ends
+       marked errored, and one that keeps none is lost whole and counted
+       only in ``EGR_OVF``.
      - ``EGR_OVF``, ``PKT_ERR``
    * - Transmit FIFO underrun
      - Path stops sending

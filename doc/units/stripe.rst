@@ -144,9 +144,12 @@ a fresh fill.
 Each FIFO is ``bl_fifo_flop`` of 32 words of 128 bits, the largest array
 that stays in flops. A running path whose FIFO is full while another running
 path has four words or fewer is stuck. It is dropped, ``o_evt_stuck``
-pulses, and it stays out until its enable is cleared and set again. The line
-cadences may therefore drift apart by up to 28 words before a path counts as
-stuck, and the four words cover the two cycles that the drop takes. In a
+pulses, and it stays out until its enable is cleared and set again.
+Because every running FIFO takes the same writes and the mapper offers a row
+in every cycle, a path k words behind the others holds k words more than
+they do and is the first to fill, whatever the steady fill, so it is dropped
+once k reaches 32 − 4 = 28 and may fall behind by at most 27 words. The
+four words cover the two cycles that the drop takes. In a
 200-frame run of the unit testbench at r = 0.871 with 8 % line holds, the
 largest spread between running FIFOs was 12 words.
 

@@ -246,10 +246,6 @@ Each line is a test, target or feature that is not met yet, with its reason.
   sequence bits 6:0 are not zero, and one on another path than its own
   time path) occur only with a far end that breaks the specification, so
   only the unit test with forged messages (`tod_forged`) reaches them.
-- A sequence preset of the transmitter that keeps the sequence number
-  zeroes the rest of the time message in flight, and only the far end's
-  CRC check stops that message, which is then counted in `TOD_MSG_DROP`.
-  The specification does not say what a preset does to a message.
 - The time-of-day testbench predicts the drops after a far sequence jump
   exactly in most cases, but leaves one drop open when the jump falls near
   frame 2 or 117 of a multiframe while the slowest path is in another
