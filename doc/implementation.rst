@@ -16,8 +16,11 @@ Constraints
 
 ``syn/bl_imux.sdc`` is the only constraint file, for the whole design and for
 every unit alone. It creates ``i_clk`` at 2,222 ps and gives every other input
-and every output a maximum delay of a quarter period (555.5 ps) and a separate
-minimum delay of 50 ps. The constraints hold no false or multicycle path. A
+and every output a maximum delay of a quarter period (555.5 ps). For hold,
+every output has a minimum delay of −40 ps (a hold of 20 ps at the receiving
+register plus 20 ps of margin), so it must stay stable until 40 ps after the
+clock edge, and every data input has a minimum delay of +40 ps, which is what
+the outputs then guarantee. The constraints hold no false or multicycle path. A
 unit that is built alone sees the same port budget on its own ports, which is
 tighter than inside the top, where most unit ports face a register of the
 next unit.
