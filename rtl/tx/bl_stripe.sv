@@ -287,7 +287,7 @@ module bl_stripe
   logic        [NUM_PATHS-1:0]              underrun;
   logic        [NUM_PATHS-1:0]              stuck;
   logic        [NUM_PATHS-1:0][ WORD_W-1:0] sent_word_r;
-  logic        [  COUNT_W-1:0]              ref_fill_r;
+  logic        [NUM_PATHS-1:0]              join_ready;
   logic        [NUM_PATHS-1:0]              enable;
   logic        [NUM_PATHS-1:0]              frame_begun;
 
@@ -361,7 +361,7 @@ module bl_stripe
           else if (frame_start) state_r[p] <= PATH_FILL;
           PATH_FILL:
           if (!enable[p]) state_r[p] <= PATH_OFF;
-          else if (fifo_count[p] >= ref_fill_r) state_r[p] <= PATH_RUN;
+          else if (join_ready[p]) state_r[p] <= PATH_RUN;
           PATH_RUN, PATH_STOP:
           if (underrun[p] || stuck[p]) state_r[p] <= PATH_DROP;
           else if (enable[p]) state_r[p] <= PATH_RUN;
@@ -383,14 +383,19 @@ module bl_stripe
     end
   end
 
-  // A joining path is released at the fill of the fullest running path, or
-  // when full if none runs. We take the largest fill of each pair of paths and
-  // then of the pairs as a tree, because a chain of eight compares missed the
-  // clock in synthesis.
+  // A joining path gets the same writes as the running paths but pops only from the cycle
+  // after its release. We release it when its fill reaches the fullest running fill less
+  // that path's pop in this cycle, so that after the edge the two hold the same words and
+  // pop the same row. With no path running it waits until its FIFO is full. The fullest
+  // fill is taken over pairs and then as a tree, because a chain of eight compares missed
+  // the clock in synthesis.
   localparam int unsigned PAIRS = (NUM_PATHS + 1) / 2;
   localparam int PAIR_LEVELS = (PAIRS > 1) ? $clog2(PAIRS) : 0;
 
   logic [PAIRS-1:0][COUNT_W-1:0] pair_fill;
+  logic [  COUNT_W-1:0]          ref_fill;
+  logic                          ref_held;
+  logic [  COUNT_W-1:0]          join_fill;
 
   always_comb begin
     for (int g = 0; g < PAIRS; g++) begin
@@ -403,20 +408,30 @@ module bl_stripe
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      ref_fill_r <= COUNT_W'(TX_DEPTH);
-    end else begin
-      logic [PAIRS-1:0][COUNT_W-1:0] tree;
-      tree = pair_fill;
-      for (int level = 0; level < PAIR_LEVELS; level++) begin
-        for (int i = 0; i < (PAIRS >> (level + 1)); i++) begin
-          tree[i] = (tree[2*i] > tree[2*i+1]) ? tree[2*i] : tree[2*i+1];
-        end
+  always_comb begin
+    logic [PAIRS-1:0][COUNT_W-1:0] tree;
+    tree = pair_fill;
+    for (int level = 0; level < PAIR_LEVELS; level++) begin
+      for (int i = 0; i < (PAIRS >> (level + 1)); i++) begin
+        tree[i] = (tree[2*i] > tree[2*i+1]) ? tree[2*i] : tree[2*i+1];
       end
-      if (running == '0) ref_fill_r <= COUNT_W'(TX_DEPTH);
-      else if (tree[0] == '0) ref_fill_r <= COUNT_W'(1);
-      else ref_fill_r <= tree[0];
+    end
+    ref_fill = tree[0];
+  end
+
+  // Some fullest path keeps its head word
+  always_comb begin
+    ref_held = 1'b0;
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      if (running[p] && fifo_count[p] == ref_fill && !fifo_pop[p]) ref_held = 1'b1;
+    end
+  end
+
+  assign join_fill = ref_held ? ref_fill : ref_fill - 1'b1;
+
+  always_comb begin
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      join_ready[p] = (running == '0) ? fifo_full[p] : (fifo_count[p] >= join_fill);
     end
   end
 

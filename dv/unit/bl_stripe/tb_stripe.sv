@@ -100,6 +100,9 @@ module tb_stripe #(
   int unsigned                 par_hold_percent;
   int unsigned                 watchdog_cycles;
   int unsigned                 report_pct;
+  bit                          shared_cadence;
+  int unsigned                 rejoin_off;
+  int unsigned                 rejoin_on;
 
   // Frame records, indexed by frame number since reset
   jc_t                         jc_of               [        $];
@@ -164,6 +167,14 @@ module tb_stripe #(
   int                          drain_fill;
   int                          join_base_gap       [NUM_PATHS];
   int                          join_max_gap;
+
+  // Paths disabled and enabled again in turn
+  int unsigned                 rejoin_path;
+  int unsigned                 rejoin_next;
+  bit                          rejoin_due          [NUM_PATHS];
+  int unsigned                 rejoins             [NUM_PATHS];
+  int unsigned                 rejoins_total;
+  int unsigned                 row_checks;
 
   initial clk = 1'b0;
   always #1111 clk = ~clk;
@@ -273,7 +284,13 @@ module tb_stripe #(
     join_released   = 0;
     join_base_taken = 0;
     join_max_gap    = 0;
+    rejoin_path     = 1;
+    rejoin_next     = event_frame;
+    rejoins_total   = 0;
+    row_checks      = 0;
     for (int p = 0; p < NUM_PATHS; p++) begin
+      rejoin_due[p] = 0;
+      rejoins[p] = 0;
       rx_open[p] = 0;
       parity_words[p] = 0;
       rx_frames[p] = 0;
@@ -508,6 +525,88 @@ module tb_stripe #(
     join_base_taken = 1;
   endtask
 
+  // A path that raises valid again after a rejoin must hold exactly what the fullest running
+  // FIFO holds. Every FIFO gets the same writes, so that is the case when the slowest running
+  // line has taken every word before the joining frame and nothing of it, counted before
+  // this cycle's transfers.
+  task automatic check_rejoin_release(int p);
+    bl_tlm_pkg::oh_info_t info;
+    int join_start;
+    int slowest;
+    int lead;
+    if (!rejoin_due[p] || !tx_valid[p]) return;
+
+    info = bl_tlm_pkg::parse_overhead(tx_data[p], '0);
+    if (!info.fas_ok || !info.id_ok || !frame_of_seq.exists(int'(info.seq)))
+      fail($sformatf("path %0d raises valid on %h, not a frame start", p, tx_data[p]));
+    join_start = frame_of_seq[int'(info.seq)] * FRAME_WORDS;
+
+    slowest = -1;
+    for (int q = 0; q < NUM_PATHS; q++) begin
+      if (q == p || !cfg.tx_path_enable[q] || !rx_open[q] || rejoin_due[q]) continue;
+      if (slowest < 0 || line_position(q) < line_position(slowest)) slowest = q;
+    end
+    if (slowest < 0) fail($sformatf("path %0d rejoins with no running path", p));
+    lead = line_position(slowest) - join_start;
+    if (lead != 0)
+      fail($sformatf(
+           "rejoin %0d of path %0d: its FIFO holds %0d words %s than that of path %0d",
+           rejoins_total + 1,
+           p,
+           (lead < 0) ? -lead : lead,
+           (lead < 0) ? "fewer" : "more",
+           slowest
+           ));
+    rejoin_due[p] = 0;
+    rejoins[p]++;
+    rejoins_total++;
+  endtask
+
+  // Under one cadence every path that a line takes a word from in a cycle sends the same
+  // word of the same frame as path 0
+  task automatic check_same_row(int p, int taken);
+    int reference;
+    if (!shared_cadence || p == 0) return;
+    reference = line_position(0) - 1;
+    if (!(tx_ready[0] && tx_valid[0]))
+      fail($sformatf("path %0d sends a word while path 0 does not", p));
+    if (taken != reference)
+      fail($sformatf(
+           "path %0d sends frame %0d word %0d while path 0 sends frame %0d word %0d",
+           p,
+           taken / FRAME_WORDS,
+           taken % FRAME_WORDS,
+           reference / FRAME_WORDS,
+           reference % FRAME_WORDS
+           ));
+    row_checks++;
+  endtask
+
+  // Standby paths 1 and up in turn: disabled at a frame start, enabled again some frames
+  // later, once the path has stopped after a whole frame
+  task automatic rejoin_step();
+    int unsigned p;
+    if (!frame_start || frames_started != rejoin_next) return;
+    p = rejoin_path;
+    if (cfg.tx_path_enable[p]) begin
+      cfg.tx_path_enable[p] = 1'b0;
+      rejoin_next = frames_started + rejoin_off;
+    end else begin
+      if (tx_valid[p] || rx_word[p] != 0)
+        fail($sformatf(
+             "path %0d still sends %0d frames after its disable, at word %0d",
+             p,
+             rejoin_off,
+             rx_word[p]
+             ));
+      cfg.tx_path_enable[p] = 1'b1;
+      rx_open[p] = 0;
+      rejoin_due[p] = 1;
+      rejoin_next = frames_started + rejoin_on;
+      rejoin_path = (p + 1 == NUM_PATHS) ? 1 : p + 1;
+    end
+  endtask
+
   // Time bits and sending paths of the turn, in the cycle of the turn. The testbench plays
   // the time-of-day unit: its time is the cycle count, delayed by one cycle like the unit's.
   always @(posedge clk) begin
@@ -639,8 +738,13 @@ module tb_stripe #(
       end
 
       // Line cadences at one long-term rate: a held cycle only delays the
-      // word, which the line makes up in its spare cycles
+      // word, which the line makes up in its spare cycles. Under one cadence
+      // every line follows line 0.
       for (int p = 0; p < NUM_PATHS; p++) begin
+        if (shared_cadence && p != 0) begin
+          tx_ready[p] = tx_ready[0];
+          continue;
+        end
         int unsigned hold;
         hold = (par_field.valid && int'(par_field.idx) == p) ? par_hold_percent : hold_percent;
         tx_ready[p] = 1'b0;
@@ -654,10 +758,14 @@ module tb_stripe #(
       end
 
       if (mode == "join_drain") check_join_release();
+      if (mode == "rejoin") for (int p = 1; p < NUM_PATHS; p++) check_rejoin_release(p);
 
       // Lines: transfers, events
       for (int p = 0; p < NUM_PATHS; p++) begin
-        if (tx_valid[p] && tx_ready[p]) check_word(p);
+        if (tx_valid[p] && tx_ready[p]) begin
+          check_word(p);
+          check_same_row(p, line_position(p) - 1);
+        end
         if (evt_frame_tx[p]) frame_events[p]++;
         if (evt_underrun[p]) begin
           underruns[p]++;
@@ -671,6 +779,7 @@ module tb_stripe #(
       end
 
       if (mode == "join_drain") check_join_alignment();
+      if (mode == "rejoin") rejoin_step();
 
       // Software takes the stuck path out, the line comes back, and the path
       // is enabled again
@@ -752,6 +861,9 @@ module tb_stripe #(
     if (!$value$plusargs("drain_path=%d", drain_path)) drain_path = NUM_PATHS - 2;
     if (!$value$plusargs("stall=%d", stall_cycles)) stall_cycles = 20;
     if (!$value$plusargs("report_pct=%d", report_pct)) report_pct = 0;
+    if (!$value$plusargs("rejoin_off=%d", rejoin_off)) rejoin_off = 3;
+    if (!$value$plusargs("rejoin_on=%d", rejoin_on)) rejoin_on = 4;
+    shared_cadence = $test$plusargs("shared_cadence");
     tod_random = $test$plusargs("tod");
     if (mode == "join" || mode == "join_drain") enable_start[event_path] = 1'b0;
     // A line that holds its ready must still be able to make up the words
@@ -823,6 +935,7 @@ module tb_stripe #(
     for (int p = 0; p < NUM_PATHS; p++) begin
       bit dropped;
       dropped = (mode == "stuck" || mode == "disable") && p == int'(event_path);
+      if (mode == "rejoin" && p != 0) dropped = 1;
       if (mode == "underrun") dropped = 1;
       if (cfg.tx_path_enable[p] && !dropped) begin
         sending++;
@@ -918,6 +1031,15 @@ module tb_stripe #(
         for (int p = 0; p < NUM_PATHS; p++) total += underruns[p];
         if (total == 0) fail("no underrun with the rows held back");
         if (tx_valid != '0) fail("a path still sends after its underrun");
+      end
+      "rejoin": begin
+        for (int p = 1; p < NUM_PATHS; p++)
+          if (joins[p] != rejoins[p] + 1)
+            fail($sformatf("path %0d joined %0d times for %0d rejoins", p, joins[p], rejoins[p]));
+        if (rejoins_total < (frames - event_frame) / (rejoin_off + rejoin_on) - 1)
+          fail($sformatf("only %0d rejoins", rejoins_total));
+        if (shared_cadence && row_checks == 0) fail("no row compared with path 0");
+        $display("rejoin: %0d rejoins, %0d words compared with path 0", rejoins_total, row_checks);
       end
       "switch":
       if (stuff_words == 0 && mask_old != mask_new && (mask_old | mask_new) != enable_start)
