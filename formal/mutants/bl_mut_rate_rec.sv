@@ -73,6 +73,7 @@ module bl_mut_rate_rec
       assert (`SAME(integ_r));
       assert (`SAME(delta_r));
       assert (`SAME(rate_raw_r));
+      assert (`SAME(starved_r));
       assert (`SAME(rate_q8_r));
       assert (`SAME(acc_r));
 

@@ -103,6 +103,8 @@ module bl_rate_rec
   logic signed [  INT_W-1:0] integ_r;
   logic signed [DELTA_W-1:0] delta_r;
   logic signed [ RATE_W-1:0] rate_raw_r;
+  logic                      starved_r;
+  logic                      integ_hold;
   logic        [  MOD_W-1:0] modulus_nxt;
   logic signed [   TERM_W:0] integ_sum;
   logic signed [  DELTA_W:0] delta_sum;
@@ -184,6 +186,11 @@ module bl_rate_rec
   assign integ_sum = (TERM_W + 1)'(integ_r) + (TERM_W + 1)'(i_term_r);
   assign delta_sum = (DELTA_W + 1)'(integ_r) + (DELTA_W + 1)'(p_term_r);
 
+  // The integrator keeps its value over a frame without a container, and over a low fill
+  // after a frame whose reads the zero clamp stopped, because neither error says anything
+  // about the rate.
+  assign integ_hold = lost_r || cm_r == '0 || (starved_r && err_r < 0);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       upd_r <= UPD_IDLE;
@@ -237,7 +244,7 @@ module bl_rate_rec
         // the integrator starts over rather than wind up across repeated outages.
         UPD_INT: begin
           if (stretched_r) integ_r <= '0;
-          else if (!lost_r) integ_r <= sat_int(integ_sum);
+          else if (!integ_hold) integ_r <= sat_int(integ_sum);
         end
         UPD_DELTA: delta_r <= sat_delta(delta_sum);
         UPD_RATE: begin
@@ -251,6 +258,12 @@ module bl_rate_rec
         delta_r <= '0;
       end
     end
+  end
+
+  // Rate of the last update clamped at zero
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || state_r == ST_FILL) starved_r <= 1'b0;
+    else if (upd_r == UPD_CLAMP) starved_r <= rate_raw_r < 0;
   end
 
   // ---------------------------------------------------------------------
@@ -396,6 +409,13 @@ module bl_rate_rec
   endproperty
   a_stretch_clears :
   assert property (p_stretch_clears);
+
+  property p_integ_held;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0])
+        (upd_r == UPD_INT && !stretched_r && integ_hold) |=> $stable(integ_r);
+  endproperty
+  a_integ_held :
+  assert property (p_integ_held);
 
   property p_tf_restart;
     @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0]) period_full |=> !measured_r;

@@ -69,11 +69,14 @@ def check_periods(data, periods, failures):
 
 def model_rates(data, spans, stretched, kp_shift, ki_shift, target):
     """Rate in entities per frame after each frame's update, NaN where none was made. The
-    integrator is cleared by a frame whose period was capped."""
+    integrator is cleared by a frame whose period was capped, and it keeps its value in a
+    frame that lost its JC, in a frame with Cm = 0, and while the fill is below target in the
+    frame after one whose rate was clamped at 0."""
     kp = 2.0**-kp_shift
     ki = 2.0**-ki_shift
     rates = np.full(data.size, np.nan)
     integ = 0.0
+    starved = False
     running = False
     for i, row in enumerate(data):
         if not row["updated"]:
@@ -81,14 +84,17 @@ def model_rates(data, spans, stretched, kp_shift, ki_shift, target):
             continue
         if not running:
             integ = 0.0
+            starved = False
             running = True
+        cm = float(row["cm"])
         err = float(np.clip(float(row["fill"]) - target, ERR_MIN, ERR_MAX))
         if stretched[i]:
             integ = 0.0
-        elif not row["lost"]:
+        elif not (row["lost"] or cm == 0.0 or (starved and err < 0.0)):
             integ = float(np.clip(integ + ki * err, INT_MIN, INT_MAX))
         delta = float(np.clip(integ + kp * err, DELTA_MIN, DELTA_MAX))
-        rates[i] = float(np.clip(float(row["cm"]) + delta, 0.0, spans[i] - RATE_ULP))
+        starved = cm + delta < 0.0
+        rates[i] = float(np.clip(cm + delta, 0.0, spans[i] - RATE_ULP))
     return rates
 
 

@@ -61,6 +61,10 @@ module tb_rate_rec;
   int unsigned     step_num;
   int unsigned     step_den;
   int unsigned     step_frames;
+  int unsigned     zero_frames;
+  int unsigned     gap_cycles;
+  int unsigned     ramp_milli;
+  int unsigned     slope;
 
   // Line and frame model
   longint unsigned cycle;
@@ -89,6 +93,7 @@ module tb_rate_rec;
   longint          wander_max;
   longint          ramp_err_max;
   longint unsigned pops_total;
+  longint          zero_fill_peak;
 
   // Trace
   int              trace_fd;
@@ -147,10 +152,23 @@ module tb_rate_rec;
     return cm;
   endfunction
 
-  // Slot schedule: flat, or down to 8 and back at one slot per frame
+  // Frames of the ramp up after the zero-slot frames, at a slope in 1/256 slot per frame
+  function automatic int unsigned zero_ramp_frames();
+    return (ramp_milli * 256 + slope * 1000 - 1) / (slope * 1000);
+  endfunction
+
+  // Slot schedule: flat, down to 8 and back at one slot per frame, or a new container that
+  // starts at zero slots and ramps up
   function automatic real slots_for(input int unsigned n);
     real top;
     top = real'(slots_milli) / 1000.0;
+    if (mode == "zero" && n >= frames_warm) begin
+      n = n - frames_warm;
+      if (n < zero_frames) return 0.0;
+      n = n - zero_frames + 1;
+      if (n >= zero_ramp_frames()) return real'(ramp_milli) / 1000.0;
+      return real'(n * slope) / 256.0;
+    end
     if (mode != "ramp" || n < frames_warm) return top;
     n = n - frames_warm;
     if (n < int'(top) - 8) return top - real'(n);
@@ -169,6 +187,7 @@ module tb_rate_rec;
     if (mode == "outage") start = frames_warm + settle;
     if (mode == "hold") start = frames_warm + (hold_count - 1) * hold_every + settle;
     if (mode == "step") start = frames_warm + step_frames + settle;
+    if (mode == "zero") start = frames_warm + zero_frames + zero_ramp_frames() + settle;
     return start;
   endfunction
 
@@ -251,6 +270,8 @@ module tb_rate_rec;
       end
       if (fill_model > CAPACITY)
         fail($sformatf("FIFO overflow at cycle %0d: %0d", cycle, fill_model));
+      if (mode == "zero" && frame_count >= frames_warm && fill_model > zero_fill_peak)
+        zero_fill_peak = fill_model;
       fill       <= 16'(fill_model);
       frame      <= report_ring[slot];
       frame_cm   <= 16'(report_cm[slot]);
@@ -344,6 +365,10 @@ module tb_rate_rec;
     if (!$value$plusargs("step_num=%d", step_num)) step_num = rate_num;
     if (!$value$plusargs("step_den=%d", step_den)) step_den = rate_den;
     if (!$value$plusargs("step_frames=%d", step_frames)) step_frames = 0;
+    if (!$value$plusargs("zero_frames=%d", zero_frames)) zero_frames = 150;
+    if (!$value$plusargs("gap_cycles=%d", gap_cycles)) gap_cycles = 20_000;
+    if (!$value$plusargs("ramp_milli=%d", ramp_milli)) ramp_milli = slots_milli / 2;
+    if (!$value$plusargs("slope=%d", slope)) slope = 256;
     trace_path = {"build/rate_rec/", test_name, ".csv"};
 
     cycle = 0;
@@ -358,6 +383,7 @@ module tb_rate_rec;
     cm_phase = 0.0;
     cm_rx = 0;
     pops_total = 0;
+    zero_fill_peak = 0;
     pops_since = 0;
     reports = 0;
     pending = 1'b0;
@@ -410,6 +436,19 @@ module tb_rate_rec;
       end
     end
 
+    // The line goes dark long enough for the reads to empty the FIFO to its floor, then a new
+    // container arrives at zero slots for zero_frames frames and ramps up. The fill must
+    // come back to its target without overflowing the FIFO.
+    if (mode == "zero") begin
+      wait (frame_count == frames_warm && word == 0);
+      line_on = 1'b0;
+      repeat (gap_cycles) @(posedge clk);
+      if (fill_model >= longint'(TARGET) / 2)
+        fail($sformatf("the gap left %0d entities in the FIFO", fill_model));
+      line_on = 1'b1;
+      if (dut.probe.filling) fail("reading stopped in the gap");
+    end
+
     // True step of the line rate, and back after step_frames frames unless that is 0
     if (mode == "step") begin
       int unsigned old_num;
@@ -448,6 +487,9 @@ module tb_rate_rec;
              test_name, reports, pops_total, wander_min, wander_max, ramp_err_max);
     $display("%s: %0d periods capped, at most %0d in a row", test_name, capped_total,
              capped_run_max);
+    if (mode == "zero")
+      $display("%s: highest fill after the zero-slot frames %0d entities above the target of %0d, %0d fit",
+               test_name, zero_fill_peak - longint'(TARGET), TARGET, CAPACITY - TARGET);
     if (mode == "hold" && capped_total < hold_count)
       fail($sformatf("%0d holds but only %0d periods capped", hold_count, capped_total));
 
