@@ -9,9 +9,6 @@ module tb_stripe #(
   localparam logic [MAX_PATHS-1:0] PATH_MASK = MAX_PATHS'((1 << NUM_PATHS) - 1);
   localparam int unsigned RATE_DEN = 1000;
   localparam int unsigned TX_DEPTH_MAX = 64;
-  // A line takes at most one word a cycle, so this gives the release four
-  // pipeline cycles after the fill is reached
-  localparam int RELEASE_SLACK = 4;
 
   logic                               clk;
   logic                               rst_n;
@@ -437,9 +434,9 @@ module tb_stripe #(
 
   // Every FIFO gets the same writes, so the joining FIFO holds as much as a
   // running one exactly when that line has taken every word before the
-  // joining frame. Valid must rise once the slowest running line gets there
-  // and at most RELEASE_SLACK words later. We take the positions before this
-  // cycle's transfers because the design has not seen them yet.
+  // joining frame. Valid must rise in the cycle in which the slowest running
+  // line gets there. We take the positions before this cycle's transfers
+  // because the design has not seen them yet.
   task automatic check_join_release();
     bl_tlm_pkg::oh_info_t info;
     int join_start;
@@ -471,7 +468,7 @@ module tb_stripe #(
            slowest,
            -join_lead
            ));
-    if (join_lead > RELEASE_SLACK)
+    if (join_lead > 0)
       fail($sformatf(
            "path %0d raises valid only when path %0d is %0d words into frame %0d",
            event_path,
