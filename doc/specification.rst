@@ -268,13 +268,27 @@ The receiver reads the demap FIFO at the recovered container rate. A DDA adds
 Cm(n) + δ per cycle against a modulus of 8 × T_f, with T_f the measured
 receive frame period, and pops one beat on each wrap, which gives Cm / T_f
 entities per cycle without a divider. δ comes from a proportional plus
-integral loop on the FIFO fill error, updated once per frame, with gains set
-by ``rr_kp_shift`` and ``rr_ki_shift``. Cm feeds the rate forward, so a ramp
-is followed within a frame and the loop only removes the residual. A frame
-that lost its JC leaves the integrator unchanged. The equations and the
-quantization bound are in the rate recovery unit note, and a NumPy
-double-precision model of the loop is the reference that the design is
-compared with frame by frame.
+integral loop on the FIFO fill error e(n), updated once per frame, with gains
+set by ``rr_kp_shift`` and ``rr_ki_shift``. Cm feeds the rate forward, so a
+ramp is followed within a frame and the loop only removes the residual. The
+rate ρ(n) = Cm(n) + δ(n) is clamped at 0. The integrator only learns from
+frames in which the reads could follow the loop:
+
+   I(n) = 0 when T_f(n) was capped (see below), otherwise
+
+   I(n) = I(n−1) when the frame lost its JC, when Cm(n) = 0, or when e(n) < 0
+   and Cm(n−1) + δ(n−1) < 0, otherwise
+
+   I(n) = clamp(I(n−1) + e(n) × 2^−rr_ki_shift, −2048, 2048 − 2^−16)
+
+A frame without a container has no residual to learn. A low fill after a
+frame whose rate was clamped at 0 could not be answered by slower reads,
+because the reads had already stopped. Without these holds the integrator
+winds down while a new container starts at zero slots with the FIFO at its
+floor, and holds the reads back once Cm ramps up until the FIFO overflows.
+The other equations and the quantization bound are in the rate recovery unit
+note, and a NumPy double-precision model of the loop is the reference that
+the design is compared with frame by frame.
 
 T_f is taken from the cycles T_meas(n) between frame reports n − 1 and n,
 but it may grow by at most an eighth per frame:
@@ -283,8 +297,8 @@ but it may grow by at most an eighth per frame:
 
 The first period measured after a start (reset, or the stop after 2^18 − 1
 cycles without a report) is taken with the FRAME_WORDS floor alone. A
-shorter period is taken at once. A report whose period was capped also
-clears the integrator, because the fill that the stretched frame lost is
+shorter period is taken at once. A report whose period was capped clears the
+integrator, as given above, because the fill that the stretched frame lost is
 data that never arrived, not a rate error.
 
 A true step of the line's frame period by a factor f > 1 is followed in
@@ -788,8 +802,12 @@ own ready. The paths share the line's rate over time and differ only in
 short-term phase, which the FIFOs absorb. A member FIFO must never underrun,
 because a missing word would shift the rest of that path's frame and the far
 end could not tell. Two rules keep it so. A path that is enabled joins at a
-frame start and holds valid low until its FIFO has reached the fill of the
-running paths. A path whose FIFO stays full while another sending path's
+frame start and holds valid low until its FIFO holds exactly as many words as
+the fullest FIFO of the running paths, or until it is full when no path runs.
+It is then never fuller than the running paths and has the margin of the
+fullest, and where the lines pull the paths under one cadence every sending
+path offers the same row in every cycle, however often paths rejoin. A path
+whose FIFO stays full while another sending path's
 FIFO falls to its low-water mark is dropped from sending at once and alarmed,
 so one dead line cannot starve the others. A running path whose enable is cleared,
 and which is not a member in force, stops only at a frame boundary. It stops

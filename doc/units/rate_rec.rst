@@ -66,8 +66,9 @@ and T_f(n), and computes in turn, one step per cycle:
      - p(n) = e(n) × 2^−kp_shift, i(n) = e(n) × 2^−ki_shift
      - Q13.16 entities per frame
    * - integrator
-     - I(n) = clamp(I(n−1) + i(n), −2048, 2048 − 2^−16), unchanged when the frame lost
-       its JC, and 0 when T_f(n) was capped below max(FRAME_WORDS, T_meas(n))
+     - I(n) = 0 when T_f(n) was capped below max(FRAME_WORDS, T_meas(n)), otherwise
+       I(n) = I(n−1) when the frame lost its JC, when Cm(n) = 0, or when e(n) < 0 and
+       Cm(n−1) + δ(n−1) < 0, otherwise I(n) = clamp(I(n−1) + i(n), −2048, 2048 − 2^−16)
      - Q12.16, 28 bits signed
    * - correction
      - δ(n) = clamp(I(n) + p(n), −4096, 4096 − 2^−16)
@@ -92,7 +93,8 @@ lost still moves the proportional term, because its fill is real, and it still f
 forward, because the demapper filled the FIFO with exactly that many entities.
 
 Over one frame the pops exceed the data by δ(n), so the fill error moves by about −δ(n)
-from one report to the next. The closed loop then has the characteristic equation
+from one report to the next, as long as ρ(n) stays above its clamp at 0 (see "Frames
+without reads" below). The closed loop then has the characteristic equation
 z² − (2 − kp − ki) z + (1 − kp) = 0, which is critically damped near ki = kp² / 4. With the
 reset gains (kp = 2^−4, ki = 2^−8) the poles have a magnitude of 0.968, slightly underdamped, with
 a time constant of about 30 frames. Shifts of 4 and 10 are critically damped and a little
@@ -131,6 +133,48 @@ When no frame report comes for 2^18 − 1 cycles (a lost line or a realignment t
 completed), we stop reading, clear the integrator and wait for the FIFO to reach its target
 again, as after reset. The saturated period counter also drops the cap, so the first period
 measured after the stop is again taken with the floor alone.
+
+Frames without reads
+--------------------
+
+A container of zero slots brings frame reports with Cm = 0 and no data. The fill then stays
+where it is, usually just below the 72-entity floor when the line was dark before the new
+container started, and the fill error sits near −960 frame after frame. Nothing the loop
+does can move it, because ρ is already clamped at 0. If the integrator took that error, it
+would lose some 3.7 entities per frame at the reset gains, 560 over 150 frames, and once Cm
+ramped up the reads would lag the data by that much until the FIFO overflowed. Two holds
+prevent this.
+
+* A frame with Cm = 0 leaves the integrator unchanged, because there is no residual rate to
+  learn without a container.
+* A frame whose fill error is negative leaves the integrator unchanged when the rate of the
+  frame before was clamped at 0 (Cm(n−1) + δ(n−1) < 0). The reads had stopped in that
+  frame, so a low fill could not have been answered by reading slower.
+
+The first hold alone is not enough. On a slow ramp the proportional term keeps ρ at 0 for
+many frames after Cm turns non-zero, and the integrator winds down in those frames instead.
+At 1/256 slot per frame from zero slots the fill would then overshoot its target by about
+1,390 entities at the reset gains, more than the 1,088 that fit (``rate_rec_zero_slow``).
+With both holds the same run overshoots by 77.
+
+The proportional term needs no such rule. It is what refills the FIFO from its floor, and
+the clamp keeps it from asking for negative reads. A positive fill error is learned after a
+clamped frame as usual, because it moves the integrator back towards reading.
+
+We keep the clamp of the last update in a flag (``starved_r``), set in the cycle that loads
+the DDA rate and cleared while the unit fills, and read a whole frame later. The model takes
+the clamp from its own double-precision rate. Because δ is exact in both and Cm is a whole
+number, Cm + δ < 0 in the model exactly when the truncated rate of the RTL is negative, and
+the two always agree on the hold.
+
+For example, take the line at r = 0.92 with 80 slots and the fill at F_t
+(``rate_rec_zero_slots``). The line goes dark for 20,000 cycles and the reads empty the FIFO
+to the floor. The far end then sends 150 frames at zero slots, the first one capped so that
+it clears the integrator, and ramps up at one slot per frame to 40 slots. Over the zero-slot
+frames ρ = 0 and the integrator stays at 0. As the ramp starts, δ is p alone at about −60,
+so the first frame (Cm = 48) is read at 0 and the second (Cm = 97) at 39.9 entities. From
+there the loop refills the FIFO as after a hold, and the fill overshoots its target by at
+most 276 entities.
 
 Stretched frames
 ----------------
@@ -298,6 +342,22 @@ paths and 512-word frames unless noted, with the reset gains unless noted.
      - 0
      - 16
      - −19 to 33
+   * - rate_rec_zero_slots
+     - no rows for 20,000 cycles, 150 frames at zero slots, then one slot per frame up to 40
+     - 0
+     - 8
+     - −10 to 16
+   * - rate_rec_zero_slow
+     - the same, then 1/256 slot per frame up to 4 slots
+     - 0
+     - 4
+     - −5 to 5
+   * - rate_rec_zero_2p_f16
+     - 2 paths, 16-word frames, no rows for 3,000 cycles, 400 frames at zero slots, then one
+       slot per frame up to 7.5
+     - 0
+     - 5
+     - −5 to 7
 
 The slew is the hardest case for the loop. The period grows while rows are held, and the
 DDA only learns it one frame later, so the fill dips by about one frame's worth of held
@@ -311,11 +371,16 @@ After each one the sampled fill fell to between −939 and −954 and overshot b
 entities. The step from r = 0.92 to 0.80 (f = 1.15) was capped for one frame against a bound
 of two, and the step from r = 1 to 0.6 (f = 1.667) for four frames against a bound of five.
 In the second one the fill sat on the floor for those frames and overshot by 296 afterwards.
-No test overflowed or underflowed the FIFO. At 16-word frames the cadence jitter of up to 3
-cycles is more than an eighth of a 17-cycle frame, so the cap also acts on jitter there
-(two frames in ``rate_rec_2p_f16``) at no visible cost.
+After the zero-slot frames the fill overshot its target by at most 276 entities in
+``rate_rec_zero_slots``, 77 in ``rate_rec_zero_slow`` and 37 of the 576 that fit in
+``rate_rec_zero_2p_f16``. No test overflowed or underflowed the FIFO. At 16-word frames the
+cadence jitter of up to 3 cycles is more than an eighth of a 17-cycle frame, so the cap also
+acts on jitter there (two frames in ``rate_rec_2p_f16``) at no visible cost.
 
 The old period rule fails ``rate_rec_hold``, ``rate_rec_hold_r1``, ``rate_rec_hold_repeat``,
 ``rate_rec_gap`` and ``rate_rec_gap_repeat`` on a FIFO overflow in the frame after the first
 hold or gap. The two step tests fail on their check that the cap acted, and ``rate_rec_2p_f16``
 fails the model's comparison of T_f, because the old rule takes the jitter in full.
+A loop without the two integrator holds overflows the FIFO in ``rate_rec_zero_slots`` and
+``rate_rec_zero_slow``, and its rates differ from the model in ``rate_rec_zero_2p_f16``.
+With the Cm = 0 hold alone, ``rate_rec_zero_slow`` still overflows.

@@ -99,7 +99,7 @@ Path states
    * - FILL
      - yes
      - low
-     - RUN at the fill of the fullest running path, OFF when disabled
+     - RUN with the fill of the fullest running path, OFF when disabled
    * - RUN
      - yes
      - high when not empty
@@ -129,9 +129,9 @@ path also comes back only when software clears and sets its bit. It then
 joins at a frame start like any other path.
 
 The FIFO of a path is held in reset in OFF, DROP and PARK, so a dropped path loses
-the rest of its frame at once. A joining path is released once its FIFO holds
-as much as the fullest running path, or when full if none runs, so it starts
-with word 0 of a frame and with the same margin as the others. A path
+the rest of its frame at once. A joining path starts with word 0 of a frame
+and raises valid holding exactly as many words as the fullest running FIFO,
+or a full FIFO if none runs (see "Joining" below). A path
 disabled while running finishes the frame being written, empties its FIFO
 and then stops. The enable is looked at in every cycle up to the one that
 writes the last word of the frame, and only its value there decides. For
@@ -157,6 +157,41 @@ builds with ``BL_STRIPE_UNDERRUN_TEST`` to check the drop instead.
 
 ``o_evt_frame_tx[p]`` pulses when the line takes word 0 of a frame, so a
 frame that is cut later still counts as started.
+
+Joining
+-------
+
+A joining FIFO gets every write that the running FIFOs get from its word 0
+on, but it pops nothing while it fills, and its valid only rises in the cycle
+after we release it. We therefore release it in the cycle in which its fill
+equals the fullest running fill less that path's pop in the same cycle. Both
+then take the same write at the edge, and from the first cycle of valid the
+joiner holds exactly the words of the fullest running FIFO. The pop only
+chooses between two thresholds. The joiner needs the full fill when some
+fullest path keeps its word in the cycle, and one word less when every
+fullest path pops.
+
+For example, take path 0 running at a steady fill of 20 words, with its
+line pulling and a row written in every cycle. In the cycle in which the
+joiner holds 19 words, path 0 pops, so the joiner is released. Both are
+written at the edge and hold 20 words, and from then on they pop the same
+row. Released at 20 words instead, the joiner would hold 21 after the edge,
+one more than path 0, and the next joiner would match that.
+
+The rule holds for any cadence. Where the lines share one cadence, every
+sending path offers the same word of the same frame in every cycle, however
+often paths rejoin. Where they do not, the joiner starts with the fill of the
+fullest running path, so it is never fuller than the running paths and has
+as much margin against underrun as the best of them. The joiner's fill gains
+on the fullest fill by at most one word per cycle, so the release always
+finds the equal fill. The exception is a fullest path that stops running
+while another path fills, after which the joiner can start fuller than the
+paths that are left.
+
+The fullest fill is taken over pairs of paths and then as a tree, because a
+chain of eight compares missed the clock in synthesis. It is taken in the
+cycle itself and not registered, because a fill one cycle old would release
+the joiner one word too full.
 
 Parity path
 -----------
@@ -202,6 +237,7 @@ every cycle, each entity named by frame, row and lane, poison above the
 member count), ``bl_gmp_ctl`` (JC(s+2) at a random cycle in the first half
 of frame s) and ``bl_resize`` (new messages at each frame start), and runs
 each line at one long-term rate with a random phase and random held cycles.
+With ``+shared_cadence`` every line takes the ready of line 0 instead.
 Every word taken by a line is compared with the reference model's
 ``build_member_frame``, except the payload words of a parity path, which the
 testbench compares with its own XOR of the lanes it drove for that row.
@@ -253,8 +289,20 @@ frame, underrun and stuck events.
      - reset in mid-traffic, then a full restart
    * - stripe_join_drain, stripe_join_drain_steady, stripe_join_drain_4p_16
      - a path joins while a draining path that is not running holds a fuller
-       FIFO: valid rises when the joiner's fill reaches the running paths'
-       fill (within 4 words), and its frames then stay aligned with theirs
+       FIFO: valid rises in the cycle in which the slowest running line has
+       taken every word before the joining frame, and its frames then stay
+       aligned with the others
+   * - stripe_rejoin, stripe_rejoin_shared, stripe_rejoin_slow,
+       stripe_rejoin_2p_16
+     - standby paths are disabled and enabled again in turn next to a member
+       on path 0 (3 frames off and 4 on, 6 and 8 at 16 words), under one
+       cadence at r = 1, r = 0.92 with 4 % holds and r = 0.6 with 20 % holds.
+       Every rejoining FIFO holds exactly what the fullest running FIFO holds
+       when valid rises, and every line sends the same word as path 0 in
+       every cycle. stripe_rejoin makes 37 rejoins
+   * - stripe_rejoin_apart
+     - the same with a cadence of its own on every line, at r = 0.871 with
+       8 % holds
    * - stripe_rand_init
      - random initial state
    * - stripe_parity_8p
@@ -302,7 +350,7 @@ frame, underrun and stuck events.
        stuck next to a time frame, and with a parity path. A stuck path may
        be named and then send nothing
 
-All 60 pass with ``make test TESTS='stripe*'``.
+All 65 pass with ``make test TESTS='stripe*'``.
 
 Time-of-day transfer
 --------------------
