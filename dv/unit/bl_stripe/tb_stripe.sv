@@ -738,11 +738,11 @@ module tb_stripe #(
       // word, which the line makes up in its spare cycles. Under one cadence
       // every line follows line 0.
       for (int p = 0; p < NUM_PATHS; p++) begin
+        int unsigned hold;
         if (shared_cadence && p != 0) begin
           tx_ready[p] = tx_ready[0];
           continue;
         end
-        int unsigned hold;
         hold = (par_field.valid && int'(par_field.idx) == p) ? par_hold_percent : hold_percent;
         tx_ready[p] = 1'b0;
         if (!line_dead[p]) begin
