@@ -2,9 +2,9 @@
 // words of every path, and writes each payload row into the transmit FIFOs of
 // all sending paths at once, lane k to the member of rank k and the XOR of the
 // data lanes to the parity path. A path that is enabled joins at a frame start
-// and only raises valid once its FIFO holds as much as the running paths. A
-// path that stalls the others or underruns is dropped until software disables
-// it.
+// and only raises valid once its FIFO holds exactly what the fullest running
+// FIFO holds. A path that stalls the others or underruns is dropped until
+// software disables it.
 module bl_stripe
   import bl_pkg::*;
   import bl_stripe_pkg::*;
