@@ -1,8 +1,8 @@
 // Shadow and active sets of the eleven older configuration registers (indices 0 to 10). A shadow
 // write merges the strobed bytes into the addressed register view, and a commit copies the whole
 // shadow set into the active one at the same edge. A completed automatic shrink writes its slots,
-// members and parity field into both sets after that, so the register block never brings back a
-// path that the shrink removed.
+// members and parity field into both sets after that. The requester stays busy until this update
+// has landed, so no commit brings back a path that the shrink removed.
 module bl_csr_pm_cfg
   import bl_pkg::*;
 #(

@@ -125,6 +125,8 @@ module bl_resize_req
   par_t                        par_new_r;
   rsz_result_e                 result_r;
   logic                        result_pulse_r;
+  logic                        refuse_late_r;
+  logic                        landing_r;
 
   // Automatic requests and preemption
   logic                        auto_r;
@@ -166,6 +168,7 @@ module bl_resize_req
   // Decision
   logic                        due;
   logic                        busy;
+  logic                        refuse_now;
   logic                        auto_go;
   logic                        auto_send;
   logic                        restart_counts;
@@ -194,6 +197,7 @@ module bl_resize_req
   logic                        ev_stop;
   logic                        ev_remove;
   logic                        ev_ramp;
+  logic                        ev_end;
 
   assign cur_q = {cur_slots_r, cur_frac_r};
   assign tgt_q = {tgt_slots_r, SLOT_FRAC_W'(0)};
@@ -226,9 +230,12 @@ module bl_resize_req
     commit_ramp = commit_slots != cur_slots_r || (!commit_parity && cur_frac_r != '0);
 
     // An automatic request due or open makes software's commits busy, and
-    // so does a number held for the automatic request after a preemption
+    // so does a number held for the automatic request after a preemption.
+    // A completed automatic request stays busy for one more cycle, because
+    // the register block writes its target into both sets only at the end
+    // of that cycle, and a commit taken there would copy the old shadow.
     due = i_dec_due || (auto_r && state_r != RQ_IDLE);
-    busy = state_r != RQ_IDLE || due || takeover_r;
+    busy = state_r != RQ_IDLE || due || takeover_r || landing_r;
 
     // The first commit with slots above zero starts the container
     if (!started_r) begin
@@ -238,9 +245,10 @@ module bl_resize_req
     end
 
     // The decision's target, once the requester is free and out of the
-    // hold-off. A software commit in the same cycle is refused first.
+    // hold-off. A software commit in the same cycle, or one whose refusal
+    // is still to be shown, is refused first.
     auto_go = state_r == RQ_IDLE && started_r && !i_holding && i_dec_due &&
-              i_dec_valid && !(commit && commit_changes);
+              i_dec_valid && !(commit && commit_changes) && !refuse_late_r;
     auto_send = auto_go && !i_dec_impossible;
 
     // An answer is ours only with the type bit, number and argument of the
@@ -330,6 +338,11 @@ module bl_resize_req
     // bring-up opens none and is left out.
     txn_end = ev_nack || ev_timeout || takeover_drop || (handshake_r && (ev_done || ev_stop));
 
+    // A commit refused as the open request ends is shown in the cycle after
+    // that request's own result, so that neither is lost
+    refuse_now = commit && commit_changes && (busy || (started_r && (i_holding || next_held)));
+    ev_end = ev_done || ev_stop || abort_now || ev_refuse || ev_nack || ev_timeout;
+
     // Every count starts over when an automatic request fails, and when one
     // that follows a preemption starts
     restart_counts = (auto_r && (ev_refuse || ev_nack || ev_timeout)) || (auto_send && pend_r);
@@ -395,6 +408,8 @@ module bl_resize_req
       par_new_r      <= '0;
       result_r       <= RSZ_IDLE;
       result_pulse_r <= 1'b0;
+      refuse_late_r  <= 1'b0;
+      landing_r      <= 1'b0;
       auto_r         <= 1'b0;
       kick_r         <= 1'b0;
       preempt_r      <= 1'b0;
@@ -405,11 +420,12 @@ module bl_resize_req
     end else begin
       result_pulse_r <= 1'b0;
       kick_r         <= 1'b0;
+      refuse_late_r  <= refuse_now && ev_end;
+      landing_r      <= auto_r && ev_done;
 
       // A changed target while busy, holding, due or with the next number held
       // is refused, and the open one runs on
-      if (commit && commit_changes &&
-          (busy || (started_r && (i_holding || next_held)))) begin
+      if (refuse_now || refuse_late_r) begin
         result_r       <= RSZ_REFUSED;
         result_pulse_r <= 1'b1;
         if (state_r == RQ_IDLE) auto_r <= 1'b0;
@@ -855,6 +871,25 @@ module bl_resize_req
   endproperty
   a_software_not_due :
   assert property (p_software_not_due);
+
+  // No commit is taken in the cycle after an automatic request is done,
+  // while the register block still holds the old target in both sets
+  property p_landing_refuses;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0])
+      landing_r |-> !check_start && busy;
+  endproperty
+  a_landing_refuses :
+  assert property (p_landing_refuses);
+
+  // Every refused commit shows as a refusal, a cycle late when the open
+  // request ends in the same cycle
+  property p_refusal_shown;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[1])
+      $past(i_rst_n) && ($past(refuse_now && !ev_end) || $past(refuse_late_r)) |->
+      result_pulse_r && result_r == RSZ_REFUSED;
+  endproperty
+  a_refusal_shown :
+  assert property (p_refusal_shown);
 
   // The ramp moves only in the cycle after a frame start
   property p_ramp_after_frame_start;
