@@ -14,6 +14,7 @@ module tb_resize_csr;
   localparam int unsigned HOLD_FRAMES = 2 * TIMEOUT + 16;
 
   // Register addresses
+  localparam logic [11:0] ADDR_CTRL = 12'h010;
   localparam logic [11:0] ADDR_CMD = 12'h014;
   localparam logic [11:0] ADDR_RSZ_STATUS = 12'h028;
   localparam logic [11:0] ADDR_IRQ_ENABLE = 12'h034;
@@ -214,6 +215,7 @@ module tb_resize_csr;
   // ---------------------------------------------------------------------
   string                       test_name;
   string                       mode;
+  string                       event_kind;  // commit, or tx_reset for a transmit soft reset
   int                          sweep_from;
   int                          sweep_to;
   int unsigned                 watchdog_cycles;
@@ -517,6 +519,11 @@ module tb_resize_csr;
     while (!(near_start && near_seq == switch_seq - 1'b1)) @(negedge clk);
     done_cycle = cycle + NEAR_PERIOD;
 
+    if (event_kind == "tx_reset") begin
+      tx_reset_at(offset, done_cycle, members, par, slots);
+      return;
+    end
+
     // The commit, then the target must stay in force from the cycle after
     // the completing frame's start
     watch_from = done_cycle + 1;
@@ -561,6 +568,44 @@ module tb_resize_csr;
                want_refusals != 0 ? "refused" : "no request", near_mask_old, near_par_old);
   endtask
 
+  // A transmit soft reset whose write has its access phase at offset cycles
+  // from the completing frame's start. The reset is low from the cycle after
+  // the write. Low in that frame's cycle it drops the request, and later it
+  // leaves the completed target to land in both sets.
+  task automatic tx_reset_at(input int offset, input int unsigned done_cycle,
+                             input logic [MAX_PATHS-1:0] members, input par_t par,
+                             input int unsigned slots);
+    bit          completed;
+    logic [31:0] value;
+    completed = offset >= 0;
+    apb_write_at(done_cycle + offset, ADDR_CTRL, 32'h1);
+    repeat (4) @(negedge clk);
+    apb_write(ADDR_CTRL, 32'h0);
+    wait_near_frames(4);
+    if (near_mask_old != '0 || near_slots_q != '0)
+      offset_fail($sformatf("members %h and %0d/256 slots in force after the reset", near_mask_old,
+                            near_slots_q));
+    for (int set = 0; set < 2; set++) begin
+      apb_read(ADDR_TX_PATHS + (set != 0 ? ACTIVE_OFFSET : 12'h000), value);
+      if (value[15:8] != (completed ? want_mask[7:0] : members[7:0]) ||
+          value[23] != (completed ? want_par.valid : par.valid))
+        offset_fail($sformatf("%s TX_PATHS reads %h after a reset that %s the shrink",
+                              set != 0 ? "active" : "shadow", value,
+                              completed ? "followed" : "dropped"));
+      apb_read(ADDR_TX_CONT + (set != 0 ? ACTIVE_OFFSET : 12'h000), value);
+      if (value[6:0] != 7'(completed ? slots_after(slots, want_mask) : slots))
+        offset_fail($sformatf("%s TX_CONT reads %h", set != 0 ? "active" : "shadow", value));
+    end
+    apb_read(ADDR_CNT_RSZ_DONE, value);
+    if (value != 32'(completed)) offset_fail($sformatf("RSZ_DONE counts %0d", value));
+    apb_read(ADDR_CNT_AUTO_DONE, value);
+    if (value != 32'(completed)) offset_fail($sformatf("AUTO_DONE counts %0d", value));
+    if (offset_error != "") errors.push_back(offset_error);
+    else
+      $display("offset %0d: transmit reset, the shrink %s", offset,
+               completed ? "completed and landed in both sets" : "dropped, both sets unchanged");
+  endtask
+
   // Slots of the automatic target: those in force, or what the remaining
   // members carry at 168/16 slots each
   function automatic int unsigned slots_after(input int unsigned slots,
@@ -576,6 +621,7 @@ module tb_resize_csr;
   initial begin
     if (!$value$plusargs("test_name=%s", test_name)) test_name = "resize_csr";
     if (!$value$plusargs("mode=%s", mode)) mode = "plain";
+    if (!$value$plusargs("event=%s", event_kind)) event_kind = "commit";
     if (!$value$plusargs("from=%d", sweep_from)) sweep_from = -6;
     if (!$value$plusargs("to=%d", sweep_to)) sweep_to = 6;
     if (!$value$plusargs("watchdog=%d", watchdog_cycles)) watchdog_cycles = 2_000_000;
@@ -609,7 +655,7 @@ module tb_resize_csr;
       fail($sformatf("%0d of %0d offsets failed, the first %s", errors.size(),
                      sweep_to - sweep_from + 1, errors[0]));
 
-    $display("TEST PASSED: %s, commits at offsets %0d to %0d", test_name, sweep_from, sweep_to);
+    $display("TEST PASSED: %s, writes at offsets %0d to %0d", test_name, sweep_from, sweep_to);
     $finish;
   end
 
