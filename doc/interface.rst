@@ -452,7 +452,8 @@ fill it sees trails the queue by one cycle.
    * - 4
      - ``BUSY``
      - A reconfiguration of this end's transmit direction is open, or an
-       automatic request is due
+       automatic request is due. It also stays high for one cycle after an
+       automatic request ends DONE (see `Concurrent requests`_).
    * - 5
      - ``FAR_BUSY``
      - A request of the far end is open at this end's responder
@@ -1568,6 +1569,13 @@ Commit during an open reconfiguration
    request. ``RSZ_STATUS.RESULT`` shows the refusal while ``BUSY`` stays
    high.
 
+Commit as a reconfiguration ends
+   The requester sees a commit in the cycle after the write's access phase.
+   If the open reconfiguration ends in that same cycle, ``RESULT`` shows the
+   reconfiguration's own result first and REFUSED one cycle later, and both
+   are counted. An automatic request that is due then starts one cycle
+   later.
+
 Commit during an open parity reconfiguration
    The same rule holds while a parity add, removal or move is open. A commit
    that changes the slots, the members or the parity field again is refused
@@ -1602,11 +1610,48 @@ Soft reset during an APB access
    side in reset.
 
 Shadow write or commit as an automatic shrink completes
-   The update of ``slots``, ``tx_members``, ``PAR_EN`` and ``PAR_IDX``
-   wins in both sets. A shadow write at the same edge sets the other fields
-   of its register as written, and a commit at the same edge copies the
-   other fields of the shadow set. Software learns of the update from the
-   ``AUTO_DONE`` sticky bit and reads the shadow again before it commits.
+   Here we number the cycles from the one in which the frame that completes
+   the automatic request starts (S, or E after a ramp), which is cycle 0,
+   and place each write by its access phase. In cycle 1 ``RESULT`` shows
+   DONE and ``RSZ_STATUS`` shows the new members and slots, while ``BUSY``
+   stays high. At the end of cycle 1 the update writes ``slots``,
+   ``tx_members``, ``PAR_EN`` and ``PAR_IDX`` into both sets, so from
+   cycle 2 on both sets hold the target in force, ``BUSY`` is low and
+   ``AUTO_DONE`` is set. A ``CMD.COMMIT`` never brings the removed path
+   back:
+
+   .. list-table::
+      :header-rows: 1
+      :widths: 22 78
+
+      * - ``COMMIT`` write
+        - Outcome
+      * - Cycle −2 or earlier
+        - Refused while the request is open (``RESULT`` 3 with ``BUSY``
+          high), then DONE in cycle 1. The update overwrites the four
+          fields that the commit copied into the active set.
+      * - Cycle −1 or 0
+        - Refused. ``RESULT`` shows DONE in cycle 1 and REFUSED from
+          cycle 2, with ``BUSY`` and ``AUTO`` low, and both are counted. The
+          update overwrites the four fields that the commit copied.
+      * - Cycle 1
+        - The commit and the update fall on the same edge. The update wins
+          the four fields in both sets and the commit copies the others. The
+          target is the one in force, so the commit is not a request.
+      * - Cycle 2 or later
+        - The shadow already holds the target, and a commit of it is not a
+          request.
+
+   A shadow write sets the other fields of its register as written. The
+   four fields of a shadow write in cycle 1 or earlier are overwritten by
+   the update, and those of a later one are kept. Software learns of the
+   update from the ``AUTO_DONE`` sticky bit and reads the shadow again
+   before it commits.
+
+   A transmit reset that is low in cycle 0 or earlier drops the request
+   before it completes, and both sets keep their old values. One that is
+   first low in cycle 1 or later comes after the completion, and the update
+   lands as usual.
 
 Software commit while an automatic request is due or open
    The commit is refused (``RSZ_REFUSED``, ``RESULT`` 3 with ``BUSY``

@@ -334,7 +334,10 @@ switch SWITCH(S), a stopped ramp included. After a preemption in REQ it
 repeats the preempted request until the automatic request takes its number
 over, or ABORT when the number is given up (see `Transaction numbers`_). Out
 of transmit reset it sends NONE. ``RSZ_STATUS.BUSY`` stays high while a
-number is held.
+number is held, and for one cycle after an automatic request ends DONE,
+because the register block writes that request's target into the shadow
+and active sets only at the end of that cycle. A commit that reached the
+requester then would copy the old shadow and bring the removed path back.
 
 Bring-up
 ~~~~~~~~
@@ -599,7 +602,8 @@ target in force (the open target while busy) is a request. It is refused at
 once, with result REFUSED and no message, when:
 
 * a reconfiguration is open, or an automatic request is due (BUSY stays
-  high and the open one runs on)
+  high and the open one runs on), or an automatic request ended DONE in the
+  cycle before (BUSY still high)
 * the next transaction number is held (BUSY low, ``TXN_HELD`` high)
 * the hold-off after a transmit reset runs
 * ``slots`` exceeds MAX_SLOTS, or is above zero with an empty mask
@@ -612,6 +616,11 @@ once, with result REFUSED and no message, when:
 * the parity field differs from the one in force while ``slots`` or
   ``tx_members`` differ from the target in force as well (not for the
   bring-up, which takes all three together)
+
+A commit refused in the cycle in which the open reconfiguration ends shows
+REFUSED one cycle after that reconfiguration's own result, so that both are
+seen and counted, and an automatic request that is due waits for that
+cycle.
 
 The member count of the capacity check counts data members only, so the
 parity path costs one path of capacity. A build with one path refuses every

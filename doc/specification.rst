@@ -1098,9 +1098,11 @@ fresh hold-off while the failure lasts, and software commits are accepted
 in between. When an automatic request completes, its slots, members and
 parity field are written into both the shadow and the active copies of
 ``TX_CONT.slots``, ``TX_PATHS.tx_members``, ``PAR_EN`` and ``PAR_IDX``, so a
-later commit of other fields does not bring a removed path back. The
-interface document gives the outcome of an APB write that meets that update
-in the same cycle.
+later commit of other fields does not bring a removed path back. The update
+lands one cycle after the request ends, and ``BUSY`` stays high until then,
+so a commit that reaches the requester before the update is refused. The
+interface document gives the outcome of an APB write in each cycle around
+the update ("Concurrent requests").
 
 Preemption
 ~~~~~~~~~~
@@ -1162,7 +1164,8 @@ reconfiguration ramps from it.
 
 From the moment the decision has a request to send until that request
 ends, ``AUTO_STATUS.DUE`` is set and a software commit that changes the
-target is refused with ``BUSY`` high, as while any reconfiguration is open.
+target is refused with ``BUSY`` high, as while any reconfiguration is open,
+and so is one in the cycle after the request ends DONE.
 Clearing ``auto_en`` starts no new request and lets an open one finish.
 Like every configuration field, ``auto_en`` takes effect at the commit
 even when the commit's target is refused because an automatic request is
