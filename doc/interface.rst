@@ -1572,8 +1572,8 @@ Commit during an open reconfiguration
 Commit as a reconfiguration ends
    The requester sees a commit in the cycle after the write's access phase.
    If the open reconfiguration ends in that same cycle, ``RESULT`` shows the
-   reconfiguration's own result first and REFUSED one cycle later, and both
-   are counted. An automatic request that is due then starts one cycle
+   reconfiguration's own result first and REFUSED one cycle later, so
+   neither is lost. An automatic request that is due then starts one cycle
    later.
 
 Commit during an open parity reconfiguration
