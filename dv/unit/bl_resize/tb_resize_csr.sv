@@ -506,13 +506,19 @@ module tb_resize_csr;
       fail($sformatf("bring-up ended at members %h, parity %h, %0d/256 slots", near_mask_old,
                      near_par_old, near_slots_q));
 
-    // The far end finds one path bad; the removal frame is the one armed
-    // with the automatic target
-    far_bad = MAX_PATHS'(1) << failed;
+    // The far end finds one path bad, or software removes that path itself.
+    // The removal frame is the one armed with the target.
+    if (event_kind == "software") begin
+      apb_write(ADDR_TX_PATHS, tx_paths(want_mask, want_par));
+      apb_write(ADDR_CMD, 32'h1);
+      apb_write(ADDR_TX_CONT, {7'h00, 9'd256, 9'h000, 7'(slots - 1)});
+    end else begin
+      far_bad = MAX_PATHS'(1) << failed;
+    end
     while (!(near_armed && near_mask_new == want_mask && near_par_new == want_par)) begin
       @(negedge clk);
       if (near_status.result_pulse && near_status.result != RSZ_DONE)
-        fail($sformatf("the automatic shrink ended in %s", near_status.result.name()));
+        fail($sformatf("the removal ended in %s", near_status.result.name()));
     end
     switch_seq = near_switch_seq;
     @(negedge clk);
@@ -521,6 +527,10 @@ module tb_resize_csr;
 
     if (event_kind == "tx_reset") begin
       tx_reset_at(offset, done_cycle, members, par, slots);
+      return;
+    end
+    if (event_kind == "software") begin
+      software_commit_at(offset, done_cycle, slots);
       return;
     end
 
@@ -604,6 +614,38 @@ module tb_resize_csr;
     else
       $display("offset %0d: transmit reset, the shrink %s", offset,
                completed ? "completed and landed in both sets" : "dropped, both sets unchanged");
+  endtask
+
+  // After a removal of software's own, a commit of one slot less with its
+  // access phase at offset cycles from the completing frame's start. The
+  // requester sees it one cycle after the write: up to the completing cycle
+  // it is refused, and later it opens a request that must complete.
+  task automatic software_commit_at(input int offset, input int unsigned done_cycle,
+                                    input int unsigned slots);
+    bit          taken;
+    logic [31:0] value;
+    taken = offset >= 0;
+    apb_write_at(done_cycle + offset, ADDR_CMD, 32'h1);
+    wait_near_frames(4 * LEAD + (2 * LATENCY) / NEAR_PERIOD + 4);
+    if (near_mask_old != want_mask || near_par_old != want_par ||
+        near_slots_q != SLOTS_Q_W'((taken ? slots - 1 : slots) << 8))
+      offset_fail($sformatf("members %h, parity %h and %0d/256 slots in force", near_mask_old,
+                            near_par_old, near_slots_q));
+    apb_read(ADDR_CNT_RSZ_REFUSED, value);
+    if (value != 32'(!taken) || refusals != 32'(!taken))
+      offset_fail($sformatf("RSZ_REFUSED counts %0d, %0d pulses, %0d expected", value, refusals,
+                            !taken));
+    apb_read(ADDR_CNT_RSZ_DONE, value);
+    if (value != (taken ? 2 : 1))
+      offset_fail($sformatf("RSZ_DONE counts %0d, %0d expected", value, taken ? 2 : 1));
+    // The last result is REFUSED only for a commit seen in the completing
+    // cycle, and DONE for one refused earlier
+    apb_read(ADDR_RSZ_STATUS, value);
+    if (value[2:0] != (offset == -1 ? RSZ_REFUSED : RSZ_DONE) || value[4])
+      offset_fail($sformatf("RSZ_STATUS reads %h", value));
+    if (offset_error != "") errors.push_back(offset_error);
+    else
+      $display("offset %0d: software commit %s", offset, taken ? "taken and done" : "refused");
   endtask
 
   // Slots of the automatic target: those in force, or what the remaining
