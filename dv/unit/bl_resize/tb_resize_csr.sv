@@ -215,7 +215,7 @@ module tb_resize_csr;
   // ---------------------------------------------------------------------
   string                       test_name;
   string                       mode;
-  string                       event_kind;  // commit, or tx_reset for a transmit soft reset
+  string                       event_kind;  // commit, tx_reset, or software for a removal of its own
   int                          sweep_from;
   int                          sweep_to;
   int unsigned                 watchdog_cycles;
@@ -444,9 +444,10 @@ module tb_resize_csr;
   endfunction
 
   // ---------------------------------------------------------------------
-  // One run: bring-up, the far end's report of one failed path, and a
-  // commit of the unchanged shadow with its access phase at offset cycles
-  // from the cycle in which the completing frame starts
+  // One run: bring-up, the removal of one path, automatic on the far end's
+  // report or software's own, and one write with its access phase at offset
+  // cycles from the cycle in which the completing frame starts. By default
+  // the write commits the unchanged shadow.
   // ---------------------------------------------------------------------
   task automatic run_offset(input int offset);
     logic [MAX_PATHS-1:0] members;
