@@ -27,6 +27,7 @@ module tb_resize_csr;
   localparam logic [11:0] ADDR_CNT_RSZ_DONE = 12'h230;
   localparam logic [11:0] ADDR_CNT_RSZ_REFUSED = 12'h234;
   localparam logic [11:0] ADDR_CNT_AUTO_DONE = 12'h248;
+  localparam logic [11:0] ADDR_CNT_RSZ_PREEMPTED = 12'h25C;
   localparam int unsigned IRQ_AUTO_DONE = 19;
 
   logic clk;
@@ -215,7 +216,7 @@ module tb_resize_csr;
   // ---------------------------------------------------------------------
   string                       test_name;
   string                       mode;
-  string                       event_kind;  // commit, tx_reset, or software for a removal of its own
+  string                       event_kind;  // commit, tx_reset, software, preempt_req or preempt_check
   int                          sweep_from;
   int                          sweep_to;
   int unsigned                 watchdog_cycles;
@@ -227,6 +228,8 @@ module tb_resize_csr;
   par_t                        want_par;
   int unsigned                 refusals;
   int                          offset_now;
+  int                          abort_after;  // cycles from the report of path 0 to the abort
+  int                          due_after;  // cycles from the report of path 0 to DUE
   string                       offset_error;  // first error of the offset under way
   string                       errors[$];
 
@@ -507,6 +510,11 @@ module tb_resize_csr;
       fail($sformatf("bring-up ended at members %h, parity %h, %0d/256 slots", near_mask_old,
                      near_par_old, near_slots_q));
 
+    if (event_kind inside {"preempt_req", "preempt_check"}) begin
+      preempt_at(offset, members, failed, event_kind == "preempt_check");
+      return;
+    end
+
     // The far end finds one path bad, or software removes that path itself.
     // The removal frame is the one armed with the target.
     if (event_kind == "software") begin
@@ -649,6 +657,79 @@ module tb_resize_csr;
       $display("offset %0d: software commit %s", offset, taken ? "taken and done" : "refused");
   endtask
 
+  // Software removes the failed path while the far end reports path 0 bad,
+  // which preempts the request in REQ, or in its check when the commit is
+  // placed just before DUE rises. Runs without the sweep's commit find the
+  // cycles of DUE and of the abort, counted from the report, and later runs
+  // place a commit of one slot less at offset cycles from the abort. Each is
+  // refused, the one seen in the abort cycle one cycle after PREEMPTED, and
+  // the automatic request that follows removes path 0 alone.
+  task automatic preempt_at(input int offset, input logic [MAX_PATHS-1:0] members,
+                            input int unsigned failed, input bit in_check);
+    logic [MAX_PATHS-1:0] removed;
+    int unsigned          report_cycle;
+    logic [31:0]          value;
+    removed = members & ~MAX_PATHS'(1);
+
+    // DUE without a request open, for the placement in the check
+    if (in_check && offset == sweep_from - 2) begin
+      far_bad = MAX_PATHS'(1);
+      report_cycle = cycle;
+      while (!near_auto.due) @(negedge clk);
+      due_after = cycle - report_cycle;
+      $display("DUE rises %0d cycles after the report", due_after);
+      return;
+    end
+
+    if (in_check) begin
+      far_bad = MAX_PATHS'(1);
+      report_cycle = cycle;
+      apb_write(ADDR_TX_PATHS, tx_paths(members & ~(MAX_PATHS'(1) << failed), '0));
+      apb_write_at(report_cycle + due_after - 12, ADDR_CMD, 32'h1);
+    end else begin
+      apb_write(ADDR_TX_PATHS, tx_paths(members & ~(MAX_PATHS'(1) << failed), '0));
+      apb_write(ADDR_CMD, 32'h1);
+      while (near_req.mtype != MSG_REQ) @(negedge clk);
+      far_bad = MAX_PATHS'(1);
+      report_cycle = cycle;
+    end
+    apb_write(ADDR_TX_CONT, {7'h00, 9'd256, 9'h000, 7'd7});
+
+    if (offset == sweep_from - 1) begin
+      while (!(near_status.result_pulse && near_status.result == RSZ_PREEMPTED)) begin
+        @(negedge clk);
+        if (near_status.result_pulse && near_status.result != RSZ_PREEMPTED)
+          fail($sformatf("the software request ended in %s, not preempted",
+                         near_status.result.name()));
+      end
+      abort_after = cycle - 1 - report_cycle;
+      if (near_status.busy != 1'b1 || (in_check && near_req.mtype != MSG_NONE))
+        fail("the request was not preempted where it should be");
+      $display("the request is preempted %0d cycles after the report", abort_after);
+      wait_near_frames(4 * LEAD + 8);
+      return;
+    end
+
+    apb_write_at(report_cycle + abort_after + offset, ADDR_CMD, 32'h1);
+    while (!(near_mask_old == removed && near_status.result == RSZ_DONE && !near_status.busy))
+      wait_near_frames(1);
+    wait_near_frames(2);
+    for (int set = 0; set < 2; set++) begin
+      apb_read(ADDR_TX_PATHS + (set != 0 ? ACTIVE_OFFSET : 12'h000), value);
+      if (value[15:8] != removed[7:0])
+        offset_fail($sformatf("%s TX_PATHS reads %h", set != 0 ? "active" : "shadow", value));
+    end
+    apb_read(ADDR_CNT_RSZ_REFUSED, value);
+    if (value != 1 || refusals != 1)
+      offset_fail($sformatf("RSZ_REFUSED counts %0d, %0d pulses, 1 expected", value, refusals));
+    apb_read(ADDR_CNT_RSZ_PREEMPTED, value);
+    if (value != 1) offset_fail($sformatf("RSZ_PREEMPTED counts %0d", value));
+    apb_read(ADDR_CNT_AUTO_DONE, value);
+    if (value != 1) offset_fail($sformatf("AUTO_DONE counts %0d", value));
+    if (offset_error != "") errors.push_back(offset_error);
+    else $display("offset %0d: commit refused, path 0 removed automatically", offset);
+  endtask
+
   // Slots of the automatic target: those in force, or what the remaining
   // members carry at 168/16 slots each
   function automatic int unsigned slots_after(input int unsigned slots,
@@ -693,6 +774,8 @@ module tb_resize_csr;
     far_cfg.switch_lead = 4'(LEAD);
     apb_idle();
 
+    if (event_kind == "preempt_check") run_offset(sweep_from - 2);
+    if (event_kind inside {"preempt_req", "preempt_check"}) run_offset(sweep_from - 1);
     for (int offset = sweep_from; offset <= sweep_to; offset++) run_offset(offset);
     if (errors.size() != 0)
       fail($sformatf("%0d of %0d offsets failed, the first %s", errors.size(),
