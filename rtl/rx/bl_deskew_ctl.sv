@@ -76,6 +76,10 @@ module bl_deskew_ctl
   localparam int unsigned HOLD_CYCLES = 7;
   localparam int unsigned SETTLE_CYCLES = 15;
   localparam int unsigned QUIET_CYCLES = 8;
+  localparam int unsigned PHASE_W = 4;
+  localparam int unsigned PHASE_BELOW = 4;
+  localparam int unsigned STARVE_CYCLES = 2 * FRAME_WORDS;
+  localparam int unsigned STARVE_W = $clog2(STARVE_CYCLES + 1);
 
   typedef logic [POS_W-1:0] pos_t;
 
@@ -152,12 +156,22 @@ module bl_deskew_ctl
   logic                                  ref_lost_r;
 
   // Window edges
-  logic   [   PATH_W-1:0]                pace_r;
-  pos_t                                  delay_now_r;
-  pos_t                                  edge_lo_off_r;
-  pos_t                                  edge_hi_off_r;
+  pos_t                                  ptr_d_r;
+  pos_t                                  target_d_r;
+  pos_t   [NUM_PATHS-1:0]                start_gap_r;
+  pos_t   [NUM_PATHS-1:0]                phase_r;
+  logic   [NUM_PATHS-1:0]                phase_ok_r;
+  logic   [  PHASE_W-1:0]                phase;
+  logic   [  PHASE_W-1:0]                phase_lo;
+  logic   [NUM_PATHS-1:0]                phase_spare_r;
+  pos_t                                  base_lo_r;
+  pos_t                                  base_hi_r;
+  pos_t                                  base_pace_r;
   pos_t                                  edge_lo_r;
   pos_t                                  edge_hi_r;
+  pos_t                                  pace_pos_r;
+  logic   [ STARVE_W-1:0]                starve_r;
+  logic                                  late_start;
 
   // Judging
   logic   [NUM_PATHS-1:0]                judged;
@@ -275,10 +289,12 @@ module bl_deskew_ctl
     end
   end
 
-  // Pacing path: the reference, else the lowest locked path with an offset
+  // Pacing path for offset measurement: the reference while it writes, else
+  // the lowest writing path with an offset
   assign pace_set = locked & has_offset & ~oor_r;
   assign pace_any = |pace_set;
-  assign pace     = pace_set[ref_r] ? ref_r : lowest(pace_set);
+  assign pace     = (pace_set[ref_r] && !quiet[ref_r]) ? ref_r :
+                    ((pace_set & ~quiet) != '0) ? lowest(pace_set & ~quiet) : lowest(pace_set);
 
   // Read pacing. Every pacing path, corrected by its offset, gives the
   // reference's write position, and a pair is due as soon as any of them has
@@ -389,28 +405,80 @@ module bl_deskew_ctl
     else if ((leading & fixed_ref_r) != '0) ref_lost_r <= 1'b1;
   end
 
-  // Window edges. R moves by pairs and lags the pacing path by the pacing
-  // pipeline, so its margins shift with rate and word phase. We judge every
-  // path against the word-exact position the latency asks for instead: the
-  // pacing path's latest word less the latency D = target - R. A path is late
-  // when its word position is below win_lo and early when above win_hi, both
-  // taken from word positions of the same cycle.
+  // Window edges. R moves by pairs and the paths write words, so we judge
+  // against R plus its word phase: how far the most advanced pacing estimate
+  // is past R + D, clamped to -4..+11 words. At r = 1 it is some five words,
+  // because the estimates are compared three cycles after R and D are taken.
+  // The phase comes from the word positions that the paths compare two
+  // cycles later, and without a pacing path it is zero.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      pace_r        <= '0;
-      delay_now_r   <= '0;
-      edge_lo_off_r <= '0;
-      edge_hi_off_r <= '0;
-      edge_lo_r     <= '0;
-      edge_hi_r     <= '0;
+      ptr_d_r     <= '0;
+      target_d_r  <= '0;
+      start_gap_r <= '0;
+      phase_r     <= '0;
+      phase_ok_r  <= '0;
+      phase_spare_r <= '0;
     end else begin
-      pace_r        <= pace;
-      delay_now_r   <= target_r - ptr_r;
-      edge_lo_off_r <= guard_r - delay_now_r;
-      edge_hi_off_r <= win_hi_r - delay_now_r;
-      edge_lo_r     <= lead_r[pace_r] + edge_lo_off_r;
-      edge_hi_r     <= lead_r[pace_r] + edge_hi_off_r;
+      ptr_d_r    <= ptr_r;
+      target_d_r <= target_r;
+      for (int p = 0; p < NUM_PATHS; p++) begin
+        start_gap_r[p] <= target_r - offset[p] - pos_t'(PHASE_BELOW);
+        phase_r[p]     <= i_word_pos[p] - start_gap_r[p];
+        phase_ok_r[p]  <= pace_set[p];
+        phase_spare_r[p] <= fixed_ref_r[ref_r] & ~ref_lost_r & pace_set[ref_r] & ~quiet[ref_r] &
+                            ~fixed_ref_r[p];
+      end
     end
+  end
+
+  // The late edge gives the other paths a word of slack against a writing
+  // reference in fixed latency. Their offsets are taken in one cycle, so
+  // under cadence jitter they can run a word ahead of it, and the reference
+  // must keep its margin of exactly L.
+  always_comb begin
+    phase    = '0;
+    phase_lo = '0;
+    for (int k = 1; k < (1 << PHASE_W); k++) begin
+      for (int p = 0; p < NUM_PATHS; p++) begin
+        if (phase_ok_r[p] && !phase_r[p][POS_W-1] &&
+            (phase_r[p][POS_W-2:PHASE_W] != '0 || 32'(phase_r[p][PHASE_W-1:0]) >= k))
+          phase = PHASE_W'(k);
+        if (phase_ok_r[p] && !phase_r[p][POS_W-1] &&
+            (phase_r[p][POS_W-2:PHASE_W] != '0 ||
+             32'(phase_r[p][PHASE_W-1:0]) >= k + 32'(phase_spare_r[p])))
+          phase_lo = PHASE_W'(k);
+      end
+    end
+    if (phase_ok_r == '0) begin
+      phase    = PHASE_W'(PHASE_BELOW);
+      phase_lo = PHASE_W'(PHASE_BELOW);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      base_lo_r   <= '0;
+      base_hi_r   <= '0;
+      base_pace_r <= '0;
+      edge_lo_r   <= '0;
+      edge_hi_r   <= '0;
+      pace_pos_r  <= '0;
+    end else begin
+      base_lo_r   <= ptr_d_r + guard_r - pos_t'(PHASE_BELOW);
+      base_hi_r   <= ptr_d_r + win_hi_r - pos_t'(PHASE_BELOW);
+      base_pace_r <= target_d_r - pos_t'(PHASE_BELOW);
+      edge_lo_r   <= base_lo_r + pos_t'(phase_lo);
+      edge_hi_r   <= base_hi_r + pos_t'(phase);
+      pace_pos_r  <= base_pace_r + pos_t'(phase);
+    end
+  end
+
+  // No read due for two frame periods while aligned, as after a backward
+  // jump of the far end's sequence numbers
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || realign || !aligned_r || due || !pace_any) starve_r <= '0;
+    else if (starve_r != STARVE_W'(STARVE_CYCLES)) starve_r <= starve_r + 1'b1;
   end
 
   // Judging of locked paths against the window
@@ -523,7 +591,14 @@ module bl_deskew_ctl
   end
 
   // Realignment
-  assign realign = placed_r & (i_cmd.realign | i_realign_req | ~pace_any);
+  assign realign = placed_r & (i_cmd.realign | i_realign_req | ~pace_any |
+                               (starve_r == STARVE_W'(STARVE_CYCLES)));
+
+  // In fixed latency a pair already due while R still waits after its
+  // placement means R starts late. Before the first row leaves we move R and
+  // the target a frame on, so R waits and the latency stays exact.
+  assign late_start = fixed_r & first_row_r & ~(|rq_valid_r) & (hold_r != '0) &
+                      (hold_r <= 3'(HOLD_CYCLES - 3)) & due;
 
   // Pointer update
   always_ff @(posedge i_clk) begin
@@ -551,6 +626,13 @@ module bl_deskew_ctl
       ptr_spare_r  <= place_pos + guard_r + pos_t'(SPARE_WORDS);
       target_r     <= place_pos + place_delay;
       lag_r        <= place_delay;
+    end else if (late_start) begin
+      hold_r      <= 3'(HOLD_CYCLES);
+      ptr_r       <= ptr_r + pos_t'(FRAME_WORDS);
+      ptr_lo_r    <= ptr_lo_r + pos_t'(FRAME_WORDS);
+      ptr_hi_r    <= ptr_hi_r + pos_t'(FRAME_WORDS);
+      ptr_spare_r <= ptr_spare_r + pos_t'(FRAME_WORDS);
+      target_r    <= target_r + pos_t'(FRAME_WORDS);
     end else begin
       if (hold_r != '0) hold_r <= hold_r - 3'd1;
       if (step_up) target_r <= target_up_r;
@@ -758,7 +840,7 @@ module bl_deskew_ctl
   assign o_base      = base;
   assign o_limit     = limit_r;
   assign o_room_lim  = room_lim_r;
-  assign o_pace_pos  = lead_r[pace_r];
+  assign o_pace_pos  = pace_pos_r;
   assign o_guard     = guard_r;
   assign o_lock_set  = locked;
   assign o_active    = good & i_members;
@@ -791,6 +873,8 @@ module bl_deskew_ctl
   property p_pointer_forward;
     @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[1]) placed_r && $past(
         placed_r
+    ) && !$past(
+        late_start
     ) |-> (ptr_r == $past(
         ptr_r
     )) || (ptr_r == $past(
@@ -805,6 +889,15 @@ module bl_deskew_ctl
   endproperty
   a_pointer_even :
   assert property (p_pointer_even);
+
+  // A late start moves R by a frame, and only before any row was read
+  property p_late_start_frame;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[1])
+      $past(late_start) && !$past(realign) |->
+        ptr_r == $past(ptr_r) + pos_t'(FRAME_WORDS) && !aligned_r && rq_valid_r == '0;
+  endproperty
+  a_late_start_frame :
+  assert property (p_late_start_frame);
 
   property p_placed_at_frame;
     @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[1]) $rose(

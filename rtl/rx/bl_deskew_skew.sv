@@ -78,10 +78,10 @@ module bl_deskew_skew
   pos_t [LEAVES-1:0]             skew_live_r;
   logic [LEAVES-1:0]             locked_live_r;
 
-  // Earliest active member ahead of the pacing estimate
-  pos_t                          base_hold_r;
+  // Earliest active member ahead of the read position
+  pos_t [       1:0]             base_hold_r;
   pos_t                          pace_margin_r;
-  pos_t [       1:0]             pace_d_r;
+  pos_t                          pace_d_r;
   pos_t                          ahead_r;
 
   // Margins to the base
@@ -166,18 +166,17 @@ module bl_deskew_skew
     end
   end
 
-  // The pacing estimate is registered one cycle after the word positions it
-  // comes from, so it is taken against the base of that earlier cycle.
+  // The read position plus D comes two cycles after the word positions it
+  // belongs to, so it is taken against the base of that earlier cycle.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       base_hold_r   <= '0;
       pace_margin_r <= '0;
       pace_d_r      <= '0;
     end else begin
-      base_hold_r   <= i_base;
-      pace_margin_r <= i_pace_pos - base_hold_r;
-      pace_d_r[0]   <= pace_margin_r;
-      pace_d_r[1]   <= pace_d_r[0];
+      base_hold_r   <= {base_hold_r[0], i_base};
+      pace_margin_r <= i_pace_pos - base_hold_r[1];
+      pace_d_r      <= pace_margin_r;
     end
   end
 
@@ -197,7 +196,7 @@ module bl_deskew_skew
       spread_r      <= level3_r[1] - level3_r[2];
       members_any_r <= level3_ok_r[1];
       active_any_r  <= level3_ok_r[3];
-      ahead_r       <= level3_r[3] - pace_d_r[1];
+      ahead_r       <= level3_r[3] - pace_d_r;
       locked_f_r    <= locked_d_r[DELAY-1];
       for (int p = 0; p < LEAVES; p++) begin
         skew_diff_r[p]    <= level3_r[0] - margin_d_r[DELAY-1][p];

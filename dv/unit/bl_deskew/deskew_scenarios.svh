@@ -1237,6 +1237,231 @@ task automatic run_pace_alone();
   expect_true(all_valid(used), "a path is not valid after the others came back");
 endtask
 
+// Fixed latency near the top of the window on two paths with equal delays.
+// The reference goes dark for good and stays locked until its watchdog. The
+// other path keeps pacing R, stays inside the window and valid, and the link
+// stays aligned at the same latency.
+task automatic run_ref_dark_fixed();
+  int lat_words;
+  int lat_before;
+  logic [NUM_PATHS-1:0] used;
+  used = '0;
+  used[1:0] = 2'b11;
+  members = used;
+  cfg.los_cycles = 10'd256;
+  cfg.deskew_fixed = 1'b1;
+  cfg.ref_member = 3'd0;
+  lat_words = DESKEW_WORDS - guard_used() - ((DESKEW_WORDS > 64) ? 100 : 1);
+  cfg.lat_frames = 8'(lat_words / FRAME_WORDS);
+  cfg.lat_words = 12'(lat_words % FRAME_WORDS);
+  for (int p = 0; p < NUM_PATHS; p++) delay[p] = 20;
+  start(used);
+  wait_aligned(40);
+  frames(2);
+  lat_before = latency;
+  clear_counts();
+  realigns = 0;
+  line_down(0);
+  while (locked[0]) @(posedge clk);
+  frames(4);
+  $display("reference dark at L = %0d: latency %0d then %0d cycles, path 1 %0d valid, %0d invalid",
+           lat_words, lat_before, latency, valid_words[1], invalid_rows[1]);
+  expect_true(aligned && realigns == 0, "realigned with the reference dark");
+  expect_true(invalid_rows[1] == 0 && oor_events[1] == 0 && in_window[1],
+              "the live path left the window");
+  expect_true(latency >= lat_before - 1 && latency <= lat_before + 1,
+              $sformatf("latency %0d cycles, %0d before", latency, lat_before));
+  expect_true(row_errors == 0, "a wrong word was passed as valid");
+endtask
+
+// Minimum latency. The reference is the latest member, SKEW words behind the
+// others, and its line pauses twice without losing a word and then delivers
+// every word later. With parity off R holds for it and nothing is lost.
+// With +PARITY=1 the last path is the parity member and the line loses LOST
+// words in a gap shorter than its watchdog. The gap then costs no row more
+// than one erased lane and no realignment.
+task automatic run_ref_pause_min();
+  int skew_words;
+  int pauses[2];
+  int lost;
+  bit with_parity;
+  skew_words = (DESKEW_WORDS > 64) ? 200 : 1;
+  lost = 0;
+  pauses = (DESKEW_WORDS > 64) ? '{8, 175} : '{8, 6};
+  void'($value$plusargs("SKEW=%d", skew_words));
+  void'($value$plusargs("LOST=%d", lost));
+  with_parity = $test$plusargs("PARITY");
+  cfg.los_cycles = with_parity ? 10'd1023 : 10'd256;
+  members = all_paths();
+  if (with_parity) begin
+    members[NUM_PATHS-1] = 1'b0;
+    parity.valid = 1'b1;
+    parity.idx = 3'(NUM_PATHS - 1);
+  end
+  for (int p = 0; p < NUM_PATHS; p++) delay[p] = 20;
+  delay[0] = 20 + skew_words;
+  start(all_paths());
+  wait_aligned(40);
+  frames(2);
+  clear_counts();
+  realigns = 0;
+  if (lost != 0) begin
+    arm_pause(0, {tx_seq + 16'd2, WORD_W'(FRAME_WORDS / 2 + 1)}, lost, lost);
+  end else begin
+    arm_pause(0, {tx_seq + 16'd2, WORD_W'(FRAME_WORDS / 2 + 1)}, pauses[0], 0);
+    arm_pause(0, {tx_seq + 16'd5, WORD_W'(FRAME_WORDS / 4 + 1)}, pauses[1], 0);
+  end
+  frames(12 + ((lost != 0) ? 8 : 0));
+  $display("reference pauses: invalid %0d %0d, rows %0d, unrecoverable %0d, realignments %0d",
+           invalid_rows[0], invalid_rows[1], rows, unrec_rows, realigns);
+  expect_true(realigns == 0, "realigned");
+  if (with_parity) begin
+    expect_true(unrec_rows == 0, $sformatf("%0d rows with two lanes erased", unrec_rows));
+    for (int p = 1; p < NUM_PATHS; p++)
+    expect_true(invalid_rows[p] == 0, $sformatf("path %0d lost words", p));
+  end else begin
+    expect_true(all_valid(all_paths()), "a member lost words to the pauses");
+  end
+  for (int p = 1; p < NUM_PATHS; p++)
+  expect_true(oor_events[p] == 0, $sformatf("path %0d was alarmed", p));
+  expect_true(row_errors == 0, "a wrong word was passed as valid");
+endtask
+
+// Fixed latency, reference path 2. The far end's lines carry nothing for 356
+// cycles while their delays fall, so path 0 sees a gap shorter than its
+// watchdog and keeps lock while the others relock. Once all are back the
+// latency must be what it was.
+task automatic run_fixed_outage_kept();
+  int lat_before;
+  int first_delays[4] = '{232, 263, 182, 153};
+  int second_delays[4] = '{121, 210, 182, 114};
+  cfg.los_cycles = 10'd256;
+  cfg.deskew_fixed = 1'b1;
+  cfg.ref_member = 3'd2;
+  cfg.lat_frames = 8'(716 / FRAME_WORDS);
+  cfg.lat_words = 12'(716 % FRAME_WORDS);
+  members = all_paths();
+  for (int p = 0; p < NUM_PATHS; p++) delay[p] = first_delays[p%4];
+  start(all_paths());
+  wait_aligned(40);
+  frames(2);
+  lat_before = latency;
+  for (int i = 0; i < 2; i++) begin
+    for (int p = 0; p < NUM_PATHS; p++) line_up[p] = 1'b0;
+    cycles(356);
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      delay[p] = (i == 0) ? second_delays[p%4] : first_delays[p%4];
+      line_up[p] = 1'b1;
+    end
+    while (locked != all_paths()) @(posedge clk);
+    frames(4);
+    $display("outage %0d with path 0 in lock: latency %0d cycles, %0d before", i, latency,
+             lat_before);
+    expect_true(latency >= lat_before - 1 && latency <= lat_before + 1,
+                $sformatf("outage %0d: latency %0d cycles, %0d before", i, latency, lat_before));
+    clear_counts();
+    frames(2);
+    expect_true(all_valid(all_paths()), "a path is not valid after the outage");
+  end
+  expect_true(row_errors == 0, "a wrong word was passed as valid");
+endtask
+
+// Fixed latency at eight paths, reference path 5. Every line goes dark for
+// 510 cycles and comes back on the other of two sets of delays, the
+// reference's the same in both, and the link realigns each time. The latency
+// must be the same to one cycle after every alignment.
+task automatic run_fixed_phase();
+  int first;
+  int set_a[8] = '{190, 88, 95, 239, 187, 163, 121, 166};
+  int set_b[8] = '{126, 93, 91, 168, 215, 163, 153, 227};
+  int lowest;
+  int highest;
+  cfg.los_cycles = 10'd256;
+  cfg.deskew_fixed = 1'b1;
+  cfg.ref_member = 3'(5 % NUM_PATHS);
+  cfg.lat_frames = 8'(622 / FRAME_WORDS);
+  cfg.lat_words = 12'(622 % FRAME_WORDS);
+  members = all_paths();
+  for (int p = 0; p < NUM_PATHS; p++) delay[p] = set_a[p%8];
+  start(all_paths());
+  wait_aligned(40);
+  frames(2);
+  first = latency;
+  lowest = latency;
+  highest = latency;
+  for (int i = 0; i < 6; i++) begin
+    for (int p = 0; p < NUM_PATHS; p++) line_up[p] = 1'b0;
+    cycles(510);
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      delay[p] = (i % 2 == 0) ? set_b[p%8] : set_a[p%8];
+      line_up[p] = 1'b1;
+    end
+    wait_aligned(40);
+    frames(2);
+    if (latency < lowest) lowest = latency;
+    if (latency > highest) highest = latency;
+    $display("alignment %0d: latency %0d cycles", i, latency);
+  end
+  expect_true(highest - lowest <= 1, $sformatf("latency %0d to %0d cycles", lowest, highest));
+  expect_true(row_errors == 0, "a wrong word was passed as valid");
+endtask
+
+// Minimum latency. The far end's sequence number jumps back by JUMP frames at
+// a frame boundary with no gap on any line. R must realign within a few
+// frames and every path must then be valid.
+task automatic run_seq_back();
+  int jump;
+  jump = 172;
+  void'($value$plusargs("JUMP=%d", jump));
+  members = all_paths();
+  for (int p = 0; p < NUM_PATHS; p++) delay[p] = 20 + 3 * p;
+  start(all_paths());
+  wait_aligned(40);
+  frames(2);
+  realigns = 0;
+  restart_seq = tx_seq - 16'(jump) + 16'd1;
+  restart_pending = 1'b1;
+  while (restart_pending) @(posedge clk);
+  frames(6 + 2 * DESKEW_WORDS / FRAME_WORDS);
+  $display("sequence back by %0d frames: realignments %0d, aligned %0d", jump, realigns, aligned);
+  expect_true(realigns != 0, "no realignment after the backward jump");
+  expect_true(aligned, "not aligned again after the backward jump");
+  clear_counts();
+  frames(3);
+  expect_true(rows > 2 * FRAME_WORDS, "too few rows after the backward jump");
+  expect_true(all_valid(all_paths()), "paths not valid after the backward jump");
+  expect_true(row_errors == 0, "a wrong word was passed as valid");
+endtask
+
+// Minimum latency at r = 1 with a guard of 7. Path 1 is the earliest member,
+// six words ahead of path 0, and its line goes dark for 468 cycles and comes
+// back at the same delay. Any hold taken for it while it was dark must be
+// given back, so it is valid again within four frames of its relock.
+task automatic run_dark_early();
+  int relocked;
+  cfg.los_cycles = 10'd256;
+  cfg.guard_words = 8'd7;
+  members = all_paths();
+  for (int p = 0; p < NUM_PATHS; p++) delay[p] = 20;
+  delay[0] = 26;
+  start(all_paths());
+  wait_aligned(40);
+  frames(2);
+  line_down(1);
+  cycles(468);
+  line_up[1] = 1'b1;
+  while (!locked[1]) @(posedge clk);
+  relocked = now;
+  frames(4);
+  clear_counts();
+  frames(4);
+  $display("earliest member dark for 468 cycles: valid %0d, invalid %0d, alarms %0d",
+           valid_words[1], invalid_rows[1], oor_events[1]);
+  expect_true(all_valid(all_paths()) && oor_events[1] == 0 && in_window[1],
+              "the member is not valid within four frames of its relock");
+  expect_true(row_errors == 0, "a wrong word was passed as valid");
+endtask
+
 task automatic run_scenario(input string name);
   case (name)
     "deskew_random": run_random();
@@ -1273,6 +1498,14 @@ task automatic run_scenario(input string name);
     "deskew_hold_room_pause", "deskew_hold_room_past", "deskew_hold_room_past_8paths":
     run_hold_room(1'b0);
     "deskew_hold_room_relock", "deskew_hold_room_relock_past": run_hold_room(1'b1);
+    "deskew_ref_dark_fixed", "deskew_ref_dark_fixed_32": run_ref_dark_fixed();
+    "deskew_ref_pause_min", "deskew_ref_pause_min_32", "deskew_ref_gap_parity",
+    "deskew_ref_gap_parity_32":
+    run_ref_pause_min();
+    "deskew_fixed_outage_kept": run_fixed_outage_kept();
+    "deskew_fixed_phase": run_fixed_phase();
+    "deskew_seq_back", "deskew_seq_back_32": run_seq_back();
+    "deskew_dark_early_32": run_dark_early();
     default: fail("unknown test");
   endcase
 endtask

@@ -361,6 +361,7 @@ module tb_deskew;
   int invalid_rows[NUM_PATHS];
   int oor_events[NUM_PATHS];
   int realigns = 0;
+  int unrec_rows = 0;
   int latency = 0;
   int latency_min = 1 << 30;
   int latency_max = 0;
@@ -401,6 +402,8 @@ module tb_deskew;
       after_realign = 1'b0;
       have_prev = 1'b1;
       prev_pos = pos;
+      if (parity.valid && $countones(~row_path_valid & (members | parity_mask())) > 1)
+        unrec_rows++;
       for (int p = 0; p < NUM_PATHS; p++) begin
         if (row_path_valid[p]) begin
           valid_words[p]++;
@@ -507,6 +510,7 @@ module tb_deskew;
       oor_events[p]   = 0;
     end
     rows = 0;
+    unrec_rows = 0;
   endtask
 
   task automatic wait_aligned(input int limit_frames);
