@@ -400,7 +400,13 @@ at R is valid only while
 
 A word that is not written yet or already overwritten is therefore never
 passed on as valid, whatever the buffer size, even with a buffer of one
-frame. The identifiers are checked again at read time: at row 0 of each frame
+frame. R moves by pairs while the paths write words, so the margin is taken
+against R plus its word phase, the amount by which the most advanced pacing
+estimate (defined below) is past R plus the latency, limited to −4 to +11
+words. Without a pacing path the phase is zero. In fixed latency, while the
+reference writes and paces with its own position, the other estimates get
+one word of slack on the lower edge, so that cadence jitter between the
+estimates never takes the reference below a margin of L. The identifiers are checked again at read time: at row 0 of each frame
 the merge compares each path's FAS, ID CRC, sequence number and member index
 with R, and a path that disagrees is invalid for that frame. At r = 1,
 8 µs of skew is 3,600 words, which leaves 496 words of a 4,096-word buffer
@@ -422,7 +428,10 @@ Fixed latency
    is not locked, R is placed from another locked path's write position less
    its stored offset, so the latency is the same after every relock. If
    neither the reference nor a path with a stored offset is locked, alignment
-   waits.
+   waits. If a pair is already due while R still waits after its placement,
+   R and its target move one frame on before the first row leaves, because
+   read slots lost there could never be made up at r = 1. The latency is
+   therefore the same to a word after every alignment.
 
 Alignment is complete when R is placed and the first aligned frame leaves the
 deskew, and ``RX_STATUS.ALIGNED`` then rises. Once aligned, R advances with
@@ -430,9 +439,12 @@ the paths that pace it. Every locked path with a stored offset that is not
 out of range gives an estimate of the reference's write position, its own
 word position plus its offset, and R reads the next row as soon as the most
 advanced estimate has reached R plus the latency. Losing, regaining, adding or
-removing a path therefore neither stalls R nor makes it jump. A path's offset
-is also stored whenever it locks inside the window while R runs, and it is
-discarded when the path unlocks or goes out of range.
+removing a path therefore neither stalls R nor makes it jump, and a path that
+stops writing while it is still locked neither holds R back nor freezes the
+window. A path's offset is also stored whenever it locks inside the window
+while R runs, measured against the reference while it writes and otherwise
+against the lowest-indexed writing path with an offset, and it is discarded
+when the path unlocks or goes out of range.
 
 A path whose line delay falls while it keeps lock delivers faster than the
 others until it has caught up, so its estimate runs ahead of theirs, and it
@@ -511,10 +523,14 @@ moves backwards. It moves only as follows:
   Removing the most delayed path from the mask therefore gives its latency
   back slowly and does not block a later add.
 * A realignment places R anew, as at first alignment. It happens on the
-  ``REALIGN`` command, when every enabled path has lost lock, and when no
+  ``REALIGN`` command, when every enabled path has lost lock, when no
   member of the frame's mask is valid at R for two consecutive frames (as
   after a far-end transmit restart, whose sequence numbers jump while its
-  paths relock one at a time). Every entity of the first frame after the
+  paths relock one at a time), and when R has had no pair due for
+  2 × FRAME_WORDS cycles while aligned with a path that can pace it. The
+  last case covers a backward jump of the far end's sequence numbers, after
+  which every estimate lies behind R plus the latency and no row is read at
+  all, so the rule on frames read at R never sees it. Every entity of the first frame after the
   jump is marked errored, so the packet that spans it leaves marked.
 
 After a line outage or a far-end restart the first frame after recovery is

@@ -33,12 +33,25 @@ position Wp is the position of its latest word.
 
 R itself moves by pairs, in the buffer's read slots, so its distance to any
 one path changes by a word with the word phase of that path against the
-slots. We therefore judge the window against the word-exact position that
-the latency asks for, Rw = Wp(pacing path) + offset − D, where D is the
-latency in words (target less R). Every path's word position is compared
-with Rw taken in the same cycle, and the path is inside when
+slots. We therefore judge the window against R plus its word phase,
+Rw = R + φ. The phase φ is how far the most advanced pacing estimate is past
+R + D, where D is the latency in words (target less R), and it is limited to
+−4 to +11 words. Every path's word position is compared with Rw taken in
+the same cycle, and the path is inside when
 
    ``guard`` ≤ Wp − Rw ≤ DESKEW_WORDS − ``guard``.
+
+At r = 1 φ is about five words, because the estimates are compared three
+cycles after R and D are taken. Since φ comes from every pacing path, a
+reference that pauses or goes dark while it is still locked does not hold
+the window back. The window moves on with R, and the paused path falls late
+as it should. Without any pacing path φ is zero and the window sits on R.
+
+In fixed latency the estimates of the other paths carry the cadence jitter
+of the cycle in which their offsets were taken, so one of them can run a
+word ahead of the reference. While the reference writes and paces with its
+zero offset, the late edge therefore gives the other estimates one word of
+slack, and the reference keeps a margin of exactly L.
 
 The same two flags drive the alarm, ``o_in_window`` and the word valid flag,
 so a path is never valid and alarmed, or invalid and quiet, for the window.
@@ -163,6 +176,10 @@ then works one step per cycle:
    Fixed latency waits until the anchor holds the frame at R.
 #. R never moves back over rows already delivered: a new start less than
    twice the buffer behind the old R is moved up to the old R's next frame.
+#. In fixed latency, a pair that is due while R still waits out the seven
+   cycles after its placement means that R starts late, and at r = 1 it
+   would never make up the slots. R and its target then move one frame on
+   before any row leaves, and R waits for the anchor there.
 
 Alignment is complete when the first row (word 0 of the frame at R) leaves,
 and ``o_aligned`` then rises. After a line outage the first frame after
@@ -344,7 +361,7 @@ Jitter costs room in two places.
    only sure to be in the RAM when the guard is at least J + 2. With a
    smaller guard its word is invalid on some rows without an alarm.
 #. In minimum-latency mode, when the latest path is not the pacing path,
-   its margin moves by up to J against the pacing path's Rw, and it dips
+   its margin moves by up to J against Rw, and it dips
    below the guard soon after alignment. R then holds for it as a late
    member. Every held slot adds two words to D, and the late flag reaches
    the decision five cycles after the hold, so the two read slots after
@@ -438,8 +455,8 @@ it:
 
    x + D + 2 ≤ DESKEW_WORDS − ``guard``,
 
-where x is that member's word position less the pacing path's estimate, so
-that x + D is its margin against Rw. x comes from the word positions of the
+where x is that member's word position less R + D + φ, so that x + D is its
+margin against Rw. x comes from the word positions of the
 skew trees and is some seven cycles old, but D is read from the registers of
 the cycle after the last decision, so it is exact. When the check fails R
 runs on, and a member that is still late three read slots later is out of
@@ -504,9 +521,13 @@ Realignment
 -----------
 
 R is placed anew on ``cmd.realign``, on ``i_realign_req`` from the merge (no
-member valid at R for two frames), and when no path is left that can pace R
+member valid at R for two frames), when no path is left that can pace R
 (every enabled path unlocked, out of range or without an offset), which
-covers the loss of every path. Rows still in the read pipeline are dropped,
+covers the loss of every path, and when no pair has been due for
+2 × FRAME_WORDS cycles while R is aligned and some path can pace it. After a
+backward jump of the far end's sequence numbers every estimate lies behind
+R + D, so R reads no row and the merge's rule never fires. The last rule
+catches that case within about two frames. Rows still in the read pipeline are dropped,
 so the next row out is word 0. ``o_evt_realign`` pulses once.
 
 Restart of the receive side alone
@@ -558,6 +579,16 @@ Other paths of the control were cut in the same way:
 
 None of this moves an event by a cycle.
 
+The window edges and the read position given to the skew unit take two
+register stages. The first holds, per path, the word position less the
+target and its offset of the cycle before (one 25-bit subtraction from
+registers, the target less the offset being a register as well). The second
+takes the highest of the clamped phases over the pacing paths, a 4-bit
+thermometer per path, and adds it to R plus the guard, to R plus
+DESKEW_WORDS − guard and to the target, each already in a register. The read
+decision does not see any of it. These stages have not been through
+synthesis yet.
+
 The parity work adds little to the decision. The parity mask is a register
 that is ORed into the member mask. The capped hold adds one AND per path,
 with a registered flag (the allowance is not used up), and the 8-bit
@@ -568,7 +599,7 @@ register, so the slew down gains one AND input and a slew step can follow
 an unlock by one cycle. The overdue flags add one OR term to the range
 check in front of ``oor_r``.
 
-The room check of the member hold adds the pacing estimate to the skew
+The room check of the member hold adds the read position plus D to the skew
 unit, delayed to meet the tree of the earliest active member, and one 25-bit
 subtraction on each side of the tree output. In the control the room bound
 less D (a three-input sum of registers) goes into ``room_r``, so the read
@@ -822,10 +853,44 @@ below pass in the simulator and in Verilator (the coverage build).
        106 words later: alarmed while dark, then valid and quiet inside the
        limit, alarmed and invalid past it, and the earliest member loses no
        word
+   * - ``deskew_ref_dark_fixed``, ``_32``
+     - Fixed latency at L = DESKEW_WORDS − guard − 100 (27 words in the
+       32-word build), the reference of two paths goes dark for good: the
+       other path stays valid and inside the window, no realignment, latency
+       unchanged
+   * - ``deskew_ref_pause_min``, ``_32``
+     - Minimum latency without parity, the reference the latest member 200
+       words (1 word) behind, pauses of 8 and 175 cycles (8 and 6) without a
+       lost word: every word of every member valid, no realignment
+   * - ``deskew_ref_gap_parity``, ``_32``
+     - The same with parity, the reference 3,600 (6) words behind loses 700
+       (24) words in a gap shorter than its watchdog: no row with two lanes
+       erased, no other word lost, no realignment
+   * - ``deskew_fixed_phase``
+     - Eight paths, fixed latency L = 622 with reference 5, six outages
+       alternating between two sets of delays: latency the same to a cycle
+       after every alignment
+   * - ``deskew_seq_back``, ``_32``
+     - The far end's sequence number jumps back by 172 (3,000) frames with
+       no gap: realigned, then every path valid
+   * - ``deskew_fixed_outage_kept``
+     - Fixed latency, a 356-cycle gap on every line in which path 0 keeps
+       lock: the latency must be unchanged after the relock. Fails, see
+       below
+   * - ``deskew_dark_early_32``
+     - Minimum latency, guard 7, the earliest member dark for 468 cycles:
+       it must be valid within four frames of its relock. Fails, see below
    * - ``deskew_pace_alone``
      - Two of three paths dark at once: the third paces alone before and
        after their loss of signal, latency to the cycle, no word lost, no
        realignment. Without the writing condition R stops and realigns
+
+Two of these tests fail. After a gap in which one path keeps lock, that
+path counts its words on as if none were lost until its aligner finds out,
+the paths that relock take their offsets from it, and the reference's true
+position then counts as a lead, so R stays late by the gap. A hold taken for
+a member that then loses signal is not given back, because at r = 1 R has
+no free read slot for it. Both are listed as known failures.
 
 The formal harness of the deskew also runs in the simulator with two paths,
 16-word frames and a 32-word buffer, and checks every valid word against
