@@ -174,7 +174,7 @@ module bl_fv_deskew
   localparam int unsigned COUNT_W = ROW_AW + 1;
   localparam int unsigned RUN_W = ROW_AW + 2;
   localparam int unsigned PATH_CHECKS = 16;
-  localparam int unsigned CTL_CHECKS = 6;
+  localparam int unsigned CTL_CHECKS = 7;
 
   function automatic logic [TAG_W-1:0] tag_of(input int unsigned path, input logic [POS_W-1:0] pos);
     return {1'(path), pos[TAG_W-2:0]};
@@ -215,6 +215,9 @@ module bl_fv_deskew
         (ptr == last_pos_r + 1'b1);
     ctl_inv[5] = (!rq_valid[0] || !rq_live[0] || (ptr == rq_pos[0] + POS_W'(2))) &&
         (!rq_valid[1] || !rq_live[1] || (ptr == rq_pos[1] + POS_W'(2)));
+    // No row has left since the last placement while the first row is awaited,
+    // so a late start that moves R by a frame skips nothing
+    ctl_inv[6] = !u_dut.u_ctl.first_row_r || !last_valid_r || realign_seen_r;
   end
 
   // Each path
