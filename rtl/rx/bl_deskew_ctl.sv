@@ -76,6 +76,8 @@ module bl_deskew_ctl
   localparam int unsigned HOLD_CYCLES = 7;
   localparam int unsigned SETTLE_CYCLES = 15;
   localparam int unsigned QUIET_CYCLES = 8;
+  localparam int unsigned FRESH_CYCLES = 16;
+  localparam int unsigned LATE_WORDS = 4;
   localparam int unsigned PHASE_W = 4;
   localparam int unsigned PHASE_BELOW = 4;
   localparam int unsigned STARVE_CYCLES = 2 * FRAME_WORDS;
@@ -142,6 +144,16 @@ module bl_deskew_ctl
   logic   [NUM_PATHS-1:0]                ahead_r;
   logic                                  due;
 
+  // Relocked reference
+  logic                                  fresh_r;
+  logic   [          4:0]                steady_r;
+  logic                                  ref_writing;
+  pos_t                                  ref_lead_r;
+  pos_t                                  late_bound_r;
+  pos_t                                  late_slack_r;
+  logic                                  ref_late_r;
+  pos_t                                  late_diff;
+
   // Leading paths
   logic   [NUM_PATHS-1:0][          3:0] idle_r;
   logic   [NUM_PATHS-1:0]                quiet;
@@ -184,6 +196,11 @@ module bl_deskew_ctl
   pos_t                                  room_diff;
   pos_t                                  lag_r;
   logic                                  room_r;
+  pos_t   [NUM_PATHS-1:0]                own_room_r;
+  logic   [NUM_PATHS-1:0]                own_known_r;
+  logic   [NUM_PATHS-1:0]                own_full_r;
+  logic   [NUM_PATHS-1:0]                unsure_r;
+  logic                                  hold_room;
   logic   [          1:0]                refused_r;
   logic                                  starved;
   logic                                  slow_hold;
@@ -387,7 +404,7 @@ module bl_deskew_ctl
   always_comb begin
     for (int p = 0; p < NUM_PATHS; p++) begin
       witness_jumped[p] = (writing_r & i_jumped & ~(NUM_PATHS'(1) << p)) != '0;
-      leading[p] = placed_r & pace_set[p] & writing_r[p] &
+      leading[p] = placed_r & pace_set[p] & writing_r[p] & ~(fixed_ref_r[p] & fresh_r) &
                    (others_r[p] | (other_r[p] & i_jumped[p] & ~witness_jumped[p])) &
                    ((writing_r & ~beyond_r[p] & ~(NUM_PATHS'(1) << p)) == '0);
     end
@@ -403,6 +420,40 @@ module bl_deskew_ctl
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || realign) ref_lost_r <= 1'b0;
     else if ((leading & fixed_ref_r) != '0) ref_lost_r <= 1'b1;
+  end
+
+  // Relocked reference. A reference that relocks in fixed latency writes at
+  // its true position, so it keeps its zero offset and cannot lead. Paths
+  // that kept lock through the same outage count on as if no word was lost
+  // and pace R late by the words lost, which R cannot make up at r = 1. Once
+  // the reference has written steadily for FRESH_CYCLES, R later than that by
+  // more than guard + LATE_WORDS words is placed anew.
+  assign ref_writing = (fixed_ref_r & locked & settled & ~quiet) != '0;
+  assign late_diff   = ref_lead_r - late_bound_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || ref_lost_r) fresh_r <= 1'b0;
+    else if (placed_r && (fixed_ref_r & ~locked) != '0) fresh_r <= 1'b1;
+    else if (steady_r == 5'(FRESH_CYCLES)) fresh_r <= 1'b0;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !fresh_r || !aligned_r || !ref_writing) steady_r <= '0;
+    else if (steady_r != 5'(FRESH_CYCLES)) steady_r <= steady_r + 5'd1;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      late_slack_r <= '0;
+      ref_lead_r   <= '0;
+      late_bound_r <= '0;
+      ref_late_r   <= 1'b0;
+    end else begin
+      late_slack_r <= guard_r + pos_t'(LATE_WORDS);
+      ref_lead_r   <= lead_r[ref_r];
+      late_bound_r <= target_r + late_slack_r;
+      ref_late_r   <= fresh_r & (steady_r >= 5'd4) & ~late_diff[POS_W-1];
+    end
   end
 
   // Window edges. R moves by pairs and the paths write words, so we judge
@@ -497,7 +548,7 @@ module bl_deskew_ctl
   assign good        = judged & ~oor_r;
   assign late_member = judged & i_members & i_late;
   assign want_hold   = ~fixed_r & i_fit_members & |(late_member & may_hold_r);
-  assign fast_hold   = (want_hold | want_confirm) & room_r;
+  assign fast_hold   = (want_hold | want_confirm) & hold_room;
   assign slow_hold = ~fixed_r & |(judged & ~i_members & i_late & i_fit_standby);
   assign slew_down = ~fixed_r & ~member_down_r & (|good) & ((good & ~i_spare) == '0);
   assign slew_ok   = (slew_count_r >= 9'(i_cfg.slew_rows));
@@ -529,6 +580,41 @@ module bl_deskew_ctl
     else room_r <= ~room_diff[POS_W-1];
   end
 
+  // Room where a member comes back. A member that is late or has stopped
+  // writing resumes at E - offset rather than at its last word, so we also
+  // hold only while D + 2 - offset <= DESKEW_WORDS - guard. The bound
+  // outlives an offset dropped by an alarm until the member unlocks, so a
+  // hold for another member cannot push a dark one out either.
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      if (!i_rst_n || !placed_r || !locked[p]) begin
+        own_room_r[p]  <= '0;
+        own_known_r[p] <= 1'b0;
+      end else if (has_offset[p]) begin
+        own_room_r[p]  <= room_lim_r + offset[p];
+        own_known_r[p] <= 1'b1;
+      end
+    end
+  end
+
+  for (genvar p = 0; p < NUM_PATHS; p++) begin : g_own_room
+    pos_t own_diff;
+
+    assign own_diff = own_room_r[p] - lag_r;
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        own_full_r[p] <= 1'b0;
+        unsure_r[p]   <= 1'b0;
+      end else begin
+        own_full_r[p] <= own_diff[POS_W-1];
+        unsure_r[p]   <= own_known_r[p] & i_members[p] & (quiet[p] | i_late[p]);
+      end
+    end
+  end
+
+  assign hold_room = room_r & ((own_full_r & unsure_r) == '0);
+
   // The late flag sees a hold five cycles after it, so a member is only put out
   // of range once the hold has been refused in three slots running.
   assign starved = (refused_r == 2'd3);
@@ -536,7 +622,7 @@ module bl_deskew_ctl
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || !placed_r) refused_r <= '0;
     else if (decide) begin
-      if (!want_hold || room_r) refused_r <= '0;
+      if (!want_hold || hold_room) refused_r <= '0;
       else if (!starved) refused_r <= refused_r + 2'd1;
     end
   end
@@ -591,7 +677,7 @@ module bl_deskew_ctl
   end
 
   // Realignment
-  assign realign = placed_r & (i_cmd.realign | i_realign_req | ~pace_any |
+  assign realign = placed_r & (i_cmd.realign | i_realign_req | ~pace_any | ref_late_r |
                                (starve_r == STARVE_W'(STARVE_CYCLES)));
 
   // In fixed latency a pair already due while R still waits after its
@@ -932,7 +1018,7 @@ module bl_deskew_ctl
   property p_provisional_held;
     @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0])
       do_read && (good & i_members & i_provisional) != '0 |->
-        fixed_r || i_parity_on || !i_fit_members || !room_r;
+        fixed_r || i_parity_on || !i_fit_members || !hold_room;
   endproperty
   a_provisional_held :
   assert property (p_provisional_held);
@@ -954,7 +1040,8 @@ module bl_deskew_ctl
           if (int'($signed(lead_d_r[p] - lead_d_r[q])) <= int'(guard_r)) ahead_of_all = 1'b0;
         end
       end
-      lead_seen[p] = placed_r && lead_d_ok_r[p] && !quiet[p] && witnesses >= 2 && ahead_of_all;
+      lead_seen[p] = placed_r && lead_d_ok_r[p] && !quiet[p] && witnesses >= 2 && ahead_of_all &&
+                     !(fixed_ref_r[p] && fresh_r);
     end
   end
 
@@ -987,7 +1074,8 @@ module bl_deskew_ctl
           if (int'($signed(lead_d_r[p] - lead_d_r[q])) <= int'(guard_r)) ahead_of_all = 1'b0;
         end
       end
-      lead_one_seen[p] = placed_r && lead_d_ok_r[p] && !quiet[p] && witnesses == 1 && ahead_of_all;
+      lead_one_seen[p] = placed_r && lead_d_ok_r[p] && !quiet[p] && witnesses == 1 && ahead_of_all &&
+                         !(fixed_ref_r[p] && fresh_r);
     end
   end
 

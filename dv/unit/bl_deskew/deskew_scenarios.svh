@@ -1328,37 +1328,42 @@ task automatic run_ref_pause_min();
 endtask
 
 // Fixed latency, reference path 2. The far end's lines carry nothing for 356
-// cycles while their delays fall, so path 0 sees a gap shorter than its
-// watchdog and keeps lock while the others relock. Once all are back the
-// latency must be what it was.
+// cycles while their delays fall, so path 0 (and path 7 of eight) sees a gap
+// shorter than its watchdog and keeps lock while the others relock. Once all are back the
+// latency must be what it was, after one realignment at most. Path 0 counted
+// on over its gap, so it is only valid again after its own slip is found and
+// it has relocked, some seven frames after the gap.
 task automatic run_fixed_outage_kept();
   int lat_before;
-  int first_delays[4] = '{232, 263, 182, 153};
-  int second_delays[4] = '{121, 210, 182, 114};
+  int first_delays[8] = '{232, 263, 182, 153, 241, 246, 150, 242};
+  int second_delays[8] = '{121, 210, 182, 114, 216, 233, 101, 140};
   cfg.los_cycles = 10'd256;
   cfg.deskew_fixed = 1'b1;
   cfg.ref_member = 3'd2;
   cfg.lat_frames = 8'(716 / FRAME_WORDS);
   cfg.lat_words = 12'(716 % FRAME_WORDS);
   members = all_paths();
-  for (int p = 0; p < NUM_PATHS; p++) delay[p] = first_delays[p%4];
+  for (int p = 0; p < NUM_PATHS; p++) delay[p] = first_delays[p];
   start(all_paths());
   wait_aligned(40);
   frames(2);
   lat_before = latency;
   for (int i = 0; i < 2; i++) begin
+    realigns = 0;
     for (int p = 0; p < NUM_PATHS; p++) line_up[p] = 1'b0;
     cycles(356);
     for (int p = 0; p < NUM_PATHS; p++) begin
-      delay[p] = (i == 0) ? second_delays[p%4] : first_delays[p%4];
+      delay[p] = (i == 0) ? second_delays[p] : first_delays[p];
       line_up[p] = 1'b1;
     end
     while (locked != all_paths()) @(posedge clk);
     frames(4);
-    $display("outage %0d with path 0 in lock: latency %0d cycles, %0d before", i, latency,
-             lat_before);
+    $display("outage %0d with path 0 in lock: latency %0d cycles, %0d before, %0d realignments",
+             i, latency, lat_before, realigns);
     expect_true(latency >= lat_before - 1 && latency <= lat_before + 1,
                 $sformatf("outage %0d: latency %0d cycles, %0d before", i, latency, lat_before));
+    expect_true(realigns <= 1, $sformatf("outage %0d: %0d realignments", i, realigns));
+    frames(3);
     clear_counts();
     frames(2);
     expect_true(all_valid(all_paths()), "a path is not valid after the outage");
@@ -1434,31 +1439,49 @@ task automatic run_seq_back();
 endtask
 
 // Minimum latency at r = 1 with a guard of 7. Path 1 is the earliest member,
-// six words ahead of path 0, and its line goes dark for 468 cycles and comes
-// back at the same delay. Any hold taken for it while it was dark must be
-// given back, so it is valid again within four frames of its relock.
+// AHEAD words (six by default) ahead of path 0, and its line goes dark for
+// DARK cycles (468) and comes back at the same delay. Any hold taken for it
+// while it was dark must stop short of where it comes back, so it is valid
+// again within four frames of its relock. +PARITY=1 makes path 1 the parity
+// path of path 0, whose hold is capped at the guard.
 task automatic run_dark_early();
-  int relocked;
-  cfg.los_cycles = 10'd256;
+  int ahead;
+  int dark;
+  int los;
+  bit with_parity;
+  ahead = 6;
+  dark = 468;
+  los = 256;
+  void'($value$plusargs("AHEAD=%d", ahead));
+  void'($value$plusargs("DARK=%d", dark));
+  void'($value$plusargs("LOS=%d", los));
+  with_parity = $test$plusargs("PARITY");
+  cfg.los_cycles = 10'(los);
   cfg.guard_words = 8'd7;
   members = all_paths();
+  if (with_parity) begin
+    members[NUM_PATHS-1] = 1'b0;
+    parity.valid = 1'b1;
+    parity.idx = 3'(NUM_PATHS - 1);
+  end
   for (int p = 0; p < NUM_PATHS; p++) delay[p] = 20;
-  delay[0] = 26;
+  delay[0] = 20 + ahead;
   start(all_paths());
   wait_aligned(40);
   frames(2);
+  realigns = 0;
   line_down(1);
-  cycles(468);
+  cycles(dark);
   line_up[1] = 1'b1;
   while (!locked[1]) @(posedge clk);
-  relocked = now;
   frames(4);
   clear_counts();
   frames(4);
-  $display("earliest member dark for 468 cycles: valid %0d, invalid %0d, alarms %0d",
-           valid_words[1], invalid_rows[1], oor_events[1]);
+  $display("earliest member dark for %0d cycles: valid %0d, invalid %0d, alarms %0d",
+           dark, valid_words[1], invalid_rows[1], oor_events[1]);
   expect_true(all_valid(all_paths()) && oor_events[1] == 0 && in_window[1],
               "the member is not valid within four frames of its relock");
+  expect_true(realigns == 0, "realigned");
   expect_true(row_errors == 0, "a wrong word was passed as valid");
 endtask
 
@@ -1502,10 +1525,11 @@ task automatic run_scenario(input string name);
     "deskew_ref_pause_min", "deskew_ref_pause_min_32", "deskew_ref_gap_parity",
     "deskew_ref_gap_parity_32":
     run_ref_pause_min();
-    "deskew_fixed_outage_kept": run_fixed_outage_kept();
+    "deskew_fixed_outage_kept", "deskew_fixed_outage_kept_8paths": run_fixed_outage_kept();
     "deskew_fixed_phase": run_fixed_phase();
     "deskew_seq_back", "deskew_seq_back_32": run_seq_back();
-    "deskew_dark_early_32": run_dark_early();
+    "deskew_dark_early_32", "deskew_dark_early_parity_32", "deskew_dark_early_512":
+    run_dark_early();
     default: fail("unknown test");
   endcase
 endtask
