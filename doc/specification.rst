@@ -461,7 +461,10 @@ updates the period, and a frame with a pause is not checked. A leading path
 stops pacing at once. Its offset is discarded,
 the reference's zero offset included, and no new one is measured until the
 path has been out of range or unlocked, or R is placed anew. The reference
-keeps a measured offset from then on until the next realignment. For
+keeps a measured offset from then on until the next realignment. A
+reference that relocks in fixed latency is at its true position, so it keeps
+its zero offset and does not lead until it has been checked against R as
+described below. For
 example, with a guard of 16, three pacing paths whose estimates are 1,000,
 1,004 and 1,021 give a leading third path, and 1,000, 1,004 and 1,020 do not.
 
@@ -509,7 +512,13 @@ moves backwards. It moves only as follows:
   words past the guard (the deskew unit document, "Cadence jitter", gives
   the skew this leaves under jitter). A row is held only if the earliest
   active member's margin after it is at most DESKEW_WORDS − ``guard_words``,
-  so a hold never pushes an active member out of the window. If the row
+  so a hold never pushes an active member out of the window. A member that
+  is late or has written nothing for eight cycles is also taken at the
+  position it resumes at, its offset short of the most advanced estimate,
+  and no row is held that would put it above DESKEW_WORDS − ``guard_words``
+  there. This bound stays while the member is locked, even after it goes out
+  of range. A member whose line goes dark and comes back at the same delay
+  therefore relocks inside the window. If the row
   cannot be held, R runs on, and a member that is still late three read
   slots later goes out of range. For example, at r = 1 with a guard of 16
   and a member 3,964 words behind the earliest that pauses for 101 cycles,
@@ -526,12 +535,21 @@ moves backwards. It moves only as follows:
   ``REALIGN`` command, when every enabled path has lost lock, when no
   member of the frame's mask is valid at R for two consecutive frames (as
   after a far-end transmit restart, whose sequence numbers jump while its
-  paths relock one at a time), and when R has had no pair due for
-  2 × FRAME_WORDS cycles while aligned with a path that can pace it. The
-  last case covers a backward jump of the far end's sequence numbers, after
-  which every estimate lies behind R plus the latency and no row is read at
-  all, so the rule on frames read at R never sees it. Every entity of the first frame after the
-  jump is marked errored, so the packet that spans it leaves marked.
+  paths relock one at a time), when R has had no pair due for
+  2 × FRAME_WORDS cycles while aligned with a path that can pace it, and in
+  fixed latency when a relocked reference finds R late. The no-pair case
+  covers a backward jump of the far end's sequence numbers, after which
+  every estimate lies behind R plus the latency and no row is read at all,
+  so the rule on frames read at R never sees it. The relocked reference is
+  checked once R is aligned and the reference has been locked for 16 cycles
+  and has then written steadily for 16 more. If its write position is then
+  more than ``guard_words`` + 4 words past R plus the latency, R is late.
+  This happens after an outage in which some paths kept lock, because they
+  count their words on as if none were lost and pace R late by the words
+  lost, which R cannot make up at r = 1. The realignment places R at L
+  behind the reference again. Every entity of the first frame after a
+  realignment that moves R is marked errored, so the packet that spans the
+  jump leaves marked.
 
 After a line outage or a far-end restart the first frame after recovery is
 the same on every path, so alignment completes within a frame of the last

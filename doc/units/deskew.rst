@@ -407,6 +407,43 @@ it has been out of range or unlocked. In fixed-latency mode the reference's
 offset is zero by definition until it leads, and measured from then on until
 the next realignment.
 
+Relocked reference
+------------------
+
+In fixed latency a reference that relocks is at its true position, whatever
+the other paths say, so it keeps its zero offset and does not count as a
+leader. A path that rides out a gap shorter than its watchdog does not know
+that it lost words. It counts its words on from where it stopped until its
+aligner finds the slip at a later word 0, and while the others are down it
+paces R late by exactly the words it lost. At r = 1 R reads at most one word
+per cycle, so it never makes them up.
+
+The control therefore checks R against the reference once the reference has
+relocked. From the moment the reference unlocks while R is placed, the
+reference is marked fresh. Once R is aligned and the reference has written
+steadily (locked for 16 cycles and written in the last eight) for 16 more
+cycles, the check is done and the mark is cleared. If in that time the
+reference's word position is more than ``guard`` + 4 words past R + D, R is
+late, and the control realigns. R is then placed from the reference at L as
+at any alignment, the first frame after it is marked errored, and
+``o_evt_realign`` pulses once. With R on time the reference's position runs
+between 4 words behind and 2 words past R + D at r = 1, and cadence jitter
+adds at most the guard less 2, so an R on time is never moved.
+
+For example, take the defect case at eight paths with reference path 2,
+L = 716 and a watchdog of 256 cycles. Every line is dark for 356 cycles and
+comes back with shorter delays, so paths 0 and 7 see gaps of 245 and 254
+cycles and keep lock, while the others relock. R had stopped with the
+lines, and paths 0 and 7 then paced it 245 words late. The reference's first
+16 steady cycles find it so, the link realigns once, and the latency is back
+at L to the word. Path 0 is invalid at R until its aligner has found the slip
+and it has relocked, some seven frames after the gap, like any path that
+lost words.
+
+A reference that keeps lock while its line delay drops is never fresh, so
+it leads, loses its zero offset and goes out of range alone as described
+under `Leading paths`_, and the latency stays.
+
 Range, alarms and slews
 -----------------------
 
@@ -463,6 +500,30 @@ runs on, and a member that is still late three read slots later is out of
 range. We wait the three slots because the late flag sees a hold five
 cycles after it, and the hold overshoot would otherwise alarm a member that
 has just caught up.
+
+The member we hold for may itself be the one that ends up too high. A member
+that is late or has not written for eight cycles resumes at the position its
+offset gives, E − offset, and not at its last word, whether it only paused
+or lost signal and relocks at the same delay. Its margin against Rw there is
+D − offset, so for every such member with an offset we also require
+
+   D + 2 − offset ≤ DESKEW_WORDS − ``guard``.
+
+The bound (``own_room_r``) is loaded while the member has an offset and kept
+when an alarm drops the offset, until the member unlocks. So once a dark
+member has been refused its hold, a hold for another member cannot push it
+out either. A member without an offset, such as one that has just locked
+late, is not checked this way.
+
+For example, in the formal build with a guard of 7, path 1 is the earliest
+member, 6 words ahead of path 0 at the guard, so path 1's margin is 13 and
+its offset is −6. Path 1's line goes dark. It stays locked for 256 cycles
+and soon falls late, and R holds for it. The earliest active member is now
+path 0, which alone would let D grow to 25 words. Path 1's own bound stops
+the hold at D = 19, where it comes back at a margin of 25, the top of the
+window. It is then alarmed while dark, relocks inside the window and is
+valid again. With parity in force the capped hold ends the
+same way when the member sits within the guard of the top.
 
 For example, take eight members at r = 1 with a guard of 16, and path 7
 3,964 words behind path 0 at the guard, so D is 16 and path 0's margin is
@@ -524,7 +585,9 @@ R is placed anew on ``cmd.realign``, on ``i_realign_req`` from the merge (no
 member valid at R for two frames), when no path is left that can pace R
 (every enabled path unlocked, out of range or without an offset), which
 covers the loss of every path, and when no pair has been due for
-2 × FRAME_WORDS cycles while R is aligned and some path can pace it. After a
+2 × FRAME_WORDS cycles while R is aligned and some path can pace it, and
+when a relocked reference finds R late in fixed latency (see `Relocked
+reference`_). After a
 backward jump of the far end's sequence numbers every estimate lies behind
 R + D, so R reads no row and the merge's rule never fires. The last rule
 catches that case within about two frames. Rows still in the read pipeline are dropped,
@@ -588,6 +651,15 @@ thermometer per path, and adds it to R plus the guard, to R plus
 DESKEW_WORDS − guard and to the target, each already in a register. The read
 decision does not see any of it. These stages have not been through
 synthesis yet.
+
+The relocked reference's check takes three stages beside the pacing: the
+reference's estimate picked from the registered estimates, its bound (the
+target plus guard + 4, the sum a register) and the sign of their
+difference. Only that registered flag reaches the realignment. The room of a
+member at its own position is one 25-bit add per path while the offset is
+kept, and one subtraction of D per path into a register, the same as the
+room check of the earliest member. The decision gains one AND-OR over the
+paths of registered flags, which runs beside the late member's OR.
 
 The parity work adds little to the decision. The parity mask is a register
 that is ORed into the member mask. The capped hold adds one AND per path,
@@ -873,24 +945,20 @@ below pass in the simulator and in Verilator (the coverage build).
    * - ``deskew_seq_back``, ``_32``
      - The far end's sequence number jumps back by 172 (3,000) frames with
        no gap: realigned, then every path valid
-   * - ``deskew_fixed_outage_kept``
-     - Fixed latency, a 356-cycle gap on every line in which path 0 keeps
-       lock: the latency must be unchanged after the relock. Fails, see
-       below
-   * - ``deskew_dark_early_32``
-     - Minimum latency, guard 7, the earliest member dark for 468 cycles:
-       it must be valid within four frames of its relock. Fails, see below
+   * - ``deskew_fixed_outage_kept``, ``_8paths``
+     - Fixed latency with reference 2, L = 716, two 356-cycle gaps on
+       every line, the first with falling delays so that path 0 (and path 7
+       of eight) keeps lock: latency unchanged to a cycle, one realignment
+       at most per gap, every path valid once path 0 has relocked
+   * - ``deskew_dark_early_32``, ``_parity_32``, ``_512``
+     - Minimum latency, guard 7, the earliest member 6 words ahead dark for
+       468 cycles (as the parity path 14 words ahead, and at 512 words with
+       a watchdog of 1,023 and 1,500 cycles dark): valid and inside the
+       window within four frames of its relock, no realignment
    * - ``deskew_pace_alone``
      - Two of three paths dark at once: the third paces alone before and
        after their loss of signal, latency to the cycle, no word lost, no
        realignment. Without the writing condition R stops and realigns
-
-Two of these tests fail. After a gap in which one path keeps lock, that
-path counts its words on as if none were lost until its aligner finds out,
-the paths that relock take their offsets from it, and the reference's true
-position then counts as a lead, so R stays late by the gap. A hold taken for
-a member that then loses signal is not given back, because at r = 1 R has
-no free read slot for it. Both are listed as known failures.
 
 The formal harness of the deskew also runs in the simulator with two paths,
 16-word frames and a 32-word buffer, and checks every valid word against
