@@ -426,9 +426,10 @@ cycles, the check is done and the mark is cleared. If in that time the
 reference's word position is more than ``guard`` + 4 words past R + D, R is
 late, and the control realigns. R is then placed from the reference at L as
 at any alignment, the first frame after it is marked errored, and
-``o_evt_realign`` pulses once. With R on time the reference's position runs
-between 4 words behind and 2 words past R + D at r = 1, and cadence jitter
-adds at most the guard less 2, so an R on time is never moved.
+``o_evt_realign`` pulses once. In the unit tests at r = 1 with R on time,
+the reference's position ran between 4 words behind and 2 words past R + D.
+Cadence jitter adds at most the guard less 2 words (see `Cadence jitter`_),
+so an R on time is never moved.
 
 For example, take the defect case at eight paths with reference path 2,
 L = 716 and a watchdog of 256 cycles. Every line is dark for 356 cycles and
@@ -649,8 +650,8 @@ registers, the target less the offset being a register as well). The second
 takes the highest of the clamped phases over the pacing paths, a 4-bit
 thermometer per path, and adds it to R plus the guard, to R plus
 DESKEW_WORDS − guard and to the target, each already in a register. The read
-decision does not see any of it. These stages have not been through
-synthesis yet.
+decision does not see any of it. The first stage (``start_gap_r``) is the
+control's latest path in synthesis of the unit alone.
 
 The relocked reference's check takes three stages beside the pacing: the
 reference's estimate picked from the registered estimates, its bound (the
@@ -660,6 +661,12 @@ member at its own position is one 25-bit add per path while the offset is
 kept, and one subtraction of D per path into a register, the same as the
 room check of the earliest member. The decision gains one AND-OR over the
 paths of registered flags, which runs beside the late member's OR.
+
+In synthesis of the deskew alone at the default size, with the RAM macros,
+the clock of 2,222 ps is met by the layout estimate with 4 ps to spare
+(``make synth-unit-bl_deskew``). The latest path runs from a path's write
+position into its run registers in ``bl_deskew_path``, and the control's
+latest path (8 ps) ends in ``start_gap_r``.
 
 The parity work adds little to the decision. The parity mask is a register
 that is ORed into the member mask. The capped hold adds one AND per path,
