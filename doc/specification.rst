@@ -416,7 +416,13 @@ at R is valid only while
 
 A word that is not written yet or already overwritten is therefore never
 passed on as valid, whatever the buffer size, even with a buffer of one
-frame. The identifiers are checked again at read time: at row 0 of each frame
+frame. R moves by pairs while the paths write words, so the margin is taken
+against R plus its word phase, the amount by which the most advanced pacing
+estimate (defined below) is past R plus the latency, limited to −4 to +11
+words. Without a pacing path the phase is zero. In fixed latency, while the
+reference writes and paces with its own position, the other estimates get
+one word of slack on the lower edge, so that cadence jitter between the
+estimates never takes the reference below a margin of L. The identifiers are checked again at read time: at row 0 of each frame
 the merge compares each path's FAS, ID CRC, sequence number and member index
 with R, and a path that disagrees is invalid for that frame. At r = 1,
 8 µs of skew is 3,600 words, which leaves 496 words of a 4,096-word buffer
@@ -438,7 +444,10 @@ Fixed latency
    is not locked, R is placed from another locked path's write position less
    its stored offset, so the latency is the same after every relock. If
    neither the reference nor a path with a stored offset is locked, alignment
-   waits.
+   waits. If a pair is already due while R still waits after its placement,
+   R and its target move one frame on before the first row leaves, because
+   read slots lost there could never be made up at r = 1. The latency is
+   therefore the same to a word after every alignment.
 
 Alignment is complete when R is placed and the first aligned frame leaves the
 deskew, and ``RX_STATUS.ALIGNED`` then rises. Once aligned, R advances with
@@ -446,9 +455,12 @@ the paths that pace it. Every locked path with a stored offset that is not
 out of range gives an estimate of the reference's write position, its own
 word position plus its offset, and R reads the next row as soon as the most
 advanced estimate has reached R plus the latency. Losing, regaining, adding or
-removing a path therefore neither stalls R nor makes it jump. A path's offset
-is also stored whenever it locks inside the window while R runs, and it is
-discarded when the path unlocks or goes out of range.
+removing a path therefore neither stalls R nor makes it jump, and a path that
+stops writing while it is still locked neither holds R back nor freezes the
+window. A path's offset is also stored whenever it locks inside the window
+while R runs, measured against the reference while it writes and otherwise
+against the lowest-indexed writing path with an offset, and it is discarded
+when the path unlocks or goes out of range.
 
 A path whose line delay falls while it keeps lock delivers faster than the
 others until it has caught up, so its estimate runs ahead of theirs, and it
@@ -465,7 +477,10 @@ updates the period, and a frame with a pause is not checked. A leading path
 stops pacing at once. Its offset is discarded,
 the reference's zero offset included, and no new one is measured until the
 path has been out of range or unlocked, or R is placed anew. The reference
-keeps a measured offset from then on until the next realignment. For
+keeps a measured offset from then on until the next realignment. A
+reference that relocks in fixed latency is at its true position, so it keeps
+its zero offset and does not lead until it has been checked against R as
+described below. For
 example, with a guard of 16, three pacing paths whose estimates are 1,000,
 1,004 and 1,021 give a leading third path, and 1,000, 1,004 and 1,020 do not.
 
@@ -513,7 +528,13 @@ moves backwards. It moves only as follows:
   words past the guard (the deskew unit document, "Cadence jitter", gives
   the skew this leaves under jitter). A row is held only if the earliest
   active member's margin after it is at most DESKEW_WORDS − ``guard_words``,
-  so a hold never pushes an active member out of the window. If the row
+  so a hold never pushes an active member out of the window. A member that
+  is late or has written nothing for eight cycles is also taken at the
+  position it resumes at, its offset short of the most advanced estimate,
+  and no row is held that would put it above DESKEW_WORDS − ``guard_words``
+  there. This bound stays while the member is locked, even after it goes out
+  of range. A member whose line goes dark and comes back at the same delay
+  therefore relocks inside the window. If the row
   cannot be held, R runs on, and a member that is still late three read
   slots later goes out of range. For example, at r = 1 with a guard of 16
   and a member 3,964 words behind the earliest that pauses for 101 cycles,
@@ -529,11 +550,24 @@ moves backwards. It moves only as follows:
   The latency of a removed path comes back only once it is disabled in
   ``RX_PATHS``, since a locked standby later than R keeps it.
 * A realignment places R anew, as at first alignment. It happens on the
-  ``REALIGN`` command, when every enabled path has lost lock, and when no
+  ``REALIGN`` command, when every enabled path has lost lock, when no
   member of the frame's mask is valid at R for two consecutive frames (as
   after a far-end transmit restart, whose sequence numbers jump while its
-  paths relock one at a time). Every entity of the first frame after the
-  jump is marked errored, so the packet that spans it leaves marked.
+  paths relock one at a time), when R has had no pair due for
+  2 × FRAME_WORDS cycles while aligned with a path that can pace it, and in
+  fixed latency when a relocked reference finds R late. The no-pair case
+  covers a backward jump of the far end's sequence numbers, after which
+  every estimate lies behind R plus the latency and no row is read at all,
+  so the rule on frames read at R never sees it. The relocked reference is
+  checked once R is aligned and the reference has been locked for 16 cycles
+  and has then written steadily for 16 more. If its write position is then
+  more than ``guard_words`` + 4 words past R plus the latency, R is late.
+  This happens after an outage in which some paths kept lock, because they
+  count their words on as if none were lost and pace R late by the words
+  lost, which R cannot make up at r = 1. The realignment places R at L
+  behind the reference again. Every entity of the first frame after a
+  realignment that moves R is marked errored, so the packet that spans the
+  jump leaves marked.
 
 After a line outage or a far-end restart the first frame after recovery is
 the same on every path, so alignment completes within a frame of the last

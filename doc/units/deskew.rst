@@ -33,12 +33,25 @@ position Wp is the position of its latest word.
 
 R itself moves by pairs, in the buffer's read slots, so its distance to any
 one path changes by a word with the word phase of that path against the
-slots. We therefore judge the window against the word-exact position that
-the latency asks for, Rw = Wp(pacing path) + offset − D, where D is the
-latency in words (target less R). Every path's word position is compared
-with Rw taken in the same cycle, and the path is inside when
+slots. We therefore judge the window against R plus its word phase,
+Rw = R + φ. The phase φ is how far the most advanced pacing estimate is past
+R + D, where D is the latency in words (target less R), and it is limited to
+−4 to +11 words. Every path's word position is compared with Rw taken in
+the same cycle, and the path is inside when
 
    ``guard`` ≤ Wp − Rw ≤ DESKEW_WORDS − ``guard``.
+
+At r = 1 φ is about five words, because the estimates are compared three
+cycles after R and D are taken. Since φ comes from every pacing path, a
+reference that pauses or goes dark while it is still locked does not hold
+the window back. The window moves on with R, and the paused path falls late
+as it should. Without any pacing path φ is zero and the window sits on R.
+
+In fixed latency the estimates of the other paths carry the cadence jitter
+of the cycle in which their offsets were taken, so one of them can run a
+word ahead of the reference. While the reference writes and paces with its
+zero offset, the late edge therefore gives the other estimates one word of
+slack, and the reference keeps a margin of exactly L.
 
 The same two flags drive the alarm, ``o_in_window`` and the word valid flag,
 so a path is never valid and alarmed, or invalid and quiet, for the window.
@@ -163,6 +176,10 @@ then works one step per cycle:
    Fixed latency waits until the anchor holds the frame at R.
 #. R never moves back over rows already delivered: a new start less than
    twice the buffer behind the old R is moved up to the old R's next frame.
+#. In fixed latency, a pair that is due while R still waits out the seven
+   cycles after its placement means that R starts late, and at r = 1 it
+   would never make up the slots. R and its target then move one frame on
+   before any row leaves, and R waits for the anchor there.
 
 Alignment is complete when the first row (word 0 of the frame at R) leaves,
 and ``o_aligned`` then rises. After a line outage the first frame after
@@ -344,7 +361,7 @@ Jitter costs room in two places.
    only sure to be in the RAM when the guard is at least J + 2. With a
    smaller guard its word is invalid on some rows without an alarm.
 #. In minimum-latency mode, when the latest path is not the pacing path,
-   its margin moves by up to J against the pacing path's Rw, and it dips
+   its margin moves by up to J against Rw, and it dips
    below the guard soon after alignment. R then holds for it as a late
    member. Every held slot adds two words to D, and the late flag reaches
    the decision five cycles after the hold, so the two read slots after
@@ -389,6 +406,44 @@ window or leads the others, and a path that led is measured again only after
 it has been out of range or unlocked. In fixed-latency mode the reference's
 offset is zero by definition until it leads, and measured from then on until
 the next realignment.
+
+Relocked reference
+------------------
+
+In fixed latency a reference that relocks is at its true position, whatever
+the other paths say, so it keeps its zero offset and does not count as a
+leader. A path that rides out a gap shorter than its watchdog does not know
+that it lost words. It counts its words on from where it stopped until its
+aligner finds the slip at a later word 0, and while the others are down it
+paces R late by exactly the words it lost. At r = 1 R reads at most one word
+per cycle, so it never makes them up.
+
+The control therefore checks R against the reference once the reference has
+relocked. From the moment the reference unlocks while R is placed, the
+reference is marked fresh. Once R is aligned and the reference has written
+steadily (locked for 16 cycles and written in the last eight) for 16 more
+cycles, the check is done and the mark is cleared. If in that time the
+reference's word position is more than ``guard`` + 4 words past R + D, R is
+late, and the control realigns. R is then placed from the reference at L as
+at any alignment, the first frame after it is marked errored, and
+``o_evt_realign`` pulses once. In the unit tests at r = 1 with R on time,
+the reference's position ran between 4 words behind and 2 words past R + D.
+Cadence jitter adds at most the guard less 2 words (see `Cadence jitter`_),
+so an R on time is never moved.
+
+For example, take the defect case at eight paths with reference path 2,
+L = 716 and a watchdog of 256 cycles. Every line is dark for 356 cycles and
+comes back with shorter delays, so paths 0 and 7 see gaps of 245 and 254
+cycles and keep lock, while the others relock. R had stopped with the
+lines, and paths 0 and 7 then paced it 245 words late. The reference's first
+16 steady cycles find it so, the link realigns once, and the latency is back
+at L to the word. Path 0 is invalid at R until its aligner has found the slip
+and it has relocked, some seven frames after the gap, like any path that
+lost words.
+
+A reference that keeps lock while its line delay drops is never fresh, so
+it leads, loses its zero offset and goes out of range alone as described
+under `Leading paths`_, and the latency stays.
 
 Range, alarms and slews
 -----------------------
@@ -438,14 +493,38 @@ it:
 
    x + D + 2 ≤ DESKEW_WORDS − ``guard``,
 
-where x is that member's word position less the pacing path's estimate, so
-that x + D is its margin against Rw. x comes from the word positions of the
+where x is that member's word position less R + D + φ, so that x + D is its
+margin against Rw. x comes from the word positions of the
 skew trees and is some seven cycles old, but D is read from the registers of
 the cycle after the last decision, so it is exact. When the check fails R
 runs on, and a member that is still late three read slots later is out of
 range. We wait the three slots because the late flag sees a hold five
 cycles after it, and the hold overshoot would otherwise alarm a member that
 has just caught up.
+
+The member we hold for may itself be the one that ends up too high. A member
+that is late or has not written for eight cycles resumes at the position its
+offset gives, E − offset, and not at its last word, whether it only paused
+or lost signal and relocks at the same delay. Its margin against Rw there is
+D − offset, so for every such member with an offset we also require
+
+   D + 2 − offset ≤ DESKEW_WORDS − ``guard``.
+
+The bound (``own_room_r``) is loaded while the member has an offset and kept
+when an alarm drops the offset, until the member unlocks. So once a dark
+member has been refused its hold, a hold for another member cannot push it
+out either. A member without an offset, such as one that has just locked
+late, is not checked this way.
+
+For example, in the formal build with a guard of 7, path 1 is the earliest
+member, 6 words ahead of path 0 at the guard, so path 1's margin is 13 and
+its offset is −6. Path 1's line goes dark. It stays locked for 256 cycles
+and soon falls late, and R holds for it. The earliest active member is now
+path 0, which alone would let D grow to 25 words. Path 1's own bound stops
+the hold at D = 19, where it comes back at a margin of 25, the top of the
+window. It is then alarmed while dark, relocks inside the window and is
+valid again. With parity in force the capped hold ends the
+same way when the member sits within the guard of the top.
 
 For example, take eight members at r = 1 with a guard of 16, and path 7
 3,964 words behind path 0 at the guard, so D is 16 and path 0's margin is
@@ -504,9 +583,15 @@ Realignment
 -----------
 
 R is placed anew on ``cmd.realign``, on ``i_realign_req`` from the merge (no
-member valid at R for two frames), and when no path is left that can pace R
+member valid at R for two frames), when no path is left that can pace R
 (every enabled path unlocked, out of range or without an offset), which
-covers the loss of every path. Rows still in the read pipeline are dropped,
+covers the loss of every path, and when no pair has been due for
+2 × FRAME_WORDS cycles while R is aligned and some path can pace it, and
+when a relocked reference finds R late in fixed latency (see `Relocked
+reference`_). After a
+backward jump of the far end's sequence numbers every estimate lies behind
+R + D, so R reads no row and the merge's rule never fires. The last rule
+catches that case within about two frames. Rows still in the read pipeline are dropped,
 so the next row out is word 0. ``o_evt_realign`` pulses once.
 
 Restart of the receive side alone
@@ -558,6 +643,31 @@ Other paths of the control were cut in the same way:
 
 None of this moves an event by a cycle.
 
+The window edges and the read position given to the skew unit take two
+register stages. The first holds, per path, the word position less the
+target and its offset of the cycle before (one 25-bit subtraction from
+registers, the target less the offset being a register as well). The second
+takes the highest of the clamped phases over the pacing paths, a 4-bit
+thermometer per path, and adds it to R plus the guard, to R plus
+DESKEW_WORDS − guard and to the target, each already in a register. The read
+decision does not see any of it. The first stage (``start_gap_r``) is the
+control's latest path in synthesis of the unit alone.
+
+The relocked reference's check takes three stages beside the pacing: the
+reference's estimate picked from the registered estimates, its bound (the
+target plus guard + 4, the sum a register) and the sign of their
+difference. Only that registered flag reaches the realignment. The room of a
+member at its own position is one 25-bit add per path while the offset is
+kept, and one subtraction of D per path into a register, the same as the
+room check of the earliest member. The decision gains one AND-OR over the
+paths of registered flags, which runs beside the late member's OR.
+
+In synthesis of the deskew alone at the default size, with the RAM macros,
+the clock of 2,222 ps is met by the layout estimate with 4 ps to spare
+(``make synth-unit-bl_deskew``). The latest path runs from a path's write
+position into its run registers in ``bl_deskew_path``, and the control's
+latest path (8 ps) ends in ``start_gap_r``.
+
 The parity work adds little to the decision. The parity mask is a register
 that is ORed into the member mask. The capped hold adds one AND per path,
 with a registered flag (the allowance is not used up), and the 8-bit
@@ -568,7 +678,7 @@ register, so the slew down gains one AND input and a slew step can follow
 an unlock by one cycle. The overdue flags add one OR term to the range
 check in front of ``oor_r``.
 
-The room check of the member hold adds the pacing estimate to the skew
+The room check of the member hold adds the read position plus D to the skew
 unit, delayed to meet the tree of the earliest active member, and one 25-bit
 subtraction on each side of the tree output. In the control the room bound
 less D (a three-input sum of registers) goes into ``room_r``, so the read
@@ -822,6 +932,36 @@ below pass in the simulator and in Verilator (the coverage build).
        106 words later: alarmed while dark, then valid and quiet inside the
        limit, alarmed and invalid past it, and the earliest member loses no
        word
+   * - ``deskew_ref_dark_fixed``, ``_32``
+     - Fixed latency at L = DESKEW_WORDS − guard − 100 (27 words in the
+       32-word build), the reference of two paths goes dark for good: the
+       other path stays valid and inside the window, no realignment, latency
+       unchanged
+   * - ``deskew_ref_pause_min``, ``_32``
+     - Minimum latency without parity, the reference the latest member 200
+       words (1 word) behind, pauses of 8 and 175 cycles (8 and 6) without a
+       lost word: every word of every member valid, no realignment
+   * - ``deskew_ref_gap_parity``, ``_32``
+     - The same with parity, the reference 3,600 (6) words behind loses 700
+       (24) words in a gap shorter than its watchdog: no row with two lanes
+       erased, no other word lost, no realignment
+   * - ``deskew_fixed_phase``
+     - Eight paths, fixed latency L = 622 with reference 5, six outages
+       alternating between two sets of delays: latency the same to a cycle
+       after every alignment
+   * - ``deskew_seq_back``, ``_32``
+     - The far end's sequence number jumps back by 172 (3,000) frames with
+       no gap: realigned, then every path valid
+   * - ``deskew_fixed_outage_kept``, ``_8paths``
+     - Fixed latency with reference 2, L = 716, two 356-cycle gaps on
+       every line, the first with falling delays so that path 0 (and path 7
+       of eight) keeps lock: latency unchanged to a cycle, one realignment
+       at most per gap, every path valid once path 0 has relocked
+   * - ``deskew_dark_early_32``, ``_parity_32``, ``_512``
+     - Minimum latency, guard 7, the earliest member 6 words ahead dark for
+       468 cycles (as the parity path 14 words ahead, and at 512 words with
+       a watchdog of 1,023 and 1,500 cycles dark): valid and inside the
+       window within four frames of its relock, no realignment
    * - ``deskew_pace_alone``
      - Two of three paths dark at once: the third paces alone before and
        after their loss of signal, latency to the cycle, no word lost, no
