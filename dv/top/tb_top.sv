@@ -1029,12 +1029,13 @@ module tb_top;
   `include "tb_top_pause.svh"
   `include "tb_top_misconfig.svh"
   `include "tb_top_tod.svh"
+  `include "tb_top_transitions.svh"
 
   // Test groups, each in a process of its own that takes its turn in this
   // order. Verilator builds every process as one function, and a single
   // process holding every group's sequences took its compiler some twenty
   // minutes.
-  localparam int unsigned TEST_GROUPS = 13;
+  localparam int unsigned TEST_GROUPS = 14;
   event group_go[TEST_GROUPS];
   event groups_done;
   bit   group_found;
@@ -1152,7 +1153,8 @@ module tb_top;
     @(group_go[12]);
     run_tod(test_name, handled);
     group_found = handled;
-    -> groups_done;
+    if (handled) -> groups_done;
+    else -> group_go[13];
   end
 
   initial begin
@@ -1193,6 +1195,7 @@ module tb_top;
     setup_pause(test_name);
     setup_misconfig(test_name);
     setup_tod_test(test_name);
+    setup_transitions(test_name);
 
     bring_up();
     case (test_name)
@@ -1218,6 +1221,16 @@ module tb_top;
       end
     endcase
     finish();
+  end
+
+  // Placed after the sequence above, so that the processes before it keep
+  // their random seeds
+  initial begin
+    bit handled;
+    @(group_go[13]);
+    run_transitions(test_name, handled);
+    group_found = handled;
+    -> groups_done;
   end
 
 endmodule
