@@ -5,6 +5,7 @@
   int unsigned trans_zero_frames = 150;
   int unsigned trans_restart_slots;
   int unsigned trans_race_lead = 6;
+  int unsigned trans_los_cycles = 256;
 
   function automatic bit is_trans_test(string name);
     return name inside {"top_tx_rejoin_repeat", "top_restart_zero_slots_cut", "top_restart_zero_slots_cut_formal",
@@ -34,7 +35,29 @@
       end
       default: ;
     endcase
+
+    // The 32-word buffer of the formal build needs a guard of 4 and a short
+    // loss-of-signal watchdog before the bring-up commit
+    if (DESKEW_WORDS <= 2 * 16) begin
+      trans_los_cycles = 12;
+      fork
+        begin
+          wait (rst_n_a === 1'b1);
+          trans_write_deskew(SIDE_A);
+        end
+        begin
+          wait (rst_n_b === 1'b1);
+          trans_write_deskew(SIDE_B);
+        end
+      join_none
+    end
+    if (up_timeout < 40000) up_timeout = 40000;
     $display("%s: members %b of paths %b, %0d slots, frame %0d cycles", name, members, paths, slots, frame_cycles);
+  endtask
+
+  task automatic trans_write_deskew(int side);
+    reg_write(side, REG_RX_DESKEW, 32'(DESKEW_WORDS / 8) | (32'd16 << 8) | (32'd16 << 16));
+    reg_write(side, REG_RX_LOS, 32'(trans_los_cycles));
   endtask
 
   // -----------------------------------------------------------------------
@@ -163,13 +186,14 @@
         read_counter(SIDE_A, path_reg(q, PATH_TX_UNDERRUN), underruns[q]);
         read_counter(SIDE_A, path_reg(q, PATH_TX_STUCK), stuck[q]);
       end
-      $display("cycle %0d: rejoin %0d of path %0d: rows up to %0d words apart on the pins (cycle %0d, paths %b), TX_UNDERRUN %p, TX_STUCK %p",
-               cycle, round + 1, p, trans_spread, trans_spread_cycle, trans_spread_paths, underruns, stuck);
+      $display({"cycle %0d: rejoin %0d of path %0d: rows up to %0d words apart on the pins (cycle %0d, paths %b), ",
+                "TX_UNDERRUN %p, TX_STUCK %p"}, cycle, round + 1, p, trans_spread, trans_spread_cycle,
+               trans_spread_paths, underruns, stuck);
       if (trans_spread > worst) worst = trans_spread;
       if (trans_spread > 1 && first_bad < 0) begin
         first_bad = round + 1;
-        fail($sformatf("A: after rejoin %0d (path %0d) the rows offered in one cycle are %0d words apart at cycle %0d, at most 1 expected",
-                       round + 1, p, trans_spread, trans_spread_cycle));
+        fail($sformatf({"A: after rejoin %0d (path %0d) the rows offered in one cycle are %0d words apart ",
+                        "at cycle %0d, at most 1 expected"}, round + 1, p, trans_spread, trans_spread_cycle));
       end
       foreach (underruns[q]) begin
         if (underruns[q] != 0 && !underran) begin
@@ -263,7 +287,7 @@
   // exactly that many zero-slot frames. Returns the zero-slot frames that
   // B received.
   task automatic restart_a(int unsigned hold, int unsigned commit_frame, int unsigned new_slots, int shown,
-                           output int unsigned zero_frames);
+                           output int unsigned zero_frames, input int last_word = -1);
     int unsigned waited = 0;
     int unsigned sent_zero;
     bit ended = 1'b0;
@@ -273,6 +297,15 @@
     if (shown >= 0 && trans_first_member_frame >= 0) begin
       light_after = trans_first_member_frame - shown - 1;
       u_line_ab.dark = 1'b1;
+    end
+
+    // At r = 1 the reset can be aimed at a word: the write that sets it,
+    // issued at an edge, ends its access phase two edges later, and path 0
+    // moves one more word before its valid falls
+    if (last_word >= 0) begin
+      do @(negedge clk_a);
+      while (!trans_tracked[0] || trans_pos[0] % FRAME_WORDS != (last_word + 2 * FRAME_WORDS - 3) % FRAME_WORDS);
+      @(posedge clk_a);
     end
     write_ctrl(SIDE_A, 2'b01);
     traffic(1'b0);
@@ -285,6 +318,8 @@
     trans_rx_jc.delete();
     trans_rx_from = light_after + 1;
     wait_cycles(SIDE_A, hold);
+    if (last_word >= 0) $display("cycle %0d: the transmit reset of A cut its frames after word %0d of path 0", cycle,
+                                 trans_pos[0] % FRAME_WORDS);
     if (light_after < 0) u_line_ab.dark = 1'b0;
     write_ctrl(SIDE_A, 2'b00);
     sb_tx_ab.protect_new();
@@ -307,7 +342,8 @@
     waited = 0;
     while (light_after >= 0 && u_line_ab.dark) begin
       @(posedge clk_a);
-      if (trans_tracked[0] && trans_pos[0] / FRAME_WORDS == light_after && trans_pos[0] % FRAME_WORDS == FRAME_WORDS - 1)
+      if (trans_tracked[0] && trans_pos[0] / FRAME_WORDS == light_after &&
+          trans_pos[0] % FRAME_WORDS == FRAME_WORDS - 1)
         u_line_ab.dark = 1'b0;
       if (++waited > (light_after + 16) * frame_cycles) begin
         fail($sformatf("A: frame %0d never left after the transmit reset", light_after));
@@ -330,8 +366,9 @@
     if (commit_frame == 0 && trans_first_member_frame < 0) trans_first_member_frame = int'(sent_zero);
     if (shown >= 0 && int'(zero_frames) != shown)
       fail($sformatf("test plan: B received %0d zero-slot frames, %0d planned", zero_frames, shown));
-    $display("cycle %0d: A restarted after %0d cycles in reset and sent %0d zero-slot frames, B received %0d of them from frame %0d on",
-             cycle, hold, sent_zero, zero_frames, trans_rx_seq.size() > 0 ? int'(trans_rx_seq[0]) : -1);
+    $display({"cycle %0d: A restarted after %0d cycles in reset and sent %0d zero-slot frames, ",
+              "B received %0d of them from frame %0d on"}, cycle, hold, sent_zero, zero_frames,
+             trans_rx_seq.size() > 0 ? int'(trans_rx_seq[0]) : -1);
   endtask
 
   // After a restart of A the packet that it cut at B must leave marked or
@@ -340,7 +377,7 @@
   // than were sent. The scoreboard keeps its first error only, so that is
   // cleared for the round and put back after it.
   task automatic restart_cut_round(int unsigned hold, int shown, string what, ref int unsigned wrong_total,
-                                   ref int unsigned bad_rounds);
+                                   ref int unsigned bad_rounds, input int last_word = -1);
     int unsigned zero_frames;
     int unsigned errors_before;
     int unsigned marked_before;
@@ -352,7 +389,7 @@
     marked_before = sb_ab.marked;
     lost_before = sb_ab.lost;
     sb_ab.first_error = "";
-    restart_a(hold, 0, slots, shown, zero_frames);
+    restart_a(hold, 0, slots, shown, zero_frames, last_word);
     recover(what);
     sb_ab.unprotect();
     run_packets(packets_per_phase / 8, 200 * packets_per_phase + 100000);
@@ -384,26 +421,33 @@
     wait_ramp_done();
     clear_counters();
     foreach (plan[i])
-      restart_cut_round(2 * 256 + 100, plan[i], $sformatf("restart %0d of A", i + 1), wrong_total, bad_rounds);
+      restart_cut_round(2 * trans_los_cycles + 100, plan[i], $sformatf("restart %0d of A", i + 1), wrong_total,
+                        bad_rounds);
     $display("%0d of %0d restarts let %0d wrong packets through unmarked", bad_rounds, plan.size(), wrong_total);
     restart_final();
   endtask
 
-  // Eight restarts after 1 to 200 cycles in reset, each committed at once
+  // Eight restarts after 1 to 200 cycles in reset, each committed at once.
+  // A reset that cuts a frame leaves its rest invalid at B, which marks the
+  // open packet, so the resets are aimed at the last word of a frame and
+  // at words close to it.
   task automatic test_restart_pause_cut();
     int unsigned wrong_total = 0;
     int unsigned bad_rounds = 0;
     int unsigned holds[8] = '{1, 200, 37, 150, 90, 12, 180, 64};
+    int last_words[8] = '{FRAME_WORDS - 1, FRAME_WORDS - 1, FRAME_WORDS - 2, 0, FRAME_WORDS - 1, 1, FRAME_WORDS - 3,
+                          FRAME_WORDS - 1};
     fork
       trans_watch_tx();
       trans_watch_rx();
     join_none
     traffic(1'b1);
     wait_ramp_done();
+
     clear_counters();
     foreach (holds[i])
       restart_cut_round(holds[i], -1, $sformatf("pause of %0d cycles and restart %0d of A", holds[i], i + 1),
-                        wrong_total, bad_rounds);
+                        wrong_total, bad_rounds, last_words[i]);
     $display("%0d of 8 restarts let %0d wrong packets through unmarked", bad_rounds, wrong_total);
     restart_final();
   endtask
@@ -441,7 +485,7 @@
     quiesce(4 * (DESKEW_WORDS + 8 * FRAME_WORDS) + 20000);
     u_egress_b.drain();
     clear_counters();
-    restart_a(4 * 256, trans_zero_frames, trans_restart_slots, -1, zero_frames);
+    restart_a(4 * trans_los_cycles, trans_zero_frames, trans_restart_slots, -1, zero_frames);
     sb_ab.protect_new();
     marked_before = sb_ab.marked_protected;
     errors_before = sb_ab.errors;
@@ -455,9 +499,9 @@
     u_egress_b.drain();
     read_counter(SIDE_B, CNT_DEMAP_OVF, overflows);
     read_counter(SIDE_B, CNT_DEMAP_UNF, underflows);
-    $display("cycle %0d: B after %0d zero-slot frames and the ramp to %0d slots: DEMAP_OVF %0d DEMAP_UNF %0d, %0d packets of the new container marked, %0d lost",
-             cycle, zero_frames, trans_restart_slots, overflows, underflows, sb_ab.marked_protected - marked_before,
-             sb_ab.lost - lost_before);
+    $display({"cycle %0d: B after %0d zero-slot frames and the ramp to %0d slots: DEMAP_OVF %0d DEMAP_UNF %0d, ",
+              "%0d packets of the new container marked, %0d lost"}, cycle, zero_frames, trans_restart_slots, overflows,
+             underflows, sb_ab.marked_protected - marked_before, sb_ab.lost - lost_before);
     $display("%s", sb_ab.summary());
     if (overflows != 0)
       fail($sformatf("B: DEMAP_OVF reads %0d after %0d zero-slot frames and a ramp to %0d slots", overflows,
@@ -547,8 +591,10 @@
   endtask
 
   // Transmit reset of A for `hold` cycles, with the bring-up of `new_slots`
-  // committed in the first access after it
-  task automatic loop_restart(int unsigned hold, int unsigned new_slots);
+  // committed in the first access after it, or as word 1 of frame
+  // `commit_frame` passes A's pins
+  task automatic loop_restart(int unsigned hold, int unsigned new_slots, int unsigned commit_frame = 0);
+    int unsigned waited = 0;
     sb_loop.unprotect();
     sb_tx_ab.unprotect();
     sb_tx_loop.unprotect();
@@ -563,11 +609,20 @@
     write_ctrl(SIDE_A, 2'b00);
     sb_tx_ab.protect_new();
     sb_tx_loop.protect_new();
+    trans_frame_seq.delete();
+    trans_frame_jc.delete();
     reg_write(SIDE_A, REG_TX_CONT, 32'(new_slots) | (32'(bring_up_slope) << 16));
+    while (commit_frame > 0 && !(trans_frame_seq.size() > 0 && trans_frame_seq[$] >= 16'(commit_frame))) begin
+      @(posedge clk_a);
+      if (++waited > (commit_frame + 8) * frame_cycles) begin
+        fail($sformatf("A: frame %0d never left after the transmit reset", commit_frame));
+        break;
+      end
+    end
     reg_write(SIDE_A, REG_CMD, 32'd1 << CMD_COMMIT);
     u_client_a.enable = 1'b1;
-    $display("cycle %0d: A restarted in loopback after %0d cycles in the transmit reset, bring-up of %0d slots", cycle,
-             hold, new_slots);
+    $display({"cycle %0d: A restarted in loopback after %0d cycles in the transmit reset, ",
+              "bring-up of %0d slots at frame %0d"}, cycle, hold, new_slots, commit_frame);
   endtask
 
   task automatic loop_up(string what);
@@ -620,20 +675,22 @@
   endtask
 
   // With nothing in flight, a transmit reset of A in loopback past the
-  // loss-of-signal time, and the bring-up to half the largest container
-  // committed at once. The transmitter sends Cm = 0 until its GMP buffer
-  // has filled. A's demap FIFO must not overflow, and every packet of the
-  // new container must come out good.
+  // loss-of-signal time, `trans_zero_frames` frames at zero slots and the
+  // bring-up to half the largest container. A's demap FIFO must not
+  // overflow, and every packet of the new container must come out good.
   task automatic test_restart_loop_bringup_rate();
     longint unsigned overflows;
     int unsigned marked_before;
     int unsigned errors_before;
+    fork
+      trans_watch_tx();
+    join_none
     loop_boards();
     wait_ramp_done();
     loop_run(packets_per_phase / 4);
     loop_quiesce();
     clear_counters();
-    loop_restart(4 * 256, trans_restart_slots);
+    loop_restart(4 * trans_los_cycles, trans_restart_slots, trans_zero_frames);
     sb_loop.protect_new();
     marked_before = sb_loop.marked_protected;
     errors_before = sb_loop.errors;
@@ -643,8 +700,9 @@
     loop_run(packets_per_phase / 2);
     loop_quiesce();
     read_counter(SIDE_A, CNT_DEMAP_OVF, overflows);
-    $display("cycle %0d: A after its transmit reset in loopback and the ramp to %0d slots: DEMAP_OVF %0d, %0d packets of the new container marked",
-             cycle, trans_restart_slots, overflows, sb_loop.marked_protected - marked_before);
+    $display({"cycle %0d: A after its transmit reset in loopback and the ramp to %0d slots: DEMAP_OVF %0d, ",
+              "%0d packets of the new container marked"}, cycle, trans_restart_slots, overflows,
+             sb_loop.marked_protected - marked_before);
     $display("%s", sb_loop.summary());
     if (overflows != 0)
       fail($sformatf("A: DEMAP_OVF reads %0d after a transmit reset in loopback and a ramp to %0d slots", overflows,
