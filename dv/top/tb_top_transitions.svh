@@ -186,9 +186,9 @@
         read_counter(SIDE_A, path_reg(q, PATH_TX_UNDERRUN), underruns[q]);
         read_counter(SIDE_A, path_reg(q, PATH_TX_STUCK), stuck[q]);
       end
-      $display({"cycle %0d: rejoin %0d of path %0d: rows up to %0d words apart on the pins (cycle %0d, paths %b), ",
-                "TX_UNDERRUN %p, TX_STUCK %p"}, cycle, round + 1, p, trans_spread, trans_spread_cycle,
-               trans_spread_paths, underruns, stuck);
+      $display("%s", $sformatf({"cycle %0d: rejoin %0d of path %0d: rows up to %0d words apart on the pins ",
+                                "(cycle %0d, paths %b), TX_UNDERRUN %p, TX_STUCK %p"}, cycle, round + 1, p,
+                               trans_spread, trans_spread_cycle, trans_spread_paths, underruns, stuck));
       if (trans_spread > worst) worst = trans_spread;
       if (trans_spread > 1 && first_bad < 0) begin
         first_bad = round + 1;
@@ -366,9 +366,9 @@
     if (commit_frame == 0 && trans_first_member_frame < 0) trans_first_member_frame = int'(sent_zero);
     if (shown >= 0 && int'(zero_frames) != shown)
       fail($sformatf("test plan: B received %0d zero-slot frames, %0d planned", zero_frames, shown));
-    $display({"cycle %0d: A restarted after %0d cycles in reset and sent %0d zero-slot frames, ",
-              "B received %0d of them from frame %0d on"}, cycle, hold, sent_zero, zero_frames,
-             trans_rx_seq.size() > 0 ? int'(trans_rx_seq[0]) : -1);
+    $display("%s", $sformatf({"cycle %0d: A restarted after %0d cycles in reset and sent %0d zero-slot frames, ",
+                              "B received %0d of them from frame %0d on"}, cycle, hold, sent_zero, zero_frames,
+                             trans_rx_seq.size() > 0 ? int'(trans_rx_seq[0]) : -1));
   endtask
 
   // After a restart of A the packet that it cut at B must leave marked or
@@ -499,9 +499,10 @@
     u_egress_b.drain();
     read_counter(SIDE_B, CNT_DEMAP_OVF, overflows);
     read_counter(SIDE_B, CNT_DEMAP_UNF, underflows);
-    $display({"cycle %0d: B after %0d zero-slot frames and the ramp to %0d slots: DEMAP_OVF %0d DEMAP_UNF %0d, ",
-              "%0d packets of the new container marked, %0d lost"}, cycle, zero_frames, trans_restart_slots, overflows,
-             underflows, sb_ab.marked_protected - marked_before, sb_ab.lost - lost_before);
+    $display("%s", $sformatf({"cycle %0d: B after %0d zero-slot frames and the ramp to %0d slots: ",
+                              "DEMAP_OVF %0d DEMAP_UNF %0d, %0d packets of the new container marked, %0d lost"},
+                             cycle, zero_frames, trans_restart_slots, overflows, underflows,
+                             sb_ab.marked_protected - marked_before, sb_ab.lost - lost_before));
     $display("%s", sb_ab.summary());
     if (overflows != 0)
       fail($sformatf("B: DEMAP_OVF reads %0d after %0d zero-slot frames and a ramp to %0d slots", overflows,
@@ -621,8 +622,8 @@
     end
     reg_write(SIDE_A, REG_CMD, 32'd1 << CMD_COMMIT);
     u_client_a.enable = 1'b1;
-    $display({"cycle %0d: A restarted in loopback after %0d cycles in the transmit reset, ",
-              "bring-up of %0d slots at frame %0d"}, cycle, hold, new_slots, commit_frame);
+    $display("%s", $sformatf({"cycle %0d: A restarted in loopback after %0d cycles in the transmit reset, ",
+                              "bring-up of %0d slots at frame %0d"}, cycle, hold, new_slots, commit_frame));
   endtask
 
   task automatic loop_up(string what);
@@ -700,9 +701,9 @@
     loop_run(packets_per_phase / 2);
     loop_quiesce();
     read_counter(SIDE_A, CNT_DEMAP_OVF, overflows);
-    $display({"cycle %0d: A after its transmit reset in loopback and the ramp to %0d slots: DEMAP_OVF %0d, ",
-              "%0d packets of the new container marked"}, cycle, trans_restart_slots, overflows,
-             sb_loop.marked_protected - marked_before);
+    $display("%s", $sformatf({"cycle %0d: A after its transmit reset in loopback and the ramp to %0d slots: ",
+                              "DEMAP_OVF %0d, %0d packets of the new container marked"}, cycle, trans_restart_slots,
+                             overflows, sb_loop.marked_protected - marked_before));
     $display("%s", sb_loop.summary());
     if (overflows != 0)
       fail($sformatf("A: DEMAP_OVF reads %0d after a transmit reset in loopback and a ramp to %0d slots", overflows,
