@@ -1030,12 +1030,13 @@ module tb_top;
   `include "tb_top_misconfig.svh"
   `include "tb_top_tod.svh"
   `include "tb_top_deskew.svh"
+  `include "tb_top_transitions.svh"
 
   // Test groups, each in a process of its own that takes its turn in this
   // order. Verilator builds every process as one function, and a single
   // process holding every group's sequences took its compiler some twenty
   // minutes.
-  localparam int unsigned TEST_GROUPS = 14;
+  localparam int unsigned TEST_GROUPS = 15;
   event group_go[TEST_GROUPS];
   event groups_done;
   bit   group_found;
@@ -1196,6 +1197,7 @@ module tb_top;
     setup_misconfig(test_name);
     setup_tod_test(test_name);
     setup_deskew(test_name);
+    setup_transitions(test_name);
 
     bring_up();
     case (test_name)
@@ -1229,6 +1231,15 @@ module tb_top;
     bit handled;
     @(group_go[13]);
     run_deskew(test_name, handled);
+    group_found = handled;
+    if (handled) -> groups_done;
+    else -> group_go[14];
+  end
+
+  initial begin
+    bit handled;
+    @(group_go[14]);
+    run_transitions(test_name, handled);
     group_found = handled;
     -> groups_done;
   end
