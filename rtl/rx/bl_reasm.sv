@@ -91,7 +91,8 @@ module bl_reasm
   logic [   WORD_W-1:0] ptr_word_next_r;
   logic                 ptr_held_r;
   logic                 ptr_jump;
-  logic                 jump_pending_r;
+  logic                 cut_pending_r;
+  logic                 cut_done;
   logic                 frame_mark_r;
 
   // Row 0: identifiers and the new copies
@@ -218,18 +219,19 @@ module bl_reasm
     end
   end
 
-  // A realignment moves the read pointer. The container of the first frame after the
-  // jump does not continue the one before it, so every entity of that frame is marked
-  // errored and the packet that spans the jump leaves marked.
+  // A realignment moves the read pointer, and the container after the jump does not
+  // continue the one before it. We mark every entity of every frame from the jump on until
+  // a marked frame that carries data has been merged, so the packet cut at the jump leaves
+  // marked even when the far end restarts at zero slots or with Cm 0.
   assign ptr_jump = a_valid_r & ptr_held_r &
                     ((a_seq_r != ptr_seq_next_r) | (a_word_r != ptr_word_next_r));
+  assign cut_done = c_valid_r & c_first_r & c_mark_r & (cur_na_r != '0) & (cur_jc_r.cm != '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ptr_held_r      <= 1'b0;
       ptr_seq_next_r  <= '0;
       ptr_word_next_r <= '0;
-      jump_pending_r  <= 1'b0;
       frame_mark_r    <= 1'b0;
     end else if (a_valid_r) begin
       ptr_held_r <= 1'b1;
@@ -240,13 +242,14 @@ module bl_reasm
         ptr_seq_next_r  <= a_seq_r;
         ptr_word_next_r <= a_word_r + 1'b1;
       end
-      if (at_row0) begin
-        frame_mark_r   <= jump_pending_r | ptr_jump;
-        jump_pending_r <= 1'b0;
-      end else if (ptr_jump) begin
-        jump_pending_r <= 1'b1;
-      end
+      if (at_row0) frame_mark_r <= cut_pending_r | ptr_jump;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) cut_pending_r <= 1'b0;
+    else if (ptr_jump) cut_pending_r <= 1'b1;
+    else if (cut_done) cut_pending_r <= 1'b0;
   end
 
   // ---------------------------------------------------------------------
@@ -556,7 +559,7 @@ module bl_reasm
       b_first_r <= a_word_r == WORD_W'(OH_WORDS);
       b_seq_r   <= a_seq_r;
       b_ok_r    <= a_path_valid_r & id_ok_r;
-      b_mark_r  <= at_row0 ? (jump_pending_r | ptr_jump) : frame_mark_r;
+      b_mark_r  <= at_row0 ? (cut_pending_r | ptr_jump) : frame_mark_r;
       c_mark_r  <= b_mark_r;
       c_first_r <= b_first_r;
       c_seq_r   <= b_seq_r;

@@ -193,8 +193,11 @@ module tb_reasm;
   oh_info_t                    prev_info                                              [       MP];
   bit              [   MP-1:0] prev_ok;
   bit                          prev_held;
-  // Read pointer continuity: the first frame after a jump is marked errored
+  // Read pointer continuity: every frame from a jump on is marked errored up to and
+  // including the first one that carries data
   bit                          ptr_held;
+  bit                          cut_pending;
+  int unsigned                 late_marks;  // data frames marked after a jump, not the first
   bit                          last_complete;
   logic            [SEQ_W-1:0] last_sent_seq;
   logic            [SEQ_W-1:0] prev_seq;
@@ -680,6 +683,10 @@ module tb_reasm;
 
       // Payload rows
       jump_mark = ptr_held && !(last_complete && tx_seq == last_sent_seq + 16'd1);
+      if (cut_pending && !jump_mark && f.cut_after > 2 && jc_used.cm != 0) late_marks++;
+      jump_mark = jump_mark || cut_pending;
+      cut_pending = jump_mark &&
+          !(f.cut_after > 2 && bl_tlm_pkg::popcount(jc_used.mask) != 0 && jc_used.cm != 0);
       for (int unsigned r = 0; r < PAY_ROWS && r + 2 < f.cut_after; r++) begin
         pay_exp_t    e;
         int unsigned na;
@@ -957,6 +964,7 @@ module tb_reasm;
     prev_held = 1'b0;
     prev_ok = '0;
     dead_once = 1'b0;
+    cut_pending = 1'b0;
     exp_pay.delete();
     exp_far.delete();
   endtask
@@ -1125,8 +1133,34 @@ module tb_reasm;
     jc_now.cm = jc_now.cm ^ 16'h0001;
     repeat (2) send_frame(no_faults());
 
+    // A far-end restart cuts a frame, and the new container starts at zero slots with an
+    // empty mask for three frames. The first frame with data after them must be marked.
+    f = no_faults();
+    f.cut_after = 2 + PAY_ROWS / 3;
+    send_frame(f);
+    tx_seq = tx_seq + 16'd1000;
+    jc_now = '0;
+    hold_empty = 1'b1;
+    repeat (2) send_frame(no_faults());
+    hold_empty = 1'b0;
+    jc_keep = make_jc(8'((1 << NUM_PATHS) - 1), -1);
+    jc_keep.cm = 16'(1 + $urandom % bl_tlm_pkg::payload_entities(jc_keep.mask, FRAME_WORDS));
+    announce(jc_keep, no_faults());
+    repeat (2) send_frame(no_faults());
+
+    // The same with the mask kept and Cm zero, after a jump inside the payload
+    f.cut_after = 2 + PAY_ROWS / 2;
+    send_frame(f);
+    tx_seq = tx_seq + 16'd77;
+    jc_now = jc_keep;
+    jc_now.cm = '0;
+    jc_plan.push_back(jc_now);
+    announce(jc_keep, no_faults());
+    repeat (2) send_frame(no_faults());
+
     idle(10);
     check_counts("after traffic");
+    if (late_marks < 2) fail("a data frame after a stretch without data was not marked");
 
     // Reset in mid-frame, then clean traffic again
     fork
