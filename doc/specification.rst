@@ -413,7 +413,12 @@ modes.
 
 Minimum latency
    R is placed at the later of word 0 of the first frame that every aligned
-   path holds and the latest path's write position less the guard.
+   path holds and the latest path's write position less the guard and four
+   more words. The four words keep the latest path inside the window under
+   cadence jitter while the member mask is still unknown, so every path is
+   valid at R from the first aligned frame on. They are left out when some
+   aligned path would then leave the window at the top, which keeps the
+   accepted skew at DESKEW_WORDS − 2 × ``guard_words``.
 
 Fixed latency
    R trails the write position of the reference path ``ref_member`` by
@@ -514,8 +519,13 @@ moves backwards. It moves only as follows:
   ``REALIGN`` command, when every enabled path has lost lock, and when no
   member of the frame's mask is valid at R for two consecutive frames (as
   after a far-end transmit restart, whose sequence numbers jump while its
-  paths relock one at a time). Every entity of the first frame after the
-  jump is marked errored, so the packet that spans it leaves marked.
+  paths relock one at a time). Every entity of every frame from the jump
+  on is marked errored, up to and including the first frame that carries
+  data entities by its Cm in force, so the packet cut at the jump leaves
+  marked. A far end that restarts sends zero slots with an empty mask until
+  its container is committed, and those frames are marked but carry no
+  data, so the mark reaches the packet with the first data entity of the
+  new container.
 
 After a line outage or a far-end restart the first frame after recovery is
 the same on every path, so alignment completes within a frame of the last

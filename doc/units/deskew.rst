@@ -148,12 +148,15 @@ then works one step per cycle:
 
 #. It finds the latest locked path, counting only members when the member
    mask from the merge is known.
-#. In minimum-latency mode the target is that path's position less the guard,
-   and the latency D is the distance from the anchor (the latest path) to
-   it. In fixed-latency mode the anchor is the reference, or the
-   lowest-indexed locked path with a stored offset, and the target is the
-   anchor's position plus its offset less L = ``lat_frames`` × FRAME_WORDS
-   + ``lat_words``. With neither, alignment waits.
+#. In minimum-latency mode the target is that path's position less the guard
+   and a spare of four words, and the latency D is the distance from the
+   anchor (the latest path) to it. The spare is dropped when some path,
+   latest or not, is more than DESKEW_WORDS − 2 × ``guard`` − 4 words ahead
+   of the latest, so that path stays inside the window. In fixed-latency
+   mode the anchor is the reference, or the lowest-indexed locked path with
+   a stored offset, and the target is the anchor's position plus its offset
+   less L = ``lat_frames`` × FRAME_WORDS + ``lat_words``. With neither,
+   alignment waits.
 #. R is placed at the next frame start at or after the target plus 32 words.
    The target is some twenty cycles old by then, and a pointer behind its
    target never catches up at one word per cycle, so R is placed ahead and
@@ -343,16 +346,22 @@ Jitter costs room in two places.
    Rw. The latest path sits at the guard against Rw, so its pair at R is
    only sure to be in the RAM when the guard is at least J + 2. With a
    smaller guard its word is invalid on some rows without an alarm.
-#. In minimum-latency mode, when the latest path is not the pacing path,
-   its margin moves by up to J against the pacing path's Rw, and it dips
-   below the guard soon after alignment. R then holds for it as a late
-   member. Every held slot adds two words to D, and the late flag reaches
-   the decision five cycles after the hold, so the two read slots after
-   the last hold that was needed hold as well. D ends up to 1 + 4 = 5 words
-   above what the latest path needs, and every other path's margin moves up
-   with it, to at most ``guard`` + s + 5. The latency is not given back
-   while the latest path stays less than eight words past the guard, since
-   the slew down waits for every path to be that far in.
+#. In minimum-latency mode, when the latest path is not the pacing path, its
+   margin moves by up to J against the pacing path's Rw. The placement
+   starts it four words past the guard, so with J up to 4 it stays inside
+   and every path is valid from the first aligned frame on. The spare
+   matters most there, because the merge has not yet told the deskew which
+   paths are members, and a late path is only held for once it is known to
+   be a member. With a larger J, or with the spare dropped for a path near
+   the top of the window, the latest path dips below the guard soon after
+   alignment, and R then holds for it as a late member. Every held slot adds
+   two words to D, and the late flag reaches the decision five cycles after
+   the hold, so the two read slots after the last hold that was needed hold
+   as well. D ends up to 1 + 4 = 5 words above what the latest path needs,
+   and every other path's margin moves up with it, to at most ``guard`` + s
+   + 5. The latency is not given back while the latest path stays less than
+   eight words past the guard, since the slew down waits for every path to
+   be that far in.
 
 In minimum-latency mode a path is therefore inside under jitter when
 
@@ -515,7 +524,7 @@ Restart of the receive side alone
 After a receive reset the paths start writing at the same moment but at
 different points of the frame stream. The latest path must first reach the
 first frame that the earliest path holds. In our test with 3,600 words of
-skew at r = 1 this took 5.04 frames after the latest path's lock, which
+skew at r = 1 this took 5.05 frames after the latest path's lock, which
 exceeds the four-frame alignment target. No design can avoid it, and it is a
 known limit.
 
@@ -685,8 +694,11 @@ Tests
 transmit model and per-path delay lines with outages, pauses and lost words,
 and stands in for the merge's realign rule (with the parity path counted as
 a member). Every valid word is compared with what was sent at its
-``{seq, word}``, and rows must follow one another without a gap. All tests
-below pass in the simulator and in Verilator (the coverage build).
+``{seq, word}``, and rows must follow one another without a gap.
+``tb_deskew_first.sv`` beside it has lines that each keep a cadence phase of
+their own, resets the receive side again and again and checks only the first
+two aligned frames after each reset, where the member mask is still unknown.
+All tests below pass in the simulator and in Verilator (the coverage build).
 
 .. list-table::
    :header-rows: 1
@@ -705,6 +717,12 @@ below pass in the simulator and in Verilator (the coverage build).
        at margin guard: both valid, no alarm. L one word more: the reference
        alone alarmed and invalid. The last path one word later: it alone
        alarmed and invalid
+   * - ``deskew_first_frame``, ``_32``
+     - Forty receive resets at 8 paths and thirty at the formal size, each
+       with new random line delays (3 to 203 cycles at the default size) at
+       r = 23/25 and a cadence phase of its own per path: every path valid
+       with the word sent in every row of the first two aligned frames, no
+       alarm and no realignment
    * - ``deskew_dr4_late_standby``
      - A standby 2,031 words later is slewed in, no member word lost
    * - ``deskew_dr4_early_fixed``
@@ -715,7 +733,7 @@ below pass in the simulator and in Verilator (the coverage build).
      - 20 outages, reference late or away in some: latency identical
        (2,348 cycles each time), aligned at most 2 frames after the last lock
    * - ``deskew_dr10_restart_bound``
-     - Receive restart at 3,600 words: 5.04 frames after the last lock
+     - Receive restart at 3,600 words: 5.05 frames after the last lock
    * - ``deskew_r2_2_late_standby_refused``
      - Standby alarmed, kept out, latency unchanged
    * - ``deskew_r2_4_late_member``
@@ -724,7 +742,7 @@ below pass in the simulator and in Verilator (the coverage build).
      - A path that locked while R ran paces R alone and places it on
        realign, latency within one word
    * - ``deskew_r2_6_slew_down``
-     - The latest path leaves: latency falls from 1,055 to 45 cycles, never
+     - The latest path leaves: latency falls from 1,057 to 45 cycles, never
        faster than the bound, no member word lost, and the slew stops with
        the latest member 27 to 29 words ahead of the row out (guard plus
        eight, plus the three words of the read pipeline)

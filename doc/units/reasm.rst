@@ -95,6 +95,24 @@ names the frame whose vote gave that JC, which is an earlier frame after a loss.
 register block reads its Cm, mask and sequence number from these outputs, so a read
 never mixes two frames.
 
+Marks after a pointer jump
+--------------------------
+
+The merge keeps the read pointer it expects next. When a row comes at any other position,
+the deskew has realigned and the container after the jump does not continue the one before
+it, so the packet open at the jump must leave marked. We therefore raise a pending mark at
+the jump and flag every data lane of every frame from then on, whatever the words and the
+parity say. The mark is dropped once the first payload row of a marked frame has been
+merged with a JC in force that has members and a Cm above zero, because that frame's data
+entities reach the delineation flagged.
+
+A frame without data must not end the mark. For example, a far end that restarts after a
+transmit reset sends three frames at zero slots with an empty mask and then its old
+container. All three frames are marked but have no lane to flag, and the fourth frame is
+marked as well, so its first data entity ends the packet that was cut. A frame with members
+and Cm 0 is handled in the same way. A frame cut before its first payload row never ends
+the mark either.
+
 Parity rebuild
 --------------
 
@@ -130,7 +148,8 @@ row then ends in exactly one of the following cases.
 Rows with PV clear, rows with neither an erased lane nor a usable parity word, and the
 overhead rows pulse nothing. The events come with the row on ``o_pay_valid``, so every event
 belongs to one payload row and a row has at most one of them. A frame marked after a
-pointer jump keeps its flags on every data lane, rebuilt or not.
+pointer jump keeps its flags on every data lane, rebuilt or not (see `Marks after a
+pointer jump`_).
 
 For example, take data members 0, 2 and 3 with the parity on path 1. If path 2 loses a word
 at R, lane 1 of that row is the XOR of the words of paths 0, 3 and 1, its flag is clear, and
@@ -263,11 +282,14 @@ a wrong sequence number or member index under a good CRC, a bad new or repeat co
 repeat copy that disagrees, and a different good message on one path. Directed frames then
 lose the repeat copies, the new copies and both, bring disagreeing copies, invalidate a
 member's words, kill all members for two, three and four frames, run an empty mask with
-healthy and with failing paths, and cut frames after row 1 and inside the payload with a
-jump of the pointer behind. Every payload row, lane and flag, every frame's JC, lost flag
-and ``o_members``, and every far-end message are compared, and the event counts per path
-and the realignment requests are compared at the end. Each test also resets the unit in
-mid-frame and runs again from its first cycle out of reset.
+healthy and with failing paths, cut frames after row 1 and inside the payload with a jump
+of the pointer behind, and restart the far end behind a jump, once into three frames at
+zero slots with an empty mask and once into two frames with Cm 0 under the mask, before
+frames with data. The model keeps its own pending mark, and each test fails unless two
+frames with data were marked after such a stretch. Every payload row, lane and flag, every
+frame's JC, lost flag and ``o_members``, and every far-end message are compared, and the
+event counts per path and the realignment requests are compared at the end. Each test also
+resets the unit in mid-frame and runs again from its first cycle out of reset.
 
 The parity tests put the parity member on every path index in turn, with every other path
 or a random subset as data members, and fill its payload words with the XOR of the sent
@@ -305,38 +327,36 @@ path above 0.
      - Rows checked
    * - reasm_8p
      - 8 paths, 512-word frames
-     - 38,724
+     - 43,237
    * - reasm_8p_f64
      - 8 paths, 64-word frames
-     - 8,421
+     - 8,970
    * - reasm_4p
      - 4 paths, 32-word frames
-     - 4,073
+     - 4,337
    * - reasm_2p_f16
      - 2 paths, 16-word frames (the formal size)
-     - 3,577
+     - 3,700
    * - reasm_1p
      - 1 path, 16-word frames
-     - 2,177
+     - 2,300
    * - reasm_heavy_faults
      - 8 paths, faults at 25 %, gaps at 30 %
-     - 5,269
+     - 5,535
    * - reasm_rand_init
      - random initial state of the unit
-     - 2,872
+     - 3,137
    * - reasm_par_2p
      - 2 paths (1 + 1 parity), 16-word frames
-     - 3,549
+     - 3,672
    * - reasm_par_4p
      - 4 paths (up to 3 + 1 parity), 32-word frames
-     - 7,582
+     - 7,877
    * - reasm_par_8p
      - 8 paths (up to 7 + 1 parity), 64-word frames
-     - 17,350
+     - 17,897
 
-The row counts are those of the simulator. The tests that do not use parity passed the
-same rows as before the rebuild stage, except one row fewer in the mid-frame reset, which
-catches one more row in the pipeline.
+The row counts are those of the simulator.
 
 Time-of-day transfer
 --------------------
