@@ -136,6 +136,8 @@ module tb_reasm;
     int unsigned        cut_after;         // rows sent, FRAME_WORDS for the whole frame
     bit [NUM_PATHS-1:0] report_bad;        // a report bit flipped under the old ID CRC
     int                 aligned_flip_at;   // word at which the deskew's aligned flag turns
+    bit [NUM_PATHS-1:0] slip_paths;        // a word 0 of the path's own at row slip_row
+    int unsigned        slip_row;          // and other words after it
   } fault_t;
 
   string                       test_name;
@@ -198,6 +200,7 @@ module tb_reasm;
   bit                          ptr_held;
   bit                          cut_pending;
   int unsigned                 late_marks;  // data frames marked after a jump, not the first
+  int unsigned                 slipped_rows;  // payload rows with a slipped lane
   bit                          last_complete;
   logic            [SEQ_W-1:0] last_sent_seq;
   logic            [SEQ_W-1:0] prev_seq;
@@ -521,6 +524,7 @@ module tb_reasm;
     bit              [       MP-1:0] cur_ok;
     bit              [NUM_PATHS-1:0] word_ok     [FRAME_WORDS];
     bit              [NUM_PATHS-1:0] flipped     [FRAME_WORDS];
+    bit              [NUM_PATHS-1:0] slipped     [FRAME_WORDS];
     par_t                            tx_par;
     bl_tlm_pkg::jc_t                 voted;
     int unsigned                     good_copies;
@@ -609,6 +613,17 @@ module tb_reasm;
         if (w >= 2 && f.payload_dead[p]) word_ok[w][p] = 1'b0;
         flipped[w][p] = w >= 2 && (f.payload_flip[p] || (f.flip_pct != 0 && ($urandom % 100) < f.flip_pct));
         if (flipped[w][p]) words[p][w] = flip(words[p][w], 0, ENTITY_W);
+      end
+    end
+
+    // A slip: the path restarts at row slip_row with a word 0 of a new stream
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      for (int w = 0; w < FRAME_WORDS; w++) slipped[w][p] = 1'b0;
+      if (f.slip_paths[p] && f.slip_row >= 2) begin
+        words[p][f.slip_row] = bl_tlm_pkg::overhead0(16'd0, p, jc_now);
+        for (int w = f.slip_row + 1; w < FRAME_WORDS; w++)
+          words[p][w] = {$urandom, $urandom, $urandom, $urandom};
+        for (int w = f.slip_row; w < FRAME_WORDS; w++) slipped[w][p] = word_ok[f.slip_row][p];
       end
     end
 
@@ -712,7 +727,7 @@ module tb_reasm;
             int p;
             p = bl_tlm_pkg::path_of_rank(jc_used.mask, k);
             e.data[k] = words[p][r+2];
-            e.err[k] = !(word_ok[r+2][p] && id_ok[p]);
+            e.err[k] = !(word_ok[r+2][p] && id_ok[p] && !slipped[r+2][p]);
             if (e.err[k]) begin
               erased_lane = k;
               erased_count++;
@@ -726,7 +741,8 @@ module tb_reasm;
 
         // Parity rebuild, from the received words of the parity path and the other lanes
         if (jc_used.par.valid) begin
-          par_ok = word_ok[r+2][jc_used.par.idx] && id_ok[jc_used.par.idx];
+          par_ok = word_ok[r+2][jc_used.par.idx] && id_ok[jc_used.par.idx] &&
+                   !slipped[r+2][jc_used.par.idx];
           row_flipped |= flipped[r+2][jc_used.par.idx];
           syndrome = words[jc_used.par.idx][r+2];
           for (int k = 0; k < na; k++) if (!e.err[k]) syndrome = syndrome ^ e.data[k];
@@ -755,6 +771,7 @@ module tb_reasm;
             e.unrec = 1'b1;
           end
         end
+        if (slipped[r+2] != '0) slipped_rows++;
         for (int k = 0; k < na; k++) e.err[k] = e.err[k] || jump_mark;
         exp_pay.push_back(e);
       end
@@ -906,6 +923,12 @@ module tb_reasm;
     // Scattered losses, some rows with one and some with two
     f = no_faults();
     f.word_invalid_pct = 100 / (na + 1);
+    send_frame(f);
+
+    // A data member slips in mid-frame, and its lanes are rebuilt from there on
+    f = no_faults();
+    f.slip_paths[last] = 1'b1;
+    f.slip_row = 2 + PAY_ROWS / 2;
     send_frame(f);
   endtask
 
@@ -1103,6 +1126,17 @@ module tb_reasm;
     f.word_invalid_pct = 30;
     send_frame(f);
 
+    // A word 0 of the path's own inside the payload: one path slips, then every path at
+    // once, as when the far end restarts after a pause too short for the aligner
+    f = no_faults();
+    f.slip_paths[NUM_PATHS-1] = 1'b1;
+    f.slip_row = 2 + PAY_ROWS / 2;
+    send_frame(f);
+    f.slip_paths = '1;
+    f.slip_row = 2 + PAY_ROWS / 3;
+    send_frame(f);
+    send_frame(no_faults());
+
     // No member valid for two, three and four frames
     for (int dead = 2; dead <= 4; dead++) begin
       repeat (dead) begin
@@ -1161,6 +1195,7 @@ module tb_reasm;
     idle(10);
     check_counts("after traffic");
     if (late_marks < 2) fail("a data frame after a stretch without data was not marked");
+    if (slipped_rows == 0) fail("no payload row had a slipped lane");
 
     // Reset in mid-frame, then clean traffic again
     fork
