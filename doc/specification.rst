@@ -348,10 +348,14 @@ The path then goes through these steps, as long as no such pause follows.
 
 #. The words of frame n after the slip keep the positions that the path
    counts for them, so they are written k words off. Like words with bit
-   errors they are delivered as received, without an error flag, and a
-   packet that holds one of them can leave with wrong bytes and unmarked. A
-   header among them can fail its check, which returns the delineation to
-   hunt (``HEC_ERR``).
+   errors they are delivered as received, without an error flag, up to the
+   row at which the next word 0 of the path turns up among them. That is row
+   FRAME_WORDS − k after a loss of k words, and the slip itself when the far
+   end restarted after a pause of fewer than eight cycles. From that row to
+   the end of frame n the merge flags the path's words, so a packet cut by a
+   restart leaves marked. A packet that holds one of the words before that
+   row can leave with wrong bytes and unmarked. A header among them can fail
+   its check, which returns the delineation to hunt (``HEC_ERR``).
 #. Word 0 of frames n + 1 to n + 4 is taken at the counted position, which
    now holds a payload word, so all four checks fail. Each counts once in
    the path's ``ALIGN_ERR`` and none in ``FRAMES_RX``, ``ID_MISMATCH`` or
@@ -549,7 +553,10 @@ parity field names a data member of its own mask, or has PV set with an
 empty mask, because no conforming far end sends one. If there is no good
 copy, the frame is JC lost, and it is demapped with the previous frame's JC while every
 entity of it is marked errored. The payload rows go out in rank order, and a
-lane carries an error flag when its member's word is invalid.
+lane carries an error flag when its member's word is invalid. A member's word
+also counts as invalid from any row after row 0 that carries a word 0 of
+the member's own path (FAS, good ID CRC and own index, any sequence number)
+to the end of the frame, because the path has then slipped.
 
 The demapper applies the placement rule with the voted Cm and mask, packs the
 data entities into 1,024-bit beats with an error flag per entity and writes
