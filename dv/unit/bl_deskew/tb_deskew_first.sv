@@ -189,16 +189,16 @@ module tb_deskew_first;
         checking = 1'b0;
       end else begin
         bit row_bad;
+        if (int'(since) != checked_rows)
+          error($sformatf("row {%0d,%0d} does not follow the last row", row_seq, row_word));
         checked_rows++;
         row_bad = 1'b0;
         for (int p = 0; p < NUM_PATHS; p++) begin
           if (!row_path_valid[p]) begin
             row_bad = 1'b1;
-            if (row_word == '0) begin
-              bad_row0++;
-              error($sformatf("path %0d invalid at word 0 of aligned frame %0d (seq %0d)", p,
-                              since / FRAME_WORDS, row_seq));
-            end
+            if (row_word == '0) bad_row0++;
+            error($sformatf("path %0d invalid at {%0d,%0d}, row %0d of the aligned frames", p,
+                            row_seq, row_word, since));
           end else if (row_data[p] !== tx_data(p, pos)) begin
             row_bad = 1'b1;
             error($sformatf("path %0d word at {%0d,%0d} differs from what was sent", p, row_seq,
@@ -273,11 +273,14 @@ module tb_deskew_first;
       restart_receive(min_delay, max_delay);
       $display("alignment %0d: %0d rows checked from {%0d,0}, %0s", t, checked_rows,
                first_row[POS_W-1:WORD_W], (errors == errors_before) ? "all valid" : "invalid rows");
+      if (checked_rows != CHECK_FRAMES * FRAME_WORDS)
+        error($sformatf("alignment %0d: %0d rows checked", t, checked_rows));
     end
-    if (checked_rows == 0) fail("no rows checked");
     if (oor_events != 0) error($sformatf("%0d out-of-range alarms", oor_events));
     if (realigns != 0) error($sformatf("%0d realignments", realigns));
-    if (errors != 0) fail($sformatf("%0d errors, %0d invalid word-0 rows", errors, bad_row0));
+    if (errors != 0)
+      fail($sformatf("%0d errors, %0d rows with a path invalid or wrong, %0d of them word 0",
+                     errors, bad_rows, bad_row0));
     $display("TEST PASSED: %s", test_name);
     $finish;
   end
