@@ -88,12 +88,41 @@ Merge
 -----
 
 Lane k below the member count Na takes the word of the path of rank k in the frame's mask
-and is flagged when that word is invalid or its path failed the identifier check. Lanes at
-and above Na carry the stuff entity, unflagged. ``o_pay_jc`` changes only with
-``o_pay_first`` and holds for the whole frame. ``o_pay_jc_seq`` changes with it and
-names the frame whose vote gave that JC, which is an earlier frame after a loss. The
-register block reads its Cm, mask and sequence number from these outputs, so a read
-never mixes two frames.
+and is flagged when that word is invalid, its path failed the identifier check or its path
+slipped (below). Lanes at and above Na carry the stuff entity, unflagged. ``o_pay_jc``
+changes only with ``o_pay_first`` and holds for the whole frame. ``o_pay_jc_seq`` changes
+with it and names the frame whose vote gave that JC, which is an earlier frame after a
+loss. The register block reads its Cm, mask and sequence number from these outputs, so a
+read never mixes two frames.
+
+A path has slipped when a valid word of a row other than row 0 carries a word 0 of its own,
+with the FAS, a good ID CRC and its own index, whatever the sequence number. From that row
+to the end of the frame its words are flagged like invalid words, and row 0 of the next
+frame clears the flag. This covers a far end that restarts after a pause shorter than the
+aligner's eight cycles. The aligner then takes the new word 0 as payload and writes the new
+stream at the old frame's positions, where the words would otherwise pass as valid and
+complete the packet cut at the restart with the new container's bytes. The check reuses the
+identifier logic of row 0 and ends in the same register stage. A client word that copies a
+word 0 of the path, CRC included, flags the rest of that frame on that lane, so the client
+can only damage its own packets.
+
+Marks after a pointer jump
+--------------------------
+
+The merge keeps the read pointer it expects next. When a row comes at any other position,
+the deskew has realigned and the container after the jump does not continue the one before
+it, so the packet open at the jump must leave marked. We therefore raise a pending mark at
+the jump and flag every data lane of every frame from then on, whatever the words and the
+parity say. The mark is dropped once the first payload row of a marked frame has been
+merged with a JC in force that has members and a Cm above zero, because that frame's data
+entities reach the delineation flagged.
+
+A frame without data must not end the mark. For example, a far end that restarts after a
+transmit reset sends three frames at zero slots with an empty mask and then its old
+container. All three frames are marked but have no lane to flag, and the fourth frame is
+marked as well, so its first data entity ends the packet that was cut. A frame with members
+and Cm 0 is handled in the same way. A frame cut before its first payload row never ends
+the mark either.
 
 Parity rebuild
 --------------
@@ -101,9 +130,9 @@ Parity rebuild
 The parity field in force comes from the same JC as the mask, so ``o_parity`` changes with
 ``o_members``. While PV is set, path PIDX carries the XOR of every data lane of the row,
 stuff lanes included. A data lane is erased when its word would carry an error flag without
-parity, that is when the word is invalid at R or its path failed the identifier check of the
-frame. The parity word is usable under the same two conditions on path PIDX. Each payload
-row then ends in exactly one of the following cases.
+parity, that is when the word is invalid at R, its path failed the identifier check of the
+frame or its path slipped. The parity word is usable under the same three conditions on
+path PIDX. Each payload row then ends in exactly one of the following cases.
 
 .. list-table::
    :header-rows: 1
@@ -130,7 +159,8 @@ row then ends in exactly one of the following cases.
 Rows with PV clear, rows with neither an erased lane nor a usable parity word, and the
 overhead rows pulse nothing. The events come with the row on ``o_pay_valid``, so every event
 belongs to one payload row and a row has at most one of them. A frame marked after a
-pointer jump keeps its flags on every data lane, rebuilt or not.
+pointer jump keeps its flags on every data lane, rebuilt or not (see `Marks after a
+pointer jump`_).
 
 For example, take data members 0, 2 and 3 with the parity on path 1. If path 2 loses a word
 at R, lane 1 of that row is the XOR of the words of paths 0, 3 and 1, its flag is clear, and
@@ -263,24 +293,30 @@ a wrong sequence number or member index under a good CRC, a bad new or repeat co
 repeat copy that disagrees, and a different good message on one path. Directed frames then
 lose the repeat copies, the new copies and both, bring disagreeing copies, invalidate a
 member's words, kill all members for two, three and four frames, run an empty mask with
-healthy and with failing paths, and cut frames after row 1 and inside the payload with a
-jump of the pointer behind. Every payload row, lane and flag, every frame's JC, lost flag
-and ``o_members``, and every far-end message are compared, and the event counts per path
-and the realignment requests are compared at the end. Each test also resets the unit in
-mid-frame and runs again from its first cycle out of reset.
+healthy and with failing paths, cut frames after row 1 and inside the payload with a jump
+of the pointer behind, slip one path and then every path with a word 0 of their own in the
+payload, and restart the far end behind a jump, once into three frames at zero slots with
+an empty mask and once into two frames with Cm 0 under the mask, before frames with data.
+The model keeps its own pending mark, and each test fails unless two frames with data were
+marked after such a stretch, or unless a payload row had a slipped lane. Every payload row,
+lane and flag, every frame's JC, lost flag and ``o_members``, and every far-end message are
+compared, and the event counts per path and the realignment requests are compared at the
+end. Each test also resets the unit in mid-frame and runs again from its first cycle out of
+reset.
 
 The parity tests put the parity member on every path index in turn, with every other path
 or a random subset as data members, and fill its payload words with the XOR of the sent
 rows. The model rebuilds from the received words on its own and predicts ``o_parity`` and
 every row's events. Directed frames lose one member's payload words or its identifiers
 (rebuilt in every row), two members (unrecoverable), the parity path and one member
-(unrecoverable), and the parity path alone (no event). Others flip a bit in every word of a
-data lane or of the parity path (a mismatch in every row) and kill all data members for two
-frames, which must not set off a realignment. Further frames switch the parity off and on
-at a frame boundary and make a frame JC lost, once under the same parity and once when its
-own JC drops the parity, so that the previous parity field has to be used. Where the model
-knows the sent word, each rebuilt word is also compared with it. Random frames add bit
-flips and parity changes to the faults above.
+(unrecoverable), the parity path alone (no event), and a data member that slips in
+mid-frame (rebuilt from there on). Others flip a bit in every word of a data lane or of the
+parity path (a mismatch in every row) and kill all data members for two frames, which must
+not set off a realignment. Further frames switch the parity off and on at a frame boundary
+and make a frame JC lost, once under the same parity and once when its own JC drops the
+parity, so that the previous parity field has to be used. Where the model knows the sent
+word, each rebuilt word is also compared with it. Random frames add bit flips and parity
+changes to the faults above.
 
 Every path's word 0 carries its own random report and random reserved bits under a good
 ID CRC, so the far report shows which path it came from. Random faults add a report bit
@@ -305,38 +341,36 @@ path above 0.
      - Rows checked
    * - reasm_8p
      - 8 paths, 512-word frames
-     - 38,724
+     - 44,758
    * - reasm_8p_f64
      - 8 paths, 64-word frames
-     - 8,421
+     - 9,155
    * - reasm_4p
      - 4 paths, 32-word frames
-     - 4,073
+     - 4,427
    * - reasm_2p_f16
      - 2 paths, 16-word frames (the formal size)
-     - 3,577
+     - 3,742
    * - reasm_1p
      - 1 path, 16-word frames
-     - 2,177
+     - 2,342
    * - reasm_heavy_faults
      - 8 paths, faults at 25 %, gaps at 30 %
-     - 5,269
+     - 5,625
    * - reasm_rand_init
      - random initial state of the unit
-     - 2,872
+     - 3,226
    * - reasm_par_2p
      - 2 paths (1 + 1 parity), 16-word frames
-     - 3,549
+     - 3,742
    * - reasm_par_4p
      - 4 paths (up to 3 + 1 parity), 32-word frames
-     - 7,582
+     - 8,087
    * - reasm_par_8p
      - 8 paths (up to 7 + 1 parity), 64-word frames
-     - 17,350
+     - 18,579
 
-The row counts are those of the simulator. The tests that do not use parity passed the
-same rows as before the rebuild stage, except one row fewer in the mid-frame reset, which
-catches one more row in the pipeline.
+The row counts are those of the simulator.
 
 Time-of-day transfer
 --------------------

@@ -91,11 +91,13 @@ module bl_reasm
   logic [   WORD_W-1:0] ptr_word_next_r;
   logic                 ptr_held_r;
   logic                 ptr_jump;
-  logic                 jump_pending_r;
+  logic                 cut_pending_r;
+  logic                 cut_done;
   logic                 frame_mark_r;
 
   // Row 0: identifiers and the new copies
   oh0_t                 oh0             [NUM_PATHS];
+  logic [NUM_PATHS-1:0] own_word0;
   logic [NUM_PATHS-1:0] id_pass;
   logic [NUM_PATHS-1:0] new_crc_ok;
   logic [NUM_PATHS-1:0] id_ok_r;
@@ -160,6 +162,8 @@ module bl_reasm
   logic [    SEQ_W-1:0] b_seq_r;
   row_t                 b_data_r;
   logic [NUM_PATHS-1:0] b_ok_r;
+  logic [NUM_PATHS-1:0] slipped;
+  logic [NUM_PATHS-1:0] slipped_r;
   logic                 b_mark_r;
   logic                 c_mark_r;
   logic                 c_valid_r;
@@ -218,18 +222,19 @@ module bl_reasm
     end
   end
 
-  // A realignment moves the read pointer. The container of the first frame after the
-  // jump does not continue the one before it, so every entity of that frame is marked
-  // errored and the packet that spans the jump leaves marked.
+  // A realignment moves the read pointer, and the container after the jump does not
+  // continue the one before it. We mark every entity of every frame from the jump on until
+  // a marked frame that carries data has been merged, so the packet cut at the jump leaves
+  // marked even when the far end restarts at zero slots or with Cm 0.
   assign ptr_jump = a_valid_r & ptr_held_r &
                     ((a_seq_r != ptr_seq_next_r) | (a_word_r != ptr_word_next_r));
+  assign cut_done = c_valid_r & c_first_r & c_mark_r & (cur_na_r != '0) & (cur_jc_r.cm != '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ptr_held_r      <= 1'b0;
       ptr_seq_next_r  <= '0;
       ptr_word_next_r <= '0;
-      jump_pending_r  <= 1'b0;
       frame_mark_r    <= 1'b0;
     end else if (a_valid_r) begin
       ptr_held_r <= 1'b1;
@@ -240,13 +245,14 @@ module bl_reasm
         ptr_seq_next_r  <= a_seq_r;
         ptr_word_next_r <= a_word_r + 1'b1;
       end
-      if (at_row0) begin
-        frame_mark_r   <= jump_pending_r | ptr_jump;
-        jump_pending_r <= 1'b0;
-      end else if (ptr_jump) begin
-        jump_pending_r <= 1'b1;
-      end
+      if (at_row0) frame_mark_r <= cut_pending_r | ptr_jump;
     end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) cut_pending_r <= 1'b0;
+    else if (ptr_jump) cut_pending_r <= 1'b1;
+    else if (cut_done) cut_pending_r <= 1'b0;
   end
 
   // ---------------------------------------------------------------------
@@ -255,9 +261,10 @@ module bl_reasm
   always_comb begin
     for (int p = 0; p < NUM_PATHS; p++) begin
       oh0[p] = oh0_t'(a_data_r[p]);
-      id_pass[p] = a_path_valid_r[p] && (oh0[p].fas == FAS_PATTERN) &&
+      own_word0[p] = a_path_valid_r[p] && (oh0[p].fas == FAS_PATTERN) &&
           (crc16_ccitt32({oh0[p].seq, oh0[p].member, oh0[p].rdef}) == oh0[p].id_crc) &&
-          (oh0[p].seq == a_seq_r) && (oh0[p].member.idx == PATH_IDX_W'(p));
+          (oh0[p].member.idx == PATH_IDX_W'(p));
+      id_pass[p] = own_word0[p] && (oh0[p].seq == a_seq_r);
       new_crc_ok[p] = jc_crc_ok(oh0[p].jc_new);
     end
   end
@@ -532,6 +539,17 @@ module bl_reasm
   // ---------------------------------------------------------------------
   // Payload delay, merge and rebuild
   // ---------------------------------------------------------------------
+  // A word 0 of the path's own inside a frame means that the path slipped, as when the far
+  // end restarts after a pause too short for the aligner to see. We flag the path's lanes
+  // from that row to the end of the frame, because its words no longer belong there.
+  assign slipped = slipped_r | (own_word0 & {NUM_PATHS{~at_row0}});
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) slipped_r <= '0;
+    else if (at_row0) slipped_r <= '0;
+    else if (a_valid_r) slipped_r <= slipped;
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       b_valid_r <= 1'b0;
@@ -555,8 +573,8 @@ module bl_reasm
     end else begin
       b_first_r <= a_word_r == WORD_W'(OH_WORDS);
       b_seq_r   <= a_seq_r;
-      b_ok_r    <= a_path_valid_r & id_ok_r;
-      b_mark_r  <= at_row0 ? (jump_pending_r | ptr_jump) : frame_mark_r;
+      b_ok_r    <= a_path_valid_r & id_ok_r & ~slipped;
+      b_mark_r  <= at_row0 ? (cut_pending_r | ptr_jump) : frame_mark_r;
       c_mark_r  <= b_mark_r;
       c_first_r <= b_first_r;
       c_seq_r   <= b_seq_r;

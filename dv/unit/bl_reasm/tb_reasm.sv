@@ -136,6 +136,8 @@ module tb_reasm;
     int unsigned        cut_after;         // rows sent, FRAME_WORDS for the whole frame
     bit [NUM_PATHS-1:0] report_bad;        // a report bit flipped under the old ID CRC
     int                 aligned_flip_at;   // word at which the deskew's aligned flag turns
+    bit [NUM_PATHS-1:0] slip_paths;        // a word 0 of the path's own at row slip_row
+    int unsigned        slip_row;          // and other words after it
   } fault_t;
 
   string                       test_name;
@@ -193,8 +195,12 @@ module tb_reasm;
   oh_info_t                    prev_info                                              [       MP];
   bit              [   MP-1:0] prev_ok;
   bit                          prev_held;
-  // Read pointer continuity: the first frame after a jump is marked errored
+  // Read pointer continuity: every frame from a jump on is marked errored up to and
+  // including the first one that carries data
   bit                          ptr_held;
+  bit                          cut_pending;
+  int unsigned                 late_marks;  // data frames marked after a jump, not the first
+  int unsigned                 slipped_rows;  // payload rows with a slipped lane
   bit                          last_complete;
   logic            [SEQ_W-1:0] last_sent_seq;
   logic            [SEQ_W-1:0] prev_seq;
@@ -518,6 +524,7 @@ module tb_reasm;
     bit              [       MP-1:0] cur_ok;
     bit              [NUM_PATHS-1:0] word_ok     [FRAME_WORDS];
     bit              [NUM_PATHS-1:0] flipped     [FRAME_WORDS];
+    bit              [NUM_PATHS-1:0] slipped     [FRAME_WORDS];
     par_t                            tx_par;
     bl_tlm_pkg::jc_t                 voted;
     int unsigned                     good_copies;
@@ -609,6 +616,17 @@ module tb_reasm;
       end
     end
 
+    // A slip: the path restarts at row slip_row with a word 0 of a new stream
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      for (int w = 0; w < FRAME_WORDS; w++) slipped[w][p] = 1'b0;
+      if (f.slip_paths[p] && f.slip_row >= 2) begin
+        words[p][f.slip_row] = bl_tlm_pkg::overhead0(16'd0, p, jc_now);
+        for (int w = f.slip_row + 1; w < FRAME_WORDS; w++)
+          words[p][w] = {$urandom, $urandom, $urandom, $urandom};
+        for (int w = f.slip_row; w < FRAME_WORDS; w++) slipped[w][p] = word_ok[f.slip_row][p];
+      end
+    end
+
     // Receiver prediction
     for (int p = 0; p < MP; p++) begin
       info[p]   = '0;
@@ -680,6 +698,10 @@ module tb_reasm;
 
       // Payload rows
       jump_mark = ptr_held && !(last_complete && tx_seq == last_sent_seq + 16'd1);
+      if (cut_pending && !jump_mark && f.cut_after > 2 && jc_used.cm != 0) late_marks++;
+      jump_mark = jump_mark || cut_pending;
+      cut_pending = jump_mark &&
+          !(f.cut_after > 2 && bl_tlm_pkg::popcount(jc_used.mask) != 0 && jc_used.cm != 0);
       for (int unsigned r = 0; r < PAY_ROWS && r + 2 < f.cut_after; r++) begin
         pay_exp_t    e;
         int unsigned na;
@@ -705,7 +727,7 @@ module tb_reasm;
             int p;
             p = bl_tlm_pkg::path_of_rank(jc_used.mask, k);
             e.data[k] = words[p][r+2];
-            e.err[k] = !(word_ok[r+2][p] && id_ok[p]);
+            e.err[k] = !(word_ok[r+2][p] && id_ok[p] && !slipped[r+2][p]);
             if (e.err[k]) begin
               erased_lane = k;
               erased_count++;
@@ -719,7 +741,8 @@ module tb_reasm;
 
         // Parity rebuild, from the received words of the parity path and the other lanes
         if (jc_used.par.valid) begin
-          par_ok = word_ok[r+2][jc_used.par.idx] && id_ok[jc_used.par.idx];
+          par_ok = word_ok[r+2][jc_used.par.idx] && id_ok[jc_used.par.idx] &&
+                   !slipped[r+2][jc_used.par.idx];
           row_flipped |= flipped[r+2][jc_used.par.idx];
           syndrome = words[jc_used.par.idx][r+2];
           for (int k = 0; k < na; k++) if (!e.err[k]) syndrome = syndrome ^ e.data[k];
@@ -748,6 +771,7 @@ module tb_reasm;
             e.unrec = 1'b1;
           end
         end
+        if (slipped[r+2] != '0) slipped_rows++;
         for (int k = 0; k < na; k++) e.err[k] = e.err[k] || jump_mark;
         exp_pay.push_back(e);
       end
@@ -900,6 +924,12 @@ module tb_reasm;
     f = no_faults();
     f.word_invalid_pct = 100 / (na + 1);
     send_frame(f);
+
+    // A data member slips in mid-frame, and its lanes are rebuilt from there on
+    f = no_faults();
+    f.slip_paths[last] = 1'b1;
+    f.slip_row = 2 + PAY_ROWS / 2;
+    send_frame(f);
   endtask
 
   // The parity field changes only at a frame boundary, and a JC-lost frame keeps the
@@ -957,6 +987,7 @@ module tb_reasm;
     prev_held = 1'b0;
     prev_ok = '0;
     dead_once = 1'b0;
+    cut_pending = 1'b0;
     exp_pay.delete();
     exp_far.delete();
   endtask
@@ -1095,6 +1126,17 @@ module tb_reasm;
     f.word_invalid_pct = 30;
     send_frame(f);
 
+    // A word 0 of the path's own inside the payload: one path slips, then every path at
+    // once, as when the far end restarts after a pause too short for the aligner
+    f = no_faults();
+    f.slip_paths[NUM_PATHS-1] = 1'b1;
+    f.slip_row = 2 + PAY_ROWS / 2;
+    send_frame(f);
+    f.slip_paths = '1;
+    f.slip_row = 2 + PAY_ROWS / 3;
+    send_frame(f);
+    send_frame(no_faults());
+
     // No member valid for two, three and four frames
     for (int dead = 2; dead <= 4; dead++) begin
       repeat (dead) begin
@@ -1125,8 +1167,35 @@ module tb_reasm;
     jc_now.cm = jc_now.cm ^ 16'h0001;
     repeat (2) send_frame(no_faults());
 
+    // A far-end restart cuts a frame, and the new container starts at zero slots with an
+    // empty mask for three frames. The first frame with data after them must be marked.
+    f = no_faults();
+    f.cut_after = 2 + PAY_ROWS / 3;
+    send_frame(f);
+    tx_seq = tx_seq + 16'd1000;
+    jc_now = '0;
+    hold_empty = 1'b1;
+    repeat (2) send_frame(no_faults());
+    hold_empty = 1'b0;
+    jc_keep = make_jc(8'((1 << NUM_PATHS) - 1), -1);
+    jc_keep.cm = 16'(1 + $urandom % bl_tlm_pkg::payload_entities(jc_keep.mask, FRAME_WORDS));
+    announce(jc_keep, no_faults());
+    repeat (2) send_frame(no_faults());
+
+    // The same with the mask kept and Cm zero, after a jump inside the payload
+    f.cut_after = 2 + PAY_ROWS / 2;
+    send_frame(f);
+    tx_seq = tx_seq + 16'd77;
+    jc_now = jc_keep;
+    jc_now.cm = '0;
+    jc_plan.push_back(jc_now);
+    announce(jc_keep, no_faults());
+    repeat (2) send_frame(no_faults());
+
     idle(10);
     check_counts("after traffic");
+    if (late_marks < 2) fail("a data frame after a stretch without data was not marked");
+    if (slipped_rows == 0) fail("no payload row had a slipped lane");
 
     // Reset in mid-frame, then clean traffic again
     fork
