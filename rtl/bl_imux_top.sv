@@ -638,8 +638,28 @@ module bl_imux_top
     end
   end
 
+  // The transmit reset is a register, random before the first reset. The counter
+  // holds the edges since it was last released, saturating, as in the units.
+  logic       tx_reset_seen_r;
+  logic [3:0] since_tx_reset_r;
+
+  initial tx_reset_seen_r = '0;
+  initial since_tx_reset_r = '0;
+
+  always @(posedge i_clk) begin
+    if (!tx_rst_n) tx_reset_seen_r <= 1'b1;
+    if (!tx_rst_n || !tx_reset_seen_r) since_tx_reset_r <= '0;
+    else if (since_tx_reset_r != '1) since_tx_reset_r <= since_tx_reset_r + 1'b1;
+  end
+
+  initial begin
+    assert (TOD_TX_STAMP_DELAY < 15)
+    else $fatal(1, "TOD_TX_STAMP_DELAY beyond the look-back counter");
+  end
+
   a_tod_depart_delay :
-  assert property (@(posedge i_clk) disable iff (!tx_rst_n) tod_depart |-> $past(
+  assert property (@(posedge i_clk) disable iff (!tx_rst_n || since_tx_reset_r <= 4'(TOD_TX_STAMP_DELAY))
+      tod_depart |-> $past(
       |tm_handshake, TOD_TX_STAMP_DELAY
   ));
 `endif

@@ -527,6 +527,17 @@ module bl_csr_pm
     if (!i_rst_n) reset_seen_r <= 1'b1;
   end
 
+  // Edges since the reset was last released, saturating. A disable iff reads the
+  // value after this edge, so a check that looks back n edges waits while it is n or less.
+  logic [1:0] since_reset_r;
+
+  initial since_reset_r = '0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n || !reset_seen_r) since_reset_r <= '0;
+    else if (since_reset_r != '1) since_reset_r <= since_reset_r + 1'b1;
+  end
+
   localparam int unsigned APB_REQUEST_W = APB_ADDR_W + 1 + DATA_W + 4;
 
   logic [APB_REQUEST_W-1:0] apb_request;
@@ -541,14 +552,14 @@ module bl_csr_pm
 
   // After a setup phase or a wait state the access phase follows with the same request
   property p_access_follows;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) (i_psel && !(i_penable && o_pready))
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd1) (i_psel && !(i_penable && o_pready))
         |=> i_psel && i_penable && apb_request == apb_request_prev;
   endproperty
   a_access_follows :
   assert property (p_access_follows);
 
   property p_commands_one_cycle;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) o_cmd != '0 |=> o_cmd == '0;
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd1) o_cmd != '0 |=> o_cmd == '0;
   endproperty
   a_commands_one_cycle :
   assert property (p_commands_one_cycle);

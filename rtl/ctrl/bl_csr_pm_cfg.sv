@@ -265,6 +265,17 @@ module bl_csr_pm_cfg
     if (!i_rst_n) reset_seen_r <= 1'b1;
   end
 
+  // Edges since the reset was last released, saturating. A disable iff reads the
+  // value after this edge, so a check that looks back n edges waits while it is n or less.
+  logic [1:0] since_reset_r;
+
+  initial since_reset_r = '0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n || !reset_seen_r) since_reset_r <= '0;
+    else if (since_reset_r != '1) since_reset_r <= since_reset_r + 1'b1;
+  end
+
   cfg_t                  shadow_prev;
   cfg_t                  cfg_prev;
   logic                  auto_done_prev;
@@ -306,7 +317,7 @@ module bl_csr_pm_cfg
 
   // A commit copies the whole shadow set, less the fields of an update at the same edge
   property p_commit_copies;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) i_commit
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd1) i_commit
         |=> cfg_kept == shadow_prev_kept && (auto_done_prev || o_cfg == shadow_prev);
   endproperty
   a_commit_copies :
@@ -320,14 +331,14 @@ module bl_csr_pm_cfg
   assert property (p_active_only_on_commit);
 
   property p_shadow_only_on_write;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) !shadow_write
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd1) !shadow_write
         |=> shadow_kept == shadow_prev_kept && (auto_done_prev || shadow_r == shadow_prev);
   endproperty
   a_shadow_only_on_write :
   assert property (p_shadow_only_on_write);
 
   property p_auto_update;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) i_auto_done
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd1) i_auto_done
         |=> o_cfg.slots == auto_slots_prev && shadow_r.slots == auto_slots_prev
         && o_cfg.tx_members == (auto_members_prev & PATH_MASK)
         && shadow_r.tx_members == (auto_members_prev & PATH_MASK)

@@ -64,12 +64,23 @@ module bl_csr_pm_counter
     if (!i_rst_n) reset_seen_r <= 1'b1;
   end
 
+  // Edges since the reset was last released, saturating. A disable iff reads the
+  // value after this edge, so a check that looks back n edges waits while it is n or less.
+  logic [1:0] since_reset_r;
+
+  initial since_reset_r = '0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n || !reset_seen_r) since_reset_r <= '0;
+    else if (since_reset_r != '1) since_reset_r <= since_reset_r + 1'b1;
+  end
+
   logic [WIDTH-1:0] count_prev;
 
   always_ff @(posedge i_clk) count_prev <= count_r;
 
   property p_counts_one;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd1)
       (i_rst_n && event_r && !i_clear && !saturated)
         |=> count_r == count_prev + 1'b1;
   endproperty
@@ -77,21 +88,21 @@ module bl_csr_pm_counter
   assert property (p_counts_one);
 
   property p_holds;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) (i_rst_n && !event_r && !i_clear)
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd1) (i_rst_n && !event_r && !i_clear)
         |=> count_r == count_prev;
   endproperty
   a_holds :
   assert property (p_holds);
 
   property p_saturates;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd1)
       (i_rst_n && saturated && !i_clear) |=> &count_r;
   endproperty
   a_saturates :
   assert property (p_saturates);
 
   property p_clears;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) (i_rst_n && i_clear) |=> count_r == '0;
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd1) (i_rst_n && i_clear) |=> count_r == '0;
   endproperty
   a_clears :
   assert property (p_clears);

@@ -89,6 +89,17 @@ module bl_csr_pm_tod
     if (!i_rst_n) reset_seen_r <= 1'b1;
   end
 
+  // Edges since the reset was last released, saturating. A disable iff reads the
+  // value after this edge, so a check that looks back n edges waits while it is n or less.
+  logic [1:0] since_reset_r;
+
+  initial since_reset_r = '0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n || !reset_seen_r) since_reset_r <= '0;
+    else if (since_reset_r != '1) since_reset_r <= since_reset_r + 1'b1;
+  end
+
   // Absent paths keep a zero asymmetry in both sets
   for (genvar p = NUM_PATHS; p < MAX_PATHS; p++) begin : g_absent
     a_absent_asym_zero :
@@ -97,7 +108,7 @@ module bl_csr_pm_tod
   end
 
   a_active_on_commit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) !i_commit |=> $stable(
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd1) !i_commit |=> $stable(
       active_r
   ));
 `endif

@@ -288,6 +288,17 @@ module bl_resize_auto
     if (rst) reset_seen_r <= 1'b1;
   end
 
+  // Edges since the reset was last released, saturating. A disable iff reads the
+  // value after this edge, so a check that looks back n edges waits while it is n or less.
+  logic [1:0] since_reset_r;
+
+  initial since_reset_r = '0;
+
+  always @(posedge i_clk) begin
+    if (rst || !reset_seen_r) since_reset_r <= '0;
+    else if (since_reset_r != '1) since_reset_r <= since_reset_r + 1'b1;
+  end
+
   // Judged reports in a row with the path's bit set, counted apart from the
   // design: only a clear bit, leaving the membership, auto_en or a reset
   // start it over
@@ -362,7 +373,7 @@ module bl_resize_auto
 
   // Counts exist only for the membership in force, and only with auto_en
   property p_counts_watched;
-    @(posedge i_clk) disable iff (rst || !reset_seen_r)
+    @(posedge i_clk) disable iff (rst || since_reset_r < 2'd1)
       1'b1 |=> (failed_r & ~$past(watched)) == '0 && ($past(i_auto_en) || failed_r == '0);
   endproperty
   a_counts_watched :

@@ -207,24 +207,34 @@ module bl_resize_check
 `ifndef SYNTHESIS
   // Registers may start at random values, the reset input too where a register drives it,
   // so the checks wait for a clock edge with the reset asserted.
-  // Bit n is set n edges after it, for the checks that look back n edges.
-  logic [1:0] reset_seen_r;
+  logic reset_seen_r;
 
   initial reset_seen_r = '0;
 
   always @(posedge i_clk) begin
-    if (!i_rst_n || reset_seen_r[0]) reset_seen_r <= {reset_seen_r[0], 1'b1};
+    if (!i_rst_n) reset_seen_r <= 1'b1;
+  end
+
+  // Edges since the reset was last released, saturating. A disable iff reads the
+  // value after this edge, so a check that looks back n edges waits while it is n or less.
+  logic [1:0] since_reset_r;
+
+  initial since_reset_r = '0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n || !reset_seen_r) since_reset_r <= '0;
+    else if (since_reset_r != '1) since_reset_r <= since_reset_r + 1'b1;
   end
 
   // The caller holds the request steady while the check runs
   property p_start_when_idle;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0]) i_start |-> state_r == CK_IDLE;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) i_start |-> state_r == CK_IDLE;
   endproperty
   a_start_when_idle :
   assert property (p_start_when_idle);
 
   property p_inputs_stable;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[1]) o_busy && $past(
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd2) o_busy && $past(
         o_busy
     ) |-> $stable(
         i_slots
@@ -238,7 +248,7 @@ module bl_resize_check
   assert property (p_inputs_stable);
 
   property p_done_once;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0]) o_done |=> !o_done;
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd1) o_done |=> !o_done;
   endproperty
   a_done_once :
   assert property (p_done_once);

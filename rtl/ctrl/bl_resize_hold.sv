@@ -54,12 +54,23 @@ module bl_resize_hold (
   // Assertions
   // ---------------------------------------------------------------------
 `ifndef SYNTHESIS
-  logic [1:0] reset_seen_r;
+  logic reset_seen_r;
 
   initial reset_seen_r = '0;
 
   always @(posedge i_clk) begin
-    if (!i_rst_n || reset_seen_r[0]) reset_seen_r <= {reset_seen_r[0], 1'b1};
+    if (!i_rst_n) reset_seen_r <= 1'b1;
+  end
+
+  // Edges since the reset was last released, saturating. A disable iff reads the
+  // value after this edge, so a check that looks back n edges waits while it is n or less.
+  logic [1:0] since_reset_r;
+
+  initial since_reset_r = '0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n || !reset_seen_r) since_reset_r <= '0;
+    else if (since_reset_r != '1) since_reset_r <= since_reset_r + 1'b1;
   end
 
   // A hold starts only at the end of a transaction, loaded with the full
@@ -86,7 +97,7 @@ module bl_resize_hold (
     assign ended_prev = txn_end_prev_r && end_txn_prev_r == 4'(k);
 
     property p_hold_steps;
-      @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[1])
+      @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd2)
         rst_n_prev_r && !ended_prev |->
         count_r[k] == count_prev_r[k] - HOLD_W'(frame_start_prev_r && count_prev_r[k] != '0);
     endproperty
@@ -94,21 +105,21 @@ module bl_resize_hold (
     assert property (p_hold_steps);
 
     property p_hold_full;
-      @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[1])
+      @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd2)
         rst_n_prev_r && ended_prev |-> count_r[k] == limit_prev_r && held_r[k];
     endproperty
     a_hold_full :
     assert property (p_hold_full);
 
     property p_hold_flag;
-      @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0]) held_r[k] == (count_r[k] != '0);
+      @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) held_r[k] == (count_r[k] != '0);
     endproperty
     a_hold_flag :
     assert property (p_hold_flag);
   end
 
   property p_next_flag;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0])
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
       o_next_held == (count_r[i_next_txn] != '0);
   endproperty
   a_next_flag :

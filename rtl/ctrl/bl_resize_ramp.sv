@@ -109,17 +109,28 @@ module bl_resize_ramp
 `ifndef SYNTHESIS
   // Registers may start at random values, the reset input too where a register drives it,
   // so the checks wait for a clock edge with the reset asserted.
-  logic [1:0] reset_seen_r;
+  logic reset_seen_r;
 
   initial reset_seen_r = '0;
 
   always @(posedge i_clk) begin
-    if (!i_rst_n || reset_seen_r[0]) reset_seen_r <= {reset_seen_r[0], 1'b1};
+    if (!i_rst_n) reset_seen_r <= 1'b1;
+  end
+
+  // Edges since the reset was last released, saturating. A disable iff reads the
+  // value after this edge, so a check that looks back n edges waits while it is n or less.
+  logic [1:0] since_reset_r;
+
+  initial since_reset_r = '0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n || !reset_seen_r) since_reset_r <= '0;
+    else if (since_reset_r != '1) since_reset_r <= since_reset_r + 1'b1;
   end
 
   // The ramp moves only at a frame start, by the step it showed
   property p_moves_by_step;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[1])
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd2)
       !$stable(slots_q_r) |-> $past(take) &&
       $signed({1'b0, slots_q_r}) == $signed({1'b0, $past(slots_q_r)}) + $past(o_step_q);
   endproperty
@@ -129,14 +140,14 @@ module bl_resize_ramp
   // Once stopping, the step shown is the last one and the point it reaches
   // is the one shown as the end
   property p_stop_last;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0])
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd1)
       take && o_stopping |=> step_r == '0 && slots_q_r == $past(after_r);
   endproperty
   a_stop_last :
   assert property (p_stop_last);
 
   property p_reach_shown;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[1])
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd2)
       i_run |-> $signed({1'b0, reach_r}) == $signed({1'b0, slots_q_r}) + o_step_q;
   endproperty
   a_reach_shown :

@@ -709,13 +709,23 @@ module bl_resize_req
 `ifndef SYNTHESIS
   // Registers may start at random values, the reset input too where a register drives it,
   // so the checks wait for a clock edge with the reset asserted.
-  // Bit n is set n edges after it, for the checks that look back n edges.
-  logic [2:0] reset_seen_r;
+  logic reset_seen_r;
 
   initial reset_seen_r = '0;
 
   always @(posedge i_clk) begin
-    if (!i_rst_n || reset_seen_r[0]) reset_seen_r <= {reset_seen_r[1:0], 1'b1};
+    if (!i_rst_n) reset_seen_r <= 1'b1;
+  end
+
+  // Edges since the reset was last released, saturating. A disable iff reads the
+  // value after this edge, so a check that looks back n edges waits while it is n or less.
+  logic [1:0] since_reset_r;
+
+  initial since_reset_r = '0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n || !reset_seen_r) since_reset_r <= '0;
+    else if (since_reset_r != '1) since_reset_r <= since_reset_r + 1'b1;
   end
 
 
@@ -738,7 +748,7 @@ module bl_resize_req
   assign asked_now = open_now && state_r != RQ_CHECK;
 
   property p_target_held;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[1]) open_now && $past(
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd2) open_now && $past(
         open_now
     ) |-> $stable(
         {tgt_slots_r, tgt_mask_r, tgt_par_r, parity_r, auto_r}
@@ -748,7 +758,7 @@ module bl_resize_req
   assert property (p_target_held);
 
   property p_slope_held;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[1])
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd2)
       open_now && $past(open_now) && !$stable(slope_r) |->
       auto_r && state_r == RQ_CHECK && slope_r == $past(slope_r) >> 1 && $past(slope_r) > 1;
   endproperty
@@ -756,7 +766,7 @@ module bl_resize_req
   assert property (p_slope_held);
 
   property p_txn_held;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[1]) asked_now && $past(
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd2) asked_now && $past(
         asked_now
     ) |-> $stable(
         txn_r
@@ -768,7 +778,7 @@ module bl_resize_req
   // The number advances only when a request is first sent, and not for a
   // request that takes a preempted one's number over
   property p_number_advance;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[1])
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd2)
       $past(i_rst_n) && !$stable(txn_r) |->
       state_r == RQ_REQ && $past(state_r) == RQ_CHECK && !$past(takeover_r) &&
       txn_r == $past(txn_r) + 1'b1;
@@ -778,14 +788,14 @@ module bl_resize_req
 
   // A number opened was free, and every number that ends goes to the hold
   property p_open_free;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[1])
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd2)
       $past(i_rst_n) && !$stable(txn_r) |-> !$past(next_held);
   endproperty
   a_open_free :
   assert property (p_open_free);
 
   property p_end_held;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0])
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd2)
       result_pulse_r && result_r inside {RSZ_DONE, RSZ_NACKED, RSZ_TIMEOUT} |-> $past(txn_end);
   endproperty
   a_end_held :
@@ -796,7 +806,7 @@ module bl_resize_req
   // never ABORT, and the hold ends in a request of the same number or in
   // ABORT of it.
   property p_takeover_start;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[1])
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd2)
       $past(i_rst_n) && $rose(takeover_r) |->
       $past(state_r == RQ_REQ && abort_now && !ack_good && !arm_pend_r);
   endproperty
@@ -804,7 +814,7 @@ module bl_resize_req
   assert property (p_takeover_start);
 
   property p_takeover_held;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[1])
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd2)
       $past(i_rst_n) && takeover_r |->
       $stable(o_req_msg) && o_req_msg.mtype inside {MSG_REQ, MSG_PREQ} &&
       state_r inside {RQ_IDLE, RQ_CHECK} && !arm_pend_r && !armed_r && busy;
@@ -813,7 +823,7 @@ module bl_resize_req
   assert property (p_takeover_held);
 
   property p_takeover_end;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[1])
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd2)
       $past(i_rst_n) && $fell(takeover_r) |-> o_req_msg.txn == $past(o_req_msg.txn) &&
       (state_r == RQ_REQ ? o_req_msg.mtype inside {MSG_REQ, MSG_PREQ} :
                            o_req_msg.mtype == MSG_ABORT);
@@ -824,7 +834,7 @@ module bl_resize_req
   // A held number's timeout never starts again, in the check or in the REQ
   // phase that takes the number over
   property p_held_timer;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[1])
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd2)
       $past(i_rst_n) && $past(takeover_r) |-> timer_r <= $past(timer_r);
   endproperty
   a_held_timer :
@@ -832,7 +842,7 @@ module bl_resize_req
 
   // Only an answer of the request on the channel moves the requester
   property p_answer_ours;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0])
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
       state_r == RQ_REQ && (ack_good || nack_good) |->
       i_rx_rsp_msg.txn == o_req_msg.txn && i_rx_rsp_msg.arg == o_req_msg.arg &&
       i_rx_rsp_msg.mtype[MSG_PREQ_BIT] == (o_req_msg.mtype == MSG_PREQ);
@@ -843,14 +853,14 @@ module bl_resize_req
   // A request starts only while none is open and none is due, and a
   // software commit never starts one while an automatic one is due
   property p_one_start;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0])
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
       check_start || auto_go |-> state_r == RQ_IDLE && !(check_start && auto_go) && !check_busy;
   endproperty
   a_one_start :
   assert property (p_one_start);
 
   property p_software_not_due;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0])
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
       check_start && started_r |-> !due;
   endproperty
   a_software_not_due :
@@ -858,7 +868,7 @@ module bl_resize_req
 
   // The ramp moves only in the cycle after a frame start
   property p_ramp_after_frame_start;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[1]) !$stable(
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd2) !$stable(
         slots_q
     ) |-> $past(
         i_tx_frame_start
@@ -869,7 +879,7 @@ module bl_resize_req
 
   // The ramp never passes its target, and settles on the agreed slots
   property p_ramp_bounded;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0])
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
       (state_r == RQ_SWITCH || state_r == RQ_RAMP) && ramp_r |->
       (up_r ? slots_q <= tgt_q : slots_q >= tgt_q);
   endproperty
@@ -879,14 +889,14 @@ module bl_resize_req
   // Outside a ramp the slots are those in force, whose fraction is zero
   // except where a stopped ramp left one
   property p_idle_slots;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0])
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
       state_r == RQ_IDLE || state_r == RQ_CHECK || state_r == RQ_REQ |-> slots_q == cur_q;
   endproperty
   a_idle_slots :
   assert property (p_idle_slots);
 
   property p_fraction_from_stop;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[1])
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd2)
       cur_frac_r != '0 && !$stable(cur_frac_r) |-> $past(ev_stop);
   endproperty
   a_fraction_from_stop :
@@ -894,7 +904,7 @@ module bl_resize_req
 
   // A step never exceeds the slope
   property p_step_bounded;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0])
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
       o_slot_step_q != '0 |->
       o_slot_step_q <= $signed({1'b0, SLOTS_Q_W'(slope_r)}) &&
       -o_slot_step_q <= $signed({1'b0, SLOTS_Q_W'(slope_r)});
@@ -904,7 +914,7 @@ module bl_resize_req
 
   // Armed at least the lead plus one ahead of the frame that last started
   property p_switch_lead;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[2]) $rose(
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd3) $rose(
         armed_r
     ) || (armed_r && $changed(
         switch_seq_r
@@ -918,14 +928,14 @@ module bl_resize_req
   // An armed S or E always completes: a schedule is armed once it is
   // pending, and disarmed only by its own frame
   property p_armed_completes;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[1])
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd2)
       $fell(armed_r) |-> $past(at_switch);
   endproperty
   a_armed_completes :
   assert property (p_armed_completes);
 
   property p_pending_arms;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[1])
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd2)
       $fell(arm_pend_r) |-> armed_r && $past(arm_now);
   endproperty
   a_pending_arms :
@@ -933,7 +943,7 @@ module bl_resize_req
 
   // The masks and the parity change only right after frame S has started
   property p_mask_at_switch;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[1]) !$stable(
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd2) !$stable(
         {mask_old_r, par_old_r}
     ) |-> $past(
         at_switch
@@ -944,7 +954,7 @@ module bl_resize_req
 
   // An abort leaves the configuration in force alone
   property p_abort_keeps_config;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[1]) state_r == RQ_REQ && $past(
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd2) state_r == RQ_REQ && $past(
         state_r
     ) == RQ_REQ |-> $stable(
         {mask_old_r, par_old_r}
@@ -956,7 +966,7 @@ module bl_resize_req
   assert property (p_abort_keeps_config);
 
   property p_result_pulse;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0])
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
       result_pulse_r |->
       result_r inside {RSZ_DONE, RSZ_REFUSED, RSZ_NACKED, RSZ_TIMEOUT, RSZ_PREEMPTED};
   endproperty
@@ -965,14 +975,14 @@ module bl_resize_req
 
   // The members in force are always built paths
   property p_mask_built;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0]) (mask_old_r & ~BUILT) == '0;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) (mask_old_r & ~BUILT) == '0;
   endproperty
   a_mask_built :
   assert property (p_mask_built);
 
   // A parity change moves no slots and no members
   property p_parity_alone;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0])
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
       parity_r && state_r != RQ_IDLE && state_r != RQ_CHECK |->
       !ramp_r && tgt_slots_r == cur_slots_r && tgt_mask_r == cur_mask_r;
   endproperty
@@ -984,7 +994,7 @@ module bl_resize_req
   assign par_path_old = par_onehot(par_old_r);
 
   property p_parity_apart;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0])
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
       (par_path_old & (mask_old_r | ~BUILT)) == '0;
   endproperty
   a_parity_apart :
@@ -994,14 +1004,14 @@ module bl_resize_req
   // force, and asks for no more slots than those in force and than what
   // the remaining members carry
   property p_auto_keeps_member;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0])
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
       auto_r && open_now |-> tgt_mask_r != '0 && (tgt_mask_r & ~cur_mask_r) == '0;
   endproperty
   a_auto_keeps_member :
   assert property (p_auto_keeps_member);
 
   property p_auto_slots;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0])
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
       auto_send |-> {i_dec_slots, SLOT_FRAC_W'(0)} <= cur_q &&
       16 * int'(i_dec_slots) <= int'(i_cfg.slots_per_path) * int'(popcount8(i_dec_mask)) &&
       (i_dec_par_only ? i_dec_mask == cur_mask_r && i_dec_slots == cur_slots_r : i_dec_slots != '0);
@@ -1012,7 +1022,7 @@ module bl_resize_req
   // A preemption ends the open reconfiguration: aborted before the ACK,
   // otherwise at its next armed frame or ramp step
   property p_preempt_ends;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0])
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
       preempt_r |-> state_r inside {RQ_REQ, RQ_CHECK, RQ_SWITCH, RQ_RAMP, RQ_REMOVE} &&
       (state_r == RQ_REQ -> arm_pend_r);
   endproperty

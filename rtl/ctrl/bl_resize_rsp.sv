@@ -205,17 +205,27 @@ module bl_resize_rsp
 `ifndef SYNTHESIS
   // Registers may start at random values, the reset input too where a register drives it,
   // so the checks wait for a clock edge with the reset asserted.
-  // Bit n is set n edges after it, for the checks that look back n edges.
-  logic [1:0] reset_seen_r;
+  logic reset_seen_r;
 
   initial reset_seen_r = '0;
 
   always @(posedge i_clk) begin
-    if (!i_rst_n || reset_seen_r[0]) reset_seen_r <= {reset_seen_r[0], 1'b1};
+    if (!i_rst_n) reset_seen_r <= 1'b1;
+  end
+
+  // Edges since the reset was last released, saturating. A disable iff reads the
+  // value after this edge, so a check that looks back n edges waits while it is n or less.
+  logic [1:0] since_reset_r;
+
+  initial since_reset_r = '0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n || !reset_seen_r) since_reset_r <= '0;
+    else if (since_reset_r != '1) since_reset_r <= since_reset_r + 1'b1;
   end
 
   property p_open_has_record;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0])
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
       open_r |-> have_r && outcome_r == OUT_UNKNOWN;
   endproperty
   a_open_has_record :
@@ -223,7 +233,7 @@ module bl_resize_rsp
 
   // The answer to one transaction never changes while it is open
   property p_answer_stable;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[1]) open_r && $past(
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd2) open_r && $past(
         open_r
     ) && $stable(
         txn_r
@@ -238,7 +248,7 @@ module bl_resize_rsp
 
   // An answer carries the request's type bit, number and argument
   property p_answer_echoes;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0]) open_r |->
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) open_r |->
       o_rsp_msg.mtype[MSG_ANSWER_BIT] && o_rsp_msg.mtype[MSG_PREQ_BIT] == preq_r &&
       o_rsp_msg.txn == txn_r && o_rsp_msg.arg == arg_r;
   endproperty
@@ -246,7 +256,7 @@ module bl_resize_rsp
   assert property (p_answer_echoes);
 
   property p_timer_running;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0]) open_r |-> timer_r != '0;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) open_r |-> timer_r != '0;
   endproperty
   a_timer_running :
   assert property (p_timer_running);

@@ -767,29 +767,39 @@ module bl_deskew_ctl
 `ifndef SYNTHESIS
   // Registers may start at random values, the reset input too where a register drives it,
   // so the checks wait for a clock edge with the reset asserted.
-  // Bit n is set n edges after it, for the checks that look back n edges.
-  logic [1:0] reset_seen_r;
+  logic reset_seen_r;
 
   initial reset_seen_r = '0;
 
   always @(posedge i_clk) begin
-    if (!i_rst_n || reset_seen_r[0]) reset_seen_r <= {reset_seen_r[0], 1'b1};
+    if (!i_rst_n) reset_seen_r <= 1'b1;
+  end
+
+  // Edges since the reset was last released, saturating. A disable iff reads the
+  // value after this edge, so a check that looks back n edges waits while it is n or less.
+  logic [1:0] since_reset_r;
+
+  initial since_reset_r = '0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n || !reset_seen_r) since_reset_r <= '0;
+    else if (since_reset_r != '1) since_reset_r <= since_reset_r + 1'b1;
   end
 
   property p_read_returns;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0]) rq_valid_r[1] == i_rd_ret;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) rq_valid_r[1] == i_rd_ret;
   endproperty
   a_read_returns :
   assert property (p_read_returns);
 
   property p_reads_spaced;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0]) do_read |=> !do_read;
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd1) do_read |=> !do_read;
   endproperty
   a_reads_spaced :
   assert property (p_reads_spaced);
 
   property p_pointer_forward;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[1]) placed_r && $past(
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd2) placed_r && $past(
         placed_r
     ) |-> (ptr_r == $past(
         ptr_r
@@ -801,13 +811,13 @@ module bl_deskew_ctl
   assert property (p_pointer_forward);
 
   property p_pointer_even;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0]) ptr_r[0] == 1'b0;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) ptr_r[0] == 1'b0;
   endproperty
   a_pointer_even :
   assert property (p_pointer_even);
 
   property p_placed_at_frame;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[1]) $rose(
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd2) $rose(
         placed_r
     ) |-> ptr_r[WORD_W-1:0] == '0;
   endproperty
@@ -815,21 +825,21 @@ module bl_deskew_ctl
   assert property (p_placed_at_frame);
 
   property p_rows_in_order;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0])
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
       second_r |-> o_row_valid && !rq_valid_r[1];
   endproperty
   a_rows_in_order :
   assert property (p_rows_in_order);
 
   property p_target_neighbours;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0])
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
       decide |-> target_up_r == target_r + pos_t'(2) && target_down_r == target_r - pos_t'(1);
   endproperty
   a_target_neighbours :
   assert property (p_target_neighbours);
 
   property p_lag_exact;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0]) lag_r == target_r - ptr_r;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) lag_r == target_r - ptr_r;
   endproperty
   a_lag_exact :
   assert property (p_lag_exact);
@@ -837,7 +847,7 @@ module bl_deskew_ctl
   // A pair that a member has in a provisional run is read only with parity
   // in force, in fixed latency or when the window refuses the hold.
   property p_provisional_held;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0])
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
       do_read && (good & i_members & i_provisional) != '0 |->
         fixed_r || i_parity_on || !i_fit_members || !room_r;
   endproperty
@@ -867,7 +877,7 @@ module bl_deskew_ctl
 
   for (genvar p = 0; p < NUM_PATHS; p++) begin : g_leader_stops
     property p_leader_stops;
-      @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[1])
+      @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd3)
         $past(lead_seen[p], 2) && !$past(realign, 2) && !$past(realign) |-> !pace_set[p];
     endproperty
     a_leader_stops :
@@ -900,7 +910,7 @@ module bl_deskew_ctl
 
   for (genvar p = 0; p < NUM_PATHS; p++) begin : g_jumper_stops
     property p_jumper_stops;
-      @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[1])
+      @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd3)
         $past(lead_one_seen[p], 2) && $past(i_jumped[p]) &&
           ($past(i_jumped) & $past(witness_set[p], 2)) == '0 &&
           !$past(realign, 2) && !$past(realign) |-> !pace_set[p];

@@ -530,8 +530,19 @@ module bl_deskew_path
     if (!i_rst_n) reset_seen_r <= 1'b1;
   end
 
+  // Edges since the reset was last released, saturating. A disable iff reads the
+  // value after this edge, so a check that looks back n edges waits while it is n or less.
+  logic [1:0] since_reset_r;
+
+  initial since_reset_r = '0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n || !reset_seen_r) since_reset_r <= '0;
+    else if (since_reset_r != '1) since_reset_r <= since_reset_r + 1'b1;
+  end
+
   property p_pairs_spaced;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) pair_done |=> !pair_done;
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd1) pair_done |=> !pair_done;
   endproperty
   a_pairs_spaced :
   assert property (p_pairs_spaced);

@@ -268,13 +268,23 @@ module bl_deskew_skew
 `ifndef SYNTHESIS
   // Registers may start at random values, the reset input too where a register drives it,
   // so the checks wait for a clock edge with the reset asserted.
-  // Bit n is set n edges after it, for the checks that look back n edges.
-  logic [1:0] reset_seen_r;
+  logic reset_seen_r;
 
   initial reset_seen_r = '0;
 
   always @(posedge i_clk) begin
-    if (!i_rst_n || reset_seen_r[0]) reset_seen_r <= {reset_seen_r[0], 1'b1};
+    if (!i_rst_n) reset_seen_r <= 1'b1;
+  end
+
+  // Edges since the reset was last released, saturating. A disable iff reads the
+  // value after this edge, so a check that looks back n edges waits while it is n or less.
+  logic [1:0] since_reset_r;
+
+  initial since_reset_r = '0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n || !reset_seen_r) since_reset_r <= '0;
+    else if (since_reset_r != '1) since_reset_r <= since_reset_r + 1'b1;
   end
 
   initial begin
@@ -283,7 +293,7 @@ module bl_deskew_skew
   end
 
   property p_unlocked_reads_ones;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[1]) $past(
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd2) $past(
         !i_locked[0]
     ) |-> o_skew[0] == SKEW_UNLOCKED;
   endproperty

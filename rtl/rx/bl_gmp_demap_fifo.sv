@@ -204,6 +204,17 @@ module bl_gmp_demap_fifo
     if (!i_rst_n) reset_seen_r <= 1'b1;
   end
 
+  // Edges since the reset was last released, saturating. A disable iff reads the
+  // value after this edge, so a check that looks back n edges waits while it is n or less.
+  logic [1:0] since_reset_r;
+
+  initial since_reset_r = '0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n || !reset_seen_r) since_reset_r <= '0;
+    else if (since_reset_r != '1) since_reset_r <= since_reset_r + 1'b1;
+  end
+
   initial begin
     assert (DEPTH >= 8 && (DEPTH & (DEPTH - 1)) == 0)
     else $fatal(1, "bl_gmp_demap_fifo: DEPTH must be a power of two of at least 8");
@@ -217,7 +228,7 @@ module bl_gmp_demap_fifo
   assert property (p_prefetch_fits);
 
   property p_request_spacing;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) row_request |=> !row_request;
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd1) row_request |=> !row_request;
   endproperty
   a_request_spacing :
   assert property (p_request_spacing);
@@ -235,7 +246,7 @@ module bl_gmp_demap_fifo
   assert property (p_return_expected);
 
   property p_return_in_time;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) row_request |-> ##[2:3] ret_valid;
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd1) row_request |-> ##[2:3] ret_valid;
   endproperty
   a_return_in_time :
   assert property (p_return_in_time);

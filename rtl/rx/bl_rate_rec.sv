@@ -313,13 +313,23 @@ module bl_rate_rec
 `ifndef SYNTHESIS
   // Registers may start at random values, the reset input too where a register drives it,
   // so the checks wait for a clock edge with the reset asserted.
-  // Bit n is set n edges after it, for the checks that look back n edges.
-  logic [1:0] reset_seen_r;
+  logic reset_seen_r;
 
   initial reset_seen_r = '0;
 
   always @(posedge i_clk) begin
-    if (!i_rst_n || reset_seen_r[0]) reset_seen_r <= {reset_seen_r[0], 1'b1};
+    if (!i_rst_n) reset_seen_r <= 1'b1;
+  end
+
+  // Edges since the reset was last released, saturating. A disable iff reads the
+  // value after this edge, so a check that looks back n edges waits while it is n or less.
+  logic [1:0] since_reset_r;
+
+  initial since_reset_r = '0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n || !reset_seen_r) since_reset_r <= '0;
+    else if (since_reset_r != '1) since_reset_r <= since_reset_r + 1'b1;
   end
 
   initial begin
@@ -330,13 +340,13 @@ module bl_rate_rec
   end
 
   property p_rate_below_modulus;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0]) rate_q8_r < modulus_r;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) rate_q8_r < modulus_r;
   endproperty
   a_rate_below_modulus :
   assert property (p_rate_below_modulus);
 
   property p_step_consistent;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0]) step_over_r == $signed(
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) step_over_r == $signed(
         (ACC_W + 1)'(rate_q8_r) - (ACC_W + 1)'(modulus_r)
     );
   endproperty
@@ -344,7 +354,7 @@ module bl_rate_rec
   assert property (p_step_consistent);
 
   property p_pop_with_data;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[1]) o_rd_en |-> $past(
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd2) o_rd_en |-> $past(
         i_fill
     ) >= 16'(POP_MIN_FILL);
   endproperty
@@ -352,19 +362,19 @@ module bl_rate_rec
   assert property (p_pop_with_data);
 
   property p_no_pop_while_filling;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0]) (state_r == ST_FILL) |=> !o_rd_en;
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd1) (state_r == ST_FILL) |=> !o_rd_en;
   endproperty
   a_no_pop_while_filling :
   assert property (p_no_pop_while_filling);
 
   property p_update_in_time;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0]) update_go |-> (upd_r == UPD_IDLE);
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) update_go |-> (upd_r == UPD_IDLE);
   endproperty
   a_update_in_time :
   assert property (p_update_in_time);
 
   property p_tf_range;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0]) tf_r >= TF_MIN;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) tf_r >= TF_MIN;
   endproperty
   a_tf_range :
   assert property (p_tf_range);
@@ -375,13 +385,13 @@ module bl_rate_rec
   assign tf_grown = (TF_W + 1)'(tf_r) + (TF_W + 1)'(tf_r >> 3);
 
   property p_cap_settled;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0]) i_frame |-> tf_cap_r == tf_grown;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) i_frame |-> tf_cap_r == tf_grown;
   endproperty
   a_cap_settled :
   assert property (p_cap_settled);
 
   property p_tf_growth;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[1]) $past(
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd2) $past(
         measured_r
     ) |-> (TF_W + 1)'(tf_r) <= $past(
         tf_grown
@@ -391,14 +401,14 @@ module bl_rate_rec
   assert property (p_tf_growth);
 
   property p_stretch_clears;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0])
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd1)
         (upd_r == UPD_INT && stretched_r) |=> integ_r == '0;
   endproperty
   a_stretch_clears :
   assert property (p_stretch_clears);
 
   property p_tf_restart;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0]) period_full |=> !measured_r;
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd1) period_full |=> !measured_r;
   endproperty
   a_tf_restart :
   assert property (p_tf_restart);

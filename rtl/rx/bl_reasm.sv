@@ -639,6 +639,17 @@ module bl_reasm
     if (!i_rst_n) reset_seen_r <= 1'b1;
   end
 
+  // Edges since the reset was last released, saturating. A disable iff reads the
+  // value after this edge, so a check that looks back n edges waits while it is n or less.
+  logic [1:0] since_reset_r;
+
+  initial since_reset_r = '0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n || !reset_seen_r) since_reset_r <= '0;
+    else if (since_reset_r != '1) since_reset_r <= since_reset_r + 1'b1;
+  end
+
   initial begin
     assert (NUM_PATHS == 1 || NUM_PATHS == 2 || NUM_PATHS == 4 || NUM_PATHS == 8)
     else $fatal(1, "bl_reasm: NUM_PATHS must be 1, 2, 4 or 8");
@@ -661,7 +672,7 @@ module bl_reasm
   assert property (p_first_with_valid);
 
   property p_jc_stable;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) !o_pay_first |=> $stable(
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd1) !o_pay_first |=> $stable(
         o_pay_jc
     ) || o_pay_first;
   endproperty
@@ -669,7 +680,7 @@ module bl_reasm
   assert property (p_jc_stable);
 
   property p_one_vote_per_frame;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) v0_valid_r |=> !v0_valid_r;
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd1) v0_valid_r |=> !v0_valid_r;
   endproperty
   a_one_vote_per_frame :
   assert property (p_one_vote_per_frame);

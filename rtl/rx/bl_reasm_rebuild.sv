@@ -204,6 +204,17 @@ module bl_reasm_rebuild
     if (!i_rst_n) reset_seen_r <= 1'b1;
   end
 
+  // Edges since the reset was last released, saturating. A disable iff reads the
+  // value after this edge, so a check that looks back n edges waits while it is n or less.
+  logic [1:0] since_reset_r;
+
+  initial since_reset_r = '0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n || !reset_seen_r) since_reset_r <= '0;
+    else if (since_reset_r != '1) since_reset_r <= since_reset_r + 1'b1;
+  end
+
   always_ff @(posedge i_clk) begin
     chk_par_word_r <= d_par_word_r;
   end
@@ -225,7 +236,7 @@ module bl_reasm_rebuild
 
   // A rebuilt row leaves with parity and every lane XORing to zero
   property p_rebuilt_fits_parity;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd2)
       (o_evt_rebuilt != '0) |-> (chk_rebuilt_r && chk_row_xor == '0);
   endproperty
   a_rebuilt_fits_parity :
@@ -256,7 +267,7 @@ module bl_reasm_rebuild
 
   // The rebuilt lane leaves without an error flag unless its frame is marked
   property p_rebuilt_unflagged;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) (o_pay_err & chk_cleared_r) == '0;
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd2) (o_pay_err & chk_cleared_r) == '0;
   endproperty
   a_rebuilt_unflagged :
   assert property (p_rebuilt_unflagged);

@@ -128,10 +128,21 @@ module bl_reasm_report
     if (!i_rst_n) reset_seen_r <= 1'b1;
   end
 
+  // Edges since the reset was last released, saturating. A disable iff reads the
+  // value after this edge, so a check that looks back n edges waits while it is n or less.
+  logic [1:0] since_reset_r;
+
+  initial since_reset_r = '0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n || !reset_seen_r) since_reset_r <= '0;
+    else if (since_reset_r != '1) since_reset_r <= since_reset_r + 1'b1;
+  end
+
   // A judged frame always shows RT inverted from the last sample, and a sample without a
   // judge starts the next report from what was sampled
   property p_rt_after_judge;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) $past(
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd2) $past(
         i_rst_n
     ) && $past(
         judge
@@ -141,7 +152,7 @@ module bl_reasm_report
   assert property (p_rt_after_judge);
 
   property p_sample_repeats;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) $past(
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd2) $past(
         i_rst_n
     ) && $past(
         i_sample
@@ -158,7 +169,7 @@ module bl_reasm_report
 
   // Within a span a path's bit can only clear
   property p_span_only_clears;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) $past(
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd2) $past(
         i_rst_n
     ) && $past(
         span_r
@@ -179,7 +190,7 @@ module bl_reasm_report
   assert property (p_rdef_built_paths);
 
   property p_rv_needs_aligned;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) $past(
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd2) $past(
         i_rst_n
     ) && o_own_report.rv |-> $past(
         i_aligned
@@ -189,7 +200,7 @@ module bl_reasm_report
   assert property (p_rv_needs_aligned);
 
   property p_far_ok_needs_pass;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) $past(
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd2) $past(
         i_rst_n
     ) && $past(
         i_far_frame

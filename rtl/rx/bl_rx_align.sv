@@ -359,6 +359,17 @@ module bl_rx_align
     if (!i_rst_n) reset_seen_r <= 1'b1;
   end
 
+  // Edges since the reset was last released, saturating. A disable iff reads the
+  // value after this edge, so a check that looks back n edges waits while it is n or less.
+  logic [1:0] since_reset_r;
+
+  initial since_reset_r = '0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n || !reset_seen_r) since_reset_r <= '0;
+    else if (since_reset_r != '1) since_reset_r <= since_reset_r + 1'b1;
+  end
+
   logic              chk_prev_valid_r;
   logic [ SEQ_W-1:0] chk_prev_seq_r;
   logic [WORD_W-1:0] chk_prev_word_r;
@@ -389,7 +400,7 @@ module bl_rx_align
   assert property (p_words_in_order);
 
   property p_disabled_quiet;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) !i_enable |=> !o_wr_valid && !o_locked;
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd1) !i_enable |=> !o_wr_valid && !o_locked;
   endproperty
   a_disabled_quiet :
   assert property (p_disabled_quiet);

@@ -257,6 +257,17 @@ module bl_tod_arith
     if (!i_rst_n) reset_seen_r <= 1'b1;
   end
 
+  // Edges since the reset was last released, saturating. A disable iff reads the
+  // value after this edge, so a check that looks back n edges waits while it is n or less.
+  logic [1:0] since_reset_r;
+
+  initial since_reset_r = '0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n || !reset_seen_r) since_reset_r <= '0;
+    else if (since_reset_r != '1) since_reset_r <= since_reset_r + 1'b1;
+  end
+
   property p_start_when_idle;
     @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
       (i_start_meas || i_start_sample) |-> !o_busy && !(i_start_meas && i_start_sample);
@@ -265,14 +276,14 @@ module bl_tod_arith
   assert property (p_start_when_idle);
 
   property p_start_busy;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd1)
       (i_start_meas || i_start_sample) |=> o_busy && !o_done;
   endproperty
   a_start_busy :
   assert property (p_start_busy);
 
   property p_done_ends_job;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) o_done |-> !o_busy && $past(
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd2) o_done |-> !o_busy && $past(
         o_busy
     );
   endproperty
@@ -281,7 +292,7 @@ module bl_tod_arith
 
   // The inputs of a measurement are read in several steps, so they must hold still
   property p_times_stable;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) o_busy && !o_done && $past(
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd2) o_busy && !o_done && $past(
         o_busy
     ) |-> $stable(
         i_later
@@ -297,7 +308,7 @@ module bl_tod_arith
   assert property (p_times_stable);
 
   property p_job_ends;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd1)
       (i_start_meas || i_start_sample) |-> ##[1:TOD_SAMPLE_LATENCY_MAX] o_done;
   endproperty
   a_job_ends :

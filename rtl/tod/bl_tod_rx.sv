@@ -481,6 +481,17 @@ module bl_tod_rx
     if (!i_rst_n) reset_seen_r <= 1'b1;
   end
 
+  // Edges since the reset was last released, saturating. A disable iff reads the
+  // value after this edge, so a check that looks back n edges waits while it is n or less.
+  logic [1:0] since_reset_r;
+
+  initial since_reset_r = '0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n || !reset_seen_r) since_reset_r <= '0;
+    else if (since_reset_r != '1) since_reset_r <= since_reset_r + 1'b1;
+  end
+
   // A measurement is formed only from the stamp of the message's own time frame
   property p_stamp_of_time_frame;
     @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
@@ -520,7 +531,7 @@ module bl_tod_rx
   };
 
   property p_one_outcome;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) $past(
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd2) $past(
         i_rst_n
     ) |-> (outcomes != '0) == $past(
         job_end

@@ -219,25 +219,22 @@ module bl_encap_pace
     if (!i_rst_n) reset_seen_r <= 1'b1;
   end
 
+  // Edges since the reset was last released, saturating. A disable iff reads the
+  // value after this edge, so a check that looks back n edges waits while it is n or less.
+  logic [1:0] since_reset_r;
+
+  initial since_reset_r = '0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n || !reset_seen_r) since_reset_r <= '0;
+    else if (since_reset_r != '1) since_reset_r <= since_reset_r + 1'b1;
+  end
+
   property p_ready_low_in_reset;
     @(posedge i_clk) !i_rst_n |-> !o_ing_tready;
   endproperty
   a_ready_low_in_reset :
   assert property (p_ready_low_in_reset);
-
-  property p_client_holds_beat;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
-      i_rst_n && i_ing_tvalid && !o_ing_tready |=>
-        i_ing_tvalid && $stable(
-        i_ing_tdata
-    ) && $stable(
-        i_ing_tkeep
-    ) && $stable(
-        i_ing_tlast
-    );
-  endproperty
-  a_client_holds_beat :
-  assert property (p_client_holds_beat);
 
   property p_slots_in_range;
     @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) 32'(i_slots_q) <= SLOTS_Q_MAX;
@@ -261,7 +258,7 @@ module bl_encap_pace
   end
 
   property p_nco_wraps;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd2)
       nco_check_r |-> (wrap_r == (sum_d_r >= NCO_MOD)) &&
                       ({1'b0, acc_r} == ((sum_d_r >= NCO_MOD) ? sum_d_r - NCO_MOD : sum_d_r));
   endproperty

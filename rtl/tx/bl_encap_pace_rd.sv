@@ -230,6 +230,17 @@ module bl_encap_pace_rd
     if (!i_rst_n) reset_seen_r <= 1'b1;
   end
 
+  // Edges since the reset was last released, saturating. A disable iff reads the
+  // value after this edge, so a check that looks back n edges waits while it is n or less.
+  logic [1:0] since_reset_r;
+
+  initial since_reset_r = '0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n || !reset_seen_r) since_reset_r <= '0;
+    else if (since_reset_r != '1) since_reset_r <= since_reset_r + 1'b1;
+  end
+
   property p_read_visible_only;
     @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) 32'(avail) <= RAM_BEATS;
   endproperty
@@ -237,7 +248,7 @@ module bl_encap_pace_rd
   assert property (p_read_visible_only);
 
   property p_request_spacing;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) i_rst_n && request |=> !request;
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd1) i_rst_n && request |=> !request;
   endproperty
   a_request_spacing :
   assert property (p_request_spacing);

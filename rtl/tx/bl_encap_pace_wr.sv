@@ -236,6 +236,17 @@ module bl_encap_pace_wr
     if (!i_rst_n) reset_seen_r <= 1'b1;
   end
 
+  // Edges since the reset was last released, saturating. A disable iff reads the
+  // value after this edge, so a check that looks back n edges waits while it is n or less.
+  logic [1:0] since_reset_r;
+
+  initial since_reset_r = '0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n || !reset_seen_r) since_reset_r <= '0;
+    else if (since_reset_r != '1) since_reset_r <= since_reset_r + 1'b1;
+  end
+
   logic [PTR_W-1:0] wr_hi_ptr;
   logic [PTR_W-1:0] write_reach;
   logic [PTR_W-1:0] hidden_beats;
@@ -267,7 +278,7 @@ module bl_encap_pace_wr
   assert property (p_row_free_at_write);
 
   property p_write_spacing;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd1)
       i_rst_n && o_ram_wr_valid |=> !o_ram_wr_valid;
   endproperty
   a_write_spacing :

@@ -390,6 +390,17 @@ module bl_gmp_ctl
     if (!i_rst_n) reset_seen_r <= 1'b1;
   end
 
+  // Edges since the reset was last released, saturating. A disable iff reads the
+  // value after this edge, so a check that looks back n edges waits while it is n or less.
+  logic [1:0] since_reset_r;
+
+  initial since_reset_r = '0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n || !reset_seen_r) since_reset_r <= '0;
+    else if (since_reset_r != '1) since_reset_r <= since_reset_r + 1'b1;
+  end
+
   initial begin
     assert (FRAME_WORDS >= 16 && (FRAME_WORDS & (FRAME_WORDS - 1)) == 0)
     else $fatal(1, "bl_gmp_ctl: FRAME_WORDS must be a power of two of at least 16");
@@ -424,7 +435,7 @@ module bl_gmp_ctl
   // two cycles before this check, so a change of cm_step_max in between is
   // not held against the plan.
   property p_cm_step;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd3)
       step_r[5] |-> ((32'(cm_new) <= 32'(cm_last_r) + 32'($past(i_cfg.cm_step_max, 2))) &&
                      (32'(cm_new) + 32'($past(i_cfg.cm_step_max, 2)) >= 32'(cm_last_r) || cm_new == p_r));
   endproperty

@@ -556,6 +556,17 @@ module bl_gmp_map
     if (!i_rst_n) reset_seen_r <= 1'b1;
   end
 
+  // Edges since the reset was last released, saturating. A disable iff reads the
+  // value after this edge, so a check that looks back n edges waits while it is n or less.
+  logic [1:0] since_reset_r;
+
+  initial since_reset_r = '0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n || !reset_seen_r) since_reset_r <= '0;
+    else if (since_reset_r != '1) since_reset_r <= since_reset_r + 1'b1;
+  end
+
   logic [CM_W-1:0] frame_data_count_r;
   logic [CM_W-1:0] frame_cm_r;
 
@@ -629,7 +640,7 @@ module bl_gmp_map
   assert property (p_pair_completes);
 
   property p_row_held;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd1)
       (o_row_valid && !i_row_ready) |=> (o_row_valid && $stable(
         o_row_data
     ) && $stable(

@@ -466,6 +466,17 @@ module bl_stripe
     if (!i_rst_n) reset_seen_r <= 1'b1;
   end
 
+  // Edges since the reset was last released, saturating. A disable iff reads the
+  // value after this edge, so a check that looks back n edges waits while it is n or less.
+  logic [1:0] since_reset_r;
+
+  initial since_reset_r = '0;
+
+  always @(posedge i_clk) begin
+    if (!i_rst_n || !reset_seen_r) since_reset_r <= '0;
+    else if (since_reset_r != '1) since_reset_r <= since_reset_r + 1'b1;
+  end
+
   initial begin
     assert (NUM_PATHS == 1 || NUM_PATHS == 2 || NUM_PATHS == 4 || NUM_PATHS == 8)
     else $fatal(1, "bl_stripe: NUM_PATHS must be 1, 2, 4 or 8");
@@ -497,7 +508,7 @@ module bl_stripe
 
   // The report of word 0 is taken once per frame, at the turn that fixes its sequence number
   property p_report_at_turn;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) $past(
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd2) $past(
         i_rst_n
     ) && (report_r != $past(
         report_r
@@ -547,7 +558,7 @@ module bl_stripe
   for (genvar p = 0; p < NUM_PATHS; p++) begin : g_assert
     // A word offered to the line stays until taken, unless the path stops
     a_tx_held :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd1)
       (o_tx_valid[p] && !i_tx_ready[p] && !stuck[p]) |=>
         (o_tx_valid[p] && $stable(
         o_tx_data[p]
