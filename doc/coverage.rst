@@ -183,11 +183,16 @@ and a unit can see its reset released while its own registers are still
 random. Every assertion region under ``rtl/`` therefore holds a flag
 ``reset_seen_r``, set by the first clock edge with the unit's reset asserted,
 and every concurrent assertion is disabled until then as well as while the
-reset is asserted. A property that looks back n edges (``$past``,
-``$stable``, ``$rose``) waits for bit n of the flag, set n edges after that
-first reset edge. The flag has an initializer and lives only outside
-synthesis. The cover properties of ``dv/coverage/bind/`` wait the same way, so
-random state is never counted as a reached event.
+reset is asserted. Beside it, ``since_reset_r`` counts the edges since the
+unit's reset was last released, saturating at 3. Every reset of the unit
+clears it, a soft reset included where it resets the unit. A property that
+looks back n edges (``$past``, ``$stable``, ``$rose``) is disabled while the
+count is n or less, and one that reaches forward (``|=>``, ``##``) while it
+is zero. A ``disable iff`` reads the count after the edge, so after a reset of
+any length, one cycle included, a check compares only cycles after that
+reset. The flag and the count have initializers and live only outside
+synthesis. The cover properties of ``dv/coverage/bind/`` wait for the first
+reset in the same way, so random state is never counted as a reached event.
 
 What is counted
 ---------------
