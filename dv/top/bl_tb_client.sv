@@ -24,6 +24,7 @@ module bl_tb_client
   bit               enable;
   int unsigned      gap_max = 8;          // idle cycles between packets
   int unsigned      beat_gap_percent = 5; // chance of a bubble between beats
+  int unsigned      withdraw_percent;     // chance of dropping valid for a cycle while a beat waits
   int unsigned      bad_percent;
   int unsigned      len_min = 64;
   int unsigned      len_max = 9216;
@@ -35,6 +36,7 @@ module bl_tb_client
   int unsigned      good_accepted;
   int unsigned      bad_accepted;
   longint unsigned  beats_accepted;
+  longint unsigned  beats_withdrawn;
   int unsigned      errors;
   string            first_error;
 
@@ -112,6 +114,25 @@ module bl_tb_client
         if (restart_req) begin
           busy = 1'b0;
           return;
+        end
+
+        // The interface lets a client take back a beat that is not taken yet
+        if (o_tvalid === 1'b1 && i_tready !== 1'b1 && withdraw_percent > 0 &&
+            $urandom_range(99) < withdraw_percent) begin
+          beats_withdrawn++;
+          o_tvalid <= 1'b0;
+          o_tdata <= {32{$urandom}};
+          o_tkeep <= {4{$urandom}};
+          o_tlast <= 1'($urandom);
+          @(posedge i_clk);
+          if (restart_req) begin
+            busy = 1'b0;
+            return;
+          end
+          o_tvalid <= 1'b1;
+          o_tdata <= data;
+          o_tkeep <= keep;
+          o_tlast <= (b == beats - 1);
         end
       end while (i_tready !== 1'b1 || o_tvalid !== 1'b1);
       beats_accepted++;

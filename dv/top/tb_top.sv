@@ -1029,12 +1029,13 @@ module tb_top;
   `include "tb_top_pause.svh"
   `include "tb_top_misconfig.svh"
   `include "tb_top_tod.svh"
+  `include "tb_top_reset_pulse.svh"
 
   // Test groups, each in a process of its own that takes its turn in this
   // order. Verilator builds every process as one function, and a single
   // process holding every group's sequences took its compiler some twenty
   // minutes.
-  localparam int unsigned TEST_GROUPS = 13;
+  localparam int unsigned TEST_GROUPS = 14;
   event group_go[TEST_GROUPS];
   event groups_done;
   bit   group_found;
@@ -1152,6 +1153,15 @@ module tb_top;
     @(group_go[12]);
     run_tod(test_name, handled);
     group_found = handled;
+    if (handled) -> groups_done;
+    else -> group_go[13];
+  end
+
+  initial begin
+    bit handled;
+    @(group_go[13]);
+    run_reset_pulse(test_name, handled);
+    group_found = handled;
     -> groups_done;
   end
 
@@ -1193,6 +1203,7 @@ module tb_top;
     setup_pause(test_name);
     setup_misconfig(test_name);
     setup_tod_test(test_name);
+    setup_reset_pulse(test_name);
 
     bring_up();
     case (test_name)

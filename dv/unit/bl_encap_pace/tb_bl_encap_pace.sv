@@ -86,6 +86,8 @@ module tb_bl_encap_pace;
   int        sparse_gap_min;
   bit        ramp;
   int        resets;
+  int        reset_cycles;    // cycles of each reset, random from 1 to 7 when 0
+  int        withdraw_pct;    // chance of dropping valid for a cycle while a beat waits
   bit        check_dr1;
   bit        check_readlimit;
   bit        check_rates;
@@ -103,6 +105,7 @@ module tb_bl_encap_pace;
   int        reset_epoch;
   longint    reset_end_cycle;
   bit        first_cycle_transfer;
+  int        withdrawn;
   bit        setup_done;
   bit        resets_done;
 
@@ -232,6 +235,22 @@ module tb_bl_encap_pace;
           return;
         end
         if (ing_tvalid && ing_tready) break;
+
+        // The interface lets a client take back a beat that is not taken yet
+        if (!ing_tready && withdraw_pct > 0 && int'($urandom_range(99)) < withdraw_pct) begin
+          withdrawn++;
+          ing_tvalid <= 1'b0;
+          ing_tdata  <= {32{$urandom}};
+          ing_tlast  <= 1'($urandom);
+          @(posedge clk);
+          if (reset_epoch != epoch) begin
+            aborted = 1'b1;
+            return;
+          end
+          ing_tvalid <= 1'b1;
+          ing_tdata  <= data;
+          ing_tlast  <= last;
+        end
       end
       if (cycle == reset_end_cycle && b == 0) first_cycle_transfer = 1'b1;
     end
@@ -254,7 +273,12 @@ module tb_bl_encap_pace;
       send_packet(p, aborted);
       if (aborted) begin
         // Present the next packet while in reset so that it is offered in the
-        // first cycle after the reset ends.
+        // first cycle after the reset ends. A client that takes back beats
+        // drops valid in the cycle that the reset falls.
+        if (withdraw_pct > 0) begin
+          ing_tvalid <= 1'b0;
+          @(posedge clk);
+        end
         continue;
       end
       if (p.kind == GOOD) begin
@@ -289,7 +313,8 @@ module tb_bl_encap_pace;
         repeat (reset_at) @(posedge clk);
         rst_n <= 1'b0;
         reset_epoch++;
-        repeat (1 + $urandom_range(6)) @(posedge clk);
+        if (withdraw_pct > 0) ing_tvalid <= 1'b0;
+        repeat (reset_cycles > 0 ? reset_cycles + r : 1 + $urandom_range(6)) @(posedge clk);
         rst_n <= 1'b1;
         reset_end_cycle = cycle + 1;
       end
@@ -527,6 +552,8 @@ module tb_bl_encap_pace;
     sparse_gap_min  = 0;
     ramp            = 1'b0;
     resets          = 0;
+    reset_cycles    = 0;
+    withdraw_pct    = 0;
     check_dr1       = 1'b0;
     check_readlimit = 1'b0;
     max_cycles      = 400000;
@@ -591,6 +618,17 @@ module tb_bl_encap_pace;
         resets = 3;
         beat_gap_pct = 0;
         pkt_gap_max = 2;
+      end
+      "encap_withdraw": begin
+        num_pkts = 1500;
+        slots_int = 8;
+        bad_pct = 10;
+        resets = 3;
+        reset_cycles = 1;
+        withdraw_pct = 30;
+        beat_gap_pct = 0;
+        pkt_gap_max = 2;
+        max_cycles = 3000000;
       end
       "encap_dr1_80slots": begin
         num_pkts = 1 << 30;
@@ -777,11 +815,13 @@ module tb_bl_encap_pace;
     if (evt_drop_count != bad_sent)
       fail($sformatf("%0d drop events for %0d bad packets", evt_drop_count, bad_sent));
     if (resets > 0 && !first_cycle_transfer) fail("no transfer in the first cycle after reset");
+    if (withdraw_pct > 0 && withdrawn == 0) fail("the client took back no beat");
     if (test_name == "encap_dr2_idle" && idle_units < 100) fail("too few idle units seen");
     if (check_readlimit && max_rows_window < READ_WINDOW_ROWS)
       fail($sformatf("read rate never reached its limit (%0d rows)", max_rows_window));
     $display("packets: %0d good, %0d bad, %0d out, %0d idle units, closest headers %0d bytes",
              good_sent, bad_sent, pkts_out, idle_units, min_hdr_gap);
+    if (withdraw_pct > 0) $display("beats taken back: %0d", withdrawn);
     if (check_readlimit)
       $display(
           "most row reads in 1,024 cycles: %0d, most stored beats: %0d",
