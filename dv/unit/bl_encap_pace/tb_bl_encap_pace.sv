@@ -106,6 +106,7 @@ module tb_bl_encap_pace;
   longint    reset_end_cycle;
   bit        first_cycle_transfer;
   int        withdrawn;
+  bit        reset_falls;     // set half a cycle before the edge that starts a reset
   bit        setup_done;
   bit        resets_done;
 
@@ -234,6 +235,13 @@ module tb_bl_encap_pace;
           aborted = 1'b1;
           return;
         end
+        // A client that takes back beats drops valid in the cycle that the reset falls
+        if (reset_falls && withdraw_pct > 0) begin
+          ing_tvalid <= 1'b0;
+          @(posedge clk);
+          aborted = 1'b1;
+          return;
+        end
         if (ing_tvalid && ing_tready) break;
 
         // The interface lets a client take back a beat that is not taken yet
@@ -273,12 +281,7 @@ module tb_bl_encap_pace;
       send_packet(p, aborted);
       if (aborted) begin
         // Present the next packet while in reset so that it is offered in the
-        // first cycle after the reset ends. A client that takes back beats
-        // drops valid in the cycle that the reset falls.
-        if (withdraw_pct > 0) begin
-          ing_tvalid <= 1'b0;
-          @(posedge clk);
-        end
+        // first cycle after the reset ends.
         continue;
       end
       if (p.kind == GOOD) begin
@@ -311,9 +314,20 @@ module tb_bl_encap_pace;
       for (int r = 0; r < resets; r++) begin
         reset_at = 500 + longint'($urandom_range(1500));
         repeat (reset_at) @(posedge clk);
+
+        // The flag is set and cleared between edges so that the client sees
+        // it at the same edge in either order of the two processes
+        if (withdraw_pct > 0) begin
+          @(negedge clk);
+          reset_falls = 1'b1;
+          @(posedge clk);
+        end
         rst_n <= 1'b0;
         reset_epoch++;
-        if (withdraw_pct > 0) ing_tvalid <= 1'b0;
+        if (withdraw_pct > 0) begin
+          @(negedge clk);
+          reset_falls = 1'b0;
+        end
         repeat (reset_cycles > 0 ? reset_cycles + r : 1 + $urandom_range(6)) @(posedge clk);
         rst_n <= 1'b1;
         reset_end_cycle = cycle + 1;
