@@ -1031,12 +1031,13 @@ module tb_top;
   `include "tb_top_tod.svh"
   `include "tb_top_deskew.svh"
   `include "tb_top_transitions.svh"
+  `include "tb_top_reset_pulse.svh"
 
   // Test groups, each in a process of its own that takes its turn in this
   // order. Verilator builds every process as one function, and a single
   // process holding every group's sequences took its compiler some twenty
   // minutes.
-  localparam int unsigned TEST_GROUPS = 15;
+  localparam int unsigned TEST_GROUPS = 16;
   event group_go[TEST_GROUPS];
   event groups_done;
   bit   group_found;
@@ -1198,6 +1199,7 @@ module tb_top;
     setup_tod_test(test_name);
     setup_deskew(test_name);
     setup_transitions(test_name);
+    setup_reset_pulse(test_name);
 
     bring_up();
     case (test_name)
@@ -1240,6 +1242,15 @@ module tb_top;
     bit handled;
     @(group_go[14]);
     run_transitions(test_name, handled);
+    group_found = handled;
+    if (handled) -> groups_done;
+    else -> group_go[15];
+  end
+
+  initial begin
+    bit handled;
+    @(group_go[15]);
+    run_reset_pulse(test_name, handled);
     group_found = handled;
     -> groups_done;
   end
