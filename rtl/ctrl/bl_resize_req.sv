@@ -885,7 +885,7 @@ module bl_resize_req
   // No commit is taken in the cycle after an automatic request is done,
   // while the register block still holds the old target in both sets
   property p_landing_refuses;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0])
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd1)
       landing_r |-> !check_start && busy;
   endproperty
   a_landing_refuses :
@@ -894,7 +894,7 @@ module bl_resize_req
   // Every refused commit shows as a refusal, a cycle late when the open
   // request ends in the same cycle
   property p_refusal_shown;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[1])
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd2)
       $past(i_rst_n) && ($past(refuse_now && !ev_end) || $past(refuse_late_r)) |->
       result_pulse_r && result_r == RSZ_REFUSED;
   endproperty

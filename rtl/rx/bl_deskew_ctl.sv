@@ -988,7 +988,7 @@ module bl_deskew_ctl
 
   // A late start moves R by a frame, and only before any row was read
   property p_late_start_frame;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[1])
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd2)
       $past(late_start) && !$past(realign) |->
         ptr_r == $past(ptr_r) + pos_t'(FRAME_WORDS) && !aligned_r && rq_valid_r == '0;
   endproperty

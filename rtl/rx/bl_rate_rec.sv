@@ -421,7 +421,7 @@ module bl_rate_rec
   assert property (p_stretch_clears);
 
   property p_integ_held;
-    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r[0])
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd1)
         (upd_r == UPD_INT && !stretched_r && integ_hold) |=> $stable(integ_r);
   endproperty
   a_integ_held :
