@@ -80,6 +80,7 @@ module bl_deskew_ctl
   localparam int unsigned LATE_WORDS = 4;
   localparam int unsigned PHASE_W = 4;
   localparam int unsigned PHASE_BELOW = 4;
+  localparam int unsigned SLACK_MAX = 2;
   localparam int unsigned STARVE_CYCLES = 2 * FRAME_WORDS;
   localparam int unsigned STARVE_W = $clog2(STARVE_CYCLES + 1);
 
@@ -103,6 +104,7 @@ module bl_deskew_ctl
   pos_t                                  room_lim_r;
   pos_t                                  latency_r;
   logic                                  fixed_r;
+  logic   [          1:0]                slack_r;
   logic   [   PATH_W-1:0]                ref_r;
   logic   [   PATH_W-1:0]                ref_pick;
   logic   [NUM_PATHS-1:0]                fixed_ref_r;
@@ -175,7 +177,8 @@ module bl_deskew_ctl
   logic   [NUM_PATHS-1:0]                phase_ok_r;
   logic   [  PHASE_W-1:0]                phase;
   logic   [  PHASE_W-1:0]                phase_lo;
-  logic   [NUM_PATHS-1:0]                phase_spare_r;
+  logic   [NUM_PATHS-1:0]                pacer;
+  logic   [NUM_PATHS-1:0][          1:0] slack_of_r;
   pos_t                                  base_lo_r;
   pos_t                                  base_hi_r;
   pos_t                                  base_pace_r;
@@ -256,6 +259,7 @@ module bl_deskew_ctl
       room_lim_r  <= '0;
       latency_r   <= '0;
       fixed_r     <= 1'b0;
+      slack_r     <= '0;
       ref_r       <= '0;
       fixed_ref_r <= '0;
     end else begin
@@ -265,6 +269,8 @@ module bl_deskew_ctl
       room_lim_r <= win_hi_r - pos_t'(2);
       latency_r <= pos_t'({i_cfg.lat_frames, WORD_W'(0)}) + pos_t'(i_cfg.lat_words);
       fixed_r <= i_cfg.deskew_fixed;
+      slack_r <= (guard_r < pos_t'(GUARD_MIN + SLACK_MAX)) ? 2'(guard_r - pos_t'(GUARD_MIN)) :
+                                                             2'(SLACK_MAX);
       ref_r <= ref_pick;
       for (int p = 0; p < NUM_PATHS; p++) begin
         fixed_ref_r[p] <= i_cfg.deskew_fixed && (ref_pick == PATH_W'(p));
@@ -306,12 +312,18 @@ module bl_deskew_ctl
     end
   end
 
-  // Pacing path for offset measurement: the reference while it writes, else
-  // the lowest writing path with an offset
+  // Pacing path for offset measurement and the late edge: the reference
+  // while it writes, else the lowest writing path with an offset
   assign pace_set = locked & has_offset & ~oor_r;
   assign pace_any = |pace_set;
   assign pace     = (pace_set[ref_r] && !quiet[ref_r]) ? ref_r :
                     ((pace_set & ~quiet) != '0) ? lowest(pace_set & ~quiet) : lowest(pace_set);
+
+  always_comb begin
+    pacer = '0;
+    if (pace_set[ref_r] && !quiet[ref_r]) pacer[ref_r] = 1'b1;
+    else pacer = (pace_set & ~quiet) & ~((pace_set & ~quiet) - 1'b1);
+  end
 
   // Read pacing. Every pacing path, corrected by its offset, gives the
   // reference's write position, and a pair is due as soon as any of them has
@@ -469,7 +481,7 @@ module bl_deskew_ctl
       start_gap_r <= '0;
       phase_r     <= '0;
       phase_ok_r  <= '0;
-      phase_spare_r <= '0;
+      slack_of_r  <= '0;
     end else begin
       ptr_d_r    <= ptr_r;
       target_d_r <= target_r;
@@ -477,16 +489,17 @@ module bl_deskew_ctl
         start_gap_r[p] <= target_r - offset[p] - pos_t'(PHASE_BELOW);
         phase_r[p]     <= i_word_pos[p] - start_gap_r[p];
         phase_ok_r[p]  <= pace_set[p];
-        phase_spare_r[p] <= fixed_ref_r[ref_r] & ~ref_lost_r & pace_set[ref_r] & ~quiet[ref_r] &
-                            ~fixed_ref_r[p];
+        slack_of_r[p]  <= ((pacer != '0) && !pacer[p]) ? slack_r : 2'd0;
       end
     end
   end
 
-  // The late edge gives the other paths a word of slack against a writing
-  // reference in fixed latency. Their offsets are taken in one cycle, so
-  // under cadence jitter they can run a word ahead of it, and the reference
-  // must keep its margin of exactly L.
+  // Late edge. Offsets are taken in one cycle, so under cadence jitter the
+  // other estimates can run a word or two ahead of the pacing path's own.
+  // We give them up to two words of slack (never more than guard - 2), so
+  // the pacing path is not made late by another path's jitter and keeps
+  // exactly L in fixed latency, while a pacing path that stops still falls
+  // late within those two words.
   always_comb begin
     phase    = '0;
     phase_lo = '0;
@@ -497,7 +510,7 @@ module bl_deskew_ctl
           phase = PHASE_W'(k);
         if (phase_ok_r[p] && !phase_r[p][POS_W-1] &&
             (phase_r[p][POS_W-2:PHASE_W] != '0 ||
-             32'(phase_r[p][PHASE_W-1:0]) >= k + 32'(phase_spare_r[p])))
+             32'(phase_r[p][PHASE_W-1:0]) >= k + 32'(slack_of_r[p])))
           phase_lo = PHASE_W'(k);
       end
     end
