@@ -419,10 +419,16 @@ passed on as valid, whatever the buffer size, even with a buffer of one
 frame. R moves by pairs while the paths write words, so the margin is taken
 against R plus its word phase, the amount by which the most advanced pacing
 estimate (defined below) is past R plus the latency, limited to −4 to +11
-words. Without a pacing path the phase is zero. In fixed latency, while the
-reference writes and paces with its own position, the other estimates get
-one word of slack on the lower edge, so that cadence jitter between the
-estimates never takes the reference below a margin of L. The identifiers are checked again at read time: at row 0 of each frame
+words. Without a pacing path the phase is zero. For the lower edge every
+estimate but that of the measuring path counts two words less, or
+``guard_words`` − 2 words less when the guard is below 4. The measuring
+path is the reference while it writes, and otherwise the lowest-indexed
+writing path with an offset. Cadence jitter of up to two words between the
+estimates, under a guard of at least the jitter plus 2 words, therefore
+never makes the measuring path late, and in fixed latency the reference
+keeps a margin of exactly L. A path that stops writing falls late at most
+two words after it would against the phase itself. The identifiers are
+checked again at read time: at row 0 of each frame
 the merge compares each path's FAS, ID CRC, sequence number and member index
 with R, and a path that disagrees is invalid for that frame. At r = 1,
 8 µs of skew is 3,600 words, which leaves 496 words of a 4,096-word buffer
@@ -458,9 +464,8 @@ advanced estimate has reached R plus the latency. Losing, regaining, adding or
 removing a path therefore neither stalls R nor makes it jump, and a path that
 stops writing while it is still locked neither holds R back nor freezes the
 window. A path's offset is also stored whenever it locks inside the window
-while R runs, measured against the reference while it writes and otherwise
-against the lowest-indexed writing path with an offset, and it is discarded
-when the path unlocks or goes out of range.
+while R runs, measured against the measuring path, and it is discarded when
+the path unlocks or goes out of range.
 
 A path whose line delay falls while it keeps lock delivers faster than the
 others until it has caught up, so its estimate runs ahead of theirs, and it

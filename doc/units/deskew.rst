@@ -47,11 +47,26 @@ reference that pauses or goes dark while it is still locked does not hold
 the window back. The window moves on with R, and the paused path falls late
 as it should. Without any pacing path φ is zero and the window sits on R.
 
-In fixed latency the estimates of the other paths carry the cadence jitter
-of the cycle in which their offsets were taken, so one of them can run a
-word ahead of the reference. While the reference writes and paces with its
-zero offset, the late edge therefore gives the other estimates one word of
-slack, and the reference keeps a margin of exactly L.
+The late edge is taken a little differently. Offsets are measured against
+one path, the measuring path, which is the reference while it writes and
+otherwise the lowest-indexed writing path with an offset. The other
+estimates carry the cadence jitter of the cycle in which their offsets were
+taken, so one of them can run a word or two ahead of the measuring path's
+own. Against that lead the measuring path would look late by another line's
+jitter, and in minimum latency R would then hold for it, which at the full
+accepted skew finds no room and puts it out of range. For the late edge we
+therefore
+count every estimate but the measuring path's two words lower (``guard`` − 2
+lower when the guard is below 4), and call the result φlo. For example, with
+the measuring path's estimate 3 words past R + D and another estimate 5
+past, φ is 5 and φlo is 3. With the other estimate 6 past, φlo is 4.
+
+While the measuring path writes it is therefore judged against its own
+arrivals, and the guard absorbs the jitter (see `Cadence jitter`_). In
+fixed latency the reference keeps a margin of exactly L. A measuring path
+that pauses falls late at most two words after it would against φ, and
+after eight quiet cycles another path measures. The early edge keeps
+φ, since R itself follows the most advanced estimate.
 
 The same two flags drive the alarm, ``o_in_window`` and the word valid flag,
 so a path is never valid and alarmed, or invalid and quiet, for the window.
@@ -357,11 +372,12 @@ Jitter costs room in two places.
 #. Reads follow the most advanced estimate of the anchor, and every offset
    is taken from the word positions of one cycle, so it can be off by up to
    J from the distance a moment later. R can then run up to J words past
-   Rw. The latest path sits at the guard against Rw, so its pair at R is
-   only sure to be in the RAM when the guard is at least J + 2. With a
-   smaller guard its word is invalid on some rows without an alarm.
-#. In minimum-latency mode, when the latest path is not the pacing path,
-   its margin moves by up to J against Rw, and it dips
+   the measuring path's own estimate. When the latest path measures, it
+   sits at the guard against its own estimate, so its pair at R is only
+   sure to be in the RAM when the guard is at least J + 2. With a smaller
+   guard its word is invalid on some rows without an alarm.
+#. In minimum-latency mode, when the latest path is not the measuring path,
+   its margin moves by up to J against the late edge, and it dips
    below the guard soon after alignment. R then holds for it as a late
    member. Every held slot adds two words to D, and the late flag reaches
    the decision five cycles after the hold, so the two read slots after
@@ -380,17 +396,20 @@ first checks its room (see `Range, alarms and slews`_). When the earliest
 member is not the pacing path, the check sees its lead on the pacing path up
 to J words high, so the first bound is J words lower.
 
-When the latest path is itself the pacing path, nothing holds and the full
-DESKEW_WORDS − 2 × ``guard`` is accepted, but the guard must still be at
-least J + 2. In fixed-latency mode with the reference pacing R, the limits
-of the table stay as they are, with the same condition on the guard.
+When the latest path is itself the measuring path and J is at most two
+words, nothing holds and the full DESKEW_WORDS − 2 × ``guard`` is accepted,
+but the guard must still be at least J + 2. Jitter beyond two words makes
+the latest path late by the excess, which then costs room as in the second
+case. In fixed-latency mode with the reference measuring, the limits of the
+table stay as they are, under the same conditions.
 
 For example, at the default size with a guard of 16, a path is inside up to
 4,096 − 32 − 5 = 4,059 words of skew, still far above the 3,600 words of
 8 µs, and the guard covers up to 14 words of jitter. In the formal build
 (32 words) with a guard of 4 and J = 2, path 1 is inside at up to
-32 − 8 − 5 = 19 words behind path 0 (path 0 paces), and path 0 at up to
-24 words behind path 1 (path 0 is then the latest path and paces itself).
+32 − 8 − 5 = 19 words behind path 0 (path 0, the reference, measures),
+and path 0 at up to 24 words behind path 1 (path 0 is then the latest path
+and measures).
 With the guard of 2 of the other harness tests, path 1 at 28 words behind
 is past both limits, and path 0 can be alarmed out of range for most of
 the run.
@@ -649,9 +668,11 @@ target and its offset of the cycle before (one 25-bit subtraction from
 registers, the target less the offset being a register as well). The second
 takes the highest of the clamped phases over the pacing paths, a 4-bit
 thermometer per path, and adds it to R plus the guard, to R plus
-DESKEW_WORDS − guard and to the target, each already in a register. The read
-decision does not see any of it. The first stage (``start_gap_r``) is the
-control's latest path in synthesis of the unit alone.
+DESKEW_WORDS − guard and to the target, each already in a register. For the
+late edge the thermometer of every path but the measuring path is shifted
+by its 2-bit slack, which is loaded beside the phase in the first stage
+from a one-hot of the measuring path, so the second stage only gains a
+3-way select per threshold. The read decision does not see any of it.
 
 The relocked reference's check takes three stages beside the pacing: the
 reference's estimate picked from the registered estimates, its bound (the
@@ -663,10 +684,12 @@ room check of the earliest member. The decision gains one AND-OR over the
 paths of registered flags, which runs beside the late member's OR.
 
 In synthesis of the deskew alone at the default size, with the RAM macros,
-the clock of 2,222 ps is met by the layout estimate with 4 ps to spare
-(``make synth-unit-bl_deskew``). The latest path runs from a path's write
-position into its run registers in ``bl_deskew_path``, and the control's
-latest path (8 ps) ends in ``start_gap_r``.
+the clock of 2,222 ps is met by the layout estimate with 8 ps to spare
+(``make synth-unit-bl_deskew``, 65,756 cells). The latest path runs through
+a path's cadence check, from ``since_r`` into ``due_r`` in
+``bl_deskew_path``, and the control's latest path (37 ps) ends in
+``ptr_r``. The window edges are not among the eight register paths that
+the estimate lists, the last of which has 56 ps to spare.
 
 The parity work adds little to the decision. The parity mask is a register
 that is ORed into the member mask. The capped hold adds one AND per path,
