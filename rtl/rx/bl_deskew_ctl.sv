@@ -177,7 +177,7 @@ module bl_deskew_ctl
   logic   [NUM_PATHS-1:0]                phase_ok_r;
   logic   [  PHASE_W-1:0]                phase;
   logic   [  PHASE_W-1:0]                phase_lo;
-  logic   [NUM_PATHS-1:0]                pacer;
+  logic   [NUM_PATHS-1:0]                measuring;
   logic   [NUM_PATHS-1:0][          1:0] slack_of_r;
   pos_t                                  base_lo_r;
   pos_t                                  base_hi_r;
@@ -312,17 +312,17 @@ module bl_deskew_ctl
     end
   end
 
-  // Pacing path for offset measurement and the late edge: the reference
-  // while it writes, else the lowest writing path with an offset
+  // Measuring path, for offsets and the late edge: the reference while it
+  // writes, else the lowest writing path with an offset
   assign pace_set = locked & has_offset & ~oor_r;
   assign pace_any = |pace_set;
   assign pace     = (pace_set[ref_r] && !quiet[ref_r]) ? ref_r :
                     ((pace_set & ~quiet) != '0) ? lowest(pace_set & ~quiet) : lowest(pace_set);
 
   always_comb begin
-    pacer = '0;
-    if (pace_set[ref_r] && !quiet[ref_r]) pacer[ref_r] = 1'b1;
-    else pacer = (pace_set & ~quiet) & ~((pace_set & ~quiet) - 1'b1);
+    measuring = '0;
+    if (pace_set[ref_r] && !quiet[ref_r]) measuring[ref_r] = 1'b1;
+    else measuring = (pace_set & ~quiet) & ~((pace_set & ~quiet) - 1'b1);
   end
 
   // Read pacing. Every pacing path, corrected by its offset, gives the
@@ -489,17 +489,17 @@ module bl_deskew_ctl
         start_gap_r[p] <= target_r - offset[p] - pos_t'(PHASE_BELOW);
         phase_r[p]     <= i_word_pos[p] - start_gap_r[p];
         phase_ok_r[p]  <= pace_set[p];
-        slack_of_r[p]  <= ((pacer != '0) && !pacer[p]) ? slack_r : 2'd0;
+        slack_of_r[p]  <= ((measuring != '0) && !measuring[p]) ? slack_r : 2'd0;
       end
     end
   end
 
   // Late edge. Offsets are taken in one cycle, so under cadence jitter the
-  // other estimates can run a word or two ahead of the pacing path's own.
+  // other estimates can run a word or two ahead of the measuring path's own.
   // We give them up to two words of slack (never more than guard - 2), so
-  // the pacing path is not made late by another path's jitter and keeps
-  // exactly L in fixed latency, while a pacing path that stops still falls
-  // late within those two words.
+  // the measuring path is not made late by another path's jitter and keeps
+  // exactly L in fixed latency, while one that stops still falls late
+  // within those two words.
   always_comb begin
     phase    = '0;
     phase_lo = '0;
