@@ -63,6 +63,10 @@ module tb_rate_rec;
   int unsigned     step_frames;
   int unsigned     zero_frames;
   int unsigned     gap_cycles;
+  bit              zero_outage;
+  int unsigned     outage_frame;
+  int unsigned     outage_rate_num;
+  int unsigned     outage_rate_den;
   int unsigned     ramp_milli;
   int unsigned     slope;
 
@@ -367,6 +371,10 @@ module tb_rate_rec;
     if (!$value$plusargs("step_frames=%d", step_frames)) step_frames = 0;
     if (!$value$plusargs("zero_frames=%d", zero_frames)) zero_frames = 150;
     if (!$value$plusargs("gap_cycles=%d", gap_cycles)) gap_cycles = 20_000;
+    zero_outage = $test$plusargs("zero_outage");
+    if (!$value$plusargs("outage_frame=%d", outage_frame)) outage_frame = zero_frames / 2;
+    if (!$value$plusargs("outage_rate_num=%d", outage_rate_num)) outage_rate_num = 0;
+    if (!$value$plusargs("outage_rate_den=%d", outage_rate_den)) outage_rate_den = 1;
     if (!$value$plusargs("ramp_milli=%d", ramp_milli)) ramp_milli = slots_milli / 2;
     if (!$value$plusargs("slope=%d", slope)) slope = 256;
     trace_path = {"build/rate_rec/", test_name, ".csv"};
@@ -447,6 +455,20 @@ module tb_rate_rec;
         fail($sformatf("the gap left %0d entities in the FIFO", fill_model));
       line_on = 1'b1;
       if (dut.probe.filling) fail("reading stopped in the gap");
+
+      // Optionally an outage while the rate is clamped at zero, so that the loop fills
+      // the FIFO again from a starved state
+      if (zero_outage) begin
+        wait (frame_count == frames_warm + outage_frame && word == 0);
+        line_on = 1'b0;
+        repeat (outage_cycles) @(posedge clk);
+        if (rd_en !== 1'b0 || !dut.probe.filling) fail("reading did not stop in the outage");
+        if (outage_rate_num != 0) begin
+          rate_num = outage_rate_num;
+          rate_den = outage_rate_den;
+        end
+        line_on = 1'b1;
+      end
     end
 
     // True step of the line rate, and back after step_frames frames unless that is 0
