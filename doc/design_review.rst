@@ -146,7 +146,7 @@ target on the current design.
        known limit.
      - ``deskew_dr7_relock20`` measures alignment time after outages, and
        ``deskew_dr10_restart_bound`` reports the receive-only figure
-     - known limit: 5.04 frames after the last lock at 3,600 words of skew
+     - known limit: 5.05 frames after the last lock at 3,600 words of skew
    * - R2-1
      - The far end's clock runs slightly faster than ours and its client
        sends short packets at the full container rate. Its packet RAM is
@@ -244,7 +244,8 @@ the tests named.
      - high
      - A frame start that turns up off the flywheel after a pause in the
        valid cadence disables the path until a frame agrees again, and every
-       entity of the first frame after a read pointer jump is marked errored.
+       entity from a read pointer jump up to the first frame that carries
+       data is marked errored.
      - ``rx_align_slip``, ``top_tx_soft_reset``
      - passed
    * - I-2
