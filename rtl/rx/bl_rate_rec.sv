@@ -427,6 +427,14 @@ module bl_rate_rec
   a_integ_held :
   assert property (p_integ_held);
 
+  // The starved flag follows the clamp of an update and a fill, nothing else
+  property p_starved_at_clamp;
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd2)
+        $changed(starved_r) |-> $past(upd_r == UPD_CLAMP || state_r == ST_FILL);
+  endproperty
+  a_starved_at_clamp :
+  assert property (p_starved_at_clamp);
+
   property p_tf_restart;
     @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd1) period_full |=> !measured_r;
   endproperty
