@@ -1839,9 +1839,11 @@ package bl_tlm_pkg;
       end
     endfunction
 
-    // Protects every packet expected from now on
+    // Protects every packet expected from now on. Packets that are still
+    // protected stay so, since a board that was never unprotected (the
+    // container of the end that was not reset) can still hold a backlog.
     function void protect_new();
-      protect_from = id_after_last;
+      if (id_after_last < protect_from) protect_from = id_after_last;
     endfunction
 
     // Lets every packet from now on be lost, until protect_new()
