@@ -616,7 +616,7 @@
   // at the first alignment after the reset and after each receive reset,
   // and no packet may leave marked. Row validity is taken at R and the
   // register's PATH_VALID is read back to back meanwhile.
-  task automatic dsk_check_alignment(const ref logic [7:0] invalid[$], logic [7:0] status_invalid, string what);
+  task automatic dsk_check_alignment(const ref logic [7:0] invalid[$], input logic [7:0] status_invalid, input string what);
     logic [7:0] seen = '0;
     foreach (invalid[i]) seen |= invalid[i];
     $display("cycle %0d: B: %s: members invalid at R by frame %p, in PATH_VALID %b", cycle, what, invalid,
