@@ -9,16 +9,23 @@ and rebuilds the packets. The whole block runs on one 450 MHz clock, with APB4
 for control, and targets ASAP7. The design borrows ideas from OTN and claims no
 conformance to it.
 
-This tree holds release 1.3 (tag `v1.3`), which adds the time-of-day
-transfer: each end stamps time frames at its ports against its own time of
-day, the two ends exchange their measurements in word 0 of the member
-frames, and each end gives out the far end's time offset and the mean
-one-way delay. Release 1.2.1 (tag `v1.2.1`) fixed four faults of release
-1.2: a pause that loses no word loses no packet, transaction numbers are
-held so that no setting breaks the resize handshake, the resize proofs
-force the number takeover, and a link of two paths keeps its fixed latency
-when one path runs ahead. Release 1.2 (tag `v1.2`) brought the automatic
-shrink on path failure, and release 1.1 the parity member.
+This tree holds release 1.3.1 (tag `v1.3.1`), which mends faults of
+release 1.3 and adds no feature. The deskew window and its holds are judged
+against the read pointer, so a reference path that pauses or goes dark
+breaks nothing, fixed latency lands at the programmed value after every
+outage and alignment, a backward jump of the far end's sequence numbers
+realigns, and every path is valid from the first aligned frame. The packet
+cut by a far-end restart leaves marked, the rate loop no longer winds up
+over zero-slot frames, a rejoining transmit path offers the same row as the
+running paths, a commit that meets the end of an automatic shrink keeps the
+removed path out, the assertions that look back are held off after every
+reset, and the outputs are constrained for hold. Release 1.3 (tag `v1.3`)
+added the time-of-day transfer: each end stamps time frames at its ports
+against its own time of day, the two ends exchange their measurements in
+word 0 of the member frames, and each end gives out the far end's time
+offset and the mean one-way delay. Release 1.2.1 (tag `v1.2.1`) fixed four
+faults of release 1.2, release 1.2 (tag `v1.2`) brought the automatic shrink
+on path failure, and release 1.1 the parity member.
 
 ```
  ingress AXIS ─► bl_encap_pace ─► bl_gmp_map ─► bl_stripe ─► 8 × line TX
@@ -84,9 +91,12 @@ through line models:
   end are set aside. With parity in force every step is hitless.
 - In fixed-latency mode a path whose line suddenly delivers ahead of the
   others stops pacing the read pointer, so only that path goes out of
-  range, in a link of two paths as well.
-- A member whose line pauses for less than the loss-of-signal time loses no
-  packet: in minimum latency without parity the read pointer waits for the
+  range, in a link of two paths as well. A reference that relocks after an
+  outage in which other paths kept lock is checked against the read
+  pointer, which is placed anew when it is late, so the latency is the
+  programmed one after every outage and alignment.
+- A member whose line pauses for less than the loss-of-signal time, the
+  reference included, loses no packet: in minimum latency without parity the read pointer waits for the
   member's next word 0, and the rate recovery caps the growth of its
   measured frame period, so the demap FIFO does not overflow after a hold.
 - Every transaction number of the resize handshake is held out of use for
@@ -226,6 +236,17 @@ gate-level figures come from runs on the RTL of the release they name.
 | Automatic shrink at r = 0.7 (A-5) | half a slot per frame, within the bound | 26,120 cycles against 28,167 | `make test TESTS=top_auto_half_slope` |
 | The design review cases A-1 to A-6 of the automatic shrink, preemption, the shadow update, busy commits, lost and corrupted reports, resets and sequence wrap | the outcome the specification gives | the 16 `top_auto_*` and 21 `top_shrink_*` tests pass in the simulator, and the ten that the cover points of A-1 to A-6 name pass in Verilator as well; the whole `make test`, 481 test lines, passed on the final tree | `make test TESTS='top_auto_* top_shrink_*'` |
 | A path whose line delay falls by 2,500 cycles at once, fixed latency, r = 0.92 | only that path goes out of range; hitless with parity | hitless with parity and on a standby; without parity 143 packets marked and 34 lost, none wrong and unmarked; the other paths' latency unchanged | `make test TESTS='top_pace_*'` |
+| The reference path dark for good in fixed latency (L = 3,980 words), with a gap of 664 words under parity at 3,600 words of skew, and paused for 175, 100 and 8 cycles in minimum latency; each also on the formal build | aligned at the same latency, nothing lost or marked, no realignment | latency 3,990 words before and with the reference dark, 115 packets all good; with parity 699 packets all good; the pauses hitless. Release 1.3 realigns and loses or marks packets in every case | `make test TESTS='top_dsk_ref_*'` |
+| Fixed latency after an outage that paths 0 and 7 ride out in lock, reference 2, L = 716 | the programmed latency after the relock, to one word | 726 words before and after (one realignment places R anew); release 1.3 leaves 970 | `make test TESTS=top_dsk_outage_keep_lock` |
+| Fixed latency across four outages into two sets of line delays, reference 5, L = 622 | the same latency to one word | 631 words after every alignment; release 1.3 gives 631 and 635 | `make test TESTS=top_dsk_fixed_lat_sets` |
+| The earliest member dark for 468 cycles and back at its delay, minimum latency, formal build | valid at R within four frames of its relock | valid 16 cycles after its relock; release 1.3 leaves it out of range for good | `make test TESTS=top_dsk_dark_early_relock_formal` |
+| The far end's sequence numbers jump back by 172 frames, and a sequence preset behind the number in force, default and formal builds | a realignment, then traffic | realigned, every member valid 3,032 cycles after the jump against a bound of 9,635; release 1.3 never realigns and the egress stops | `make test TESTS='top_dsk_seq_*'` |
+| First alignment and nine receive resets at r = 23/25, skews of 3 to 203 cycles | every path valid at R from the first aligned frame, nothing marked | no alignment with an invalid member in 10; release 1.3 has 3 or 4 | `make test TESTS=top_dsk_first_frame_valid` |
+| A far-end restart whose first 0 to 7 frames carry zero slots, and this end's transmit reset in loopback, default and formal builds | the cut packet marked or not delivered, never wrong and unmarked | none wrong and unmarked in every restart; release 1.3 lets one through in most restarts with two or more zero-slot frames | `make test TESTS='top_restart_*cut*'` |
+| 155 zero-slot frames after the demap FIFO ran to its floor, then a ramp at one slot per frame to 40 slots, default and formal builds, and in loopback | DEMAP_OVF 0, the new container delivered | DEMAP_OVF and DEMAP_UNF 0, no packet of the new container lost or marked; release 1.3 counts 2,097 overflows and loses 205 packets | `make test TESTS='top_restart_*bringup*'` |
+| Standby paths 1 to 7 rejoin 35 times at r = 1 | rows offered on all paths within one word, no underrun | 0 words apart after every rejoin, no underrun or stuck path; release 1.3 drifts by 31 words and underruns | `make test TESTS=top_tx_rejoin_repeat` |
+| A commit written from 5 cycles before to 5 after an automatic shrink completes | the removed path stays out, no request | as expected at every offset; release 1.3 re-adds the path at one offset | `make test TESTS=top_auto_commit_race` |
+| Pulses of `i_rst_n` of one to three cycles and soft resets of two while the container runs, and a client that withdraws an offered beat | no assertion fires on legal input, traffic resumes | pass on the default build; on the formal build the one-cycle pulse passes and the two- and three-cycle pulses fail (known issues) | `make test TESTS='top_rst_pulse_* top_srst_pulse* top_client_withdraw'` |
 
 `doc/coverage.rst`, `doc/formal.rst`, `doc/mutants.rst` and
 `doc/implementation.rst` give the details of the last rows.
@@ -257,15 +278,20 @@ Each line is a test, target or feature that is not met yet, with its reason.
   sequence number and compares the result with the striper's number in the
   same cycle, ahead of the ID CRC. It is 16 bits wide and the unit meets
   the clock after layout with 460 ps to spare, so it was left as it is.
-- A build of two paths with 64-word frames and a 512-word deskew tripped
-  assertions of the register block and the egress queue during the
-  bring-up of the time-of-day tests. We could not reproduce it in the
-  simulator: `top_paths_2` at a skew of 100 cycles (eight seeds with each of
-  the plain and layout file lists) and
-  `top_tod_paths_2` (three seeds plain, two layout) pass on that build with
-  no assertion. `top_paths_2` at its default skew of 1,600 cycles fails
-  there, because the skew is larger than the 512-word deskew, but no
-  assertion fires either. The command of the original run is not known.
+- On the formal build (2 paths, 16-word frames, 32-word deskew), a
+  B-to-A line skew of 1,600 cycles, far beyond the 32-word buffer, makes
+  assertions of the register block (`a_event_sets_sticky`) and the egress
+  queue (`a_count_range`, `a_head_order`, `a_control_known`) fire and the
+  egress `tvalid` go unknown in the simulator, which looks like the trip
+  once seen during the bring-up of the time-of-day tests on a build of 64-word
+  frames and a 512-word deskew. It is reproduced by `top_dsk_seq_preset_back_formal`
+  at seed 372 without its `+skew=4`; the cause is not traced, and the tests
+  keep the skew inside the buffer.
+- After a two-cycle `i_rst_n` pulse on the formal build, one run of
+  `top_rst_pulse_formal_3` on an earlier seed saw a header check error in
+  B's delineation some 4,400 cycles after the pulse, with no realignment,
+  which lost three packets, counted in `HEC_ERR`. The test's timing has
+  moved since and it does not occur there now; the cause is not traced.
 - A far end that sends slower than it receives sums up the frames of each
   report, so the hold-off then counts reports rather than frames, and the
   reaction time grows with the slower direction's frame period.
@@ -333,6 +359,32 @@ Each line is a test, target or feature that is not met yet, with its reason.
   (89 words at r = 0.92). Paths that go dark together leave the one still
   writing pacing alone only while the guard is at least the cadence jitter
   plus 5 words (deskew unit document, "Two paths" and "Leading paths").
+- In fixed latency a read pointer that a relocked reference finds late is
+  placed anew only when it is more than the guard plus 4 words late, so a
+  smaller lag stays (up to about 20 words with a guard of 16), and a read
+  pointer that ends up early against a relocked reference is not handled.
+- The placement of the first aligned frame keeps 4 spare words past the
+  guard, which covers a cadence jitter of up to 4 words. With more jitter,
+  or where the spare is dropped because a path would leave the window at
+  the top, the first frame can still carry an invalid lane.
+- After a word slip from lost words (not a restart), the words between the
+  slip and the path's next word 0 still pass unflagged. A client word that
+  copies a path's word 0 exactly, CRC included, marks the rest of that
+  frame on that lane.
+- `formal_sva_deskew_jitter_edge_early` passes on its seed, but 4 of 40
+  other seeds fail (10, 28, 29, 37), as they do on release 1.3: rows right
+  after alignment lose the latest path when R is placed from the early
+  path before the latest one has an offset.
+- A rejoining transmit path takes the fill of the fullest running path. If
+  that path stops running while the joiner is filling, the joiner can start
+  fuller than the paths left.
+- The resize result can read DONE one cycle before the automatic target
+  reaches the registers. A commit in that cycle is refused, so no request
+  goes out, but the two are not one visible moment.
+- The pause-and-restart case of the restart marking (a far end that pauses
+  for 1 to 200 cycles and restarts at full slots) could not be built at the
+  ports, since a restarted far end always ramps from zero slots; the
+  word-slip flag that covers it is checked by the merge's unit tests only.
 - The simulator sometimes restarts a run after an internal fault of its own
   and goes on. Once in about 300 top-level runs on a heavily loaded machine
   (`top_rsz_both_ends`) the restarted run hung until the test runner's time
