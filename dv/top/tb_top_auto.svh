@@ -190,8 +190,13 @@
       fail($sformatf("%s: no REQ or PREQ of A after the failure", what));
     end else begin
       msg_t req = sent_msgs[SIDE_A][request].req;
-      $display("cycle %0d: %s: path %0d failed on the line at cycle %0d, in the model at %0d, REQ or PREQ %h at %0d",
-               cycle, what, p, failed_at, failed_in_model, req, request_at);
+      longint unsigned request_pins = request_at;
+      // We time the request at A's own start of the frame that carries it,
+      // as E is timed. The transmit FIFO behind that start belongs to D_ab,
+      // and at 16-word frames it alone takes about two frames.
+      request_at = tx_start_cycle(SIDE_A, sent_msgs[SIDE_A][request].seq);
+      $display("cycle %0d: %s: path %0d failed on the line at cycle %0d, in the model at %0d, REQ or PREQ %h in the frame started at %0d (%0d at the pins)",
+               cycle, what, p, failed_at, failed_in_model, req, request_at, request_pins);
       if (real'(request_at) + 2.0 * slower < real'(failed_in_model))
         fail($sformatf("%s: A asked at cycle %0d, before the model's hold-off ended at %0d", what, request_at,
                        failed_in_model));
