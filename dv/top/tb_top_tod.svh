@@ -283,20 +283,29 @@
   // brk.last. The receiver loses one message there at most: the one it was
   // collecting when the old frames stopped, or one whose frame 2 it took with
   // no path passed just before it realigned. The port does not show which
-  // frame the read pointer reached before the realignment, only that it is
-  // within a frame of the last old frames, so we count exactly where that
-  // frame cannot change the count. Near frame 2 or frame 117, and in
-  // fixed-latency mode where the read pointer trails further, one drop stays open.
+  // frame the read pointer reached before the realignment, so we count
+  // exactly where that frame cannot change the count. Near frame 2 or frame
+  // 117, and in fixed-latency mode where the read pointer trails further, one
+  // drop stays open.
+  //
+  // The read pointer can stop well short of the lowest path's last old frame.
+  // A path that resumes with the new frames paces it with its lost words
+  // counted on, so a later path still writing old frames leads it and stops
+  // pacing, and the deskew realigns once no pair has been due for two frame
+  // periods. The old rows left unread then span up to the straggle of the
+  // direction.
   function automatic void tod_far_break(int side, tod_rx_break_t brk);
     int unsigned lowest = brk.lowest[6:0];
     int unsigned last = brk.last[6:0];
+    int unsigned unread = int'((tod_straggle(side) + frame_cycles - 1) / frame_cycles);
+    int unsigned reached = lowest >= unread ? lowest - unread : 0;
     if (!tod_rx[side].enabled) return;
     tod_breaks[side]++;
     $display("cycle %0d: %s: far sequence jumps from frame %0d (lowest path at %0d) to %0d", cycle, side_name(side),
              brk.last, brk.lowest, brk.first);
     if (!deskew_fixed && brk.last[15:7] == brk.lowest[15:7]) begin
-      if (lowest >= 118 && last <= 126) return;
-      if (lowest >= 3 && last <= 116 && brk.frame2 && brk.unbroken) begin
+      if (reached >= 118 && last <= 126) return;
+      if (reached >= 3 && last <= 116 && brk.frame2 && brk.unbroken) begin
         if (brk.opened) tod_drops_expected[side]++;
         return;
       end
