@@ -889,6 +889,147 @@ report (+653.2 ps in the run before). ``make pnr-top-netlist`` gives 347,831
 cells for the pnr build, met by 12 ps in the estimate, and ``make pnr-gl``
 passes on it with every control output known, ``o_tod_valid`` included.
 
+Release 1.3.1
+~~~~~~~~~~~~~
+
+Release 1.3.1 changed the logic of ``bl_stripe``, ``bl_rate_rec``,
+``bl_deskew``, ``bl_reasm`` and ``bl_resize``, the assertion blocks of every
+unit, and the constraints, whose outputs now carry a negative minimum delay.
+Every unit was therefore laid out again with ``make pnr-<unit>`` under the new
+constraints. The five changed units and ``bl_csr_pm`` were laid out on their
+final RTL. The other seven were laid out first, on RTL that differs from
+the final one only in the assertion blocks, which synthesis does not read,
+and their routed netlists were proved equal to the final RTL again. Every
+unit has every net routed, no violation left by the detailed router, TNS of
+0 at both corners and its routed netlist proved equal to its RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 10 12 12 12 12 12
+
+   * - Unit
+     - Instances
+     - Die (um)
+     - Routed nets
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+   * - ``bl_csr_pm``
+     - 31,828
+     - 65.4
+     - 16,017
+     - 431.7
+     - 38.2
+     - 1197.1
+     - 26.2
+   * - ``bl_encap_pace``
+     - 318,162
+     - 294.2
+     - 106,920
+     - 215.4
+     - 49.9
+     - 951.3
+     - 7.6
+   * - ``bl_gmp_ctl``
+     - 7,216
+     - 34.0
+     - 3,545
+     - 381.8
+     - 29.8
+     - 1047.6
+     - 24.8
+   * - ``bl_gmp_map``
+     - 210,957
+     - 276.3
+     - 55,806
+     - 436.5
+     - 57.1
+     - 834.0
+     - 9.2
+   * - ``bl_stripe``
+     - 69,948
+     - 102.4
+     - 30,982
+     - 472.9
+     - 44.1
+     - 805.5
+     - 20.2
+   * - ``bl_resize``
+     - 12,998
+     - 44.5
+     - 6,339
+     - 512.4
+     - 35.4
+     - 931.4
+     - 25.9
+   * - ``bl_rx_align``
+     - 4,496
+     - 27.9
+     - 2,172
+     - 1135.9
+     - 25.2
+     - 1430.5
+     - 23.4
+   * - ``bl_deskew``
+     - 73,073
+     - 146.8
+     - 23,994
+     - 306.4
+     - 57.8
+     - 1013.5
+     - 11.4
+   * - ``bl_reasm``
+     - 19,297
+     - 54.8
+     - 8,624
+     - 1159.7
+     - 35.5
+     - 1455.5
+     - 13.3
+   * - ``bl_gmp_demap``
+     - 238,117
+     - 282.4
+     - 57,517
+     - 34.9
+     - 50.3
+     - 940.4
+     - 10.5
+   * - ``bl_rate_rec``
+     - 3,744
+     - 26.1
+     - 1,792
+     - 391.4
+     - 28.7
+     - 1318.9
+     - 26.6
+   * - ``bl_decap``
+     - 423,733
+     - 329.0
+     - 154,597
+     - 745.5
+     - 48.0
+     - 1264.4
+     - 8.0
+   * - ``bl_tod``
+     - 21,357
+     - 56.4
+     - 10,086
+     - 464.1
+     - 37.0
+     - 853.0
+     - 13.2
+
+The tightest figures are the WC setup of ``bl_gmp_demap`` (+34.9 ps, against
++247.4 ps in release 1.2) and the BC hold of ``bl_encap_pace`` (+7.6 ps).
+The demapper's latest path runs from the input ``i_pay_jc_lost``, which
+carries the port budget of a quarter period, into ``st_cm_r``. Its RTL has
+not changed since release 1.2, so the difference comes from the new
+constraints and the new layout run. Inside the top that input comes from a
+register of the merge.
+
+SYNTH_PLACEHOLDER
+
 Equivalence
 -----------
 
