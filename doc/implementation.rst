@@ -1028,7 +1028,14 @@ not changed since release 1.2, so the difference comes from the new
 constraints and the new layout run. Inside the top that input comes from a
 register of the merge.
 
-SYNTH_PLACEHOLDER
+``make synth`` of the default build on the final RTL meets the clock with
+2 ps to spare by the layout estimate (555,551 cells, 149,118 of them
+registers, 122 macros). The latest path runs inside the resize requester,
+from the transaction number ``txn_r`` into the number hold (``u_hold.held_r``).
+The chain
+loop shows +545.3 ps in the plain report. ``make pnr-top-netlist`` gives
+348,467 cells for the pnr build, met by 3 ps in the estimate, and
+``make pnr-gl`` passes on it with every control output known.
 
 Equivalence
 -----------

@@ -209,10 +209,10 @@ gate-level figures come from runs on the RTL of the release they name.
 | Mutant rows | every row killed or proved equivalent, at most two waived | 62 rows: 54 killed, 6 proved equivalent, 2 waived (M32, M35), in the `.ci/run` of release 1.3; release 1.2.1 drew M46 to M51 on its changed lines and the time-of-day transfer M52 to M65 on its own | `make mutants`, `make mutant-proofs` |
 | Small-size proofs | proved, bounded ones with their depth | 27 tasks pass in the `.ci/run` of release 1.3: the mapper's count (depth 44), order (22) and order under stall (20), map to demap (32), the deskew placement (44), the deskew rows at any skew without a bound (k-induction, depth 6) and with free pauses (`gaps`, k-induction, depth 6), the resize one-request rule and its bound without a bound on depth (k-induction, depth 8, at frames of 16 to 18 and of 22 to 31 cycles), its answers (32) and switch (38) with the parity field free, the resize takeover (k-induction, depth 8: after a preemption in REQ no ABORT of the held number is sent before the automatic REQ of that number unless the number is given up), the parity rebuild at four paths (bounded: depth 32 with a row in every cycle, 13 at a free cadence), the automatic shrink's decision at four paths without a bound on depth (PDR) and its one-request rule, the time-of-day arithmetic equal to the specification's formulas with saturation (`meas`, `sample`, k-induction depth 40), the time-of-day stamp pairing (no sample pairs stamps of two time frames, k-induction depth 8), and the covers | `make formal` |
 | Line and branch coverage in Verilator | 90 % each | 99.4 % of lines (4,898 of 4,928) and 98.2 % of branches (2,077 of 2,116), no exclusion, and 137 of 137 cover points, among them one for every reason a time-of-day sample is not given and every change of the time path, in the `.ci/run` of release 1.3: every unit test line (`bl_tod` 99.5 % of lines, 99.1 % of branches) and the 39 top-level tests of `dv/coverage/verilator.list`, all passing in Verilator (`top_tod_acc_min` there in 146 s of CPU) | `make coverage` |
-| Setup slack, default build, slow corner, 2,222 ps | ≥ 0 | +1 ps by synthesis's layout estimate (550,729 cells, 148,367 of them registers, 122 macros) on the final RTL of release 1.3, the latest path from `i_paddr` into the register block's APB read data register, whose multiplexer the time-of-day registers widened (the run one commit earlier met by 13 ps with its latest path in the mapper); +21 ps on release 1.2.1 (531,907 cells), +6 ps on release 1.2. Synthesis trades spare time for area once the clock is met, so the estimate shows little margin | `make synth` |
-| Decapsulator chain loop (DR-9), plain synthesis report | ≥ 0 | +524.5 ps on release 1.3 (+513.4 ps on release 1.2.1, +399.2 ps on release 1.2, +529 ps on release 1.0) | `make synth` |
-| Routed pnr build, per unit, WC setup and BC hold, every net routed, no DRC, equivalence | ≥ 0, 0, proved | all 13 units pass. The new `bl_tod` and the four units that release 1.3 changed were laid out on its final RTL: `bl_tod` +462.3 / +13.2 ps, `bl_stripe` +501.7 / +26.4 ps, `bl_rx_align` +1,135.8 / +30.2 ps, `bl_reasm` +1,201.1 / +11.6 ps and `bl_csr_pm` (with its configuration registers now a submodule) +444.5 / +26.1 ps (WC setup / BC hold), each proved equal to its RTL. The units that release 1.2.1 changed keep its figures: `bl_deskew` +272.0 / +11.0 ps, `bl_rate_rec` +397.5 / +31.1 ps and `bl_resize` +542.2 / +27.2 ps; `bl_gmp_demap` keeps those of release 1.2 (+247.4 / +10.2 ps), `bl_gmp_ctl` those of release 1.1 (+411.7 / +30.7 ps) and the other three those of release 1.0 (tightest BC hold +7.1 ps, `bl_decap`). The implementation document has the per-unit table | `make pnr` |
-| Synthesized pnr build from unknown values, one top-level test | passes, control outputs known | passes on the final RTL of release 1.3, every control output known from the second edge after reset, `o_tod_valid` now among them (347,831 cells, clock met by 12 ps in the estimate) | `make pnr-gl` |
+| Setup slack, default build, slow corner, 2,222 ps | ≥ 0 | +2 ps by synthesis's layout estimate (555,551 cells, 149,118 of them registers, 122 macros) on the final RTL of release 1.3.1, the latest path inside the resize requester from `txn_r` into the number hold; +1 ps on release 1.3 (550,729 cells), +21 ps on release 1.2.1, +6 ps on release 1.2. Synthesis trades spare time for area once the clock is met, so the estimate shows little margin | `make synth` |
+| Decapsulator chain loop (DR-9), plain synthesis report | ≥ 0 | +545.3 ps on release 1.3.1 (+524.5 ps on release 1.3, +513.4 ps on release 1.2.1, +399.2 ps on release 1.2, +529 ps on release 1.0) | `make synth` |
+| Routed pnr build, per unit, WC setup and BC hold, every net routed, no DRC, equivalence, under output hold constraints (minimum output delay −40 ps, minimum input delay +40 ps) | ≥ 0, 0, proved | all 13 units laid out again for release 1.3.1 and pass, each routed netlist proved equal to the final RTL. Tightest WC setup `bl_gmp_demap` +34.9 ps, tightest BC hold `bl_encap_pace` +7.6 ps; the changed units `bl_stripe` +472.9 / +20.2 ps, `bl_rate_rec` +391.4 / +26.6 ps, `bl_deskew` +306.4 / +11.4 ps, `bl_reasm` +1,159.7 / +13.3 ps and `bl_resize` +512.4 / +25.9 ps (WC setup / BC hold). The implementation document has the per-unit table | `make pnr` |
+| Synthesized pnr build from unknown values, one top-level test | passes, control outputs known | passes on the final RTL of release 1.3.1, every control output known from the second edge after reset (348,467 cells, clock met by 3 ps in the estimate) | `make pnr-gl` |
 | Loss of each path in turn with parity (7+1 at 80 slots, 3+1, 1+1, r = 1, 8 us skew, both latency modes): every data member, the parity path, the reference and the pacing path, each from a random word for 3 to 5 frames, then relocked | nothing lost, marked, duplicated or reordered; fixed latency the same to one word | none lost or marked (2,237 and 2,623 packets each way at 8 paths); REBUILT counts only on the dark path, PAR_UNREC 0; latency 3,866 words through every outage | `make test TESTS='top_par_loss_*'` |
 | A data member dark in mid-frame for up to a frame and a half, fixed latency, largest skew (P-1) | hitless with parity; without it marked or lost, never wrong and unmarked | hitless (891 packets, latency 3,866 words before and after); without parity 41 packets marked, 4 lost at header checks, none wrong | `make test TESTS='top_par_dark_fixed*'` |
 | Short gaps that lose 8 to 40 words, pauses that lose none (P-3) | hitless with parity; without it marked or lost, never wrong and unmarked | hitless with parity (1,046 packets); without it 204 marked, 51 lost at header checks, none wrong; pauses hitless (965 packets) | `make test TESTS='top_par_gap* top_par_pause'` |
@@ -323,12 +323,13 @@ Each line is a test, target or feature that is not met yet, with its reason.
   simulation only.
 - The default build has not been routed; the requirements ask for its
   synthesis and timing only. Synthesis's layout estimate meets the clock by
-  1 ps on release 1.3 (13 ps one commit earlier, 21 ps on release 1.2.1),
-  and it moves by 10 to 20 ps between runs on small RTL changes, so only a
+  2 ps on release 1.3.1 (1 ps on release 1.3, 21 ps on release 1.2.1), and
+  it moves by 10 to 20 ps between runs on small RTL changes, so only a
   routed run could show how much margin the default build keeps. Its latest
-  path on release 1.3 runs from `i_paddr` into the APB read data register;
-  registering the address phase at the cost of a wait state would take it
-  off the list.
+  path on release 1.3.1 runs inside the resize requester, from `txn_r`
+  into the number hold; on release 1.3 it ran from `i_paddr` into the APB
+  read data register, and registering the address phase at the cost of a
+  wait state would take that path off the list.
 - In minimum-latency mode a late member's hold of R overshoots by up to two
   read slots, because the late flag sees a hold five cycles after it. Under
   the paths' cadence jitter the skew accepted is therefore
