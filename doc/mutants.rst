@@ -78,6 +78,12 @@ register block was split after the transfer, and the split moved its
 configuration sets into ``bl_csr_pm_cfg.sv``, where every line counts as
 added. That file was therefore left out of the draw with ``--skip``.
 
+Release 1.3.1 added M66 to M75, drawn with ``--since`` at release 1.3 from
+the lines that its mends added or changed: two each, one control and one
+data line, in the striper, the rate recovery, the resize control, the merge
+and the deskew. The register block drew none, since only a comment of it
+changed.
+
 The table now stands as follows.
 
 .. list-table::
@@ -88,14 +94,15 @@ The table now stands as follows.
      - Rows
      - Rows by id
    * - Killed by a test
-     - 54
+     - 63
      - M01, M03, M04, M05, M06, M08, M10, M11, M12, M13, M15, M16, M17, M18,
        M19, M20, M21, M24, M25, M26, M28, M29, M30, M31, M33, M34, M36, M37,
        M38, M39, M40, M41, M42, M43, M44, M45, M46, M47, M49, M50, M51, M52,
-       M54, M55, M56, M57, M58, M59, M60, M61, M62, M63, M64, M65
+       M54, M55, M56, M57, M58, M59, M60, M61, M62, M63, M64, M65, M66, M68,
+       M69, M70, M71, M72, M73, M74, M75
    * - Proved equivalent
-     - 6
-     - M07, M14, M22, M27, M48, M53 (``make mutant-proofs``)
+     - 7
+     - M07, M14, M22, M27, M48, M53, M67 (``make mutant-proofs``)
    * - Waived
      - 2
      - M32, M35 (``dv/mutants/waivers.tsv``)
@@ -259,6 +266,23 @@ every receive reset, and no test had checked that clean lines drop
 nothing. Neither end may now count a drop before a scenario plants its
 fault, nor to the end of a scenario that cuts no message. M53 is proved
 equivalent, and no row of the fourteen is waived.
+
+Of the ten rows of release 1.3.1, M69 to M73 were killed by the tests named
+at their draw. M66, the fullest running path taken as holding its head word
+when its fill differs, survived the striper's report case, in which every
+path pops in every cycle, and is killed by ``stripe_rejoin_shared``, whose
+line holds ready for some cycles. M74 and M75 survived
+``deskew_ref_dark_fixed`` and are killed by ``deskew_dr3_window_512`` and
+``deskew_random``. M67 runs the tree of the fullest fill for one level more,
+whose inner loop then has no pass, so it is proved equivalent like M53.
+M68 updates the rate loop's starved flag at every step of an update but the
+clamp. Its flag then differs from the RTL for a few cycles after each clamp
+and after a refill, and that difference reaches the integrator only when
+the first update after a refill from a clamped rate has a negative fill
+error. No test reached that, including ``rate_rec_zero_outage`` and
+``rate_rec_zero_outage_r80``, which refill from a clamped rate. The unit
+now asserts that the flag changes only at a clamp or in a fill, which is
+its rule, and ``rate_rec_zero_slots`` kills the row through that assertion.
 
 Equivalence proofs
 ------------------
