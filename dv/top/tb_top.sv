@@ -573,15 +573,17 @@ module tb_top;
     sb_tx_ba.write_off_pending();
   endtask
 
+  // Each side's counts are taken as its own clear lands. Taking A's after
+  // B's write as well let a packet that A took during B's write count twice.
   task automatic clear_counters();
     reg_write(SIDE_A, REG_CMD, 32'd1 << CMD_CNT_CLEAR);
-    reg_write(SIDE_B, REG_CMD, 32'd1 << CMD_CNT_CLEAR);
     good_at_clear[SIDE_A] = u_client_a.good_accepted;
     bad_at_clear[SIDE_A] = u_client_a.bad_accepted;
-    good_at_clear[SIDE_B] = u_client_b.good_accepted;
-    bad_at_clear[SIDE_B] = u_client_b.bad_accepted;
     out_at_clear[SIDE_A] = u_egress_a.packets;
     marked_at_clear[SIDE_A] = u_egress_a.marked;
+    reg_write(SIDE_B, REG_CMD, 32'd1 << CMD_CNT_CLEAR);
+    good_at_clear[SIDE_B] = u_client_b.good_accepted;
+    bad_at_clear[SIDE_B] = u_client_b.bad_accepted;
     out_at_clear[SIDE_B] = u_egress_b.packets;
     marked_at_clear[SIDE_B] = u_egress_b.marked;
   endtask
