@@ -74,10 +74,9 @@ named. Otherwise it runs in the simulator only.
 
 The set is the 38 top-level tests that cover points name, and
 ``top_tod_acc_min``, which runs the time-of-day transfer at the top in
-Verilator as well, although the unit tests reach its cover points, and two
-tests of release 1.3.1, ``top_dsk_outage_keep_lock`` and
-``top_restart_zero_slots_cut``, which run the deskew's check of a relocked
-reference and the merge's pending cut mark at the top in both simulators.
+Verilator as well, although the unit tests reach its cover points, and
+``top_dsk_outage_keep_lock`` of release 1.3.1, which runs the deskew's check
+of a relocked reference at the top in both simulators.
 Of the
 38, the first 25 were
 chosen as follows, and the automatic shrink added the three pacing tests and
