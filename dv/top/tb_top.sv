@@ -573,9 +573,15 @@ module tb_top;
     sb_tx_ba.write_off_pending();
   endtask
 
-  // Each side's counts are taken as its own clear lands. Taking A's after
-  // B's write as well let a packet that A took during B's write count twice.
+  // The ingress counts a packet a few cycles after the client sees its last
+  // beat taken, so the clients pause around the clear, and each side's counts
+  // are taken as its own clear lands.
   task automatic clear_counters();
+    bit enable_a = u_client_a.enable;
+    bit enable_b = u_client_b.enable;
+    traffic(1'b0);
+    while (u_client_a.busy || u_client_b.busy) @(posedge clk_a);
+    wait_cycles(SIDE_A, 64);
     reg_write(SIDE_A, REG_CMD, 32'd1 << CMD_CNT_CLEAR);
     good_at_clear[SIDE_A] = u_client_a.good_accepted;
     bad_at_clear[SIDE_A] = u_client_a.bad_accepted;
@@ -586,6 +592,8 @@ module tb_top;
     bad_at_clear[SIDE_B] = u_client_b.bad_accepted;
     out_at_clear[SIDE_B] = u_egress_b.packets;
     marked_at_clear[SIDE_B] = u_egress_b.marked;
+    u_client_a.enable = enable_a;
+    u_client_b.enable = enable_b;
   endtask
 
   task automatic expect_counter(int side, logic [11:0] addr, longint unsigned expected, string what);
