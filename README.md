@@ -386,6 +386,10 @@ Each line is a test, target or feature that is not met yet, with its reason.
   for 1 to 200 cycles and restarts at full slots) could not be built at the
   ports, since a restarted far end always ramps from zero slots; the
   word-slip flag that covers it is checked by the merge's unit tests only.
+- In `top_tod_resets_4p` (4 paths, 64-word frames) B's first time-of-day
+  sample comes one multiframe (8,192 cycles) later than on release 1.3.
+  The test does not require an earlier one, and we did not trace which
+  mend moved it.
 - The simulator sometimes restarts a run after an internal fault of its own
   and goes on. Once in about 300 top-level runs on a heavily loaded machine
   (`top_rsz_both_ends`) the restarted run hung until the test runner's time
