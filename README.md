@@ -142,37 +142,42 @@ whole run, with the core count.
 | `make model` | the resize protocol models (outside CI) |
 | `make synth`, `make pnr`, `make pnr-gl` | synthesis of the default build, layout of the pnr build unit by unit, and the gate-level test of the synthesized pnr build (outside CI) |
 
-A `.ci/run` of the release 1.3 tree in a clean clone with an empty HOME on
-an eight-core machine (`nproc` 8) passed every step in 16 minutes (930 s) of
-wall-clock time and took 116 minutes (6,934 s) of CPU time, user and system,
-against the budget of 30 minutes and 200 CPU-minutes. A run one commit
-earlier, before `top_tod_acc_min` joined the Verilator list, took 795 s and
-99 minutes; the tests alone moved from 1,996 to 2,392 CPU-seconds between the
-two runs on the same list, so about a fifth of run-to-run spread is normal. The last run of
-release 1.2.1 with the time-of-day work merged took 1,763 s and 221
-CPU-minutes, over the budget. Three changes brought it down: each simulator
-test compiles its model on one thread while the runner keeps the cores busy
-with tests, each job slot starts every later test of a build from a copy of
-the simulator's cache that the build's first test left, and coverage's
+A `.ci/run` of the release 1.3.1 tree in a clean clone with an empty HOME on
+an eight-core machine (`nproc` 8) passed every step in 34 minutes (2,066 s)
+of wall-clock time and took 257 minutes (15,422 s) of CPU time, user and
+system, over the budget of 30 minutes and 200 CPU-minutes (see the known
+issues). The machine ran slower that day than in the run of release 1.3:
+the same work took two to two and a half times as long, for example
+`top_long_8p_80s` 290 s of CPU against 120 s, coverage's top-level
+Verilator build 1,631 s against some 1,020 s and `top_tod_acc_min` in
+Verilator 328 s against 146 s. Release 1.3.1 adds 68 test lines (32 of
+them top-level tests, some 800 CPU-seconds in the simulator), ten mutant
+rows and one proof of a mutant row. A run of the release 1.3 tree in a
+clean clone with an empty HOME passed every step in 16 minutes (930 s) and
+took 116 minutes (6,934 s); a run one commit earlier, before
+`top_tod_acc_min` joined the Verilator list, took 795 s and 99 minutes, so
+about a fifth of run-to-run spread is normal on a quiet machine. The last
+run of release 1.2.1 with the time-of-day work merged took 1,763 s and 221
+CPU-minutes. Three changes brought that down: each simulator test compiles
+its model on one thread while the runner keeps the cores busy with tests,
+each job slot starts every later test of a build from a copy of the
+simulator's cache that the build's first test left, and coverage's
 top-level Verilator build compiles its large testbench files apart and at
-`-O0`, which took that build from some 1,650 to 1,020 CPU-seconds. The
-earlier run was also taken on a busier machine, so part of the difference is
-load.
+`-O0`.
 
-| Step | Target | Wall, release 1.3 | CPU, release 1.3 | CPU, 1.2.1 with time of day | CPU, release 1.2 |
-|---|---|---|---|---|---|
-| lint | `make lint` | 12 s | 11 s | 19 s | 19 s |
-| elaboration | `make elab` | 1 s | 1 s | 2 s | 1 s |
-| tests, 570 lines | `make test` | 433 s | 2,392 s | 5,357 s (559 lines) | 4,071 s (481 lines) |
-| mutant rows, 62 | `make mutants` | 44 s | 113 s | 148 s (48 rows) | 149 s (42 rows) |
-| proofs, 27 tasks | `make formal` | 896 s | 1,010 s | 1,919 s | 1,461 s (22 tasks) |
-| mutant proofs, 6 | `make mutant-proofs` | 32 s | 63 s | 88 s (5) | 97 s (4) |
-| coverage, 454 lines | `make coverage` | 908 s | 3,344 s | 5,705 s (446 lines) | 4,846 s (395 lines) |
-| whole run | `.ci/run` | 930 s | 6,934 s | 13,237 s | 10,644 s |
-
+| Step | Target | Wall, 1.3.1 | CPU, 1.3.1 | Wall, release 1.3 | CPU, release 1.3 | CPU, 1.2.1 with time of day |
+|---|---|---|---|---|---|---|
+| lint | `make lint` | 21 s | 21 s | 12 s | 11 s | 19 s |
+| elaboration | `make elab` | 2 s | 2 s | 1 s | 1 s | 2 s |
+| tests | `make test` | 986 s (638 lines) | 5,511 s | 433 s (570 lines) | 2,392 s | 5,357 s (559 lines) |
+| mutant rows | `make mutants` | 82 s (72 rows) | 242 s | 44 s (62 rows) | 113 s | 148 s (48 rows) |
+| proofs, 27 tasks | `make formal` | 1,933 s | 2,101 s | 896 s | 1,010 s | 1,919 s |
+| mutant proofs | `make mutant-proofs` | 63 s (7) | 135 s | 32 s (6) | 63 s | 88 s (5) |
+| coverage | `make coverage` | 2,065 s (491 lines) | 7,411 s | 908 s (454 lines) | 3,344 s | 5,705 s (446 lines) |
+| whole run | `.ci/run` | 2,066 s | 15,422 s | 930 s | 6,934 s | 13,237 s |
 The test runner prints each test's CPU time and the heaviest tests, and
-`build/test/times.txt` keeps the list; `top_long_8p_80s` (120 s) and
-`top_tod_t1_long_line` (54 s) lead it. Verilator copies a task into every
+`build/test/times.txt` keeps the list. In the run of release 1.3.1
+`top_long_8p_80s` (290 s) and `top_tod_t1_long_line` (119 s) lead it. Verilator copies a task into every
 call site, so each top-level test group runs in a process of its own. The
 coverage document ("Time") has the details.
 
@@ -207,8 +212,8 @@ gate-level figures come from runs on the RTL of the release they name.
 | Every resize request ends within the stated bound, T + 2L + R + C + 1 frame starts (C the frame starts during the commit check) | proved, and reached in simulation | proved by k-induction; `formal_sva_resize_worst` ends 72 requests exactly on the bound in both simulators | `make formal`, `make test TESTS='formal_sva_resize*'` |
 | Resize handshake model, with lost and corrupted messages, resets, the automatic trigger and refused automatic checks | no error, no deadlock, every run within five minutes | all nine runs pass with four transaction numbers; the largest, `auto_refused` (up to three refused automatic checks, every number held when its transaction ends, cut to a depth of 44 rules), found no error in 3,391,597 states in 184 s, and each of seven planted faults is found, among them the old rule that held only given-up numbers (resize protocol note, "Runs") | `make model` |
 | Mutant rows | every row killed or proved equivalent, at most two waived | 72 rows: 63 killed, 7 proved equivalent, 2 waived (M32, M35); release 1.2.1 drew M46 to M51 on its changed lines, the time-of-day transfer M52 to M65 and release 1.3.1 M66 to M75 | `make mutants`, `make mutant-proofs` |
-| Small-size proofs | proved, bounded ones with their depth | 27 tasks pass in the `.ci/run` of release 1.3: the mapper's count (depth 44), order (22) and order under stall (20), map to demap (32), the deskew placement (44), the deskew rows at any skew without a bound (k-induction, depth 6) and with free pauses (`gaps`, k-induction, depth 6), the resize one-request rule and its bound without a bound on depth (k-induction, depth 8, at frames of 16 to 18 and of 22 to 31 cycles), its answers (32) and switch (38) with the parity field free, the resize takeover (k-induction, depth 8: after a preemption in REQ no ABORT of the held number is sent before the automatic REQ of that number unless the number is given up), the parity rebuild at four paths (bounded: depth 32 with a row in every cycle, 13 at a free cadence), the automatic shrink's decision at four paths without a bound on depth (PDR) and its one-request rule, the time-of-day arithmetic equal to the specification's formulas with saturation (`meas`, `sample`, k-induction depth 40), the time-of-day stamp pairing (no sample pairs stamps of two time frames, k-induction depth 8), and the covers | `make formal` |
-| Line and branch coverage in Verilator | 90 % each | 99.4 % of lines (4,898 of 4,928) and 98.2 % of branches (2,077 of 2,116), no exclusion, and 137 of 137 cover points, among them one for every reason a time-of-day sample is not given and every change of the time path, in the `.ci/run` of release 1.3: every unit test line (`bl_tod` 99.5 % of lines, 99.1 % of branches) and the 39 top-level tests of `dv/coverage/verilator.list`, all passing in Verilator (`top_tod_acc_min` there in 146 s of CPU) | `make coverage` |
+| Small-size proofs | proved, bounded ones with their depth | 27 tasks pass in the `.ci/run` of release 1.3.1: the mapper's count (depth 44), order (22) and order under stall (20), map to demap (32), the deskew placement (44), the deskew rows at any skew without a bound (k-induction, depth 6) and with free pauses (`gaps`, k-induction, depth 6), the resize one-request rule and its bound without a bound on depth (k-induction, depth 8, at frames of 16 to 18 and of 22 to 31 cycles), its answers (32) and switch (38) with the parity field free, the resize takeover (k-induction, depth 8: after a preemption in REQ no ABORT of the held number is sent before the automatic REQ of that number unless the number is given up), the parity rebuild at four paths (bounded: depth 32 with a row in every cycle, 13 at a free cadence), the automatic shrink's decision at four paths without a bound on depth (PDR) and its one-request rule, the time-of-day arithmetic equal to the specification's formulas with saturation (`meas`, `sample`, k-induction depth 40), the time-of-day stamp pairing (no sample pairs stamps of two time frames, k-induction depth 8), and the covers | `make formal` |
+| Line and branch coverage in Verilator | 90 % each | 99.4 % of lines (5,115 of 5,147) and 98.2 % of branches (2,212 of 2,252), no exclusion, and 137 of 137 cover points, in the `.ci/run` of release 1.3.1: every unit test line and the 40 top-level tests of `dv/coverage/verilator.list`, all passing in Verilator | `make coverage` |
 | Setup slack, default build, slow corner, 2,222 ps | ≥ 0 | +2 ps by synthesis's layout estimate (555,551 cells, 149,118 of them registers, 122 macros) on the final RTL of release 1.3.1, the latest path inside the resize requester from `txn_r` into the number hold; +1 ps on release 1.3 (550,729 cells), +21 ps on release 1.2.1, +6 ps on release 1.2. Synthesis trades spare time for area once the clock is met, so the estimate shows little margin | `make synth` |
 | Decapsulator chain loop (DR-9), plain synthesis report | ≥ 0 | +545.3 ps on release 1.3.1 (+524.5 ps on release 1.3, +513.4 ps on release 1.2.1, +399.2 ps on release 1.2, +529 ps on release 1.0) | `make synth` |
 | Routed pnr build, per unit, WC setup and BC hold, every net routed, no DRC, equivalence, under output hold constraints (minimum output delay −40 ps, minimum input delay +40 ps) | ≥ 0, 0, proved | all 13 units laid out again for release 1.3.1 and pass, each routed netlist proved equal to the final RTL. Tightest WC setup `bl_gmp_demap` +34.9 ps, tightest BC hold `bl_encap_pace` +7.6 ps; the changed units `bl_stripe` +472.9 / +20.2 ps, `bl_rate_rec` +391.4 / +26.6 ps, `bl_deskew` +306.4 / +11.4 ps, `bl_reasm` +1,159.7 / +13.3 ps and `bl_resize` +512.4 / +25.9 ps (WC setup / BC hold). The implementation document has the per-unit table | `make pnr` |
@@ -390,6 +395,13 @@ Each line is a test, target or feature that is not met yet, with its reason.
   sample comes one multiframe (8,192 cycles) later than on release 1.3.
   The test does not require an earlier one, and we did not trace which
   mend moved it.
+- The `.ci/run` of release 1.3.1 took 34 minutes of wall-clock time and
+  257 CPU-minutes, over the budget of 30 minutes and 200 CPU-minutes. The
+  machine ran that work two to two and a half times slower than in the run
+  of release 1.3 (the same 2-million-cycle test took 290 s of CPU against
+  120 s), and release 1.3.1 itself adds some 15 % to the tests. Scaled by
+  the test that did not change, the run would take some 7,000 CPU-seconds
+  and 16 minutes, but no run on a quiet machine was taken to show it.
 - The simulator sometimes restarts a run after an internal fault of its own
   and goes on. Once in about 300 top-level runs on a heavily loaded machine
   (`top_rsz_both_ends`) the restarted run hung until the test runner's time
