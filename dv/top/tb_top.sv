@@ -1042,12 +1042,13 @@ module tb_top;
   `include "tb_top_deskew.svh"
   `include "tb_top_transitions.svh"
   `include "tb_top_reset_pulse.svh"
+  `include "tb_top_relock.svh"
 
   // Test groups, each in a process of its own that takes its turn in this
   // order. Verilator builds every process as one function, and a single
   // process holding every group's sequences took its compiler some twenty
   // minutes.
-  localparam int unsigned TEST_GROUPS = 16;
+  localparam int unsigned TEST_GROUPS = 17;
   event group_go[TEST_GROUPS];
   event groups_done;
   bit   group_found;
@@ -1210,6 +1211,7 @@ module tb_top;
     setup_deskew(test_name);
     setup_transitions(test_name);
     setup_reset_pulse(test_name);
+    setup_relock(test_name);
 
     bring_up();
     case (test_name)
@@ -1261,6 +1263,15 @@ module tb_top;
     bit handled;
     @(group_go[15]);
     run_reset_pulse(test_name, handled);
+    group_found = handled;
+    if (handled) -> groups_done;
+    else -> group_go[16];
+  end
+
+  initial begin
+    bit handled;
+    @(group_go[16]);
+    run_relock(test_name, handled);
     group_found = handled;
     -> groups_done;
   end
