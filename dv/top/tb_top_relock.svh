@@ -32,13 +32,12 @@
     return relock_formal ? 19 : 203;
   endfunction
 
-  // New delays on A to B. The words in flight are dropped, because a
-  // shorter delay would otherwise let them drain back to back for
-  // thousands of cycles, which is cadence jitter the case must not have.
+  // New delays on A to B. The words in flight keep their old delay, so
+  // below r = 1 a path whose delay fell delivers back to back until it has
+  // caught up, which can last well into the next alignment.
   task automatic relock_new_delays(bit example);
     for (int p = 0; p < NUM_PATHS; p++)
       u_line_ab.delay_cycles[p] = example ? relock_example[p] : $urandom_range(3, relock_max_delay());
-    u_line_ab.flush();
     delays_changed();
     if (up_timeout < 40000) up_timeout = 40000;
   endtask
