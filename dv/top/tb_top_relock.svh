@@ -53,6 +53,7 @@
     relock_test = is_relock_test(name);
     if (!relock_test) return;
     relock_formal = name_has(name, "formal");
+    void'($value$plusargs("resets=%d", relock_resets));
     if (relock_formal) begin
       // a 32-word buffer takes a guard below 16
       relock_guard = 4;
@@ -181,7 +182,11 @@
       recover(what);
     end
 
-    $display("packets marked by alignment: %p", marked);
+    begin
+      string counts = "";
+      foreach (marked[i]) counts = {counts, $sformatf(" %0d", marked[i])};
+      $display("packets marked by alignment, the bring-up first:%s", counts);
+    end
     $display("alignments with a member invalid at R: %0d of %0d", bad_alignments.size(), relock_resets + 1);
     foreach (bad_alignments[i]) $display("  %s", bad_alignments[i]);
     quiesce(4 * (DESKEW_WORDS + 8 * FRAME_WORDS) + 20000);
@@ -221,8 +226,9 @@
     $display("cycle %0d: latency at B %s: %0d words, %0d at the first alignment, REALIGN %0d", cycle, what, latency,
              relock_first_latency, realigns);
     if (latency < relock_first_latency - 1 || latency > relock_first_latency + 1)
-      fail($sformatf("B: latency %0d words %s, %0d at the first alignment (%0d cycles late at r = 1)", latency, what,
-                     relock_first_latency, latency - relock_first_latency));
+      fail($sformatf("B: latency %0d words %s, %0d at the first alignment (R %0d words %s)", latency, what,
+                     relock_first_latency, latency > relock_first_latency ? latency - relock_first_latency :
+                     relock_first_latency - latency, latency > relock_first_latency ? "late" : "early"));
   endtask
 
   task automatic relock_disturb();
