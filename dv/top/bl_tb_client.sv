@@ -29,6 +29,8 @@ module bl_tb_client
   int unsigned      len_min = 64;
   int unsigned      len_max = 9216;
   bit               back_to_back;         // no idle cycle between packets when the gap is zero
+  bit               word0_images;         // payload of word 0 copies instead of random bytes
+  int unsigned      image_paths = 1;      // member indices that the copies step through
   bl_tlm_scoreboard boards[$];            // every good packet accepted goes to each
 
   // Results
@@ -64,6 +66,24 @@ module bl_tb_client
       2: return $urandom_range((len_max > len_min + 256) ? len_max - 256 : len_min, len_max);
       default: return $urandom_range(len_min, len_max);
     endcase
+  endfunction
+
+  // Copies of a good word 0 (sequence 0x2345, member m, empty report) and 4
+  // zero bytes, repeated, with m moving on every fourth copy
+  localparam logic [15:0] IMAGE_SEQ = 16'h2345;
+  
+
+  function automatic void fill_payload(bl_tlm_pkt pkt, int unsigned len);
+    entity_t image;
+    jc_t jc = '{cm: 16'd1000, mask: 8'((1 << image_paths) - 1), par: '0};
+    for (int unsigned i = 0; i < len; i++) begin
+      if (!word0_images) begin
+        pkt.data.push_back(8'($urandom));
+        continue;
+      end
+      if (i % 20 == 0) image = overhead0(IMAGE_SEQ, (i / 80) % image_paths, jc);
+      pkt.data.push_back(i % 20 < 16 ? image[8*(i%20)+:8] : 8'h00);
+    end
   endfunction
 
   // Abandons the packet in flight, as a client does when the block restarts
@@ -188,7 +208,7 @@ module bl_tb_client
         pkt = bad_packet(bad);
       end else begin
         pkt = new();
-        repeat (random_length()) pkt.data.push_back(8'($urandom));
+        fill_payload(pkt, random_length());
         pkt.id = next_id++;
       end
       send(pkt, bad);

@@ -59,6 +59,7 @@ module bl_tb_line
   int unsigned   msg_put_frames;        // frames given msg_put from msg_put_seq on
   msg_t          msg_put;               // sent with a good CRC in place of the sender's own
   bit            dark;                  // every word of every path is lost
+  bit            hold_all;              // every path keeps its words at the receiver, and loses none
   int            dead_seq[NUM_PATHS];   // path lost for good from word dead_word of this frame, or -1
   int unsigned   dead_word[NUM_PATHS];
   int            oh0_hit_seq = -1;      // frame whose word 0 gets one bit flipped on the paths of oh0_hit_paths
@@ -331,7 +332,8 @@ module bl_tb_line
       rx_acc[p] += rx_rate_num;
       slot = rx_acc[p] >= rx_rate_den;
       if (slot) rx_acc[p] -= rx_rate_den;
-      if (slot && flight[p].size() > 0 && flight[p][0].due <= $realtime && flight[p][0].min_gap <= rx_idle[p]) begin
+      if (slot && !hold_all && flight[p].size() > 0 && flight[p][0].due <= $realtime &&
+          flight[p][0].min_gap <= rx_idle[p]) begin
         head = flight[p].pop_front();
         o_rx_valid[p] <= 1'b1;
         o_rx_data[p] <= head.data;

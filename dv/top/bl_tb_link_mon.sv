@@ -25,7 +25,6 @@ module bl_tb_link_mon
 );
 
   localparam int unsigned VOTE_LAG = DESKEW_WORDS / FRAME_WORDS + 2;
-  localparam int unsigned JC_HISTORY = 128;
   localparam int unsigned REPORT_HISTORY = 256;
   localparam logic [7:0] BUILT = 8'((1 << NUM_PATHS) - 1);
 
@@ -45,6 +44,8 @@ module bl_tb_link_mon
   // Settings, written by the test
   int unsigned      cm_step_max = 64;
   bit               allow_cut;        // a path may stop in mid-frame
+  int unsigned      jc_history = 128; // JC copies kept for the checks of RX_JC, two per frame
+  bit               payload_copies;   // the client sends copies of word 0, so a candidate in mid-frame is payload
   bit               tod_bits_allowed; // TM and TD may be set; the time-of-day monitor checks them
   int unsigned      rx_hold_cycles;   // receive words ignored this long after a restart
   bl_tlm_scoreboard board;            // the ingress packets, for the rebuilt container
@@ -161,11 +162,12 @@ module bl_tb_link_mon
       bl_tb_frame frame;
       word = i_tx_data[p];
       if (i_tx_valid[p] !== 1'b1 || i_tx_ready[p] !== 1'b1) continue;
-      if (tx_tracked[p] && tx_word[p] < FRAME_WORDS) begin
+      if (tx_tracked[p] && tx_word[p] < FRAME_WORDS && !payload_copies) begin
         if (is_candidate(word) && !allow_cut && tx_word[p] > 1)
           note_error($sformatf("path %0d: frame %0d cut at word %0d by a new frame", p, tx_seq[p], tx_word[p]));
       end
-      if (!tx_tracked[p] || tx_word[p] >= FRAME_WORDS || is_candidate(word) && tx_word[p] > 1) begin
+      if (!tx_tracked[p] || tx_word[p] >= FRAME_WORDS || is_candidate(word) && tx_word[p] > 1 && !payload_copies)
+      begin
         if (!is_candidate(word)) begin
           if (!tx_resync[p]) note_error($sformatf("path %0d: word %h is not the start of a frame", p, word));
           tx_tracked[p] = 1'b0;
@@ -500,7 +502,7 @@ module bl_tb_link_mon
   function automatic void note_sent(jc_t jc, logic [15:0] seq);
     recent_jc.push_back(jc);
     recent_seq.push_back(seq);
-    if (recent_jc.size() > JC_HISTORY) begin
+    if (recent_jc.size() > jc_history) begin
       void'(recent_jc.pop_front());
       void'(recent_seq.pop_front());
     end

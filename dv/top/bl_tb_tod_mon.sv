@@ -36,6 +36,7 @@ module bl_tb_tod_mon
   int unsigned     errors;
   string           first_error;
   bit              active = 1'b1;      // checks of TM and TD; off while the test expects stray frames
+  bit              payload_copies;     // the client sends copies of word 0, so a frame starts only where one ends
 
   bit              tx_tracked[NUM_PATHS];
   int unsigned     tx_word[NUM_PATHS];
@@ -165,7 +166,8 @@ module bl_tb_tod_mon
       lag_at = tx_words[p] >= LOAD_LAG ? tx_word_at[p][tx_words[p] % LOAD_LAG] : 0;
       tx_word_at[p][tx_words[p] % LOAD_LAG] = $realtime;
       tx_words[p]++;
-      if (!(is_candidate(word) && (!tx_tracked[p] || tx_word[p] > 1))) begin
+      if (!(is_candidate(word) && (!tx_tracked[p] || (payload_copies ? tx_word[p] + 1 >= FRAME_WORDS : tx_word[p] > 1))))
+      begin
         if (tx_tracked[p]) tx_word[p]++;
         continue;
       end
@@ -237,7 +239,8 @@ module bl_tb_tod_mon
       automatic logic [127:0] word = i_rx_data[p];
       oh_info_t info;
       if (i_rx_valid[p] !== 1'b1) continue;
-      if (!(is_candidate(word) && (!rx_tracked[p] || rx_word[p] > 1))) begin
+      if (!(is_candidate(word) && (!rx_tracked[p] || (payload_copies ? rx_word[p] + 1 >= FRAME_WORDS : rx_word[p] > 1))))
+      begin
         if (rx_tracked[p]) rx_word[p]++;
         continue;
       end

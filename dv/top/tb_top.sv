@@ -1042,12 +1042,13 @@ module tb_top;
   `include "tb_top_deskew.svh"
   `include "tb_top_transitions.svh"
   `include "tb_top_reset_pulse.svh"
+  `include "tb_top_corners.svh"
 
   // Test groups, each in a process of its own that takes its turn in this
   // order. Verilator builds every process as one function, and a single
   // process holding every group's sequences took its compiler some twenty
   // minutes.
-  localparam int unsigned TEST_GROUPS = 16;
+  localparam int unsigned TEST_GROUPS = 17;
   event group_go[TEST_GROUPS];
   event groups_done;
   bit   group_found;
@@ -1191,6 +1192,12 @@ module tb_top;
     end
     if ($value$plusargs("len_max=%d", u_client_a.len_max)) u_client_b.len_max = u_client_a.len_max;
     if ($value$plusargs("gap_max=%d", u_client_a.gap_max)) u_client_b.gap_max = u_client_a.gap_max;
+    if ($test$plusargs("word0_images")) begin
+      u_client_a.word0_images = 1'b1;
+      u_client_a.image_paths = NUM_PATHS;
+      u_mon_ab.payload_copies = 1'b1;
+      u_tod_ab.payload_copies = 1'b1;
+    end
     up_timeout = 40 * FRAME_WORDS + 4 * DESKEW_WORDS + 2 * skew_cycles;
     set_skew();
     setup_target(test_name);
@@ -1210,6 +1217,7 @@ module tb_top;
     setup_deskew(test_name);
     setup_transitions(test_name);
     setup_reset_pulse(test_name);
+    setup_corners(test_name);
 
     bring_up();
     case (test_name)
@@ -1261,6 +1269,15 @@ module tb_top;
     bit handled;
     @(group_go[15]);
     run_reset_pulse(test_name, handled);
+    group_found = handled;
+    if (handled) -> groups_done;
+    else -> group_go[16];
+  end
+
+  initial begin
+    bit handled;
+    @(group_go[16]);
+    run_corners(test_name, handled);
     group_found = handled;
     -> groups_done;
   end
