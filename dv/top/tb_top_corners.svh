@@ -86,6 +86,7 @@
       end
       default: ;
     endcase
+    void'($value$plusargs("guard=%d", cor_guard));
 
     for (int p = 0; p < NUM_PATHS; p++) u_line_ba.delay_cycles[p] = u_line_ab.delay_cycles[p];
     if (name == "top_auto_held_timeout_formal") begin
@@ -179,24 +180,26 @@
   // Alignment time after a far-end restart and after a receive reset
   // -----------------------------------------------------------------------
 
-  // Back-to-back reads of B's RX_STATUS, three cycles each, from the first
-  // read with every path locked to the first with ALIGNED, after both
-  // have been seen low
+  // B's RX_STATUS, sampled every cycle at the value that a read returns,
+  // from the first cycle with every path locked to the first with ALIGNED,
+  // after both have been seen low. Reads over the bus take three cycles
+  // each, too coarse for a limit of four 16-cycle frames.
   task automatic cor_time_alignment(string what, output int took);
-    logic [31:0] status;
     longint unsigned locked_at = 0;
     longint unsigned aligned_at = 0;
     bit fell = 1'b0;
     int unsigned waited = 0;
     took = -1;
     while (aligned_at == 0) begin
-      reg_read(SIDE_B, REG_RX_STATUS, status);
-      waited += 3;
-      if (!status[RX_STATUS_ALIGNED] && status[7:0] != paths) fell = 1'b1;
-      if (fell && locked_at == 0 && status[7:0] == paths) locked_at = cycle;
-      if (fell && status[RX_STATUS_ALIGNED]) aligned_at = cycle;
+      @(posedge clk_b);
+      waited++;
+      if (u_dut_b.rx_status.aligned !== 1'b1 && u_dut_b.rx_status.locked[NUM_PATHS-1:0] !== paths[NUM_PATHS-1:0])
+        fell = 1'b1;
+      if (fell && u_dut_b.rx_status.locked[NUM_PATHS-1:0] !== paths[NUM_PATHS-1:0]) locked_at = 0;
+      else if (fell && locked_at == 0) locked_at = cycle;
+      if (fell && u_dut_b.rx_status.aligned === 1'b1) aligned_at = cycle;
       if (waited > up_timeout) begin
-        fail($sformatf("B: %s: not aligned after %0d cycles, RX_STATUS %h", what, waited, status));
+        fail($sformatf("B: %s: not aligned after %0d cycles, RX_STATUS %h", what, waited, u_dut_b.rx_status));
         return;
       end
     end
