@@ -190,6 +190,7 @@ module bl_deskew
       .i_spare         (spare),
       .i_provisional   (provisional),
       .i_jumped        (jumped),
+      .i_wr_gap        (i_wr_gap),
       .i_wr_confirm    (i_wr_confirm),
       .i_rd_ret        (rd_ret[0]),
       .i_margin        (margin),

@@ -35,6 +35,7 @@ module bl_deskew_ctl
     input  logic [NUM_PATHS-1:0]            i_spare,
     input  logic [NUM_PATHS-1:0]            i_provisional,
     input  logic [NUM_PATHS-1:0]            i_jumped,
+    input  logic [NUM_PATHS-1:0]            i_wr_gap,
     input  logic [NUM_PATHS-1:0]            i_wr_confirm,
     input  logic                            i_rd_ret,
     // skew measurement
@@ -77,7 +78,9 @@ module bl_deskew_ctl
   localparam int unsigned SETTLE_CYCLES = 15;
   localparam int unsigned QUIET_CYCLES = 8;
   localparam int unsigned FRESH_CYCLES = 16;
-  localparam int unsigned LATE_WORDS = 4;
+  localparam int unsigned LATE_WORDS = 3;
+  localparam int unsigned EARLY_WORDS = 2;
+  localparam int unsigned LEAD_WAIT = 3;
   localparam int unsigned PHASE_W = 4;
   localparam int unsigned PHASE_BELOW = 4;
   localparam int unsigned SLACK_MAX = 2;
@@ -151,9 +154,13 @@ module bl_deskew_ctl
   logic   [          4:0]                steady_r;
   logic                                  ref_writing;
   pos_t                                  ref_lead_r;
-  pos_t                                  late_bound_r;
-  pos_t                                  late_slack_r;
+  pos_t                                  ref_ahead_r;
+  logic                                  late_now_r;
+  logic   [NUM_PATHS-1:0]                early_now_r;
+  logic                                  late_all_r;
+  logic   [NUM_PATHS-1:0]                early_all_r;
   logic                                  ref_late_r;
+  logic   [NUM_PATHS-1:0]                ref_early_r;
   pos_t                                  late_diff;
 
   // Leading paths
@@ -162,6 +169,10 @@ module bl_deskew_ctl
   pos_t   [NUM_PATHS-1:0]                lead_guard_r;
   logic   [NUM_PATHS-1:0][NUM_PATHS-1:0] beyond_r;
   logic   [NUM_PATHS-1:0]                writing_r;
+  logic   [NUM_PATHS-1:0]                witness_r;
+  logic   [NUM_PATHS-1:0]                moved_r;
+  logic   [NUM_PATHS-1:0]                zero_ref;
+  logic   [          1:0]                lead_wait_r;
   logic   [NUM_PATHS-1:0]                others_r;
   logic   [NUM_PATHS-1:0]                other_r;
   logic   [NUM_PATHS-1:0]                witness_jumped;
@@ -299,10 +310,13 @@ module bl_deskew_ctl
   end
 
   // Offsets in use. The reference of the fixed latency has offset zero until
-  // it leads the other paths, and a measured one from then on.
+  // it leads the other paths, and a measured one from then on until it
+  // relocks.
+  assign zero_ref = fixed_ref_r & ~{NUM_PATHS{ref_lost_r}};
+
   always_comb begin
     for (int p = 0; p < NUM_PATHS; p++) begin
-      if (fixed_ref_r[p] && !ref_lost_r) begin
+      if (zero_ref[p]) begin
         offset[p]     = '0;
         has_offset[p] = 1'b1;
       end else begin
@@ -382,19 +396,41 @@ module bl_deskew_ctl
     assign quiet[p] = (idle_r[p] == 4'(QUIET_CYCLES));
   end
 
+  // Paths that paused. In fixed latency a pause in lock can mean that the
+  // line delay rose, and the path's estimate then lags by the pause until its
+  // offset is taken again. Such a path is no witness, or else the other paths
+  // pausing together would make the reference lead. We do not measure it
+  // again at once, because below r = 1 the line can still be catching up.
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      if (!i_rst_n || place || !fixed_r || !has_offset[p]) moved_r[p] <= 1'b0;
+      else if (i_wr_valid[p] && i_wr_gap[p] && !zero_ref[p]) moved_r[p] <= 1'b1;
+    end
+  end
+
+  // The compare stage holds estimates of the old offsets for three cycles
+  // after a placement, so no path leads in that time.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) lead_wait_r <= '0;
+    else if (place) lead_wait_r <= 2'(LEAD_WAIT);
+    else if (lead_wait_r != '0) lead_wait_r <= lead_wait_r - 2'd1;
+  end
+
   // Estimate plus the guard, taken beside lead_d_r
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       lead_guard_r <= '0;
       writing_r    <= '0;
+      witness_r    <= '0;
       others_r     <= '0;
       other_r      <= '0;
     end else begin
       for (int p = 0; p < NUM_PATHS; p++) begin
         lead_guard_r[p] <= lead_r[p] + guard_r + pos_t'(1);
         writing_r[p]    <= lead_d_ok_r[p] & ~quiet[p];
-        others_r[p]     <= at_least_two(lead_d_ok_r & ~quiet & ~(NUM_PATHS'(1) << p));
-        other_r[p]      <= (lead_d_ok_r & ~quiet & ~(NUM_PATHS'(1) << p)) != '0;
+        witness_r[p]    <= lead_d_ok_r[p] & ~quiet[p] & ~moved_r[p];
+        others_r[p]     <= at_least_two(lead_d_ok_r & ~quiet & ~moved_r & ~(NUM_PATHS'(1) << p));
+        other_r[p]      <= (lead_d_ok_r & ~quiet & ~moved_r & ~(NUM_PATHS'(1) << p)) != '0;
       end
     end
   end
@@ -415,10 +451,11 @@ module bl_deskew_ctl
 
   always_comb begin
     for (int p = 0; p < NUM_PATHS; p++) begin
-      witness_jumped[p] = (writing_r & i_jumped & ~(NUM_PATHS'(1) << p)) != '0;
-      leading[p] = placed_r & pace_set[p] & writing_r[p] & ~(fixed_ref_r[p] & fresh_r) &
+      witness_jumped[p] = (witness_r & i_jumped & ~(NUM_PATHS'(1) << p)) != '0;
+      leading[p] = placed_r & (lead_wait_r == '0) & pace_set[p] & writing_r[p] &
+                   ~(fixed_ref_r[p] & fresh_r) &
                    (others_r[p] | (other_r[p] & i_jumped[p] & ~witness_jumped[p])) &
-                   ((writing_r & ~beyond_r[p] & ~(NUM_PATHS'(1) << p)) == '0);
+                   ((witness_r & ~beyond_r[p] & ~(NUM_PATHS'(1) << p)) == '0);
     end
   end
 
@@ -430,21 +467,26 @@ module bl_deskew_ctl
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || realign) ref_lost_r <= 1'b0;
+    if (!i_rst_n || realign || (fixed_ref_r & ~locked) != '0) ref_lost_r <= 1'b0;
     else if ((leading & fixed_ref_r) != '0) ref_lost_r <= 1'b1;
   end
 
   // Relocked reference. A reference that relocks in fixed latency writes at
   // its true position, so it keeps its zero offset and cannot lead. Paths
   // that kept lock through the same outage count on as if no word was lost
-  // and pace R late by the words lost, which R cannot make up at r = 1. Once
-  // the reference has written steadily for FRESH_CYCLES, R later than that by
-  // more than guard + LATE_WORDS words is placed anew.
+  // and pace R late by the words lost, which R cannot make up at r = 1. The
+  // check is armed by every placement and every relock of the reference, and
+  // runs once the reference has written steadily for FRESH_CYCLES. If R + D
+  // trails the reference by LATE_WORDS or more in every cycle of it, R is
+  // placed anew. A pacing estimate EARLY_WORDS or more past the reference's
+  // own in every cycle makes R early, and that path is only measured again,
+  // so R waits for the reference and nothing is marked.
   assign ref_writing = (fixed_ref_r & locked & settled & ~quiet) != '0;
-  assign late_diff   = ref_lead_r - late_bound_r;
+  assign late_diff   = ref_lead_r - target_r;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || ref_lost_r) fresh_r <= 1'b0;
+    if (!i_rst_n) fresh_r <= 1'b0;
+    else if (place && fixed_r) fresh_r <= 1'b1;
     else if (placed_r && (fixed_ref_r & ~locked) != '0) fresh_r <= 1'b1;
     else if (steady_r == 5'(FRESH_CYCLES)) fresh_r <= 1'b0;
   end
@@ -456,15 +498,41 @@ module bl_deskew_ctl
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      late_slack_r <= '0;
-      ref_lead_r   <= '0;
-      late_bound_r <= '0;
-      ref_late_r   <= 1'b0;
+      ref_lead_r  <= '0;
+      ref_ahead_r <= '0;
+      late_now_r  <= 1'b0;
+      early_now_r <= '0;
     end else begin
-      late_slack_r <= guard_r + pos_t'(LATE_WORDS);
-      ref_lead_r   <= lead_r[ref_r];
-      late_bound_r <= target_r + late_slack_r;
-      ref_late_r   <= fresh_r & (steady_r >= 5'd4) & ~late_diff[POS_W-1];
+      ref_lead_r  <= lead_r[ref_r] - pos_t'(LATE_WORDS);
+      ref_ahead_r <= lead_r[ref_r] + pos_t'(EARLY_WORDS);
+      late_now_r  <= ~late_diff[POS_W-1];
+      for (int p = 0; p < NUM_PATHS; p++) begin
+        pos_t early_diff;
+        early_diff = lead_d_r[p] - ref_ahead_r;
+        early_now_r[p] <= lead_d_ok_r[p] & ~fixed_ref_r[p] & ~early_diff[POS_W-1];
+      end
+    end
+  end
+
+  // Flags of the check window, from the fourth steady cycle on
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || steady_r < 5'd4) begin
+      late_all_r  <= 1'b1;
+      early_all_r <= '1;
+    end else if (steady_r != 5'(FRESH_CYCLES)) begin
+      late_all_r  <= late_all_r & late_now_r;
+      early_all_r <= early_all_r & early_now_r;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      ref_late_r  <= 1'b0;
+      ref_early_r <= '0;
+    end else begin
+      ref_late_r  <= fresh_r & (steady_r == 5'(FRESH_CYCLES)) & late_all_r;
+      ref_early_r <= {NUM_PATHS{fresh_r & (steady_r == 5'(FRESH_CYCLES)) & ~late_all_r}} &
+                     early_all_r;
     end
   end
 
@@ -772,14 +840,17 @@ module bl_deskew_ctl
     else if (decide) oor_r <= oor_cond;
   end
 
-  // Offsets: measured against the pacing path, dropped on unlock, alarm or lead
-  assign want_offset = judged & ~has_offset & ~oor_r & ~stopped_r & i_id_ok & ~i_late & ~i_early;
+  // Offsets: measured against the pacing path, dropped on unlock, alarm or lead.
+  // Both paths must be writing, since a position taken in a pause is stale by
+  // the pause.
+  assign want_offset = judged & ~has_offset & ~oor_r & ~stopped_r & i_id_ok & ~i_late & ~i_early &
+                       ~quiet;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       meas_valid_r <= 1'b0;
     end else begin
-      meas_valid_r <= pace_any & |want_offset;
+      meas_valid_r <= pace_any & ~quiet[pace] & |want_offset;
     end
   end
 
@@ -803,7 +874,7 @@ module bl_deskew_ctl
       has_offset_r[anchor] <= 1'b1;
     end else begin
       for (int p = 0; p < NUM_PATHS; p++) begin
-        if (!locked[p] || oor_r[p] || leading[p]) has_offset_r[p] <= 1'b0;
+        if (!locked[p] || oor_r[p] || leading[p] || ref_early_r[p]) has_offset_r[p] <= 1'b0;
       end
       if (meas_valid_r && want_offset[meas_path_r]) has_offset_r[meas_path_r] <= 1'b1;
     end
@@ -1046,9 +1117,57 @@ module bl_deskew_ctl
   a_provisional_held :
   assert property (p_provisional_held);
 
+  // A reference under its relock check has its zero offset and cannot lead
+  property p_fresh_zero_offset;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) fresh_r |-> !ref_lost_r;
+  endproperty
+  a_fresh_zero_offset :
+  assert property (p_fresh_zero_offset);
+
+  // The check acts only at the end of a full window, and an early R is
+  // corrected without a realignment
+  property p_check_window;
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd2)
+      ref_late_r || ref_early_r != '0 |-> $past(steady_r) == 5'(FRESH_CYCLES) && $past(fresh_r);
+  endproperty
+  a_check_window :
+  assert property (p_check_window);
+
+  property p_early_no_realign;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) ref_early_r != '0 |-> !ref_late_r;
+  endproperty
+  a_early_no_realign :
+  assert property (p_early_no_realign);
+
+  for (genvar p = 0; p < NUM_PATHS; p++) begin : g_early_dropped
+    property p_early_dropped;
+      @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd1)
+        ref_early_r[p] && !place |=> !has_offset_r[p];
+    endproperty
+    a_early_dropped :
+    assert property (p_early_dropped);
+  end
+
+  // A path that paused is no witness, and nothing leads right after a placement
+  for (genvar p = 0; p < NUM_PATHS; p++) begin : g_moved_no_witness
+    property p_moved_no_witness;
+      @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd1) moved_r[p] |=> !witness_r[p];
+    endproperty
+    a_moved_no_witness :
+    assert property (p_moved_no_witness);
+  end
+
+  property p_no_lead_after_place;
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd3)
+      $past(place) || $past(place, 2) || $past(place, 3) |-> leading == '0;
+  endproperty
+  a_no_lead_after_place :
+  assert property (p_no_lead_after_place);
+
   // A pacing path more than the guard ahead of every other writing pacing
-  // path, two of them at least, paces no more two cycles later. The lead is
-  // worked out here from the estimates, apart from the compare stage.
+  // path that has not paused, two of them at least, paces no more two cycles
+  // later. The lead is worked out here from the estimates, apart from the
+  // compare stage.
   logic [NUM_PATHS-1:0] lead_seen;
 
   always_comb begin
@@ -1058,7 +1177,7 @@ module bl_deskew_ctl
       witnesses = 0;
       ahead_of_all = 1'b1;
       for (int q = 0; q < NUM_PATHS; q++) begin
-        if (q != p && lead_d_ok_r[q] && !quiet[q]) begin
+        if (q != p && lead_d_ok_r[q] && !quiet[q] && !moved_r[q]) begin
           witnesses++;
           if (int'($signed(lead_d_r[p] - lead_d_r[q])) <= int'(guard_r)) ahead_of_all = 1'b0;
         end
@@ -1071,7 +1190,8 @@ module bl_deskew_ctl
   for (genvar p = 0; p < NUM_PATHS; p++) begin : g_leader_stops
     property p_leader_stops;
       @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd3)
-        $past(lead_seen[p], 2) && !$past(realign, 2) && !$past(realign) |-> !pace_set[p];
+        $past(lead_seen[p], 2) && $past(lead_wait_r) == '0 && !$past(realign, 2) && !$past(realign)
+          |-> !pace_set[p];
     endproperty
     a_leader_stops :
     assert property (p_leader_stops);
@@ -1091,7 +1211,7 @@ module bl_deskew_ctl
       ahead_of_all = 1'b1;
       witness_set[p] = '0;
       for (int q = 0; q < NUM_PATHS; q++) begin
-        if (q != p && lead_d_ok_r[q] && !quiet[q]) begin
+        if (q != p && lead_d_ok_r[q] && !quiet[q] && !moved_r[q]) begin
           witnesses++;
           witness_set[p][q] = 1'b1;
           if (int'($signed(lead_d_r[p] - lead_d_r[q])) <= int'(guard_r)) ahead_of_all = 1'b0;
@@ -1106,7 +1226,7 @@ module bl_deskew_ctl
     property p_jumper_stops;
       @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd3)
         $past(lead_one_seen[p], 2) && $past(i_jumped[p]) &&
-          ($past(i_jumped) & $past(witness_set[p], 2)) == '0 &&
+          ($past(i_jumped) & $past(witness_set[p], 2)) == '0 && $past(lead_wait_r) == '0 &&
           !$past(realign, 2) && !$past(realign) |-> !pace_set[p];
     endproperty
     a_jumper_stops :
