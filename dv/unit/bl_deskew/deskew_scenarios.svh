@@ -1485,6 +1485,100 @@ task automatic run_dark_early();
   expect_true(row_errors == 0, "a wrong word was passed as valid");
 endtask
 
+// Fixed latency at eight paths, reference path 2, L = 716. The line delays
+// rise on every path but the reference, so each pauses for 13 to 111 cycles
+// without losing a word, and software realigns at once. Then the far end
+// sends nothing for 356 cycles from row 64 (row 128 the second time) while
+// the delays fall back, so paths 0 and 7 keep lock over their gaps and the
+// others relock. The latency must be the one of the first alignment, to a
+// cycle, after each realignment and each relock.
+task automatic run_fixed_realign_pause();
+  int lat_first;
+  int low_delays[8] = '{121, 210, 182, 114, 216, 233, 101, 140};
+  int high_delays[8] = '{232, 263, 182, 153, 241, 246, 150, 242};
+  cfg.los_cycles = 10'd256;
+  cfg.deskew_fixed = 1'b1;
+  cfg.ref_member = 3'd2;
+  cfg.lat_frames = 8'(716 / FRAME_WORDS);
+  cfg.lat_words = 12'(716 % FRAME_WORDS);
+  members = all_paths();
+  for (int p = 0; p < NUM_PATHS; p++) delay[p] = low_delays[p];
+  start(all_paths());
+  wait_aligned(40);
+  frames(2);
+  lat_first = latency;
+  for (int i = 0; i < 2; i++) begin
+    for (int p = 0; p < NUM_PATHS; p++) delay[p] = high_delays[p];
+    realign_command();
+    wait_aligned(40);
+    frames(3);
+    $display("realignment %0d with the lines pausing: latency %0d cycles, first %0d", i, latency,
+             lat_first);
+    expect_true(latency >= lat_first - 1 && latency <= lat_first + 1,
+                $sformatf("realignment %0d: latency %0d cycles, first %0d", i, latency, lat_first));
+    while (tx_word != 64 * (i + 1)) @(posedge clk);
+    realigns = 0;
+    for (int p = 0; p < NUM_PATHS; p++) line_up[p] = 1'b0;
+    cycles(356);
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      delay[p]   = low_delays[p];
+      line_up[p] = 1'b1;
+    end
+    while (locked != all_paths()) @(posedge clk);
+    frames(4);
+    $display("outage %0d from row %0d: latency %0d cycles, %0d realignments", i, 64 * (i + 1),
+             latency, realigns);
+    expect_true(latency >= lat_first - 1 && latency <= lat_first + 1,
+                $sformatf("outage %0d: latency %0d cycles, first %0d", i, latency, lat_first));
+    expect_true(realigns <= 1, $sformatf("outage %0d: %0d realignments", i, realigns));
+    frames(3);
+    clear_counts();
+    frames(2);
+    expect_true(all_valid(all_paths()), $sformatf("a path is not valid after outage %0d", i));
+  end
+  expect_true(row_errors == 0, "a wrong word was passed as valid");
+endtask
+
+// Fixed latency at r = 1, reference path 1. The reference alone loses signal
+// and comes back SHIFT cycles later (earlier when negative) while the other
+// paths pace R on. R must then trail the relocked reference by L again, so
+// the latency moves by SHIFT to a cycle. A late R is placed anew once. An
+// early R waits for the reference without a realignment.
+task automatic run_fixed_ref_shift();
+  int shift;
+  int lat_before;
+  int ref_delay;
+  shift = 10;
+  void'($value$plusargs("SHIFT=%d", shift));
+  cfg.los_cycles = 10'd256;
+  cfg.deskew_fixed = 1'b1;
+  cfg.ref_member = 3'd1;
+  cfg.lat_frames = 8'(600 / FRAME_WORDS);
+  cfg.lat_words = 12'(600 % FRAME_WORDS);
+  members = all_paths();
+  for (int p = 0; p < NUM_PATHS; p++) delay[p] = 40 + 30 * p;
+  ref_delay = delay[1];
+  start(all_paths());
+  wait_aligned(40);
+  frames(2);
+  lat_before = latency;
+  realigns = 0;
+  line_down(1);
+  while (locked[1]) @(posedge clk);
+  line_restore(1, ref_delay + shift);
+  while (!locked[1]) @(posedge clk);
+  frames(3);
+  $display("reference delay moved by %0d cycles: latency %0d cycles, %0d before, %0d realignments",
+           shift, latency, lat_before, realigns);
+  expect_true(latency >= lat_before + shift - 1 && latency <= lat_before + shift + 1,
+              $sformatf("latency %0d cycles, %0d expected", latency, lat_before + shift));
+  expect_true(realigns == ((shift < 0) ? 1 : 0), $sformatf("%0d realignments", realigns));
+  clear_counts();
+  frames(2);
+  expect_true(all_valid(all_paths()), "a path is not valid after the relock");
+  expect_true(row_errors == 0, "a wrong word was passed as valid");
+endtask
+
 task automatic run_scenario(input string name);
   case (name)
     "deskew_random": run_random();
@@ -1527,6 +1621,8 @@ task automatic run_scenario(input string name);
     run_ref_pause_min();
     "deskew_fixed_outage_kept", "deskew_fixed_outage_kept_8paths": run_fixed_outage_kept();
     "deskew_fixed_phase": run_fixed_phase();
+    "deskew_fixed_realign_pause": run_fixed_realign_pause();
+    "deskew_fixed_ref_late", "deskew_fixed_ref_early": run_fixed_ref_shift();
     "deskew_seq_back", "deskew_seq_back_32": run_seq_back();
     "deskew_dark_early_32", "deskew_dark_early_parity_32", "deskew_dark_early_512":
     run_dark_early();
