@@ -461,8 +461,10 @@ Fixed latency
    neither the reference nor a path with a stored offset is locked, alignment
    waits. If a pair is already due while R still waits after its placement,
    R and its target move one frame on before the first row leaves, because
-   read slots lost there could never be made up at r = 1. The latency is
-   therefore the same to a word after every alignment.
+   read slots lost there could never be made up at r = 1. After every
+   placement and every relock of the reference, the reference is checked
+   against R as described below, so R trails the reference by L, to a word,
+   whenever the reference is locked and writes steadily.
 
 Alignment is complete when R is placed and the first aligned frame leaves the
 deskew, and ``RX_STATUS.ALIGNED`` then rises. Once aligned, R advances with
@@ -487,14 +489,19 @@ jumped and its one writing witness has not. A path has jumped when, at the
 time that its previous word 0 and the frame period before it predict for its
 next word 0, it has written more than ``guard_words`` words past that word
 0. Only a frame that was within ``guard_words`` of its own prediction
-updates the period, and a frame with a pause is not checked. A leading path
+updates the period, and a frame with a pause is not checked. In fixed
+latency a path whose line has paused in lock (eight cycles or more without
+a word) since its offset was taken is not counted as a writing path here,
+until its offset is taken anew. A pause can mean that its line delay rose,
+and its estimate then lags by the pause, so the other paths pausing together
+would otherwise make the reference lead. A leading path
 stops pacing at once. Its offset is discarded,
 the reference's zero offset included, and no new one is measured until the
 path has been out of range or unlocked, or R is placed anew. The reference
-keeps a measured offset from then on until the next realignment. A
-reference that relocks in fixed latency is at its true position, so it keeps
-its zero offset and does not lead until it has been checked against R as
-described below. For
+keeps a measured offset from then on until it relocks or R is placed anew.
+A reference that relocks in fixed latency is at its true position, so it
+keeps its zero offset and does not lead until it has been checked against R
+as described below. For
 example, with a guard of 16, three pacing paths whose estimates are 1,000,
 1,004 and 1,021 give a leading third path, and 1,000, 1,004 and 1,020 do not.
 
@@ -569,23 +576,33 @@ moves backwards. It moves only as follows:
   after a far-end transmit restart, whose sequence numbers jump while its
   paths relock one at a time), when R has had no pair due for
   2 × FRAME_WORDS cycles while aligned with a path that can pace it, and in
-  fixed latency when a relocked reference finds R late. The no-pair case
-  covers a backward jump of the far end's sequence numbers, after which
+  fixed latency when the check of the reference finds R late. The no-pair
+  case covers a backward jump of the far end's sequence numbers, after which
   every estimate lies behind R plus the latency and no row is read at all,
-  so the rule on frames read at R never sees it. The relocked reference is
-  checked once R is aligned and the reference has been locked for 16 cycles
-  and has then written steadily for 16 more. If its write position is then
-  more than ``guard_words`` + 4 words past R plus the latency, R is late.
-  This happens after an outage in which some paths kept lock, because they
-  count their words on as if none were lost and pace R late by the words
-  lost, which R cannot make up at r = 1. The realignment places R at L
-  behind the reference again. Every entity of every frame from the jump
+  so the rule on frames read at R never sees it. The reference is checked
+  after every placement and every relock, once R is aligned and the
+  reference has been locked for 16 cycles and has then written steadily for
+  16 more. In the last 12 of those cycles its word position is compared with
+  R plus the latency. With R on time it is 1 or 2 words past at r = 1. If
+  it is 3 or more words past in every one of them, R is late. This happens
+  after an outage in which some paths kept lock, because they count their
+  words on as if none were lost and pace R late by the words lost, which R
+  cannot make up at r = 1. The realignment places R at L behind the
+  reference again, so the rows between the old and the new R are skipped.
+  Every entity of every frame from the jump
   on is marked errored, up to and including the first frame that carries
   data entities by its Cm in force, so the packet cut at the jump leaves
   marked. A far end that restarts sends zero slots with an empty mask until
   its container is committed, and those frames are marked but carry no
   data, so the mark reaches the packet with the first data entity of the
   new container.
+
+  If instead the estimate of some other pacing path is 2 or more words past
+  the reference's own in every one of those cycles, R is early, as when the
+  reference comes back on a longer line. That path's offset is dropped and
+  taken again against the reference, so R waits until the reference has
+  caught up with it. An early R therefore costs no realignment and no mark,
+  and the rows only leave later by the words that R was early.
 
 After a line outage or a far-end restart the first frame after recovery is
 the same on every path, so alignment completes within a frame of the last

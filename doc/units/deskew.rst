@@ -266,7 +266,8 @@ Its words stay valid meanwhile, because they are written at their own
 positions. Once it has been out of range or unlocked it is measured again
 like any path without an offset, and a realignment clears the flags. The
 reference loses its zero offset the same way and keeps a measured one until
-the next realignment, so it comes back at its true distance to the others.
+it relocks or R is placed anew, so it comes back at its true distance to the
+others.
 
 For example, take three paths with equal delays at r = 3/4, fixed latency
 L = 1,800 and a guard of 16. One line's delay falls by 3,334 cycles, so it
@@ -283,6 +284,24 @@ three-cycle compare and a pair). A path whose margin is below
 be put out of range in fixed latency. In minimum-latency mode the latest
 member sits at the guard, so it loses up to that many words once, and with
 parity in force they are rebuilt.
+
+In fixed latency a path that has paused in lock is no witness either, from
+the first word after the pause (``i_wr_gap``) until its offset is taken anew
+after an unlock, an alarm or a placement (``moved_r``). A pause can be a
+rise of the line delay, and the path's estimate then lags by the pause for
+good. Take eight paths at r = 1 whose delays all rise by 13 to 111 cycles
+but the reference's. Each pauses once, and at the moment when the path with
+the shortest pause is in its pause, every other writing path lags the
+reference by 25 words or more. Counted as witnesses they would make the
+reference lead, and R would then follow the others 13 words late. We do not
+measure such a path again at once, because below r = 1 a line that only
+stalled catches up after its pause, and an offset taken before that would
+run ahead of the others. Its stale estimate can only lag, so it never takes
+R with it.
+
+No path leads in the three cycles after a placement. The compare stage
+still holds estimates of the old offsets then, and against them the anchor
+of the new placement, the reference in particular, would look far ahead.
 
 A path that is not writing is no witness. A dark line stays locked until its
 watchdog fires, and meanwhile its estimate falls behind by r words a cycle.
@@ -429,47 +448,73 @@ Offsets
 A path's offset is the anchor's word position less its own, measured from
 two word positions taken in the same cycle. Offsets are measured for every
 locked path at each alignment, and also for any path that locks inside the
-window while R runs. An offset is dropped when its path unlocks, leaves the
-window or leads the others, and a path that led is measured again only after
-it has been out of range or unlocked. In fixed-latency mode the reference's
-offset is zero by definition until it leads, and measured from then on until
-the next realignment.
+window while R runs. Both the measured path and the measuring path must be
+writing, because a word position taken in a pause is stale by the pause.
+An offset is dropped when its path unlocks, leaves the window or leads the
+others, or when the check of the reference finds it early (see `Relocked
+reference`_), and a path that led is measured again only after it has been
+out of range or unlocked. In fixed-latency mode the reference's offset is
+zero by definition until it leads, and measured from then on until it
+relocks or the next realignment.
 
 Relocked reference
 ------------------
 
-In fixed latency a reference that relocks is at its true position, whatever
-the other paths say, so it keeps its zero offset and does not count as a
-leader. A path that rides out a gap shorter than its watchdog does not know
-that it lost words. It counts its words on from where it stopped until its
-aligner finds the slip at a later word 0, and while the others are down it
-paces R late by exactly the words it lost. At r = 1 R reads at most one word
-per cycle, so it never makes them up.
+In fixed latency R must trail the reference by L, to a word, whenever the
+reference is locked and writes steadily. A reference that relocks is at its
+true position, whatever the other paths say, so it comes back with its zero
+offset even when it had led before, and it does not count as a leader while
+it is checked. A path that rides out a gap shorter than its watchdog does
+not know that it lost words. It counts its words on from where it stopped
+until its aligner finds the slip at a later word 0, and while the others
+are down it paces R late by exactly the words it lost. At r = 1 R reads at
+most one word per cycle, so it never makes them up. R can also be early, as
+when the reference comes back on a longer line while the others paced R
+at its old position.
 
-The control therefore checks R against the reference once the reference has
-relocked. From the moment the reference unlocks while R is placed, the
-reference is marked fresh. Once R is aligned and the reference has written
-steadily (locked for 16 cycles and written in the last eight) for 16 more
-cycles, the check is done and the mark is cleared. If in that time the
-reference's word position is more than ``guard`` + 4 words past R + D, R is
-late, and the control realigns. R is then placed from the reference at L as
-at any alignment, the first frame after it is marked errored, and
-``o_evt_realign`` pulses once. In the unit tests at r = 1 with R on time,
-the reference's position ran between 4 words behind and 2 words past R + D.
-Cadence jitter adds at most the guard less 2 words (see `Cadence jitter`_),
-so an R on time is never moved.
+The control therefore checks R against the reference after every placement
+and every relock of the reference (``fresh_r``). Once R is aligned and the
+reference has written steadily (locked for 16 cycles and written in the last
+eight) for 16 more cycles, the check is done and the mark is cleared. Over
+the last 12 of those cycles it compares, in every cycle:
 
-For example, take the defect case at eight paths with reference path 2,
-L = 716 and a watchdog of 256 cycles. Every line is dark for 356 cycles and
+* the reference's word position with R + D. With R on time and the
+  reference pacing it is 1 or 2 words past at r = 1 and −1 to 2 words past
+  at r = 15/16, so R is late when it is 3 or more words past in every cycle.
+* every other pacing estimate with the reference's own. R follows the most
+  advanced estimate, so it is early when some estimate is 2 or more words
+  past the reference's in every cycle.
+
+A late R is placed anew from the reference at L, as at any alignment. The
+rows between the old and the new R are skipped, the frames from the
+realignment on are marked as after any realignment, and ``o_evt_realign``
+pulses once. An early R is corrected without a realignment. The offsets of
+the paths that ran ahead are dropped and measured again against the
+reference, so no pair is due until the reference has reached R + D. R then
+waits by the words it was early, and nothing is marked.
+
+Because the check asks for the lag in every cycle, the phase that the read
+slots add never moves an R on time. Cadence jitter cannot make R look late
+either, since the reference paces R itself while it writes. An offset taken
+under jitter can run up to J words ahead of the reference (see `Cadence
+jitter`_), and such a path can be taken as early. Its offset is then only
+measured again, which costs nothing. A realignment places R exactly, so the
+check after it finds R on time and no realignment follows another.
+
+For example, take eight paths with reference path 2, L = 716 and a
+watchdog of 256 cycles at r = 1. Every line is dark for 356 cycles and
 comes back with shorter delays, so paths 0 and 7 see gaps of 245 and 254
 cycles and keep lock, while the others relock. R had stopped with the
-lines, and paths 0 and 7 then paced it 245 words late. The reference's first
-16 steady cycles find it so, the link realigns once, and the latency is back
-at L to the word. Path 0 is invalid at R until its aligner has found the slip
-and it has relocked, some seven frames after the gap, like any path that
-lost words.
+lines, and paths 0 and 7 then paced it 356 words late, the words they lost.
+The reference's first steady cycles find it so, the link realigns once,
+and the latency is back at L to the word. Path 0 is invalid at R until its
+aligner has found the slip and it has relocked, some seven frames after the
+gap, like any path that lost words. If the reference alone comes back on a
+line 20 cycles longer, the other paths' estimates are 20 words past its own.
+Their offsets are taken again, R waits for 20 words, and the latency grows
+by 20 words to L behind the reference, without a realignment.
 
-A reference that keeps lock while its line delay drops is never fresh, so
+A reference that keeps lock while its line delay drops is not checked, so
 it leads, loses its zero offset and goes out of range alone as described
 under `Leading paths`_, and the latency stays.
 
@@ -615,8 +660,8 @@ member valid at R for two frames), when no path is left that can pace R
 (every enabled path unlocked, out of range or without an offset), which
 covers the loss of every path, and when no pair has been due for
 2 × FRAME_WORDS cycles while R is aligned and some path can pace it, and
-when a relocked reference finds R late in fixed latency (see `Relocked
-reference`_). After a
+when the check of the reference finds R late in fixed latency (see
+`Relocked reference`_). After a
 backward jump of the far end's sequence numbers every estimate lies behind
 R + D, so R reads no row and the merge's rule never fires. The last rule
 catches that case within about two frames. Rows still in the read pipeline are dropped,
@@ -683,10 +728,13 @@ by its 2-bit slack, which is loaded beside the phase in the first stage
 from a one-hot of the measuring path, so the second stage only gains a
 3-way select per threshold. The read decision does not see any of it.
 
-The relocked reference's check takes three stages beside the pacing: the
-reference's estimate picked from the registered estimates, its bound (the
-target plus guard + 4, the sum a register) and the sign of their
-difference. Only that registered flag reaches the realignment. The room of a
+The check of the reference takes three stages beside the pacing. The
+reference's estimate is picked from the registered estimates, less 3 and
+plus 2 words, into two registers. The first is subtracted from the target,
+and every other estimate of the compare stage (``lead_d_r``) from the
+second, one 25-bit subtraction per path between registers. The signs are
+registered and collected over the window, and only the registered results
+reach the realignment and the offset flags. The room of a
 member at its own position is one 25-bit add per path while the offset is
 kept, and one subtraction of D per path into a register, the same as the
 room check of the earliest member. The decision gains one AND-OR over the
@@ -998,6 +1046,20 @@ All tests below pass in the simulator and in Verilator (the coverage build).
        every line, the first with falling delays so that path 0 (and path 7
        of eight) keeps lock: latency unchanged to a cycle, one realignment
        at most per gap, every path valid once path 0 has relocked
+   * - ``deskew_fixed_realign_pause``
+     - Eight paths, reference 2, L = 716, r = 1. Twice, a realignment while
+       every line but the reference's pauses for 13 to 111 cycles without a
+       lost word, then a 356-cycle outage from row 64 (128) of a frame that
+       paths 0 and 7 ride out in lock: latency that of the first alignment
+       to a cycle after each, one realignment per outage, every path valid
+       afterwards. Before the lead and relock checks were mended the
+       latency grew by 14 cycles after the realignment and by 356 after the
+       outage
+   * - ``deskew_fixed_ref_late``, ``_early``
+     - Four paths, reference 1, L = 600, r = 1. The reference alone loses
+       signal and comes back on a line 10 cycles shorter (20 longer): the
+       latency moves by exactly that, with one realignment (none), and every
+       path is valid afterwards. Before, the latency stayed where it was
    * - ``deskew_dark_early_32``, ``_parity_32``, ``_512``
      - Minimum latency, guard 7, the earliest member 6 words ahead dark for
        468 cycles (as the parity path 14 words ahead, and at 512 words with
