@@ -741,12 +741,13 @@ room check of the earliest member. The decision gains one AND-OR over the
 paths of registered flags, which runs beside the late member's OR.
 
 In synthesis of the deskew alone at the default size, with the RAM macros,
-the clock of 2,222 ps is met by the layout estimate with 8 ps to spare
-(``make synth-unit-bl_deskew``, 65,756 cells). The latest path runs through
-a path's cadence check, from ``since_r`` into ``due_r`` in
-``bl_deskew_path``, and the control's latest path (37 ps) ends in
-``ptr_r``. The window edges are not among the eight register paths that
-the estimate lists, the last of which has 56 ps to spare.
+the clock of 2,222 ps is met by the layout estimate with 62 ps to spare
+(``make synth-unit-bl_deskew``, 67,961 cells). The latest path starts at the
+write-stream ports and ends in ``prev_valid_r`` of a path, with the port
+budget of the unit run. The control's latest path (91 ps) runs from
+``ref_lost_r`` through the offset select and the estimate add into
+``meas_lead_r``. The check of the reference is not among the eight paths
+that the estimate lists, the last of which has 102 ps to spare.
 
 The parity work adds little to the decision. The parity mask is a register
 that is ORed into the member mask. The capped hold adds one AND per path,
