@@ -364,14 +364,17 @@ The path then goes through these steps, as long as no such pause follows.
 
 #. The words of frame n after the slip keep the positions that the path
    counts for them, so they are written k words off. Like words with bit
-   errors they are delivered as received, without an error flag, up to the
-   row at which the next word 0 of the path turns up among them. That is row
-   FRAME_WORDS − k after a loss of k words, and the slip itself when the far
-   end restarted after a pause of fewer than eight cycles. From that row to
-   the end of frame n the merge flags the path's words, so a packet cut by a
-   restart leaves marked. A packet that holds one of the words before that
-   row can leave with wrong bytes and unmarked. A header among them can fail
-   its check, which returns the delineation to hunt (``HEC_ERR``).
+   errors they are delivered as received, without an error flag, to the end
+   of frame n. The next word 0 of the path turns up among them (at row
+   FRAME_WORDS − k after a loss of k words), but client data may hold an
+   exact copy of a word 0, so the merge does not act on it. A packet that
+   holds one of these words can leave with wrong bytes and unmarked. A
+   header among them can fail its check, which returns the delineation to
+   hunt (``HEC_ERR``). When the far end restarts after a pause of fewer
+   than eight cycles, every path slips at once and frames n + 1 to n + 3
+   fail on every path, so the packet cut at the restart is marked as soon
+   as it holds an entity of frame n + 1, and the realignment that follows
+   (see `Deskew`_) marks the packet open at the pointer jump.
 #. Word 0 of frames n + 1 to n + 4 is taken at the counted position, which
    now holds a payload word, so all four checks fail. Each counts once in
    the path's ``ALIGN_ERR`` and none in ``FRAMES_RX``, ``ID_MISMATCH`` or
@@ -609,10 +612,10 @@ parity field names a data member of its own mask, or has PV set with an
 empty mask, because no conforming far end sends one. If there is no good
 copy, the frame is JC lost, and it is demapped with the previous frame's JC while every
 entity of it is marked errored. The payload rows go out in rank order, and a
-lane carries an error flag when its member's word is invalid. A member's word
-also counts as invalid from any row after row 0 that carries a word 0 of
-the member's own path (FAS, good ID CRC and own index, any sequence number)
-to the end of the frame, because the path has then slipped.
+lane carries an error flag when its member's word is invalid at R or its path
+failed the identifier check of the frame. The content of a payload word never
+sets the flag, since a client may send any bytes, copies of a word 0 among
+them.
 
 The demapper applies the placement rule with the voted Cm and mask, packs the
 data entities into 1,024-bit beats with an error flag per entity and writes

@@ -88,23 +88,19 @@ Merge
 -----
 
 Lane k below the member count Na takes the word of the path of rank k in the frame's mask
-and is flagged when that word is invalid, its path failed the identifier check or its path
-slipped (below). Lanes at and above Na carry the stuff entity, unflagged. ``o_pay_jc``
+and is flagged when that word is invalid or its path failed the identifier check. Lanes at
+and above Na carry the stuff entity, unflagged. ``o_pay_jc``
 changes only with ``o_pay_first`` and holds for the whole frame. ``o_pay_jc_seq`` changes
 with it and names the frame whose vote gave that JC, which is an earlier frame after a
 loss. The register block reads its Cm, mask and sequence number from these outputs, so a
 read never mixes two frames.
 
-A path has slipped when a valid word of a row other than row 0 carries a word 0 of its own,
-with the FAS, a good ID CRC and its own index, whatever the sequence number. From that row
-to the end of the frame its words are flagged like invalid words, and row 0 of the next
-frame clears the flag. This covers a far end that restarts after a pause shorter than the
-aligner's eight cycles. The aligner then takes the new word 0 as payload and writes the new
-stream at the old frame's positions, where the words would otherwise pass as valid and
-complete the packet cut at the restart with the new container's bytes. The check reuses the
-identifier logic of row 0 and ends in the same register stage. A client word that copies a
-word 0 of the path, CRC included, flags the rest of that frame on that lane, so the client
-can only damage its own packets.
+The merge never looks at the content of a payload word. A client may send any bytes,
+including exact copies of a member's word 0 with its FAS, ID CRC, sequence number and
+index, and such a word passes like any other. A path that slips inside a frame, as when the
+far end restarts after a pause too short for the aligner to see, therefore delivers the
+rest of that frame as received. The frames after it fail the identifier check, and the
+realignment they lead to marks the packet that was cut (see `Marks after a pointer jump`_).
 
 Marks after a pointer jump
 --------------------------
@@ -128,11 +124,11 @@ Parity rebuild
 --------------
 
 The parity field in force comes from the same JC as the mask, so ``o_parity`` changes with
-``o_members``. While PV is set, path PIDX carries the XOR of every data lane of the row,
-stuff lanes included. A data lane is erased when its word would carry an error flag without
-parity, that is when the word is invalid at R, its path failed the identifier check of the
-frame or its path slipped. The parity word is usable under the same three conditions on
-path PIDX. Each payload row then ends in exactly one of the following cases.
+``o_members``. While PV is set, path PIDX carries the XOR of every data lane of the row, stuff
+lanes included. A data lane is erased when its word would carry an error flag without parity,
+that is when the word is invalid at R or its path failed the identifier check of the frame. The
+parity word is usable under the same two conditions on path PIDX. Each payload row then ends in
+exactly one of the following cases.
 
 .. list-table::
    :header-rows: 1
@@ -286,37 +282,38 @@ Tests
 -----
 
 The testbench builds aligned member frames of every path with the reference model
-(``build_member_frame`` of ``bl_tlm_pkg``) and predicts the outputs on its own from the
-model's ``parse_overhead`` and ``vote_jc``. It drives the rows with random gaps and random
-faults per path: invalid words at row 0, row 1 and in the payload, a bad FAS, a bad ID CRC,
-a wrong sequence number or member index under a good CRC, a bad new or repeat copy, a good
-repeat copy that disagrees, and a different good message on one path. Directed frames then
-lose the repeat copies, the new copies and both, bring disagreeing copies, invalidate a
-member's words, kill all members for two, three and four frames, run an empty mask with
-healthy and with failing paths, cut frames after row 1 and inside the payload with a jump
-of the pointer behind, slip one path and then every path with a word 0 of their own in the
-payload, and restart the far end behind a jump, once into three frames at zero slots with
-an empty mask and once into two frames with Cm 0 under the mask, before frames with data.
-The model keeps its own pending mark, and each test fails unless two frames with data were
-marked after such a stretch, or unless a payload row had a slipped lane. Every payload row,
-lane and flag, every frame's JC, lost flag and ``o_members``, and every far-end message are
-compared, and the event counts per path and the realignment requests are compared at the
-end. Each test also resets the unit in mid-frame and runs again from its first cycle out of
-reset.
+(``build_member_frame`` of ``bl_tlm_pkg``) and predicts the outputs on its own from the model's
+``parse_overhead`` and ``vote_jc``. It drives the rows with random gaps and random faults per
+path: invalid words at row 0, row 1 and in the payload, a bad FAS, a bad ID CRC, a wrong
+sequence number or member index under a good CRC, a bad new or repeat copy, a good repeat copy
+that disagrees, and a different good message on one path. Directed frames then lose the repeat
+copies, the new copies and both, bring disagreeing copies, invalidate a member's words, kill
+all members for two, three and four frames, run an empty mask with healthy and with failing
+paths, cut frames after row 1 and inside the payload with a jump of the pointer behind, slip
+one path and then every path with a word 0 of their own in the payload, fill payload rows of
+one path and then of every path with exact copies of the member's own word 0 of the frame, and
+restart the far end behind a jump, once into three frames at zero slots with an empty mask and
+once into two frames with Cm 0 under the mask, before frames with data. The model keeps its own
+pending mark and expects the slipped words and the copies of a word 0 to pass as received. Each
+test fails unless two frames with data were marked after such a stretch, a payload row had a
+slipped lane and a payload row carried a copy of a word 0. The ``reasm_word0_copies`` tests
+also put such copies on random paths of the random frames. Every payload row, lane and flag,
+every frame's JC, lost flag and ``o_members``, and every far-end message are compared, and the
+event counts per path and the realignment requests are compared at the end. Each test also
+resets the unit in mid-frame and runs again from its first cycle out of reset.
 
-The parity tests put the parity member on every path index in turn, with every other path
-or a random subset as data members, and fill its payload words with the XOR of the sent
-rows. The model rebuilds from the received words on its own and predicts ``o_parity`` and
-every row's events. Directed frames lose one member's payload words or its identifiers
-(rebuilt in every row), two members (unrecoverable), the parity path and one member
-(unrecoverable), the parity path alone (no event), and a data member that slips in
-mid-frame (rebuilt from there on). Others flip a bit in every word of a data lane or of the
-parity path (a mismatch in every row) and kill all data members for two frames, which must
-not set off a realignment. Further frames switch the parity off and on at a frame boundary
-and make a frame JC lost, once under the same parity and once when its own JC drops the
-parity, so that the previous parity field has to be used. Where the model knows the sent
-word, each rebuilt word is also compared with it. Random frames add bit flips and parity
-changes to the faults above.
+The parity tests put the parity member on every path index in turn, with every other path or a
+random subset as data members, and fill its payload words with the XOR of the sent rows. The
+model rebuilds from the received words on its own and predicts ``o_parity`` and every row's
+events. Directed frames lose one member's payload words or its identifiers (rebuilt in every
+row), two members (unrecoverable), the parity path and one member (unrecoverable), the parity
+path alone (no event), and a data member that slips in mid-frame (a mismatch in every row from
+there on). Others flip a bit in every word of a data lane or of the parity path (a mismatch in
+every row) and kill all data members for two frames, which must not set off a realignment.
+Further frames switch the parity off and on at a frame boundary and make a frame JC lost, once
+under the same parity and once when its own JC drops the parity, so that the previous parity
+field has to be used. Where the model knows the sent word, each rebuilt word is also compared
+with it. Random frames add bit flips and parity changes to the faults above.
 
 Every path's word 0 carries its own random report and random reserved bits under a good
 ID CRC, so the far report shows which path it came from. Random faults add a report bit
@@ -341,34 +338,40 @@ path above 0.
      - Rows checked
    * - reasm_8p
      - 8 paths, 512-word frames
-     - 44,758
+     - 47,315
    * - reasm_8p_f64
      - 8 paths, 64-word frames
-     - 9,155
+     - 9,464
    * - reasm_4p
      - 4 paths, 32-word frames
-     - 4,427
+     - 4,578
    * - reasm_2p_f16
      - 2 paths, 16-word frames (the formal size)
-     - 3,742
+     - 3,812
    * - reasm_1p
      - 1 path, 16-word frames
-     - 2,342
+     - 2,412
    * - reasm_heavy_faults
      - 8 paths, faults at 25 %, gaps at 30 %
-     - 5,625
+     - 5,775
    * - reasm_rand_init
      - random initial state of the unit
-     - 3,226
+     - 3,378
    * - reasm_par_2p
      - 2 paths (1 + 1 parity), 16-word frames
-     - 3,742
+     - 3,812
    * - reasm_par_4p
      - 4 paths (up to 3 + 1 parity), 32-word frames
-     - 8,087
+     - 8,238
    * - reasm_par_8p
      - 8 paths (up to 7 + 1 parity), 64-word frames
-     - 18,579
+     - 18,888
+   * - reasm_word0_copies
+     - 2 paths, 16-word frames, copies of a word 0 in random frames
+     - 2,132
+   * - reasm_word0_copies_par
+     - 8 paths (up to 7 + 1 parity), 64-word frames, copies of a word 0 in random frames
+     - 18,763
 
 The row counts are those of the simulator.
 

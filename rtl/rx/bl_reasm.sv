@@ -97,7 +97,6 @@ module bl_reasm
 
   // Row 0: identifiers and the new copies
   oh0_t                 oh0             [NUM_PATHS];
-  logic [NUM_PATHS-1:0] own_word0;
   logic [NUM_PATHS-1:0] id_pass;
   logic [NUM_PATHS-1:0] new_crc_ok;
   logic [NUM_PATHS-1:0] id_ok_r;
@@ -162,8 +161,6 @@ module bl_reasm
   logic [    SEQ_W-1:0] b_seq_r;
   row_t                 b_data_r;
   logic [NUM_PATHS-1:0] b_ok_r;
-  logic [NUM_PATHS-1:0] slipped;
-  logic [NUM_PATHS-1:0] slipped_r;
   logic                 b_mark_r;
   logic                 c_mark_r;
   logic                 c_valid_r;
@@ -261,10 +258,9 @@ module bl_reasm
   always_comb begin
     for (int p = 0; p < NUM_PATHS; p++) begin
       oh0[p] = oh0_t'(a_data_r[p]);
-      own_word0[p] = a_path_valid_r[p] && (oh0[p].fas == FAS_PATTERN) &&
+      id_pass[p] = a_path_valid_r[p] && (oh0[p].fas == FAS_PATTERN) &&
           (crc16_ccitt32({oh0[p].seq, oh0[p].member, oh0[p].rdef}) == oh0[p].id_crc) &&
-          (oh0[p].member.idx == PATH_IDX_W'(p));
-      id_pass[p] = own_word0[p] && (oh0[p].seq == a_seq_r);
+          (oh0[p].seq == a_seq_r) && (oh0[p].member.idx == PATH_IDX_W'(p));
       new_crc_ok[p] = jc_crc_ok(oh0[p].jc_new);
     end
   end
@@ -539,17 +535,6 @@ module bl_reasm
   // ---------------------------------------------------------------------
   // Payload delay, merge and rebuild
   // ---------------------------------------------------------------------
-  // A word 0 of the path's own inside a frame means that the path slipped, as when the far
-  // end restarts after a pause too short for the aligner to see. We flag the path's lanes
-  // from that row to the end of the frame, because its words no longer belong there.
-  assign slipped = slipped_r | (own_word0 & {NUM_PATHS{~at_row0}});
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) slipped_r <= '0;
-    else if (at_row0) slipped_r <= '0;
-    else if (a_valid_r) slipped_r <= slipped;
-  end
-
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       b_valid_r <= 1'b0;
@@ -573,7 +558,7 @@ module bl_reasm
     end else begin
       b_first_r <= a_word_r == WORD_W'(OH_WORDS);
       b_seq_r   <= a_seq_r;
-      b_ok_r    <= a_path_valid_r & id_ok_r & ~slipped;
+      b_ok_r    <= a_path_valid_r & id_ok_r;
       b_mark_r  <= at_row0 ? (cut_pending_r | ptr_jump) : frame_mark_r;
       c_mark_r  <= b_mark_r;
       c_first_r <= b_first_r;

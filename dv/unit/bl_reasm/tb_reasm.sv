@@ -138,6 +138,7 @@ module tb_reasm;
     int                 aligned_flip_at;   // word at which the deskew's aligned flag turns
     bit [NUM_PATHS-1:0] slip_paths;        // a word 0 of the path's own at row slip_row
     int unsigned        slip_row;          // and other words after it
+    bit [NUM_PATHS-1:0] word0_copies;      // client data holding the member's own word 0
   } fault_t;
 
   string                       test_name;
@@ -201,6 +202,8 @@ module tb_reasm;
   bit                          cut_pending;
   int unsigned                 late_marks;  // data frames marked after a jump, not the first
   int unsigned                 slipped_rows;  // payload rows with a slipped lane
+  int unsigned                 word0_rows;  // payload rows with a copy of a word 0
+  bit                          random_copies;
   bit                          last_complete;
   logic            [SEQ_W-1:0] last_sent_seq;
   logic            [SEQ_W-1:0] prev_seq;
@@ -509,6 +512,7 @@ module tb_reasm;
     f.report_bad = pick(pct / 3);
     if ($urandom % 10 == 0) f.aligned_flip_at = $urandom % FRAME_WORDS;
     if (parity_mode) f.flip_pct = pct / 4;
+    if (random_copies) f.word0_copies = pick(50);
     return f;
   endfunction
 
@@ -524,7 +528,6 @@ module tb_reasm;
     bit              [       MP-1:0] cur_ok;
     bit              [NUM_PATHS-1:0] word_ok     [FRAME_WORDS];
     bit              [NUM_PATHS-1:0] flipped     [FRAME_WORDS];
-    bit              [NUM_PATHS-1:0] slipped     [FRAME_WORDS];
     par_t                            tx_par;
     bl_tlm_pkg::jc_t                 voted;
     int unsigned                     good_copies;
@@ -565,6 +568,30 @@ module tb_reasm;
       w0[71:64] = 8'($urandom);
       w0[63:48] = bl_tlm_pkg::crc16_field(64'(w0[95:64]), 32);
       words[p][0] = w0;
+    end
+
+    // Client data that copies the word 0 of its own member, in one row out of three, with
+    // the parity word kept true to the rows
+    foreach (rows[r]) begin
+      bit copied;
+      copied = 1'b0;
+      if (r % 3 == 1) begin
+        for (int k = 0; k < bl_tlm_pkg::popcount(jc_now.mask); k++) begin
+          int p;
+          p = bl_tlm_pkg::path_of_rank(jc_now.mask, k);
+          if (p < NUM_PATHS && f.word0_copies[p]) begin
+            rows[r][k] = words[p][0];
+            words[p][r+2] = words[p][0];
+            copied = 1'b1;
+          end
+        end
+      end
+      if (copied && tx_par.valid && 32'(tx_par.idx) < NUM_PATHS && !jc_now.mask[tx_par.idx]) begin
+        entity_t x;
+        x = '0;
+        for (int k = 0; k < MP; k++) x = x ^ rows[r][k];
+        words[tx_par.idx][r+2] = x;
+      end
     end
 
     // Faults on the line
@@ -616,14 +643,13 @@ module tb_reasm;
       end
     end
 
-    // A slip: the path restarts at row slip_row with a word 0 of a new stream
+    // A slip: the path restarts at row slip_row with a word 0 of a new stream. The merge
+    // cannot tell that word from client data, so the words pass as received.
     for (int p = 0; p < NUM_PATHS; p++) begin
-      for (int w = 0; w < FRAME_WORDS; w++) slipped[w][p] = 1'b0;
       if (f.slip_paths[p] && f.slip_row >= 2) begin
         words[p][f.slip_row] = bl_tlm_pkg::overhead0(16'd0, p, jc_now);
         for (int w = f.slip_row + 1; w < FRAME_WORDS; w++)
           words[p][w] = {$urandom, $urandom, $urandom, $urandom};
-        for (int w = f.slip_row; w < FRAME_WORDS; w++) slipped[w][p] = word_ok[f.slip_row][p];
       end
     end
 
@@ -727,7 +753,7 @@ module tb_reasm;
             int p;
             p = bl_tlm_pkg::path_of_rank(jc_used.mask, k);
             e.data[k] = words[p][r+2];
-            e.err[k] = !(word_ok[r+2][p] && id_ok[p] && !slipped[r+2][p]);
+            e.err[k] = !(word_ok[r+2][p] && id_ok[p]);
             if (e.err[k]) begin
               erased_lane = k;
               erased_count++;
@@ -741,8 +767,7 @@ module tb_reasm;
 
         // Parity rebuild, from the received words of the parity path and the other lanes
         if (jc_used.par.valid) begin
-          par_ok = word_ok[r+2][jc_used.par.idx] && id_ok[jc_used.par.idx] &&
-                   !slipped[r+2][jc_used.par.idx];
+          par_ok = word_ok[r+2][jc_used.par.idx] && id_ok[jc_used.par.idx];
           row_flipped |= flipped[r+2][jc_used.par.idx];
           syndrome = words[jc_used.par.idx][r+2];
           for (int k = 0; k < na; k++) if (!e.err[k]) syndrome = syndrome ^ e.data[k];
@@ -771,7 +796,13 @@ module tb_reasm;
             e.unrec = 1'b1;
           end
         end
-        if (slipped[r+2] != '0) slipped_rows++;
+        for (int p = 0; p < NUM_PATHS; p++) begin
+          if (f.slip_paths[p] && f.slip_row >= 2 && r + 2 >= f.slip_row) begin
+            slipped_rows++;
+            break;
+          end
+        end
+        if (r % 3 == 1 && (f.word0_copies & jc_now.mask[NUM_PATHS-1:0]) != '0) word0_rows++;
         for (int k = 0; k < na; k++) e.err[k] = e.err[k] || jump_mark;
         exp_pay.push_back(e);
       end
@@ -925,7 +956,8 @@ module tb_reasm;
     f.word_invalid_pct = 100 / (na + 1);
     send_frame(f);
 
-    // A data member slips in mid-frame, and its lanes are rebuilt from there on
+    // A data member slips in mid-frame. Its words pass as received, so every row from there
+    // on is a mismatch.
     f = no_faults();
     f.slip_paths[last] = 1'b1;
     f.slip_row = 2 + PAY_ROWS / 2;
@@ -1026,6 +1058,7 @@ module tb_reasm;
     if (!$value$plusargs("gap_pct=%d", gap_pct)) gap_pct = 10;
     if (!$value$plusargs("sample_period=%d", sample_period)) sample_period = FRAME_WORDS * 3 / 2;
     parity_mode = $test$plusargs("parity") && NUM_PATHS > 1;
+    random_copies = $test$plusargs("word0_copies");
 
     cycle = 0;
     errors = 0;
@@ -1127,7 +1160,8 @@ module tb_reasm;
     send_frame(f);
 
     // A word 0 of the path's own inside the payload: one path slips, then every path at
-    // once, as when the far end restarts after a pause too short for the aligner
+    // once, as when the far end restarts after a pause too short for the aligner. The words
+    // are delivered as received.
     f = no_faults();
     f.slip_paths[NUM_PATHS-1] = 1'b1;
     f.slip_row = 2 + PAY_ROWS / 2;
@@ -1135,6 +1169,16 @@ module tb_reasm;
     f.slip_paths = '1;
     f.slip_row = 2 + PAY_ROWS / 3;
     send_frame(f);
+    send_frame(no_faults());
+
+    // Client data copying the word 0 of its own member, sequence number included, on one
+    // path and then on every path, is never flagged. Every path is a member for them.
+    announce(make_jc(8'((1 << NUM_PATHS) - 1), -1), no_faults());
+    f = no_faults();
+    f.word0_copies[0] = 1'b1;
+    send_frame(f);
+    f.word0_copies = '1;
+    repeat (2) send_frame(f);
     send_frame(no_faults());
 
     // No member valid for two, three and four frames
@@ -1196,6 +1240,7 @@ module tb_reasm;
     check_counts("after traffic");
     if (late_marks < 2) fail("a data frame after a stretch without data was not marked");
     if (slipped_rows == 0) fail("no payload row had a slipped lane");
+    if (word0_rows == 0) fail("no payload row carried a copy of a word 0");
 
     // Reset in mid-frame, then clean traffic again
     fork
@@ -1240,7 +1285,8 @@ module tb_reasm;
       if (exact_rebuilds == 0) fail("no rebuilt word was compared with the word sent");
       if (lost_parity_rows == 0) fail("no JC-lost frame had parity in force");
     end
-    $display("%s: %0d payload rows, %0d lost frames", test_name, rows_checked, frames_lost_seen);
+    $display("%s: %0d payload rows, %0d lost frames, %0d rows with a copy of a word 0", test_name,
+             rows_checked, frames_lost_seen, word0_rows);
     $display(
         "%s: own report checked in %0d cycles, %0d frames judged (%0d with RDEF set), RV fell %0d times, %0d samples repeated, %0d spanned several frames",
         test_name, own_checked, own_judged, own_rdef_set, own_rv_falls, own_repeats, own_multi_spans);
