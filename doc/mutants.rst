@@ -82,7 +82,8 @@ Release 1.3.1 added M66 to M75, drawn with ``--since`` at release 1.3 from
 the lines that its mends added or changed: two each, one control and one
 data line, in the striper, the rate recovery, the resize control, the merge
 and the deskew. The register block drew none, since only a comment of it
-changed.
+changed. M72 and M73 later left the table with the merge's word-slip flag,
+whose lines they changed.
 
 The table now stands as follows.
 
@@ -94,12 +95,12 @@ The table now stands as follows.
      - Rows
      - Rows by id
    * - Killed by a test
-     - 63
+     - 61
      - M01, M03, M04, M05, M06, M08, M10, M11, M12, M13, M15, M16, M17, M18,
        M19, M20, M21, M24, M25, M26, M28, M29, M30, M31, M33, M34, M36, M37,
        M38, M39, M40, M41, M42, M43, M44, M45, M46, M47, M49, M50, M51, M52,
        M54, M55, M56, M57, M58, M59, M60, M61, M62, M63, M64, M65, M66, M68,
-       M69, M70, M71, M72, M73, M74, M75
+       M69, M70, M71, M74, M75
    * - Proved equivalent
      - 7
      - M07, M14, M22, M27, M48, M53, M67 (``make mutant-proofs``)
