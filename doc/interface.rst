@@ -1514,6 +1514,13 @@ which ``i_rst_n`` is low, and from the cycle after the write that sets
 follows ``RX_SRST`` in the same way. The register block itself, with all
 configuration, sticky bits and counters, is reset by ``i_rst_n`` only.
 
+Since the datapaths enter reset one cycle after the register block, the
+register block ignores every datapath event, the levels behind the sticky
+bits and the egress queue fill in the cycle after each cycle in which
+``i_rst_n`` is low. A reset of any length, a single cycle included, therefore
+leaves every counter at zero, every sticky bit clear and the configuration at
+its reset values.
+
 .. list-table::
    :header-rows: 1
    :widths: 14 43 43

@@ -190,6 +190,19 @@ as long as the reset pin was low or the bit was set. The register block keeps
 serving APB accesses with no wait state during a soft reset, and commands are
 still pulsed on ``o_cmd``, where a datapath in reset ignores them.
 
+The one-cycle lag matters after a short pulse of the reset pin. In the cycle
+after a cycle with ``i_rst_n`` low the register block is already out of
+reset, while the datapaths still run on the state they had before the pulse
+and take their own reset only at the end of that cycle. An event they raise
+there would reach a counter's event flop at the next edge and count. We
+therefore keep a flop (``datapath_stale_r``) that is set in that cycle and,
+while it is set, force to zero every event of ``tx_evt``, ``rx_evt`` and
+``tod_evt``, the result pulse of ``rsz_status``, the events of
+``auto_status``, the ``locked``, ``aligned`` and ``decap_locked`` levels and
+``i_egr_fill``. No counter, sticky bit, ``EGR_FILL_MAX`` or automatic update
+of the configuration sees them. The front end still reads the live status
+views, which belong to the datapaths.
+
 Counters
 --------
 
@@ -379,6 +392,11 @@ default size and at two paths.
    * - ``csr_pm_hw_reset``
      - Reset in an idle cycle, in the setup phase of a read and a write (one
        wait state) and in the access phase, access right after the reset
+   * - ``csr_pm_reset_pulse``, ``_p2``
+     - One-cycle reset pulses followed at once by each event alone, then by
+       every event together with the status levels, the queue fill and a
+       completed shrink still up, which count nowhere, and events one cycle
+       later, which count
    * - ``csr_pm_random`` and ``_p4``, ``_p2``, ``_p1``
      - 60,000 cycles of random transfers, events, levels and hardware resets
        against the model, two of them from a random initial state. A

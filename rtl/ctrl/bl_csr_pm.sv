@@ -197,6 +197,24 @@ module bl_csr_pm
   logic                                             rsz_timeout;
   logic                                             auto_fail;
 
+  // Datapath inputs, dropped in the cycle after the reset pin
+  logic                                             datapath_stale_r;
+  tx_evt_t                                          tx_evt;
+  rx_evt_t                                          rx_evt;
+  tod_evt_t                                         tod_evt;
+  logic [  MAX_PATHS-1:0]                           rx_locked;
+  logic                                             rx_aligned;
+  logic                                             rx_decap_locked;
+  logic                                             rsz_result_pulse;
+  logic                                             auto_done;
+  logic                                             auto_refused;
+  logic                                             auto_nacked;
+  logic                                             auto_timeout;
+  logic                                             auto_impossible;
+  logic                                             auto_set_aside;
+  logic                                             auto_preempted;
+  logic [ EGR_FILL_W-1:0]                           egr_fill;
+
   // Counters
   logic [ BLOCK_CNTS-1:0]                           block_evt;
   logic [ BLOCK_CNTS-1:0][    CNT_W-1:0]            block_count;
@@ -262,6 +280,31 @@ module bl_csr_pm
       .i_tod_status     (i_tod_status)
   );
 
+  // Datapath events after a short reset pulse
+  // The datapaths leave reset one cycle after this block, so in the cycle after a cycle with
+  // i_rst_n low they still show events and levels from before the pulse. We drop them there,
+  // otherwise a one-cycle pulse could leave a counter at 1 or a sticky bit set.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) datapath_stale_r <= 1'b1;
+    else datapath_stale_r <= 1'b0;
+  end
+
+  assign tx_evt           = datapath_stale_r ? '0 : i_tx_evt;
+  assign rx_evt           = datapath_stale_r ? '0 : i_rx_evt;
+  assign tod_evt          = datapath_stale_r ? '0 : i_tod_evt;
+  assign rx_locked        = datapath_stale_r ? '0 : i_rx_status.locked;
+  assign rx_aligned       = i_rx_status.aligned && !datapath_stale_r;
+  assign rx_decap_locked  = i_rx_status.decap_locked && !datapath_stale_r;
+  assign rsz_result_pulse = i_rsz_status.result_pulse && !datapath_stale_r;
+  assign auto_done        = i_auto_status.evt_done && !datapath_stale_r;
+  assign auto_refused     = i_auto_status.evt_refused && !datapath_stale_r;
+  assign auto_nacked      = i_auto_status.evt_nacked && !datapath_stale_r;
+  assign auto_timeout     = i_auto_status.evt_timeout && !datapath_stale_r;
+  assign auto_impossible  = i_auto_status.evt_impossible && !datapath_stale_r;
+  assign auto_set_aside   = i_auto_status.evt_set_aside && !datapath_stale_r;
+  assign auto_preempted   = i_auto_status.evt_preempted && !datapath_stale_r;
+  assign egr_fill         = datapath_stale_r ? '0 : i_egr_fill;
+
   // Control and commands
   assign cmd_bits  = (write_access && sel_cmd && i_pstrb[0]) ? i_pwdata[CMD_W-1:0] : '0;
   assign cnt_clear = cmd_bits[CMD_CNT_CLEAR];
@@ -269,7 +312,7 @@ module bl_csr_pm
   // Egress queue high-water mark, cleared with the counters
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) egr_fill_max_r <= '0;
-    else if (cnt_clear || i_egr_fill > egr_fill_max_r) egr_fill_max_r <= i_egr_fill;
+    else if (cnt_clear || egr_fill > egr_fill_max_r) egr_fill_max_r <= egr_fill;
   end
 
   always_comb begin
@@ -318,7 +361,7 @@ module bl_csr_pm
       .i_byte_mask   (byte_mask),
       .i_wdata       (i_pwdata),
       .i_commit      (cmd_bits[CMD_COMMIT]),
-      .i_auto_done   (i_auto_status.evt_done),
+      .i_auto_done   (auto_done),
       .i_auto_slots  (i_auto_status.slots),
       .i_auto_members(i_rsz_status.tx_members),
       .i_auto_parity (i_rsz_status.tx_parity),
@@ -347,47 +390,46 @@ module bl_csr_pm
   );
 
   // Sticky events
-  assign lock_lost   = locked_r & ~i_rx_status.locked;
-  assign rsz_done    = i_rsz_status.result_pulse && i_rsz_status.result == RSZ_DONE;
-  assign rsz_refused = i_rsz_status.result_pulse && i_rsz_status.result == RSZ_REFUSED;
-  assign rsz_nacked  = i_rsz_status.result_pulse && i_rsz_status.result == RSZ_NACKED;
-  assign rsz_timeout = i_rsz_status.result_pulse && i_rsz_status.result == RSZ_TIMEOUT;
-  assign auto_fail   = i_auto_status.evt_refused || i_auto_status.evt_nacked
-      || i_auto_status.evt_timeout || i_auto_status.evt_impossible;
+  assign lock_lost   = locked_r & ~rx_locked;
+  assign rsz_done    = rsz_result_pulse && i_rsz_status.result == RSZ_DONE;
+  assign rsz_refused = rsz_result_pulse && i_rsz_status.result == RSZ_REFUSED;
+  assign rsz_nacked  = rsz_result_pulse && i_rsz_status.result == RSZ_NACKED;
+  assign rsz_timeout = rsz_result_pulse && i_rsz_status.result == RSZ_TIMEOUT;
+  assign auto_fail   = auto_refused || auto_nacked || auto_timeout || auto_impossible;
 
   always_comb begin
     irq_set = '0;
-    irq_set[IRQ_PKT_DROP] = i_tx_evt.pkt_drop;
-    irq_set[IRQ_GMP_OVF] = i_tx_evt.gmp_overflow;
-    irq_set[IRQ_GMP_UNF] = i_tx_evt.gmp_underflow;
-    irq_set[IRQ_DEMAP_OVF] = i_rx_evt.demap_overflow;
-    irq_set[IRQ_DEMAP_UNF] = i_rx_evt.demap_underflow;
-    irq_set[IRQ_EGR_OVF] = i_rx_evt.egress_overflow;
-    irq_set[IRQ_PKT_ERR] = i_rx_evt.pkt_err;
-    irq_set[IRQ_HEC_ERR] = i_rx_evt.hec_err;
-    irq_set[IRQ_JC_LOST] = i_rx_evt.jc_lost;
-    irq_set[IRQ_REALIGN] = i_rx_evt.realign;
-    irq_set[IRQ_ALIGN_LOST] = aligned_r && !i_rx_status.aligned;
-    irq_set[IRQ_ALIGN_DONE] = !aligned_r && i_rx_status.aligned;
-    irq_set[IRQ_DECAP_LOST] = decap_locked_r && !i_rx_status.decap_locked;
+    irq_set[IRQ_PKT_DROP] = tx_evt.pkt_drop;
+    irq_set[IRQ_GMP_OVF] = tx_evt.gmp_overflow;
+    irq_set[IRQ_GMP_UNF] = tx_evt.gmp_underflow;
+    irq_set[IRQ_DEMAP_OVF] = rx_evt.demap_overflow;
+    irq_set[IRQ_DEMAP_UNF] = rx_evt.demap_underflow;
+    irq_set[IRQ_EGR_OVF] = rx_evt.egress_overflow;
+    irq_set[IRQ_PKT_ERR] = rx_evt.pkt_err;
+    irq_set[IRQ_HEC_ERR] = rx_evt.hec_err;
+    irq_set[IRQ_JC_LOST] = rx_evt.jc_lost;
+    irq_set[IRQ_REALIGN] = rx_evt.realign;
+    irq_set[IRQ_ALIGN_LOST] = aligned_r && !rx_aligned;
+    irq_set[IRQ_ALIGN_DONE] = !aligned_r && rx_aligned;
+    irq_set[IRQ_DECAP_LOST] = decap_locked_r && !rx_decap_locked;
     irq_set[IRQ_RSZ_DONE] = rsz_done;
     irq_set[IRQ_RSZ_REFUSED] = rsz_refused;
     irq_set[IRQ_RSZ_NACKED] = rsz_nacked;
     irq_set[IRQ_RSZ_TIMEOUT] = rsz_timeout;
-    irq_set[IRQ_PAR_MISMATCH] = i_rx_evt.par_mismatch;
-    irq_set[IRQ_PAR_UNREC] = i_rx_evt.par_unrec;
-    irq_set[IRQ_AUTO_DONE] = i_auto_status.evt_done;
+    irq_set[IRQ_PAR_MISMATCH] = rx_evt.par_mismatch;
+    irq_set[IRQ_PAR_UNREC] = rx_evt.par_unrec;
+    irq_set[IRQ_AUTO_DONE] = auto_done;
     irq_set[IRQ_AUTO_FAIL] = auto_fail;
-    irq_set[IRQ_AUTO_ALL_FAILED] = i_auto_status.evt_set_aside;
-    irq_set[IRQ_RSZ_PREEMPTED] = i_auto_status.evt_preempted;
-    irq_set[IRQ_TOD_SAMPLE] = i_tod_evt.sample;
-    irq_set[IRQ_TOD_DROP] = i_tod_evt.msg_drop;
+    irq_set[IRQ_AUTO_ALL_FAILED] = auto_set_aside;
+    irq_set[IRQ_RSZ_PREEMPTED] = auto_preempted;
+    irq_set[IRQ_TOD_SAMPLE] = tod_evt.sample;
+    irq_set[IRQ_TOD_DROP] = tod_evt.msg_drop;
 
-    path_set[0] = {i_rx_evt.out_of_range, i_rx_evt.los, i_rx_evt.id_mismatch, lock_lost};
+    path_set[0] = {rx_evt.out_of_range, rx_evt.los, rx_evt.id_mismatch, lock_lost};
     path_set[1] = {
-      i_rx_evt.align_err, i_tx_evt.tx_stuck, i_tx_evt.tx_underrun, i_rx_evt.jc_crc_err
+      rx_evt.align_err, tx_evt.tx_stuck, tx_evt.tx_underrun, rx_evt.jc_crc_err
     };
-    path_set[2] = DATA_W'(i_rx_evt.rebuilt);
+    path_set[2] = DATA_W'(rx_evt.rebuilt);
     for (int g = 0; g < PATH_GROUPS; g++) path_set[g] = path_set[g] & PATH_IRQ_MASK[g];
   end
 
@@ -416,9 +458,9 @@ module bl_csr_pm
       path_status_r  <= '0;
       path_enable_r  <= '0;
     end else begin
-      locked_r       <= i_rx_status.locked;
-      aligned_r      <= i_rx_status.aligned;
-      decap_locked_r <= i_rx_status.decap_locked;
+      locked_r       <= rx_locked;
+      aligned_r      <= rx_aligned;
+      decap_locked_r <= rx_decap_locked;
 
       irq_status_r   <= irq_status_nxt;
       path_status_r  <= path_status_nxt;
@@ -441,39 +483,39 @@ module bl_csr_pm
   // Block counters
   always_comb begin
     block_evt                      = '0;
-    block_evt[CNT_PKT_IN]           = i_tx_evt.pkt_in;
-    block_evt[CNT_PKT_OUT]          = i_rx_evt.pkt_out;
-    block_evt[CNT_PKT_DROP]         = i_tx_evt.pkt_drop;
-    block_evt[CNT_PKT_ERR]          = i_rx_evt.pkt_err;
-    block_evt[CNT_HEC_ERR]          = i_rx_evt.hec_err;
-    block_evt[CNT_JC_LOST]          = i_rx_evt.jc_lost;
-    block_evt[CNT_GMP_OVF]          = i_tx_evt.gmp_overflow;
-    block_evt[CNT_GMP_UNF]          = i_tx_evt.gmp_underflow;
-    block_evt[CNT_DEMAP_OVF]        = i_rx_evt.demap_overflow;
-    block_evt[CNT_DEMAP_UNF]        = i_rx_evt.demap_underflow;
-    block_evt[CNT_EGR_OVF]          = i_rx_evt.egress_overflow;
-    block_evt[CNT_REALIGN]          = i_rx_evt.realign;
+    block_evt[CNT_PKT_IN]           = tx_evt.pkt_in;
+    block_evt[CNT_PKT_OUT]          = rx_evt.pkt_out;
+    block_evt[CNT_PKT_DROP]         = tx_evt.pkt_drop;
+    block_evt[CNT_PKT_ERR]          = rx_evt.pkt_err;
+    block_evt[CNT_HEC_ERR]          = rx_evt.hec_err;
+    block_evt[CNT_JC_LOST]          = rx_evt.jc_lost;
+    block_evt[CNT_GMP_OVF]          = tx_evt.gmp_overflow;
+    block_evt[CNT_GMP_UNF]          = tx_evt.gmp_underflow;
+    block_evt[CNT_DEMAP_OVF]        = rx_evt.demap_overflow;
+    block_evt[CNT_DEMAP_UNF]        = rx_evt.demap_underflow;
+    block_evt[CNT_EGR_OVF]          = rx_evt.egress_overflow;
+    block_evt[CNT_REALIGN]          = rx_evt.realign;
     block_evt[CNT_RSZ_DONE]         = rsz_done;
     block_evt[CNT_RSZ_REFUSED]      = rsz_refused;
     block_evt[CNT_RSZ_NACKED]       = rsz_nacked;
     block_evt[CNT_RSZ_TIMEOUT]      = rsz_timeout;
-    block_evt[CNT_PAR_MISMATCH]     = i_rx_evt.par_mismatch;
-    block_evt[CNT_PAR_UNREC]        = i_rx_evt.par_unrec;
-    block_evt[CNT_AUTO_DONE]        = i_auto_status.evt_done;
-    block_evt[CNT_AUTO_REFUSED]     = i_auto_status.evt_refused;
-    block_evt[CNT_AUTO_NACKED]      = i_auto_status.evt_nacked;
-    block_evt[CNT_AUTO_TIMEOUT]     = i_auto_status.evt_timeout;
-    block_evt[CNT_AUTO_IMPOSSIBLE]  = i_auto_status.evt_impossible;
-    block_evt[CNT_RSZ_PREEMPTED]    = i_auto_status.evt_preempted;
-    block_evt[CNT_TOD_SAMPLES]      = i_tod_evt.sample;
-    block_evt[CNT_TOD_MSG_DROP]     = i_tod_evt.msg_drop;
-    block_evt[CNT_TOD_NO_STAMP]     = i_tod_evt.no_stamp;
-    block_evt[CNT_TOD_STAMP_PATH]   = i_tod_evt.stamp_path;
-    block_evt[CNT_TOD_FWD_INVALID]  = i_tod_evt.fwd_invalid;
-    block_evt[CNT_TOD_FWD_STALE]    = i_tod_evt.fwd_stale;
-    block_evt[CNT_TOD_FWD_MISMATCH] = i_tod_evt.fwd_mismatch;
-    block_evt[CNT_TOD_PATH_DIFF]    = i_tod_evt.path_diff;
-    block_evt[CNT_TOD_STEP]         = i_tod_evt.step;
+    block_evt[CNT_PAR_MISMATCH]     = rx_evt.par_mismatch;
+    block_evt[CNT_PAR_UNREC]        = rx_evt.par_unrec;
+    block_evt[CNT_AUTO_DONE]        = auto_done;
+    block_evt[CNT_AUTO_REFUSED]     = auto_refused;
+    block_evt[CNT_AUTO_NACKED]      = auto_nacked;
+    block_evt[CNT_AUTO_TIMEOUT]     = auto_timeout;
+    block_evt[CNT_AUTO_IMPOSSIBLE]  = auto_impossible;
+    block_evt[CNT_RSZ_PREEMPTED]    = auto_preempted;
+    block_evt[CNT_TOD_SAMPLES]      = tod_evt.sample;
+    block_evt[CNT_TOD_MSG_DROP]     = tod_evt.msg_drop;
+    block_evt[CNT_TOD_NO_STAMP]     = tod_evt.no_stamp;
+    block_evt[CNT_TOD_STAMP_PATH]   = tod_evt.stamp_path;
+    block_evt[CNT_TOD_FWD_INVALID]  = tod_evt.fwd_invalid;
+    block_evt[CNT_TOD_FWD_STALE]    = tod_evt.fwd_stale;
+    block_evt[CNT_TOD_FWD_MISMATCH] = tod_evt.fwd_mismatch;
+    block_evt[CNT_TOD_PATH_DIFF]    = tod_evt.path_diff;
+    block_evt[CNT_TOD_STEP]         = tod_evt.step;
   end
 
   for (genvar i = 0; i < BLOCK_CNTS; i++) begin : g_block_cnt
@@ -490,16 +532,16 @@ module bl_csr_pm
   always_comb begin
     path_evt = '0;
     for (int p = 0; p < NUM_PATHS; p++) begin
-      path_evt[p][PCNT_FRAMES_RX]    = i_rx_evt.frame_rx[p];
-      path_evt[p][PCNT_FRAMES_TX]    = i_tx_evt.frame_tx[p];
-      path_evt[p][PCNT_ALIGN_ERR]    = i_rx_evt.align_err[p];
-      path_evt[p][PCNT_ID_MISMATCH]  = i_rx_evt.id_mismatch[p];
-      path_evt[p][PCNT_JC_CRC_ERR]   = i_rx_evt.jc_crc_err[p];
-      path_evt[p][PCNT_LOS]          = i_rx_evt.los[p];
-      path_evt[p][PCNT_OUT_OF_RANGE] = i_rx_evt.out_of_range[p];
-      path_evt[p][PCNT_TX_UNDERRUN]  = i_tx_evt.tx_underrun[p];
-      path_evt[p][PCNT_TX_STUCK]     = i_tx_evt.tx_stuck[p];
-      path_evt[p][PCNT_REBUILT]      = i_rx_evt.rebuilt[p];
+      path_evt[p][PCNT_FRAMES_RX]    = rx_evt.frame_rx[p];
+      path_evt[p][PCNT_FRAMES_TX]    = tx_evt.frame_tx[p];
+      path_evt[p][PCNT_ALIGN_ERR]    = rx_evt.align_err[p];
+      path_evt[p][PCNT_ID_MISMATCH]  = rx_evt.id_mismatch[p];
+      path_evt[p][PCNT_JC_CRC_ERR]   = rx_evt.jc_crc_err[p];
+      path_evt[p][PCNT_LOS]          = rx_evt.los[p];
+      path_evt[p][PCNT_OUT_OF_RANGE] = rx_evt.out_of_range[p];
+      path_evt[p][PCNT_TX_UNDERRUN]  = tx_evt.tx_underrun[p];
+      path_evt[p][PCNT_TX_STUCK]     = tx_evt.tx_stuck[p];
+      path_evt[p][PCNT_REBUILT]      = rx_evt.rebuilt[p];
     end
   end
 
@@ -576,6 +618,14 @@ module bl_csr_pm
   endproperty
   a_resets_follow_ctrl :
   assert property (p_resets_follow_ctrl);
+
+  // Nothing counts or sets a sticky bit in the cycle after the reset pin was low
+  property p_quiet_after_reset_pin;
+    @(posedge i_clk) disable iff (!reset_seen_r) !i_rst_n |=> block_evt == '0 && path_evt == '0
+        && irq_set == '0 && path_set == '0 && !auto_done && egr_fill == '0;
+  endproperty
+  a_quiet_after_reset_pin :
+  assert property (p_quiet_after_reset_pin);
 
   property p_event_sets_sticky;
     @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r) (irq_status_nxt & irq_set) == irq_set

@@ -13,10 +13,12 @@ module tb_csr_pm
   localparam int unsigned PATH_CNTS = 10;
   localparam int unsigned GROUPS = 4;
   localparam int unsigned CNT_RSZ_DONE = 12;
+  localparam int unsigned CNT_RSZ_TIMEOUT = 15;
   localparam int unsigned CNT_PAR_MISMATCH = 16;
   localparam int unsigned CNT_AUTO_DONE = 18;
   localparam int unsigned CNT_TOD_SAMPLES = 24;
   localparam int unsigned TOD_WORDS = 7;
+  localparam int unsigned PCNT_LOS = 5;
   localparam int unsigned PCNT_REBUILT = 9;
   localparam logic [7:0] PATHS = 8'((1 << NUM_PATHS) - 1);
   localparam logic [31:0] PATHS4 = {4{PATHS}};
@@ -462,6 +464,9 @@ module tb_csr_pm
   logic [ 7:0] m_locked_prev;
   logic        m_aligned_prev;
   logic        m_decap_prev;
+  // The cycle after a cycle with the reset pin low, whose datapath events and levels are
+  // dropped
+  bit          m_after_pin;
 
   logic        e_pready;
   logic        e_pslverr;
@@ -633,6 +638,7 @@ module tb_csr_pm
     logic refused;
     logic nacked;
     logic timeout;
+    if (m_after_pin) return '0;
     done    = rsz_status.result_pulse && rsz_status.result == RSZ_DONE;
     refused = rsz_status.result_pulse && rsz_status.result == RSZ_REFUSED;
     nacked  = rsz_status.result_pulse && rsz_status.result == RSZ_NACKED;
@@ -675,6 +681,7 @@ module tb_csr_pm
   endfunction
 
   function automatic logic [PATH_CNTS-1:0] path_events(input int p);
+    if (m_after_pin) return '0;
     return {
       rx_evt.rebuilt[p],
       tx_evt.tx_stuck[p],
@@ -692,6 +699,10 @@ module tb_csr_pm
   function automatic void sticky_events(output logic [31:0] set[GROUPS]);
     logic [BLOCK_CNTS-1:0] blocks;
     logic [7:0] lock_lost;
+    if (m_after_pin) begin
+      foreach (set[g]) set[g] = '0;
+      return;
+    end
     blocks = block_events();
     set[0] = '0;
     set[0][0] = tx_evt.pkt_drop;
@@ -737,9 +748,11 @@ module tb_csr_pm
     bit                     cnt_clear;
     bit                     mapped;
     bit                     any_event;
+    logic  [           8:0] fill;
 
     if (!rst_n) begin
       model_reset();
+      m_after_pin = 1'b1;
       model_valid = 1'b1;
       e_pready    = 1'b0;
       e_pslverr   = 1'b0;
@@ -803,16 +816,17 @@ module tb_csr_pm
       if ((clear[g] & set[g]) != '0) n_w1c_with_event++;
       m_sticky[g] = (m_sticky[g] & ~clear[g]) | set[g];
     end
-    m_locked_prev  = rx_status.locked;
-    m_aligned_prev = rx_status.aligned;
-    m_decap_prev   = rx_status.decap_locked;
+    m_locked_prev  = m_after_pin ? '0 : rx_status.locked;
+    m_aligned_prev = m_after_pin ? 1'b0 : rx_status.aligned;
+    m_decap_prev   = m_after_pin ? 1'b0 : rx_status.decap_locked;
 
     // A counter clear keeps the event of its own cycle
     if (cnt_clear) begin
       n_clears++;
       if (any_event) n_clear_with_event++;
     end
-    if (cnt_clear || egr_fill > m_egr_fill_max) m_egr_fill_max = egr_fill;
+    fill = m_after_pin ? '0 : egr_fill;
+    if (cnt_clear || fill > m_egr_fill_max) m_egr_fill_max = fill;
     for (int i = 0; i < int'(BLOCK_CNTS); i++) begin
       if (cnt_clear) m_block_cnt[i] = 32'(blocks[i]);
       else if (blocks[i] && m_block_cnt[i] != '1) m_block_cnt[i]++;
@@ -831,7 +845,7 @@ module tb_csr_pm
     end
 
     // The update of a completed automatic shrink comes last and wins over both
-    if (auto_status.evt_done) begin
+    if (auto_status.evt_done && !m_after_pin) begin
       n_auto_updates++;
       if (e_cmd.commit) n_auto_with_commit++;
       if (transfer && pwrite && kind == K_SHADOW && index <= 1 && pstrb != '0) begin
@@ -850,6 +864,7 @@ module tb_csr_pm
     e_tod_cfg  = regs_to_tod_cfg(m_active);
     e_tx_rst_n = !m_ctrl[0];
     e_rx_rst_n = !m_ctrl[1];
+    m_after_pin = 1'b0;
   endfunction
 
   // Compare every output in every cycle, then move the model over the edge
@@ -2178,6 +2193,111 @@ module tb_csr_pm
     check_reg('h034, '0, "IRQ_ENABLE after the reset");
   endtask
 
+  // One cycle with the reset pin low. The caller's inputs then fall in the cycle right after
+  // it, in which the datapaths still show what they held before the pulse.
+  task automatic pin_pulse();
+    psel = 1'b0;
+    penable = 1'b0;
+    rst_n = 1'b0;
+    tick();
+    rst_n = 1'b1;
+  endtask
+
+  task automatic check_no_sticky(input string what);
+    check_reg('h030, '0, {"IRQ_STATUS ", what});
+    check_reg('h038, '0, {"PATH_IRQ_STATUS0 ", what});
+    check_reg('h040, '0, {"PATH_IRQ_STATUS1 ", what});
+    check_reg('h050, '0, {"PATH_IRQ_STATUS2 ", what});
+  endtask
+
+  task automatic check_no_counts(input string what);
+    for (int i = 0; i < int'(BLOCK_CNTS); i++)
+      check_reg(12'('h200 + 4 * i), '0, $sformatf("block counter %0d %s", i, what));
+    for (int p = 0; p < int'(NUM_PATHS); p++) begin
+      for (int k = 0; k < int'(PATH_CNTS); k++) begin
+        check_reg(12'('h404 + 'h40 * p + 4 * k), '0, $sformatf("path %0d counter %0d %s", p, k,
+                                                                  what));
+      end
+    end
+  endtask
+
+  // Events and levels of the datapaths in the cycle after a one-cycle reset pulse count
+  // nowhere, while those of the next cycle count as usual
+  task automatic scenario_reset_pulse();
+    par_t parity;
+    hw_reset(2);
+
+    // Each event alone, with counts and sticky bits from before the pulse
+    for (int i = 0; i < int'(BLOCK_CNTS); i++) begin
+      pulse_events(2, 1'b0, 0, i);
+      pin_pulse();
+      block_event(i);
+      tick();
+      clear_events();
+      idle(2);
+      check_reg(12'('h200 + 4 * i), '0, $sformatf("block counter %0d after the pulse", i));
+      check_no_sticky($sformatf("after block event %0d in the pulse's next cycle", i));
+    end
+    for (int p = 0; p < int'(NUM_PATHS); p++) begin
+      for (int k = 0; k < int'(PATH_CNTS); k++) begin
+        pulse_events(1, 1'b1, p, k);
+        pin_pulse();
+        path_event(p, k);
+        tick();
+        clear_events();
+        idle(2);
+        check_reg(12'('h404 + 'h40 * p + 4 * k), '0, $sformatf(
+                  "path %0d counter %0d after the pulse", p, k));
+        check_no_sticky($sformatf("after path %0d event %0d in the pulse's next cycle", p, k));
+      end
+    end
+
+    // Every event at once, with the levels and the queue fill still up, and a completed
+    // shrink, whose target must not reach either configuration set
+    directed_rx_status.locked = PATHS;
+    directed_rx_status.aligned = 1'b1;
+    directed_rx_status.decap_locked = 1'b1;
+    directed_egr_fill = 9'd200;
+    idle(3);
+    parity = '{valid: 1'b1, rsv: 4'h0, idx: 3'(NUM_PATHS - 1)};
+    pin_pulse();
+    for (int i = 0; i < int'(BLOCK_CNTS); i++) if (i < 12 || i > 15) block_event(i);
+    block_event(CNT_RSZ_TIMEOUT);
+    directed_auto_status.evt_set_aside = 1'b1;
+    for (int p = 0; p < int'(NUM_PATHS); p++)
+      for (int k = 0; k < int'(PATH_CNTS); k++) path_event(p, k);
+    directed_auto_status.slots = 7'd5;
+    directed_rsz_status.tx_members = 8'h01;
+    directed_rsz_status.tx_parity = parity;
+    tick();
+    clear_events();
+    directed_rx_status = '0;
+    directed_egr_fill = '0;
+    directed_auto_status = '0;
+    directed_rsz_status = '0;
+    idle(2);
+    check_no_counts("after every event in the pulse's next cycle");
+    check_no_sticky("after every event in the pulse's next cycle");
+    foreach (reg_table[i]) check_reg(reg_table[i].addr, reg_table[i].reset, reg_table[i].name);
+
+    // The datapaths take their reset at the end of that cycle, and the events of the next one
+    // count
+    pin_pulse();
+    tick();
+    block_event(0);
+    block_event(3);
+    path_event(NUM_PATHS - 1, PCNT_LOS);
+    tick();
+    clear_events();
+    idle(2);
+    check_reg('h200, 32'd1, "PKT_IN two cycles after the pulse");
+    check_reg('h20C, 32'd1, "PKT_ERR two cycles after the pulse");
+    check_reg(12'('h404 + 'h40 * (NUM_PATHS - 1) + 4 * PCNT_LOS), 32'd1,
+              "LOS two cycles after the pulse");
+    check_reg('h030, 32'(1) << 6, "IRQ_STATUS two cycles after the pulse");
+    check_reg('h038, 32'(1) << (16 + NUM_PATHS - 1), "PATH_IRQ_STATUS0 two cycles after the pulse");
+  endtask
+
   // Time-of-day registers: the coherent read of the sample, the status fields, the events with
   // their sticky bits and counters, and the configuration through the commit. Values are built
   // from the field positions of the interface document.
@@ -2435,6 +2555,7 @@ module tb_csr_pm
       "auto": scenario_auto();
       "tod": scenario_tod();
       "hw_reset": scenario_hw_reset();
+      "reset_pulse": scenario_reset_pulse();
       "random": scenario_random();
       default: fail($sformatf("no scenario '%s'", scenario));
     endcase
