@@ -306,11 +306,13 @@ measures the transmit frames and counts the hold-off after a transmit reset.
      - The check result, 22 cycles after the start, or later until two frame
        starts have been seen: to REQ (under the held number after a
        preemption in REQ, else the next one), to SWITCH for the bring-up,
-       back to IDLE (REFUSED, PREEMPTED after a preemption during the
-       check, or TIMEOUT when the timeout of a held number runs out), or a
-       new check at half the slope for an automatic request refused for its
-       slope alone. An automatic request whose next number is held runs
-       its check again until the number is free.
+       back to IDLE (REFUSED, or PREEMPTED after a preemption during the
+       check), or a new check at half the slope for an automatic request
+       refused for its slope alone. An automatic request whose next number
+       is held runs its check again until the number is free. When the
+       timeout of a held number runs out, the check is abandoned at once
+       and its result never taken: back to IDLE with TIMEOUT, so the next
+       frame already carries ABORT.
    * - REQ
      - REQ or PREQ
      - ACK matching in type bit, number and echo: to SWITCH. A preemption:
@@ -1588,3 +1590,11 @@ table above and, for a ramp, the slots where the stop must land.
        ABORT follows the held REQ with no request of the new target, and the
        removal ends as an automatic TIMEOUT and is retried under the next
        number
+   * - ``resize_takeover_timer_race``
+     - Model case 10 with frames of 16 cycles, shorter than the check. In
+       17 rounds the failure report that starts the automatic removal
+       arrives a cycle later each time, a few cycles before the last frame
+       start of the software shrink's timeout, so the kept timeout runs out
+       at every point of the automatic check. In each round the automatic
+       TIMEOUT and ABORT of the number come before the next frame takes its
+       message, and no REQ phase exceeds ``resize_timeout`` frame starts

@@ -928,9 +928,9 @@ module bl_fv_resize
       if (state == ST_IDLE) begin
         give_up_cond[d] = !g_end[d].u_resize.dec_due ||
             (g_end[d].u_resize.u_req.auto_go && g_end[d].u_resize.dec_impossible);
-      end else if (state == ST_CHECK && check_done && !kick) begin
+      end else if (state == ST_CHECK && !kick) begin
         give_up_cond[d] = timer == '0 || (frame_start[d] && timer <= 16'd1) ||
-            (!(check_pass && slope_ok) && !(check_pass && slope > SLOPE_W'(1)) &&
+            (check_done && !(check_pass && slope_ok) && !(check_pass && slope > SLOPE_W'(1)) &&
              !preempt && !unit_preempt[d]);
       end
       take_abort[d] = take_watch[d] && req_msg[d].mtype == MSG_ABORT;

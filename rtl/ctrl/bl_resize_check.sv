@@ -13,6 +13,7 @@ module bl_resize_check
     input  logic                        i_clk,
     input  logic                        i_rst_n,
     input  logic                        i_start,
+    input  logic                        i_abort,
     input  logic [         SLOTS_W-1:0] i_slots,
     input  logic [       MAX_PATHS-1:0] i_mask,
     input  par_t                        i_par,
@@ -120,6 +121,9 @@ module bl_resize_check
       done_r     <= 1'b0;
       pass_r     <= 1'b0;
       slope_ok_r <= 1'b0;
+    end else if (i_abort) begin
+      state_r <= CK_IDLE;
+      done_r  <= 1'b0;
     end else begin
       done_r <= 1'b0;
       case (state_r)
@@ -246,6 +250,14 @@ module bl_resize_check
   endproperty
   a_inputs_stable :
   assert property (p_inputs_stable);
+
+  // An aborted check gives no verdict
+  property p_abort_quiet;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
+      i_abort |-> !i_start ##1 !o_done && !o_busy;
+  endproperty
+  a_abort_quiet :
+  assert property (p_abort_quiet);
 
   property p_done_once;
     @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd1) o_done |=> !o_done;

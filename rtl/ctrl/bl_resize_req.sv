@@ -279,9 +279,11 @@ module bl_resize_req
 
     // A held number keeps the preempted request's timeout running, so that
     // no REQ phase of one number outlasts the far end's record. When it runs
-    // out in the automatic check, the check ends and the request times out.
+    // out in the automatic check, the check is aborted at once and the
+    // request times out, so the frame after it already carries ABORT. A
+    // check started in this cycle is aborted in the next.
     held_expiring = takeover_r && (timer_r == '0 || (i_tx_frame_start && timer_r <= 16'd1));
-    held_timeout = state_r == RQ_CHECK && held_expiring && check_done && !kick_r;
+    held_timeout = state_r == RQ_CHECK && held_expiring && !kick_r;
 
     abort_now = !arm_pend_r &&
         ((state_r == RQ_CHECK && (preempt_now || preempt_r) && check_done && !kick_r &&
@@ -357,6 +359,7 @@ module bl_resize_req
       .i_clk           (i_clk),
       .i_rst_n         (i_rst_n),
       .i_start         (check_start || kick_r),
+      .i_abort         (held_timeout),
       .i_slots         (check_start ? commit_slots : tgt_slots_r),
       .i_mask          (check_start ? commit_mask : tgt_mask_r),
       .i_par           (check_start ? commit_par : tgt_par_r),
@@ -855,6 +858,22 @@ module bl_resize_req
   endproperty
   a_held_timer :
   assert property (p_held_timer);
+
+  // A held number's timeout that runs out as a check starts ends that check in the next
+  // cycle, and the aborted check leaves nothing behind
+  property p_held_timeout_now;
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd1)
+      state_r == RQ_CHECK && held_expiring && kick_r |=> held_timeout;
+  endproperty
+  a_held_timeout_now :
+  assert property (p_held_timeout_now);
+
+  property p_held_timeout_ends_check;
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd1)
+      held_timeout |=> state_r == RQ_IDLE && !check_busy && !check_done;
+  endproperty
+  a_held_timeout_ends_check :
+  assert property (p_held_timeout_ends_check);
 
   // Only an answer of the request on the channel moves the requester
   property p_answer_ours;

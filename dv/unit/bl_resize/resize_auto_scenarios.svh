@@ -1214,6 +1214,7 @@
   int unsigned      phase_starts;
   int unsigned      phase_first;  // frames[0] at its first request
   int unsigned      phase_longest;
+  int unsigned      phase_last;  // cycle of the last frame start counted
 
   always @(posedge clk) begin
     if (!tx_rst_n[0] || !phase_watch) begin
@@ -1227,6 +1228,7 @@
       end
       if (frame_start[0]) begin
         phase_starts++;
+        phase_last = cycle;
         if (phase_starts > phase_longest) phase_longest = phase_starts;
         if (phase_starts > cfg[0].resize_timeout)
           fail($sformatf("REQ phase of number %0d runs past %0d frame starts", phase_txn,
@@ -1519,6 +1521,108 @@
     phase_watch = 1'b0;
   endtask
 
+  // Case 10 with short frames, as on the formal build, where the check of 22 cycles spans
+  // more than a frame. A software shrink in REQ gets no answer, and a failure report makes
+  // the automatic removal due a few cycles before the last frame start of the REQ timeout,
+  // so the removal takes the number over and the kept timeout runs out while its check
+  // runs. The check must end right there: the automatic timeout and ABORT of the number
+  // before the next frame takes its message, and no REQ phase above resize_timeout frame
+  // starts. Each round adds a cycle to the report's latency, so the timeout meets every
+  // cycle of the check over a frame's worth of rounds.
+  task automatic run_takeover_timer_race();
+    logic [MAX_PATHS-1:0] members;
+    int unsigned          p;
+    int unsigned          timeout;
+    int unsigned          rounds;
+    int unsigned          start;
+    int unsigned          span;
+    int unsigned          ended;
+    int unsigned          in_check;
+    longint               due;
+    msg_t                 shrink;
+    members = BUILT;
+    p       = 1;
+    timeout = 12;
+    rounds  = 17;
+    in_check = 0;
+    period[0] = 16;
+    period[1] = 17;
+    for (int e = 0; e < 2; e++) cfg[e].resize_timeout = 16'(timeout);
+    auto_config(0, 1, 256);
+    auto_bring_up(members, '0, capacity(members));
+
+    // The same shrink without a failure times out in REQ, which gives the cycles from
+    // its commit at a frame start to the last frame start of its timeout
+    phase_watch = 1'b1;
+    drop_rsp[1] = 1'b1;
+    while (!frame_start[0]) @(posedge clk);
+    start = cycle;
+    commit(0, capacity(members) - 1, members, 32);
+    expect_result(0, RSZ_TIMEOUT, timeout + 4);
+    span = phase_last - start;
+    phase_watch = 1'b0;
+    $display("cycle %0d: a shrink committed at a frame start times out at the frame start %0d cycles later",
+             cycle, span);
+
+    for (int round = 0; round < int'(rounds); round++) begin
+      // Start over from a transmit reset once the reports are clean again
+      dark[0] = '0;
+      drop_rsp[1] = 1'b0;
+      wait_cycles(latency[1] + 4 * period[1]);
+      reset_rx(0, 2);
+      reset_tx(0, 3);
+      latency[1] = (timeout + 6) * period[0] + round;
+      auto_bring_up(members, '0, capacity(members));
+      phase_watch   = 1'b1;
+      phase_longest = 0;
+
+      drop_rsp[1] = 1'b1;
+      dark[0] = path(p);
+      start = frames[0];
+      do begin
+        @(posedge clk);
+        due = failure_due(p);
+        if (frames[0] - start > 12) fail("no failure report on its way");
+      end while (due < 0);
+      while (!(frame_start[0] && longint'(cycle + span) >= due + 4)) @(posedge clk);
+      if (longint'(cycle + span) >= due + 4 + longint'(period[0]))
+        fail("the failure report came too soon to time the commit");
+      commit(0, capacity(members) - 1, members, 32);
+      wait_request('0, 4, "for the shrink", shrink);
+      if (shrink.mtype != MSG_REQ) fail("the shrink does not ask with REQ");
+      expect_result(0, RSZ_PREEMPTED, timeout);
+      if (last_pre_kind[0] != PREEMPT_ABORTED) fail("the shrink was not ended before its answer");
+
+      start = frames[0];
+      while (!auto_status[0].evt_timeout) begin
+        @(posedge clk);
+        if (req_msg[0] != shrink && !(req_msg[0].mtype == MSG_ABORT && req_msg[0].txn == shrink.txn))
+          fail($sformatf("%s %0d %h follows the held REQ %0d %h", req_msg[0].mtype.name(),
+                         req_msg[0].txn, req_msg[0].arg, shrink.txn, shrink.arg));
+        if (frames[0] - start > timeout) fail("the automatic request did not time out");
+      end
+      ended = cycle;
+      @(negedge clk);
+      $display("round %0d: REQ %0d preempted at cycle %0d, last frame start of its timeout at %0d, automatic timeout at %0d",
+               round, shrink.txn, pre_cycle[0], phase_last, ended);
+      // A takeover that meets the frame start enters its check a few cycles after it, once
+      // the decision's target is ready, and times out in the check's second cycle. The next
+      // frame takes its message a cycle after its start, and that must be ABORT.
+      if (ended + 1 >= phase_last + period[0])
+        fail($sformatf("the automatic timeout came %0d cycles after the kept timeout ran out",
+                       ended - phase_last));
+      if (phase_last > pre_cycle[0] + 1 && phase_last < pre_cycle[0] + 22) in_check++;
+      if (auto_status[0].outcome != AUTO_TIMEOUT) fail("AUTO_STATUS does not show a timeout");
+      wait_cycles(2);
+      if (req_msg[0].mtype != MSG_ABORT || req_msg[0].txn != shrink.txn)
+        fail("no ABORT of the held number after the timeout");
+      phase_watch = 1'b0;
+      checks = checks + 1;
+    end
+    $display("%0d of %0d rounds ran the kept timeout out in the automatic check", in_check, rounds);
+    if (in_check < rounds / 2) fail("too few rounds ran the kept timeout out in the check");
+  endtask
+
   // Numbers given up quickly under a setting that refuses or drops the
   // automatic request. In each of 16 rounds a software commit is preempted
   // in REQ by a failure of one judged frame, and its held number is given up
@@ -1735,6 +1839,7 @@
       "takeover_timer_late": run_takeover_timer("late");
       "takeover_timer_out": run_takeover_timer("out");
       "takeover_timer_check": run_takeover_timer_check();
+      "takeover_timer_race": run_takeover_timer_race();
       "txn_hold": begin
         string setting;
         string reuse;
