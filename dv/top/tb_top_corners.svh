@@ -424,16 +424,25 @@
     logic [31:0] status;
     auto_status_reg_t auto_status;
     int unsigned waited = 0;
+    int unsigned quiet = 0;
+    // After a timeout the far end can still report the healed path for a
+    // hold-off, and the decision then retries, so the quiet must last
+    // longer than that
     forever begin
       reg_read(SIDE_A, REG_RSZ_STATUS, status);
       read_auto_status(SIDE_A, auto_status);
-      if (!status[RSZ_STATUS_BUSY] && status[2:0] != RESULT_BUSY && !auto_status.due && !auto_status.open) break;
+      if (!status[RSZ_STATUS_BUSY] && status[2:0] != RESULT_BUSY && !auto_status.due && !auto_status.open) begin
+        if (quiet > (cor_holdoff + 4) * cor_frame) break;
+      end else begin
+        quiet = 0;
+      end
       if (waited > 300 * cor_frame) begin
         fail($sformatf("A: %s: RSZ_STATUS %h and AUTO_STATUS %h, still busy", what, status, auto_status));
         return;
       end
       wait_cycles(SIDE_A, 16);
       waited += 22;
+      quiet += 22;
     end
     wait_rx_locked(SIDE_B, paths, paths, what);
   endtask
