@@ -568,11 +568,14 @@ moves backwards. It moves only as follows:
   member of the frame's mask is valid at R for two consecutive frames (as
   after a far-end transmit restart, whose sequence numbers jump while its
   paths relock one at a time), when R has had no pair due for
-  2 × FRAME_WORDS cycles while aligned with a path that can pace it, and in
-  fixed latency when a relocked reference finds R late. The no-pair case
-  covers a backward jump of the far end's sequence numbers, after which
-  every estimate lies behind R plus the latency and no row is read at all,
-  so the rule on frames read at R never sees it. The relocked reference is
+  2 × FRAME_WORDS consecutive cycles in each of which a pacing path was
+  writing (as defined above), and in fixed latency when a relocked
+  reference finds R late. The no-pair case covers a backward jump of the
+  far end's sequence numbers, after which every estimate lies behind R plus
+  the latency and no row is read at all, so the rule on frames read at R
+  never sees it. A cycle in which no pacing path writes starts the count
+  again, so a pause of every line at once, after which the paths go on from
+  where they stopped, never realigns. The relocked reference is
   checked once R is aligned and the reference has been locked for 16 cycles
   and has then written steadily for 16 more. If its write position is then
   more than ``guard_words`` + 4 words past R plus the latency, R is late.

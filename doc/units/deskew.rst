@@ -614,9 +614,12 @@ R is placed anew on ``cmd.realign``, on ``i_realign_req`` from the merge (no
 member valid at R for two frames), when no path is left that can pace R
 (every enabled path unlocked, out of range or without an offset), which
 covers the loss of every path, and when no pair has been due for
-2 × FRAME_WORDS cycles while R is aligned and some path can pace it, and
-when a relocked reference finds R late in fixed latency (see `Relocked
-reference`_). After a
+2 × FRAME_WORDS cycles in a row while R is aligned and some pacing path is
+writing, and when a relocked reference finds R late in fixed latency (see
+`Relocked reference`_). The no-pair count (``starve_r``) clears in every
+cycle in which no pacing path has written for eight cycles, because a
+pause of every line at once leaves no pair due for as long as it lasts and
+is no reason to realign. After a
 backward jump of the far end's sequence numbers every estimate lies behind
 R + D, so R reads no row and the merge's rule never fires. The last rule
 catches that case within about two frames. Rows still in the read pipeline are dropped,
@@ -856,6 +859,10 @@ All tests below pass in the simulator and in Verilator (the coverage build).
        r = 23/25 and a cadence phase of its own per path: every path valid
        with the word sent in every row of the first two aligned frames, no
        alarm and no realignment
+   * - ``deskew_common_pause_32``
+     - Minimum latency at r = 1, guard 7, watchdog 1,023 cycles, delays of
+       3 to 11 cycles. Every line holds its words for 50 to 990 cycles at
+       once, three times: no realignment, no alarm, every word valid
    * - ``deskew_dr4_late_standby``
      - A standby 2,031 words later is slewed in, no member word lost
    * - ``deskew_dr4_early_fixed``

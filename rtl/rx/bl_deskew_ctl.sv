@@ -186,6 +186,7 @@ module bl_deskew_ctl
   pos_t                                  edge_hi_r;
   pos_t                                  pace_pos_r;
   logic   [ STARVE_W-1:0]                starve_r;
+  logic                                  pace_writing;
   logic                                  late_start;
 
   // Judging
@@ -539,9 +540,13 @@ module bl_deskew_ctl
   end
 
   // No read due for two frame periods while aligned, as after a backward
-  // jump of the far end's sequence numbers
+  // jump of the far end's sequence numbers. Only cycles in which a pacing path
+  // writes count, and the count clears while none does, so that a pause of
+  // every line at once is not taken for such a jump.
+  assign pace_writing = (pace_set & ~quiet) != '0;
+
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || realign || !aligned_r || due || !pace_any) starve_r <= '0;
+    if (!i_rst_n || realign || !aligned_r || due || !pace_writing) starve_r <= '0;
     else if (starve_r != STARVE_W'(STARVE_CYCLES)) starve_r <= starve_r + 1'b1;
   end
 
@@ -1045,6 +1050,14 @@ module bl_deskew_ctl
   endproperty
   a_provisional_held :
   assert property (p_provisional_held);
+
+  // The no-pair count only grows in a cycle with a pacing path writing
+  property p_starve_writing;
+    @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd2)
+      starve_r != '0 && starve_r != $past(starve_r) |-> $past(pace_writing) && !$past(due);
+  endproperty
+  a_starve_writing :
+  assert property (p_starve_writing);
 
   // A pacing path more than the guard ahead of every other writing pacing
   // path, two of them at least, paces no more two cycles later. The lead is

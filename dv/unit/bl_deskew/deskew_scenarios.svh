@@ -1485,6 +1485,37 @@ task automatic run_dark_early();
   expect_true(row_errors == 0, "a wrong word was passed as valid");
 endtask
 
+// Minimum latency at r = 1 with a guard of 7 and a watchdog of 1,023 cycles.
+// Every line holds its words for 50 to 990 cycles at once, three times, and
+// then delivers all of them. No pause reaches the watchdog, so nothing may
+// realign and no word may be lost.
+task automatic run_common_pause();
+  cfg.los_cycles = 10'd1023;
+  cfg.guard_words = 8'd7;
+  members = all_paths();
+  for (int p = 0; p < NUM_PATHS; p++) delay[p] = 3 + $urandom_range(8);
+  start(all_paths());
+  wait_aligned(40);
+  frames(2);
+  clear_counts();
+  realigns = 0;
+  for (int i = 0; i < 3; i++) begin
+    int length;
+    length = $urandom_range(50, 990);
+    for (int p = 0; p < NUM_PATHS; p++) quiet_until[p] = now + length;
+    cycles(length);
+    frames(8);
+    $display("common pause %0d of %0d cycles: realignments %0d, invalid rows %p", i, length,
+             realigns, invalid_rows);
+  end
+  expect_true(realigns == 0, $sformatf("%0d realignments after common pauses", realigns));
+  expect_true(aligned, "not aligned after the pauses");
+  expect_true(all_valid(all_paths()), "a word was lost to the pauses");
+  for (int p = 0; p < NUM_PATHS; p++)
+  expect_true(oor_events[p] == 0, $sformatf("path %0d was alarmed", p));
+  expect_true(row_errors == 0, "a wrong word was passed as valid");
+endtask
+
 task automatic run_scenario(input string name);
   case (name)
     "deskew_random": run_random();
@@ -1530,6 +1561,7 @@ task automatic run_scenario(input string name);
     "deskew_seq_back", "deskew_seq_back_32": run_seq_back();
     "deskew_dark_early_32", "deskew_dark_early_parity_32", "deskew_dark_early_512":
     run_dark_early();
+    "deskew_common_pause_32": run_common_pause();
     default: fail("unknown test");
   endcase
 endtask
