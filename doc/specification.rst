@@ -426,11 +426,14 @@ estimate (defined below) is past R plus the latency, limited to −4 to +11
 words. Without a pacing path the phase is zero. For the lower edge every
 estimate but that of the measuring path counts two words less, or
 ``guard_words`` − 2 words less when the guard is below 4. The measuring
-path is the reference while it writes, and otherwise the lowest-indexed
-writing path with an offset. Cadence jitter of up to two words between the
-estimates, under a guard of at least the jitter plus 2 words, therefore
-never makes the measuring path late, and in fixed latency the reference
-keeps a margin of exactly L. A path that stops writing falls late at most
+path is its home path while that path writes, and otherwise the
+lowest-indexed writing path with an offset. The home path is the reference
+in fixed latency and, in minimum latency, the path that R was last placed
+from. An estimate counts for the phase from the second cycle after its
+offset is stored. Cadence jitter of up to two words between the estimates,
+under a guard of at least the jitter plus 2 words, therefore never makes
+the measuring path late, and in fixed latency the reference keeps a margin
+of exactly L. A path that stops writing falls late at most
 two words after it would against the phase itself. The identifiers are
 checked again at read time: at row 0 of each frame
 the merge compares each path's FAS, ID CRC, sequence number and member index
@@ -445,12 +448,15 @@ modes.
 
 Minimum latency
    R is placed at the later of word 0 of the first frame that every aligned
-   path holds and the latest path's write position less the guard and four
-   more words. The four words keep the latest path inside the window under
-   cadence jitter while the member mask is still unknown, so every path is
-   valid at R from the first aligned frame on. They are left out when some
-   aligned path would then leave the window at the top, which keeps the
-   accepted skew at DESKEW_WORDS − 2 × ``guard_words``.
+   path holds and the latest path's write position less the guard, so the
+   latency is the guard on the latest path and the accepted skew is
+   DESKEW_WORDS − 2 × ``guard_words``. The latest path is then the home
+   path and is judged against its own arrivals, so cadence jitter does not
+   make it late. A line that delivers faster than the others for a while,
+   as one does that catches up after its delay fell, takes R ahead of the
+   latest path, and R then holds for the latest path as for a late member,
+   in the first aligned frame as well. Every path is therefore valid at R
+   from the first aligned frame on.
 
 Fixed latency
    R trails the write position of the reference path ``ref_member`` by
@@ -536,8 +542,10 @@ moves backwards. It moves only as follows:
   out of the window, and the far end's request to add it is refused.
 * In minimum-latency mode, a locked member whose margin is below the guard
   while the skew of all locked members fits the window makes the deskew hold
-  R at once, row after row, until the margin reaches the guard. That member's
-  lanes are errored meanwhile. The late flag sees a hold five cycles after
+  R at once, row after row, until the margin reaches the guard. While the
+  merge gives an empty member mask, as before the first aligned frame has
+  been merged, every path counts as a member for this and the rules below.
+  That member's lanes are errored meanwhile. The late flag sees a hold five cycles after
   it, so up to two more read slots hold and the margin can end up to four
   words past the guard (the deskew unit document, "Cadence jitter", gives
   the skew this leaves under jitter). A row is held only if the earliest
@@ -591,9 +599,10 @@ moves backwards. It moves only as follows:
   new container.
 
 After a line outage or a far-end restart the first frame after recovery is
-the same on every path, so alignment completes within a frame of the last
-lock. A restart of this end's receive side alone is different. The paths
-then start writing at the same moment but at different points of the frame
+the same on every path, so alignment completes within the four frames of
+the target after the last lock on the default and the formal build. A
+restart of this end's receive side alone is different. The paths then
+start writing at the same moment but at different points of the frame
 stream, and the latest path must first reach the first frame that the
 earliest path holds. With 8 µs of skew at r = 1 that is 7.03 frames of
 travel, which ends about 5 frames after the latest path's own lock (it locks

@@ -48,8 +48,10 @@ the window back. The window moves on with R, and the paused path falls late
 as it should. Without any pacing path φ is zero and the window sits on R.
 
 The late edge is taken a little differently. Offsets are measured against
-one path, the measuring path, which is the reference while it writes and
-otherwise the lowest-indexed writing path with an offset. The other
+one path, the measuring path. That is the home path while it writes, and
+otherwise the lowest-indexed writing path with an offset. The home path is
+the reference in fixed latency, and in minimum latency the anchor of the
+last placement, which is the latest path (``home_r``). The other
 estimates carry the cadence jitter of the cycle in which their offsets were
 taken, so one of them can run a word or two ahead of the measuring path's
 own. Against that lead the measuring path would look late by another line's
@@ -63,7 +65,8 @@ past, φ is 5 and φlo is 3. With the other estimate 6 past, φlo is 4.
 
 While the measuring path writes it is therefore judged against its own
 arrivals, and the guard absorbs the jitter (see `Cadence jitter`_). In
-fixed latency the reference keeps a margin of exactly L. A measuring path
+fixed latency the reference keeps a margin of exactly L, and in minimum
+latency the latest path keeps the guard it was placed at. A measuring path
 that pauses falls late at most two words after it would against φ, and
 after eight quiet cycles another path measures. The early edge keeps
 φ, since R itself follows the most advanced estimate.
@@ -176,11 +179,9 @@ then works one step per cycle:
 
 #. It finds the latest locked path, counting only members when the member
    mask from the merge is known.
-#. In minimum-latency mode the target is that path's position less the guard
-   and a spare of four words, and the latency D is the distance from the
-   anchor (the latest path) to it. The spare is dropped when some path,
-   latest or not, is more than DESKEW_WORDS − 2 × ``guard`` − 4 words ahead
-   of the latest, so that path stays inside the window. In fixed-latency
+#. In minimum-latency mode the target is that path's position less the
+   guard, and the latency D is the distance from the anchor (the latest
+   path) to it. The anchor becomes the home path. In fixed-latency
    mode the anchor is the reference, or the lowest-indexed locked path with
    a stored offset, and the target is the anchor's position plus its offset
    less L = ``lat_frames`` × FRAME_WORDS + ``lat_words``. With neither,
@@ -202,7 +203,21 @@ then works one step per cycle:
 Alignment is complete when the first row (word 0 of the frame at R) leaves,
 and ``o_aligned`` then rises. After a line outage the first frame after
 recovery is the same on every path, and in our tests this took at most two
-frames after the last lock.
+frames after the last lock at the default size. In the formal build at
+r = 1 it takes 62 or 63 cycles of the 64 in four frames. Of these, 15 are
+the settling of the last lock, about 16 the placement and 39 the lead of
+32 words and the guard that R waits out, less the words the latest path
+wrote meanwhile, so a single word added to D shows in the alignment time.
+
+Until the merge has given a member mask, every path counts as a member for
+the holds and the member checks (``mask_empty_r`` in ``bl_deskew``). In the
+first aligned frame R can therefore hold for the latest path when another
+line runs ahead of it, as one does that catches up after its delay fell
+while the receive side was in reset. The words in flight keep their old
+delay, so such a line delivers one word per cycle until it has caught up,
+two words in 25 cycles faster than the others at r = 23/25. An offset
+taken while it runs ahead drifts by as much, and R, which follows the most
+advanced estimate, leaves the latest path behind the guard.
 
 Read cadence
 ------------
@@ -379,15 +394,12 @@ Jitter costs room in two places.
    sits at the guard against its own estimate, so its pair at R is only
    sure to be in the RAM when the guard is at least J + 2. With a smaller
    guard its word is invalid on some rows without an alarm.
-#. In minimum-latency mode, when the latest path is not the measuring path,
-   its margin moves by up to J against the late edge. The placement starts
-   it four words past the guard, so with J up to 4 it stays inside and
-   every path is valid from the first aligned frame on. The spare matters
-   most there, because the merge has not yet told the deskew which paths
-   are members, and a late path is only held for once it is known to be a
-   member. With a larger J, or with the spare dropped for a path near the
-   top of the window, the latest path dips below the guard soon after
-   alignment, and R then holds for it as a late member. Every held slot adds
+#. In minimum-latency mode the latest path of the placement is the home
+   path, so while it writes its margin does not move against the late edge.
+   A latest path that is not the measuring path, because it has not written
+   for eight cycles or because it locked after the placement, has its margin
+   move by up to J against the late edge. It then dips below the guard now
+   and then, and R holds for it as a late member. Every held slot adds
    two words to D, and the late flag reaches the decision five cycles after
    the hold, so the two read slots after the last hold that was needed hold
    as well. D ends up to 1 + 4 = 5 words above what the latest path needs,
@@ -396,7 +408,7 @@ Jitter costs room in two places.
    eight words past the guard, since the slew down waits for every path to
    be that far in.
 
-In minimum-latency mode a path is therefore inside under jitter when
+In minimum-latency mode such a path is therefore inside under jitter when
 
    s ≤ DESKEW_WORDS − 2 × ``guard`` − 5 and ``guard`` ≥ J + 2.
 
@@ -405,9 +417,10 @@ first checks its room (see `Range, alarms and slews`_). When the earliest
 member is not the pacing path, the check sees its lead on the pacing path up
 to J words high, so the first bound is J words lower.
 
-When the latest path is itself the measuring path and J is at most two
-words, nothing holds and the full DESKEW_WORDS − 2 × ``guard`` is accepted,
-but the guard must still be at least J + 2. Jitter beyond two words makes
+When the latest path is itself the measuring path, as it is after every
+placement in minimum latency, and J is at most two words, nothing holds and
+the full DESKEW_WORDS − 2 × ``guard`` is accepted, but the guard must still
+be at least J + 2. Jitter beyond two words makes
 the latest path late by the excess, which then costs room as in the second
 case. In fixed-latency mode with the reference measuring, the limits of the
 table stay as they are, under the same conditions.
@@ -415,10 +428,14 @@ table stay as they are, under the same conditions.
 For example, at the default size with a guard of 16, a path is inside up to
 4,096 − 32 − 5 = 4,059 words of skew, still far above the 3,600 words of
 8 µs, and the guard covers up to 14 words of jitter. In the formal build
-(32 words) with a guard of 4 and J = 2, path 1 is inside at up to
-32 − 8 − 5 = 19 words behind path 0 (path 0, the reference, measures),
-and path 0 at up to 24 words behind path 1 (path 0 is then the latest path
-and measures).
+(32 words) with a guard of 4 and J = 2, either path is inside at up to
+24 words behind the other when both were in the placement, since the
+latest path then measures. A latest path that locked after the placement
+is inside at up to 32 − 8 − 5 = 19 words. The harness tests run path 1 up
+to 19 words behind path 0 and path 0 up to 24 words behind path 1. In the
+second, path 0 locks after the placement on some seeds and then needs the
+hold at a skew above 19 words, which fails (see the README's known
+issues).
 With the guard of 2 of the other harness tests, path 1 at 28 words behind
 is past both limits, and path 0 can be alarmed out of range for most of
 the run.
@@ -685,6 +702,11 @@ late edge the thermometer of every path but the measuring path is shifted
 by its 2-bit slack, which is loaded beside the phase in the first stage
 from a one-hot of the measuring path, so the second stage only gains a
 3-way select per threshold. The read decision does not see any of it.
+The valid flag of a phase (``phase_ok_r``) is the pacing flag of both
+cycles before, so a path whose offset has just been stored joins the phase
+only once its gap was taken with that offset. The gap of its old offset,
+zero after a reset, would give a phase clamped at 11 words for a cycle and
+put the late edge above the latest path.
 
 The relocked reference's check takes three stages beside the pacing: the
 reference's estimate picked from the registered estimates, its bound (the
@@ -859,10 +881,22 @@ All tests below pass in the simulator and in Verilator (the coverage build).
        r = 23/25 and a cadence phase of its own per path: every path valid
        with the word sent in every row of the first two aligned frames, no
        alarm and no realignment
+   * - ``deskew_first_frame_catch_up``, ``_32``
+     - The same with a receive reset of 10 to 200 cycles, one hundred times
+       at 8 paths with one cadence phase for all and sixty at the formal
+       size. The new delays apply to new words only, so a line whose delay
+       fell catches up at one word per cycle while the paths lock and
+       align. Every path valid in every row of the first two frames, no
+       alarm and no realignment
    * - ``deskew_common_pause_32``
      - Minimum latency at r = 1, guard 7, watchdog 1,023 cycles, delays of
        3 to 11 cycles. Every line holds its words for 50 to 990 cycles at
        once, three times: no realignment, no alarm, every word valid
+   * - ``deskew_align_time_32``
+     - The same lines, six outages of the watchdog plus 232 cycles with a
+       far-end restart at a frame boundary and six receive resets of 5 to
+       16 cycles with 12 words of skew: aligned 56 to 63 cycles after the
+       last lock, within the 64 cycles of four frames
    * - ``deskew_dr4_late_standby``
      - A standby 2,031 words later is slewed in, no member word lost
    * - ``deskew_dr4_early_fixed``

@@ -50,6 +50,8 @@ module bl_deskew
   logic [NUM_PATHS-1:0]            path_valid_high;
   logic [NUM_PATHS-1:0]            parity_mask_r;
   logic                            parity_on_r;
+  logic                            mask_empty_r;
+  logic                            parity_on_nxt;
   logic [NUM_PATHS-1:0]            members;
   logic [NUM_PATHS-1:0]            late;
   logic [NUM_PATHS-1:0]            early;
@@ -91,12 +93,22 @@ module bl_deskew
     end
   end
 
+  assign parity_on_nxt = i_parity.valid && (32'(i_parity.idx) < NUM_PATHS);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) parity_on_r <= 1'b0;
-    else parity_on_r <= i_parity.valid && (32'(i_parity.idx) < NUM_PATHS);
+    else parity_on_r <= parity_on_nxt;
   end
 
-  assign members = i_members | parity_mask_r;
+  // Until the merge has given a mask, every path counts as a member, so that
+  // R holds for a late path in the first aligned frame as well. The flag is a
+  // register for the same reason as the parity mask.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) mask_empty_r <= 1'b1;
+    else mask_empty_r <= (i_members == '0) && !parity_on_nxt;
+  end
+
+  assign members = i_members | parity_mask_r | {NUM_PATHS{mask_empty_r}};
 
   // Per-path buffers
   for (genvar p = 0; p < NUM_PATHS; p++) begin : g_path

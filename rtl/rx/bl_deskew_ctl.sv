@@ -108,6 +108,7 @@ module bl_deskew_ctl
   logic   [   PATH_W-1:0]                ref_r;
   logic   [   PATH_W-1:0]                ref_pick;
   logic   [NUM_PATHS-1:0]                fixed_ref_r;
+  logic   [   PATH_W-1:0]                home_r;
   logic   [NUM_PATHS-1:0]                enable;
   logic   [NUM_PATHS-1:0]                locked;
   logic   [NUM_PATHS-1:0][          3:0] settle_r;
@@ -174,6 +175,7 @@ module bl_deskew_ctl
   pos_t                                  target_d_r;
   pos_t   [NUM_PATHS-1:0]                start_gap_r;
   pos_t   [NUM_PATHS-1:0]                phase_r;
+  logic   [NUM_PATHS-1:0]                gap_ok_r;
   logic   [NUM_PATHS-1:0]                phase_ok_r;
   logic   [  PHASE_W-1:0]                phase;
   logic   [  PHASE_W-1:0]                phase_lo;
@@ -313,16 +315,25 @@ module bl_deskew_ctl
     end
   end
 
-  // Measuring path, for offsets and the late edge: the reference while it
-  // writes, else the lowest writing path with an offset
+  // Measuring path, for offsets and the late edge: the home path while it
+  // writes, else the lowest writing path with an offset. Home is the
+  // reference in fixed latency and the anchor of the last placement in
+  // minimum latency, which is the latest path, so that the latest path is
+  // judged against its own arrivals and not against another line's jitter.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) home_r <= '0;
+    else if (i_cfg.deskew_fixed) home_r <= ref_pick;
+    else if (place) home_r <= anchor;
+  end
+
   assign pace_set = locked & has_offset & ~oor_r;
   assign pace_any = |pace_set;
-  assign pace     = (pace_set[ref_r] && !quiet[ref_r]) ? ref_r :
+  assign pace     = (pace_set[home_r] && !quiet[home_r]) ? home_r :
                     ((pace_set & ~quiet) != '0) ? lowest(pace_set & ~quiet) : lowest(pace_set);
 
   always_comb begin
     measuring = '0;
-    if (pace_set[ref_r] && !quiet[ref_r]) measuring[ref_r] = 1'b1;
+    if (pace_set[home_r] && !quiet[home_r]) measuring[home_r] = 1'b1;
     else measuring = (pace_set & ~quiet) & ~((pace_set & ~quiet) - 1'b1);
   end
 
@@ -474,12 +485,16 @@ module bl_deskew_ctl
   // is past R + D, clamped to -4..+11 words. At r = 1 it is some five words,
   // because the estimates are compared three cycles after R and D are taken.
   // The phase comes from the word positions that the paths compare two
-  // cycles later, and without a pacing path it is zero.
+  // cycles later, and without a pacing path it is zero. A path's phase counts
+  // only once its gap was taken with the offset in use, because a path that
+  // has just been measured would otherwise give one phase from its old
+  // offset, often from none, which put the late edge up to eleven words high.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       ptr_d_r     <= '0;
       target_d_r  <= '0;
       start_gap_r <= '0;
+      gap_ok_r    <= '0;
       phase_r     <= '0;
       phase_ok_r  <= '0;
       slack_of_r  <= '0;
@@ -488,8 +503,9 @@ module bl_deskew_ctl
       target_d_r <= target_r;
       for (int p = 0; p < NUM_PATHS; p++) begin
         start_gap_r[p] <= target_r - offset[p] - pos_t'(PHASE_BELOW);
+        gap_ok_r[p]    <= pace_set[p];
         phase_r[p]     <= i_word_pos[p] - start_gap_r[p];
-        phase_ok_r[p]  <= pace_set[p];
+        phase_ok_r[p]  <= gap_ok_r[p] & pace_set[p];
         slack_of_r[p]  <= ((measuring != '0) && !measuring[p]) ? slack_r : 2'd0;
       end
     end
@@ -1050,6 +1066,17 @@ module bl_deskew_ctl
   endproperty
   a_provisional_held :
   assert property (p_provisional_held);
+
+  // A path's phase counts only from the second cycle after its offset came
+  // into use, when the gap it was taken from held that offset.
+  for (genvar p = 0; p < NUM_PATHS; p++) begin : g_phase_settled
+    property p_phase_settled;
+      @(posedge i_clk) disable iff (!i_rst_n || since_reset_r < 2'd3)
+        phase_ok_r[p] |-> $past(pace_set[p]) && $past(pace_set[p], 2);
+    endproperty
+    a_phase_settled :
+    assert property (p_phase_settled);
+  end
 
   // The no-pair count only grows in a cycle with a pacing path writing
   property p_starve_writing;

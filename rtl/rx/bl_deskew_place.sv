@@ -51,11 +51,6 @@ module bl_deskew_place
   // cycles old by then and a pointer behind its target never catches up at
   // one word per cycle.
   localparam int unsigned PLACE_LEAD = 32;
-  // Minimum latency keeps the latest path this many words past the guard when
-  // every path has the room. Its margin against the pacing estimate moves with
-  // the cadence jitter, and no late-member hold can cover the first frame,
-  // because the member mask is not known before the first frame is merged.
-  localparam int unsigned PLACE_SPARE = 4;
 
   typedef logic [POS_W-1:0] pos_t;
 
@@ -110,9 +105,6 @@ module bl_deskew_place
   pos_t                         min_gap_r;
   pos_t                         delay_r;
   pos_t                         old_ceil_r;
-  pos_t                         spare_limit_r;
-  logic                         spare_ok_r;
-  pos_t                         guard_spare_r;
   logic                         place_ok_r;
   logic   [TIMEOUT_W-1:0]       timeout_r;
   logic                         timeout_hit;
@@ -176,7 +168,6 @@ module bl_deskew_place
   pos_t                 common_diff;
   pos_t                 back_diff;
   pos_t                 gap_excess;
-  pos_t                 spare_excess;
   logic                 first_take_r;
   pos_t                 first_gap_r;
   pos_t                 first_start_r;
@@ -194,7 +185,6 @@ module bl_deskew_place
   assign common_diff = first_r - place_r_pos;
   assign back_diff   = place_r_pos - old_ceil_r;
   assign gap_excess  = i_limit - first_gap_r;
-  assign spare_excess = spare_limit_r - first_gap_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) base_d_r <= '0;
@@ -210,8 +200,6 @@ module bl_deskew_place
       start_snap_r      <= '0;
       base_snap_r       <= '0;
       old_ceil_r        <= '0;
-      spare_limit_r     <= '0;
-      spare_ok_r        <= 1'b0;
       scan_r            <= '0;
       scan_take_r       <= 1'b0;
       scan_margin_r     <= '0;
@@ -232,8 +220,6 @@ module bl_deskew_place
       start_snap_r      <= i_run_start;
       base_snap_r       <= base_d_r;
       old_ceil_r        <= ceil_frame(i_ptr);
-      spare_limit_r     <= i_limit - pos_t'(PLACE_SPARE - 2);
-      spare_ok_r        <= 1'b1;
       scan_r            <= '0;
       scan_take_r       <= consider_set[0];
       scan_margin_r     <= i_margin[0];
@@ -266,7 +252,6 @@ module bl_deskew_place
       first_start_r     <= start_snap_r[scan_index];
       scan_ceil_valid_r <= first_take_r & ~gap_excess[POS_W-1];
       scan_ceil_r       <= ceil_frame(first_start_r);
-      if (first_take_r && spare_excess[POS_W-1]) spare_ok_r <= 1'b0;
       if (scan_ceil_valid_r && (!first_valid_r || !first_diff[POS_W-1])) begin
         first_valid_r <= 1'b1;
         first_r       <= scan_ceil_r;
@@ -286,7 +271,6 @@ module bl_deskew_place
       place_fixed_r   <= 1'b0;
       min_gap_r       <= '0;
       delay_r         <= '0;
-      guard_spare_r   <= '0;
       place_r_pos     <= '0;
       place_ok_r      <= 1'b0;
     end else if (place_r == PL_FIRST) begin
@@ -295,20 +279,19 @@ module bl_deskew_place
     end else if (place_r == PL_CALC) begin
       case (calc_r)
         3'd0: begin
-          anchor_pos_r  <= base_snap_r + anchor_margin_r;
-          latest_pos_r  <= base_snap_r + latest_r;
-          guard_spare_r <= i_guard + (spare_ok_r ? pos_t'(PLACE_SPARE) : '0);
+          anchor_pos_r <= base_snap_r + anchor_margin_r;
+          latest_pos_r <= base_snap_r + latest_r;
         end
         3'd1:    anchor_sum_r <= anchor_pos_r + anchor_offset_r;
         3'd2: begin
           fixed_target_r <= anchor_sum_r - i_latency;
-          min_target_r   <= latest_pos_r - guard_spare_r;
+          min_target_r   <= latest_pos_r - i_guard;
           place_fixed_r  <= i_fixed;
           min_gap_r      <= anchor_sum_r - latest_pos_r;
         end
         3'd3: begin
           place_target_r <= (place_fixed_r ? fixed_target_r : min_target_r) + pos_t'(PLACE_LEAD);
-          delay_r        <= i_fixed ? i_latency : min_gap_r + guard_spare_r;
+          delay_r        <= i_fixed ? i_latency : min_gap_r + i_guard;
         end
         3'd4:    place_r_pos <= ceil_frame(place_target_r);
         3'd5: begin

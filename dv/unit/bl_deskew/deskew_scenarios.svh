@@ -1516,6 +1516,58 @@ task automatic run_common_pause();
   expect_true(row_errors == 0, "a wrong word was passed as valid");
 endtask
 
+// Minimum latency at r = 1 with a guard of 7 and line delays of 3 to 11
+// cycles. Every line is dark for the watchdog and 232 cycles more, and the far
+// end restarts at a frame boundary with a new sequence number. Then the
+// receive side alone is reset for 5 to 16 cycles with 12 words of skew. Each
+// time the link must be aligned within four frames of the last lock.
+task automatic run_align_time();
+  int worst;
+  int took;
+  int rises;
+  worst = 0;
+  cfg.guard_words = 8'd7;
+  members = all_paths();
+  for (int p = 0; p < NUM_PATHS; p++) delay[p] = 3 + $urandom_range(8);
+  start(all_paths());
+  wait_aligned(40);
+  frames(2);
+  for (int i = 0; i < 12; i++) begin
+    rises = aligned_rises;
+    if (i < 6) begin
+      for (int p = 0; p < NUM_PATHS; p++) line_up[p] = 1'b0;
+      for (int p = 0; p < NUM_PATHS; p++) while (ring_count(p) > 0) @(posedge clk);
+      cycles(int'(cfg.los_cycles) + 232);
+      for (int p = 0; p < NUM_PATHS; p++) delay[p] = 3 + $urandom_range(8);
+      do @(negedge clk); while (tx_word != 0);
+      restart_seq = tx_seq + 16'd1000;
+      restart_pending = 1'b1;
+      for (int p = 0; p < NUM_PATHS; p++) line_up[p] = 1'b1;
+    end else begin
+      for (int p = 0; p < NUM_PATHS; p++) delay[p] = 3 + 12 * p / (NUM_PATHS - 1);
+      frames(2);
+      rst_n <= 1'b0;
+      cycles($urandom_range(5, 16));
+      rst_n <= 1'b1;
+      have_prev = 1'b0;
+    end
+    while (aligned_rises == rises) begin
+      @(posedge clk);
+      if (now > watchdog - 1000) fail("not aligned again");
+    end
+    took = aligned_cycle - last_lock_cycle;
+    if (took > worst) worst = took;
+    $display("%s %0d: aligned %0d cycles after the last lock", (i < 6) ? "far-end restart" :
+             "receive reset", i, took);
+    expect_true(took <= 4 * FRAME_WORDS, $sformatf(
+                "aligned %0d cycles after the last lock, four frames are %0d", took,
+                4 * FRAME_WORDS));
+    frames(4);
+  end
+  $display("worst alignment after the last lock: %0d cycles", worst);
+  expect_true(row_errors == 0, "a wrong word was passed as valid");
+endtask
+
 task automatic run_scenario(input string name);
   case (name)
     "deskew_random": run_random();
@@ -1562,6 +1614,7 @@ task automatic run_scenario(input string name);
     "deskew_dark_early_32", "deskew_dark_early_parity_32", "deskew_dark_early_512":
     run_dark_early();
     "deskew_common_pause_32": run_common_pause();
+    "deskew_align_time_32": run_align_time();
     default: fail("unknown test");
   endcase
 endtask

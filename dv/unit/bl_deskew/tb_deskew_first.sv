@@ -221,15 +221,23 @@ module tb_deskew_first;
 
   // Receive reset with new line delays. The lines are emptied while the
   // receiver is in reset, as a receiver in reset drops every word anyway.
+  // With keep_lines the words in flight keep their old delay instead, so a
+  // line whose delay fell delivers one word per cycle until it has caught up,
+  // and the receiver is held in reset for soft_min to soft_max cycles.
+  bit keep_lines = 1'b0;
+  int soft_min = 0;
+  int soft_max = 0;
+
   task automatic restart_receive(input int min_delay, input int max_delay);
     int limit;
     rst_n <= 1'b0;
     cycles(2);
     for (int p = 0; p < NUM_PATHS; p++) begin
       delay[p] = min_delay + int'($urandom % (max_delay - min_delay + 1));
-      line_head[p] = line_tail[p];
+      if (!keep_lines) line_head[p] = line_tail[p];
     end
-    cycles(int'($urandom % (FRAME_WORDS * 2)));
+    if (soft_max > 0) cycles(soft_min + int'($urandom % (soft_max - soft_min + 1)));
+    else cycles(int'($urandom % (FRAME_WORDS * 2)));
     checking = 1'b1;
     checked_rows = 0;
     rst_n <= 1'b1;
@@ -254,9 +262,10 @@ module tb_deskew_first;
     cfg.rx_path_enable = '0;
     cfg.rx_path_enable[NUM_PATHS-1:0] = '1;
     members = '0;
+    // One cadence phase for every line with +SAME_PHASE
     for (int p = 0; p < NUM_PATHS; p++) begin
       delay[p] = 10;
-      rate_acc[p] = int'($urandom % rate_den);
+      rate_acc[p] = $test$plusargs("SAME_PHASE") ? 0 : int'($urandom % rate_den);
       tx_pos[p] = {16'd500, WORD_W'(0)};
       line_head[p] = 0;
       line_tail[p] = 0;
@@ -266,6 +275,8 @@ module tb_deskew_first;
     if (!$value$plusargs("MIN_DELAY=%d", min_delay)) min_delay = 3;
     if (!$value$plusargs("MAX_DELAY=%d", max_delay)) max_delay = 203;
     if ($test$plusargs("MEMBERS")) members = '1;
+    keep_lines = $test$plusargs("KEEP_LINES");
+    if ($value$plusargs("SOFT_RESET=%d", soft_max)) soft_min = 10;
     cycles(8);
     for (int t = 0; t < trials; t++) begin
       int errors_before;

@@ -369,18 +369,20 @@ Each line is a test, target or feature that is not met yet, with its reason.
   placed anew only when it is more than the guard plus 4 words late, so a
   smaller lag stays (up to about 20 words with a guard of 16), and a read
   pointer that ends up early against a relocked reference is not handled.
-- The placement of the first aligned frame keeps 4 spare words past the
-  guard, which covers a cadence jitter of up to 4 words. With more jitter,
-  or where the spare is dropped because a path would leave the window at
-  the top, the first frame can still carry an invalid lane.
 - After a word slip from lost words (not a restart), the words between the
   slip and the path's next word 0 still pass unflagged. A client word that
   copies a path's word 0 exactly, CRC included, marks the rest of that
   frame on that lane.
-- `formal_sva_deskew_jitter_edge_early` passes on its seed, but 4 of 40
-  other seeds fail (10, 28, 29, 37), as they do on release 1.3: rows right
-  after alignment lose the latest path when R is placed from the early
-  path before the latest one has an offset.
+- `formal_sva_deskew_jitter_edge_early` passes on its seed, but 8 of 60
+  other seeds fail (10, 28, 29, 37, 41, 44, 58, 59), as they do on release
+  1.3. On these seeds path 0, the latest, locks after the alignment timeout
+  has started the placement from path 1 alone, 24 words ahead. R must then
+  hold to take path 0 in, and the hold is refused while the members' skew,
+  22 to 24 words under the harness's 2 words of jitter, is above its limit
+  of DESKEW_WORDS − 2 × guard − 2 = 22 words, so rows right after alignment
+  lose path 0. A path that locks after the placement is only sure to be
+  taken in up to 19 words of skew (deskew unit document, "Cadence
+  jitter").
 - A rejoining transmit path takes the fill of the fullest running path. If
   that path stops running while the joiner is filling, the joiner can start
   fuller than the paths left.
