@@ -283,7 +283,7 @@ whole chain did not fit in a bounded proof of a few minutes, and we replaced
 it with free writers that write what the aligners would: consecutive
 ``{seq, word}`` positions of one stream, at any skew.
 
-The deskew's first aligned row leaves 64 cycles after reset at this size,
+The deskew's first aligned row leaves 60 cycles after reset at this size,
 because the read pointer R is placed some 32 words ahead of the latest path
 and waits for it. Bounded proofs get little past that point in minutes. With
 the write positions free, both ABC's ``bmc3`` and Yices stall around step 45,

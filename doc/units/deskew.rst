@@ -718,12 +718,15 @@ room check of the earliest member. The decision gains one AND-OR over the
 paths of registered flags, which runs beside the late member's OR.
 
 In synthesis of the deskew alone at the default size, with the RAM macros,
-the clock of 2,222 ps is met by the layout estimate with 8 ps to spare
-(``make synth-unit-bl_deskew``, 65,756 cells). The latest path runs through
-a path's cadence check, from ``since_r`` into ``due_r`` in
-``bl_deskew_path``, and the control's latest path (37 ps) ends in
-``ptr_r``. The window edges are not among the eight register paths that
-the estimate lists, the last of which has 56 ps to spare.
+the clock of 2,222 ps is met by the layout estimate with 13 ps to spare
+(``make synth-unit-bl_deskew``, 65,838 cells, 16,651 of them registers).
+The latest path runs from the configuration port through the path enables,
+the late-member hold and the read decision into ``lag_r``, and it has the
+port budget of the unit run, which the registers of the block in front of
+it do not need. The first register path runs through a path's cadence
+check, from ``since_r`` into ``due_r`` in ``bl_deskew_path`` (22 ps), and
+the window edges are not among the eight paths that the estimate lists,
+the last of which has 36 ps to spare.
 
 The parity work adds little to the decision. The parity mask is a register
 that is ORed into the member mask. The capped hold adds one AND per path,
