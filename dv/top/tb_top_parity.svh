@@ -146,6 +146,7 @@
     int unsigned waited = 0;
     u_line_ab.loss_seq = 16'(u_mon_ab.tx_seq[path] + 2);
     u_line_ab.loss_word = $urandom_range(0, FRAME_WORDS - 1);
+    void'($value$plusargs("loss_word=%d", u_line_ab.loss_word));
     u_line_ab.loss_words = words;
     u_line_ab.loss_started = 0;
     u_line_ab.loss_path = path;
@@ -174,6 +175,11 @@
     logic [31:0] sticky;
     longint unsigned value;
     longint unsigned bound = longint'(words) + 6 * FRAME_WORDS;
+    // A path that rides the outage out in lock has lost words, so it only
+    // hunts after four failed word 0 checks, the first up to a frame after
+    // the outage. The next word 0 can be a frame further and the lock comes
+    // two frames after it, seven frames in all.
+    if (words <= par_los_cycles) bound = longint'(words) + 7 * FRAME_WORDS;
     read_par_counters(seen);
     $display("cycle %0d: %s: B reads %s", cycle, what, seen.sprint());
     for (int p = 0; p < NUM_PATHS; p++) begin
