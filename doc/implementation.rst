@@ -1037,6 +1037,77 @@ loop shows +545.3 ps in the plain report. ``make pnr-top-netlist`` gives
 348,467 cells for the pnr build, met by 3 ps in the estimate, and
 ``make pnr-gl`` passes on it with every control output known.
 
+Release 1.3.2
+~~~~~~~~~~~~~
+
+Release 1.3.2 changed the logic of ``bl_deskew``, ``bl_reasm``,
+``bl_csr_pm`` and ``bl_resize``, and nothing else under ``rtl/``. These four
+were laid out again with ``make pnr-<unit>`` on the final RTL (commit
+f668683 for the deskew and 9344193 for the other three, which differ from
+the final tree only outside ``rtl/``). Each has every net routed, no
+violation left by the detailed router, TNS of 0 at both corners and its
+routed netlist proved equal to its RTL. The other nine units keep their
+layouts of release 1.3.1, whose RTL is unchanged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 10 12 12 12 12 12
+
+   * - Unit
+     - Instances
+     - Die (um)
+     - Routed nets
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+   * - ``bl_csr_pm``
+     - 32,209
+     - 65.4
+     - 16,437
+     - 418.8
+     - 43.7
+     - 1240.4
+     - 22.5
+   * - ``bl_resize``
+     - 12,894
+     - 44.5
+     - 6,315
+     - 478.8
+     - 33.4
+     - 940.3
+     - 20.4
+   * - ``bl_deskew``
+     - 73,328
+     - 146.8
+     - 24,049
+     - 234.6
+     - 54.9
+     - 978.4
+     - 14.8
+   * - ``bl_reasm``
+     - 19,430
+     - 54.8
+     - 8,608
+     - 1115.5
+     - 34.3
+     - 1446.9
+     - 12.9
+
+The deskew lost some 70 ps of WC setup against release 1.3.1 (306.4 ps),
+with the check of the reference and the paused witnesses added to its
+control. The tightest figures of the pnr build stay those of
+``bl_gmp_demap`` (WC setup, +34.9 ps) and ``bl_encap_pace`` (BC hold,
++7.6 ps).
+
+``make synth`` of the default build on the final RTL meets the clock with
+12 ps to spare by the layout estimate (553,762 cells, 149,123 of them
+registers, 122 macros). The latest path runs from ``i_paddr`` into the APB
+read data register of the register block, as in release 1.3. The chain
+loop shows +465.0 ps in the plain report. ``make pnr-top-netlist`` gives
+350,183 cells for the pnr build, met by 11 ps in the estimate, and
+``make pnr-gl`` passes on it with every control output known.
+
 Equivalence
 -----------
 

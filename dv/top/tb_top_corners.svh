@@ -190,6 +190,10 @@
     bit fell = 1'b0;
     int unsigned waited = 0;
     took = -1;
+`ifdef BL_GATE_LEVEL
+    fail($sformatf("B: %s: the alignment time reads the RTL top's status, which a netlist does not keep", what));
+    return;
+`else
     while (aligned_at == 0) begin
       @(posedge clk_b);
       waited++;
@@ -208,6 +212,7 @@
       return;
     end
     took = int'(aligned_at - locked_at);
+`endif
   endtask
 
   task automatic test_cor_align_time(bit restart);
