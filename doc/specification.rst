@@ -609,7 +609,10 @@ moves backwards. It moves only as follows:
   marked. A far end that restarts sends zero slots with an empty mask until
   its container is committed, and those frames are marked but carry no
   data, so the mark reaches the packet with the first data entity of the
-  new container.
+  new container. The delineation follows the old chain of idle units until
+  then, and the header that the chain expects inside the new container's
+  first data fails its check, so a far-end restart counts one ``HEC_ERR``
+  and costs the idle units up to the next lock.
 
   If instead the estimate of some other pacing path is 2 or more words past
   the reference's own in every one of those cycles, R is early, as when the

@@ -262,20 +262,31 @@
     $display("alignment after %s: %p cycles, worst %0d, four frames %0d", restart ? "far-end restarts" :
              "receive resets", took, worst, 4 * cor_frame);
 
-    // B's delineation meets the new container only once its data starts,
-    // so the counters are cleared after the ramp
+    // B's delineation follows the old chain of idle units through the
+    // restarts and fails one header check once the new container's first
+    // data reaches it, about 2,500 cycles after A is configured. Unprotected
+    // packets run until one of them has come out at B, so that this failure
+    // falls before the counter clear.
     if (restart) begin
+      int unsigned good_before = sb_ab.good;
+      int unsigned waited = 0;
       configure(SIDE_A);
       wait_ramp_done();
+      traffic(1'b1);
+      while (sb_ab.good == good_before) begin
+        @(posedge clk_a);
+        if (++waited > up_timeout) begin
+          fail("no packet of A's new container came out at B");
+          break;
+        end
+      end
+      traffic(1'b0);
     end
     recover(restart ? "after the far-end restarts" : "after the receive resets");
     quiesce(4 * (DESKEW_WORDS + 8 * FRAME_WORDS) + 20000);
     clear_counters();
     run_packets(packets_per_phase / 4, 200 * packets_per_phase + 100000);
-    // After ten restarts B's delineation counted one header failure well
-    // into the clean phase, which is not what this test is about, so
-    // HEC_ERR and JC_LOST are left out of the final counts here.
-    final_checks(!restart);
+    final_checks(1'b1);
   endtask
 
   // -----------------------------------------------------------------------

@@ -414,11 +414,6 @@ Each line is a test, target or feature that is not met yet, with its reason.
   that the reference leaves the window at the top is not corrected: the
   reference goes out of range instead. No test has the reference lead,
   lose its zero offset and then relock.
-- After ten far-end restarts on the formal build
-  (`top_align_time_restart_formal`, seed 904), B counts one `HEC_ERR` in
-  the clean phase that follows the counter clear, and two packets of A to B
-  are lost. The cause is being traced, and until then that test leaves
-  `HEC_ERR` and `JC_LOST` out of its final counts.
 - When an automatic preemption meets the last frame start of a held
   number's timeout, the timeout can end the check up to about 6 cycles
   later, once the decision's target is ready. ABORT still goes out in the
