@@ -18,16 +18,16 @@ aligned frame, also while a line is still catching up after its delay fell.
 Fixed latency keeps the programmed value after every alignment and relock,
 with the read pointer found late or early. A one-cycle reset pulse leaves
 every counter and sticky bit at zero, and the timeout of a held transaction
-number ends an automatic check at once. Release 1.3.1 (tag `v1.3.1`) mended
+number ends an automatic check at once. Release 1.3.1 (tag `v1.3.1`, commit f29eb96) mended
 faults of release 1.3 in the deskew window and holds, fixed latency after
 outages, the marking of a packet cut by a far-end restart, the rate loop
 over zero-slot frames, the transmit rejoin, the end of an automatic shrink,
-the assertions after a reset and the output constraints. Release 1.3 (tag `v1.3`)
-added the time-of-day transfer: each end stamps time frames at its ports
+the assertions after a reset and the output constraints. Release 1.3 (tag `v1.3`, commit
+cd4b967) added the time-of-day transfer: each end stamps time frames at its ports
 against its own time of day, the two ends exchange their measurements in
 word 0 of the member frames, and each end gives out the far end's time
-offset and the mean one-way delay. Release 1.2.1 (tag `v1.2.1`) fixed four
-faults of release 1.2, release 1.2 (tag `v1.2`) brought the automatic shrink
+offset and the mean one-way delay. Release 1.2.1 fixed four
+faults of release 1.2, release 1.2 brought the automatic shrink
 on path failure, and release 1.1 the parity member.
 
 ```
