@@ -1539,6 +1539,68 @@ task automatic run_fixed_realign_pause();
   expect_true(row_errors == 0, "a wrong word was passed as valid");
 endtask
 
+// Fixed latency, reference path 2 of four, L = 716. The line delays of paths
+// 1 and 3 rise by 53 and 39 cycles, so both pause in lock and lag by as many
+// words, and then the reference goes dark. Software realigns and R is placed
+// from path 0 at its stored offset. Path 0 must not lead while the compare
+// stage still holds the estimates of the old offsets, so it keeps its offset
+// and goes on pacing R alone once paths 1 and 3 are dark too. The command
+// costs exactly one realignment and the latency stays that of the first
+// alignment throughout.
+task automatic run_fixed_realign_moved();
+  int lat_first;
+  int rises;
+  int low_delays[4] = '{121, 210, 182, 114};
+  int high_delays[4] = '{121, 263, 182, 153};
+  cfg.los_cycles = 10'd256;
+  // The dark reference holds the placement back for the whole timeout
+  cfg.align_timeout = 8'd2;
+  cfg.deskew_fixed = 1'b1;
+  cfg.ref_member = 3'd2;
+  cfg.lat_frames = 8'(716 / FRAME_WORDS);
+  cfg.lat_words = 12'(716 % FRAME_WORDS);
+  members = all_paths();
+  for (int p = 0; p < NUM_PATHS; p++) delay[p] = low_delays[p%4];
+  start(all_paths());
+  wait_aligned(40);
+  frames(2);
+  lat_first = latency;
+
+  // Paths 1 and 3 pause, then the reference goes dark
+  realigns = 0;
+  for (int p = 0; p < NUM_PATHS; p++) delay[p] = high_delays[p%4];
+  frames(1);
+  line_down(2);
+  while (locked[2]) @(posedge clk);
+  expect_true(realigns == 0, $sformatf("%0d realignments before the command", realigns));
+
+  rises = aligned_rises;
+  realign_command();
+  wait_aligned(40);
+  frames(3);
+  $display("reference dark: %0d realignments, %0d alignments, latency %0d cycles, first %0d",
+           realigns, aligned_rises - rises, latency, lat_first);
+  expect_true(realigns == 1, $sformatf("%0d realignments for one command", realigns));
+  expect_true(aligned_rises - rises == 1,
+              $sformatf("aligned %0d times after one command", aligned_rises - rises));
+  expect_true(latency >= lat_first - 1 && latency <= lat_first + 1,
+              $sformatf("latency %0d cycles, first %0d", latency, lat_first));
+
+  // Path 0 left alone
+  line_down(1);
+  line_down(3);
+  while (locked[1] || locked[3]) @(posedge clk);
+  clear_counts();
+  frames(2);
+  $display("path 0 alone: %0d realignments, aligned %0d, latency %0d cycles, %0d valid, %0d not",
+           realigns, aligned, latency, valid_words[0], invalid_rows[0]);
+  expect_true(aligned && realigns == 1, "realigned with path 0 still writing");
+  expect_true(rows > FRAME_WORDS && all_valid(NUM_PATHS'(1)), "path 0 is not valid alone");
+  expect_true(latency >= lat_first - 1 && latency <= lat_first + 1,
+              $sformatf("path 0 alone: latency %0d cycles, first %0d", latency, lat_first));
+  expect_true(row_errors == 0, "a wrong word was passed as valid");
+endtask
+
 // Fixed latency at r = 1, reference path 1. The reference alone loses signal
 // and comes back SHIFT cycles later (earlier when negative) while the other
 // paths pace R on. R must then trail the relocked reference by L again, so
@@ -1705,6 +1767,7 @@ task automatic run_scenario(input string name);
     "deskew_fixed_outage_kept", "deskew_fixed_outage_kept_8paths": run_fixed_outage_kept();
     "deskew_fixed_phase": run_fixed_phase();
     "deskew_fixed_realign_pause": run_fixed_realign_pause();
+    "deskew_fixed_realign_moved": run_fixed_realign_moved();
     "deskew_fixed_ref_late", "deskew_fixed_ref_early": run_fixed_ref_shift();
     "deskew_seq_back", "deskew_seq_back_32": run_seq_back();
     "deskew_dark_early_32", "deskew_dark_early_parity_32", "deskew_dark_early_512":
