@@ -83,7 +83,15 @@ the lines that its mends added or changed: two each, one control and one
 data line, in the striper, the rate recovery, the resize control, the merge
 and the deskew. The register block drew none, since only a comment of it
 changed. M72 and M73 later left the table with the merge's word-slip flag,
-whose lines they changed.
+whose lines they changed, and M74 with the placement's spare words.
+
+The mends after release 1.3.1 added M76 to M84 on the lines that they added
+or changed: two rows in the register block, one each in the requester, the
+check and the merge, and four in the deskew control, where most of the
+changes went. The register block's rows survived ``csr_pm_reset_pulse``,
+the test named at their draw, and are judged by ``csr_pm_sticky_irq`` and
+``csr_pm_counters``. M78 to M80, M83 and M84 were killed by the tests named
+at their draw, M83 and M84 through assertions of the deskew control.
 
 The table now stands as follows.
 
@@ -95,15 +103,15 @@ The table now stands as follows.
      - Rows
      - Rows by id
    * - Killed by a test
-     - 61
+     - 68
      - M01, M03, M04, M05, M06, M08, M10, M11, M12, M13, M15, M16, M17, M18,
        M19, M20, M21, M24, M25, M26, M28, M29, M30, M31, M33, M34, M36, M37,
        M38, M39, M40, M41, M42, M43, M44, M45, M46, M47, M49, M50, M51, M52,
        M54, M55, M56, M57, M58, M59, M60, M61, M62, M63, M64, M65, M66, M68,
-       M69, M70, M71, M74, M75
+       M69, M70, M71, M75, M76, M77, M78, M79, M80, M81, M83, M84
    * - Proved equivalent
-     - 7
-     - M07, M14, M22, M27, M48, M53, M67 (``make mutant-proofs``)
+     - 8
+     - M07, M14, M22, M27, M48, M53, M67, M82 (``make mutant-proofs``)
    * - Waived
      - 2
      - M32, M35 (``dv/mutants/waivers.tsv``)
@@ -285,6 +293,27 @@ error. No test reached that, including ``rate_rec_zero_outage`` and
 now asserts that the flag changes only at a clamp or in a fill, which is
 its rule, and ``rate_rec_zero_slots`` kills the row through that assertion.
 
+M81 and M82 survived every deskew unit test. M81 leaves ``lead_wait_r`` at
+zero, so a path may lead in the three cycles after a placement, while the
+compare stage still holds the estimates of the old offsets. The reference
+cannot lead then in any case, because a placement in fixed latency starts
+its relock check, so the row only shows when R is placed from another path.
+``deskew_fixed_realign_moved`` does that at four paths. The line delays of
+paths 1 and 3 rise by 53 and 39 cycles, so both pause in lock, then the
+reference goes dark and software realigns. R is placed from path 0, whose
+estimate is more than the guard ahead of both paused paths as long as
+their old offsets are compared. With the row, path 0 leads at once and
+loses its offset, and it is not measured again while it stays locked. Once paths 1 and 3 go dark as well, R
+has no pacing path left, the link realigns and alignment then waits for
+good. The test asks for exactly one realignment for the command and for
+path 0 to pace R alone, valid and at the latency of the first alignment.
+
+M82 no longer clears the no-pair count on a reset or a realignment alone.
+Both also clear ``placed_r`` and ``aligned_r``, so the two counts can differ
+only in the next cycle. The realignment that reads the count is gated by
+``placed_r`` then, and ``!aligned_r`` clears both counts at the following
+edge. The row is proved equivalent (see below).
+
 Equivalence proofs
 ------------------
 
@@ -358,10 +387,21 @@ pointers are among the compared registers, so the proof itself shows that
 both copies write the same words to the same places and read the same
 places. It assumes that the FIFO arrays power up alike.
 
-All six proofs use the default build's parameters (eight paths, 512-word
-frames, a deskew buffer of 4,096 words) and run with ``smtbmc bitwuzla`` in
-mode ``prove``, which closed M22 in a quarter of the time that yices took. The times are for one proof
-alone on the shared machine under load, except M07, M14 and M48, which are from
+M82 is built like M48, with every register but ``starve_r`` compared, and
+at the formal size (two paths, 16-word frames, a 32-word buffer), where the
+deskew control holds no memory. Leaving the count out is not enough here.
+The induction may then start with the two counts apart while R is placed,
+and the difference would show only once one of them reaches STARVE_CYCLES,
+32 cycles on. The small module ``bl_mut_deskew_ctl`` is therefore bound into
+both copies. It gives the count whenever ``placed_r`` or ``aligned_r`` is
+set, and zero otherwise, and this view is compared as an output too. The
+induction then closes in one step.
+
+M82 uses the formal size, and the other proofs the default build's
+parameters (eight paths, 512-word frames, a deskew buffer of 4,096 words).
+All run with ``smtbmc bitwuzla`` in mode ``prove``, which closed M22 in a
+quarter of the time that yices took. The times are for one proof alone on
+the shared machine under load, except M07, M14, M48 and M82, which are from
 a run of ``make mutant-proofs`` with two proofs at a time. M07 spends most of its time in the induction step.
 
 .. list-table::
@@ -417,6 +457,15 @@ a run of ``make mutant-proofs`` with two proofs at a time. M07 spends most of it
        write. Nothing inside the unit reads ``o_tod_sending``.
      - 1
      - 49 s
+   * - M82
+     - ``bl_deskew_ctl``, the no-pair count is cleared on
+       ``!i_rst_n && realign`` instead of ``!i_rst_n || realign``
+     - A reset or a realignment also clears ``placed_r`` and ``aligned_r``,
+       so the counts differ at most in the cycle after, when the
+       realignment that reads the count is gated off, and ``!aligned_r``
+       clears both at the next edge.
+     - 1
+     - 3 s
 
 As a check that the miters can fail, the same set-up was run on M21 and
 M28, which do change their unit's behaviour. Neither passes: the induction
@@ -433,3 +482,8 @@ first state compare reads ``!=``, which alters ``o_tod_sending``, and again
 with the stuff word inverted on a line that only feeds the FIFOs. The first
 fails in the base case and the second in the induction, so the cut FIFO
 reads hide no difference in what is written.
+The M82 proof was run with ``!aligned_r`` also dropped from the row's line,
+so that the mutant's count runs on before a placement. The induction fails,
+and a bounded run finds the two views apart at step 33, the first placement
+after reset. With the view taken only while ``placed_r`` and ``aligned_r``
+are both set, and with no view at all, the induction fails as well.
