@@ -312,8 +312,8 @@ Each line is a test, target or feature that is not met yet, with its reason.
   report, so the hold-off then counts reports rather than frames, and the
   reaction time grows with the slower direction's frame period.
 
-- Coverage runs 40 of the 187 top-level tests in Verilator (see the coverage
-  document, "Which tests run in Verilator"). The other 147 run in the
+- Coverage runs 40 of the 203 top-level tests in Verilator (see the coverage
+  document, "Which tests run in Verilator"). The other 163 run in the
   simulator only, so a difference between the simulators in one of them is
   not seen until it is named in `dv/coverage/verilator.list`.
 - The handshake model's run with refused automatic checks
