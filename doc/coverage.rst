@@ -325,29 +325,29 @@ short, 34 long and 93 holed of 160).
 Results
 -------
 
-These are the figures of the ``.ci/run`` of release 1.3 (README, "Building
-and testing"). All 454 test lines of the run passed in Verilator, the unit
-lines and the 39 named top-level tests.
+These are the figures of the ``.ci/run`` of release 1.3.2 (README, "Building
+and testing"). All 504 test lines of the run passed in Verilator, the unit
+lines and the 40 named top-level tests.
 
 =================  ==================  ==================
 Unit               Lines               Branches
 =================  ==================  ==================
-bl_csr_pm          488/488 (100%)      145/145 (100%)
+bl_csr_pm          512/512 (100%)      169/169 (100%)
 bl_decap           545/549 (99.3%)     159/163 (97.5%)
-bl_deskew          762/765 (99.6%)     306/315 (97.1%)
-bl_encap_pace      299/299 (100%)      165/165 (100%)
-bl_gmp_ctl         160/168 (95.2%)     87/95 (91.6%)
-bl_gmp_demap       317/319 (99.4%)     135/137 (98.5%)
-bl_gmp_map         230/230 (100%)      120/120 (100%)
-bl_imux_top        45/45 (100%)        3/3 (100%)
-bl_rate_rec        119/128 (93.0%)     71/79 (89.9%)
-bl_reasm           399/399 (100%)      147/147 (100%)
-bl_resize          735/735 (100%)      348/352 (98.9%)
-bl_rx_align        185/185 (100%)      63/63 (100%)
-bl_stripe          181/182 (99.5%)     81/82 (98.8%)
-bl_tod             380/382 (99.5%)     209/211 (99.1%)
+bl_deskew          888/893 (99.4%)     367/377 (97.3%)
+bl_encap_pace      311/311 (100%)      174/174 (100%)
+bl_gmp_ctl         164/172 (95.3%)     90/98 (91.8%)
+bl_gmp_demap       321/323 (99.4%)     138/140 (98.6%)
+bl_gmp_map         234/234 (100%)      123/123 (100%)
+bl_imux_top        51/51 (100%)        8/8 (100%)
+bl_rate_rec        126/135 (93.3%)     77/85 (90.6%)
+bl_reasm           410/410 (100%)      159/159 (100%)
+bl_resize          771/771 (100%)      370/374 (98.9%)
+bl_rx_align        189/189 (100%)      66/66 (100%)
+bl_stripe          188/189 (99.5%)     85/86 (98.8%)
+bl_tod             388/390 (99.5%)     215/217 (99.1%)
 common             53/54 (98.1%)       38/39 (97.4%)
-Total              4898/4928 (99.4%)   2077/2116 (98.2%)
+Total              5151/5183 (99.4%)   2238/2278 (98.2%)
 =================  ==================  ==================
 
 Every one of the 137 cover points was reached. Both totals are above 90%, so

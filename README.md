@@ -146,42 +146,37 @@ whole run, with the core count.
 | `make model` | the resize protocol models (outside CI) |
 | `make synth`, `make pnr`, `make pnr-gl` | synthesis of the default build, layout of the pnr build unit by unit, and the gate-level test of the synthesized pnr build (outside CI) |
 
-A `.ci/run` of the release 1.3.1 tree in a clean clone with an empty HOME on
-an eight-core machine (`nproc` 8) passed every step in 34 minutes (2,066 s)
-of wall-clock time and took 257 minutes (15,422 s) of CPU time, user and
-system, over the budget of 30 minutes and 200 CPU-minutes (see the known
-issues). The machine ran slower that day than in the run of release 1.3:
-the same work took two to two and a half times as long, for example
-`top_long_8p_80s` 290 s of CPU against 120 s, coverage's top-level
-Verilator build 1,631 s against some 1,020 s and `top_tod_acc_min` in
-Verilator 328 s against 146 s. Release 1.3.1 adds 68 test lines (32 of
-them top-level tests, some 800 CPU-seconds in the simulator), ten mutant
-rows and one proof of a mutant row. A run of the release 1.3 tree in a
-clean clone with an empty HOME passed every step in 16 minutes (930 s) and
-took 116 minutes (6,934 s); a run one commit earlier, before
-`top_tod_acc_min` joined the Verilator list, took 795 s and 99 minutes, so
-about a fifth of run-to-run spread is normal on a quiet machine. The last
-run of release 1.2.1 with the time-of-day work merged took 1,763 s and 221
-CPU-minutes. Three changes brought that down: each simulator test compiles
-its model on one thread while the runner keeps the cores busy with tests,
-each job slot starts every later test of a build from a copy of the
-simulator's cache that the build's first test left, and coverage's
-top-level Verilator build compiles its large testbench files apart and at
-`-O0`.
+A `.ci/run` of the release 1.3.2 tree in a clean clone with an empty HOME on
+an eight-core machine (`nproc` 8) passed every step in 18 minutes (1,104 s)
+of wall-clock time and took 136 minutes (8,162 s) of CPU time, user and
+system, within the budget of 30 minutes and 200 CPU-minutes. Release 1.3.2
+adds 29 test lines (16 of them top-level tests, some 220 CPU-seconds in the
+simulator), nine mutant rows, of which three older rows left the table with
+their lines, and one proof of a mutant row. The run of
+release 1.3.1 on the day it was tagged took 2,066 s and 257 CPU-minutes,
+over the budget, on a machine that ran the same work two to two and a half
+times slower. The same tree, run again in a clean clone on a machine with
+little other load before the work on release 1.3.2, took 978 s and 118 CPU-minutes, so that
+miss came from the machine. Each simulator test compiles its model on one
+thread while the runner keeps the cores busy with tests, each job slot
+starts every later test of a build from a copy of the simulator's cache
+that the build's first test left, and coverage's top-level Verilator build
+compiles its large testbench files apart and at `-O0`.
 
-| Step | Target | Wall, 1.3.1 | CPU, 1.3.1 | Wall, release 1.3 | CPU, release 1.3 | CPU, 1.2.1 with time of day |
+| Step | Target | Wall, 1.3.2 | CPU, 1.3.2 | Wall, 1.3.1 rerun | CPU, 1.3.1 rerun | CPU, release 1.3 |
 |---|---|---|---|---|---|---|
-| lint | `make lint` | 21 s | 21 s | 12 s | 11 s | 19 s |
-| elaboration | `make elab` | 2 s | 2 s | 1 s | 1 s | 2 s |
-| tests | `make test` | 986 s (638 lines) | 5,511 s | 433 s (570 lines) | 2,392 s | 5,357 s (559 lines) |
-| mutant rows | `make mutants` | 82 s (72 rows) | 242 s | 44 s (62 rows) | 113 s | 148 s (48 rows) |
-| proofs, 27 tasks | `make formal` | 1,933 s | 2,101 s | 896 s | 1,010 s | 1,919 s |
-| mutant proofs | `make mutant-proofs` | 63 s (7) | 135 s | 32 s (6) | 63 s | 88 s (5) |
-| coverage | `make coverage` | 2,065 s (491 lines) | 7,411 s | 908 s (454 lines) | 3,344 s | 5,705 s (446 lines) |
-| whole run | `.ci/run` | 2,066 s | 15,422 s | 930 s | 6,934 s | 13,237 s |
+| lint | `make lint` | 13 s | 13 s | 12 s | 12 s | 11 s |
+| elaboration | `make elab` | 1 s | 1 s | 1 s | 1 s | 1 s |
+| tests | `make test` | 496 s (667 lines) | 2,732 s | 401 s (638 lines) | 2,199 s | 2,392 s (570 lines) |
+| mutant rows | `make mutants` | 45 s (78 rows) | 137 s | 37 s (72 rows) | 107 s | 113 s (62 rows) |
+| proofs, 27 tasks | `make formal` | 1,012 s | 1,125 s | 945 s | 1,024 s | 1,010 s |
+| mutant proofs | `make mutant-proofs` | 38 s (8) | 85 s | 31 s (7) | 68 s | 63 s (6) |
+| coverage | `make coverage` | 1,103 s (504 lines) | 4,069 s | 975 s (491 lines) | 3,652 s | 3,344 s (454 lines) |
+| whole run | `.ci/run` | 1,104 s | 8,162 s | 978 s | 7,062 s | 6,934 s |
+
 The test runner prints each test's CPU time and the heaviest tests, and
-`build/test/times.txt` keeps the list. In the run of release 1.3.1
-`top_long_8p_80s` (290 s) and `top_tod_t1_long_line` (119 s) lead it. Verilator copies a task into every
+`build/test/times.txt` keeps the list. In the run of release 1.3.2
+`top_long_8p_80s` (146 s) and `top_par_jitter_long` (64 s) lead it. Verilator copies a task into every
 call site, so each top-level test group runs in a process of its own. The
 coverage document ("Time") has the details.
 
@@ -216,8 +211,8 @@ gate-level figures come from runs on the RTL of the release they name.
 | Every resize request ends within the stated bound, T + 2L + R + C + 1 frame starts (C the frame starts during the commit check) | proved, and reached in simulation | proved by k-induction; `formal_sva_resize_worst` ends 72 requests exactly on the bound in both simulators | `make formal`, `make test TESTS='formal_sva_resize*'` |
 | Resize handshake model, with lost and corrupted messages, resets, the automatic trigger and refused automatic checks | no error, no deadlock, every run within five minutes | all nine runs pass with four transaction numbers; the largest, `auto_refused` (up to three refused automatic checks, every number held when its transaction ends, cut to a depth of 44 rules), found no error in 3,391,597 states in 184 s, and each of seven planted faults is found, among them the old rule that held only given-up numbers (resize protocol note, "Runs") | `make model` |
 | Mutant rows | every row killed or proved equivalent, at most two waived | 78 rows: 68 killed, 8 proved equivalent, 2 waived (M32, M35); release 1.2.1 drew M46 to M51 on its changed lines, the time-of-day transfer M52 to M65, release 1.3.1 M66 to M75 and release 1.3.2 M76 to M84 (M72 to M74 left the table with their lines) | `make mutants`, `make mutant-proofs` |
-| Small-size proofs | proved, bounded ones with their depth | 27 tasks pass in the `.ci/run` of release 1.3.1: the mapper's count (depth 44), order (22) and order under stall (20), map to demap (32), the deskew placement (44), the deskew rows at any skew without a bound (k-induction, depth 6) and with free pauses (`gaps`, k-induction, depth 6), the resize one-request rule and its bound without a bound on depth (k-induction, depth 8, at frames of 16 to 18 and of 22 to 31 cycles), its answers (32) and switch (38) with the parity field free, the resize takeover (k-induction, depth 8: after a preemption in REQ no ABORT of the held number is sent before the automatic REQ of that number unless the number is given up), the parity rebuild at four paths (bounded: depth 32 with a row in every cycle, 13 at a free cadence), the automatic shrink's decision at four paths without a bound on depth (PDR) and its one-request rule, the time-of-day arithmetic equal to the specification's formulas with saturation (`meas`, `sample`, k-induction depth 40), the time-of-day stamp pairing (no sample pairs stamps of two time frames, k-induction depth 8), and the covers | `make formal` |
-| Line and branch coverage in Verilator | 90 % each | 99.4 % of lines (5,115 of 5,147) and 98.2 % of branches (2,212 of 2,252), no exclusion, and 137 of 137 cover points, in the `.ci/run` of release 1.3.1: every unit test line and the 40 top-level tests of `dv/coverage/verilator.list`, all passing in Verilator | `make coverage` |
+| Small-size proofs | proved, bounded ones with their depth | 27 tasks pass in the `.ci/run` of release 1.3.2: the mapper's count (depth 44), order (22) and order under stall (20), map to demap (32), the deskew placement (44), the deskew rows at any skew without a bound (k-induction, depth 6) and with free pauses (`gaps`, k-induction, depth 6), the resize one-request rule and its bound without a bound on depth (k-induction, depth 8, at frames of 16 to 18 and of 22 to 31 cycles), its answers (32) and switch (38) with the parity field free, the resize takeover (k-induction, depth 8: after a preemption in REQ no ABORT of the held number is sent before the automatic REQ of that number unless the number is given up), the parity rebuild at four paths (bounded: depth 32 with a row in every cycle, 13 at a free cadence), the automatic shrink's decision at four paths without a bound on depth (PDR) and its one-request rule, the time-of-day arithmetic equal to the specification's formulas with saturation (`meas`, `sample`, k-induction depth 40), the time-of-day stamp pairing (no sample pairs stamps of two time frames, k-induction depth 8), and the covers | `make formal` |
+| Line and branch coverage in Verilator | 90 % each | 99.4 % of lines (5,151 of 5,183) and 98.2 % of branches (2,238 of 2,278), no exclusion, and 137 of 137 cover points, in the `.ci/run` of release 1.3.2: every unit test line and the 40 top-level tests of `dv/coverage/verilator.list`, all passing in Verilator | `make coverage` |
 | Setup slack, default build, slow corner, 2,222 ps | ≥ 0 | +12 ps by synthesis's layout estimate (553,762 cells, 149,123 of them registers, 122 macros) on the final RTL of release 1.3.2, the latest path from `i_paddr` into the APB read data register; +2 ps on release 1.3.1, +1 ps on release 1.3, +21 ps on release 1.2.1, +6 ps on release 1.2. Synthesis trades spare time for area once the clock is met, so the estimate shows little margin | `make synth` |
 | Decapsulator chain loop (DR-9), plain synthesis report | ≥ 0 | +465.0 ps on release 1.3.2 (+545.3 ps on release 1.3.1, +524.5 ps on release 1.3, +513.4 ps on release 1.2.1, +399.2 ps on release 1.2, +529 ps on release 1.0) | `make synth` |
 | Routed pnr build, per unit, WC setup and BC hold, every net routed, no DRC, equivalence, under output hold constraints (minimum output delay −40 ps, minimum input delay +40 ps) | ≥ 0, 0, proved | all 13 units pass, each routed netlist proved equal to its final RTL. The four units that release 1.3.2 changed were laid out again on their final RTL: `bl_deskew` +234.6 / +14.8 ps, `bl_reasm` +1,115.5 / +12.9 ps, `bl_csr_pm` +418.8 / +22.5 ps and `bl_resize` +478.8 / +20.4 ps (WC setup / BC hold). The other nine keep their layouts of release 1.3.1, whose RTL is unchanged. Tightest WC setup `bl_gmp_demap` +34.9 ps, tightest BC hold `bl_encap_pace` +7.6 ps. The implementation document has the per-unit tables | `make pnr` |
