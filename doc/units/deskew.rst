@@ -186,10 +186,13 @@ then works one step per cycle:
    a stored offset, and the target is the anchor's position plus its offset
    less L = ``lat_frames`` × FRAME_WORDS + ``lat_words``. With neither,
    alignment waits.
-#. R is placed at the next frame start at or after the target plus 32 words.
-   The target is some twenty cycles old by then, and a pointer behind its
-   target never catches up at one word per cycle, so R is placed ahead and
-   waits. The latency is set by D, not by where R starts.
+#. R is placed at the next frame start at or after the target plus a lead
+   of 2 × NUM_PATHS + 22 words, at most 32 (26 words at two paths, 32 at
+   eight). The target is 2 × NUM_PATHS + 12 cycles old by then, and a
+   pointer behind its target never catches up at one word per cycle, so R
+   is placed ahead and waits. The ten words to spare let the late-member
+   hold see the new R before its first row. The latency is set by D, not by
+   where R starts.
 #. Minimum latency also starts no earlier than the first frame that every
    path holds, among the paths whose skew to the latest fits the window.
    Fixed latency waits until the anchor holds the frame at R.
@@ -204,10 +207,13 @@ Alignment is complete when the first row (word 0 of the frame at R) leaves,
 and ``o_aligned`` then rises. After a line outage the first frame after
 recovery is the same on every path, and in our tests this took at most two
 frames after the last lock at the default size. In the formal build at
-r = 1 it takes 62 or 63 cycles of the 64 in four frames. Of these, 15 are
-the settling of the last lock, about 16 the placement and 39 the lead of
-32 words and the guard that R waits out, less the words the latest path
-wrote meanwhile, so a single word added to D shows in the alignment time.
+r = 1 it takes at most 63 cycles of the 64 in four frames, after far-end
+restarts and after receive resets alike (``deskew_align_time_32``). Of
+these, 15 are the settling of the last lock, about 16 the placement, and
+the rest the lead, the rounding up to a frame start and the guard that R
+waits out, less the words the latest path wrote meanwhile. With the lead
+of 32 words of the default build the formal build took up to 69 cycles
+after a receive reset, when the rounding added most of a frame.
 
 Until the merge has given a member mask, every path counts as a member for
 the holds and the member checks (``mask_empty_r`` in ``bl_deskew``). In the
@@ -732,7 +738,7 @@ Other paths of the control were cut in the same way:
   stored as the offset in the next cycle, as before.
 * The placement loads the anchor's margin while it looks for the first
   common frame, and works out the fixed- and minimum-latency targets side by
-  side before it picks one and adds the 32 words of lead.
+  side before it picks one and adds the lead.
 
 None of this moves an event by a cycle.
 

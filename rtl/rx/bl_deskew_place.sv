@@ -47,10 +47,12 @@ module bl_deskew_place
   localparam int unsigned DESKEW_AW = $clog2(DESKEW_WORDS);
   localparam int unsigned TIMEOUT_W = 8 + WORD_W;
   // R is placed this many words past the computed target, rounded up to a
-  // frame, because the target is taken from positions that are some twenty
-  // cycles old by then and a pointer behind its target never catches up at
-  // one word per cycle.
-  localparam int unsigned PLACE_LEAD = 32;
+  // frame, because the target is taken from positions that are 2 x NUM_PATHS
+  // + 12 cycles old by then and a pointer behind its target never catches up
+  // at one word per cycle. Ten words to spare give the late-member hold time
+  // to see the new R before its first row, and the lead stops at 32 words,
+  // since every word of it delays the first aligned frame.
+  localparam int unsigned PLACE_LEAD = (2 * NUM_PATHS + 22 < 32) ? 2 * NUM_PATHS + 22 : 32;
 
   typedef logic [POS_W-1:0] pos_t;
 
@@ -336,6 +338,19 @@ module bl_deskew_place
   endproperty
   a_scan_copy :
   assert property (p_scan_copy);
+
+  // The lead covers the age of the snapshot: in minimum latency R starts at
+  // or ahead of the latest path's position less the guard
+  pos_t place_slack;
+
+  assign place_slack = place_r_pos - (i_wr_pos[anchor_r] - i_guard);
+
+  property p_place_ahead;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
+      o_place && !i_fixed && i_locked[anchor_r] |-> !place_slack[POS_W-1];
+  endproperty
+  a_place_ahead :
+  assert property (p_place_ahead);
 `endif
 
 endmodule
