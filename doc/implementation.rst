@@ -1043,8 +1043,8 @@ Release 1.3.2
 Release 1.3.2 changed the logic of ``bl_deskew``, ``bl_reasm``,
 ``bl_csr_pm`` and ``bl_resize``, and nothing else under ``rtl/``. These four
 were laid out again with ``make pnr-<unit>`` on the final RTL (commit
-f668683 for the deskew and 9344193 for the other three, which differ from
-the final tree only outside ``rtl/``). Each has every net routed, no
+dfc6296 for the deskew and 9344193 for the other three, whose RTL is the
+same in the final tree). Each has every net routed, no
 violation left by the detailed router, TNS of 0 at both corners and its
 routed netlist proved equal to its RTL. The other nine units keep their
 layouts of release 1.3.1, whose RTL is unchanged.
@@ -1078,13 +1078,13 @@ layouts of release 1.3.1, whose RTL is unchanged.
      - 940.3
      - 20.4
    * - ``bl_deskew``
-     - 73,328
+     - 74,256
      - 146.8
-     - 24,049
-     - 234.6
-     - 54.9
-     - 978.4
-     - 14.8
+     - 24,546
+     - 109.2
+     - 51.8
+     - 919.9
+     - 8.2
    * - ``bl_reasm``
      - 19,430
      - 54.8
@@ -1094,9 +1094,12 @@ layouts of release 1.3.1, whose RTL is unchanged.
      - 1446.9
      - 12.9
 
-The deskew lost some 70 ps of WC setup against release 1.3.1 (306.4 ps),
-with the check of the reference and the paused witnesses added to its
-control. The tightest figures of the pnr build stay those of
+The deskew has 197 ps less WC setup slack than in release 1.3.1
+(306.4 ps). Its control gained the check of the reference and the paused
+witnesses, and a layout one commit earlier, which differs only in the
+placement lead (a constant at this size), met by 234.6 ps, so about half of
+the difference is the spread between layout runs. We did not read which
+path took it. The tightest figures of the pnr build stay those of
 ``bl_gmp_demap`` (WC setup, +34.9 ps) and ``bl_encap_pace`` (BC hold,
 +7.6 ps).
 
@@ -1104,9 +1107,12 @@ control. The tightest figures of the pnr build stay those of
 12 ps to spare by the layout estimate (553,762 cells, 149,123 of them
 registers, 122 macros). The latest path runs from ``i_paddr`` into the APB
 read data register of the register block, as in release 1.3. The chain
-loop shows +465.0 ps in the plain report. ``make pnr-top-netlist`` gives
-350,183 cells for the pnr build, met by 11 ps in the estimate, and
-``make pnr-gl`` passes on it with every control output known.
+loop shows +465.0 ps in the plain report. The placement lead of the last
+commit is 32 words at eight paths as before, so this build did not change
+with it, and a second run on the final RTL gave the same figures. ``make
+pnr-top-netlist`` gives 350,395 cells for the pnr build, met by 23 ps in
+the estimate, and ``make pnr-gl`` passes on it with every control output
+known.
 
 Equivalence
 -----------

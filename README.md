@@ -215,8 +215,8 @@ gate-level figures come from runs on the RTL of the release they name.
 | Line and branch coverage in Verilator | 90 % each | 99.4 % of lines (5,151 of 5,183) and 98.2 % of branches (2,238 of 2,278), no exclusion, and 137 of 137 cover points, in the `.ci/run` of release 1.3.2: every unit test line and the 40 top-level tests of `dv/coverage/verilator.list`, all passing in Verilator | `make coverage` |
 | Setup slack, default build, slow corner, 2,222 ps | ≥ 0 | +12 ps by synthesis's layout estimate (553,762 cells, 149,123 of them registers, 122 macros) on the final RTL of release 1.3.2, the latest path from `i_paddr` into the APB read data register; +2 ps on release 1.3.1, +1 ps on release 1.3, +21 ps on release 1.2.1, +6 ps on release 1.2. Synthesis trades spare time for area once the clock is met, so the estimate shows little margin | `make synth` |
 | Decapsulator chain loop (DR-9), plain synthesis report | ≥ 0 | +465.0 ps on release 1.3.2 (+545.3 ps on release 1.3.1, +524.5 ps on release 1.3, +513.4 ps on release 1.2.1, +399.2 ps on release 1.2, +529 ps on release 1.0) | `make synth` |
-| Routed pnr build, per unit, WC setup and BC hold, every net routed, no DRC, equivalence, under output hold constraints (minimum output delay −40 ps, minimum input delay +40 ps) | ≥ 0, 0, proved | all 13 units pass, each routed netlist proved equal to its final RTL. The four units that release 1.3.2 changed were laid out again on their final RTL: `bl_deskew` +234.6 / +14.8 ps, `bl_reasm` +1,115.5 / +12.9 ps, `bl_csr_pm` +418.8 / +22.5 ps and `bl_resize` +478.8 / +20.4 ps (WC setup / BC hold). The other nine keep their layouts of release 1.3.1, whose RTL is unchanged. Tightest WC setup `bl_gmp_demap` +34.9 ps, tightest BC hold `bl_encap_pace` +7.6 ps. The implementation document has the per-unit tables | `make pnr` |
-| Synthesized pnr build from unknown values, one top-level test | passes, control outputs known | passes on the final RTL of release 1.3.2, every control output known from the second edge after reset, 205 packets A to B all good (350,183 cells, clock met by 11 ps in the estimate) | `make pnr-gl` |
+| Routed pnr build, per unit, WC setup and BC hold, every net routed, no DRC, equivalence, under output hold constraints (minimum output delay −40 ps, minimum input delay +40 ps) | ≥ 0, 0, proved | all 13 units pass, each routed netlist proved equal to its final RTL. The four units that release 1.3.2 changed were laid out again on their final RTL: `bl_deskew` +109.2 / +8.2 ps, `bl_reasm` +1,115.5 / +12.9 ps, `bl_csr_pm` +418.8 / +22.5 ps and `bl_resize` +478.8 / +20.4 ps (WC setup / BC hold). The other nine keep their layouts of release 1.3.1, whose RTL is unchanged. Tightest WC setup `bl_gmp_demap` +34.9 ps, tightest BC hold `bl_encap_pace` +7.6 ps. The implementation document has the per-unit tables | `make pnr` |
+| Synthesized pnr build from unknown values, one top-level test | passes, control outputs known | passes on the final RTL of release 1.3.2, every control output known from the second edge after reset, 205 packets A to B all good (350,395 cells, clock met by 23 ps in the estimate) | `make pnr-gl` |
 | Loss of each path in turn with parity (7+1 at 80 slots, 3+1, 1+1, r = 1, 8 us skew, both latency modes): every data member, the parity path, the reference and the pacing path, each from a random word for 3 to 5 frames, then relocked | nothing lost, marked, duplicated or reordered; fixed latency the same to one word | none lost or marked (2,237 and 2,623 packets each way at 8 paths); REBUILT counts only on the dark path, PAR_UNREC 0; latency 3,866 words through every outage | `make test TESTS='top_par_loss_*'` |
 | A data member dark in mid-frame for up to a frame and a half, fixed latency, largest skew (P-1) | hitless with parity; without it marked or lost, never wrong and unmarked | hitless (891 packets, latency 3,866 words before and after); without parity 41 packets marked, 4 lost at header checks, none wrong | `make test TESTS='top_par_dark_fixed*'` |
 | Short gaps that lose 8 to 40 words, pauses that lose none (P-3) | hitless with parity; without it marked or lost, never wrong and unmarked | hitless with parity (1,046 packets); without it 204 marked, 51 lost at header checks, none wrong; pauses hitless (965 packets) | `make test TESTS='top_par_gap* top_par_pause'` |
@@ -253,7 +253,7 @@ gate-level figures come from runs on the RTL of the release they name.
 | Pulses of `i_rst_n` of one to three cycles and soft resets of two while the container runs, and a client that withdraws an offered beat | no assertion fires on legal input, traffic resumes | all nine pass, on the default and the formal build | `make test TESTS='top_rst_pulse_* top_srst_pulse* top_client_withdraw'` |
 | Client packets of 1,000 to 9,216 bytes (200 to 2,000 on the formal build) made of exact copies of word 0 of the built paths, with good ID CRC and JC | every packet once, unchanged and unmarked, no error counted | 268 and 932 packets, all good, `PKT_ERR` and `HEC_ERR` 0; release 1.3.1 marks 267 of 268 and 767 of 932 | `make test TESTS='top_payload_word0_images*'` |
 | Every line of one direction held for 204 to 655 cycles at once, three times, below a watchdog of 1,023 cycles, formal build | no realignment, nothing lost or marked | `REALIGN` 0, `LOS` 0, 61 packets all good; release 1.3.1 realigns three times | `make test TESTS=top_common_pause_formal` |
-| Alignment after ten far-end restarts and after ten receive resets with 12 words of skew, formal build, guard 7, timed from the status value in every cycle | within 4 frames (64 cycles) of the last lock | at most 63 cycles in both; release 1.3.1 takes 66 to 67 | `make test TESTS='top_align_time_*'` |
+| Alignment after ten far-end restarts and after ten receive resets with 12 words of skew, formal build, guard 7, timed from the status value in every cycle | within 4 frames (64 cycles) of the last lock | at most 63 cycles in both, and in 24 seeds of the deskew's unit case of both (`deskew_align_time_32`); release 1.3.1 takes 66 to 67 at the top, and a placement lead of 32 words, as release 1.3 had, up to 68 in 7 of the 24 seeds | `make test TESTS='top_align_time_* deskew_align_time_32*'` |
 | Ten receive resets into new line delays of 3 to 203 cycles with the words in flight, so that lines whose delay fell catch up, at r = 23/25, 11/12 and 1, and 40 on the formal build | every member valid at R from the first aligned frame, nothing marked | no alignment with an invalid member and no packet marked in 11, 11, 11 and 41 alignments; release 1.3.1 has 1 to 3 bad alignments at each default-build rate, with 10 to 30 packets marked | `make test TESTS='top_first_frame_cadence*'` |
 | Fixed latency, reference 2, L = 716: four rounds of a realignment into longer lines and an outage that paths 0 and 7 ride out in lock, and relocks of the reference on a line 60 and 40 cycles longer and twice 12 cycles shorter | the latency of the first alignment to one word after every alignment and relock | 726 words after every step of all three tests (a late read pointer is placed anew, an early one waits for the reference, unmarked); release 1.3.1 gives 738 and 1,082 words, and 60, 100 and 12 words off | `make test TESTS='top_fixed_relock_*'` |
 | A one-cycle `i_rst_n` pulse 0 to 10 cycles after the client's last beat is taken, then two of two cycles, default and formal builds | every counter and sticky bit at its reset value | all at their reset values after every pulse; release 1.3.1 reads `PKT_IN` 1, `FRAMES_RX` 1 and the sticky bits of a falling lock and alignment after a one-cycle pulse | `make test TESTS='top_rst_pulse_counters*'` |
