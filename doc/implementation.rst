@@ -1097,9 +1097,11 @@ layouts of release 1.3.1, whose RTL is unchanged.
 The deskew has 197 ps less WC setup slack than in release 1.3.1
 (306.4 ps). Its control gained the check of the reference and the paused
 witnesses, and a layout one commit earlier, which differs only in the
-placement lead (a constant at this size), met by 234.6 ps, so about half of
-the difference is the spread between layout runs. We did not read which
-path took it. The tightest figures of the pnr build stay those of
+placement lead (a constant at this size), met by 234.6 ps, so most of the
+difference is the spread between layout runs. In both runs the latest path
+starts at the write-stream input ``i_wr_word`` or ``i_wr_seq``, which
+carries the port budget of the unit run, and ends in a path's cadence
+registers in ``bl_deskew_path``, which this release did not change. The tightest figures of the pnr build stay those of
 ``bl_gmp_demap`` (WC setup, +34.9 ps) and ``bl_encap_pace`` (BC hold,
 +7.6 ps).
 
