@@ -326,7 +326,7 @@ Results
 -------
 
 These are the figures of the ``.ci/run`` of release 1.3.2 (README, "Building
-and testing"). All 504 test lines of the run passed in Verilator, the unit
+and testing"). All 506 test lines of the run passed in Verilator, the unit
 lines and the 40 named top-level tests.
 
 =================  ==================  ==================

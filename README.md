@@ -147,10 +147,10 @@ whole run, with the core count.
 | `make synth`, `make pnr`, `make pnr-gl` | synthesis of the default build, layout of the pnr build unit by unit, and the gate-level test of the synthesized pnr build (outside CI) |
 
 A `.ci/run` of the release 1.3.2 tree in a clean clone with an empty HOME on
-an eight-core machine (`nproc` 8) passed every step in 18 minutes (1,104 s)
-of wall-clock time and took 136 minutes (8,162 s) of CPU time, user and
+an eight-core machine (`nproc` 8) passed every step in 19 minutes (1,159 s)
+of wall-clock time and took 143 minutes (8,596 s) of CPU time, user and
 system, within the budget of 30 minutes and 200 CPU-minutes. Release 1.3.2
-adds 29 test lines (16 of them top-level tests, some 220 CPU-seconds in the
+adds 31 test lines (16 of them top-level tests, some 220 CPU-seconds in the
 simulator), nine mutant rows, of which three older rows left the table with
 their lines, and one proof of a mutant row. The run of
 release 1.3.1 on the day it was tagged took 2,066 s and 257 CPU-minutes,
@@ -167,16 +167,16 @@ compiles its large testbench files apart and at `-O0`.
 |---|---|---|---|---|---|---|
 | lint | `make lint` | 13 s | 13 s | 12 s | 12 s | 11 s |
 | elaboration | `make elab` | 1 s | 1 s | 1 s | 1 s | 1 s |
-| tests | `make test` | 496 s (667 lines) | 2,732 s | 401 s (638 lines) | 2,199 s | 2,392 s (570 lines) |
-| mutant rows | `make mutants` | 45 s (78 rows) | 137 s | 37 s (72 rows) | 107 s | 113 s (62 rows) |
-| proofs, 27 tasks | `make formal` | 1,012 s | 1,125 s | 945 s | 1,024 s | 1,010 s |
-| mutant proofs | `make mutant-proofs` | 38 s (8) | 85 s | 31 s (7) | 68 s | 63 s (6) |
-| coverage | `make coverage` | 1,103 s (504 lines) | 4,069 s | 975 s (491 lines) | 3,652 s | 3,344 s (454 lines) |
-| whole run | `.ci/run` | 1,104 s | 8,162 s | 978 s | 7,062 s | 6,934 s |
+| tests | `make test` | 491 s (669 lines) | 2,689 s | 401 s (638 lines) | 2,199 s | 2,392 s (570 lines) |
+| mutant rows | `make mutants` | 50 s (78 rows) | 149 s | 37 s (72 rows) | 107 s | 113 s (62 rows) |
+| proofs, 27 tasks | `make formal` | 1,061 s | 1,192 s | 945 s | 1,024 s | 1,010 s |
+| mutant proofs | `make mutant-proofs` | 44 s (8) | 97 s | 31 s (7) | 68 s | 63 s (6) |
+| coverage | `make coverage` | 1,158 s (506 lines) | 4,456 s | 975 s (491 lines) | 3,652 s | 3,344 s (454 lines) |
+| whole run | `.ci/run` | 1,159 s | 8,596 s | 978 s | 7,062 s | 6,934 s |
 
 The test runner prints each test's CPU time and the heaviest tests, and
 `build/test/times.txt` keeps the list. In the run of release 1.3.2
-`top_long_8p_80s` (146 s) and `top_par_jitter_long` (64 s) lead it. Verilator copies a task into every
+`top_long_8p_80s` (151 s) and `top_par_jitter_long` (66 s) lead it. Verilator copies a task into every
 call site, so each top-level test group runs in a process of its own. The
 coverage document ("Time") has the details.
 
@@ -375,8 +375,9 @@ Each line is a test, target or feature that is not met yet, with its reason.
   words or from a far end that restarts within such a short pause, the
   words between the slip and the path's next word 0 check pass unflagged,
   as the specification states ("A word slip without a pause"). A packet cut
-  by a far-end restart is still marked by the pending cut mark. Without
-  parity a packet that holds such words can leave wrong and unmarked.
+  by a far-end restart is still marked by the pending cut mark, but a
+  packet that holds such words can leave wrong and unmarked, with parity in
+  force as well, since parity counts a mismatch and cannot locate the word.
 - `formal_sva_deskew_jitter_edge_early` passes on its seed, but 8 of 60
   other seeds fail (10, 28, 29, 37, 41, 44, 58, 59), as they do on release
   1.3. On these seeds path 0, the latest, locks after the alignment timeout
