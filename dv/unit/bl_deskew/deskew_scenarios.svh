@@ -1438,6 +1438,132 @@ task automatic run_seq_back();
   expect_true(row_errors == 0, "a wrong word was passed as valid");
 endtask
 
+// The far end's sequence number jumps forward by JUMP frames at a frame
+// boundary with no gap on any line, JUMPS times. Eight paths have lines of 48
+// to 148 cycles. At two paths the short line takes 9 cycles (48 in the larger
+// builds) and the long one LONGEST (12 and 148 by default). The short lines
+// therefore see the jump first and the longest last. With +SWEEP=1 the
+// longest line is one cycle longer at every jump after the first, which moves
+// its jump through the placement that the others set off. Each jump must cost
+// exactly one realignment, whose R starts at word 0 of a frame that every path
+// holds at its new number, with the latest path at its guard (the reference at
+// L with +REF). Every path must then be valid in every row with no alarm, and
+// the latency must be what it was before the jump, plus the longest line's
+// extra cycle with +SWEEP=1.
+task automatic run_seq_jump_fwd();
+  int line_delays[8] = '{106, 132, 148, 64, 48, 62, 128, 120};
+  int jump;
+  int jumps;
+  int sweep;
+  int ref_path;
+  int longest;
+  int fixed_words;
+  int lat_before;
+  int lat_expected;
+  int check_rows;
+  int started;
+  int margin_low;
+  int margin_high;
+  logic [SEQ_W-1:0] first_new;
+  pos_t first_held;
+  jump = 1778;
+  jumps = 3;
+  sweep = 0;
+  ref_path = -1;
+  fixed_words = 600;
+  void'($value$plusargs("JUMP=%d", jump));
+  void'($value$plusargs("JUMPS=%d", jumps));
+  void'($value$plusargs("SWEEP=%d", sweep));
+  void'($value$plusargs("REF=%d", ref_path));
+  members = all_paths();
+  if (NUM_PATHS == 8) begin
+    for (int p = 0; p < NUM_PATHS; p++) delay[p] = line_delays[p];
+  end else begin
+    for (int p = 0; p < NUM_PATHS; p++) delay[p] = (DESKEW_WORDS <= 64) ? 9 : 48;
+    delay[NUM_PATHS-1] = (DESKEW_WORDS <= 64) ? 12 : 148;
+  end
+  longest = 0;
+  for (int p = 0; p < NUM_PATHS; p++) if (delay[p] > delay[longest]) longest = p;
+  void'($value$plusargs("LONGEST=%d", delay[longest]));
+  if (ref_path >= 0) begin
+    cfg.deskew_fixed = 1'b1;
+    cfg.ref_member = 3'(ref_path);
+    cfg.lat_frames = 8'(fixed_words / FRAME_WORDS);
+    cfg.lat_words = 12'(fixed_words % FRAME_WORDS);
+  end
+  check_rows = (FRAME_WORDS >= 64) ? 3 * FRAME_WORDS : 8 * FRAME_WORDS;
+  start(all_paths());
+  wait_aligned(40);
+  frames(3);
+
+  for (int i = 0; i < jumps; i++) begin
+    // Frame n is on the wire, and frame n + JUMP follows it
+    while (tx_word != FRAME_WORDS / 2) @(posedge clk);
+    lat_before = latency;
+    lat_expected = lat_before;
+    if (sweep != 0 && i != 0) begin
+      delay[longest] = delay[longest] + 1;
+      if (ref_path < 0 || ref_path == longest) lat_expected = lat_before + 1;
+    end
+    realigns = 0;
+    placed_rows = 0;
+    first_new = tx_seq + 16'(jump);
+    first_held = {first_new + 16'd1, WORD_W'(0)};
+    restart_seq = first_new;
+    restart_pending = 1'b1;
+    started = now;
+    while (placed_rows == 0 || rows_after_last < check_rows) begin
+      @(posedge clk);
+      if (now - started > 12 * FRAME_WORDS + 1000)
+        fail($sformatf("jump %0d: %0d realignments, %0d placements, %0d rows after the last",
+                       i, realigns, placed_rows, rows_after_last));
+    end
+    $display("jump %0d by %0d frames, longest line %0d cycles: %0d realignments, latency %0d -> %0d cycles",
+             i, jump, delay[longest], realigns, lat_before, latency);
+    expect_true(realigns == 1, $sformatf("jump %0d: %0d realignments", i, realigns));
+
+    // Every placement. The frame that carries the first new number is written
+    // at the old count, so the first frame that every path holds is the next.
+    // The first row leaves once the latest path (the reference) has reached R
+    // plus the latency, seen through a phase of at most 11 words, the three
+    // words of the read pipeline and one pair.
+    margin_low  = (ref_path >= 0) ? fixed_words : guard_used();
+    margin_high = margin_low + 11 + 3 + 2;
+    for (int k = 0; k < placed_rows && k < PLACED_KEPT; k++) begin
+      pos_t from_held;
+      int   margin;
+      from_held = placed_row[k] - first_held;
+      margin = placed_margin[k][(ref_path >= 0) ? ref_path : 0];
+      if (ref_path < 0)
+        for (int p = 1; p < NUM_PATHS; p++)
+          if (placed_margin[k][p] < margin) margin = placed_margin[k][p];
+      $display("  placement %0d: first row {%0d,%0d} %0d cycles after the jump, %s %0d words ahead",
+               k, placed_row[k][POS_W-1:WORD_W], placed_row[k][WORD_W-1:0],
+               placed_cycle[k] - started, (ref_path >= 0) ? "reference" : "latest path", margin);
+      expect_true(placed_row[k][WORD_W-1:0] == '0, $sformatf(
+                  "jump %0d: R placed at word %0d", i, placed_row[k][WORD_W-1:0]));
+      expect_true(!from_held[POS_W-1] && int'(from_held) < 4 * FRAME_WORDS, $sformatf(
+                  "jump %0d: R placed at {%0d,%0d}, first frame held at its new number {%0d,0}",
+                  i, placed_row[k][POS_W-1:WORD_W], placed_row[k][WORD_W-1:0], first_new + 16'd1));
+      expect_true(margin >= margin_low && margin <= margin_high, $sformatf(
+                  "jump %0d: first row left %0d words behind the %s, %0d to %0d expected", i,
+                  margin, (ref_path >= 0) ? "reference" : "latest path", margin_low, margin_high));
+    end
+
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      expect_true(invalid_after_first[p] == 0, $sformatf(
+                  "jump %0d: path %0d invalid in %0d of %0d rows after the realignment", i, p,
+                  invalid_after_first[p], rows_after_first));
+      expect_true(oor_after_first[p] == 0, $sformatf(
+                  "jump %0d: path %0d alarmed out of range %0d times after the realignment", i, p,
+                  oor_after_first[p]));
+    end
+    expect_true(latency >= lat_expected - 1 && latency <= lat_expected + 1, $sformatf(
+                "jump %0d: latency %0d cycles, %0d expected", i, latency, lat_expected));
+  end
+  expect_true(row_errors == 0, "a wrong word was passed as valid");
+endtask
+
 // Minimum latency at r = 1 with a guard of 7. Path 1 is the earliest member,
 // AHEAD words (six by default) ahead of path 0, and its line goes dark for
 // DARK cycles (468) and comes back at the same delay. Any hold taken for it
@@ -1770,6 +1896,10 @@ task automatic run_scenario(input string name);
     "deskew_fixed_realign_moved": run_fixed_realign_moved();
     "deskew_fixed_ref_late", "deskew_fixed_ref_early": run_fixed_ref_shift();
     "deskew_seq_back", "deskew_seq_back_32": run_seq_back();
+    "deskew_seq_jump_fwd", "deskew_seq_jump_fwd_2", "deskew_seq_jump_fwd_5000",
+    "deskew_seq_jump_fwd_sweep", "deskew_seq_jump_fwd_fixed_long",
+    "deskew_seq_jump_fwd_fixed_short", "deskew_seq_jump_fwd_32", "deskew_seq_jump_fwd_512":
+    run_seq_jump_fwd();
     "deskew_dark_early_32", "deskew_dark_early_parity_32", "deskew_dark_early_512":
     run_dark_early();
     "deskew_common_pause_32": run_common_pause();

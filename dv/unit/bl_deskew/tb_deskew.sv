@@ -476,6 +476,52 @@ module tb_deskew;
     skew_checks++;
   endtask
 
+  // First row after each realignment and every path's margin to it. The rows
+  // and alarms are counted from the first of them on, and the rows also from
+  // the last one.
+  localparam int unsigned PLACED_KEPT = 4;
+
+  bit   realign_open = 1'b0;
+  int   placed_rows = 0;
+  pos_t placed_row[PLACED_KEPT];
+  int   placed_cycle[PLACED_KEPT];
+  int   placed_margin[PLACED_KEPT][NUM_PATHS];
+  int   rows_after_last = 0;
+  int   rows_after_first = 0;
+  int   invalid_after_first[NUM_PATHS];
+  int   oor_after_first[NUM_PATHS];
+
+  always @(posedge clk) begin
+    if (evt_realign) realign_open = 1'b1;
+    if (rst_n && row_valid && realign_open) begin
+      realign_open = 1'b0;
+      if (placed_rows == 0) begin
+        rows_after_first = 0;
+        for (int p = 0; p < NUM_PATHS; p++) begin
+          invalid_after_first[p] = 0;
+          oor_after_first[p] = 0;
+        end
+      end
+      if (placed_rows < PLACED_KEPT) begin
+        placed_row[placed_rows]   = {row_seq, row_word};
+        placed_cycle[placed_rows] = now;
+        for (int p = 0; p < NUM_PATHS; p++) begin
+          pos_t diff;
+          diff = word_pos[p] - {row_seq, row_word};
+          placed_margin[placed_rows][p] = diff[POS_W-1] ? -int'(-diff) : int'(diff);
+        end
+      end
+      placed_rows++;
+      rows_after_last = 0;
+    end
+    if (rst_n && row_valid && placed_rows != 0) begin
+      rows_after_first++;
+      rows_after_last++;
+      for (int p = 0; p < NUM_PATHS; p++) if (!row_path_valid[p]) invalid_after_first[p]++;
+    end
+    if (placed_rows != 0) for (int p = 0; p < NUM_PATHS; p++) if (evt_oor[p]) oor_after_first[p]++;
+  end
+
   // Margin of a path to the row that leaves, in words
   function automatic int row_margin(input int path);
     pos_t diff;
