@@ -58,6 +58,7 @@ module bl_deskew
   logic [NUM_PATHS-1:0]            spare;
   logic [NUM_PATHS-1:0]            provisional;
   logic [NUM_PATHS-1:0]            jumped;
+  logic [NUM_PATHS-1:0]            relocated;
   logic [    POS_W-1:0]            guard;
   logic [NUM_PATHS-1:0]            rd_ret;
   logic [    POS_W-1:0]            ptr;
@@ -149,7 +150,8 @@ module bl_deskew
         .o_early      (early[p]),
         .o_spare      (spare[p]),
         .o_provisional(provisional[p]),
-        .o_jumped     (jumped[p])
+        .o_jumped     (jumped[p]),
+        .o_relocated  (relocated[p])
     );
   end
 
@@ -202,6 +204,7 @@ module bl_deskew
       .i_spare         (spare),
       .i_provisional   (provisional),
       .i_jumped        (jumped),
+      .i_relocated     (relocated),
       .i_wr_gap        (i_wr_gap),
       .i_wr_confirm    (i_wr_confirm),
       .i_rd_ret        (rd_ret[0]),

@@ -53,7 +53,8 @@ module bl_deskew_path
     output logic                o_early,
     output logic                o_spare,
     output logic                o_provisional,
-    output logic                o_jumped
+    output logic                o_jumped,
+    output logic                o_relocated
 );
 
   localparam logic [RUN_W-1:0] RUN_FULL = RUN_W'(DESKEW_WORDS);
@@ -517,6 +518,13 @@ module bl_deskew_path
 
   assign o_wr_pos    = wp_r;
   assign o_run_start = start_r;
+
+  // Write position moved to a pair that does not follow the last one, as at a
+  // sequence jump; high in the cycle the new position shows
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) o_relocated <= 1'b0;
+    else o_relocated <= pair_done & ~pair_joins;
+  end
 
   // Assertions
 `ifndef SYNTHESIS

@@ -2,6 +2,8 @@
 // snapshot of every path's margin and run start, scan it one path per cycle for
 // the latest path and the first frame that every path holds, and work out where
 // R starts and the latency D that it keeps, in minimum- or fixed-latency mode.
+// A path that jumps to a new write position meanwhile voids the snapshot, and
+// we start over from a new one.
 module bl_deskew_place
   import bl_pkg::*;
 #(
@@ -28,6 +30,7 @@ module bl_deskew_place
     input  logic [NUM_PATHS-1:0]            i_members,
     input  logic [NUM_PATHS-1:0][POS_W-1:0] i_wr_pos,
     input  logic [NUM_PATHS-1:0][POS_W-1:0] i_run_start,
+    input  logic [NUM_PATHS-1:0]            i_relocated,
     input  logic [NUM_PATHS-1:0][POS_W-1:0] i_margin,
     input  logic [NUM_PATHS-1:0][POS_W-1:0] i_offset,
     input  logic [NUM_PATHS-1:0]            i_has_offset,
@@ -113,6 +116,9 @@ module bl_deskew_place
   logic                         start_align;
   logic   [NUM_PATHS-1:0]       anchor_set;
   logic   [   PATH_W-1:0]       anchor_pick;
+  logic   [NUM_PATHS-1:0]       watched_r;
+  logic   [NUM_PATHS-1:0]       relocated_r;
+  logic                         snapshot_stale;
 
   // Alignment start: every enabled path locked, or the timeout after the first
   // lock. Fixed latency also needs the reference or a path with an offset.
@@ -135,7 +141,7 @@ module bl_deskew_place
 
   // Placement
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_realign) begin
+    if (!i_rst_n || i_realign || snapshot_stale) begin
       place_r <= PL_WAIT;
       calc_r  <= '0;
     end else begin
@@ -187,6 +193,24 @@ module bl_deskew_place
   assign common_diff = first_r - place_r_pos;
   assign back_diff   = place_r_pos - old_ceil_r;
   assign gap_excess  = i_limit - first_gap_r;
+
+  // A path that the placement uses and that moves to a position not following
+  // its last one, as when the far end's sequence numbers jump and the longest
+  // line sees the jump last, would leave R behind every path. Such a move
+  // between the snapshot and the placement drops the placement.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      watched_r   <= '0;
+      relocated_r <= '0;
+    end else if (place_r == PL_WAIT) begin
+      watched_r   <= consider_set | (NUM_PATHS'(1) << anchor_pick);
+      relocated_r <= i_relocated;
+    end else begin
+      relocated_r <= relocated_r | i_relocated;
+    end
+  end
+
+  assign snapshot_stale = (place_r != PL_WAIT) && (((relocated_r | i_relocated) & watched_r) != '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) base_d_r <= '0;
@@ -312,7 +336,7 @@ module bl_deskew_place
     end
   end
 
-  assign o_place         = (place_r == PL_PLACE) && place_ok_r;
+  assign o_place         = (place_r == PL_PLACE) && place_ok_r && !snapshot_stale;
   assign o_place_pos     = place_r_pos;
   assign o_delay         = delay_r;
   assign o_anchor        = anchor_r;
