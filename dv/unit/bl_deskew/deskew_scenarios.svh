@@ -1464,6 +1464,7 @@ task automatic run_seq_jump_fwd();
   int started;
   int margin_low;
   int margin_high;
+  string kept_path;
   logic [SEQ_W-1:0] first_new;
   pos_t first_held;
   jump = 1778;
@@ -1522,12 +1523,20 @@ task automatic run_seq_jump_fwd();
              i, jump, delay[longest], realigns, lat_before, latency);
     expect_true(realigns == 1, $sformatf("jump %0d: %0d realignments", i, realigns));
 
-    // Every placement. The frame that carries the first new number is written
-    // at the old count, so the first frame that every path holds is the next.
-    // The first row leaves once the latest path (the reference) has reached R
-    // plus the latency, seen through a phase of at most 11 words, the three
-    // words of the read pipeline and one pair.
-    margin_low  = (ref_path >= 0) ? fixed_words : guard_used();
+    // Every placement that let rows out. The frame that carries the first new
+    // number is written at the old count, so the first frame that every path
+    // holds is the next one, and R must start there or within the four frames
+    // of the alignment target after it. The first row leaves once the latest
+    // path (the reference) has reached R plus the latency, seen through a
+    // phase of at most 11 words, the three words of the read pipeline and one
+    // pair.
+    if (ref_path >= 0) begin
+      kept_path  = "reference";
+      margin_low = fixed_words;
+    end else begin
+      kept_path  = "latest path";
+      margin_low = guard_used();
+    end
     margin_high = margin_low + 11 + 3 + 2;
     for (int k = 0; k < placed_rows && k < PLACED_KEPT; k++) begin
       pos_t from_held;
@@ -1539,7 +1548,7 @@ task automatic run_seq_jump_fwd();
           if (placed_margin[k][p] < margin) margin = placed_margin[k][p];
       $display("  placement %0d: first row {%0d,%0d} %0d cycles after the jump, %s %0d words ahead",
                k, placed_row[k][POS_W-1:WORD_W], placed_row[k][WORD_W-1:0],
-               placed_cycle[k] - started, (ref_path >= 0) ? "reference" : "latest path", margin);
+               placed_cycle[k] - started, kept_path, margin);
       expect_true(placed_row[k][WORD_W-1:0] == '0, $sformatf(
                   "jump %0d: R placed at word %0d", i, placed_row[k][WORD_W-1:0]));
       expect_true(!from_held[POS_W-1] && int'(from_held) < 4 * FRAME_WORDS, $sformatf(
@@ -1547,7 +1556,7 @@ task automatic run_seq_jump_fwd();
                   i, placed_row[k][POS_W-1:WORD_W], placed_row[k][WORD_W-1:0], first_new + 16'd1));
       expect_true(margin >= margin_low && margin <= margin_high, $sformatf(
                   "jump %0d: first row left %0d words behind the %s, %0d to %0d expected", i,
-                  margin, (ref_path >= 0) ? "reference" : "latest path", margin_low, margin_high));
+                  margin, kept_path, margin_low, margin_high));
     end
 
     for (int p = 0; p < NUM_PATHS; p++) begin
