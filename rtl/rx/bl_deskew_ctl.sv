@@ -341,7 +341,10 @@ module bl_deskew_ctl
     else if (place) home_r <= anchor;
   end
 
-  assign pace_set = locked & has_offset & ~oor_r;
+  // A path whose numbers jump leaves the pacing set in the cycle that its new
+  // position shows, before it reaches the estimates and the window's phase,
+  // where it would make the latest path late.
+  assign pace_set = locked & has_offset & ~oor_r & ~i_relocated;
   assign pace_any = |pace_set;
   assign pace     = (pace_set[home_r] && !quiet[home_r]) ? home_r :
                     ((pace_set & ~quiet) != '0) ? lowest(pace_set & ~quiet) : lowest(pace_set);
@@ -475,13 +478,13 @@ module bl_deskew_ctl
   always_ff @(posedge i_clk) begin
     for (int p = 0; p < NUM_PATHS; p++) begin
       if (!i_rst_n || realign || !locked[p] || oor_r[p]) stopped_r[p] <= 1'b0;
-      else if (leading[p]) stopped_r[p] <= 1'b1;
+      else if (leading[p] || i_relocated[p]) stopped_r[p] <= 1'b1;
     end
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || realign || (fixed_ref_r & ~locked) != '0) ref_lost_r <= 1'b0;
-    else if ((leading & fixed_ref_r) != '0) ref_lost_r <= 1'b1;
+    else if (((leading | i_relocated) & fixed_ref_r) != '0) ref_lost_r <= 1'b1;
   end
 
   // Relocked reference. A reference that relocks in fixed latency writes at
@@ -862,11 +865,11 @@ module bl_deskew_ctl
     else if (decide) oor_r <= oor_cond;
   end
 
-  // Offsets: measured against the pacing path, dropped on unlock, alarm or lead.
-  // Both paths must be writing, since a position taken in a pause is stale by
-  // the pause.
-  assign want_offset = judged & ~has_offset & ~oor_r & ~stopped_r & i_id_ok & ~i_late & ~i_early &
-                       ~quiet;
+  // Offsets: measured against the pacing path, dropped on unlock, alarm, lead
+  // or a jump of the path's numbers. Both paths must be writing, since a
+  // position taken in a pause is stale by the pause.
+  assign want_offset = judged & ~has_offset & ~oor_r & ~stopped_r & ~i_relocated & i_id_ok &
+                       ~i_late & ~i_early & ~quiet;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -896,7 +899,8 @@ module bl_deskew_ctl
       has_offset_r[anchor] <= 1'b1;
     end else begin
       for (int p = 0; p < NUM_PATHS; p++) begin
-        if (!locked[p] || oor_r[p] || leading[p] || ref_early_r[p]) has_offset_r[p] <= 1'b0;
+        if (!locked[p] || oor_r[p] || leading[p] || i_relocated[p] || ref_early_r[p])
+          has_offset_r[p] <= 1'b0;
       end
       if (meas_valid_r && want_offset[meas_path_r]) has_offset_r[meas_path_r] <= 1'b1;
     end

@@ -510,21 +510,21 @@ module bl_deskew_path
     else o_provisional <= (provisional_r | provisional_d_r) & ~diff_run[POS_W-1];
   end
 
-  // Word-exact write position for pacing and offsets
+  // Word-exact write position for pacing and offsets. In lock the aligner
+  // only moves a path off its count when the far end's numbers jump, and
+  // o_relocated flags that in the cycle the new position shows.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) o_word_pos <= '0;
     else if (i_wr_valid) o_word_pos <= in_pos + 1'b1;
   end
 
-  assign o_wr_pos    = wp_r;
-  assign o_run_start = start_r;
-
-  // Write position moved to a pair that does not follow the last one, as at a
-  // sequence jump; high in the cycle the new position shows
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) o_relocated <= 1'b0;
-    else o_relocated <= pair_done & ~pair_joins;
+    else o_relocated <= i_wr_valid & (in_pos != o_word_pos);
   end
+
+  assign o_wr_pos    = wp_r;
+  assign o_run_start = start_r;
 
   // Assertions
 `ifndef SYNTHESIS
