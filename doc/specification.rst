@@ -447,7 +447,13 @@ for the guard and for jitter.
 Alignment starts when every enabled path is locked, or ``align_timeout`` ×
 FRAME_WORDS cycles after the first enabled path locked, in which case the
 paths still unlocked are left out until they lock. It places R in one of two
-modes.
+modes, from the write positions of the locked paths as they stand when it
+starts. R is placed about 2 × NUM_PATHS + 12 cycles later. If meanwhile a path
+that the placement uses moves to a write position that does not follow its
+last word, the placement is dropped and starts again from the positions of
+that moment. This happens when a jump of the far end's sequence numbers
+reaches the longest line only after the others have left the window and the
+deskew has realigned, and it keeps R from being placed behind every path.
 
 Minimum latency
    R is placed at the later of word 0 of the first frame that every aligned
@@ -486,6 +492,17 @@ stops writing while it is still locked neither holds R back nor freezes the
 window. A path's offset is also stored whenever it locks inside the window
 while R runs, measured against the measuring path, and it is discarded when
 the path unlocks or goes out of range.
+
+In lock the aligner moves a path's write position off its count only when
+the far end's sequence numbers jump (two agreeing frames after a
+disagreeing one). Such a path stops pacing in the cycle that its new
+position shows, before that position reaches the estimates or the window,
+and loses its offset, the reference's zero offset included. No new offset is
+measured until it has been out of range or unlocked, or R is placed anew.
+A jump reaches the paths one line delay after another, so each path leaves
+the pacing set as the jump reaches it, while the paths not yet reached keep
+R and the window where they were. When the jump reaches the last pacing
+path, no path can pace and the deskew realigns once, from the new numbers.
 
 A path whose line delay falls while it keeps lock delivers faster than the
 others until it has caught up, so its estimate runs ahead of theirs, and it
@@ -582,16 +599,19 @@ moves backwards. It moves only as follows:
   The latency of a removed path comes back only once it is disabled in
   ``RX_PATHS``, since a locked standby later than R keeps it.
 * A realignment places R anew, as at first alignment. It happens on the
-  ``REALIGN`` command, when every enabled path has lost lock, when no
+  ``REALIGN`` command, when no path can pace R (every enabled path is
+  unlocked, out of range or without a stored offset, as after the loss of
+  every path or once a jump of the far end's sequence numbers has reached
+  every pacing path), when no
   member of the frame's mask is valid at R for two consecutive frames (as
   after a far-end transmit restart, whose sequence numbers jump while its
   paths relock one at a time), when R has had no pair due for
   2 × FRAME_WORDS consecutive cycles in each of which a pacing path was
   writing (as defined above), and in fixed latency when the check of the
-  reference finds R late. The no-pair case covers a backward jump of the
-  far end's sequence numbers, after which every estimate lies behind R plus
-  the latency and no row is read at all, so the rule on frames read at R
-  never sees it. A cycle in which no pacing path writes starts the count
+  reference finds R late. The no-pair case covers every estimate lying
+  behind R plus the latency, after which no row is read at all, so the rule
+  on frames read at R never sees it. A cycle in which no pacing path writes
+  starts the count
   again, so a pause of every line at once, after which the paths go on from
   where they stopped, never realigns. The reference is checked
   after every placement and every relock, once R is aligned and the

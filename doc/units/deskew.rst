@@ -198,6 +198,13 @@ then works one step per cycle:
    Fixed latency waits until the anchor holds the frame at R.
 #. R never moves back over rows already delivered: a new start less than
    twice the buffer behind the old R is moved up to the old R's next frame.
+#. A path that moves to a write position not following its last pair
+   between the snapshot and the placement (``o_relocated`` of its
+   ``bl_deskew_path``) voids the snapshot if the placement considers it or
+   it is the anchor. The placement is dropped in that cycle and a new
+   snapshot is taken in the next. A forward jump of the far end's sequence
+   numbers reaches the longest line last, and that line's old position
+   would otherwise be taken as the latest path and put R behind every path.
 #. In fixed latency, a pair that is due while R still waits out the seven
    cycles after its placement means that R starts late, and at r = 1 it
    would never make up the slots. R and its target then move one frame on
@@ -480,6 +487,18 @@ out of range or unlocked. In fixed-latency mode the reference's offset is
 zero by definition until it leads, and measured from then on until it
 relocks or the next realignment.
 
+A jump of the far end's sequence numbers is the only thing that moves a
+locked path's word position off its count. The path flags it
+(``o_relocated``) in the cycle that the new position shows, and that path
+leaves ``pace_set`` in the same cycle, so its new position never reaches
+``lead_r``, ``phase_r`` or the measurement. From the next cycle it has no
+offset and counts as stopped, like a path that led, and a relocated
+reference loses its zero offset. Otherwise a jumped path would pace for the
+four or five cycles that the lead check takes, and its estimate would push
+the window's phase to its clamp. The latest path would then fall late and
+be alarmed while it still held the old numbers, and the realignment would
+come before the jump had reached it and place R from its old position.
+
 Relocked reference
 ------------------
 
@@ -681,16 +700,16 @@ Realignment
 R is placed anew on ``cmd.realign``, on ``i_realign_req`` from the merge (no
 member valid at R for two frames), when no path is left that can pace R
 (every enabled path unlocked, out of range or without an offset), which
-covers the loss of every path, and when no pair has been due for
+covers the loss of every path and a jump of the far end's sequence numbers
+once it has reached every pacing path, and when no pair has been due for
 2 × FRAME_WORDS cycles in a row while R is aligned and some pacing path is
 writing, and when the check of the reference finds R late in fixed latency
 (see `Relocked reference`_). The no-pair count (``starve_r``) clears in every
 cycle in which no pacing path has written for eight cycles, because a
 pause of every line at once leaves no pair due for as long as it lasts and
-is no reason to realign. After a
-backward jump of the far end's sequence numbers every estimate lies behind
-R + D, so R reads no row and the merge's rule never fires. The last rule
-catches that case within about two frames. Rows still in the read pipeline are dropped,
+is no reason to realign. The no-pair rule is for every estimate lying
+behind R + D, when R reads no row and the merge's rule never fires, and it
+acts within about two frames. Rows still in the read pipeline are dropped,
 so the next row out is word 0. ``o_evt_realign`` pulses once.
 
 Restart of the receive side alone
