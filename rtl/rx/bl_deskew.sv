@@ -59,6 +59,7 @@ module bl_deskew
   logic [NUM_PATHS-1:0]            provisional;
   logic [NUM_PATHS-1:0]            jumped;
   logic [NUM_PATHS-1:0]            relocated;
+  logic [NUM_PATHS-1:0]            run_moved;
   logic [    POS_W-1:0]            guard;
   logic [NUM_PATHS-1:0]            rd_ret;
   logic [    POS_W-1:0]            ptr;
@@ -151,7 +152,8 @@ module bl_deskew
         .o_spare      (spare[p]),
         .o_provisional(provisional[p]),
         .o_jumped     (jumped[p]),
-        .o_relocated  (relocated[p])
+        .o_relocated  (relocated[p]),
+        .o_run_moved  (run_moved[p])
     );
   end
 
@@ -205,6 +207,7 @@ module bl_deskew
       .i_provisional   (provisional),
       .i_jumped        (jumped),
       .i_relocated     (relocated),
+      .i_run_moved     (run_moved),
       .i_wr_gap        (i_wr_gap),
       .i_wr_confirm    (i_wr_confirm),
       .i_rd_ret        (rd_ret[0]),

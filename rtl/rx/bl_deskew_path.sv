@@ -54,7 +54,8 @@ module bl_deskew_path
     output logic                o_spare,
     output logic                o_provisional,
     output logic                o_jumped,
-    output logic                o_relocated
+    output logic                o_relocated,
+    output logic                o_run_moved
 );
 
   localparam logic [RUN_W-1:0] RUN_FULL = RUN_W'(DESKEW_WORDS);
@@ -521,6 +522,13 @@ module bl_deskew_path
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) o_relocated <= 1'b0;
     else o_relocated <= i_wr_valid & (in_pos != o_word_pos);
+  end
+
+  // The run start follows when the pair is complete, which can be cycles
+  // later below r = 1
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) o_run_moved <= 1'b0;
+    else o_run_moved <= pair_done & ~pair_joins;
   end
 
   assign o_wr_pos    = wp_r;

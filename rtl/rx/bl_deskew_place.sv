@@ -30,7 +30,7 @@ module bl_deskew_place
     input  logic [NUM_PATHS-1:0]            i_members,
     input  logic [NUM_PATHS-1:0][POS_W-1:0] i_wr_pos,
     input  logic [NUM_PATHS-1:0][POS_W-1:0] i_run_start,
-    input  logic [NUM_PATHS-1:0]            i_relocated,
+    input  logic [NUM_PATHS-1:0]            i_moved,
     input  logic [NUM_PATHS-1:0][POS_W-1:0] i_margin,
     input  logic [NUM_PATHS-1:0][POS_W-1:0] i_offset,
     input  logic [NUM_PATHS-1:0]            i_has_offset,
@@ -117,7 +117,7 @@ module bl_deskew_place
   logic   [NUM_PATHS-1:0]       anchor_set;
   logic   [   PATH_W-1:0]       anchor_pick;
   logic   [NUM_PATHS-1:0]       watched_r;
-  logic   [NUM_PATHS-1:0]       relocated_r;
+  logic   [NUM_PATHS-1:0]       moved_r;
   logic                         snapshot_stale;
 
   // Alignment start: every enabled path locked, or the timeout after the first
@@ -201,16 +201,16 @@ module bl_deskew_place
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       watched_r   <= '0;
-      relocated_r <= '0;
+      moved_r <= '0;
     end else if (place_r == PL_WAIT) begin
       watched_r   <= consider_set | (NUM_PATHS'(1) << anchor_pick);
-      relocated_r <= i_relocated;
+      moved_r <= i_moved;
     end else begin
-      relocated_r <= relocated_r | i_relocated;
+      moved_r <= moved_r | i_moved;
     end
   end
 
-  assign snapshot_stale = (place_r != PL_WAIT) && (((relocated_r | i_relocated) & watched_r) != '0);
+  assign snapshot_stale = (place_r != PL_WAIT) && (((moved_r | i_moved) & watched_r) != '0);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) base_d_r <= '0;
@@ -375,6 +375,19 @@ module bl_deskew_place
   endproperty
   a_place_ahead :
   assert property (p_place_ahead);
+
+  // and never so far ahead that the paths cannot reach it: at most the frame
+  // after the old R, which may be up to twice the buffer ahead
+  pos_t place_reach;
+
+  assign place_reach = pos_t'(2 * DESKEW_WORDS + FRAME_WORDS) - place_slack;
+
+  property p_place_near;
+    @(posedge i_clk) disable iff (!i_rst_n || !reset_seen_r)
+      o_place && !i_fixed && i_locked[anchor_r] |-> !place_reach[POS_W-1];
+  endproperty
+  a_place_near :
+  assert property (p_place_near);
 `endif
 
 endmodule
