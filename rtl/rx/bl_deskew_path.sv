@@ -54,7 +54,8 @@ module bl_deskew_path
     output logic                o_spare,
     output logic                o_provisional,
     output logic                o_jumped,
-    output logic                o_relocated
+    output logic                o_relocated,
+    output logic                o_run_moved
 );
 
   localparam logic [RUN_W-1:0] RUN_FULL = RUN_W'(DESKEW_WORDS);
@@ -510,21 +511,28 @@ module bl_deskew_path
     else o_provisional <= (provisional_r | provisional_d_r) & ~diff_run[POS_W-1];
   end
 
-  // Word-exact write position for pacing and offsets
+  // Word-exact write position for pacing and offsets. In lock the aligner
+  // only moves a path off its count when the far end's numbers jump, and
+  // o_relocated flags that in the cycle the new position shows.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) o_word_pos <= '0;
     else if (i_wr_valid) o_word_pos <= in_pos + 1'b1;
   end
 
-  assign o_wr_pos    = wp_r;
-  assign o_run_start = start_r;
-
-  // Write position moved to a pair that does not follow the last one, as at a
-  // sequence jump; high in the cycle the new position shows
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) o_relocated <= 1'b0;
-    else o_relocated <= pair_done & ~pair_joins;
+    else o_relocated <= i_wr_valid & (in_pos != o_word_pos);
   end
+
+  // The run start follows when the pair is complete, which can be cycles
+  // later below r = 1
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) o_run_moved <= 1'b0;
+    else o_run_moved <= pair_done & ~pair_joins;
+  end
+
+  assign o_wr_pos    = wp_r;
+  assign o_run_start = start_r;
 
   // Assertions
 `ifndef SYNTHESIS
