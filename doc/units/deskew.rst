@@ -1104,6 +1104,22 @@ All tests below pass in the simulator and in Verilator (the coverage build).
    * - ``deskew_seq_back``, ``_32``
      - The far end's sequence number jumps back by 172 (3,000) frames with
        no gap: realigned, then every path valid
+   * - ``deskew_seq_jump_fwd``, ``_2``, ``_5000``
+     - Eight paths on lines of 48 to 148 cycles, minimum latency, guard 16.
+       The far end's sequence number jumps forward by 1,778 (2, 5,000)
+       frames with no gap, three times: exactly one realignment per jump,
+       R at word 0 of a frame that every path holds at its new number, the
+       latest path 16 to 32 words ahead of the first row, then every path
+       valid with no alarm and the latency unchanged
+   * - ``deskew_seq_jump_fwd_sweep``, ``_32``, ``_512``
+     - The same with the longest line one cycle longer at each of 40 (24 at
+       two paths) jumps, so that its jump falls before, inside and after the
+       placement that the other lines set off, on the default, formal and
+       layout sizes
+   * - ``deskew_seq_jump_fwd_fixed_long``, ``_short``
+     - The same in fixed latency, L = 600, with the reference on the
+       longest (shortest) line: the reference L to L + 16 words ahead of the
+       first row and the latency unchanged
    * - ``deskew_fixed_outage_kept``, ``_8paths``
      - Fixed latency with reference 2, L = 716, two 356-cycle gaps on
        every line, the first with falling delays so that path 0 (and path 7
