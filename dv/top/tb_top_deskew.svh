@@ -515,26 +515,46 @@
     dsk_clean_end("after path 1 came back");
   endtask
 
-  // A's transmit sequence jumps back with no gap on any line, by a
-  // SEQ_LOAD behind the number in force. B must find no member valid at R
-  // for two frames, realign and carry traffic again.
+  // Frames from the last number before the jump to the preset, as A sent
+  // them, and frames that A sent after the one in progress at the load
+  // before the preset came out. The second is zero when the load lands at
+  // the end of that frame, and more on the formal build, whose frames are
+  // shorter than A's transmit pipeline.
+  logic [15:0] dsk_jump_size;
+  logic [15:0] dsk_load_lag = '0;
+
+  // A's transmit sequence jumps with no gap on any line, by a SEQ_LOAD off
+  // the number in force. B must realign and carry traffic again.
   //
   // The bound: the jump leaves A within a frame, crosses the longest line,
   // reaches R after the latency (less than DESKEW_WORDS words), is seen
   // after two frames without a valid member, and the realignment completes
   // within the four frames of the relock target.
-  task automatic dsk_seq_jump(logic [15:0] preset, string what);
+  //
+  // With `ahead` set, the preset is that many frames past the frame that
+  // the load lands after, taken from the frame that path 0 of A has just
+  // started and the lag seen at the last jump.
+  task automatic dsk_seq_jump(logic [15:0] preset, string what, input int unsigned ahead = 0);
     int unsigned bound = u_line_ab.max_delay() + DESKEW_WORDS + 7 * frame_cycles;
     longint unsigned start;
     longint unsigned realigns = 0;
     longint unsigned out_before;
     longint unsigned done_at = 0;
     logic [31:0] status;
+    logic [15:0] last_old;
+    logic [15:0] loaded_in;
     clear_counters();
     sb_ab.unprotect();
     sb_tx_ab.unprotect();
     traffic(1'b1);
     jc_watch = 1'b0;
+    if (ahead != 0) begin
+      start = cycle;
+      while (u_mon_ab.tx_word[0] != 1 && cycle < start + 2 * frame_cycles) @(posedge clk_a);
+      preset = 16'(u_mon_ab.tx_seq[0] + 16'(ahead) + dsk_load_lag);
+    end
+    last_old = u_mon_ab.tx_seq[0];
+    loaded_in = last_old;
     $display("cycle %0d: %s: A's sequence at %0d, preset to %0d", cycle, what, u_mon_ab.tx_seq[0], preset);
     reg_write(SIDE_A, REG_TX_SEQ, 32'(preset));
     reg_write(SIDE_A, REG_CMD, (32'd1 << CMD_COMMIT) | (32'd1 << CMD_SEQ_LOAD));
@@ -544,7 +564,12 @@
     // It restarts in mid-frame, once every path has left the last frame of
     // the old count, or it would follow that frame and wait for its
     // successor for good.
-    while (u_mon_ab.tx_seq[0] != preset && cycle < start + 2 * frame_cycles) @(posedge clk_a);
+    while (u_mon_ab.tx_seq[0] != preset && cycle < start + 4 * frame_cycles) begin
+      last_old = u_mon_ab.tx_seq[0];
+      @(posedge clk_a);
+    end
+    dsk_jump_size = 16'(preset - last_old);
+    if (u_mon_ab.tx_seq[0] == preset) dsk_load_lag = 16'(last_old - loaded_in);
     wait_cycles(SIDE_A, FRAME_WORDS / 2);
     u_mon_ab.restart();
 
