@@ -15,12 +15,16 @@
   int unsigned dsk_set_one[8] = '{190, 88, 95, 239, 187, 163, 121, 166};
   int unsigned dsk_set_two[8] = '{126, 93, 91, 168, 215, 163, 153, 227};
 
+  // Line delays of the forward jump tests, path 2 the latest
+  int unsigned dsk_jump_delays[8] = '{106, 132, 148, 64, 48, 62, 128, 120};
+
   function automatic bit is_dsk_test(string name);
     return name inside {"top_dsk_ref_dark_fixed", "top_dsk_ref_dark_fixed_formal", "top_dsk_ref_gap_parity",
                         "top_dsk_ref_gap_parity_formal", "top_dsk_ref_pause_min", "top_dsk_ref_pause_min_formal",
                         "top_dsk_outage_keep_lock", "top_dsk_dark_early_relock_formal", "top_dsk_seq_back_jump",
                         "top_dsk_seq_preset_back", "top_dsk_seq_preset_back_formal", "top_dsk_fixed_lat_sets",
-                        "top_dsk_first_frame_valid"};
+                        "top_dsk_first_frame_valid", "top_dsk_seq_jump_fwd", "top_dsk_seq_jump_fwd_fixed",
+                        "top_dsk_seq_jump_fwd_formal"};
   endfunction
 
   task automatic dsk_write_deskew(int side);
@@ -177,6 +181,21 @@
       end
       "top_dsk_seq_preset_back", "top_dsk_seq_preset_back_formal": begin
         if (!dsk_formal) slots = 24;
+      end
+      "top_dsk_seq_jump_fwd", "top_dsk_seq_jump_fwd_fixed": begin
+        dsk_set_delays(dsk_jump_delays);
+        if (name == "top_dsk_seq_jump_fwd_fixed") begin
+          // The latest path as the reference, so every margin is 400 to 500
+          // words
+          deskew_fixed = 1'b1;
+          ref_member[SIDE_B] = 2;
+          latency_words = 400;
+        end
+      end
+      "top_dsk_seq_jump_fwd_formal": begin
+        // Path 0 five words behind path 1
+        u_line_ab.delay_cycles[0] = 45;
+        u_line_ab.delay_cycles[1] = 40;
       end
       "top_dsk_first_frame_valid": begin
         // The clients send from the start, so the first alignment already
@@ -637,6 +656,46 @@
     final_checks(1'b1);
   endtask
 
+  // A's transmit sequence jumps forward by a few sizes in turn, so the short
+  // lines deliver the new numbers first. Each jump must cost B exactly one
+  // realignment, after which every member is valid at R and packets flow
+  // again. In fixed latency the latency must also be the one before the
+  // jumps, to a word.
+  task automatic test_dsk_seq_jump_fwd();
+    int unsigned jumps[$];
+    int first;
+    int latency;
+    longint unsigned realigns;
+    if (dsk_formal) jumps = '{1778, 2, 3, 37};
+    else jumps = '{1778, 2, 9, 3000};
+    dsk_warm_up();
+    measure_latency(4, first);
+    $display("latency at B against path %0d before the jumps: %0d words", ref_member[SIDE_B], first);
+
+    foreach (jumps[i]) begin
+      string what = $sformatf("jump forward by %0d frames", jumps[i]);
+      dsk_seq_jump(16'h0000, what, jumps[i]);
+      $display("cycle %0d: A: %s: the sequence number went up by %0d frames, the load landed %0d frames late", cycle,
+               what, dsk_jump_size, dsk_load_lag);
+      // The first jump measures the lag, so it can come out short
+      if (dsk_jump_size != 16'(jumps[i]) && (i > 0 || dsk_jump_size != 16'(jumps[i]) - dsk_load_lag))
+        fail($sformatf("A: %s: the sequence number went up by %0d frames", what, dsk_jump_size));
+      dsk_expect_frames_valid(dsk_formal ? dsk_frames_checked : 16, {"after the ", what});
+      read_counter(SIDE_B, CNT_REALIGN, realigns);
+      measure_latency(4, latency);
+      $display("cycle %0d: B: %s: REALIGN %0d, latency %0d words against path %0d, %0d before the jumps", cycle,
+               what, realigns, latency, ref_member[SIDE_B], first);
+      if (realigns != 1) fail($sformatf("B: %s: REALIGN reads %0d, 1 expected", what, realigns));
+      if (deskew_fixed && (latency < first - 1 || latency > first + 1))
+        fail($sformatf("B: %s: latency %0d words, %0d before the jumps", what, latency, first));
+    end
+
+    quiesce(4 * (DESKEW_WORDS + 8 * FRAME_WORDS) + 20000);
+    clear_counters();
+    run_packets(packets_per_phase / 4, 200 * packets_per_phase + 100000);
+    final_checks(1'b1);
+  endtask
+
   // Every member of B must be valid at R from the first aligned frame on,
   // at the first alignment after the reset and after each receive reset,
   // and no packet may leave marked. Row validity is taken at R and the
@@ -732,6 +791,7 @@
       "top_dsk_dark_early_relock_formal": test_dsk_dark_early_relock();
       "top_dsk_seq_back_jump": test_dsk_seq_back_jump();
       "top_dsk_seq_preset_back", "top_dsk_seq_preset_back_formal": test_dsk_seq_preset_back();
+      "top_dsk_seq_jump_fwd", "top_dsk_seq_jump_fwd_fixed", "top_dsk_seq_jump_fwd_formal": test_dsk_seq_jump_fwd();
       default: test_dsk_first_frame_valid();
     endcase
   endtask
