@@ -15,12 +15,16 @@
   int unsigned dsk_set_one[8] = '{190, 88, 95, 239, 187, 163, 121, 166};
   int unsigned dsk_set_two[8] = '{126, 93, 91, 168, 215, 163, 153, 227};
 
+  // Line delays of the forward jump tests, path 2 the latest
+  int unsigned dsk_jump_delays[8] = '{106, 132, 148, 64, 48, 62, 128, 120};
+
   function automatic bit is_dsk_test(string name);
     return name inside {"top_dsk_ref_dark_fixed", "top_dsk_ref_dark_fixed_formal", "top_dsk_ref_gap_parity",
                         "top_dsk_ref_gap_parity_formal", "top_dsk_ref_pause_min", "top_dsk_ref_pause_min_formal",
                         "top_dsk_outage_keep_lock", "top_dsk_dark_early_relock_formal", "top_dsk_seq_back_jump",
                         "top_dsk_seq_preset_back", "top_dsk_seq_preset_back_formal", "top_dsk_fixed_lat_sets",
-                        "top_dsk_first_frame_valid"};
+                        "top_dsk_first_frame_valid", "top_dsk_seq_jump_fwd", "top_dsk_seq_jump_fwd_fixed",
+                        "top_dsk_seq_jump_fwd_formal"};
   endfunction
 
   task automatic dsk_write_deskew(int side);
@@ -177,6 +181,21 @@
       end
       "top_dsk_seq_preset_back", "top_dsk_seq_preset_back_formal": begin
         if (!dsk_formal) slots = 24;
+      end
+      "top_dsk_seq_jump_fwd", "top_dsk_seq_jump_fwd_fixed": begin
+        dsk_set_delays(dsk_jump_delays);
+        if (name == "top_dsk_seq_jump_fwd_fixed") begin
+          // The latest path as the reference, so every margin is 400 to 500
+          // words
+          deskew_fixed = 1'b1;
+          ref_member[SIDE_B] = 2;
+          latency_words = 400;
+        end
+      end
+      "top_dsk_seq_jump_fwd_formal": begin
+        // Path 0 five words behind path 1
+        u_line_ab.delay_cycles[0] = 45;
+        u_line_ab.delay_cycles[1] = 40;
       end
       "top_dsk_first_frame_valid": begin
         // The clients send from the start, so the first alignment already
@@ -515,26 +534,46 @@
     dsk_clean_end("after path 1 came back");
   endtask
 
-  // A's transmit sequence jumps back with no gap on any line, by a
-  // SEQ_LOAD behind the number in force. B must find no member valid at R
-  // for two frames, realign and carry traffic again.
+  // Frames from the last number before the jump to the preset, as A sent
+  // them, and frames that A sent after the one in progress at the load
+  // before the preset came out. The second is zero when the load lands at
+  // the end of that frame, and more on the formal build, whose frames are
+  // shorter than A's transmit pipeline.
+  logic [15:0] dsk_jump_size;
+  logic [15:0] dsk_load_lag = '0;
+
+  // A's transmit sequence jumps with no gap on any line, by a SEQ_LOAD off
+  // the number in force. B must realign and carry traffic again.
   //
   // The bound: the jump leaves A within a frame, crosses the longest line,
   // reaches R after the latency (less than DESKEW_WORDS words), is seen
   // after two frames without a valid member, and the realignment completes
   // within the four frames of the relock target.
-  task automatic dsk_seq_jump(logic [15:0] preset, string what);
+  //
+  // With `ahead` set, the preset is that many frames past the frame that
+  // the load lands after, taken from the frame that path 0 of A has just
+  // started and the lag seen at the last jump.
+  task automatic dsk_seq_jump(logic [15:0] preset, string what, input int unsigned ahead = 0);
     int unsigned bound = u_line_ab.max_delay() + DESKEW_WORDS + 7 * frame_cycles;
     longint unsigned start;
     longint unsigned realigns = 0;
     longint unsigned out_before;
     longint unsigned done_at = 0;
     logic [31:0] status;
+    logic [15:0] last_old;
+    logic [15:0] loaded_in;
     clear_counters();
     sb_ab.unprotect();
     sb_tx_ab.unprotect();
     traffic(1'b1);
     jc_watch = 1'b0;
+    if (ahead != 0) begin
+      start = cycle;
+      while (u_mon_ab.tx_word[0] != 1 && cycle < start + 2 * frame_cycles) @(posedge clk_a);
+      preset = 16'(u_mon_ab.tx_seq[0] + 16'(ahead) + dsk_load_lag);
+    end
+    last_old = u_mon_ab.tx_seq[0];
+    loaded_in = last_old;
     $display("cycle %0d: %s: A's sequence at %0d, preset to %0d", cycle, what, u_mon_ab.tx_seq[0], preset);
     reg_write(SIDE_A, REG_TX_SEQ, 32'(preset));
     reg_write(SIDE_A, REG_CMD, (32'd1 << CMD_COMMIT) | (32'd1 << CMD_SEQ_LOAD));
@@ -544,7 +583,12 @@
     // It restarts in mid-frame, once every path has left the last frame of
     // the old count, or it would follow that frame and wait for its
     // successor for good.
-    while (u_mon_ab.tx_seq[0] != preset && cycle < start + 2 * frame_cycles) @(posedge clk_a);
+    while (u_mon_ab.tx_seq[0] != preset && cycle < start + 4 * frame_cycles) begin
+      last_old = u_mon_ab.tx_seq[0];
+      @(posedge clk_a);
+    end
+    dsk_jump_size = 16'(preset - last_old);
+    if (u_mon_ab.tx_seq[0] == preset) dsk_load_lag = 16'(last_old - loaded_in);
     wait_cycles(SIDE_A, FRAME_WORDS / 2);
     u_mon_ab.restart();
 
@@ -606,6 +650,46 @@
     end
     dsk_seq_jump(16'hFFC4, "preset 0xFFC4");
     dsk_expect_frames_valid(dsk_formal ? dsk_frames_checked : 32, "after the preset");
+    quiesce(4 * (DESKEW_WORDS + 8 * FRAME_WORDS) + 20000);
+    clear_counters();
+    run_packets(packets_per_phase / 4, 200 * packets_per_phase + 100000);
+    final_checks(1'b1);
+  endtask
+
+  // A's transmit sequence jumps forward by a few sizes in turn, so the short
+  // lines deliver the new numbers first. Each jump must cost B exactly one
+  // realignment, after which every member is valid at R and packets flow
+  // again. In fixed latency the latency must also be the one before the
+  // jumps, to a word.
+  task automatic test_dsk_seq_jump_fwd();
+    int unsigned jumps[$];
+    int first;
+    int latency;
+    longint unsigned realigns;
+    if (dsk_formal) jumps = '{1778, 2, 3, 37};
+    else jumps = '{1778, 2, 9, 3000};
+    dsk_warm_up();
+    measure_latency(4, first);
+    $display("latency at B against path %0d before the jumps: %0d words", ref_member[SIDE_B], first);
+
+    foreach (jumps[i]) begin
+      string what = $sformatf("jump forward by %0d frames", jumps[i]);
+      dsk_seq_jump(16'h0000, what, jumps[i]);
+      $display("cycle %0d: A: %s: the sequence number went up by %0d frames, the load landed %0d frames late", cycle,
+               what, dsk_jump_size, dsk_load_lag);
+      // The first jump measures the lag, so it can come out short
+      if (dsk_jump_size != 16'(jumps[i]) && (i > 0 || dsk_jump_size != 16'(jumps[i]) - dsk_load_lag))
+        fail($sformatf("A: %s: the sequence number went up by %0d frames", what, dsk_jump_size));
+      dsk_expect_frames_valid(dsk_formal ? dsk_frames_checked : 16, {"after the ", what});
+      read_counter(SIDE_B, CNT_REALIGN, realigns);
+      measure_latency(4, latency);
+      $display("cycle %0d: B: %s: REALIGN %0d, latency %0d words against path %0d, %0d before the jumps", cycle,
+               what, realigns, latency, ref_member[SIDE_B], first);
+      if (realigns != 1) fail($sformatf("B: %s: REALIGN reads %0d, 1 expected", what, realigns));
+      if (deskew_fixed && (latency < first - 1 || latency > first + 1))
+        fail($sformatf("B: %s: latency %0d words, %0d before the jumps", what, latency, first));
+    end
+
     quiesce(4 * (DESKEW_WORDS + 8 * FRAME_WORDS) + 20000);
     clear_counters();
     run_packets(packets_per_phase / 4, 200 * packets_per_phase + 100000);
@@ -707,6 +791,7 @@
       "top_dsk_dark_early_relock_formal": test_dsk_dark_early_relock();
       "top_dsk_seq_back_jump": test_dsk_seq_back_jump();
       "top_dsk_seq_preset_back", "top_dsk_seq_preset_back_formal": test_dsk_seq_preset_back();
+      "top_dsk_seq_jump_fwd", "top_dsk_seq_jump_fwd_fixed", "top_dsk_seq_jump_fwd_formal": test_dsk_seq_jump_fwd();
       default: test_dsk_first_frame_valid();
     endcase
   endtask
