@@ -17,6 +17,8 @@
 
   // Line delays of the forward jump tests, path 2 the latest
   int unsigned dsk_jump_delays[8] = '{106, 132, 148, 64, 48, 62, 128, 120};
+  // and a set whose longest line trails the others by more than a placement
+  int unsigned dsk_jump_spread[8] = '{115, 121, 199, 35, 61, 117, 14, 37};
 
   function automatic bit is_dsk_test(string name);
     return name inside {"top_dsk_ref_dark_fixed", "top_dsk_ref_dark_fixed_formal", "top_dsk_ref_gap_parity",
@@ -24,7 +26,7 @@
                         "top_dsk_outage_keep_lock", "top_dsk_dark_early_relock_formal", "top_dsk_seq_back_jump",
                         "top_dsk_seq_preset_back", "top_dsk_seq_preset_back_formal", "top_dsk_fixed_lat_sets",
                         "top_dsk_first_frame_valid", "top_dsk_seq_jump_fwd", "top_dsk_seq_jump_fwd_fixed",
-                        "top_dsk_seq_jump_fwd_formal"};
+                        "top_dsk_seq_jump_fwd_formal", "top_dsk_seq_jump_fwd_spread"};
   endfunction
 
   task automatic dsk_write_deskew(int side);
@@ -192,6 +194,7 @@
           latency_words = 400;
         end
       end
+      "top_dsk_seq_jump_fwd_spread": dsk_set_delays(dsk_jump_spread);
       "top_dsk_seq_jump_fwd_formal": begin
         // Path 0 five words behind path 1
         u_line_ab.delay_cycles[0] = 45;
@@ -791,7 +794,8 @@
       "top_dsk_dark_early_relock_formal": test_dsk_dark_early_relock();
       "top_dsk_seq_back_jump": test_dsk_seq_back_jump();
       "top_dsk_seq_preset_back", "top_dsk_seq_preset_back_formal": test_dsk_seq_preset_back();
-      "top_dsk_seq_jump_fwd", "top_dsk_seq_jump_fwd_fixed", "top_dsk_seq_jump_fwd_formal": test_dsk_seq_jump_fwd();
+      "top_dsk_seq_jump_fwd", "top_dsk_seq_jump_fwd_fixed", "top_dsk_seq_jump_fwd_formal",
+      "top_dsk_seq_jump_fwd_spread": test_dsk_seq_jump_fwd();
       default: test_dsk_first_frame_valid();
     endcase
   endtask
