@@ -198,10 +198,12 @@ then works one step per cycle:
    Fixed latency waits until the anchor holds the frame at R.
 #. R never moves back over rows already delivered: a new start less than
    twice the buffer behind the old R is moved up to the old R's next frame.
-#. A path that moves to a write position not following its last pair
-   between the snapshot and the placement (``o_relocated`` of its
-   ``bl_deskew_path``) voids the snapshot if the placement considers it or
-   it is the anchor. The placement is dropped in that cycle and a new
+#. A path whose word position moves off its count between the snapshot
+   and the placement voids the snapshot if the placement considers it or
+   it is the anchor. Its ``bl_deskew_path`` flags the word position
+   (``o_relocated``) and, when the pair is complete, which can be cycles
+   later below r = 1, the run start (``o_run_moved``), and either flag
+   counts. The placement is dropped in that cycle and a new
    snapshot is taken in the next. A forward jump of the far end's sequence
    numbers reaches the longest line last, and that line's old position
    would otherwise be taken as the latest path and put R behind every path.

@@ -194,17 +194,17 @@ module bl_deskew_place
   assign back_diff   = place_r_pos - old_ceil_r;
   assign gap_excess  = i_limit - first_gap_r;
 
-  // A path that the placement uses and that moves to a position not following
-  // its last one, as when the far end's sequence numbers jump and the longest
-  // line sees the jump last, would leave R behind every path. Such a move
-  // between the snapshot and the placement drops the placement.
+  // A path that the placement uses and whose word position or run start
+  // moves off its count between the snapshot and the placement, as when a
+  // jump of the far end's numbers reaches it, voids the snapshot. R would
+  // otherwise be placed from positions that are gone.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      watched_r   <= '0;
-      moved_r <= '0;
+      watched_r <= '0;
+      moved_r   <= '0;
     end else if (place_r == PL_WAIT) begin
-      watched_r   <= consider_set | (NUM_PATHS'(1) << anchor_pick);
-      moved_r <= i_moved;
+      watched_r <= consider_set | (NUM_PATHS'(1) << anchor_pick);
+      moved_r   <= i_moved;
     end else begin
       moved_r <= moved_r | i_moved;
     end
