@@ -1,4 +1,5 @@
-// Top-level tests of path rejoins, far-end restarts and a commit at an automatic completion (transitions)
+// Top-level tests of path rejoins, restarts, sequence jumps in a resize and a commit at an automatic completion
+// (transitions)
 
   bit          trans_test;
   int unsigned trans_rejoins = 35;
@@ -7,11 +8,21 @@
   int unsigned trans_race_lead = 6;
   int unsigned trans_los_cycles = 256;
 
+  // Sequence jumps in a resize: line delays of the loop by path, the jump,
+  // the ramp and the frames checked after the realignment
+  int unsigned jump_delays[8] = '{106, 132, 148, 64, 48, 62, 128, 120};
+  int unsigned jump_delays_formal[2] = '{53, 46};
+  int unsigned jump_frames = 1778;
+  int unsigned jump_slope = 64;
+  int unsigned jump_steps_before = 8;
+  int unsigned jump_valid_frames = 16;
+
   function automatic bit is_trans_test(string name);
     return name inside {"top_tx_rejoin_repeat", "top_restart_zero_slots_cut", "top_restart_zero_slots_cut_formal",
                         "top_restart_pause_cut", "top_restart_bringup_rate", "top_restart_bringup_rate_formal",
                         "top_auto_commit_race", "top_restart_loop_cut", "top_restart_loop_bringup_rate",
-                        "top_restart_loop_bringup_rate_formal"};
+                        "top_restart_loop_bringup_rate_formal", "top_loop_seq_jump_resize",
+                        "top_loop_seq_jump_resize_formal"};
   endfunction
 
   task automatic setup_transitions(string name);
@@ -27,6 +38,14 @@
         for (int side = 0; side < SIDES; side++) client_settings(side, 64, 1500, 8, 5);
       end
       "top_restart_loop_cut": loop_a();
+      "top_loop_seq_jump_resize", "top_loop_seq_jump_resize_formal": begin
+        loop_a();
+        for (int p = 0; p < NUM_PATHS; p++) begin
+          u_line_ba.delay_cycles[p] = DESKEW_WORDS <= 32 ? jump_delays_formal[p % 2] : jump_delays[p % 8];
+          u_line_ab.delay_cycles[p] = u_line_ba.delay_cycles[p];
+        end
+        delays_changed();
+      end
       "top_restart_bringup_rate", "top_restart_bringup_rate_formal", "top_restart_loop_bringup_rate",
       "top_restart_loop_bringup_rate_formal": begin
         if (name_has(name, "loop")) loop_a();
@@ -732,6 +751,342 @@
   endtask
 
   // -----------------------------------------------------------------------
+  // Sequence jumps of A in loopback during a slot resize
+  // -----------------------------------------------------------------------
+
+  // Frame starts of A's transmitter at its GMP control, with the slots in
+  // force from the cycle after each start
+  bit              jump_record;
+  logic [15:0]     jump_seq[$];
+  int unsigned     jump_slots[$];
+  longint unsigned jump_start[$];
+  longint unsigned jump_irq_cycle;
+  bit              jump_irq_armed;
+
+  task automatic jump_watch_tx();
+`ifndef BL_GATE_LEVEL
+    int unsigned since_start = 0;
+    forever begin
+      @(posedge clk_a);
+      since_start++;
+      if (jump_record && u_dut_a.u_gmp_ctl.i_frame_start === 1'b1) begin
+        jump_seq.push_back(u_dut_a.u_gmp_ctl.i_frame_seq);
+        jump_start.push_back(cycle);
+        since_start = 0;
+      end else if (since_start == 2 && jump_slots.size() < jump_seq.size()) begin
+        jump_slots.push_back(u_dut_a.u_gmp_ctl.i_slots_q);
+      end
+      if (jump_irq_armed && jump_irq_cycle == 0 && irq[SIDE_A] === 1'b1) jump_irq_cycle = cycle;
+    end
+`endif
+  endtask
+
+  task automatic jump_stop();
+    jump_record = 1'b0;
+    jump_irq_armed = 1'b0;
+    reg_write(SIDE_A, REG_IRQ_ENABLE, 32'd0);
+    reg_write(SIDE_A, REG_IRQ_STATUS, 32'hFFFF_FFFF);
+  endtask
+
+  function automatic int jump_index(logic [15:0] seq);
+    foreach (jump_seq[i]) if (jump_seq[i] == seq) return i;
+    return -1;
+  endfunction
+
+  // Waits for the next frame start of A and a quarter of a frame into it
+  task automatic jump_aim(string what);
+    int unsigned count = jump_seq.size();
+    int unsigned waited = 0;
+    while (jump_seq.size() == count) begin
+      @(posedge clk_a);
+      if (++waited > 4 * frame_cycles) begin
+        fail($sformatf("A: %s: no transmit frame start", what));
+        return;
+      end
+    end
+    wait_cycles(SIDE_A, FRAME_WORDS / 4);
+  endtask
+
+  // Every member's word at R over whole aligned frames of the new count, from
+  // the first one that R reads
+  task automatic jump_watch_valid(logic [15:0] preset, int unsigned timeout_cycles, output logic [7:0] invalid[$]);
+`ifndef BL_GATE_LEVEL
+    logic [7:0] frame_invalid = '0;
+    bit open = 1'b0;
+    int unsigned waited = 0;
+    invalid.delete();
+    while (invalid.size() < jump_valid_frames) begin
+      @(posedge clk_a);
+      if (++waited > timeout_cycles) break;
+      if (u_dut_a.aligned_valid !== 1'b1) continue;
+      if (u_dut_a.aligned_word == 0) begin
+        if (open) invalid.push_back(frame_invalid);
+        open = 16'(16'(u_dut_a.aligned_seq) - preset) < 16'h8000;
+        frame_invalid = '0;
+      end
+      if (open) frame_invalid |= members & ~8'(u_dut_a.aligned_path_valid);
+    end
+`endif
+  endtask
+
+  // Slots in force after `step` steps of the ramp from `from` to `target`,
+  // in 1/256 slot
+  function automatic int unsigned jump_ramp(int unsigned from, int unsigned target, int unsigned step);
+    int unsigned moved = step * jump_slope;
+    if (target < from) return (from - target) * 256 > moved ? from * 256 - moved : target * 256;
+    return (target - from) * 256 > moved ? from * 256 + moved : target * 256;
+  endfunction
+
+  // A slot resize from `slots` to `target`, and a sequence preset of A
+  // 1,778 frames ahead while it is open: in the ramp after S, or before S.
+  // The ramp steps at every frame start, so a jump in the ramp leaves it
+  // alone, and a jump before S moves its start into the new count. A must
+  // realign exactly once with every member valid at R in every frame of the
+  // new count, the resize must end DONE at its last step, and packets must
+  // flow again.
+  task automatic jump_in_resize(int unsigned target, bit after_switch, string what);
+    int unsigned from = slots;
+    int unsigned steps = ((from > target ? from - target : target - from) * 256 + jump_slope - 1) / jump_slope;
+    int unsigned bound = u_line_ba.max_delay() + DESKEW_WORDS + (8 + 2 * jump_valid_frames) * frame_cycles;
+    int index_after = sent_msgs[SIDE_A].size();
+    int first_step;
+    int last_step;
+    int jumped;
+    logic [15:0] switch_seq;
+    logic [15:0] last_seq;
+    logic [15:0] preset;
+    logic [31:0] status;
+    logic [31:0] now;
+    logic [7:0] invalid[$];
+    logic [7:0] seen = '0;
+    longint unsigned realigns = 0;
+    longint unsigned start;
+    int unsigned waited = 0;
+    int unsigned bad_frames = 0;
+    int unsigned good_before;
+    int unsigned errors_before;
+    int unsigned marked_before;
+    bit found = 1'b0;
+
+    // counters, traffic, the interrupt on DONE alone and the frame record
+    clear_counters();
+    loop_run(packets_per_phase / 16);
+    reg_write(SIDE_A, REG_IRQ_ENABLE, IRQ_RSZ_DONE);
+    reg_write(SIDE_A, REG_IRQ_STATUS, 32'hFFFF_FFFF);
+    wait_cycles(SIDE_A, 2);
+    if (irq[SIDE_A] !== 1'b0) fail($sformatf("A: %s: interrupt up with every sticky bit cleared", what));
+    jump_irq_cycle = 0;
+    jump_irq_armed = 1'b1;
+    jump_seq.delete();
+    jump_slots.delete();
+    jump_start.delete();
+    jump_record = 1'b1;
+
+    reg_write(SIDE_A, REG_TX_CONT, 32'(target) | (32'(jump_slope) << 16));
+    reg_write(SIDE_A, REG_CMD, 32'd1 << CMD_COMMIT);
+    $display("cycle %0d: %s: A commits %0d slots at slope %0d from %0d, %0d steps", cycle, what, target, jump_slope,
+             from, steps);
+    wait_cycles(SIDE_A, 8);
+    reg_read(SIDE_A, REG_RSZ_STATUS, status);
+    if (status[2:0] !== RESULT_BUSY || !status[RSZ_STATUS_BUSY]) begin
+      fail($sformatf("A: %s: RSZ_STATUS %h after the commit, the request open expected", what, status));
+      jump_stop();
+      return;
+    end
+
+    // S from the first SWITCH of the new request on the line; the channel
+    // repeats the last one until the REQ goes out
+    while (!found) begin
+      bit asked = 1'b0;
+      logic [3:0] txn;
+      for (int i = index_after; i < sent_msgs[SIDE_A].size(); i++) begin
+        msg_t req = sent_msgs[SIDE_A][i].req;
+        if (req.mtype == MSG_TYPE_REQ) begin
+          asked = 1'b1;
+          txn = req.txn;
+        end else if (asked && req.mtype == MSG_TYPE_SWITCH && req.txn == txn) begin
+          switch_seq = req.arg;
+          found = 1'b1;
+          break;
+        end
+      end
+      if (found) break;
+      wait_cycles(SIDE_A, 1);
+      if (++waited > 40 * frame_cycles) begin
+        fail($sformatf("A: %s: no SWITCH on the line", what));
+        jump_stop();
+        return;
+      end
+    end
+    $display("cycle %0d: %s: SWITCH names S = %0d, A starts frame %0d", cycle, what, switch_seq, jump_seq[$]);
+
+    if (after_switch) begin
+      waited = 0;
+      while (jump_index(16'(switch_seq + 16'(jump_steps_before - 1))) < 0) begin
+        wait_cycles(SIDE_A, 1);
+        if (++waited > (jump_steps_before + 24) * frame_cycles) begin
+          fail($sformatf("A: %s: frame %0d never started", what, 16'(switch_seq + 16'(jump_steps_before - 1))));
+          jump_stop();
+          return;
+        end
+      end
+    end
+    jump_aim(what);
+
+    // the jump, inside the frame that has just started
+    sb_loop.unprotect();
+    sb_tx_ab.unprotect();
+    sb_tx_loop.unprotect();
+    last_seq = jump_seq[$];
+    preset = 16'(last_seq + 16'd1 + 16'(jump_frames));
+    if (!after_switch && (16'(switch_seq - last_seq) < 16'd3 || 16'(switch_seq - last_seq) >= 16'h8000))
+      fail($sformatf("test plan: %s: the preset lands in frame %0d, less than three frames before S = %0d", what,
+                     last_seq, switch_seq));
+    reg_write(SIDE_A, REG_TX_SEQ, 32'(preset));
+    reg_write(SIDE_A, REG_CMD, (32'd1 << CMD_COMMIT) | (32'd1 << CMD_SEQ_LOAD));
+    start = cycle;
+    if (jump_seq[$] != last_seq)
+      fail($sformatf("test plan: %s: frame %0d started before the preset was loaded in frame %0d", what, jump_seq[$],
+                     last_seq));
+    $display("cycle %0d: %s: A's sequence preset to %0d in frame %0d, S = %0d", cycle, what, preset, last_seq,
+             switch_seq);
+
+    // Both link monitors follow A's pins, and the numbers come again for
+    // them. They restart once every path has left the last frame of the old
+    // count.
+    waited = 0;
+    while (u_mon_ab.tx_seq[0] != preset && waited < 4 * frame_cycles) begin
+      @(posedge clk_a);
+      waited++;
+    end
+    wait_cycles(SIDE_A, FRAME_WORDS / 2);
+    u_mon_ab.restart();
+    u_mon_ba.restart();
+
+    // the realignment and the frames after it
+    fork
+      jump_watch_valid(preset, bound, invalid);
+      begin
+        do begin
+          reg_read(SIDE_A, REG_RX_STATUS, status);
+          read_counter(SIDE_A, CNT_REALIGN, realigns);
+        end while (!(realigns != 0 && status[RX_STATUS_ALIGNED] && status[23:16] == members) &&
+                   cycle < start + bound);
+      end
+    join
+    $display("cycle %0d: %s: A realigned %0d times, RX_STATUS %h, %0d cycles after the preset", cycle, what, realigns,
+             status, cycle - start);
+    foreach (invalid[i]) begin
+      if (invalid[i] != 0) bad_frames++;
+      seen |= invalid[i];
+    end
+    if (invalid.size() < jump_valid_frames || bad_frames != 0)
+      fail($sformatf("A: %s: %0d of %0d aligned frames of the new count had a member invalid at R (paths %b)",
+                     what, bad_frames, invalid.size(), seen));
+    loop_up(what);
+    reg_read(SIDE_A, REG_RX_STATUS, status);
+    expect_counter(SIDE_A, CNT_REALIGN, 1, $sformatf("%s: REALIGN", what));
+    if (status[23:16] !== members)
+      fail($sformatf("A: %s: RX_STATUS %h, members %b valid at R expected", what, status, members));
+
+    // the resize and its steps by frame start
+    wait_outcome(SIDE_A, 200 * frame_cycles, what, status);
+    wait_tx_frames(2);
+    reg_read(SIDE_A, REG_RSZ_SLOTS, now);
+    if (status[2:0] !== RESULT_DONE || status[RSZ_STATUS_BUSY] || status[15:8] !== members ||
+        now[14:0] !== 15'(target << 8))
+      fail($sformatf("A: %s: RSZ_STATUS %h RSZ_SLOTS %h, DONE with members %b at %0d slots expected", what, status,
+                     now, members, target));
+    expect_counter(SIDE_A, CNT_RSZ_DONE, 1, $sformatf("%s: RSZ_DONE", what));
+    expect_counter(SIDE_A, CNT_RSZ_REFUSED, 0, $sformatf("%s: RSZ_REFUSED", what));
+
+    jump_stop();
+
+    // Before S the first step is taken where it is found in the new count.
+    // The interface document names the frame of the switch by the JC planned
+    // for it, and a slot ramp changes no mask there, so that frame is not
+    // checked.
+    jumped = jump_index(preset);
+    first_step = -1;
+    if (after_switch) first_step = jump_index(switch_seq);
+    else if (jumped >= 0)
+      for (int i = jumped; i < jump_slots.size() && first_step < 0; i++)
+        if (jump_slots[i] != from * 256) first_step = i;
+    last_step = first_step + int'(steps) - 1;
+    $display("cycle %0d: %s: frames from the commit %p, slots %p", cycle, what, jump_seq, jump_slots);
+    if (jumped < 1 || jump_seq[jumped-1] != last_seq)
+      fail($sformatf("A: %s: frame %0d is not the one after frame %0d, in which the preset was loaded", what,
+                     preset, last_seq));
+    else if (first_step < 0)
+      fail($sformatf("A: %s: no ramp step in the %0d frames recorded", what, jump_slots.size()));
+    else if (after_switch && jumped <= first_step + 1)
+      fail($sformatf("test plan: %s: the preset did not come after S in the ramp", what));
+    else if (last_step + 1 >= jump_slots.size())
+      fail($sformatf("A: %s: %0d frames recorded, the ramp's last step at frame %0d", what, jump_slots.size(),
+                     last_step));
+    else begin
+      for (int i = 0; i <= last_step + 1; i++) begin
+        int unsigned expected = i < first_step ? from * 256 : jump_ramp(from, target, i - first_step + 1);
+        if (jump_slots[i] != expected) begin
+          fail($sformatf("A: %s: frame %0d (%0d after the commit) at %0d/256 slots, %0d/256 expected", what,
+                         jump_seq[i], i, jump_slots[i], expected));
+          break;
+        end
+      end
+      if (jump_irq_cycle <= jump_start[last_step] || jump_irq_cycle > jump_start[last_step+1])
+        fail($sformatf("A: %s: DONE interrupt at cycle %0d, in frame %0d of the last step (cycles %0d to %0d) expected",
+                       what, jump_irq_cycle, jump_seq[last_step], jump_start[last_step], jump_start[last_step+1]));
+      $display("%s", $sformatf({"cycle %0d: %s: first step in frame %0d (%0d after the preset), last in frame %0d, ",
+                                "DONE interrupt %0d cycles into it"}, cycle, what, jump_seq[first_step],
+                               first_step - jumped, jump_seq[last_step],
+                               longint'(jump_irq_cycle) - longint'(jump_start[last_step])));
+    end
+    slots = target;
+
+    // packets after the recovery
+    sb_loop.protect_new();
+    sb_tx_ab.protect_new();
+    sb_tx_loop.protect_new();
+    good_before = sb_loop.good;
+    errors_before = sb_loop.errors;
+    marked_before = sb_loop.marked_protected;
+    loop_run(packets_per_phase / 8);
+    loop_quiesce();
+    $display("cycle %0d: %s: %0d packets good after the recovery", cycle, what, sb_loop.good - good_before);
+    if (sb_loop.good == good_before) fail($sformatf("A: %s: no packet came through after the recovery", what));
+    if (sb_loop.errors != errors_before || sb_loop.marked_protected != marked_before)
+      fail($sformatf("A: %s: %0d packets lost or wrong and %0d marked after the recovery", what,
+                     sb_loop.errors - errors_before, sb_loop.marked_protected - marked_before));
+    expect_counter(SIDE_A, CNT_REALIGN, 1, $sformatf("%s: REALIGN after the traffic", what));
+  endtask
+
+  task automatic test_loop_seq_jump_resize();
+    bit formal = DESKEW_WORDS <= 32;
+    int unsigned high = slots;
+    int unsigned low = formal ? slots / 2 : slots * 2 / 3;
+    // The formal build's frames are 16 cycles, so its lines and its FIFOs
+    // hold several of them: the loop's round trip needs a longer timeout,
+    // and a longer lead leaves room for the preset before S.
+    int unsigned lead = formal ? 15 : 8;
+    int unsigned timeout = formal ? 64 : 16;
+    if (formal) jump_slope = 32;
+    fork
+      jump_watch_tx();
+    join_none
+    loop_boards();
+    wait_ramp_done();
+    reg_write(SIDE_A, REG_TX_RESIZE, 32'(timeout) | (32'(lead) << 16));
+    reg_write(SIDE_A, REG_CMD, 32'd1 << CMD_COMMIT);
+
+    // past the hold-off after the transmit reset, which counts from frame 0
+    while (u_mon_ab.tx_seq[0] < 16'(2 * timeout + 18)) loop_run(1);
+    loop_run(packets_per_phase / 8);
+    jump_in_resize(low, 1'b1, "ramp down, jump after S");
+    jump_in_resize(high, 1'b0, "ramp up, jump before S");
+    loop_final();
+  endtask
+
+  // -----------------------------------------------------------------------
   // Commit against an automatic completion
   // -----------------------------------------------------------------------
 
@@ -943,6 +1298,7 @@
       "top_auto_commit_race": test_auto_commit_race();
       "top_restart_loop_cut": test_restart_loop_cut();
       "top_restart_loop_bringup_rate", "top_restart_loop_bringup_rate_formal": test_restart_loop_bringup_rate();
+      "top_loop_seq_jump_resize", "top_loop_seq_jump_resize_formal": test_loop_seq_jump_resize();
       default: handled = 1'b0;
     endcase
   endtask
