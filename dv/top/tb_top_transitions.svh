@@ -861,6 +861,7 @@
     logic [7:0] seen = '0;
     longint unsigned realigns = 0;
     longint unsigned start;
+    longint unsigned aligned_at;
     int unsigned waited = 0;
     int unsigned bad_frames = 0;
     int unsigned good_before;
@@ -972,10 +973,11 @@
           read_counter(SIDE_A, CNT_REALIGN, realigns);
         end while (!(realigns != 0 && status[RX_STATUS_ALIGNED] && status[23:16] == members) &&
                    cycle < start + bound);
+        aligned_at = cycle;
       end
     join
-    $display("cycle %0d: %s: A realigned %0d times, RX_STATUS %h, %0d cycles after the preset", cycle, what, realigns,
-             status, cycle - start);
+    $display("cycle %0d: %s: A realigned %0d times, aligned with RX_STATUS %h %0d cycles after the preset", cycle,
+             what, realigns, status, aligned_at - start);
     foreach (invalid[i]) begin
       if (invalid[i] != 0) bad_frames++;
       seen |= invalid[i];
