@@ -1116,6 +1116,55 @@ pnr-top-netlist`` gives 350,395 cells for the pnr build, met by 23 ps in
 the estimate, and ``make pnr-gl`` passes on it with every control output
 known.
 
+Release 1.3.3
+~~~~~~~~~~~~~
+
+Release 1.3.3 changed the logic of ``bl_deskew`` only, in
+``bl_deskew_path``, ``bl_deskew_ctl`` and ``bl_deskew_place``. It was laid
+out again with ``make pnr-bl_deskew`` on the final RTL (commit c2e04f5,
+whose RTL the final tree keeps). Every net is routed, the detailed router
+left no violation, TNS is 0 at both corners, and the routed netlist is
+proved equal to the RTL. The other twelve units keep their layouts of
+release 1.3.2, whose RTL is unchanged.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 12 10 12 12 12 12 12
+
+   * - Unit
+     - Instances
+     - Die (um)
+     - Routed nets
+     - WC setup (ps)
+     - WC hold (ps)
+     - BC setup (ps)
+     - BC hold (ps)
+   * - ``bl_deskew``
+     - 73,747
+     - 146.9
+     - 24,153
+     - 308.6
+     - 55.0
+     - 1023.2
+     - 11.6
+
+The latest WC path starts at the write-stream input ``i_wr_seq``, which
+carries the port budget of the unit run, as in release 1.3.2, and ends in
+the kept-range flag ``prev_valid_r`` of a path. The tightest figures of the pnr build stay those of
+``bl_gmp_demap`` (WC setup, +34.9 ps) and ``bl_encap_pace`` (BC hold,
++7.6 ps).
+
+``make synth`` of the default build on the final RTL meets the clock with
+5 ps to spare by the layout estimate (555,427 cells, 149,164 of them
+registers, 122 macros). The latest path runs from ``i_paddr`` into the APB
+read data register of the register block, as in release 1.3.2. The chain
+loop shows +271.1 ps in the plain report, against +465.0 ps in release
+1.3.2. The decapsulator did not change, so the difference comes from how
+synthesis maps the whole design in this run. ``make pnr-top-netlist``
+gives 349,884 cells for the pnr build, met by 6 ps in the estimate, and
+``make pnr-gl`` passes on it with every control output known and 205
+packets each way, all good.
+
 Equivalence
 -----------
 
