@@ -1150,9 +1150,9 @@ release 1.3.2, whose RTL is unchanged.
 
 The latest WC path starts at the write-stream input ``i_wr_seq``, which
 carries the port budget of the unit run, as in release 1.3.2, and ends in
-the kept-range flag ``prev_valid_r`` of a path. The tightest figures of the pnr build stay those of
-``bl_gmp_demap`` (WC setup, +34.9 ps) and ``bl_encap_pace`` (BC hold,
-+7.6 ps).
+the kept-range flag ``prev_valid_r`` of a path. The tightest figures of the
+pnr build stay those of ``bl_gmp_demap`` (WC setup, +34.9 ps) and
+``bl_encap_pace`` (BC hold, +7.6 ps).
 
 ``make synth`` of the default build on the final RTL meets the clock with
 5 ps to spare by the layout estimate (555,427 cells, 149,164 of them
