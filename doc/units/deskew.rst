@@ -501,6 +501,12 @@ the window's phase to its clamp. The latest path would then fall late and
 be alarmed while it still held the old numbers, and the realignment would
 come before the jump had reached it and place R from its old position.
 
+The flag does not look at the lock, so a path that comes back after an
+outage raises it too, with a first word that is written off its count, and
+loses any offset it kept. Only a line that holds its words past the
+watchdog and goes on at a word 0 comes back at its count, and then it is the
+unlock alone that drops the offset (``deskew_relock_offset_held``).
+
 Relocked reference
 ------------------
 
@@ -1106,6 +1112,15 @@ All tests below pass in the simulator and in Verilator (the coverage build).
    * - ``deskew_seq_back``, ``_32``
      - The far end's sequence number jumps back by 172 (3,000) frames with
        no gap: realigned, then every path valid
+   * - ``deskew_seq_back_split_pair``
+     - Four paths at r = 3/4, minimum latency. The far end's sequence number
+       jumps back by 172 frames, and the longest line (60 cycles, the others
+       20 to 28) holds word 1 of the first frame at its new number for 3
+       cycles, so that it writes word 1 two cycles after the realignment,
+       while the placement is under way: one realignment, R at word 0 of the
+       frame after the first one held at the new number, the latest path 21
+       words ahead of the first row, every path valid with no alarm, and the
+       latency 92 cycles against 91 before
    * - ``deskew_seq_jump_fwd``, ``_2``, ``_5000``
      - Eight paths on lines of 48 to 148 cycles, minimum latency, guard 16.
        The far end's sequence number jumps forward by 1,778 (2, 5,000)
@@ -1141,6 +1156,17 @@ All tests below pass in the simulator and in Verilator (the coverage build).
        signal and comes back on a line 10 cycles shorter (20 longer): the
        latency moves by exactly that, with one realignment (none), and every
        path is valid afterwards. Before, the latency stayed where it was
+   * - ``deskew_relock_offset_held``
+     - Four paths, reference 0, L = 600, r = 1. The line of path 2 holds its
+       words from a word 0 for 320 cycles, past its watchdog of 256, so the
+       path unlocks and relocks without losing a word on a line 320 cycles
+       longer: the latency stays at 810 cycles throughout, also once the
+       other paths have gone dark and path 2 paces R alone, and no other
+       path loses a word
+   * - ``deskew_relock_offset_two``
+     - The same on paths 0 and 1 only, path 1 dark past its watchdog and back
+       on a line 100 cycles shorter, with a single witness for the lead
+       check: the latency stays at 810 cycles, and path 1 is valid alone
    * - ``deskew_dark_early_32``, ``_parity_32``, ``_512``
      - Minimum latency, guard 7, the earliest member 6 words ahead dark for
        468 cycles (as the parity path 14 words ahead, and at 512 words with

@@ -1438,6 +1438,98 @@ task automatic run_seq_back();
   expect_true(row_errors == 0, "a wrong word was passed as valid");
 endtask
 
+// Minimum latency at r = 3/4 on lines of 20 to 28 cycles and one of 60 for
+// the last path. The far end's sequence number jumps back by JUMP frames
+// (172) at a frame boundary, and the last path's line holds word 1 of the
+// first frame that it writes at its new number for STALL cycles (3). The
+// jump reaches that path last and the deskew realigns at its word 0, so its
+// run start moves after the realignment, while the new placement is under
+// way. The placement must start again from the new run start: exactly one
+// realignment, R at word 0 of a frame that every path holds at its new
+// number and at most four frames on, the latest path 16 to 32 words ahead of
+// the first row, and then every path valid in every row with no alarm and
+// the latency unchanged.
+task automatic run_seq_back_split();
+  int jump;
+  int stall;
+  int last;
+  int lat_before;
+  int started;
+  int margin;
+  int check_rows;
+  logic [SEQ_W-1:0] first_new;
+  pos_t first_held;
+  pos_t from_held;
+  jump  = 172;
+  stall = 3;
+  void'($value$plusargs("JUMP=%d", jump));
+  void'($value$plusargs("STALL=%d", stall));
+  rate_num = 3;
+  rate_den = 4;
+  last = NUM_PATHS - 1;
+  members = all_paths();
+  for (int p = 0; p < NUM_PATHS; p++) delay[p] = 20 + 4 * p;
+  delay[last] = 60;
+  check_rows = 3 * FRAME_WORDS;
+  start(all_paths());
+  wait_aligned(40);
+  frames(3);
+
+  while (tx_word != FRAME_WORDS / 2) @(posedge clk);
+  lat_before = latency;
+  realigns = 0;
+  placed_rows = 0;
+  first_new = tx_seq + 16'd1 - 16'(jump);
+  first_held = {first_new + 16'd1, WORD_W'(0)};
+  stall_pos[last] = first_held + 1'b1;
+  stall_cycles[last] = stall;
+  stall_armed[last] = 1'b1;
+  watch_pos[last] = first_held + 1'b1;
+  restart_seq = first_new;
+  restart_pending = 1'b1;
+  started = now;
+  while (placed_rows == 0 || rows_after_last < check_rows) begin
+    @(posedge clk);
+    if (now - started > 12 * FRAME_WORDS * rate_den / rate_num)
+      fail($sformatf("%0d realignments, %0d placements, %0d rows after the last", realigns,
+                     placed_rows, rows_after_last));
+  end
+  // The frame that carries the first new number is written at the old count
+  from_held = placed_row[0] - first_held;
+  margin = placed_margin[0][0];
+  for (int p = 1; p < NUM_PATHS; p++) if (placed_margin[0][p] < margin) margin = placed_margin[0][p];
+  $display("sequence back by %0d frames, path %0d stalled %0d cycles: word 1 written %0d cycles after the realignment",
+           jump, last, stall, watch_cycle[last] - realign_cycle);
+  $display("first row {%0d,%0d} %0d cycles after the jump, first frame held {%0d,0}, latest path %0d words ahead",
+           placed_row[0][POS_W-1:WORD_W], placed_row[0][WORD_W-1:0], placed_cycle[0] - started,
+           first_new + 16'd1, margin);
+  $display("%0d realignments, latency %0d -> %0d cycles", realigns, lat_before, latency);
+  expect_true(!stall_armed[last] && watch_cycle[last] > realign_cycle, $sformatf(
+              "path %0d wrote word 1 of frame %0d no later than the realignment", last,
+              first_new + 16'd1));
+  expect_true(realigns == 1, $sformatf("%0d realignments", realigns));
+  expect_true(placed_rows == 1, $sformatf("%0d placements let rows out", placed_rows));
+  expect_true(placed_row[0][WORD_W-1:0] == '0, $sformatf("R placed at word %0d",
+                                                      placed_row[0][WORD_W-1:0]));
+  expect_true(!from_held[POS_W-1] && int'(from_held) < 4 * FRAME_WORDS, $sformatf(
+              "R placed at {%0d,%0d}, first frame held at its new number {%0d,0}",
+              placed_row[0][POS_W-1:WORD_W], placed_row[0][WORD_W-1:0], first_new + 16'd1));
+  expect_true(margin >= guard_used() && margin <= guard_used() + 16, $sformatf(
+              "first row left %0d words behind the latest path, %0d to %0d expected", margin,
+              guard_used(), guard_used() + 16));
+  for (int p = 0; p < NUM_PATHS; p++) begin
+    expect_true(invalid_after_first[p] == 0, $sformatf(
+                "path %0d invalid in %0d of %0d rows after the realignment", p,
+                invalid_after_first[p], rows_after_first));
+    expect_true(oor_after_first[p] == 0, $sformatf(
+                "path %0d alarmed out of range %0d times after the realignment", p,
+                oor_after_first[p]));
+  end
+  expect_true(latency >= lat_before - 2 && latency <= lat_before + 2,
+              $sformatf("latency %0d cycles, %0d before", latency, lat_before));
+  expect_true(row_errors == 0, "a wrong word was passed as valid");
+endtask
+
 // The far end's sequence number jumps forward by JUMP frames at a frame
 // boundary with no gap on any line, JUMPS times. Eight paths have lines of 48
 // to 148 cycles. At two paths the short line takes 9 cycles (48 in the larger
@@ -1776,6 +1868,92 @@ task automatic run_fixed_ref_shift();
   expect_true(row_errors == 0, "a wrong word was passed as valid");
 endtask
 
+// Fixed latency L = 600 at r = 1, reference path 0. Path MOVED goes dark
+// past its watchdog while the others pace R, and comes back on a line SHIFT
+// cycles longer (shorter when negative), having lost the words in between.
+// With +HOLD=n its line instead holds its words from word 0 of a frame for n
+// cycles, so it unlocks and relocks without losing a word and comes back n
+// cycles later. Either way its old offset goes with the unlock and a new one
+// is taken at the relock, so the latency stays that of the first alignment to
+// a cycle and no other path loses a word. Then every other path goes dark,
+// and MOVED must pace R alone at the same latency, valid in every row.
+// +PATHS=2 uses paths 0 and 1 only, so the moved path has a single witness
+// and a shift past the guard is not seen as a lead.
+task automatic run_relock_offset();
+  int shift;
+  int hold;
+  int moved;
+  int used_paths;
+  int lat_first;
+  logic [NUM_PATHS-1:0] used;
+  logic [NUM_PATHS-1:0] others;
+  shift = 0;
+  hold = 0;
+  used_paths = NUM_PATHS;
+  void'($value$plusargs("SHIFT=%d", shift));
+  void'($value$plusargs("HOLD=%d", hold));
+  void'($value$plusargs("PATHS=%d", used_paths));
+  used = '0;
+  for (int p = 0; p < used_paths; p++) used[p] = 1'b1;
+  moved = (used_paths > 2) ? 2 : 1;
+  others = used;
+  others[moved] = 1'b0;
+  cfg.los_cycles = 10'd256;
+  cfg.deskew_fixed = 1'b1;
+  cfg.ref_member = 3'd0;
+  cfg.lat_frames = 8'(600 / FRAME_WORDS);
+  cfg.lat_words = 12'(600 % FRAME_WORDS);
+  members = used;
+  for (int p = 0; p < NUM_PATHS; p++) delay[p] = 200 + 30 * p;
+  start(used);
+  wait_aligned(40);
+  frames(2);
+  lat_first = latency;
+  realigns = 0;
+  latency_min = 1 << 30;
+  latency_max = 0;
+  track_latency = 1'b1;
+  clear_counts();
+
+  // Away and back
+  if (hold != 0) begin
+    stall_pos[moved] = {tx_seq + 16'd2, WORD_W'(0)};
+    stall_cycles[moved] = hold;
+    stall_armed[moved] = 1'b1;
+    while (locked[moved] || stall_armed[moved]) @(posedge clk);
+  end else begin
+    line_down(moved);
+    while (locked[moved]) @(posedge clk);
+    line_restore(moved, delay[moved] + shift);
+  end
+  while (!locked[moved]) @(posedge clk);
+  frames(3);
+  $display("path %0d back %0d cycles later: latency %0d to %0d cycles, first %0d, invalid rows %p",
+           moved, (hold != 0) ? hold : shift, latency_min, latency_max, lat_first, invalid_rows);
+  expect_true(latency_min >= lat_first - 1 && latency_max <= lat_first + 1, $sformatf(
+              "latency %0d to %0d cycles around the relock, first %0d", latency_min, latency_max,
+              lat_first));
+  expect_true(all_valid(others), "another path lost words");
+  for (int p = 0; p < NUM_PATHS; p++)
+    expect_true(oor_events[p] == 0, $sformatf("path %0d was alarmed", p));
+  expect_true(realigns == 0, $sformatf("%0d realignments", realigns));
+
+  // The moved path alone
+  for (int p = 0; p < NUM_PATHS; p++) if (others[p]) line_down(p);
+  while ((locked & others) != '0) @(posedge clk);
+  clear_counts();
+  frames(2);
+  track_latency = 1'b0;
+  $display("path %0d alone: latency %0d to %0d cycles, first %0d, %0d rows, %0d invalid",
+           moved, latency_min, latency_max, lat_first, rows, invalid_rows[moved]);
+  expect_true(latency_min >= lat_first - 1 && latency_max <= lat_first + 1, $sformatf(
+              "latency %0d to %0d cycles, first %0d", latency_min, latency_max, lat_first));
+  expect_true(rows > FRAME_WORDS && invalid_rows[moved] == 0,
+              $sformatf("path %0d not valid alone (%0d rows)", moved, rows));
+  expect_true(realigns == 0, $sformatf("%0d realignments", realigns));
+  expect_true(row_errors == 0, "a wrong word was passed as valid");
+endtask
+
 // Minimum latency at r = 1 with a guard of 7 and a watchdog of 1,023 cycles.
 // Every line holds its words for 50 to 990 cycles at once, three times, and
 // then delivers all of them. No pause reaches the watchdog, so nothing may
@@ -1904,7 +2082,9 @@ task automatic run_scenario(input string name);
     "deskew_fixed_realign_pause": run_fixed_realign_pause();
     "deskew_fixed_realign_moved": run_fixed_realign_moved();
     "deskew_fixed_ref_late", "deskew_fixed_ref_early": run_fixed_ref_shift();
+    "deskew_relock_offset_held", "deskew_relock_offset_two": run_relock_offset();
     "deskew_seq_back", "deskew_seq_back_32": run_seq_back();
+    "deskew_seq_back_split_pair": run_seq_back_split();
     "deskew_seq_jump_fwd", "deskew_seq_jump_fwd_2", "deskew_seq_jump_fwd_5000",
     "deskew_seq_jump_fwd_sweep", "deskew_seq_jump_fwd_fixed_long",
     "deskew_seq_jump_fwd_fixed_short", "deskew_seq_jump_fwd_32", "deskew_seq_jump_fwd_512":

@@ -217,6 +217,14 @@ module tb_deskew;
     return {entry[31:16], WORD_W'(entry[15:4])};
   endfunction
 
+  // A stall holds a path's words from one {seq, word} on for stall_cycles,
+  // as a gap in the line's cadence or a line that holds its words does. No
+  // word is lost, and the checks of short gaps below are not armed for it.
+  bit   stall_armed[NUM_PATHS];
+  pos_t stall_pos[NUM_PATHS];
+  int   stall_cycles[NUM_PATHS];
+  int   stall_time[NUM_PATHS];
+
   always @(posedge clk) begin
     for (int p = 0; p < NUM_PATHS; p++) begin
       rx_valid[p] <= 1'b0;
@@ -227,6 +235,12 @@ module tb_deskew;
           ring_head[p] += lose_words[p][g];
           quiet_until[p] = now + pause_cycles[p][g];
         end
+      end
+      if (stall_armed[p] && ring_count(p) > 0 &&
+          entry_pos(ring[p][ring_head[p]%RING]) == stall_pos[p]) begin
+        stall_armed[p] = 1'b0;
+        stall_time[p]  = now;
+        if (quiet_until[p] < now + stall_cycles[p]) quiet_until[p] = now + stall_cycles[p];
       end
       if (now >= quiet_until[p] && !(slow_line[p] && now[0]) && ring_count(p) > 0 &&
           int'(ring[p][ring_head[p]%RING][63:32]) <= now) begin
@@ -361,6 +375,7 @@ module tb_deskew;
   int invalid_rows[NUM_PATHS];
   int oor_events[NUM_PATHS];
   int realigns = 0;
+  int realign_cycle = 0;
   int unrec_rows = 0;
   int latency = 0;
   int latency_min = 1 << 30;
@@ -390,6 +405,7 @@ module tb_deskew;
     end
     if (evt_realign) begin
       realigns++;
+      realign_cycle = now;
       after_realign = 1'b1;
     end
     if (rst_n && row_valid) begin
@@ -431,14 +447,18 @@ module tb_deskew;
     end
   end
 
-  // Word positions of the write streams, for the skew readout and margins
+  // Word positions of the write streams, for the skew readout and margins,
+  // and the cycle in which a path wrote the word its watch names
   pos_t word_pos[NUM_PATHS];
   int skew_checks = 0;
+  pos_t watch_pos[NUM_PATHS];
+  int watch_cycle[NUM_PATHS];
 
   always @(posedge clk) begin
     for (int p = 0; p < NUM_PATHS; p++) begin
       if (!rst_n) word_pos[p] <= '0;
       else if (wr_valid[p]) word_pos[p] <= {wr_seq[p], wr_word[p]} + 1'b1;
+      if (rst_n && wr_valid[p] && {wr_seq[p], wr_word[p]} == watch_pos[p]) watch_cycle[p] = now;
     end
   end
 
@@ -657,6 +677,9 @@ module tb_deskew;
       ring_tail[p] = 0;
       quiet_until[p] = 0;
       slow_line[p] = 1'b0;
+      stall_armed[p] = 1'b0;
+      watch_pos[p] = '1;
+      watch_cycle[p] = -1;
       for (int g = 0; g < GAPS; g++) begin
         pause_armed[p][g] = 1'b0;
         gap_set[p][g] = 1'b0;
