@@ -93,6 +93,12 @@ the test named at their draw, and are judged by ``csr_pm_sticky_irq`` and
 ``csr_pm_counters``. M78 to M80, M83 and M84 were killed by the tests named
 at their draw, M83 and M84 through assertions of the deskew control.
 
+The placement retake and the exit from pacing of a path whose numbers jump
+added M85 to M88 on the lines that they changed, three in the placement and
+one in the deskew control. All four survived ``deskew_seq_jump_fwd_sweep``,
+the test named at their draw. M85 is killed by ``top_dsk_seq_preset_back``,
+M86 and M87 by new unit tests, and M88 is proved equivalent.
+
 The table now stands as follows.
 
 .. list-table::
@@ -103,15 +109,16 @@ The table now stands as follows.
      - Rows
      - Rows by id
    * - Killed by a test
-     - 68
+     - 71
      - M01, M03, M04, M05, M06, M08, M10, M11, M12, M13, M15, M16, M17, M18,
        M19, M20, M21, M24, M25, M26, M28, M29, M30, M31, M33, M34, M36, M37,
        M38, M39, M40, M41, M42, M43, M44, M45, M46, M47, M49, M50, M51, M52,
        M54, M55, M56, M57, M58, M59, M60, M61, M62, M63, M64, M65, M66, M68,
-       M69, M70, M71, M75, M76, M77, M78, M79, M80, M81, M83, M84
+       M69, M70, M71, M75, M76, M77, M78, M79, M80, M81, M83, M84, M85,
+       M86, M87
    * - Proved equivalent
-     - 8
-     - M07, M14, M22, M27, M48, M53, M67, M82 (``make mutant-proofs``)
+     - 9
+     - M07, M14, M22, M27, M48, M53, M67, M82, M88 (``make mutant-proofs``)
    * - Waived
      - 2
      - M32, M35 (``dv/mutants/waivers.tsv``)
@@ -314,6 +321,40 @@ only in the next cycle. The realignment that reads the count is gated by
 ``placed_r`` then, and ``!aligned_r`` clears both counts at the following
 edge. The row is proved equivalent (see below).
 
+M85 holds the placement's watch registers at zero outside reset, so a
+placement is never taken again when a path it uses moves.
+``top_dsk_seq_preset_back`` kills it.
+
+M86 keeps the offset of a path that unlocks unless it is also out of range.
+A path that comes back after an outage writes its first word off its count,
+which raises ``o_relocated`` and drops the offset in any case, and in fixed
+latency a path that fell late while its line was dark is out of range when
+it unlocks. So the row only shows for a line that holds its words past the
+watchdog and goes on at a word 0, in fixed latency with its margin above the
+guard all the while. ``deskew_relock_offset_held`` does that on path 2,
+whose line comes back 320 cycles longer. With the row it keeps the offset it
+had before, and once the other paths have gone dark R waits for its
+estimate, so the latency rises from 810 to 1,130 cycles. The relock on a line 100
+cycles shorter with lost words (``deskew_relock_offset_two``) does not show
+the row, because the first word drops the offset.
+
+M87 reads the snapshot check only in PL_WAIT. There it holds the start of a
+placement for the cycle of a move and the one after, and a move during the
+placement is missed. The last path that a jump reaches sets off the
+realignment with its word 0, so the move of its run start is missed when its
+word 1 comes three cycles or more after its word 0. At r = 1 that never
+happens. ``deskew_seq_back_split_pair`` holds that word back for three cycles
+at r = 3/4 after a backward jump of 172 frames. With the row, R is placed at
+the frame after the last path's old count, 172 frames ahead of
+every path, which ``a_place_near`` of the placement flags, and no row leaves
+within the twelve frames that the test allows. A forward jump leaves the old
+run start behind the new ones, which the placement then ignores, so it
+cannot show the row.
+
+M88 starts the watch set at all ones. The set is loaded in every cycle of
+PL_WAIT and read only outside it, and a reset puts the placement in
+PL_WAIT, so the row is proved equivalent (see below).
+
 Equivalence proofs
 ------------------
 
@@ -397,11 +438,18 @@ both copies. It gives the count whenever ``placed_r`` or ``aligned_r`` is
 set, and zero otherwise, and this view is compared as an output too. The
 induction then closes in one step.
 
+M88 is built like M82, with every register of the placement but
+``watched_r`` compared, at the default size. The induction may start with
+the two watch sets apart while a placement is under way, so the small module
+``bl_mut_deskew_place`` is bound into both copies. It gives the watch set
+outside PL_WAIT and zero in it, and this view is compared as an output too.
+The induction then closes in one step.
+
 M82 uses the formal size, and the other proofs the default build's
 parameters (eight paths, 512-word frames, a deskew buffer of 4,096 words).
 All run with ``smtbmc bitwuzla`` in mode ``prove``, which closed M22 in a
 quarter of the time that yices took. The times are for one proof alone on
-the shared machine under load, except M07, M14, M48 and M82, which are from
+the shared machine under load, except M07, M14, M48, M82 and M88, which are from
 a run of ``make mutant-proofs`` with two proofs at a time. M07 spends most of its time in the induction step.
 
 .. list-table::
@@ -466,6 +514,14 @@ a run of ``make mutant-proofs`` with two proofs at a time. M07 spends most of it
        clears both at the next edge.
      - 1
      - 3 s
+   * - M88
+     - ``bl_deskew_place``, ``watched_r`` resets to all ones instead of zero
+     - ``watched_r`` is loaded in every PL_WAIT cycle and read only by the
+       snapshot check outside PL_WAIT. A reset puts the placement in
+       PL_WAIT, which it leaves one cycle later at the earliest, with the set
+       loaded from the same inputs in both copies.
+     - 1
+     - 1 s
 
 As a check that the miters can fail, the same set-up was run on M21 and
 M28, which do change their unit's behaviour. Neither passes: the induction
@@ -487,3 +543,10 @@ so that the mutant's count runs on before a placement. The induction fails,
 and a bounded run finds the two views apart at step 33, the first placement
 after reset. With the view taken only while ``placed_r`` and ``aligned_r``
 are both set, and with no view at all, the induction fails as well.
+The M88 proof was run with the PL_WAIT term dropped from the snapshot check
+in both copies, so that the check reads the watch set in the cycle after a
+reset. The induction fails, and a bounded run finds ``place_r`` apart at
+step 2, where the mutant stays in PL_WAIT for a path that moved. Comparing
+``watched_r`` directly without the view, a bounded run finds it apart at
+step 1. With neither, the induction fails while a bounded run to step 30
+passes.
