@@ -9,16 +9,15 @@ and rebuilds the packets. The whole block runs on one 450 MHz clock, with APB4
 for control, and targets ASAP7. The design borrows ideas from OTN and claims no
 conformance to it.
 
-This tree holds release 1.3.2 (tag `v1.3.2`), which mends faults of
-release 1.3.1 and adds no feature. Client payload that holds copies of a
-member's word 0 passes unmarked, a pause of every line shorter than the
-loss-of-signal time no longer realigns, alignment completes within four
-frames of the last lock again, and every path is valid from the first
-aligned frame, also while a line is still catching up after its delay fell.
-Fixed latency keeps the programmed value after every alignment and relock,
-with the read pointer found late or early. A one-cycle reset pulse leaves
-every counter and sticky bit at zero, and the timeout of a held transaction
-number ends an automatic check at once. Release 1.3.1 (tag `v1.3.1`, commit f29eb96) mended
+This tree holds release 1.3.3 (tag `v1.3.3`), which mends one fault of
+release 1.3.2 and adds no feature. A jump of the far end's sequence numbers,
+forward or back, now costs exactly one realignment: a path leaves the pacing
+of the read pointer in the cycle that the jump reaches it, and a placement
+whose snapshot a jump makes stale is taken again. Release 1.3.2 (tag
+`v1.3.2`, commit 6a4cb7e) mended faults of release 1.3.1 in the marking of
+word 0 copies, the realignment after a common pause, the alignment time,
+the first aligned frame, fixed latency after relocks, a one-cycle reset
+pulse and the timeout of a held transaction number. Release 1.3.1 (tag `v1.3.1`, commit f29eb96) mended
 faults of release 1.3 in the deskew window and holds, fixed latency after
 outages, the marking of a packet cut by a far-end restart, the rate loop
 over zero-slot frames, the transmit rejoin, the end of an automatic shrink,
@@ -213,10 +212,10 @@ gate-level figures come from runs on the RTL of the release they name.
 | Mutant rows | every row killed or proved equivalent, at most two waived | 78 rows: 68 killed, 8 proved equivalent, 2 waived (M32, M35); release 1.2.1 drew M46 to M51 on its changed lines, the time-of-day transfer M52 to M65, release 1.3.1 M66 to M75 and release 1.3.2 M76 to M84 (M72 to M74 left the table with their lines) | `make mutants`, `make mutant-proofs` |
 | Small-size proofs | proved, bounded ones with their depth | 27 tasks pass in the `.ci/run` of release 1.3.2: the mapper's count (depth 44), order (22) and order under stall (20), map to demap (32), the deskew placement (44), the deskew rows at any skew without a bound (k-induction, depth 6) and with free pauses (`gaps`, k-induction, depth 6), the resize one-request rule and its bound without a bound on depth (k-induction, depth 8, at frames of 16 to 18 and of 22 to 31 cycles), its answers (32) and switch (38) with the parity field free, the resize takeover (k-induction, depth 8: after a preemption in REQ no ABORT of the held number is sent before the automatic REQ of that number unless the number is given up), the parity rebuild at four paths (bounded: depth 32 with a row in every cycle, 13 at a free cadence), the automatic shrink's decision at four paths without a bound on depth (PDR) and its one-request rule, the time-of-day arithmetic equal to the specification's formulas with saturation (`meas`, `sample`, k-induction depth 40), the time-of-day stamp pairing (no sample pairs stamps of two time frames, k-induction depth 8), and the covers | `make formal` |
 | Line and branch coverage in Verilator | 90 % each | 99.4 % of lines (5,151 of 5,183) and 98.2 % of branches (2,238 of 2,278), no exclusion, and 137 of 137 cover points, in the `.ci/run` of release 1.3.2: every unit test line and the 40 top-level tests of `dv/coverage/verilator.list`, all passing in Verilator | `make coverage` |
-| Setup slack, default build, slow corner, 2,222 ps | ≥ 0 | +12 ps by synthesis's layout estimate (553,762 cells, 149,123 of them registers, 122 macros) on the final RTL of release 1.3.2, the latest path from `i_paddr` into the APB read data register; +2 ps on release 1.3.1, +1 ps on release 1.3, +21 ps on release 1.2.1, +6 ps on release 1.2. Synthesis trades spare time for area once the clock is met, so the estimate shows little margin | `make synth` |
-| Decapsulator chain loop (DR-9), plain synthesis report | ≥ 0 | +465.0 ps on release 1.3.2 (+545.3 ps on release 1.3.1, +524.5 ps on release 1.3, +513.4 ps on release 1.2.1, +399.2 ps on release 1.2, +529 ps on release 1.0) | `make synth` |
-| Routed pnr build, per unit, WC setup and BC hold, every net routed, no DRC, equivalence, under output hold constraints (minimum output delay −40 ps, minimum input delay +40 ps) | ≥ 0, 0, proved | all 13 units pass, each routed netlist proved equal to its final RTL. The four units that release 1.3.2 changed were laid out again on their final RTL: `bl_deskew` +109.2 / +8.2 ps, `bl_reasm` +1,115.5 / +12.9 ps, `bl_csr_pm` +418.8 / +22.5 ps and `bl_resize` +478.8 / +20.4 ps (WC setup / BC hold). The other nine keep their layouts of release 1.3.1, whose RTL is unchanged. Tightest WC setup `bl_gmp_demap` +34.9 ps, tightest BC hold `bl_encap_pace` +7.6 ps. The implementation document has the per-unit tables | `make pnr` |
-| Synthesized pnr build from unknown values, one top-level test | passes, control outputs known | passes on the final RTL of release 1.3.2, every control output known from the second edge after reset, 205 packets A to B all good (350,395 cells, clock met by 23 ps in the estimate) | `make pnr-gl` |
+| Setup slack, default build, slow corner, 2,222 ps | ≥ 0 | +5 ps by synthesis's layout estimate (555,427 cells, 149,164 of them registers, 122 macros) on the final RTL of release 1.3.3, the latest path from `i_paddr` into the APB read data register; +12 ps on release 1.3.2, +2 ps on release 1.3.1, +1 ps on release 1.3, +21 ps on release 1.2.1, +6 ps on release 1.2. Synthesis trades spare time for area once the clock is met, so the estimate shows little margin | `make synth` |
+| Decapsulator chain loop (DR-9), plain synthesis report | ≥ 0 | +271.1 ps on release 1.3.3 (+465.0 ps on release 1.3.2, +545.3 ps on release 1.3.1, +524.5 ps on release 1.3, +513.4 ps on release 1.2.1, +399.2 ps on release 1.2, +529 ps on release 1.0) | `make synth` |
+| Routed pnr build, per unit, WC setup and BC hold, every net routed, no DRC, equivalence, under output hold constraints (minimum output delay −40 ps, minimum input delay +40 ps) | ≥ 0, 0, proved | all 13 units pass, each routed netlist proved equal to its final RTL. `bl_deskew`, the only unit that release 1.3.3 changed, was laid out again on its final RTL: +308.6 / +11.6 ps (WC setup / BC hold). The other twelve keep their layouts of release 1.3.2 (`bl_reasm` +1,115.5 / +12.9 ps, `bl_csr_pm` +418.8 / +22.5 ps, `bl_resize` +478.8 / +20.4 ps) or release 1.3.1, whose RTL is unchanged. Tightest WC setup `bl_gmp_demap` +34.9 ps, tightest BC hold `bl_encap_pace` +7.6 ps. The implementation document has the per-unit tables | `make pnr` |
+| Synthesized pnr build from unknown values, one top-level test | passes, control outputs known | passes on the final RTL of release 1.3.3, every control output known from the second edge after reset, 205 packets A to B all good (349,884 cells, clock met by 6 ps in the estimate) | `make pnr-gl` |
 | Loss of each path in turn with parity (7+1 at 80 slots, 3+1, 1+1, r = 1, 8 us skew, both latency modes): every data member, the parity path, the reference and the pacing path, each from a random word for 3 to 5 frames, then relocked | nothing lost, marked, duplicated or reordered; fixed latency the same to one word | none lost or marked (2,237 and 2,623 packets each way at 8 paths); REBUILT counts only on the dark path, PAR_UNREC 0; latency 3,866 words through every outage | `make test TESTS='top_par_loss_*'` |
 | A data member dark in mid-frame for up to a frame and a half, fixed latency, largest skew (P-1) | hitless with parity; without it marked or lost, never wrong and unmarked | hitless (891 packets, latency 3,866 words before and after); without parity 41 packets marked, 4 lost at header checks, none wrong | `make test TESTS='top_par_dark_fixed*'` |
 | Short gaps that lose 8 to 40 words, pauses that lose none (P-3) | hitless with parity; without it marked or lost, never wrong and unmarked | hitless with parity (1,046 packets); without it 204 marked, 51 lost at header checks, none wrong; pauses hitless (965 packets) | `make test TESTS='top_par_gap* top_par_pause'` |
@@ -307,8 +306,8 @@ Each line is a test, target or feature that is not met yet, with its reason.
   report, so the hold-off then counts reports rather than frames, and the
   reaction time grows with the slower direction's frame period.
 
-- Coverage runs 40 of the 203 top-level tests in Verilator (see the coverage
-  document, "Which tests run in Verilator"). The other 163 run in the
+- Coverage runs 40 of the 209 top-level tests in Verilator (see the coverage
+  document, "Which tests run in Verilator"). The other 169 run in the
   simulator only, so a difference between the simulators in one of them is
   not seen until it is named in `dv/coverage/verilator.list`.
 - The handshake model's run with refused automatic checks
@@ -334,13 +333,14 @@ Each line is a test, target or feature that is not met yet, with its reason.
   simulation only.
 - The default build has not been routed; the requirements ask for its
   synthesis and timing only. Synthesis's layout estimate meets the clock by
-  2 ps on release 1.3.1 (1 ps on release 1.3, 21 ps on release 1.2.1), and
-  it moves by 10 to 20 ps between runs on small RTL changes, so only a
+  5 ps on release 1.3.3 (12 ps on release 1.3.2, 2 ps on release 1.3.1),
+  and it moves by 10 to 20 ps between runs on small RTL changes, so only a
   routed run could show how much margin the default build keeps. Its latest
-  path on release 1.3.1 runs inside the resize requester, from `txn_r`
-  into the number hold; on release 1.3 it ran from `i_paddr` into the APB
-  read data register, and registering the address phase at the cost of a
-  wait state would take that path off the list.
+  path on release 1.3.3 runs from `i_paddr` into the APB read data
+  register, and registering the address phase at the cost of a wait state
+  would take that path off the list. The chain loop's figure in the plain
+  report moved from +465.0 ps to +271.1 ps between the runs of releases
+  1.3.2 and 1.3.3, with no change to the decapsulator.
 - In minimum-latency mode a late member's hold of R overshoots by up to two
   read slots, because the late flag sees a hold five cycles after it. Under
   the paths' cadence jitter the skew accepted is therefore
@@ -414,6 +414,18 @@ Each line is a test, target or feature that is not met yet, with its reason.
   number's timeout, the timeout can end the check up to about 6 cycles
   later, once the decision's target is ready. ABORT still goes out in the
   next frame.
+- After a backward jump of the far end's sequence numbers by fewer frames
+  than twice the buffer holds (16 at the default size), R is not placed
+  back, because it never moves back over rows already delivered, and
+  waits at the frame after the old R until the paths reach it. The link
+  then carries no traffic for about as many frames as the jump, up to 16.
+- The interface document gives the frame of the membership switch when a
+  sequence preset lands before S, but not the frame at which a slot ramp
+  starts then. The requester starts the ramp at the frame that carries the
+  preset, while the JCs of that frame and the next were planned without
+  it. The loopback test `top_loop_seq_jump_resize` requires only that the
+  ramp starts in the new count and completes, and that nothing is lost
+  after the recovery.
 - The simulator sometimes restarts a run after an internal fault of its own
   and goes on. Once in about 300 top-level runs on a heavily loaded machine
   (`top_rsz_both_ends`) the restarted run hung until the test runner's time
