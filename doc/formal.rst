@@ -207,6 +207,21 @@ Properties
        cycles, so a provisional run and the kept range of the run before a
        pause never pass a stale word.
      - As ``rows``, with the pause and confirmation flags free.
+   * - ``stripe_deskew`` task ``jumps``
+     - Every placement in minimum latency puts R at or ahead of the anchor's
+       write position less the guard (bounded, depth 53, which reaches a
+       placement after a realignment).
+     - The writers of ``cover`` (path 1 22 words behind or ahead of path 0,
+       both writing every cycle), except that after the last word of any
+       frame each writer may go on at any sequence number, on its own, as
+       after a preset at the far end. The realignment is free once R is
+       placed, and the read pointer is free, so the placement sees any old
+       R. The row checks are left to the other tasks.
+   * - ``stripe_deskew`` task ``jumps_cover``
+     - A placement with the two paths on either side of a jump, and one
+       after a placement that a jump voided, each also after an earlier
+       placement.
+     - The assumptions of ``jumps``.
    * - ``resize_handshake`` task ``held``
      - One request at a time per direction: while the request channel shows
        REQ or PREQ the requester is busy, in REQ the type and argument match

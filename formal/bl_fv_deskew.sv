@@ -54,6 +54,10 @@ module bl_fv_deskew
     cfg.align_timeout  = 8'd2;
     cfg.slew_rows      = 8'd4;
     cmd                = '0;
+`ifdef FV_PLACE_AHEAD
+    // Minimum latency only, tied off so that the fixed-latency logic drops out
+    cfg.deskew_fixed   = 1'b0;
+`endif
   end
 
   // Writers: consecutive positions, tagged words
@@ -65,10 +69,43 @@ module bl_fv_deskew
   logic [NUM_PATHS-1:0]               wr_gap;
   logic [NUM_PATHS-1:0]               wr_confirm;
 
+  logic [NUM_PATHS-1:0][   POS_W-1:0] next_pos;
+  logic [NUM_PATHS-1:0][   POS_W-1:0] line_pos;
+  logic [NUM_PATHS-1:0]               jump;
+  logic [NUM_PATHS-1:0][   SEQ_W-1:0] shift_r;
+
+`ifdef FV_SEQ_JUMPS
+  // After the last word of a frame a writer may go on at any sequence number,
+  // as after a preset at the far end, and each path takes its jumps on its
+  // own. The shift adds up a path's jumps, so the line position without them
+  // keeps the skew of the lines.
+  logic [NUM_PATHS-1:0][SEQ_W-1:0] jump_seq;
+`endif
+
+  always_comb begin
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      next_pos[p] = pos_r[p] + 1'b1;
+      jump[p]     = 1'b0;
+`ifdef FV_SEQ_JUMPS
+      if (i_wr_valid[p] && (pos_r[p][WORD_W-1:0] == '1) &&
+          (jump_seq[p] != next_pos[p][POS_W-1:WORD_W])) begin
+        jump[p]     = 1'b1;
+        next_pos[p] = {jump_seq[p], WORD_W'(0)};
+      end
+`endif
+      line_pos[p] = pos_r[p] - {shift_r[p], WORD_W'(0)};
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     for (int p = 0; p < NUM_PATHS; p++) begin
-      if (!i_rst_n) pos_r[p] <= i_start_pos[p];
-      else if (i_wr_valid[p]) pos_r[p] <= pos_r[p] + 1'b1;
+      if (!i_rst_n) begin
+        pos_r[p]   <= i_start_pos[p];
+        shift_r[p] <= '0;
+      end else if (i_wr_valid[p]) begin
+        pos_r[p] <= next_pos[p];
+        if (jump[p]) shift_r[p] <= shift_r[p] + next_pos[p][POS_W-1:WORD_W] - pos_r[p][POS_W-1:WORD_W] - 1'b1;
+      end
     end
   end
 
@@ -143,7 +180,7 @@ module bl_fv_deskew
 
   assign row_pos    = {row_seq, row_word};
   assign in_order   = !last_valid_r || realign_seen_r || (row_pos == last_pos_r + 1'b1);
-  assign skew_words = (pos_r[0] - pos_r[1]);
+  assign skew_words = (line_pos[0] - line_pos[1]);
 
   always_comb begin
     for (int p = 0; p < NUM_PATHS; p++) begin
@@ -422,6 +459,16 @@ module bl_fv_deskew
     end
 `endif
 
+`ifdef FV_START_NEAR
+    // Path 0 at one start, path 1 at any skew from it
+    if (!i_rst_n) assume (i_start_pos[0] == POS_W'('h01003));
+`endif
+
+`ifdef FV_FREE_REALIGN
+    // The realignment is cut to a free value, but only R once placed realigns
+    assume (!u_dut.u_ctl.realign || u_dut.u_ctl.placed_r);
+`endif
+
 `ifdef FV_FREE_PLACE
     // The placement's result is cut to a free value, but R is always placed
     // at a frame start
@@ -436,12 +483,14 @@ module bl_fv_deskew
 `endif
   end
 
+`ifndef FV_PLACE_AHEAD
   always_ff @(posedge i_clk) begin
     if (i_rst_n && !fv_init_r && row_valid) begin
       for (int p = 0; p < NUM_PATHS; p++) assert (lane_ok[p]);
       assert (in_order);
     end
   end
+`endif
 
 `ifdef FV_INVARIANTS
   always_comb begin
@@ -456,6 +505,59 @@ module bl_fv_deskew
 `endif
 
 
+`ifdef FV_PLACE_AHEAD
+  // Placement in minimum latency: R at or ahead of the anchor's write position
+  // less the guard, as a signed difference
+  logic [POS_W-1:0] place_slack;
+  logic             place_check;
+
+  assign place_slack = u_dut.u_ctl.u_place.place_r_pos -
+      (u_dut.u_ctl.u_place.i_wr_pos[u_dut.u_ctl.u_place.anchor_r] - u_dut.u_ctl.u_place.i_guard);
+  assign place_check = u_dut.u_ctl.u_place.o_place && !u_dut.u_ctl.u_place.i_fixed &&
+      u_dut.u_ctl.u_place.i_locked[u_dut.u_ctl.u_place.anchor_r];
+
+  always_comb begin
+    if (i_rst_n && !fv_init_r && place_check) assert (!place_slack[POS_W-1]);
+  end
+
+`ifdef FV_SEQ_JUMPS
+  // Placements with the paths on either side of a jump, and one after a
+  // placement that a jump has voided
+  logic split;
+  logic in_place_r;
+  logic placed_now_r;
+  logic jump_in_place_r;
+  logic retaken_r;
+
+  assign split = (shift_r[0] != shift_r[1]);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      in_place_r      <= 1'b0;
+      placed_now_r    <= 1'b0;
+      jump_in_place_r <= 1'b0;
+      retaken_r       <= 1'b0;
+    end else begin
+      in_place_r   <= (u_dut.u_ctl.u_place.place_r != '0);
+      placed_now_r <= u_dut.u_ctl.u_place.o_place;
+      if (u_dut.u_ctl.u_place.place_r == '0) jump_in_place_r <= 1'b0;
+      else if (jump != '0) jump_in_place_r <= 1'b1;
+      if (in_place_r && !placed_now_r && (u_dut.u_ctl.u_place.place_r == '0) && jump_in_place_r)
+        retaken_r <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (i_rst_n && !fv_init_r) begin
+      cover (place_check && split);
+      cover (place_check && retaken_r);
+      cover (place_check && split && u_dut.u_ctl.had_placed_r);
+      cover (place_check && retaken_r && u_dut.u_ctl.had_placed_r);
+    end
+  end
+`endif
+`endif
+
   // First aligned row, with path 1 behind and with path 1 ahead
   logic [POS_W-1:0] start_diff;
   logic             path1_late_r;
@@ -466,12 +568,14 @@ module bl_fv_deskew
     if (!i_rst_n) path1_late_r <= !start_diff[POS_W-1];
   end
 
+`ifndef FV_PLACE_AHEAD
   always_comb begin
     if (i_rst_n && !fv_init_r) begin
       cover (row_valid && (row_path_valid == '1) && path1_late_r);
       cover (row_valid && (row_path_valid == '1) && !path1_late_r);
     end
   end
+`endif
 
 `else
   int unsigned sva_errors = 0;
