@@ -138,7 +138,7 @@ whole run, with the core count.
 | `make lint` | Verilator `-Wall` and slang on the default, pnr and formal builds |
 | `make elab` | the synthesis tool's design rules (no latch, loop, undriven or multiply driven net) on the same builds |
 | `make test` | every test listed in a `dv/**/tests.list`, in the simulator, each job slot reusing its own compile of a build |
-| `make mutants` | the 78 mutant rows, each a deliberate test bug applied to a copy, against its test or its equivalence proof |
+| `make mutants` | the 82 mutant rows, each a deliberate test bug applied to a copy, against its test or its equivalence proof |
 | `make formal` | the small-size proofs of `formal/*.sby` |
 | `make mutant-proofs` | the equivalence proofs of the mutant rows that no test can catch |
 | `make coverage` | every unit test and the top-level tests named in `dv/coverage/verilator.list` again in Verilator, with line, branch and cover-point coverage |
@@ -209,8 +209,8 @@ gate-level figures come from runs on the RTL of the release they name.
 | Resize error paths under traffic: lost messages in each phase, silent far end, NACK, commit while busy, both ends at once, each reset in mid-ramp | the outcome the specification gives, nothing lost | all 15 tests pass | `make test TESTS='top_rsz_*'` |
 | Every resize request ends within the stated bound, T + 2L + R + C + 1 frame starts (C the frame starts during the commit check) | proved, and reached in simulation | proved by k-induction; `formal_sva_resize_worst` ends 72 requests exactly on the bound in both simulators | `make formal`, `make test TESTS='formal_sva_resize*'` |
 | Resize handshake model, with lost and corrupted messages, resets, the automatic trigger and refused automatic checks | no error, no deadlock, every run within five minutes | all nine runs pass with four transaction numbers; the largest, `auto_refused` (up to three refused automatic checks, every number held when its transaction ends, cut to a depth of 44 rules), found no error in 3,391,597 states in 184 s, and each of seven planted faults is found, among them the old rule that held only given-up numbers (resize protocol note, "Runs") | `make model` |
-| Mutant rows | every row killed or proved equivalent, at most two waived | 78 rows: 68 killed, 8 proved equivalent, 2 waived (M32, M35); release 1.2.1 drew M46 to M51 on its changed lines, the time-of-day transfer M52 to M65, release 1.3.1 M66 to M75 and release 1.3.2 M76 to M84 (M72 to M74 left the table with their lines) | `make mutants`, `make mutant-proofs` |
-| Small-size proofs | proved, bounded ones with their depth | 27 tasks pass in the `.ci/run` of release 1.3.2: the mapper's count (depth 44), order (22) and order under stall (20), map to demap (32), the deskew placement (44), the deskew rows at any skew without a bound (k-induction, depth 6) and with free pauses (`gaps`, k-induction, depth 6), the resize one-request rule and its bound without a bound on depth (k-induction, depth 8, at frames of 16 to 18 and of 22 to 31 cycles), its answers (32) and switch (38) with the parity field free, the resize takeover (k-induction, depth 8: after a preemption in REQ no ABORT of the held number is sent before the automatic REQ of that number unless the number is given up), the parity rebuild at four paths (bounded: depth 32 with a row in every cycle, 13 at a free cadence), the automatic shrink's decision at four paths without a bound on depth (PDR) and its one-request rule, the time-of-day arithmetic equal to the specification's formulas with saturation (`meas`, `sample`, k-induction depth 40), the time-of-day stamp pairing (no sample pairs stamps of two time frames, k-induction depth 8), and the covers | `make formal` |
+| Mutant rows | every row killed or proved equivalent, at most two waived | 82 rows: 71 killed, 9 proved equivalent, 2 waived (M32, M35); release 1.2.1 drew M46 to M51 on its changed lines, the time-of-day transfer M52 to M65, release 1.3.1 M66 to M75, release 1.3.2 M76 to M84 (M72 to M74 left the table with their lines) and release 1.3.3 M85 to M88 | `make mutants`, `make mutant-proofs` |
+| Small-size proofs | proved, bounded ones with their depth | 29 tasks pass in the `.ci/run` of release 1.3.3: the mapper's count (depth 44), order (22) and order under stall (20), map to demap (32), the deskew placement (44), the deskew placement rule of minimum latency with free sequence jumps on each path (`jumps`, depth 53), the deskew rows at any skew without a bound (k-induction, depth 6) and with free pauses (`gaps`, k-induction, depth 6), the resize one-request rule and its bound without a bound on depth (k-induction, depth 8, at frames of 16 to 18 and of 22 to 31 cycles), its answers (32) and switch (38) with the parity field free, the resize takeover (k-induction, depth 8: after a preemption in REQ no ABORT of the held number is sent before the automatic REQ of that number unless the number is given up), the parity rebuild at four paths (bounded: depth 32 with a row in every cycle, 13 at a free cadence), the automatic shrink's decision at four paths without a bound on depth (PDR) and its one-request rule, the time-of-day arithmetic equal to the specification's formulas with saturation (`meas`, `sample`, k-induction depth 40), the time-of-day stamp pairing (no sample pairs stamps of two time frames, k-induction depth 8), and the covers | `make formal` |
 | Line and branch coverage in Verilator | 90 % each | 99.4 % of lines (5,151 of 5,183) and 98.2 % of branches (2,238 of 2,278), no exclusion, and 137 of 137 cover points, in the `.ci/run` of release 1.3.2: every unit test line and the 40 top-level tests of `dv/coverage/verilator.list`, all passing in Verilator | `make coverage` |
 | Setup slack, default build, slow corner, 2,222 ps | ≥ 0 | +5 ps by synthesis's layout estimate (555,427 cells, 149,164 of them registers, 122 macros) on the final RTL of release 1.3.3, the latest path from `i_paddr` into the APB read data register; +12 ps on release 1.3.2, +2 ps on release 1.3.1, +1 ps on release 1.3, +21 ps on release 1.2.1, +6 ps on release 1.2. Synthesis trades spare time for area once the clock is met, so the estimate shows little margin | `make synth` |
 | Decapsulator chain loop (DR-9), plain synthesis report | ≥ 0 | +271.1 ps on release 1.3.3 (+465.0 ps on release 1.3.2, +545.3 ps on release 1.3.1, +524.5 ps on release 1.3, +513.4 ps on release 1.2.1, +399.2 ps on release 1.2, +529 ps on release 1.0) | `make synth` |
