@@ -1125,7 +1125,7 @@ out again with ``make pnr-bl_deskew`` on the final RTL (commit c2e04f5,
 whose RTL the final tree keeps). Every net is routed, the detailed router
 left no violation, TNS is 0 at both corners, and the routed netlist is
 proved equal to the RTL. The other twelve units keep their layouts of
-release 1.3.2, whose RTL is unchanged. Every layout is a full run of the
+release 1.3.2 or 1.3.1, whose RTL is unchanged. Every layout is a full run of the
 flow, so the tree holds no ECO or metal-change scripts.
 
 .. list-table::
