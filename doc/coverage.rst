@@ -325,8 +325,8 @@ short, 34 long and 93 holed of 160).
 Results
 -------
 
-These are the figures of the ``.ci/run`` of release 1.3.2 (README, "Building
-and testing"). All 506 test lines of the run passed in Verilator, the unit
+These are the figures of the ``.ci/run`` of release 1.3.3 (README, "Building
+and testing"). All 517 test lines of the run passed in Verilator, the unit
 lines and the 40 named top-level tests.
 
 =================  ==================  ==================
@@ -334,7 +334,7 @@ Unit               Lines               Branches
 =================  ==================  ==================
 bl_csr_pm          512/512 (100%)      169/169 (100%)
 bl_decap           545/549 (99.3%)     159/163 (97.5%)
-bl_deskew          888/893 (99.4%)     367/377 (97.3%)
+bl_deskew          904/909 (99.4%)     374/384 (97.4%)
 bl_encap_pace      311/311 (100%)      174/174 (100%)
 bl_gmp_ctl         164/172 (95.3%)     90/98 (91.8%)
 bl_gmp_demap       321/323 (99.4%)     138/140 (98.6%)
@@ -347,7 +347,7 @@ bl_rx_align        189/189 (100%)      66/66 (100%)
 bl_stripe          188/189 (99.5%)     85/86 (98.8%)
 bl_tod             388/390 (99.5%)     215/217 (99.1%)
 common             53/54 (98.1%)       38/39 (97.4%)
-Total              5151/5183 (99.4%)   2238/2278 (98.2%)
+Total              5167/5199 (99.4%)   2245/2285 (98.2%)
 =================  ==================  ==================
 
 Every one of the 137 cover points was reached. Both totals are above 90%, so

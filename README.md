@@ -145,37 +145,36 @@ whole run, with the core count.
 | `make model` | the resize protocol models (outside CI) |
 | `make synth`, `make pnr`, `make pnr-gl` | synthesis of the default build, layout of the pnr build unit by unit, and the gate-level test of the synthesized pnr build (outside CI) |
 
-A `.ci/run` of the release 1.3.2 tree in a clean clone with an empty HOME on
-an eight-core machine (`nproc` 8) passed every step in 19 minutes (1,159 s)
-of wall-clock time and took 143 minutes (8,596 s) of CPU time, user and
-system, within the budget of 30 minutes and 200 CPU-minutes. Release 1.3.2
-adds 31 test lines (16 of them top-level tests, some 220 CPU-seconds in the
-simulator), nine mutant rows, of which three older rows left the table with
-their lines, and one proof of a mutant row. The run of
-release 1.3.1 on the day it was tagged took 2,066 s and 257 CPU-minutes,
-over the budget, on a machine that ran the same work two to two and a half
-times slower. The same tree, run again in a clean clone on a machine with
-little other load before the work on release 1.3.2, took 978 s and 118 CPU-minutes, so that
-miss came from the machine. Each simulator test compiles its model on one
+A `.ci/run` of the release 1.3.3 tree in a clean clone with an empty HOME on
+an eight-core machine (`nproc` 8) passed every step in 17 minutes (1,015 s)
+of wall-clock time and took 130 minutes (7,790 s) of CPU time, user and
+system, within the budget of 30 minutes and 200 CPU-minutes. Release 1.3.3
+adds 17 test lines (6 of them top-level tests, some 120 CPU-seconds in the
+simulator), four mutant rows, one proof of a mutant row and two proof
+tasks. The run of release 1.3.1 on the day it was tagged took 2,066 s and
+257 CPU-minutes, over the budget, on a machine that ran the same work two
+to two and a half times slower, and the same tree run again on a machine
+with little other load took 978 s and 118 CPU-minutes, so that miss came
+from the machine. Each simulator test compiles its model on one
 thread while the runner keeps the cores busy with tests, each job slot
 starts every later test of a build from a copy of the simulator's cache
 that the build's first test left, and coverage's top-level Verilator build
 compiles its large testbench files apart and at `-O0`.
 
-| Step | Target | Wall, 1.3.2 | CPU, 1.3.2 | Wall, 1.3.1 rerun | CPU, 1.3.1 rerun | CPU, release 1.3 |
+| Step | Target | Wall, 1.3.3 | CPU, 1.3.3 | Wall, 1.3.2 | CPU, 1.3.2 | CPU, release 1.3 |
 |---|---|---|---|---|---|---|
-| lint | `make lint` | 13 s | 13 s | 12 s | 12 s | 11 s |
+| lint | `make lint` | 12 s | 12 s | 13 s | 13 s | 11 s |
 | elaboration | `make elab` | 1 s | 1 s | 1 s | 1 s | 1 s |
-| tests | `make test` | 491 s (669 lines) | 2,689 s | 401 s (638 lines) | 2,199 s | 2,392 s (570 lines) |
-| mutant rows | `make mutants` | 50 s (78 rows) | 149 s | 37 s (72 rows) | 107 s | 113 s (62 rows) |
-| proofs, 27 tasks | `make formal` | 1,061 s | 1,192 s | 945 s | 1,024 s | 1,010 s |
-| mutant proofs | `make mutant-proofs` | 44 s (8) | 97 s | 31 s (7) | 68 s | 63 s (6) |
-| coverage | `make coverage` | 1,158 s (506 lines) | 4,456 s | 975 s (491 lines) | 3,652 s | 3,344 s (454 lines) |
-| whole run | `.ci/run` | 1,159 s | 8,596 s | 978 s | 7,062 s | 6,934 s |
+| tests | `make test` | 467 s (686 lines) | 2,573 s | 491 s (669 lines) | 2,689 s | 2,392 s (570 lines) |
+| mutant rows | `make mutants` | 36 s (82 rows) | 141 s | 50 s (78 rows) | 149 s | 113 s (62 rows) |
+| proofs | `make formal` | 983 s (29 tasks) | 1,253 s | 1,061 s (27 tasks) | 1,192 s | 1,010 s |
+| mutant proofs | `make mutant-proofs` | 31 s (9) | 70 s | 44 s (8) | 97 s | 63 s (6) |
+| coverage | `make coverage` | 1,003 s (517 lines) | 3,741 s | 1,158 s (506 lines) | 4,456 s | 3,344 s (454 lines) |
+| whole run | `.ci/run` | 1,015 s | 7,790 s | 1,159 s | 8,596 s | 6,934 s |
 
 The test runner prints each test's CPU time and the heaviest tests, and
-`build/test/times.txt` keeps the list. In the run of release 1.3.2
-`top_long_8p_80s` (151 s) and `top_par_jitter_long` (66 s) lead it. Verilator copies a task into every
+`build/test/times.txt` keeps the list. In the run of release 1.3.3
+`top_long_8p_80s` (135 s) and `top_tod_acc_fixed` (61 s) lead it. Verilator copies a task into every
 call site, so each top-level test group runs in a process of its own. The
 coverage document ("Time") has the details.
 
@@ -211,7 +210,7 @@ gate-level figures come from runs on the RTL of the release they name.
 | Resize handshake model, with lost and corrupted messages, resets, the automatic trigger and refused automatic checks | no error, no deadlock, every run within five minutes | all nine runs pass with four transaction numbers; the largest, `auto_refused` (up to three refused automatic checks, every number held when its transaction ends, cut to a depth of 44 rules), found no error in 3,391,597 states in 184 s, and each of seven planted faults is found, among them the old rule that held only given-up numbers (resize protocol note, "Runs") | `make model` |
 | Mutant rows | every row killed or proved equivalent, at most two waived | 82 rows: 71 killed, 9 proved equivalent, 2 waived (M32, M35); release 1.2.1 drew M46 to M51 on its changed lines, the time-of-day transfer M52 to M65, release 1.3.1 M66 to M75, release 1.3.2 M76 to M84 (M72 to M74 left the table with their lines) and release 1.3.3 M85 to M88 | `make mutants`, `make mutant-proofs` |
 | Small-size proofs | proved, bounded ones with their depth | 29 tasks pass in the `.ci/run` of release 1.3.3: the mapper's count (depth 44), order (22) and order under stall (20), map to demap (32), the deskew placement (44), the deskew placement rule of minimum latency with free sequence jumps on each path (`jumps`, depth 53), the deskew rows at any skew without a bound (k-induction, depth 6) and with free pauses (`gaps`, k-induction, depth 6), the resize one-request rule and its bound without a bound on depth (k-induction, depth 8, at frames of 16 to 18 and of 22 to 31 cycles), its answers (32) and switch (38) with the parity field free, the resize takeover (k-induction, depth 8: after a preemption in REQ no ABORT of the held number is sent before the automatic REQ of that number unless the number is given up), the parity rebuild at four paths (bounded: depth 32 with a row in every cycle, 13 at a free cadence), the automatic shrink's decision at four paths without a bound on depth (PDR) and its one-request rule, the time-of-day arithmetic equal to the specification's formulas with saturation (`meas`, `sample`, k-induction depth 40), the time-of-day stamp pairing (no sample pairs stamps of two time frames, k-induction depth 8), and the covers | `make formal` |
-| Line and branch coverage in Verilator | 90 % each | 99.4 % of lines (5,151 of 5,183) and 98.2 % of branches (2,238 of 2,278), no exclusion, and 137 of 137 cover points, in the `.ci/run` of release 1.3.2: every unit test line and the 40 top-level tests of `dv/coverage/verilator.list`, all passing in Verilator | `make coverage` |
+| Line and branch coverage in Verilator | 90 % each | 99.4 % of lines (5,167 of 5,199) and 98.2 % of branches (2,245 of 2,285), no exclusion, and 137 of 137 cover points, in the `.ci/run` of release 1.3.3: every unit test line and the 40 top-level tests of `dv/coverage/verilator.list`, all passing in Verilator | `make coverage` |
 | Setup slack, default build, slow corner, 2,222 ps | ≥ 0 | +5 ps by synthesis's layout estimate (555,427 cells, 149,164 of them registers, 122 macros) on the final RTL of release 1.3.3, the latest path from `i_paddr` into the APB read data register; +12 ps on release 1.3.2, +2 ps on release 1.3.1, +1 ps on release 1.3, +21 ps on release 1.2.1, +6 ps on release 1.2. Synthesis trades spare time for area once the clock is met, so the estimate shows little margin | `make synth` |
 | Decapsulator chain loop (DR-9), plain synthesis report | ≥ 0 | +271.1 ps on release 1.3.3 (+465.0 ps on release 1.3.2, +545.3 ps on release 1.3.1, +524.5 ps on release 1.3, +513.4 ps on release 1.2.1, +399.2 ps on release 1.2, +529 ps on release 1.0) | `make synth` |
 | Routed pnr build, per unit, WC setup and BC hold, every net routed, no DRC, equivalence, under output hold constraints (minimum output delay −40 ps, minimum input delay +40 ps) | ≥ 0, 0, proved | all 13 units pass, each routed netlist proved equal to its final RTL. `bl_deskew`, the only unit that release 1.3.3 changed, was laid out again on its final RTL: +308.6 / +11.6 ps (WC setup / BC hold). The other twelve keep their layouts of release 1.3.2 (`bl_reasm` +1,115.5 / +12.9 ps, `bl_csr_pm` +418.8 / +22.5 ps, `bl_resize` +478.8 / +20.4 ps) or release 1.3.1, whose RTL is unchanged. Tightest WC setup `bl_gmp_demap` +34.9 ps, tightest BC hold `bl_encap_pace` +7.6 ps. The implementation document has the per-unit tables | `make pnr` |
