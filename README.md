@@ -243,6 +243,7 @@ gate-level figures come from runs on the RTL of the release they name.
 | Fixed latency across four outages into two sets of line delays, reference 5, L = 622 | the same latency to one word | 631 words after every alignment; release 1.3 gives 631 and 635 | `make test TESTS=top_dsk_fixed_lat_sets` |
 | The earliest member dark for 468 cycles and back at its delay, minimum latency, formal build | valid at R within four frames of its relock | valid 16 cycles after its relock; release 1.3 leaves it out of range for good | `make test TESTS=top_dsk_dark_early_relock_formal` |
 | The far end's sequence numbers jump back by 172 frames, and a sequence preset behind the number in force, default and formal builds | a realignment, then traffic | realigned, every member valid 3,032 cycles after the jump against a bound of 9,635; release 1.3 never realigns and the egress stops | `make test TESTS='top_dsk_seq_*'` |
+| The far end's sequence numbers jump forward by 2, 9, 1,778 and 3,000 frames with no gap, on two sets of line delays, in minimum and fixed latency and on the formal build, and A's own preset jumps forward during a resize in loopback | exactly one realignment per jump, then every member valid at R and traffic, the latency unchanged in fixed latency | one realignment for every jump, every watched frame valid, fixed latency 410 words before and after; release 1.3.2 realigns twice for jumps of 9 frames and more on the default build and fires `a_place_ahead` | `make test TESTS='top_dsk_seq_jump_* top_loop_seq_jump_*'` |
 | First alignment and nine receive resets at r = 23/25, skews of 3 to 203 cycles | every path valid at R from the first aligned frame, nothing marked | no alignment with an invalid member in 10; release 1.3 has 3 or 4 | `make test TESTS=top_dsk_first_frame_valid` |
 | A far-end restart whose first 0 to 7 frames carry zero slots, and this end's transmit reset in loopback, default and formal builds | the cut packet marked or not delivered, never wrong and unmarked | none wrong and unmarked in every restart; release 1.3 lets one through in most restarts with two or more zero-slot frames | `make test TESTS='top_restart_*cut*'` |
 | 155 zero-slot frames after the demap FIFO ran to its floor, then a ramp at one slot per frame to 40 slots, default and formal builds, and in loopback | DEMAP_OVF 0, the new container delivered | DEMAP_OVF and DEMAP_UNF 0, no packet of the new container lost or marked; release 1.3 counts 2,097 overflows and loses 205 packets | `make test TESTS='top_restart_*bringup*'` |
