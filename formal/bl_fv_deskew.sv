@@ -1,7 +1,8 @@
 // Deskew harness: bl_deskew fed by a free writer per path. Each path writes
 // consecutive {seq, word} positions from a free start, at its own free cadence,
 // and every word carries its path index and position. With FREE_GAPS the
-// writers also flag pauses and confirmed word 0s freely. A word that leaves
+// writers also flag pauses and confirmed word 0s freely, and with FV_SEQ_JUMPS
+// they may go on at any sequence number after a frame. A word that leaves
 // valid must be the word of that path at the read pointer, and rows leave in
 // pointer order except across a realignment.
 module bl_fv_deskew
@@ -78,7 +79,8 @@ module bl_fv_deskew
   // After the last word of a frame a writer may go on at any sequence number,
   // as after a preset at the far end, and each path takes its jumps on its
   // own. The shift adds up a path's jumps, so the line position without them
-  // keeps the skew of the lines.
+  // keeps the skew of the lines. The next numbers are left undriven here, and
+  // the jump tasks cut them to free values.
   logic [NUM_PATHS-1:0][SEQ_W-1:0] jump_seq;
 `endif
 
@@ -99,15 +101,22 @@ module bl_fv_deskew
 
   always_ff @(posedge i_clk) begin
     for (int p = 0; p < NUM_PATHS; p++) begin
-      if (!i_rst_n) begin
-        pos_r[p]   <= i_start_pos[p];
-        shift_r[p] <= '0;
-      end else if (i_wr_valid[p]) begin
-        pos_r[p] <= next_pos[p];
-        if (jump[p]) shift_r[p] <= shift_r[p] + next_pos[p][POS_W-1:WORD_W] - pos_r[p][POS_W-1:WORD_W] - 1'b1;
-      end
+      if (!i_rst_n) pos_r[p] <= i_start_pos[p];
+      else if (i_wr_valid[p]) pos_r[p] <= next_pos[p];
     end
   end
+
+`ifdef FV_SEQ_JUMPS
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < NUM_PATHS; p++) begin
+      if (!i_rst_n) shift_r[p] <= '0;
+      else if (jump[p])
+        shift_r[p] <= shift_r[p] + next_pos[p][POS_W-1:WORD_W] - pos_r[p][POS_W-1:WORD_W] - 1'b1;
+    end
+  end
+`else
+  assign shift_r = '0;
+`endif
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) locked_r <= '0;
@@ -459,13 +468,8 @@ module bl_fv_deskew
     end
 `endif
 
-`ifdef FV_START_NEAR
-    // Path 0 at one start, path 1 at any skew from it
-    if (!i_rst_n) assume (i_start_pos[0] == POS_W'('h01003));
-`endif
-
 `ifdef FV_FREE_REALIGN
-    // The realignment is cut to a free value, but only R once placed realigns
+    // The realignment is cut to a free value, but only a placed R realigns
     assume (!u_dut.u_ctl.realign || u_dut.u_ctl.placed_r);
 `endif
 
@@ -483,6 +487,8 @@ module bl_fv_deskew
 `endif
   end
 
+  // The placement check leaves the rows to the other tasks, which keeps the
+  // RAM out of its proof
 `ifndef FV_PLACE_AHEAD
   always_ff @(posedge i_clk) begin
     if (i_rst_n && !fv_init_r && row_valid) begin
