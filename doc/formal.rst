@@ -366,6 +366,30 @@ run, because the harness checks no identifiers and its writers never break a
 run. Pauses, which also end a run, are covered by the ``gaps`` task. The deskew unit tests cover it, and their testbench compares every valid
 word with the word that was sent.
 
+The ``jumps`` tasks check the placement alone, so the harness leaves the row
+checks out of them and the RAM drops out of their proof. With path 1 at any
+skew the bounded run took 9 minutes or more to reach step 40, even with both
+writers writing every cycle, so the writers start from the two starts of
+``cover`` and write every cycle, and the latency mode is tied to minimum
+latency, which takes the fixed-latency logic out of the proof. Two signals
+of ``bl_deskew`` are cut to free values:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Signal
+     - Why it can be freed
+   * - ``u_ctl.realign``, the realignment
+     - Assumed only while R is placed, as the design has it. A free one
+       realigns in any cycle, as the command, the merge, the loss of every
+       pacing path or a starved R can, and the first placement after a
+       realignment comes at step 52.
+   * - ``u_ctl.ptr_r``, R
+     - The placement reads R only for the base of the snapshot, which the
+       anchor's margin adds back, and for the rule that R never moves back,
+       which only moves the new R ahead.
+
 The count and order proofs take a row every cycle, and the stall proof frees
 the lane values, so the rule itself (which lane of which row carries data) is
 only checked in simulation. The map-to-demap proof takes rows every cycle and
@@ -1250,6 +1274,67 @@ the second on a control invariant. In a bounded run from one start
 (path 1 22 words ahead, ``bmc3``) the same copies fail the stale-word check at
 step 55 and the order check at step 57, and in simulation
 ``formal_sva_deskew_min`` fails on both.
+
+Sequence jumps
+~~~~~~~~~~~~~~
+
+The ``jumps`` tasks were first run on the deskew of release 1.3.2. There
+``jumps`` fails at step 33, the first placement: path 0, the latest path at
+the snapshot of step 16, jumps 11,362 frames forward at step 29, and R is
+placed from its old position at 0x04A00, 181,760 words behind its new write
+position 0x31002. ``jumps_cover`` reaches the placements with the paths on
+either side of a jump (steps 33 and 52), but not the two after a voided
+placement, since 1.3.2 never voids one. On the mended deskew (release 1.3.3)
+all seven ``stripe_deskew`` tasks pass. They were run three at a time on an
+otherwise quiet machine, so these times are lower figures.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 14 10 10 40
+
+   * - Run
+     - Engine
+     - Depth
+     - Result
+     - Time and reach
+   * - ``stripe_deskew`` ``jumps``
+     - abc bmc3
+     - 53
+     - pass
+     - 46 s. The first placement (step 33), placements retaken after a jump
+       and a placement after a realignment (step 52).
+   * - ``stripe_deskew`` ``jumps_cover``
+     - smtbmc yices
+     - 62
+     - pass
+     - 27 s. A placement with the paths on either side of a jump at step 33
+       and after a realignment at step 52, a placement after a voided one
+       at step 41 and after a realignment at step 60.
+   * - ``stripe_deskew`` ``place``
+     - abc bmc3
+     - 44
+     - pass
+     - 22 s.
+   * - ``stripe_deskew`` ``cover``
+     - smtbmc yices
+     - 75
+     - pass
+     - 61 s, reached at steps 54 and 60.
+   * - ``stripe_deskew`` ``rows``
+     - smtbmc bitwuzla
+     - unbounded
+     - pass
+     - 39 s, k-induction at depth 6.
+   * - ``stripe_deskew`` ``rows_cover``
+     - smtbmc yices
+     - 50
+     - pass
+     - 110 s, both rows at step 44.
+   * - ``stripe_deskew`` ``gaps``
+     - smtbmc bitwuzla
+     - unbounded
+     - pass
+     - 54 s, k-induction at depth 6.
 
 Open proofs
 -----------
