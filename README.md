@@ -146,8 +146,8 @@ whole run, with the core count.
 | `make synth`, `make pnr`, `make pnr-gl` | synthesis of the default build, layout of the pnr build unit by unit, and the gate-level test of the synthesized pnr build (outside CI) |
 
 A `.ci/run` of the release 1.3.3 tree in a clean clone with an empty HOME on
-an eight-core machine (`nproc` 8) passed every step in 17 minutes (1,015 s)
-of wall-clock time and took 130 minutes (7,790 s) of CPU time, user and
+an eight-core machine (`nproc` 8) passed every step in 17 minutes (1,033 s)
+of wall-clock time and took 131 minutes (7,840 s) of CPU time, user and
 system, within the budget of 30 minutes and 200 CPU-minutes. Release 1.3.3
 adds 17 test lines (6 of them top-level tests, some 120 CPU-seconds in the
 simulator), four mutant rows, one proof of a mutant row and two proof
@@ -163,18 +163,18 @@ compiles its large testbench files apart and at `-O0`.
 
 | Step | Target | Wall, 1.3.3 | CPU, 1.3.3 | Wall, 1.3.2 | CPU, 1.3.2 | CPU, release 1.3 |
 |---|---|---|---|---|---|---|
-| lint | `make lint` | 12 s | 12 s | 13 s | 13 s | 11 s |
-| elaboration | `make elab` | 1 s | 1 s | 1 s | 1 s | 1 s |
-| tests | `make test` | 467 s (686 lines) | 2,573 s | 491 s (669 lines) | 2,689 s | 2,392 s (570 lines) |
-| mutant rows | `make mutants` | 36 s (82 rows) | 141 s | 50 s (78 rows) | 149 s | 113 s (62 rows) |
-| proofs | `make formal` | 983 s (29 tasks) | 1,253 s | 1,061 s (27 tasks) | 1,192 s | 1,010 s |
-| mutant proofs | `make mutant-proofs` | 31 s (9) | 70 s | 44 s (8) | 97 s | 63 s (6) |
-| coverage | `make coverage` | 1,003 s (517 lines) | 3,741 s | 1,158 s (506 lines) | 4,456 s | 3,344 s (454 lines) |
-| whole run | `.ci/run` | 1,015 s | 7,790 s | 1,159 s | 8,596 s | 6,934 s |
+| lint | `make lint` | 14 s | 14 s | 13 s | 13 s | 11 s |
+| elaboration | `make elab` | 2 s | 1 s | 1 s | 1 s | 1 s |
+| tests | `make test` | 449 s (686 lines) | 2,480 s | 491 s (669 lines) | 2,689 s | 2,392 s (570 lines) |
+| mutant rows | `make mutants` | 42 s (82 rows) | 148 s | 50 s (78 rows) | 149 s | 113 s (62 rows) |
+| proofs | `make formal` | 993 s (29 tasks) | 1,295 s | 1,061 s (27 tasks) | 1,192 s | 1,010 s |
+| mutant proofs | `make mutant-proofs` | 39 s (9) | 89 s | 44 s (8) | 97 s | 63 s (6) |
+| coverage | `make coverage` | 1,012 s (517 lines) | 3,813 s | 1,158 s (506 lines) | 4,456 s | 3,344 s (454 lines) |
+| whole run | `.ci/run` | 1,033 s | 7,840 s | 1,159 s | 8,596 s | 6,934 s |
 
 The test runner prints each test's CPU time and the heaviest tests, and
 `build/test/times.txt` keeps the list. In the run of release 1.3.3
-`top_long_8p_80s` (135 s) and `top_tod_acc_fixed` (61 s) lead it. Verilator copies a task into every
+`top_long_8p_80s` (132 s) and `top_par_jitter_long` (71 s) lead it. Verilator copies a task into every
 call site, so each top-level test group runs in a process of its own. The
 coverage document ("Time") has the details.
 
